@@ -1,0 +1,560 @@
+Humpback-BP microarchitecture
+=============================
+
+Humpback-BP decodes sixteen syndrome streams (eight code blocks, X and Z
+bases) on four identical belief-propagation engines. Everything runs on one
+80 MHz clock with one active-low asynchronous reset whose release is
+synchronized inside the block, so there is no clock-domain crossing.
+
+.. code-block:: text
+
+    syndromes        +--------+   +---------------+   +--------+   +--------+       corrections
+    AXI4-S 64b ----->| hb_ing |-->| syndrome SRAM |-->| hb_ctx |-->| hb_eng |x4 -->| hb_cmt |--> AXI4-S 64b
+    (TDEST=stream)   +--------+   +---------------+   +--------+   +--------+       +--------+    (TDEST=stream)
+                         | window ready                  ^  ^         | ticks, done      | carry, ring release
+                         v                               |  |         v                  v
+                     +----------+   dispatch             |  |     +----------+      +---------+
+                     | hb_sched |------------------------+  +-----| hb_ctab  |<-----| hb_csr  |<-- AXI4-Lite 32b
+                     +----------+                               +----------+      +---------+--> irq
+
+``hb_eng`` wraps the check-node array ``hb_cnu``, the variable-node array
+``hb_vnu``, the edge memory ``hb_emem`` and the leg sequencer ``hb_relay``.
+``hb_top`` instantiates it four times. Every size is a localparam in
+``rtl/include/hb_defs.vh`` and the host map is in ``rtl/include/hb_regs.vh``.
+
+This document is the numeric and structural specification. The model in
+``dv/model`` and the RTL are both written from it, and where they disagree
+this text decides which one is fixed. What is seen at the ports and registers
+is in the interface specification (``doc/interface.rst``).
+
+Number formats
+--------------
+
+All log-likelihoods are natural-log ratios ln((1-p)/p) in fixed point with an
+LSB of 1/4, so a positive value favours "no error". The formats take the
+split into exception tag, sign and magnitude from the FPLibrary formats
+(*FPLibrary v0.94 user documentation*, section 2.1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Bits
+     - Encoding
+   * - exception tag ``exn``
+     - 2
+     - 00 zero (an erasure, LLR exactly 0), 01 normal, 10 infinite (pinned),
+       11 invalid
+   * - prior
+     - 9
+     - ``[8:7]`` exn, ``[6]`` sign, ``[5:0]`` magnitude 0 to 63 (0 to 15.75)
+   * - edge message (V2C and C2V)
+     - 8
+     - ``[7:6]`` exn, ``[5]`` sign, ``[4:0]`` magnitude 0 to 31 (0 to 7.75)
+   * - marginal
+     - 8
+     - two's complement, -128 to 127 (-32 to 31.75)
+   * - memory strength gamma
+     - 6
+     - two's complement, LSB 1/32, -32 to 31 (-1 to 31/32)
+   * - check offset
+     - 4
+     - unsigned, LSB 1/4, 0 to 15
+
+A sign bit of 1 means negative. Messages are canonical: every finite value of
+zero is written as ``8'b00_0_00000`` and every nonzero finite value has exn 01.
+An infinite message has magnitude field 0. The value of a message in LSB is
+``(-1)^sign * magnitude`` for exn 00 and 01. The invalid tag is never produced
+by a correct design, and any unit that receives it raises an integrity error.
+
+Prior conversion
+~~~~~~~~~~~~~~~~
+
+The host writes each variable type's error probability as an IEEE 754
+binary32 value. ``hb_ctab`` converts it once, at the write, into the 9-bit
+prior. The exact rule, which the model implements with exact rational
+arithmetic, is as follows.
+
+* NaN, a negative value (other than -0.0) and a value above 1.0 are refused.
+* p = 0 (either sign of zero) gives +infinity, ``9'b10_0_000000``.
+* p = 1 gives -infinity, ``9'b10_1_000000``.
+* p = 0.5 gives the zero tag, ``9'b00_0_000000``.
+* Otherwise let L = ln((1-p)/p) and k = the integer nearest to 4|L|, with
+  ties rounded away from zero. k is limited to 63. The sign is that of L.
+  A result of k = 0 is encoded as the zero tag, otherwise exn is 01.
+
+The hardware never computes a logarithm. For p < 0.5, k >= j exactly when
+p <= t_j = 1 / (1 + exp((j - 0.5) / 4)), so k is the number of thresholds
+t_1 .. t_63 that p does not exceed. For p > 0.5 the same table is applied to
+1 - p, which is exact in binary32 for p in [0.5, 1]. The 63 thresholds are
+stored as binary32 bit patterns rounded so that the comparison of bit
+patterns gives the exact answer for every binary32 input: threshold j is the
+largest binary32 value x with 1 / (1 + exp((j - 0.5) / 4)) >= x. The table
+``rtl/ctab/hb_prior_thresholds.vh`` is written by ``rtl/ctab/gen_prior_thresholds.py``
+and committed with it.
+
+Check-node correction
+~~~~~~~~~~~~~~~~~~~~~
+
+The correction is the Gaussian-log function behind LNS addition and
+subtraction (*FPLibrary v0.94 user documentation*, section 3.1),
+f(z) = ln(1 + e^-z), tabled in message LSBs:
+G(z) = floor(4 f(z / 4) + 1/2) for z = 0 .. 63. G(0) = 3, and G(z) = 0 for
+z >= 9. The table ``rtl/eng/hb_corr_table.vh`` is written by
+``rtl/eng/gen_corr_table.py``.
+
+Window graph and engine numbering
+---------------------------------
+
+A window holds rounds t = 0..7 of one stream. For base check c (0..143) and
+base data qubit q (0..287) it has data variables (q, t), measurement
+variables (c, t) and checks (c, t). Check (c, t) joins its six data qubits in
+round t on slots 0 to 5, measurement (c, t) on slot 6 and measurement
+(c, t-1) on slot 7. In round 0, slot 7 stands for the previous window's
+committed flip m(c, -1). That carry is folded into the round-0 syndrome at
+load, and slot 7 of round 0 carries a pinned +infinity. Measurement (c, 7)
+has only one check in the window.
+
+The syndrome of check (c, t) is the detection event e(c, t), which is the
+XOR of the raw syndromes of rounds t and t-1, and for t = 0 it is additionally
+XORed with the carry of check c.
+
+Every engine always runs the full-size graph of 288 qubits and 144 checks.
+A smaller code is embedded in it. The unused positions are padding
+variables, whose variable type the host gives a probability of 0 (pinned
++infinity), and padding checks, whose syndrome is 0. Padding checks connect
+only to padding variables.
+
+Rounds are the SIMD dimension. Data edges never cross rounds, so every
+memory word holds the same base edge for all 8 rounds, with round t in bits
+``[8t+7:8t]``, and all eight rounds of a base check or base variable are
+processed in the same cycle.
+
+Check numbering
+~~~~~~~~~~~~~~~
+
+Base check c is processed by check lane k = c mod 6 at address a = c div 6,
+so the check phase takes 24 cycles on 6 lanes of 8 check-node units. The
+edge memories have one bank per (lane k, slot s), 48 banks of 24 words.
+
+Variable numbering
+~~~~~~~~~~~~~~~~~~
+
+The variable side has 12 positions (8 data lanes and 4 measurement lanes) of
+8 rounds, so 96 variable-node units, over 36 variable cycles b = 0..35.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position j
+     - Variable in cycle b
+     - Edges
+   * - 0 to 3 (left data lanes)
+     - qubit q = 4b + j
+     - ports 0, 1, 2 on slots 0, 1, 2
+   * - 4 to 7 (right data lanes)
+     - qubit q = n/2 + 4b + (j - 4), where n is the code's qubit count
+     - ports 0, 1, 2 on slots 3, 4, 5
+   * - 8 to 11 (measurement lanes)
+     - measurement of check c = 4b + (j - 8)
+     - slot 6 of check (c, t) and slot 7 of check (c, t+1)
+
+A position outside the code (q >= n/2 within its block, or c >= m) is
+padding. For the full-size code n = 288 and m = 144 every position is real.
+A code must have n divisible by 8, m divisible by 4, m <= 144 and
+n <= 288.
+
+Port p of a data position reads and writes the bank (k, s) and address a of
+its check, where s is the slot of that port and (k, a) come from the
+schedule. The schedule must select each bank at most once per variable cycle
+and must cover every (lane, slot, address) word of slots 0 to 5 exactly
+once over the 36 cycles. A port marked unused belongs to a real variable of
+degree under 3 or to a padding variable. It reads a zero message, writes a
+pinned +infinity into its word and contributes nothing to the parity check.
+Its word belongs to a padding check or to an empty slot of a real check of
+weight under 6, and either way its +infinity only contributes a sign of +
+to that check.
+
+Schedule row
+~~~~~~~~~~~~
+
+The schedule of a code is 36 rows of 256 bits, one per variable cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[9i+8:9i]`` for i = 3j + p, j = 0..7, p = 0..2
+     - port p of data position j: ``[8]`` used, ``[7:5]`` check lane 0 to 5,
+       ``[4:0]`` address 0 to 23
+   * - ``[217+2j:216+2j]`` for j = 0..11
+     - variable type of position j, which selects one of the class's four
+       priors
+   * - ``[255:240]``
+     - reserved, written as 0
+
+An unused port's lane and address fields still name the word it writes.
+
+Engine
+------
+
+Memories
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organisation
+     - Macros
+   * - V2C edge memory (``hb_emem``)
+     - 48 banks (6 lanes x 8 slots) of 24 words x 64 bits
+     - 48 x 1P 64x64
+   * - C2V edge memory (``hb_emem``)
+     - same
+     - 48 x 1P 64x64
+   * - marginal memory (``hb_vnu``)
+     - 12 lanes x 36 words x 64 bits, a read copy and a write copy
+     - 24 x 1P 64x64
+   * - schedule copy (``hb_emem``)
+     - 36 rows of 256 bits
+     - 4 x 1P 64x64
+   * - decision memory (``hb_relay``)
+     - four regions of 36 words of 96 bits
+     - 2 x 1P 256x48
+   * - syndrome and two parity accumulators (``hb_relay``)
+     - 3 x 1,152 bits
+     - flops
+
+Every macro output is registered before any network, select or arithmetic,
+because the 64x64 macro gives read data 5.2 ns after the clock at the slow
+corner. Each phase reads one edge memory and writes the other, so no bank is
+read and written in one cycle.
+
+Check-node update
+~~~~~~~~~~~~~~~~~
+
+A check-node unit takes the 8 V2C messages of one check in one round, x_0 to
+x_7, and its syndrome bit s. Let the finite inputs be those with exn 00 or
+01, with magnitude |x_i| (0 for the zero tag).
+
+1. The sign total is S = s XOR (XOR of all 8 sign bits), infinite inputs
+   included.
+2. min1 is the smallest finite magnitude and i1 the lowest index that holds
+   it. min2 is the smallest finite magnitude among the other inputs. Either
+   is "none" where no such input exists.
+3. The correction is corr = G(min1 + min2) - G(min2 - min1) when both exist,
+   and 0 otherwise, so corr is between -3 and 0.
+4. Output i takes base = min2 if i = i1, and min1 otherwise. If base is
+   "none" the output is infinite with sign S XOR sign(x_i). Otherwise its
+   magnitude is max(0, min(31, base + corr - offset)) with sign
+   S XOR sign(x_i), written canonically (a zero magnitude gives the zero
+   tag).
+
+An invalid input raises the integrity error. The outputs of that check are
+then undefined, and the window is aborted (see Errors).
+
+Variable-node update
+~~~~~~~~~~~~~~~~~~~~
+
+A variable-node unit handles one variable in one round. A data variable has
+three edges (ports 0 to 2), a measurement variable two (e0 to check (c, t)
+on slot 6 and e1 to check (c, t+1) on slot 7), and measurement (c, 7) has
+only e0, so its e1 input is taken as 0 and its e1 output is dropped.
+
+The prior L0 is the class prior of the position's type. For a measurement
+variable in a round whose erasure flag is set, a finite L0 is replaced by 0
+(the zero tag). An infinite L0 is never replaced.
+
+Pinned variable (L0 infinite):
+  every V2C output is infinite with the sign of L0, the decision is the sign
+  of L0, and the marginal written is 127 for + and -128 for -.
+
+Other variables, with every value in LSB as a signed integer:
+
+1. Mixed prior. With M_prev the marginal from the read copy and gamma the
+   variable's memory strength, d = M_prev - L0 and
+   lam = L0 + ((gamma * d + 16) >>> 5), where ``>>>`` is an arithmetic
+   shift, so the product is rounded half up. In the initial pass of the first
+   leg M_prev is taken as L0, so lam = L0.
+2. Marginal. M = lam + the sum of the C2V inputs, where a finite C2V counts
+   as its value, an infinite C2V as +31 or -31 by its sign, and the input of
+   an unused port or a forced-zero initial pass as 0. M is kept at full
+   width (it lies within -347 to 347).
+3. V2C on each used edge: v = M - C2V of that edge, limited to -31..31, and
+   written canonically.
+4. Decision: 1 (flipped) when M < 0.
+5. Marginal written: M limited to -128..127.
+
+Memory strengths. Leg 0 uses the class's gamma0 for every variable. Leg
+r >= 1 gives each variable the entry of the class's 16-entry gamma table
+selected by a stateless hash, so a resumed window draws exactly the same
+strengths:
+
+* the leg key K is the 32-bit value obtained from
+  k = seed XOR {window sequence[15:0], leg[7:0], 8'hA5} by three rounds of
+  ``k ^= k << 13; k ^= k >> 17; k ^= k << 5`` (all modulo 2^32);
+* for the variable of position j in cycle b and round t, v = (12b + j) * 8 + t
+  (12 bits) and the index is
+  ``P(v[3:0] ^ K[3:0]) ^ P(v[7:4] ^ K[7:4]) ^ P(v[11:8] ^ K[11:8]) ^ K[15:12]``,
+  where P is the 4-bit S-box (0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3,
+  0xE, 0xF, 0x8, 0x4, 0x7, 0x1, 0x2) indexed by its input.
+
+Flooding iteration
+~~~~~~~~~~~~~~~~~~
+
+An iteration is a check phase followed by a variable phase, and a phase
+starts only when the previous one has written its last word.
+
+*Check phase.* In issue cycle a = 0..23 every check lane k reads its 8 V2C
+banks at address a. Bank (k, s) feeds slot s of lane k without a network.
+The 48 check-node units take the 8 rounds of the 6 checks and write the C2V
+words back to the C2V banks at address a.
+
+*Variable phase.* In issue cycle b = 0..35 each used data port reads the C2V
+bank that its schedule field names, each measurement lane reads banks (k, 6)
+and (k, 7) of its check at the check's address, and each variable-node unit
+applies the update above. The read network is, per data slot, a selection of
+one of 6 lanes for each of the 4 ports on that slot. The write network is,
+per bank, a selection of one of the 4 ports of its slot. A measurement lane
+needs only a round shift between slots 6 and 7. Its e1 input in round t is
+byte t+1 of the slot-7 word, and the slot-7 word it writes holds in byte t
+the e1 output of round t-1, with a pinned +infinity in byte 0.
+
+*Budget.* 24 and 36 issue cycles leave 12 cycles for the fill and drain of
+both pipelines. The engine pipeline fixes these latencies (in
+``hb_defs.vh``): the check-node array takes ``HB_CNU_LAT`` cycles from its
+registered V2C input to its registered C2V output, the variable phase
+presents C2V words to the variable-node array ``HB_VAR_RD_LAT`` cycles after
+issue, and the variable-node array takes ``HB_VNU_LAT`` cycles. With the
+macro read and write cycles a full iteration takes 69 cycles.
+
+Legs, scans and stopping
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A window runs in legs. A leg starts with an initial pass, which is the
+variable phase with every C2V input forced to zero, so that each V2C word
+becomes the mixed prior.
+
+* In the first leg the initial pass takes M_prev = L0. It writes every V2C
+  word, every marginal (lam = L0, into the write copy) and a decision, which
+  is scanned like any other decision pass. Together with the first check
+  phase it overwrites all engine memory that the previous window used.
+* A later leg's initial pass writes only the V2C words. It keeps the
+  previous leg's final marginals unchanged in the read copy, so the first
+  iteration mixes against exactly those, and it writes no decision and is
+  not scanned.
+
+Every variable phase that writes marginals writes the write copy, and the
+two copies swap roles after it.
+
+The relay checks every decision pass. The decision of a pass is written to
+one of two scratch regions of the decision memory, and every used V2C write
+XORs the variable's 8 decision bits into one of two parity accumulators, at
+the (lane, address) of the check the edge belongs to. Passes alternate
+between the two scratch regions and accumulators. An accumulator is preset
+to the syndrome. The weight of the decision, the sum of |L0| over flipped
+variables (with 64 for an infinite L0 and 0 for the zero tag), and a flag
+that any variable is flipped, are accumulated during the pass.
+
+During the next phase (a check phase, or the next leg's initial pass) the
+relay scans that accumulator, one address of 48 bits per cycle, counts the
+unsatisfied checks and presets it again. At a window end, a truncation or
+a context save, the last pass is scanned first. When a scan ends, the
+relay applies the stop rules in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition after a scan
+     - Action
+   * - no unsatisfied check and no variable flipped
+     - the window ends converged with a zero correction, whatever S
+   * - no unsatisfied check
+     - a solution: it becomes the best solution if none is kept or its
+       weight is below the best one's (ties keep the earlier); the solution
+       count goes up; if it reaches S the window ends converged, otherwise
+       the leg ends
+   * - otherwise, unsatisfied count below the best unconverged count
+     - it becomes the best unconverged decision (ties keep the earlier)
+   * - the window reached its cap
+     - the window ends; without a solution the best unconverged decision is
+       committed with the unconverged flag, and with at least one solution the
+       best solution is committed converged
+   * - the leg reached its length
+     - the next leg starts
+
+Promotion swaps region pointers and never copies. The all-zero decision
+counts as one solution. The initial pass is iteration 0 of its leg and is not
+counted against the cap. An iteration is complete when its variable phase
+has written its last word, and the iteration count of a window is the number
+of complete iterations over all legs when the window ends. A phase that runs
+beside a scan which ends the window or the leg is abandoned and not counted.
+A leg length L means L iterations after the leg's initial pass. The rows
+above apply to the scan of each pass in turn, so a solution found on the last
+iteration of a leg or at the cap is kept. A window whose leg-0 initial pass
+is all zero and satisfies the syndrome ends with an iteration count of 0.
+
+Window budget
+~~~~~~~~~~~~~
+
+Load takes at most 200 cycles (events, parameters and the schedule when the
+engine does not hold the current version of that class copy), an initial
+pass at most 42 cycles per leg, and the final scan and hand-over to commit at
+most 64 cycles. At the 200-iteration cap with legs of 8 a window takes at
+most 200 x 72 + 25 x 42 + 264 = 15,714 cycles on a free engine, inside the
+16,000-cycle deadline at the minimum round period.
+
+Engine access port
+~~~~~~~~~~~~~~~~~~
+
+The shared units reach an engine's state through one port of 64-bit words.
+Writes are taken while the engine is idle. Reads are taken while it is done
+or stopped and return ``HB_EACC_RD_LAT`` cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Access
+     - Content
+   * - 0x000 + 4b + j
+     - write
+     - word j (bits ``[64j+63:64j]``) of schedule row b
+   * - 0x0A0 + a
+     - write
+     - syndrome of address a: bit 8k + t is check (6a + k, t)
+   * - 0x0C0
+     - write
+     - WIN0: ``[3:0]`` stream, ``[15:8]`` epoch, ``[31:16]`` window sequence,
+       ``[39:32]`` cap, ``[42:40]`` S, ``[50:48]`` copy id, ``[63:56]`` erasure
+       flags of rounds 0 to 7
+   * - 0x0C1
+     - write
+     - WIN1: ``[31:0]`` seed
+   * - 0x0C2
+     - write
+     - CLS0: ``[9i+8:9i]`` prior of type i, ``[39:36]`` offset, ``[45:40]``
+       gamma0, ``[54:48]`` leg length
+   * - 0x0C3, 0x0C4
+     - write
+     - CLS1 and CLS2: gamma table entries 0 to 7 and 8 to 15, entry e in bits
+       ``[8(e mod 8)+5:8(e mod 8)]``
+   * - 0x100 + 64l + b
+     - read, write
+     - marginals of lane l (0 to 11) in variable cycle b, read copy, round t in
+       bits ``[8t+7:8t]``
+   * - 0x400 + 2b + h, 0x480 + 2b + h
+     - read, write
+     - best solution and best unconverged decision, word b, half h
+       (positions 6h to 6h+5, position j round t in bit 8(j - 6h) + t)
+   * - 0x500 + 2b + h
+     - read
+     - the committed decision, in the same layout
+   * - 0x580 + i
+     - read, write
+     - relay state for a context save, four words
+
+The code tables present a class copy to the context manager in the same
+formats: table words 0 to 143 are the schedule rows (row b word j at 4b + j)
+and words 144 to 146 are CLS0 to CLS2.
+
+Shared units
+------------
+
+Ingest
+~~~~~~
+
+Each round is one AXI4-Stream packet. Ingest keeps each stream's previous
+raw syndrome, writes the detection events into the stream's 16-round ring in
+the syndrome SRAM and marks a window ready every 4 rounds once 8 are
+present. Window w of a stream covers rounds 4w to 4w+7 of its sequence since
+enable. A gap of 1 to 4 rounds marks the skipped rounds missing. A missing
+round's previous raw syndrome stands in, so its events are zero, and its
+erasure flag is set. Ingest never back-pressures the shared input for one
+stream's reason.
+
+Code tables
+~~~~~~~~~~~
+
+Four code classes have an active and a shadow copy each, eight copies in
+all, copy id = 2 x class + index. A copy holds the class sizes (m, n), the
+schedule, the four priors, the leg length, gamma0, the gamma table and the
+check offset. The host writes the shadow copy, then commits it. The commit
+check refuses a schedule with two ports (used or not) on one bank in one cycle, a lane
+above 5, an address above 23, or any (lane, slot, address) word of slots 0
+to 5 covered other than exactly once by the 864 port fields. A commit that
+changes the graph (m, n, schedule or types) of a class that an enabled
+stream selects is refused. Parameters and priors may change at any time and
+apply to windows dispatched after the commit. Every copy has a version
+number that advances at each commit into it, and an engine skips the
+schedule load only when it holds the same copy at the same version.
+
+Each copy has a mask of the streams whose windows reference it (dispatched
+and not yet committed). A host write to a copy with a non-empty mask is
+refused.
+
+Scheduler
+~~~~~~~~~
+
+The scheduler keeps each stream's head window (waiting, running on an
+engine, preempted, committing) and its deadline, which is its ready time
+plus 4 round periods. A stream has at most one window in the engines, since
+its next window needs this window's carry. Among the waiting windows of
+eligible streams, the earliest deadline is dispatched to a free engine
+(lowest stream number on ties, lowest free engine first). The scheduler is
+work-conserving.
+
+Deficit-weighted round robin charged in executed iterations, the latest
+start time of a window, preemption at leg boundaries and truncation at the
+deadline are specified here and are not built yet:
+
+* a window still unfinished at its deadline is truncated: a running window
+  ends at its next iteration boundary, a preempted one is committed from its
+  saved context, and a window that never reached an engine is committed
+  without one, with a zero correction, the late and unconverged flags and
+  its round-0 to round-3 events XORed into the next carry;
+* a window's latest start is its deadline less the cycles of its remaining
+  in-share iterations (limited by its cap) and one preemption wait; a
+  window whose latest start has come is dispatched first, preempting an
+  over-share engine at its leg boundary if needed.
+
+Dispatch and load
+~~~~~~~~~~~~~~~~~
+
+On dispatch the context manager loads the engine through its access port:
+the schedule rows (skipped when the engine holds that copy at its current
+version), the 8 rounds of events transposed from rounds to checks with the
+carry folded into round 0, the erasure flags, the window parameters (stream,
+epoch, window sequence, seed, S and cap latched at dispatch) and the class
+parameters. Every request to the syndrome SRAM and the code tables carries
+the stream tag of its window, and the owner of the region is checked.
+
+Commit
+~~~~~~
+
+The commit unit reads the committed decisions (rounds 0 to 3, data and
+measurement) out of the finished engine into an output buffer that holds
+one frame per engine, then releases the engine. It writes round 3's
+measurement decisions as the stream's carry and releases rounds 0 to 3 of
+the ring. Frames of one stream leave in window order.
+
+Isolation
+~~~~~~~~~
+
+Every stream has an epoch number, advanced each time it is enabled. Every
+window, table reference, engine and frame carries the stream and epoch, so a
+window of an old epoch can never write a carry, release ring rounds or emit a
+frame for the new one. A mismatch suppresses the access, aborts the window
+without a frame, logs an error and raises the interrupt.
+
+Verification reading of the targets
+-----------------------------------
+
+A stream's share is its fraction of all engine iterations executed in an
+80,000-cycle interval, and its weighted share is w divided by the sum of the
+weights of the saturated streams. The target is read as the customer wrote
+it: each stream's share stays within 3% of its own weighted share. The
+fairness run also prints the deviation in percentage points. Both are
+measured by ``make perf``, which is not built yet.

@@ -1,0 +1,567 @@
+Humpback-BP interface
+=====================
+
+Humpback-BP takes syndrome rounds on one AXI4-Stream input, gives corrections
+on one AXI4-Stream output and is configured by a host over AXI4-Lite. All
+ports are synchronous to ``clk``. This document gives what is seen at those
+ports and in the registers, and is enough to verify the block from. Field
+positions are also localparams in ``rtl/include/hb_defs.vh`` and
+``rtl/include/hb_regs.vh``, and the C header ``sw/hb_regs.h`` is generated
+from the latter.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, release synchronized inside
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - syndrome input handshake
+   * - ``s_axis_tdata``
+     - in
+     - 64
+     - syndrome beat
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a round packet
+   * - ``s_axis_tdest``
+     - in
+     - 4
+     - stream ID
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - correction output handshake
+   * - ``m_axis_tdata``
+     - out
+     - 64
+     - frame beat
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last beat of a frame
+   * - ``m_axis_tdest``
+     - out
+     - 4
+     - stream ID
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 
+     - AXI4-Lite slave: ``awaddr`` and ``araddr`` 16 bits, ``awprot`` and
+       ``arprot`` 3 bits (ignored), ``wdata`` and ``rdata`` 32 bits,
+       ``wstrb`` 4 bits, ``bresp`` and ``rresp`` 2 bits
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled cause is pending
+
+Reset
+-----
+
+The block has one clock and one reset domain. While ``rst_n`` is low every
+control flop is cleared, and ``s_axis_tready``, ``m_axis_tvalid``,
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. The release of
+``rst_n`` passes a two-flop synchronizer, so the internal reset ends on the
+second rising edge of ``clk`` after ``rst_n`` rises. From the fourth rising
+edge after ``rst_n`` rises the input ports are ready (``STATUS.READY`` reads
+1), and a transfer offered in any earlier cycle simply waits for its ready.
+No port accepts a transfer while the logic behind it is in reset.
+
+A reset clears every stream (disabled, epoch 0), every class copy (empty
+and invalid: a stream can be enabled only on a class that has been
+committed), the error log, the counters and the interrupt status. No SRAM
+content is trusted after reset, because every ring, context and copy has a
+valid bit that the reset clears. An asserted ``rst_n`` in mid-traffic drops
+every packet and frame in flight, and a frame cut short is not completed.
+
+Syndrome input
+--------------
+
+Each syndrome round of one stream is one packet. Packets are not
+interleaved. ``s_axis_tdest`` holds the stream ID on every beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - 0 (header)
+     - ``[3:0]``
+     - stream ID
+   * - 
+     - ``[31:16]``
+     - round sequence number
+   * - 
+     - other bits
+     - reserved, ignored
+   * - 1 .. ceil(m/64)
+     - bit i of beat w+1
+     - raw syndrome of base check 64w + i; bits at or above m are ignored
+
+m is the base check count of the class that the stream selects, so a full
+size round is 4 beats. ``s_axis_tlast`` is set on the last beat.
+
+Input processing
+~~~~~~~~~~~~~~~~
+
+The first accepted round after a stream is enabled starts its sequence,
+whatever its number, with an all-zero previous syndrome and carry. Every
+later round is expected to carry the previous accepted number plus 1,
+modulo 65,536. Let g be the received number minus the expected one, modulo
+65,536.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Error log code
+   * - stream enabled, not halted, g = 0, ring has room
+     - round stored, events = raw XOR previous raw
+     - none
+   * - g = 1 .. 4, ring has room for g + 1 rounds
+     - g missing rounds stored with zero events and their erasure flags set,
+       then the round itself; the previous raw syndrome stands in for each
+       missing round
+     - ``GAP`` (detail g)
+   * - g = 5 .. 65,535 (a longer gap, or a stale or duplicate number)
+     - packet dropped, stream halted: every later packet of the stream is
+       dropped until the host disables and re-enables it
+     - ``SYNC_LOST`` (detail g), interrupt cause ``SYNC_LOST``
+   * - stream halted
+     - packet dropped
+     - ``HALTED``
+   * - stream disabled
+     - packet dropped
+     - ``DISABLED``
+   * - ``s_axis_tdest`` differs from the header's stream on any beat
+     - packet dropped
+     - ``BAD_TDEST`` (detail: TDEST of the first differing beat)
+   * - ``s_axis_tlast`` not exactly on beat ceil(m/64)
+     - packet dropped up to and including the beat with ``s_axis_tlast``
+     - ``BAD_LENGTH`` (detail: beats received, at most 255)
+   * - ring has no room
+     - packet dropped, expected number unchanged
+     - ``RING_FULL``
+
+The stream field of every log entry is the header's stream. A dropped packet
+also counts in the ``DROPPED`` register. The checks of one packet are
+applied in the order of the table from the bottom up: a bad TDEST or length
+is reported before the stream's state is looked at.
+
+``s_axis_tready`` never depends on the state of a stream. It may be low in a
+cycle in which the syndrome SRAM serves an engine load, and an input beat
+waits for at most 4 cycles for it.
+
+A stream's ring holds 16 rounds. A window of the stream is ready when its 8
+rounds are stored, and window w covers rounds 4w to 4w+7 counted from the
+first round after enable. Rounds 4w to 4w+3 are released when window w is
+committed. With rounds at the programmed period the ring never holds more
+than 12 rounds.
+
+Correction output
+-----------------
+
+Each committed window gives one frame on ``m_axis``. ``m_axis_tdest`` holds
+the stream on every beat and ``m_axis_tlast`` marks the last beat. Frames are
+not interleaved, and the beats of a frame follow each other as fast as
+``m_axis_tready`` allows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - 0 (header)
+     - ``[3:0]``
+     - stream ID
+   * - 
+     - ``[31:16]``
+     - window sequence number w, modulo 65,536
+   * - 
+     - ``[39:32]``
+     - iterations over all legs (0 to 200)
+   * - 
+     - ``[44:40]``
+     - legs started
+   * - 
+     - ``[47:45]``
+     - solutions found (0 to 4)
+   * - 
+     - ``[48]``
+     - unconverged
+   * - 
+     - ``[49]``
+     - erasure: any of the window's 8 rounds was missing
+   * - 
+     - ``[50]``
+     - late: the window was committed after its deadline
+   * - 
+     - ``[63:56]``
+     - erasure flag of each of the window's rounds 0 to 7
+   * - 
+     - other bits
+     - 0
+   * - then for each committed round t = 0..3: ceil(n/64) data beats
+     - bit i of data beat w
+     - correction of data qubit 64w + i for round t (1 = flip), 0 at or above n
+   * - and then ceil(m/64) measurement beats
+     - bit i of measurement beat w
+     - measurement flip of base check 64w + i in round t, 0 at or above m
+
+A full-size frame is 33 beats. The late flag is a timing flag and is left out
+of every bit-exact comparison. Frames of one stream leave in window order.
+The order of frames of different streams is free. A converged frame's
+corrections reproduce the window's committed events: for every real check c
+and round t = 0..3, the parity of the data corrections of round t on the
+check's qubits, XOR the measurement flips (c, t) and (c, t-1) (the carry for
+t = 0), equals e(c, t).
+
+Registers
+---------
+
+Every register is 32 bits. Only full-word accesses are supported: a write
+with ``wstrb`` other than ``4'hF`` is refused. A refused write returns
+SLVERR and changes nothing. A read of an unmapped address returns SLVERR and
+0, and a write to an unmapped or read-only address returns SLVERR. The slave
+takes one write and one read at a time, and the write address and data may
+arrive in either order.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x48425031
+     - block identifier
+   * - 0x0004
+     - ``STATUS``
+     - RO
+     - 0
+     - ``[0]`` READY, ``[7:4]`` engine busy
+   * - 0x0008
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - ``[0]`` ERROR, ``[1]`` SYNC_LOST, ``[2]`` DEADLINE, ``[3]`` UNCONV,
+       ``[4]`` INTEGRITY, ``[5]`` LOG_OVERFLOW
+   * - 0x000C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per cause
+   * - 0x0010
+     - ``ERRLOG``
+     - RO, pops
+     - 0
+     - ``[31]`` valid, ``[28:24]`` code, ``[19:16]`` stream, ``[15:0]``
+       detail
+   * - 0x0014
+     - ``ERRLOG_LEVEL``
+     - RO
+     - 0
+     - ``[4:0]`` entries, ``[8]`` overflow
+   * - 0x0018
+     - ``COUNTER_CLEAR``
+     - WO
+     - 
+     - ``[15:0]`` clear every counter of the streams set in the mask
+   * - 0x001C
+     - ``DROPPED``
+     - RO
+     - 0
+     - dropped input packets, saturating
+   * - 0x0020
+     - ``CLASS_COMMIT``
+     - WO
+     - 
+     - ``[1:0]`` class whose shadow copy is committed
+   * - 0x0040 + 4c
+     - ``CLASS_STATUS``
+     - RO
+     - 0x000000F0
+     - ``[0]`` commit busy, ``[1]`` index of the active copy, ``[2]`` active
+       copy valid, ``[7:4]`` result of the last commit, ``[8]`` shadow copy
+       referenced
+
+Per-stream registers
+~~~~~~~~~~~~~~~~~~~~
+
+Stream s has a block at 0x0100 + 0x20 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``ENABLE``
+     - RW
+     - 0
+     - ``[0]`` enable
+   * - 0x04
+     - ``CLASS``
+     - RW
+     - 0
+     - ``[1:0]`` code class
+   * - 0x08
+     - ``WEIGHT``
+     - RW
+     - 1
+     - ``[3:0]`` weight, 1 to 8
+   * - 0x0C
+     - ``CAP``
+     - RW
+     - 200
+     - ``[7:0]`` iteration cap, 1 to 200
+   * - 0x10
+     - ``SOLUTIONS``
+     - RW
+     - 1
+     - ``[2:0]`` S, 1 to 4
+   * - 0x14
+     - ``PERIOD``
+     - RW
+     - 4000
+     - ``[23:0]`` round period in cycles, at least 1
+   * - 0x18
+     - ``SEED``
+     - RW
+     - 0
+     - ``[31:0]`` seed of the gamma hash
+   * - 0x1C
+     - ``SSTATUS``
+     - RO
+     - 0
+     - ``[0]`` enabled, ``[1]`` halted, ``[2]`` window in flight, ``[15:8]``
+       epoch
+
+A value outside the stated range is refused with SLVERR and logged as
+``BAD_VALUE``. Class, weight, cap, S and seed are read by a window at its
+dispatch. The period sets the deadline of windows that become ready after
+the write.
+
+Per-stream counters
+~~~~~~~~~~~~~~~~~~~
+
+Stream s has a block at 0x0400 + 0x20 s of read-only 32-bit counters that
+wrap: ``WINDOWS`` (0x00, committed frames), ``ITERATIONS`` (0x04, complete
+iterations executed for the stream), ``PREEMPTIONS`` (0x08), ``MISSES``
+(0x0C, windows committed late) and ``UNCONVERGED`` (0x10).
+
+Per-class registers
+~~~~~~~~~~~~~~~~~~~
+
+The host writes the shadow copy of class c through a parameter block at
+0x0800 + 0x40 c and a schedule window at 0x4000 + 0x1000 c. Reads return the
+shadow copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``SIZE``
+     - ``[7:0]`` m, ``[24:16]`` n
+   * - 0x04
+     - ``OFFSET``
+     - ``[3:0]`` check offset
+   * - 0x08
+     - ``GAMMA0``
+     - ``[5:0]`` gamma of leg 0
+   * - 0x0C
+     - ``LEGLEN``
+     - ``[6:0]`` leg length, 8 to 64
+   * - 0x10 + 4i
+     - ``PRIOR`` i = 0..3
+     - write: binary32 probability; read: ``[8:0]`` converted prior
+   * - 0x20 + 4i
+     - ``GAMMA_TABLE`` i = 0..3
+     - entry 4i + j in ``[8j+5:8j]``
+   * - schedule window 0x20 b + 4 j
+     - row b = 0..35, word j = 0..7
+     - bits ``[32j+31:32j]`` of schedule row b
+
+A write to a shadow copy that a window still references is refused and
+logged as ``COPY_BUSY``. A prior that is NaN, negative or above 1.0 is
+refused and logged as ``PRIOR_INVALID``.
+
+Committing a class
+~~~~~~~~~~~~~~~~~~
+
+Writing c to ``CLASS_COMMIT`` starts the commit check of class c's shadow
+copy, and ``CLASS_STATUS[c].busy`` is set until it ends. If the check passes
+the shadow copy becomes active and the old active copy becomes the shadow.
+Otherwise the copies keep their roles, the result code says why, and
+``COMMIT_REFUSED`` is logged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - 0
+     - committed
+   * - 1
+     - two ports select one bank in one variable cycle
+   * - 2
+     - a lane above 5 or an address above 23
+   * - 3
+     - a word of slots 0 to 5 is covered other than exactly once
+   * - 4
+     - the graph (m, n, schedule or types) differs from the active copy's and
+       an enabled stream selects the class
+   * - 5
+     - m or n out of range (see the architecture's code sizes)
+   * - 15
+     - no commit since reset
+
+A commit request while a commit is busy is refused with SLVERR.
+
+Errors
+------
+
+Every error pushes one entry into a 16-entry log and sets
+``IRQ_STATUS.ERROR``. A push into a full log is dropped and sets the
+overflow flag and ``IRQ_STATUS.LOG_OVERFLOW``. Reading ``ERRLOG`` pops the
+oldest entry; on an empty log it returns 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Raised by
+   * - 1
+     - ``BAD_TDEST``
+     - input packet, see above
+   * - 2
+     - ``BAD_LENGTH``
+     - input packet
+   * - 3
+     - ``RING_FULL``
+     - input packet
+   * - 4
+     - ``GAP``
+     - input packet accepted with missing rounds
+   * - 5
+     - ``SYNC_LOST``
+     - input packet, the stream halts
+   * - 6
+     - ``DISABLED``
+     - input packet for a disabled stream
+   * - 7
+     - ``HALTED``
+     - input packet for a halted stream
+   * - 8
+     - ``CLASS_REFUSED``
+     - ``CLASS`` write to a class of another graph while enabled, or to a class
+       with no valid active copy
+   * - 9
+     - ``COPY_BUSY``
+     - write to a referenced shadow copy
+   * - 10
+     - ``PRIOR_INVALID``
+     - prior write
+   * - 11
+     - ``COMMIT_REFUSED``
+     - commit check (detail: result code)
+   * - 12
+     - ``TAG_MISMATCH``
+     - a memory access whose stream tag differs from the owner of the region;
+       the access is suppressed and the window aborted without a frame
+   * - 13
+     - ``INTEGRITY``
+     - an invalid message or prior tag in an engine; the window is aborted
+       without a frame
+   * - 14
+     - ``ENABLE_REFUSED``
+     - enable of a stream whose old window is not yet retired, or whose class
+       has no valid active copy
+   * - 15
+     - ``DEADLINE``
+     - a window committed after its deadline
+   * - 16
+     - ``BAD_VALUE``
+     - register value out of range
+
+Streams
+-------
+
+Writing 1 to ``ENABLE`` of a disabled stream advances its epoch, clears its
+ring, previous syndrome, carry and sequence, and enables it. Writing 0
+disables it at once: its input is dropped and its window is retired, a
+running one at its next iteration boundary and a waiting one at once.
+Frames already in the output buffer still leave. An enable is refused until
+the old window is retired (``SSTATUS.active`` reads 0).
+
+While a stream is enabled, its class may change only to a class whose active
+copy has the same graph, and the change applies from the next window
+dispatch. A class change to another graph goes through disable and enable.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - host write to a class copy while a window references it
+     - refused with SLVERR (``COPY_BUSY``); the window keeps the copy it had
+       at dispatch
+   * - commit of a class while an engine loads that class
+     - the load completes from the copy it latched at dispatch; the commit
+       applies from the next dispatch. A commit and a dispatch in one cycle:
+       the dispatch takes the copy that was active before the commit
+   * - disable in the middle of a window
+     - the window is retired without a frame as above
+   * - enable while the old window is in flight
+     - refused (``ENABLE_REFUSED``)
+   * - counter read while it increments
+     - the read returns the value before that cycle's increment, and the
+       increment is kept
+   * - counter clear while it increments
+     - the counter holds that cycle's increment after the clear
+   * - error log push and pop in one cycle
+     - both take effect; a push into a full log with a pop in the same cycle
+       is kept
+   * - two engines finishing in one cycle
+     - both frames are committed; their order is free
+   * - ingest and an engine load on the syndrome SRAM
+     - served round robin; a load reads only complete rounds, so the order
+       does not change any result
+   * - two errors in one cycle
+     - both are logged, in an order that is free
