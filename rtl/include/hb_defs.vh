@@ -1,7 +1,5 @@
 // Humpback-BP shared sizes, formats and encodings
-`ifndef HB_DEFS_VH
-`define HB_DEFS_VH
-
+// Included inside every module body, so it has no include guard.
 // block sizes
 localparam integer HB_NUM_STREAMS = 16;
 localparam integer HB_STREAM_W = 4;
@@ -244,4 +242,3 @@ localparam integer HB_IRQ_UNCONV = 3;
 localparam integer HB_IRQ_INTEGRITY = 4;
 localparam integer HB_IRQ_LOG_OVERFLOW = 5;
 
-`endif

@@ -1,7 +1,5 @@
 // Humpback-BP host register map, byte offsets on AXI4-Lite
-`ifndef HB_REGS_VH
-`define HB_REGS_VH
-
+// Included inside every module body, so it has no include guard.
 localparam integer HB_AXIL_ADDR_W = 16;
 localparam integer HB_AXIL_DATA_W = 32;
 localparam [31:0] HB_ID_VALUE = 32'h4842_5031;
@@ -84,4 +82,3 @@ localparam [15:0] HB_REG_SCHED_BASE = 16'h4000;
 localparam [15:0] HB_REG_SCHED_CLASS_STRIDE = 16'h1000;
 localparam [15:0] HB_REG_SCHED_ROW_STRIDE = 16'h0020;
 
-`endif
