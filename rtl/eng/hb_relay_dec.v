@@ -1,0 +1,169 @@
+// Decision memory: four regions of 36 words in two 256x48 RAMs, positions 0-5
+// in u_dec0 and 6-11 in u_dec1, region r word b at address 64r+b. Each region
+// plays one role (scratch of even passes, scratch of odd passes, best solution,
+// best unconverged) and a promotion swaps two roles without moving data.
+module hb_relay_dec (
+    input wire clk,
+    input wire rst_n,
+
+    // decisions of the pass in flight
+    input wire        rly_pass_active,
+    input wire        rly_pass_parity,
+    input wire        vnu_out_valid,
+    input wire [ 5:0] vnu_out_b,
+    input wire [95:0] vnu_out_dec,
+
+    // promotion of the scanned pass
+    input wire rly_promote_sol,
+    input wire rly_promote_unc,
+    input wire rly_have_sol,
+
+    // access port, open only while the engine is not running
+    input  wire        rly_acc_rd_open,
+    input  wire        rly_acc_wr_open,
+    input  wire        acc_wr_valid,
+    input  wire        acc_rd_valid,
+    input  wire [10:0] acc_addr,
+    input  wire [47:0] rly_acc_wdata,
+    output wire [63:0] rly_dec_rdata
+);
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hb_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer HalfW = HB_DEC_W / 2;
+  localparam integer RamWords = 256;
+  localparam integer RamAddrW = 8;
+  localparam integer RegionW = 2;
+  localparam integer WindowW = 7;
+  localparam integer WindowWords = 2 * HB_VAR_CYCLES;
+
+  // region of each role
+  reg  [RegionW-1:0] rly_region_even;
+  reg  [RegionW-1:0] rly_region_odd;
+  reg  [RegionW-1:0] rly_region_sol;
+  reg  [RegionW-1:0] rly_region_unc;
+
+  wire [RegionW-1:0] rly_region_pass = rly_pass_parity ? rly_region_odd : rly_region_even;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rly_region_even <= 2'd0;
+      rly_region_odd  <= 2'd1;
+      rly_region_sol  <= 2'd2;
+      rly_region_unc  <= 2'd3;
+    end else if (rly_promote_sol) begin
+      rly_region_sol <= rly_region_pass;
+      if (rly_pass_parity) begin
+        rly_region_odd <= rly_region_sol;
+      end else begin
+        rly_region_even <= rly_region_sol;
+      end
+    end else if (rly_promote_unc) begin
+      rly_region_unc <= rly_region_pass;
+      if (rly_pass_parity) begin
+        rly_region_odd <= rly_region_unc;
+      end else begin
+        rly_region_even <= rly_region_unc;
+      end
+    end
+  end
+
+  // access decode: best solution, best unconverged, committed
+  wire [WindowW-1:0] rly_acc_offset = acc_addr[WindowW-1:0];
+  wire rly_acc_in_window = rly_acc_offset < WindowWords[WindowW-1:0];
+  wire rly_acc_sol = acc_addr[HB_EACC_ADDR_W-1:WindowW] == HB_EA_DEC_SOL[HB_EACC_ADDR_W-1:WindowW];
+  wire rly_acc_unc = acc_addr[HB_EACC_ADDR_W-1:WindowW] == HB_EA_DEC_UNC[HB_EACC_ADDR_W-1:WindowW];
+  wire rly_acc_commit = acc_addr[HB_EACC_ADDR_W-1:WindowW]
+                        == HB_EA_COMMIT[HB_EACC_ADDR_W-1:WindowW];
+  wire rly_acc_use_unc = rly_acc_unc | (rly_acc_commit & ~rly_have_sol);
+  wire [RegionW-1:0] rly_acc_region = rly_acc_use_unc ? rly_region_unc : rly_region_sol;
+  wire rly_acc_half = rly_acc_offset[0];
+  wire [HB_VCYC_W-1:0] rly_acc_word = rly_acc_offset[WindowW-1:1];
+
+  wire rly_acc_rd = acc_rd_valid & rly_acc_rd_open & rly_acc_in_window
+                    & (rly_acc_sol | rly_acc_unc | rly_acc_commit);
+  wire rly_acc_wr = acc_wr_valid & rly_acc_wr_open & rly_acc_in_window
+                    & (rly_acc_sol | rly_acc_unc);
+
+  // RAM port: the pass writes while running, the access port otherwise
+  wire rly_pass_wr = vnu_out_valid & rly_pass_active;
+  wire [RamAddrW-1:0] rly_ram_addr = rly_pass_wr ? {rly_region_pass, vnu_out_b}
+                                                 : {rly_acc_region, rly_acc_word};
+  wire rly_ram_en0 = rly_pass_wr | ((rly_acc_rd | rly_acc_wr) & ~rly_acc_half);
+  wire rly_ram_en1 = rly_pass_wr | ((rly_acc_rd | rly_acc_wr) & rly_acc_half);
+  wire rly_ram_we = rly_pass_wr | rly_acc_wr;
+  wire [HalfW-1:0] rly_ram_wdata0 = rly_pass_wr ? vnu_out_dec[HalfW-1:0] : rly_acc_wdata;
+  wire [HalfW-1:0] rly_ram_wdata1 = rly_pass_wr ? vnu_out_dec[HB_DEC_W-1:HalfW] : rly_acc_wdata;
+  wire [HalfW-1:0] rly_ram_rdata0;
+  wire [HalfW-1:0] rly_ram_rdata1;
+
+  hb_ram_1p #(
+      .WORDS (RamWords),
+      .WIDTH (HalfW),
+      .ADDR_W(RamAddrW)
+  ) u_dec0 (
+      .clk      (clk),
+      .ram_en   (rly_ram_en0),
+      .ram_we   (rly_ram_we),
+      .ram_addr (rly_ram_addr),
+      .ram_wdata(rly_ram_wdata0),
+      .ram_bmask({HalfW{1'b1}}),
+      .ram_rdata(rly_ram_rdata0)
+  );
+
+  hb_ram_1p #(
+      .WORDS (RamWords),
+      .WIDTH (HalfW),
+      .ADDR_W(RamAddrW)
+  ) u_dec1 (
+      .clk      (clk),
+      .ram_en   (rly_ram_en1),
+      .ram_we   (rly_ram_we),
+      .ram_addr (rly_ram_addr),
+      .ram_wdata(rly_ram_wdata1),
+      .ram_bmask({HalfW{1'b1}}),
+      .ram_rdata(rly_ram_rdata1)
+  );
+
+  // read pipeline: RAM, register, select
+  reg                 rly_rd_valid_s1;
+  reg                 rly_rd_half_s1;
+  reg                 rly_rd_valid_s2;
+  reg                 rly_rd_half_s2;
+  reg [    HalfW-1:0] rly_rd_data0_s2;
+  reg [    HalfW-1:0] rly_rd_data1_s2;
+  reg [HB_WORD_W-1:0] rly_rd_data_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rly_rd_valid_s1 <= 1'b0;
+      rly_rd_half_s1  <= 1'b0;
+      rly_rd_valid_s2 <= 1'b0;
+      rly_rd_half_s2  <= 1'b0;
+      rly_rd_data_s3  <= {HB_WORD_W{1'b0}};
+    end else begin
+      rly_rd_valid_s1 <= rly_acc_rd;
+      rly_rd_half_s1  <= rly_acc_half;
+      rly_rd_valid_s2 <= rly_rd_valid_s1;
+      rly_rd_half_s2  <= rly_rd_half_s1;
+      if (rly_rd_valid_s2) begin
+        rly_rd_data_s3 <= {
+          {(HB_WORD_W - HalfW) {1'b0}}, rly_rd_half_s2 ? rly_rd_data1_s2 : rly_rd_data0_s2
+        };
+      end else begin
+        rly_rd_data_s3 <= {HB_WORD_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rly_rd_valid_s1) begin
+      rly_rd_data0_s2 <= rly_ram_rdata0;
+      rly_rd_data1_s2 <= rly_ram_rdata1;
+    end
+  end
+
+  assign rly_dec_rdata = rly_rd_data_s3;
+
+endmodule
