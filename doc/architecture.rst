@@ -355,8 +355,9 @@ XORs the variable's 8 decision bits into one of two parity accumulators, at
 the (lane, address) of the check the edge belongs to. Passes alternate
 between the two scratch regions and accumulators. An accumulator is preset
 to the syndrome. The weight of the decision, the sum of |L0| over flipped
-variables (with 64 for an infinite L0 and 0 for the zero tag), and a flag
-that any variable is flipped, are accumulated during the pass.
+variables (with 64 for an infinite L0 and 0 for the zero tag, and L0 taken
+after the erasure replacement), and a flag that any variable is flipped, are
+accumulated during the pass.
 
 During the next phase (a check phase, or the next leg's initial pass) the
 relay scans that accumulator, one address of 48 bits per cycle, counts the
@@ -391,7 +392,9 @@ counted against the cap. An iteration is complete when its variable phase
 has written its last word, and the iteration count of a window is the number
 of complete iterations over all legs when the window ends. A phase that runs
 beside a scan which ends the window or the leg is abandoned and not counted.
-A leg length L means L iterations after the leg's initial pass. The rows
+A leg length L means L iterations after the leg's initial pass. The legs
+count of a window is the number of legs whose initial pass was completed, so
+an initial pass abandoned because the window ended is not counted. The rows
 above apply to the scan of each pass in turn, so a solution found on the last
 iteration of a leg or at the cap is kept. A window whose leg-0 initial pass
 is all zero and satisfies the syndrome ends with an iteration count of 0.

@@ -162,9 +162,11 @@ modulo 65,536. Let g be the received number minus the expected one, modulo
      - ``RING_FULL``
 
 The stream field of every log entry is the header's stream. A dropped packet
-also counts in the ``DROPPED`` register. The checks of one packet are
-applied in the order of the table from the bottom up: a bad TDEST or length
-is reported before the stream's state is looked at.
+also counts in the ``DROPPED`` register. One packet gives at most one entry,
+for the first case that applies in this order: bad length, bad TDEST,
+disabled, halted, sync lost, ring full, gap. The detail of ``BAD_LENGTH``
+counts the beats from the header to the beat with ``s_axis_tlast``, both
+included.
 
 ``s_axis_tready`` never depends on the state of a stream. It may be low in a
 cycle in which the syndrome SRAM serves an engine load, and an input beat
@@ -454,7 +456,13 @@ Errors
 ------
 
 Every error pushes one entry into a 16-entry log and sets
-``IRQ_STATUS.ERROR``. A push into a full log is dropped and sets the
+``IRQ_STATUS.ERROR``. For the errors of a class (``COPY_BUSY``,
+``PRIOR_INVALID``, ``COMMIT_REFUSED``) the stream field holds the class, and
+for a refused register write (``BAD_VALUE``, ``CLASS_REFUSED``,
+``ENABLE_REFUSED``) it holds the stream of the register, or 0 for a global
+one. Every refused write also returns SLVERR. A window committed with the
+unconverged flag sets ``IRQ_STATUS.UNCONV``, and one committed late sets
+``IRQ_STATUS.DEADLINE``. A push into a full log is dropped and sets the
 overflow flag and ``IRQ_STATUS.LOG_OVERFLOW``. Reading ``ERRLOG`` pops the
 oldest entry; on an empty log it returns 0.
 

@@ -1,0 +1,452 @@
+"""Top-level scenarios: host programming, rounds, expected frames and error-log entries."""
+
+import numpy as np
+
+import hb_codes as hc
+import hb_engine as he
+import hb_formats as fmt
+import hb_gf2
+import hb_sched_model as sm
+import hb_stream as hs
+
+# host register map
+REG_ID = 0x0000
+REG_IRQ_STATUS = 0x0008
+REG_ERRLOG_LEVEL = 0x0014
+REG_DROPPED = 0x001C
+REG_CLASS_COMMIT = 0x0020
+REG_CLASS_STATUS = 0x0040
+REG_STREAM_BASE = 0x0100
+REG_COUNT_BASE = 0x0400
+REG_CLASS_BASE = 0x0800
+REG_SCHED_BASE = 0x4000
+ID_VALUE = 0x48425031
+
+SREG_ENABLE = 0x00
+SREG_CLASS = 0x04
+SREG_WEIGHT = 0x08
+SREG_CAP = 0x0C
+SREG_SOLUTIONS = 0x10
+SREG_PERIOD = 0x14
+SREG_SEED = 0x18
+SREG_STATUS = 0x1C
+
+CREG_WINDOWS = 0x00
+CREG_ITERATIONS = 0x04
+CREG_UNCONVERGED = 0x10
+
+KREG_SIZE = 0x00
+KREG_OFFSET = 0x04
+KREG_GAMMA0 = 0x08
+KREG_LEGLEN = 0x0C
+KREG_PRIOR = 0x10
+KREG_GAMMA_TABLE = 0x20
+
+IRQ_ERROR = 1 << 0
+IRQ_SYNC_LOST = 1 << 1
+IRQ_UNCONV = 1 << 3
+IRQ_INTEGRITY = 1 << 4
+IRQ_LOG_OVERFLOW = 1 << 5
+IRQ_CHECKED = IRQ_ERROR | IRQ_SYNC_LOST | IRQ_UNCONV | IRQ_INTEGRITY | IRQ_LOG_OVERFLOW
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
+
+MAX_PERIOD = (1 << 24) - 1
+COMMIT_WAIT = 1000
+HOST_ACCESS_CYCLES = 12
+MAX_LOG = 16
+
+
+class ScenarioError(RuntimeError):
+    pass
+
+
+def stream_reg(stream, offset):
+    return REG_STREAM_BASE + 0x20 * stream + offset
+
+
+def count_reg(stream, offset):
+    return REG_COUNT_BASE + 0x20 * stream + offset
+
+
+def class_reg(cls, offset):
+    return REG_CLASS_BASE + 0x40 * cls + offset
+
+
+def sched_reg(cls, b, j):
+    return REG_SCHED_BASE + 0x1000 * cls + 0x20 * b + 4 * j
+
+
+class Host:
+    """Host records in file order, with a rough count of the cycles they take."""
+
+    def __init__(self):
+        self.lines = []
+        self.cycles = 0
+
+    def write(self, addr, data, resp=RESP_OKAY):
+        self.lines.append(f"REG_W {addr:04X} {data & 0xFFFFFFFF:08X} {resp}")
+        self.cycles += HOST_ACCESS_CYCLES
+
+    def read(self, addr, data, mask=0xFFFFFFFF, resp=RESP_OKAY):
+        self.lines.append(f"REG_R {addr:04X} {data & mask:08X} {mask:08X} {resp}")
+        self.cycles += HOST_ACCESS_CYCLES
+
+    def wait(self, cycles):
+        self.lines.append(f"WAIT {cycles}")
+        self.cycles += cycles
+
+    def comment(self, text):
+        self.lines.append(f"# {text}")
+
+
+class ClassTables:
+    """The host's view of the four class copies."""
+
+    def __init__(self):
+        self.active_index = [0] * 4
+        self.valid = [False] * 4
+        self.active = [None] * 4     # CodeClass of the active copy
+        self.shadow = [None] * 4     # what was last written into the shadow copy
+
+    def status(self, cls, result, shadow_referenced=False):
+        return ((self.active_index[cls] << 1) | (int(self.valid[cls]) << 2) | (result << 4)
+                | (int(shadow_referenced) << 8))
+
+
+def prior_bits(value):
+    if isinstance(value, str):
+        return int(value, 16)
+    return fmt.float_to_bits(value)
+
+
+def class_params(spec):
+    priors = [fmt.prior_from_bits(prior_bits(p)) for p in spec["priors"]]
+    return he.ClassParams(priors, spec.get("offset", 0), spec.get("gamma0", 0),
+                          list(spec.get("gamma_table", [0] * 16)), spec.get("leglen", 8))
+
+
+def write_params(host, cls, spec, params):
+    host.write(class_reg(cls, KREG_OFFSET), params.offset)
+    host.write(class_reg(cls, KREG_GAMMA0), fmt.gamma_encode(params.gamma0))
+    host.write(class_reg(cls, KREG_LEGLEN), params.leglen)
+    for i, p in enumerate(spec["priors"]):
+        host.write(class_reg(cls, KREG_PRIOR + 4 * i), prior_bits(p))
+    for i in range(4):
+        word = 0
+        for j in range(4):
+            word |= fmt.gamma_encode(params.gamma_table[4 * i + j]) << (8 * j)
+        host.write(class_reg(cls, KREG_GAMMA_TABLE + 4 * i), word)
+    for i, prior in enumerate(params.priors):
+        host.read(class_reg(cls, KREG_PRIOR + 4 * i), prior, 0x1FF)
+
+
+def write_graph(host, cls, code_class=None, rows=None, n=None, m=None, size=True):
+    rows = code_class.schedule.rows if rows is None else rows
+    n = code_class.n if n is None else n
+    m = code_class.m if m is None else m
+    if size:
+        host.write(class_reg(cls, KREG_SIZE), m | (n << 16))
+    for b, row in enumerate(rows):
+        for j in range(8):
+            host.write(sched_reg(cls, b, j), (row >> (32 * j)) & 0xFFFFFFFF)
+
+
+def commit(host, tables, cls, result, shadow_referenced=False):
+    host.write(REG_CLASS_COMMIT, cls)
+    host.wait(COMMIT_WAIT)
+    if result == hc.COMMIT_OK:
+        tables.active_index[cls] ^= 1
+        tables.valid[cls] = True
+        tables.active[cls], tables.shadow[cls] = tables.shadow[cls], tables.active[cls]
+    host.read(REG_CLASS_STATUS + 4 * cls, tables.status(cls, result, shadow_referenced), 0x1F7)
+
+
+def program_class(host, tables, cls, spec):
+    code = hc.make_code(spec["code"], spec.get("basis", "X"))
+    params = class_params(spec)
+    code_class = hs.make_class(code, params)
+    host.comment(f"class {cls}: {code.name} basis {code.basis}")
+    host.write(class_reg(cls, KREG_SIZE), code.m | (code.n << 16))
+    write_params(host, cls, spec, params)
+    write_graph(host, cls, code_class, size=False)
+    tables.shadow[cls] = code_class
+    commit(host, tables, cls, hc.COMMIT_OK)
+    return code_class
+
+
+def configure_stream(host, stream, spec, period_reg):
+    host.write(stream_reg(stream, SREG_CLASS), spec["class"])
+    host.write(stream_reg(stream, SREG_CAP), spec.get("cap", 200))
+    host.write(stream_reg(stream, SREG_SOLUTIONS), spec.get("solutions", 1))
+    host.write(stream_reg(stream, SREG_SEED), spec.get("seed", 0))
+    host.write(stream_reg(stream, SREG_WEIGHT), spec.get("weight", 1))
+    host.write(stream_reg(stream, SREG_PERIOD), period_reg)
+
+
+def enable_stream(host, stream, model):
+    host.write(stream_reg(stream, SREG_ENABLE), 1)
+    host.read(stream_reg(stream, SREG_STATUS), 1 | (model.epoch << 8), 0xFF03)
+
+
+def round_line(stream, seq, drop, packet):
+    beats = " ".join(f"{tdest:X}:{data:016X}" for tdest, data in packet.beats)
+    return f"ROUND {stream} {seq} {int(drop)} {len(packet.beats)} {packet.tlast} {beats}"
+
+
+def packet_line(cycle, packet):
+    beats = " ".join(f"{tdest:X}:{data:016X}" for tdest, data in packet.beats)
+    return f"PKT {cycle} {len(packet.beats)} {packet.tlast} {beats}"
+
+
+def frame_line(frame):
+    beats = " ".join(f"{beat:016X}" for beat in frame.beats)
+    return f"FRAME {frame.stream} {len(frame.beats)} {beats}"
+
+
+def err_line(entry):
+    code, stream, detail = entry
+    text = "*" if detail is None else f"{detail & 0xFFFF:04X}"
+    return f"ERR {code} {stream} {text}"
+
+
+def verify_frame(frame, code_class):
+    """A converged frame must reproduce its committed events."""
+    if frame.result.unconverged:
+        return
+    h = code_class.code.h()
+    if not hb_gf2.reproduces_events(h, frame.data_correction, frame.meas_flips, frame.carry_in,
+                                    frame.events):
+        raise ScenarioError(f"stream {frame.stream} window {frame.wseq}: converged frame does "
+                            "not reproduce its events")
+
+
+class StreamPlan:
+    """One stream's rounds through the model: packets, drops, frames and log entries."""
+
+    def __init__(self, stream, spec, code_class):
+        self.stream = stream
+        self.spec = spec
+        self.code_class = code_class
+        self.model = hs.StreamModel(stream, code_class.m)
+        self.model.enable()
+        self.run = hs.StreamRun(stream, code_class, spec["rounds"], spec.get("p", 0.0),
+                                spec.get("q", spec.get("p", 0.0)), spec.get("noise_seed", stream),
+                                spec.get("first_seq", 0), set(spec.get("drops", []))).generate()
+        self.frames = []
+        self.errors = []
+        self.jobs = []
+
+    def play(self):
+        """Feed every round and decode the windows as they become ready."""
+        for r, seq, drop, packet in self.run.packets():
+            if drop:
+                continue
+            self.errors += self.model.accept(packet)
+            for window in self.model.ready_windows():
+                code_class = self.code_class
+                frame = hs.decode_window(self.model, window, code_class, self.spec.get("seed", 0),
+                                         self.spec.get("solutions", 1), self.spec.get("cap", 200),
+                                         0)
+                verify_frame(frame, code_class)
+                self.frames.append(frame)
+        return self
+
+    def round_lines(self):
+        return [round_line(self.stream, seq, drop, packet)
+                for _, seq, drop, packet in self.run.packets()]
+
+
+def choose_period(plans, jitter_fraction=0.05, margin=1.5):
+    """Smallest round period that keeps every ring at 12 rounds or fewer and each window on time."""
+    candidates = [600, 800, 1000, 1200, 1500, 2000, 2500, 3000, 4000, 5000, 6000, 8000, 10000,
+                  12000, 16000, 20000]
+    for period in candidates:
+        jitter = int(period * jitter_fraction)
+        jobs = []
+        arrivals = {}
+        for plan in plans:
+            times = [(r + 1) * (period + jitter) for r in range(plan.spec["rounds"])]
+            arrivals[plan.stream] = times
+            for frame in plan.frames:
+                ready = times[4 * frame.wseq + 7]
+                cost = int(margin * sm.window_cycles(frame.result.iterations, frame.result.legs))
+                jobs.append(sm.WindowJob(plan.stream, frame.wseq, ready, cost,
+                                         frame.result.iterations, period))
+        run = sm.simulate(jobs)
+        by_stream = {}
+        for job in jobs:
+            by_stream.setdefault(job.stream, []).append(job)
+        # rounds that come early against windows that finish late
+        early = {s: [(r + 1) * (period - jitter) for r in range(len(times))]
+                 for s, times in arrivals.items()}
+        peaks = sm.ring_peak(by_stream, early)
+        if max(peaks.values(), default=0) <= 12 and not run.late():
+            end = max((job.finish for job in jobs), default=0)
+            last_round = max(max(t) for t in arrivals.values())
+            return period, jitter, max(end, last_round)
+    raise ScenarioError("no round period keeps the rings from filling")
+
+
+def final_reads(host, plans, errors, irq):
+    for plan in plans:
+        iterations = sum(frame.result.iterations for frame in plan.frames)
+        unconverged = sum(int(frame.result.unconverged) for frame in plan.frames)
+        host.read(count_reg(plan.stream, CREG_WINDOWS), len(plan.frames))
+        host.read(count_reg(plan.stream, CREG_ITERATIONS), iterations)
+        host.read(count_reg(plan.stream, CREG_UNCONVERGED), unconverged)
+    host.read(REG_ERRLOG_LEVEL, min(len(errors), MAX_LOG) | (int(len(errors) > MAX_LOG) << 8),
+              0x11F)
+    host.read(REG_IRQ_STATUS, irq, IRQ_CHECKED)
+
+
+def irq_expected(errors, frames):
+    irq = 0
+    if errors:
+        irq |= IRQ_ERROR
+    if any(code == hs.ERR_SYNC_LOST for code, _, _ in errors):
+        irq |= IRQ_SYNC_LOST
+    if any(frame.result.unconverged for frame in frames):
+        irq |= IRQ_UNCONV
+    return irq
+
+
+# scenarios
+
+def scenario_streams(spec):
+    """Classes, streams with noise and drops, played at a period the model finds safe."""
+    host = Host()
+    tables = ClassTables()
+    host.read(REG_ID, ID_VALUE)
+    classes = {}
+    for cspec in spec["classes"]:
+        classes[cspec["class"]] = program_class(host, tables, cspec["class"], cspec)
+
+    plans = []
+    for sspec in spec["streams"]:
+        plan = StreamPlan(sspec["stream"], sspec, classes[sspec["class"]]).play()
+        plans.append(plan)
+    if spec.get("require_drops") and not any(plan.run.drops for plan in plans):
+        raise ScenarioError("scenario asks for drops but has none")
+
+    period, jitter, end = choose_period(plans)
+    for plan in plans:
+        configure_stream(host, plan.stream, plan.spec, spec.get("period_register", MAX_PERIOD))
+    for plan in plans:
+        enable_stream(host, plan.stream, plan.model)
+
+    errors = [e for plan in plans for e in plan.errors]
+    frames = [f for plan in plans for f in plan.frames]
+    if len(errors) > MAX_LOG:
+        raise ScenarioError("more log entries than the log holds")
+
+    lines = [f"# {spec.get('title', 'top-level scenario')}"] + host.lines
+    for plan in plans:
+        lines.append(f"TIMING {plan.stream} {period} {jitter}")
+    for plan in plans:
+        lines += plan.round_lines()
+
+    tail = Host()
+    settle = end + 20000
+    tail.wait(settle)
+    final_reads(tail, plans, errors, irq_expected(errors, frames))
+    lines += tail.lines
+    for frame in frames:
+        lines.append(frame_line(frame))
+    lines += [err_line(e) for e in errors]
+    lines.append(f"DONE_AFTER {host.cycles + tail.cycles + 2000}")
+
+    summary = [f"period {period} jitter {jitter}, {len(frames)} frames, {len(errors)} log entries"]
+    for plan in plans:
+        its = [f.result.iterations for f in plan.frames]
+        unc = sum(int(f.result.unconverged) for f in plan.frames)
+        summary.append(f"stream {plan.stream} class {plan.spec['class']}: {len(plan.frames)} "
+                       f"frames, iterations {its}, unconverged {unc}")
+    return lines, summary, frames
+
+
+SCENARIOS = {
+    "streams": scenario_streams,
+}
+
+
+def run_scenario(scenario):
+    import hb_top_special  # noqa: F401  (registers the special scenarios)
+    kind = scenario.get("scenario", "streams")
+    if kind not in SCENARIOS:
+        raise ScenarioError(f"unknown scenario {kind}")
+    return SCENARIOS[kind](scenario)
+
+
+def write_tvec(scenario, out):
+    lines, summary, _ = run_scenario(scenario)
+    out.write_text("\n".join(lines) + "\n")
+    return summary
+
+
+def read_frames(path):
+    """FRAME records of a file, per stream in file order."""
+    frames = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0] != "FRAME":
+            continue
+        stream, count = int(fields[1]), int(fields[2])
+        beats = [int(word, 16) for word in fields[3:3 + count]]
+        if len(beats) != count:
+            raise ScenarioError(f"short FRAME record: {line[:60]}")
+        frames.setdefault(stream, []).append(beats)
+    return frames
+
+
+def unpack_frame(beats, n, m):
+    """Data corrections [qubit, round] and measurement flips [check, round] of a frame."""
+    data_beats, meas_beats = hs.beats_for(n), hs.beats_for(m)
+    data = np.zeros((n, hs.COMMIT_ROUNDS), dtype=np.uint8)
+    meas = np.zeros((m, hs.COMMIT_ROUNDS), dtype=np.uint8)
+    index = 1
+    for t in range(hs.COMMIT_ROUNDS):
+        for target, beats_per_round, size in ((data, data_beats, n), (meas, meas_beats, m)):
+            for w in range(beats_per_round):
+                word = beats[index]
+                index += 1
+                for i in range(64):
+                    if 64 * w + i < size:
+                        target[64 * w + i, t] = (word >> i) & 1
+    return data, meas
+
+
+def check_received(scenario, path):
+    """GF(2) check of received frames against the scenario's own events.
+
+    Each converged frame must reproduce its window's events, with the carry
+    taken from the previous received frame of its stream.
+    """
+    _, _, expected = run_scenario(scenario)
+    received = read_frames(path)
+    problems = []
+    checked = 0
+    by_stream = {}
+    for frame in expected:
+        by_stream.setdefault(frame.stream, []).append(frame)
+    for stream, frames in by_stream.items():
+        got = received.get(stream, [])
+        if len(got) != len(frames):
+            problems.append(f"stream {stream}: {len(got)} frames received, {len(frames)} expected")
+        carry = np.zeros(frames[0].code_class.m, dtype=np.uint8)
+        for model_frame, beats in zip(frames, got):
+            code_class = model_frame.code_class
+            data, meas = unpack_frame(beats, code_class.n, code_class.m)
+            unconverged = (beats[0] >> 48) & 1
+            wseq = (beats[0] >> 16) & 0xFFFF
+            if wseq != model_frame.wseq:
+                problems.append(f"stream {stream}: window {wseq} where {model_frame.wseq} was due")
+            if not unconverged:
+                if not hb_gf2.reproduces_events(code_class.code.h(), data, meas, carry,
+                                                model_frame.events):
+                    problems.append(f"stream {stream} window {wseq}: corrections do not "
+                                    "reproduce the events")
+                checked += 1
+            carry = meas[:, hs.COMMIT_ROUNDS - 1].copy()
+    return checked, problems

@@ -1,0 +1,229 @@
+#!/usr/bin/env python3
+"""Write engine (.evec) and top-level (.tvec) vectors from a scenario file."""
+
+import argparse
+import json
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import hb_codes as hc  # noqa: E402
+import hb_engine as he  # noqa: E402
+import hb_formats as fmt  # noqa: E402
+from hb_noise import window_events  # noqa: E402
+
+DEFAULT_CLASS = {
+    "priors": [0.01, 0.01, 0.0, 0.0],
+    "offset": 0,
+    "gamma0": 0,
+    "gamma_table": [0] * 16,
+    "leglen": 8,
+}
+
+DEFAULT_WINDOW = {
+    "stream": 0,
+    "epoch": 1,
+    "wseq": 0,
+    "cap": 200,
+    "solutions": 1,
+    "copy": 0,
+    "seed": 0,
+    "erase": 0,
+}
+
+
+class CaseError(RuntimeError):
+    pass
+
+
+def merged(defaults, *overrides):
+    out = dict(defaults)
+    for extra in overrides:
+        out.update(extra or {})
+    return out
+
+
+def class_params(spec):
+    priors = []
+    for p in spec["priors"]:
+        bits = p if isinstance(p, str) else fmt.float_to_bits(p)
+        priors.append(fmt.prior_from_bits(int(bits, 16) if isinstance(bits, str) else bits))
+    return he.ClassParams(priors, spec["offset"], spec["gamma0"], list(spec["gamma_table"]),
+                          spec["leglen"])
+
+
+def engine_syndrome(case, code):
+    """Syndrome [check, round] in engine numbering, carry folded into round 0."""
+    syndrome = np.zeros((hc.MAX_CHECKS, he.ROUNDS), dtype=np.uint8)
+    erase = case["window"].get("erase", 0)
+    if "events" in case:
+        for c, t in case["events"]:
+            syndrome[c, t] ^= 1
+    if "noise" in case:
+        noise = case["noise"]
+        events = window_events(code.h(), noise["p"], noise["q"], noise["seed"], erase)
+        syndrome[:code.m] ^= events
+        carry_p = noise.get("carry", 0.0)
+        if carry_p:
+            rng = np.random.default_rng(noise["seed"] + 1_000_003)
+            carry = (rng.random(code.m) < carry_p).astype(np.uint8)
+            syndrome[:code.m, 0] ^= carry
+    if "carry" in case:
+        for c in case["carry"]:
+            syndrome[c, 0] ^= 1
+    return syndrome
+
+
+def check_expectations(name, expect, result, cls):
+    if not expect:
+        return
+    problems = []
+    if "unconverged" in expect and result.unconverged != expect["unconverged"]:
+        problems.append(f"unconverged is {result.unconverged}")
+    if "zero_exit" in expect and result.zero_exit != expect["zero_exit"]:
+        problems.append(f"zero_exit is {result.zero_exit}")
+    if "iterations" in expect and result.iterations != expect["iterations"]:
+        problems.append(f"iterations is {result.iterations}")
+    if expect.get("iterations_at_cap") and result.iterations != expect["cap"]:
+        problems.append(f"iterations {result.iterations} is not the cap")
+    if "min_legs" in expect and result.legs < expect["min_legs"]:
+        problems.append(f"only {result.legs} legs")
+    if "solutions" in expect and result.solutions != expect["solutions"]:
+        problems.append(f"solutions is {result.solutions}")
+    if expect.get("solution_at_leg_end"):
+        ends = [entry for entry in result.trace
+                if entry[3] == 0 and entry[2] == cls.leglen]
+        if not ends:
+            problems.append("no solution on the last iteration of a leg")
+    if problems:
+        raise CaseError(f"{name}: " + ", ".join(problems))
+
+
+def engine_case(case, defaults):
+    code = hc.make_code(case["code"], case.get("basis", "X"))
+    schedule = hc.build_schedule(code)
+    graph = he.Graph(schedule)
+    cls = class_params(merged(DEFAULT_CLASS, defaults.get("class"), case.get("class")))
+    window_spec = merged(DEFAULT_WINDOW, defaults.get("window"), case.get("window"))
+    case = dict(case, window=window_spec)
+    syndrome = engine_syndrome(case, code)
+    win = he.WindowParams(syndrome, window_spec["erase"], window_spec["stream"],
+                          window_spec["epoch"], window_spec["wseq"], window_spec["cap"],
+                          window_spec["solutions"], window_spec["copy"], window_spec["seed"])
+    snaps = case.get("snapshots")
+    wanted = set(snaps) if snaps else None
+    expect = case.get("expect")
+    result = he.decode(graph, cls, win, snapshot=wanted, trace=bool(expect))
+    if expect:
+        check_expectations(case["name"], dict(expect, cap=win.cap), result, cls)
+
+    lines = [f"CASE {case['name']}"]
+    lines.append(f"# code {code.name} basis {code.basis} n {code.n} m {code.m}")
+    for addr, data in he.access_writes(schedule, cls, win):
+        lines.append(f"W {addr:03X} {data:016X}")
+    lines.append("START")
+    lines.append(f"EXPECT_RESULT {result.iterations} {result.legs} {result.solutions} "
+                 f"{int(result.unconverged)} {int(result.zero_exit)}")
+    for index, word in enumerate(result.committed_words()):
+        lines.append(f"EXPECT_COMMIT {index // 2} {index % 2} {word:012X}")
+    snapshots = sorted(result.snapshots.items(), key=lambda item: (item[0][1], item[0][0]))
+    for (kind, iteration), array in snapshots:
+        if kind in ("c2v", "v2c"):
+            tag = "EXPECT_C2V" if kind == "c2v" else "EXPECT_V2C"
+            for k in range(hc.LANES):
+                for s in range(hc.SLOTS):
+                    for a in range(hc.ADDRESSES):
+                        word = he.bank_word(array[6 * a + k, s, :])
+                        lines.append(f"{tag} {iteration} {k} {s} {a} {word:016X}")
+        else:
+            for lane in range(hc.POSITIONS):
+                for b in range(hc.VAR_CYCLES):
+                    word = he.marg_word(array[b, lane, :])
+                    lines.append(f"EXPECT_MARG {iteration} {lane} {b} {word:016X}")
+    lines.append("END")
+    summary = (f"{case['name']}: iterations {result.iterations} legs {result.legs} "
+               f"solutions {result.solutions} unconverged {int(result.unconverged)} "
+               f"zero {int(result.zero_exit)}")
+    return lines, summary
+
+
+def search_case(case, defaults, tries):
+    """First noise seed from the case's own for which its expectations hold."""
+    start = case["noise"]["seed"]
+    for seed in range(start, start + tries):
+        trial = dict(case, noise=dict(case["noise"], seed=seed), snapshots=None)
+        try:
+            engine_case(trial, defaults)
+        except CaseError:
+            continue
+        return seed
+    raise CaseError(f"{case['name']}: no seed found in {tries} tries")
+
+
+def write_evec(scenario, out):
+    defaults = scenario.get("defaults", {})
+    lines = [f"# {scenario.get('title', 'engine vectors')}"]
+    summaries = []
+    for case in scenario["cases"]:
+        case_lines, summary = engine_case(case, defaults)
+        lines += case_lines
+        summaries.append(summary)
+    out.write_text("\n".join(lines) + "\n")
+    return summaries
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", type=Path)
+    parser.add_argument("-o", "--output", type=Path)
+    parser.add_argument("--check-frames", type=Path, metavar="RECEIVED",
+                        help="GF(2) check of FRAME records received by the testbench")
+    parser.add_argument("-q", "--quiet", action="store_true")
+    parser.add_argument("--search", type=int, default=0, metavar="TRIES",
+                        help="print the first noise seed that meets each case's expectations")
+    args = parser.parse_args(argv)
+
+    start = time.time()
+    scenario = json.loads(args.case.read_text())
+    kind = scenario.get("format", "evec")
+    if args.check_frames:
+        import hb_top_vectors
+        checked, problems = hb_top_vectors.check_received(scenario, args.check_frames)
+        for problem in problems:
+            print(problem)
+        print(f"{checked} converged frames checked, {len(problems)} problems")
+        return 1 if problems else 0
+    if args.output is None:
+        parser.error("-o is required")
+    args.output.parent.mkdir(parents=True, exist_ok=True)
+    if args.search:
+        for case in scenario["cases"]:
+            if case.get("expect") and "noise" in case:
+                seed = search_case(case, scenario.get("defaults", {}), args.search)
+                print(f"{case['name']}: seed {seed}")
+        return 0
+    if kind == "evec":
+        summaries = write_evec(scenario, args.output)
+    elif kind == "tvec":
+        import hb_top_vectors
+        summaries = hb_top_vectors.write_tvec(scenario, args.output)
+    else:
+        raise CaseError(f"unknown format {kind}")
+    if not args.quiet:
+        for line in summaries:
+            print(line)
+        print(f"wrote {args.output} in {time.time() - start:.2f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except Exception as error:  # any failure must stop the flow
+        print(f"hb_vectors: {error}", file=sys.stderr)
+        sys.exit(1)
