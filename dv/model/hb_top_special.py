@@ -3,12 +3,15 @@
 import numpy as np
 
 import hb_codes as hc
+import hb_sched_model as sm
 import hb_stream as hs
 import hb_top_vectors as tv
 from hb_top_vectors import Host, ScenarioError
 
 PACKET_SPACING = 50
 PROGRAM_MARGIN = 10000
+SETTLE_CYCLES = 2000
+WINDOW_MARGIN = 1.5
 
 
 def _frames_lines(frames):
@@ -322,8 +325,141 @@ def scenario_refused_graph(spec):
     return lines, summary, plan.frames
 
 
+def _play_epoch(model, code_class, spec, run, start, lines):
+    """One epoch of a stream as PKT records every period from start.
+
+    Returns the frames, the latest cycle each window can end, and the cycle
+    after the last packet. Every window must end before the next one is
+    ready, so the stream only ever uses the lowest free engine.
+    """
+    period = spec["period"]
+    frames = []
+    ends = []
+    arrivals = []
+    cycle = start
+    for _, _, _, packet in run.packets():
+        lines.append(tv.packet_line(cycle, packet))
+        arrivals.append(cycle)
+        found = model.accept(packet)
+        if found:
+            raise ScenarioError(f"stream {model.stream}: unexpected log entries {found}")
+        for window in model.ready_windows():
+            frame = hs.decode_window(model, window, code_class, spec.get("seed", 0),
+                                     spec.get("solutions", 1), spec.get("cap", 200), 0)
+            tv.verify_frame(frame, code_class)
+            frames.append(frame)
+            cost = sm.window_cycles(frame.result.iterations, frame.result.legs)
+            ends.append(cycle + len(packet.beats) + int(WINDOW_MARGIN * cost))
+        cycle += period
+    for w, end in enumerate(ends):
+        following = hs.COMMIT_ROUNDS * w + hs.ROUNDS + hs.COMMIT_ROUNDS - 1
+        if following < len(arrivals) and end >= arrivals[following]:
+            raise ScenarioError(f"window {w} may still run when the next one is ready; "
+                                "lengthen the period")
+    return frames, ends, cycle
+
+
+def _stale_frames(code_class, params, spec, run, epoch):
+    """Frames the same rounds would give on a schedule the engine should have dropped."""
+    stale = hs.make_class(code_class.code, params)
+    model = hs.StreamModel(run.stream, stale.m)
+    model.epoch = epoch - 1
+    model.enable()
+    frames = []
+    for _, _, _, packet in run.packets():
+        model.accept(packet)
+        for window in model.ready_windows():
+            frames.append(hs.decode_window(model, window, stale, spec.get("seed", 0),
+                                           spec.get("solutions", 1), spec.get("cap", 200), 0))
+    return frames
+
+
+def scenario_stale_schedule(spec):
+    """Copy A held by engine 0, rewritten with another graph while the stream is off."""
+    host = Host()
+    tables = tv.ClassTables()
+    host.read(tv.REG_ID, tv.ID_VALUE)
+    held_spec, between_spec, final_spec = spec["graphs"]
+    held = tv.program_class(host, tables, 0, held_spec)
+    held_index = tables.active_index[0]
+
+    # first epoch: one window, decoded on engine 0 with copy A
+    first_spec = dict(spec["stream"], **{"class": 0})
+    stream = first_spec["stream"]
+    tv.configure_stream(host, stream, first_spec, tv.MAX_PERIOD)
+    model = hs.StreamModel(stream, held.m)
+    model.enable()
+    tv.enable_stream(host, stream, model)
+    first_run = hs.StreamRun(stream, held, first_spec["rounds"], first_spec["p"],
+                             first_spec.get("q", first_spec["p"]), first_spec["noise_seed"],
+                             first_spec.get("first_seq", 0)).generate()
+    packets = []
+    first_frames, first_ends, cycle = _play_epoch(model, held, first_spec, first_run,
+                                                  host.latest() + SETTLE_CYCLES, packets)
+    if len(first_frames) != 1:
+        raise ScenarioError("the first epoch must decode exactly one window")
+
+    # stream off, then copy B and copy A rewritten and committed in turn
+    host.wait(max(0, first_ends[-1] + SETTLE_CYCLES - host.earliest()))
+    host.write(tv.stream_reg(stream, tv.SREG_ENABLE), 0)
+    host.read(tv.stream_reg(stream, tv.SREG_STATUS), model.epoch << 8, 0xFF07)
+    host.read(tv.count_reg(stream, tv.CREG_WINDOWS), len(first_frames))
+    tv.program_class(host, tables, 0, between_spec)
+    final = tv.program_class(host, tables, 0, final_spec)
+    if tables.active_index[0] != held_index:
+        raise ScenarioError("the last commit must make copy A active again")
+    if final.schedule.rows == held.schedule.rows:
+        raise ScenarioError("the rewritten copy A must hold another graph")
+
+    # second epoch on the rewritten copy A
+    again_spec = dict(first_spec, **spec.get("again", {}))
+    again = hs.StreamModel(stream, final.m)
+    again.epoch = model.epoch
+    again.enable()
+    tv.enable_stream(host, stream, again)
+    second_run = hs.StreamRun(stream, final, again_spec["rounds"], again_spec["p"],
+                              again_spec.get("q", again_spec["p"]), again_spec["noise_seed"],
+                              again_spec.get("first_seq", 0)).generate()
+    start = max(cycle, host.latest() + SETTLE_CYCLES)
+    second_frames, second_ends, _ = _play_epoch(again, final, again_spec, second_run,
+                                                start, packets)
+    if not second_frames:
+        raise ScenarioError("the second epoch decodes no window")
+
+    # the test only means something if the old graph gives other frames
+    stale_note = "sizes differ from the held graph"
+    if (held.n, held.m) == (final.n, final.m):
+        stale = _stale_frames(held, final.params, again_spec, second_run, again.epoch)
+        if stale[0].beats == second_frames[0].beats:
+            raise ScenarioError("the held graph gives the same first frame")
+        differing = sum(1 for a, b in zip(stale, second_frames) if a.beats != b.beats)
+        stale_note = f"{differing} of {len(stale)} frames differ on the held graph"
+
+    frames = first_frames + second_frames
+    end = second_ends[-1] + SETTLE_CYCLES
+    tail = Host()
+    tail.wait(max(0, end - host.earliest()))
+    tail.read(tv.count_reg(stream, tv.CREG_WINDOWS), len(frames))
+    tail.read(tv.count_reg(stream, tv.CREG_ITERATIONS),
+              sum(frame.result.iterations for frame in frames))
+    tail.read(tv.count_reg(stream, tv.CREG_UNCONVERGED),
+              sum(int(frame.result.unconverged) for frame in frames))
+    tail.read(tv.stream_reg(stream, tv.SREG_STATUS), 1 | (again.epoch << 8), 0xFF07)
+    tail.read(tv.REG_ERRLOG_LEVEL, 0, 0x11F)
+    tail.read(tv.REG_IRQ_STATUS, tv.irq_expected([], frames), tv.IRQ_CHECKED)
+
+    lines = [f"# {spec.get('title', 'stale schedule')}"] + host.lines + packets + tail.lines
+    lines += _frames_lines(frames)
+    lines.append(f"DONE_AFTER {end}")
+    summary = [f"epoch 1: iterations {[f.result.iterations for f in first_frames]}; "
+               f"epoch 2: iterations {[f.result.iterations for f in second_frames]}, "
+               f"{stale_note}; second epoch from cycle {start}, done after {end}"]
+    return lines, summary, frames
+
+
 tv.SCENARIOS.update({
     "packet_errors": scenario_packet_errors,
     "class_rewrite": scenario_class_rewrite,
     "refused_graph": scenario_refused_graph,
+    "stale_schedule": scenario_stale_schedule,
 })

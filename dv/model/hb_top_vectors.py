@@ -11,8 +11,12 @@ import hb_stream as hs
 
 # host register map
 REG_ID = 0x0000
+REG_STATUS = 0x0004
 REG_IRQ_STATUS = 0x0008
+REG_IRQ_ENABLE = 0x000C
+REG_ERRLOG = 0x0010
 REG_ERRLOG_LEVEL = 0x0014
+REG_COUNTER_CLEAR = 0x0018
 REG_DROPPED = 0x001C
 REG_CLASS_COMMIT = 0x0020
 REG_CLASS_STATUS = 0x0040
@@ -33,6 +37,8 @@ SREG_STATUS = 0x1C
 
 CREG_WINDOWS = 0x00
 CREG_ITERATIONS = 0x04
+CREG_PREEMPTIONS = 0x08
+CREG_MISSES = 0x0C
 CREG_UNCONVERGED = 0x10
 
 KREG_SIZE = 0x00
@@ -55,6 +61,9 @@ RESP_SLVERR = 2
 MAX_PERIOD = (1 << 24) - 1
 COMMIT_WAIT = 1000
 HOST_ACCESS_CYCLES = 12
+# A slow bound for one host access, used where packets at fixed cycles must
+# come after host records.
+HOST_ACCESS_MAX = 40
 MAX_LOG = 16
 
 
@@ -84,18 +93,31 @@ class Host:
     def __init__(self):
         self.lines = []
         self.cycles = 0
+        self.accesses = 0
+        self.waited = 0
 
     def write(self, addr, data, resp=RESP_OKAY):
         self.lines.append(f"REG_W {addr:04X} {data & 0xFFFFFFFF:08X} {resp}")
         self.cycles += HOST_ACCESS_CYCLES
+        self.accesses += 1
 
     def read(self, addr, data, mask=0xFFFFFFFF, resp=RESP_OKAY):
         self.lines.append(f"REG_R {addr:04X} {data & mask:08X} {mask:08X} {resp}")
         self.cycles += HOST_ACCESS_CYCLES
+        self.accesses += 1
 
     def wait(self, cycles):
         self.lines.append(f"WAIT {cycles}")
         self.cycles += cycles
+        self.waited += cycles
+
+    def earliest(self):
+        """No host record can have ended before this cycle."""
+        return self.waited
+
+    def latest(self):
+        """Every host record so far has ended by this cycle."""
+        return self.waited + HOST_ACCESS_MAX * self.accesses
 
     def comment(self, text):
         self.lines.append(f"# {text}")
@@ -372,6 +394,7 @@ SCENARIOS = {
 
 
 def run_scenario(scenario):
+    import hb_top_host  # noqa: F401  (registers the host-side scenarios)
     import hb_top_special  # noqa: F401  (registers the special scenarios)
     kind = scenario.get("scenario", "streams")
     if kind not in SCENARIOS:
@@ -430,6 +453,8 @@ def check_received(scenario, path):
     by_stream = {}
     for frame in expected:
         by_stream.setdefault(frame.stream, []).append(frame)
+    for stream in sorted(set(received) - set(by_stream)):
+        problems.append(f"stream {stream}: {len(received[stream])} frames received, none expected")
     for stream, frames in by_stream.items():
         got = received.get(stream, [])
         if len(got) != len(frames):
@@ -437,6 +462,9 @@ def check_received(scenario, path):
         carry = np.zeros(frames[0].code_class.m, dtype=np.uint8)
         for model_frame, beats in zip(frames, got):
             code_class = model_frame.code_class
+            if model_frame.wseq == 0:
+                # an enable starts the sequence again with a zero carry
+                carry = np.zeros(code_class.m, dtype=np.uint8)
             data, meas = unpack_frame(beats, code_class.n, code_class.m)
             unconverged = (beats[0] >> 48) & 1
             wseq = (beats[0] >> 16) & 0xFFFF

@@ -15,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import hb_codes as hc  # noqa: E402
 import hb_engine as he  # noqa: E402
 import hb_formats as fmt  # noqa: E402
+import hb_sched_model as sm  # noqa: E402
 from hb_noise import window_events  # noqa: E402
 
 DEFAULT_CLASS = {
@@ -79,7 +80,13 @@ def engine_syndrome(case, code):
     return syndrome
 
 
-def check_expectations(name, expect, result, cls):
+def cycle_budget(result):
+    """Cycles from START to DONE that the window budget allows, load left out."""
+    return (sm.ITERATION_CYCLES * result.iterations + sm.INIT_PASS_CYCLES * result.legs
+            + sm.FINAL_CYCLES)
+
+
+def check_expectations(name, expect, result, cls, rerun=None):
     if not expect:
         return
     problems = []
@@ -91,6 +98,8 @@ def check_expectations(name, expect, result, cls):
         problems.append(f"iterations is {result.iterations}")
     if expect.get("iterations_at_cap") and result.iterations != expect["cap"]:
         problems.append(f"iterations {result.iterations} is not the cap")
+    if "legs" in expect and result.legs != expect["legs"]:
+        problems.append(f"legs is {result.legs}")
     if "min_legs" in expect and result.legs < expect["min_legs"]:
         problems.append(f"only {result.legs} legs")
     if "solutions" in expect and result.solutions != expect["solutions"]:
@@ -100,6 +109,13 @@ def check_expectations(name, expect, result, cls):
                 if entry[3] == 0 and entry[2] == cls.leglen]
         if not ends:
             problems.append("no solution on the last iteration of a leg")
+    if "erasure_changes_decode" in expect:
+        plain = rerun(erase=0)
+        same = (plain.iterations == result.iterations
+                and np.array_equal(plain.committed, result.committed))
+        if same == expect["erasure_changes_decode"]:
+            problems.append("the erasure flags " + ("do not change" if same else "change")
+                            + " the decode")
     if problems:
         raise CaseError(f"{name}: " + ", ".join(problems))
 
@@ -112,15 +128,22 @@ def engine_case(case, defaults):
     window_spec = merged(DEFAULT_WINDOW, defaults.get("window"), case.get("window"))
     case = dict(case, window=window_spec)
     syndrome = engine_syndrome(case, code)
-    win = he.WindowParams(syndrome, window_spec["erase"], window_spec["stream"],
-                          window_spec["epoch"], window_spec["wseq"], window_spec["cap"],
-                          window_spec["solutions"], window_spec["copy"], window_spec["seed"])
+
+    def window(erase):
+        return he.WindowParams(syndrome, erase, window_spec["stream"], window_spec["epoch"],
+                               window_spec["wseq"], window_spec["cap"],
+                               window_spec["solutions"], window_spec["copy"],
+                               window_spec["seed"])
+
+    win = window(window_spec["erase"])
     snaps = case.get("snapshots")
     wanted = set(snaps) if snaps else None
     expect = case.get("expect")
     result = he.decode(graph, cls, win, snapshot=wanted, trace=bool(expect))
     if expect:
-        check_expectations(case["name"], dict(expect, cap=win.cap), result, cls)
+        # The rerun keeps the syndrome, so only the prior replacement differs.
+        check_expectations(case["name"], dict(expect, cap=win.cap), result, cls,
+                           rerun=lambda erase: he.decode(graph, cls, window(erase)))
 
     lines = [f"CASE {case['name']}"]
     lines.append(f"# code {code.name} basis {code.basis} n {code.n} m {code.m}")
@@ -129,6 +152,8 @@ def engine_case(case, defaults):
     lines.append("START")
     lines.append(f"EXPECT_RESULT {result.iterations} {result.legs} {result.solutions} "
                  f"{int(result.unconverged)} {int(result.zero_exit)}")
+    if case.get("cycle_budget"):
+        lines.append(f"EXPECT_MAX_CYCLES {cycle_budget(result)}")
     for index, word in enumerate(result.committed_words()):
         lines.append(f"EXPECT_COMMIT {index // 2} {index % 2} {word:012X}")
     snapshots = sorted(result.snapshots.items(), key=lambda item: (item[0][1], item[0][0]))
@@ -149,6 +174,8 @@ def engine_case(case, defaults):
     summary = (f"{case['name']}: iterations {result.iterations} legs {result.legs} "
                f"solutions {result.solutions} unconverged {int(result.unconverged)} "
                f"zero {int(result.zero_exit)}")
+    if case.get("cycle_budget"):
+        summary += f" max cycles {cycle_budget(result)}"
     return lines, summary
 
 

@@ -19,6 +19,7 @@ import hb_float as hf  # noqa: E402
 import hb_formats as fmt  # noqa: E402
 import hb_gf2  # noqa: E402
 import hb_stream as hs  # noqa: E402
+import hb_vectors as hv  # noqa: E402
 from hb_noise import window_events  # noqa: E402
 
 GAMMA_TABLE = [-8, -4, 0, 2, 4, 6, 8, 10, 12, 14, 16, -2, -6, 3, 5, 7]
@@ -628,6 +629,52 @@ class Ingest(unittest.TestCase):
                          [(hs.ERR_SYNC_LOST, 0, 0xFFFF)])
         self.assertEqual(model.accept(hs.round_packet(0, 14, raw, 36)),
                          [(hs.ERR_HALTED, 0, None)])
+
+    def test_enable_again(self):
+        model = hs.StreamModel(4, 36)
+        model.enable()
+        raw = np.zeros(36, dtype=np.uint8)
+        raw[7] = 1
+        for seq in range(5, 14):
+            self.assertEqual(model.accept(hs.round_packet(4, seq, raw, 36)), [])
+        window = model.ready_windows()[0]
+        self.assertEqual(int(window.events[7, 0]), 1)
+        model.carry[:] = 1
+        model.enable()
+        # a new epoch starts from any sequence number with nothing carried over
+        self.assertEqual(model.epoch, 2)
+        self.assertEqual(model.accept(hs.round_packet(4, 60000, raw, 36)), [])
+        self.assertEqual(len(model.events), 1)
+        self.assertFalse(model.carry.any())
+        self.assertEqual(model.ready_windows(), [])
+
+
+class EngineCases(unittest.TestCase):
+    CLASS = {"priors": [0.02, 0.0, 0.0, 0.02], "offset": 1, "gamma0": 4,
+             "gamma_table": GAMMA_TABLE, "leglen": 8}
+
+    def case(self, **extra):
+        base = {"name": "unit", "code": "small", "class": self.CLASS,
+                "window": {"erase": 0x42, "cap": 16, "seed": 3},
+                "noise": {"p": 0.03, "q": 0.0, "seed": 8}}
+        base.update(extra)
+        return base
+
+    def test_cycle_budget_record(self):
+        lines, _ = hv.engine_case(self.case(cycle_budget=True), {})
+        result = next(line.split() for line in lines if line.startswith("EXPECT_RESULT"))
+        budget = [line.split() for line in lines if line.startswith("EXPECT_MAX_CYCLES")]
+        iterations, legs = int(result[1]), int(result[2])
+        # 72 cycles per iteration, 42 per initial pass and 64 for the final scan
+        self.assertEqual(budget, [["EXPECT_MAX_CYCLES", str(72 * iterations + 42 * legs + 64)]])
+        lines, _ = hv.engine_case(self.case(), {})
+        self.assertFalse(any(line.startswith("EXPECT_MAX_CYCLES") for line in lines))
+
+    def test_erasure_expectation(self):
+        # pinned measurement priors are never replaced, so the flags change nothing
+        hv.engine_case(self.case(expect={"erasure_changes_decode": False}), {})
+        with self.assertRaises(hv.CaseError):
+            hv.engine_case(self.case(expect={"erasure_changes_decode": True}), {})
 
 
 if __name__ == "__main__":

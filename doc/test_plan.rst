@@ -1,0 +1,501 @@
+Humpback-BP test plan
+=====================
+
+We verify Humpback-BP against one transaction-level reference model, written
+in Python from the microarchitecture and interface specifications without
+reading the RTL. Every expected value in a test comes from that model
+or from a GF(2) check of the design's own output against the events it was
+given, never from an earlier run of the design. Where the model and the RTL
+disagree, the specifications decide which one is fixed.
+
+In the tables below, *M* stands for the *Humpback-BP microarchitecture*
+specification and *I* for the *Humpback-BP interface* specification, each
+followed by the section title. *Review* refers to the entries of the
+*Design review* document.
+
+Testbenches
+-----------
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model in ``dv/model`` is bit-exact for everything an engine writes: edge
+words, marginals, decisions and result fields. Above the engine it works at
+transaction level. It predicts ingest, windows, carries, frames, error-log
+entries, counters and the interrupt status, and it estimates timing only as
+far as needed to keep every ring at 12 rounds or fewer. The galois package
+checks over GF(2) that converged corrections reproduce their events, and
+``hb_float.py`` is the floating-point sum-product decoder used by the
+accuracy run.
+
+Each test is a JSON scenario in ``dv/tests/cases``. The command
+
+.. code-block:: sh
+
+    python3 dv/model/hb_vectors.py dv/tests/cases/eng_zero.json -o build/vectors/eng_zero.evec
+
+writes the vector file into the build folder. A name starting with ``eng_``
+gives engine vectors (``.evec``) and ``top_`` gives top-level vectors
+(``.tvec``). A scenario states what it is meant to show (for example a
+solution on the last iteration of a leg), and the generator exits non-zero
+when the model does not show it. Seeds that were searched for are written
+into the scenario files, so a run never searches.
+
+Engine testbench
+~~~~~~~~~~~~~~~~
+
+``hb_eng_tb`` holds one ``hb_eng``. For each case it writes the schedule,
+syndrome, window and class words through the access port, pulses start and
+waits for done under a watchdog. It then compares the result fields, the 72
+committed decision words and, where the case asks for them, the C2V and V2C
+banks and the marginals after given iterations. It also measures the longest
+interval between two iterations of a leg and prints it, so that ``make test``
+can check the 72-cycle iteration budget. A case may also give the largest
+number of cycles allowed from start to done (``EXPECT_MAX_CYCLES``).
+
+Top-level testbench
+~~~~~~~~~~~~~~~~~~~
+
+``hb_top_tb`` holds ``hb_top`` and behavioural models of the three outside
+devices:
+
+* An AXI4-Lite host issues the scenario's register writes, reads and waits
+  in order, with address and data in random order and random ready delays
+  on the responses.
+* A readout controller sends each stream's rounds at its period with seeded
+  jitter (leaving out the rounds the scenario drops) and plays raw packets
+  at fixed cycles.
+* A correction consumer takes frames with seeded backpressure and
+  occasional long stalls.
+
+The scoreboard compares each stream's frames in order against the
+scenario, with the late bit (header bit 50) masked. At the end the
+testbench drains ``ERRLOG`` and compares the entries with the expected ones
+as a multiset. The received frames are written to a file, and the model
+checks every converged one over GF(2) against the scenario's own events,
+with the carry taken from the previous received frame of the stream.
+
+Two scenarios run a second time with ``rst_n`` asserted in the middle of
+the traffic. That pass checks that every output named in the interface's
+reset section is low during reset, offers a transfer on every port from the
+first cycle after the reset ends, and then runs the whole scenario again.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+Protocol checkers sit on the ports of ``hb_top``, and every unit has a
+checker that carries its own ``bind`` statement. They are concurrent
+assertions, and a failing one fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - What it checks
+   * - ``hb_axis_chk``
+     - both AXI4-Stream ports
+     - ready low for four edges after reset, valid held until ready, stable
+       payload
+   * - ``hb_axil_chk``
+     - AXI4-Lite port
+     - readiness after reset, valid held and payload stable, one write and
+       one read at a time, responses only after their requests
+   * - ``hb_ing_chk``
+     - ``hb_ing``
+     - input port, ring read port, one SRAM access per cycle, ring occupancy
+       and releases, windows in order from 0 after enable, every dropped
+       packet logged and never as a gap
+   * - ``hb_ctab_chk``
+     - ``hb_ctab``
+     - reference masks, no write into a referenced copy, commit busy until
+       its result, read latency
+   * - ``hb_sched_chk``
+     - ``hb_sched``
+     - no stream on two engines, dispatch handshake, window queue and
+       retirement
+   * - ``hb_ctx_chk``
+     - ``hb_ctx``
+     - the words of one load, one load at a time, stream tag on every
+       request, start only after a complete load
+   * - ``hb_cmt_chk``
+     - ``hb_cmt``
+     - output port, engine reads only while done, commits of one stream and
+       epoch in window order, frame length of the class
+   * - ``hb_csr_chk``
+     - ``hb_csr``
+     - AXI4-Lite rules inside the slave, readiness, error queues and log
+       overflow, interrupt level
+   * - ``hb_top_chk``
+     - ``hb_top``
+     - one window of a stream in the engines, dispatch only to idle engines,
+       ring reads of the current epoch, readiness delay
+   * - ``hb_eng_chk``
+     - ``hb_eng``
+     - access port use, every edge word written before it is read,
+       iteration spacing inside a leg
+   * - ``hb_emem_chk``
+     - ``hb_emem``
+     - phase order and timing, schedule fields, bank port use
+   * - ``hb_cnu_chk``
+     - ``hb_cnu``
+     - message encodings, latency, integrity error
+   * - ``hb_vnu_chk``
+     - ``hb_vnu``
+     - alignment with the edge memory, pass control, marginal copies,
+       output encodings
+   * - ``hb_relay_chk``
+     - ``hb_relay``
+     - phase order, scans, decision region roles, counters
+
+Running the tests
+~~~~~~~~~~~~~~~~~
+
+``make test`` runs the model self-tests, writes every scenario's vectors,
+runs both testbenches on fixed seeds in parallel and prints one verdict per
+test. An engine scenario file gives one verdict per case it holds, under the
+case name. A test listed in the known-issues file is reported as known and
+not counted as a failure. ``make lint`` and ``make elab`` are not tests in
+this sense and are not listed here.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 18 10
+
+   * - Test
+     - What it shows
+     - Specification
+     - Status
+   * - ``model_unittest``
+     - The model agrees with exact prior conversion and the threshold
+       method, with hand-worked check-node and variable-node cases, and with
+       a literal one-node-at-a-time decoder on whole windows. Code, schedule
+       and commit-check rules, the gamma hash, ingest and the vector records
+       are checked too.
+     - M: Number formats, Flooding iteration
+     - runs in ``make test``
+   * - ``eng_zero``
+     - All-zero windows end at iteration 0 with a zero correction, also with
+       every round erased and with a cap of 1.
+     - M: Legs, scans and stopping
+     - runs in ``make test``
+   * - ``eng_288_basic``
+     - Single windows of the 288-qubit code in both bases, S from 1 to 3,
+       two erased rounds, and memory snapshots after iterations 0 to 2.
+     - M: Flooding iteration
+     - runs in ``make test``
+   * - ``eng_144_basic``
+     - The 144-qubit code with S of 4, window sequence 65,535, seed
+       0xFFFFFFFF and erasures in the Z basis.
+     - M: Variable-node update
+     - runs in ``make test``
+   * - ``eng_small_basic``
+     - The 72-qubit code on the full-size engine: padding variables and
+       checks, unused ports, cap 30 with S of 4.
+     - M: Window graph and engine numbering
+     - runs in ``make test``
+   * - ``eng_deg2_basic``
+     - The 12x12 toric code: degree-2 qubits and weight-4 checks, so unused
+       ports land on empty slots of real checks (review entries 10 and 17).
+     - M: Variable numbering
+     - runs in ``make test``
+   * - ``eng_negative_gamma``
+     - Negative memory strengths across leg changes, with snapshots after a
+       later leg's first iteration (review entry 8).
+     - M: Variable-node update
+     - runs in ``make test``
+   * - ``eng_cap_solution``
+     - A solution exactly at the cap, a solution kept against later scans,
+       and a solution on the last iteration of a leg (review entry 1).
+     - M: Legs, scans and stopping
+     - runs in ``make test``
+   * - ``eng_288_rates``
+     - The 288-qubit code at 0.1, 0.5, 1 and 2% data and measurement error,
+       three windows each, both bases, S from 1 to 4, legs of 8, 16 and 64.
+       One window at 2% runs to the cap unconverged.
+     - M: Legs, scans and stopping
+     - runs in ``make test``
+   * - ``eng_144_rates``
+     - The same rates on the 144-qubit code, with window sequences across
+       the wrap at 65,535. One window at 0.1% ends with the all-zero exit.
+     - M: Legs, scans and stopping
+     - runs in ``make test``
+   * - ``eng_erasure``
+     - Erasure flags on two rounds (3 and 4, then 0 and 7). The model checks
+       that the flags change these decodes. With pinned measurement priors
+       the flags change nothing, because an infinite prior is never
+       replaced.
+     - M: Variable-node update
+     - runs in ``make test``
+   * - ``eng_pinned``
+     - Real variables pinned at minus infinity (data probability 1) and
+       measurement variables pinned at plus infinity: signs of infinite
+       inputs, pinned outputs, marginals of -128 and 127, weight 64.
+     - M: Variable-node update
+     - runs in ``make test``
+   * - ``eng_budget_cap200``
+     - A never-converging 288-qubit window at cap 200 ends after 200
+       iterations and 25 legs of 8, unconverged, within 15,514 cycles from
+       start to done (200 x 72 + 25 x 42 + 64). With legs of 64 it takes 4
+       legs and 14,632 cycles (review entry 3).
+     - M: Window budget
+     - runs in ``make test``
+   * - ``engine_iteration_time``
+     - The longest interval between iterations over all engine cases is at
+       most 72 cycles.
+     - M: Flooding iteration
+     - runs in ``make test``
+   * - ``top_one_stream_288``, ``top_one_stream_144``,
+       ``top_one_stream_small``
+     - One stream of each code end to end: events, windows, carry, frames,
+       counters and the interrupt status. The 288-qubit stream starts at
+       sequence 65,530 and wraps.
+     - I: Syndrome input, Correction output
+     - runs in ``make test``
+   * - ``top_four_engines``
+     - Eight streams of three codes in four classes share the four engines,
+       with S up to 4 and caps of 64 and 120.
+     - M: Scheduler
+     - runs in ``make test``
+   * - ``top_dropped_round``
+     - Dropped rounds give gaps of 1 and 2, ``GAP`` entries and the erasure
+       flags of the frame header.
+     - I: Input processing
+     - runs in ``make test``
+   * - ``top_gaps``
+     - Gaps of 1, 2, 3 and 4 rounds, one of them across the sequence wrap,
+       each logged with its size and decoded with erased rounds.
+     - I: Input processing
+     - runs in ``make test``
+   * - ``top_packet_errors``
+     - Every row of the input processing table as raw packets: bad TDEST,
+       short and long packets, a disabled stream, a long gap and a duplicate
+       number that halt their streams, a halted stream, a full ring and a
+       gap, with the ``DROPPED`` count and ``SSTATUS`` (review entry 5).
+     - I: Input processing
+     - runs in ``make test``
+   * - ``top_class_rewrite``
+     - New priors committed while another stream's window holds the old
+       copy. Each window decodes with the copy it was dispatched with.
+     - M: Code tables
+     - runs in ``make test``
+   * - ``top_copy_busy``
+     - A write into a shadow copy that a running window references is
+       refused with ``COPY_BUSY``, and the same write is taken once the
+       window is committed.
+     - I: Per-class registers
+     - runs in ``make test``
+   * - ``top_refused_graph``
+     - Commit results 1 to 5, class switches to another graph or an invalid
+       class, an enable before any commit, out-of-range stream values, an
+       invalid prior, and unmapped or read-only accesses (review entry 7).
+     - I: Committing a class, Errors
+     - runs in ``make test``
+   * - ``top_registers``
+     - The reset value of every register, read-back of every read-write
+       register at both ends of its range and of a whole shadow copy,
+       refused writes to read-only registers, and the epoch over two enables.
+     - I: Registers
+     - runs in ``make test``
+   * - ``top_stale_schedule``
+     - Engine 0 holds copy A of class 0 after a window. With the stream
+       disabled, copy B and then copy A are written with other graphs and
+       committed. Every window after the re-enable must be decoded on the
+       new graph of copy A (review entry 14).
+     - M: Code tables, Dispatch and load
+     - runs in ``make test``
+   * - ``top_one_stream_288_reset``, ``top_four_engines_reset``
+     - ``rst_n`` asserted in mid-traffic: outputs low during reset, a
+       transfer on every port from the first cycle after it, then the whole
+       scenario again.
+     - I: Reset
+     - runs in ``make test``
+   * - ``top_*_gf2``
+     - Every converged frame that the top-level testbench received
+       reproduces its window's events over GF(2).
+     - I: Correction output
+     - runs in ``make test``
+   * - ``top_iteration_time``
+     - The iteration budget of 72 cycles also holds with four engines and
+       shared units busy.
+     - M: Flooding iteration
+     - runs in ``make test``
+
+Cover points
+------------
+
+The coverage run will collect these points in addition to line and branch
+coverage. The last column names the tests that are written to reach each
+point, and the run will tell whether they do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Area
+     - Cover point
+     - Expected from
+   * - engine
+     - all-zero exit at iteration 0
+     - ``eng_zero``, ``eng_144_rates``
+   * - engine
+     - solution on the last iteration of a leg
+     - ``eng_cap_solution``
+   * - engine
+     - solution at the cap, and a kept solution committed at the cap
+     - ``eng_cap_solution``
+   * - engine
+     - S reached, for each S from 1 to 4
+     - ``eng_288_rates``, ``eng_144_rates``, ``eng_144_basic``
+   * - engine
+     - unconverged at the cap, best unconverged decision committed
+     - ``eng_budget_cap200``, ``eng_288_rates``
+   * - engine
+     - every stop rule: zero exit, solution reaching S, solution ending a
+       leg, better unconverged count, cap with and without a solution, leg
+       length reached
+     - all engine tests
+   * - engine
+     - erasure flag on each of rounds 0 to 7, and on a pinned measurement
+       prior
+     - ``eng_erasure``, ``eng_zero``, ``eng_small_basic``
+   * - engine
+     - pinned variables of both signs, in every position kind
+     - ``eng_pinned``, ``eng_small_basic``
+   * - engine
+     - unused ports on padding checks and on empty slots of real checks
+     - ``eng_small_basic``, ``eng_deg2_basic``
+   * - engine
+     - schedule load skipped and schedule load done
+     - ``top_one_stream_288``, ``top_stale_schedule``
+   * - ingest
+     - every packet error: ``BAD_TDEST``, ``BAD_LENGTH`` short and long,
+       ``DISABLED``, ``HALTED``, ``SYNC_LOST`` by a long gap and by a
+       duplicate, ``RING_FULL``
+     - ``top_packet_errors``
+   * - ingest
+     - gaps of 1, 2, 3 and 4 rounds
+     - ``top_gaps``, ``top_dropped_round``
+   * - ingest
+     - ring full, and input held back by an engine load
+     - ``top_packet_errors``, ``top_four_engines``
+   * - host
+     - every SLVERR case: unmapped read and write, read-only write, partial
+       ``wstrb``, out-of-range value, refused class, refused enable, busy
+       copy, invalid prior, commit while a commit is busy
+     - ``top_refused_graph``, ``top_registers``, ``top_copy_busy``
+   * - host
+     - every register read and written where it can be, with write and
+       address in both orders
+     - ``top_registers``
+   * - host
+     - error log full, overflow flag, push and pop in one cycle
+     - none yet
+   * - commit
+     - frame held by backpressure while the output buffer is full
+     - ``top_four_engines``
+   * - commit
+     - two engines finishing in one cycle
+     - ``top_four_engines``
+   * - reset
+     - ``rst_n`` during a packet, a frame and an engine load
+     - ``top_four_engines_reset``
+
+The vector format has no field for ``wstrb``, so the partial-write case needs
+a directed check in the top-level testbench. A commit while a commit is busy
+and a full error log are not reached by any scenario yet.
+
+Planned tests
+-------------
+
+These tests wait for features that are specified and not built yet. Until
+they run, each stands in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - What it will show
+     - Specification
+   * - ``top_preempt_resume``
+     - A window preempted at a leg boundary and resumed later gives the same
+       frame, bit for bit with the late bit masked, as the uninterrupted run.
+       Host writes to seed, S, cap and the gamma table between the two
+       change nothing (review entry 9).
+     - M: Scheduler, Legs, scans and stopping
+   * - ``eng_save_restore``
+     - The relay state and marginals read at a context save and written back
+       reproduce the remaining iterations of the window exactly, for a save
+       after a solution and after an unconverged leg (review entry 1).
+     - M: Engine access port
+   * - ``top_truncate_running``
+     - A window still running at its deadline ends at its next iteration
+       boundary, is committed with the late flag and counts as a miss.
+     - M: Scheduler
+   * - ``top_truncate_preempted``
+     - A preempted window at its deadline is committed from its saved
+       context without returning to an engine.
+     - M: Scheduler
+   * - ``top_truncate_waiting``
+     - A window that never reached an engine is committed at its deadline
+       with a zero correction, the late and unconverged flags, and its
+       round-0 to round-3 events folded into the next carry, so the ring
+       keeps working (review entry 15).
+     - M: Scheduler
+   * - ``top_latest_start``
+     - A weight-8 stream against fifteen weight-1 streams: a window whose
+       latest start has come is dispatched first, preempting an over-share
+       engine at its leg boundary (review entries 2 and 16).
+     - M: Scheduler
+   * - ``top_dwrr_weights``
+     - Saturated streams at weights 1, 2, 4 and 8 receive iterations in
+       that ratio over a short run.
+     - M: Scheduler
+   * - ``top_epoch_preempted``
+     - A stream disabled and enabled again while its window is preempted:
+       the old window never writes a carry, releases ring rounds or emits a
+       frame for the new epoch (review entry 6).
+     - M: Isolation
+   * - ``top_epoch_full_buffer``
+     - The same with the old window's frame held behind a full output
+       buffer by consumer backpressure.
+     - M: Isolation
+   * - ``top_tag_mismatch``
+     - A forced tag mismatch suppresses the access, aborts the window
+       without a frame and logs ``TAG_MISMATCH``.
+     - I: Errors
+
+Long runs
+---------
+
+``make perf`` will measure the deadline, fairness and accuracy targets on the
+RTL. It is not built yet, and each run stands in the known-issues list until
+it exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Run
+     - Set-up
+     - Pass criterion
+   * - deadline run
+     - One stream is fed never-converging windows that run to the cap while
+       the other 15 streams run at nominal load, for 2,000 windows.
+     - No window of the other 15 streams misses its deadline.
+   * - fairness run
+     - Saturated streams with weights 1, 2, 4 and 8, shares measured in
+       every 80,000-cycle interval.
+     - Each stream's share of executed iterations stays within 3% of its
+       weighted share. The deviation in percentage points is printed as
+       well (review entries 4 and 18).
+   * - accuracy run
+     - 2,000 windows of the 144-qubit code at 0.5% data and measurement
+       error, decoded by the design and by the floating-point sum-product
+       model on the same noise.
+     - The design's logical failures are within 20% of the floating-point
+       count, or within 5, whichever is larger.

@@ -17,6 +17,8 @@ timing so that scenarios keep every ring below 12 rounds.
 | `hb_noise.py` | phenomenological noise source |
 | `hb_stream.py` | ingest, windows, carry, frames |
 | `hb_sched_model.py` | earliest-deadline dispatch over four engines |
+| `hb_top_special.py` | scripted top-level scenarios: packet errors, class rewrite, refused graphs, stale schedule |
+| `hb_top_host.py` | host-only scenarios: every register, a write into a busy copy |
 | `hb_vectors.py` | command line for `.evec` and `.tvec` files |
 | `hb_accuracy.py` | logical failures of the bit-exact and float decoders on the same noise |
 
@@ -49,16 +51,45 @@ class (`priors` as probabilities or binary32 hex strings, `offset`, `gamma0`,
 `gamma_table`, `leglen`), the window fields of WIN0 and WIN1, and either
 `noise` (`p`, `q`, `seed`) or explicit `events`. `snapshots` lists the
 iterations whose C2V, V2C and marginal words are written out. `expect` states
-what the case is meant to show (for example `iterations_at_cap`), and the
-generator fails when the model disagrees. With `--search N` it prints the
-first noise seed from the case's own that meets `expect`, which is how the
-seeds of `eng_cap_solution.json` were found.
+what the case is meant to show (`iterations`, `legs`, `min_legs`,
+`solutions`, `unconverged`, `zero_exit`, `iterations_at_cap`,
+`solution_at_leg_end`, `erasure_changes_decode`), and the generator fails
+when the model disagrees. With `--search N` it prints the first noise seed
+from the case's own that meets `expect`, which is how the seeds of
+`eng_cap_solution.json`, `eng_budget_cap200.json` and `eng_erasure.json`
+were found.
+
+`erasure_changes_decode` decodes the same syndrome again without the
+erasure flags and compares the iteration count and the committed decision,
+so it tells whether the prior replacement matters for that window.
+
+A case with `"cycle_budget": true` also gets an `EXPECT_MAX_CYCLES <n>`
+record after `EXPECT_RESULT`. The engine must go from START to DONE in at
+most n cycles, where n is the window budget less the load:
+72 per iteration, 42 per leg initial pass and 64 for the final scan and
+hand-over. At the cap of 200 with legs of 8 that is
+200 x 72 + 25 x 42 + 64 = 15,514.
 
 Top-level cases name a `scenario`. `streams` programs the listed classes and
 streams, feeds each stream from the noise source with the listed drops, and
 picks the round period from the scheduler model. `packet_errors`,
-`class_rewrite` and `refused_graph` script their host accesses and packets in
-`hb_top_special.py`.
+`class_rewrite`, `refused_graph` and `stale_schedule` script their host
+accesses and packets in `hb_top_special.py`, and `registers` and
+`copy_busy` in `hb_top_host.py`.
+
+Where packets are given at fixed cycles after host records, the model
+takes at most 40 cycles per host access (`HOST_ACCESS_MAX`) and places the
+packets after that bound. Host waits that must end after some traffic count
+only the waits themselves, so a faster host never gets ahead of the
+packets.
+
+`stale_schedule` decodes one window of a stream on copy A of class 0,
+disables the stream, commits another graph into copy B and then a third one
+into copy A, and enables the stream again. Every later window must be
+decoded on the third graph. The generator decodes the same rounds on the
+first graph too and fails if the first frame would come out the same, so the
+scenario can tell a skipped schedule load. The GF(2) check of received
+frames starts each stream's carry again at window 0.
 
 ## Readings of the specification
 
