@@ -1,0 +1,137 @@
+// Assertions bound into hb_ing
+module hb_ing_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ing_ready_en,
+    input logic         s_axis_tvalid,
+    input logic         s_axis_tready,
+    input logic [ 63:0] s_axis_tdata,
+    input logic         s_axis_tlast,
+    input logic [  3:0] s_axis_tdest,
+    input logic [ 15:0] cfg_enabled,
+    input logic [ 15:0] cfg_enable_pulse,
+    input logic [127:0] cfg_epoch,
+    input logic         syn_rd_valid,
+    input logic         syn_rd_ready,
+    input logic [  3:0] syn_rd_stream,
+    input logic [  7:0] syn_rd_epoch,
+    input logic [  3:0] syn_rd_slot,
+    input logic [  1:0] syn_rd_word,
+    input logic         syn_rsp_valid,
+    input logic [ 63:0] syn_rsp_data,
+    input logic         syn_rsp_tag_err,
+    input logic         ing_rd_valid_s1,
+    input logic         ing_wr_s1,
+    input logic         win_valid,
+    input logic [  3:0] win_stream,
+    input logic [ 15:0] win_wseq,
+    input logic         release_valid,
+    input logic [  3:0] release_stream,
+    input logic [  7:0] release_epoch,
+    input logic [ 79:0] st_count,
+    input logic         ing_drop,
+    input logic         ing_err_valid,
+    input logic [  4:0] ing_err_code
+);
+
+  localparam logic [4:0] ERR_GAP = 5'd4;
+
+  // Flops see no reset edge at power-up when the reset starts low, so they
+  // clear on its first clock edge, and the reset checks start from the second.
+  logic reset_held = 1'b0;
+
+  always_ff @(posedge clk) reset_held <= !rst_n;
+
+  // input port
+  a_tready_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_held |-> !s_axis_tready);
+
+  a_tready_before_enable :
+  assert property (@(posedge clk) !ing_ready_en |-> !s_axis_tready);
+
+  a_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);
+
+  a_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=> $stable(
+      s_axis_tdata
+  ) && $stable(
+      s_axis_tlast
+  ) && $stable(
+      s_axis_tdest
+  ));
+
+  // ring read port
+  a_rd_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syn_rd_valid && !syn_rd_ready |=> syn_rd_valid);
+
+  a_rd_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_rd_valid && !syn_rd_ready |=> $stable(
+      syn_rd_stream
+  ) && $stable(
+      syn_rd_epoch
+  ) && $stable(
+      syn_rd_slot
+  ) && $stable(
+      syn_rd_word
+  ));
+
+  a_rsp_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syn_rd_valid && syn_rd_ready |-> ##3 syn_rsp_valid);
+
+  a_rsp_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_rsp_valid |-> $past(
+      syn_rd_valid && syn_rd_ready, 3
+  ));
+
+  a_tag_err_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syn_rsp_tag_err |-> syn_rsp_valid && (syn_rsp_data == 64'd0));
+
+  // one SRAM access per cycle
+  a_sram_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ing_rd_valid_s1 && ing_wr_s1));
+
+  // ring occupancy and releases
+  for (genvar s = 0; s < 16; s++) begin : g_ring
+    a_ring_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) st_count[s*5+:5] <= 5'd16);
+
+    a_release_has_rounds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid && (release_stream == s) && (release_epoch == cfg_epoch[s*8+:8]) &&
+        !cfg_enable_pulse[s] |-> st_count[s*5+:5] >= 5'd4);
+  end
+
+  // windows of one stream in order from 0 after enable
+  logic [15:0] next_wseq     [16];
+  logic        win_order_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 16; s++) next_wseq[s] <= 16'd0;
+    end else begin
+      if (win_valid) next_wseq[win_stream] <= win_wseq + 16'd1;
+      for (int s = 0; s < 16; s++) begin
+        if (cfg_enable_pulse[s]) next_wseq[s] <= 16'd0;
+      end
+    end
+  end
+
+  assign win_order_bad = win_valid && ((win_wseq != next_wseq[win_stream]) ||
+      !cfg_enabled[win_stream]);
+
+  a_window_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !win_order_bad);
+
+  // every dropped packet is logged, and never as a gap
+  a_drop_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_drop |-> ing_err_valid && (ing_err_code != ERR_GAP));
+
+endmodule
+
+bind hb_ing hb_ing_chk u_hb_ing_chk (.*);
