@@ -43,8 +43,8 @@ known issues in the README.
      - serious
      - Leg length at least 8, window budget stated, schedule reload skipped
        when the engine holds the copy.
-     - pending: engine case with cap 200 and legs of 8, cycles from start
-       to done
+     - engine case ``eng_budget_cap200`` (cycles from start to done at cap
+       200 with legs of 8)
    * - 4
      - Read as 3% of each stream's own share, the fairness target allows a
        weight-1 stream about 2 iterations of error per 80,000 cycles.
@@ -84,7 +84,7 @@ known issues in the README.
        marginal, so the first iteration applied gamma twice.
      - minor
      - A later leg's initial pass writes only V2C words.
-     - pending: engine case across a leg change with negative gamma
+     - engine case ``eng_negative_gamma`` (several legs, gamma down to -1)
    * - 9
      - A host write to seed, S, cap or the gamma table between a preemption
        and its resume changed the resumed run.
@@ -124,7 +124,7 @@ known issues in the README.
      - serious
      - Any host write into a copy, and any commit that makes it active,
        clears every engine's held flag for that copy.
-     - pending: top-level case ``top_stale_schedule``
+     - top-level case ``top_stale_schedule``
    * - 15
      - A window that never reached an engine has no defined outcome at its
        deadline. Its rounds are never released, the ring fills and the stream

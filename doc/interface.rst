@@ -166,7 +166,9 @@ also counts in the ``DROPPED`` register. One packet gives at most one entry,
 for the first case that applies in this order: bad length, bad TDEST,
 disabled, halted, sync lost, ring full, gap. The detail of ``BAD_LENGTH``
 counts the beats from the header to the beat with ``s_axis_tlast``, both
-included.
+included. A packet is decided on its last beat with the stream state looked
+up at its header, and a packet during which its stream is enabled or
+disabled is dropped as ``DISABLED``.
 
 ``s_axis_tready`` never depends on the state of a stream. It may be low in a
 cycle in which the syndrome SRAM serves an engine load, and an input beat
@@ -229,7 +231,11 @@ not interleaved, and the beats of a frame follow each other as fast as
      - bit i of measurement beat w
      - measurement flip of base check 64w + i in round t, 0 at or above m
 
-A full-size frame is 33 beats. The late flag is a timing flag and is left out
+A full-size frame is 33 beats. A window is committed about 110 cycles after
+its engine finishes when a frame slot is free, and one window is committed at
+a time. The late flag is sampled when the frame header is built. The detail
+of ``INTEGRITY``, ``TAG_MISMATCH`` (raised at commit) and ``DEADLINE`` entries
+is the window sequence number. The late flag is a timing flag and is left out
 of every bit-exact comparison. Frames of one stream leave in window order.
 The order of frames of different streams is free. A converged frame's
 corrections reproduce the window's committed events: for every real check c
@@ -240,7 +246,8 @@ t = 0), equals e(c, t).
 Registers
 ---------
 
-Every register is 32 bits. Only full-word accesses are supported: a write
+Every register is 32 bits, and address bits 1 and 0 are ignored. A
+write-only register reads 0 with OKAY. Only full-word accesses are supported: a write
 with ``wstrb`` other than ``4'hF`` is refused. A refused write returns
 SLVERR and changes nothing. A read of an unmapped address returns SLVERR and
 0, and a write to an unmapped or read-only address returns SLVERR. The slave
@@ -369,7 +376,10 @@ Stream s has a block at 0x0100 + 0x20 s.
        epoch
 
 A value outside the stated range is refused with SLVERR and logged as
-``BAD_VALUE``. Class, weight, cap, S and seed are read by a window at its
+``BAD_VALUE``. The range covers the whole word, so ``ENABLE`` takes 0 or 1,
+``CLASS`` and ``CLASS_COMMIT`` 0 to 3, and ``PERIOD`` 1 to 0xFFFFFF. A
+``CLASS`` write that names a class without a valid active copy is refused
+with ``CLASS_REFUSED`` even while the stream is disabled. Class, weight, cap, S and seed are read by a window at its
 dispatch. The period sets the deadline of windows that become ready after
 the write.
 
@@ -446,21 +456,33 @@ Otherwise the copies keep their roles, the result code says why, and
      - the graph (m, n, schedule or types) differs from the active copy's and
        an enabled stream selects the class
    * - 5
-     - m or n out of range (see the architecture's code sizes)
+     - m, n or the leg length out of range (n a multiple of 8 from 8 to 288,
+       m a multiple of 4 from 4 to 144, leg length 8 to 64)
    * - 15
      - no commit since reset
 
-A commit request while a commit is busy is refused with SLVERR.
+When several results apply, the first in the order 5, 2, 1, 3, 4 is
+reported. The graph comparison covers m, n and bits 239 to 0 of every
+schedule row, so the reserved bits never count. A commit takes about 720
+cycles, because the check reads every schedule word of the shadow copy and
+of the four active copies. While it runs, host accesses to the class
+registers and writes to ``ENABLE`` and ``CLASS`` are held (their response
+comes after the commit) rather than refused, so a stream can never be
+enabled on a class in the cycle its graph changes. A commit request while a
+commit is busy is refused with SLVERR and is not logged. The class registers
+reset to 0, so a shadow copy must be written before it can be committed.
 
 Errors
 ------
 
 Every error pushes one entry into a 16-entry log and sets
-``IRQ_STATUS.ERROR``. For the errors of a class (``COPY_BUSY``,
-``PRIOR_INVALID``, ``COMMIT_REFUSED``) the stream field holds the class, and
-for a refused register write (``BAD_VALUE``, ``CLASS_REFUSED``,
-``ENABLE_REFUSED``) it holds the stream of the register, or 0 for a global
-one. Every refused write also returns SLVERR. A window committed with the
+``IRQ_STATUS.ERROR``. An error raised by a host access holds the stream of the register in
+its stream field for a per-stream register and 0 for any other, and the byte
+address in its detail. ``COMMIT_REFUSED`` has stream 0 and the result code as
+its detail. Every refused write also returns SLVERR. Each source of errors
+has a 4-entry queue in front of the log, and an entry that finds its queue
+full is counted as a log overflow. The overflow flag clears when the host
+writes 1 to ``IRQ_STATUS.LOG_OVERFLOW``. A window committed with the
 unconverged flag sets ``IRQ_STATUS.UNCONV``, and one committed late sets
 ``IRQ_STATUS.DEADLINE``. A push into a full log is dropped and sets the
 overflow flag and ``IRQ_STATUS.LOG_OVERFLOW``. Reading ``ERRLOG`` pops the

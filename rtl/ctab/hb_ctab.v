@@ -68,6 +68,8 @@ module hb_ctab (
   localparam integer M_W = HB_CHECK_W;
   localparam integer N_W = HB_QUBIT_W;
   localparam integer LEGLEN_W = HB_LEGLEN_W;
+  localparam [LEGLEN_W-1:0] LEGLEN_MIN = HB_LEGLEN_MIN[LEGLEN_W-1:0];
+  localparam [LEGLEN_W-1:0] LEGLEN_MAX = HB_LEGLEN_MAX[LEGLEN_W-1:0];
   localparam integer PRIORS_W = HB_NUM_TYPES * HB_PRIOR_W;
   localparam integer GAMMAS_W = HB_GAMMA_ENTRIES * HB_GAMMA_W;
   localparam integer HALF_W = HB_WORD_W / 2;
@@ -282,8 +284,10 @@ module hb_ctab (
   // sizes of the shadow copy under check
   wire [M_W-1:0] shadow_m = copy_m_q[M_W*commit_shadow_copy+:M_W];
   wire [N_W-1:0] shadow_n = copy_n_q[N_W*commit_shadow_copy+:N_W];
+  wire [LEGLEN_W-1:0] shadow_leglen = copy_leglen_q[LEGLEN_W*commit_shadow_copy+:LEGLEN_W];
   wire size_bad = (shadow_n[2:0] != 3'd0) || (shadow_n < N_MIN) || (shadow_n > N_MAX) ||
-      (shadow_m[1:0] != 2'd0) || (shadow_m < M_MIN) || (shadow_m > M_MAX);
+      (shadow_m[1:0] != 2'd0) || (shadow_m < M_MIN) || (shadow_m > M_MAX) ||
+      (shadow_leglen < LEGLEN_MIN) || (shadow_leglen > LEGLEN_MAX);
 
   // graph equality with each class's active copy, sizes included
   reg [HB_NUM_CLASSES-1:0] graph_equal;
