@@ -1,0 +1,286 @@
+#!/usr/bin/env python3
+"""Test runner behind `make test`."""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import re
+import subprocess
+import sys
+import zlib
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+CASES = ROOT / "dv" / "tests" / "cases"
+KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
+MODEL = ROOT / "dv" / "model"
+DEFS = ROOT / "rtl" / "include" / "hb_defs.vh"
+VECTOR_TIMEOUT = 600
+SIM_TIMEOUT = 900
+CHECK_TIMEOUT = 300
+
+# top cases that also run with rst_n asserted in mid-traffic
+RESET_CASES = ("top_one_stream_288", "top_four_engines")
+
+
+class Result:
+    def __init__(self, name, passed, detail, log=None):
+        self.name = name
+        self.passed = passed
+        self.detail = detail
+        self.log = log
+
+
+def seed_of(name):
+    # fixed per test, so a failure replays with the same seed
+    return zlib.crc32(name.encode()) % 100000 + 1
+
+
+def run(command, log_path, timeout):
+    """Runs a command with its output in a log file; returns (exit code, text)."""
+    try:
+        completed = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, timeout=timeout, text=True,
+                                   errors="replace")
+        code, text = completed.returncode, completed.stdout
+    except subprocess.TimeoutExpired as error:
+        output = error.stdout or ""
+        text = output if isinstance(output, str) else output.decode(errors="replace")
+        code, text = None, text + f"\nTIMEOUT after {timeout} s\n"
+    except OSError as error:
+        code, text = 127, f"cannot run {command[0]}: {error}\n"
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    log_path.write_text(" ".join(str(part) for part in command) + "\n" + text)
+    return code, text
+
+
+def load_known_issues():
+    known = {}
+    if not KNOWN_ISSUES.exists():
+        return known
+    for number, line in enumerate(KNOWN_ISSUES.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) != 2:
+            sys.exit(f"{KNOWN_ISSUES.name}:{number}: a known issue needs a test name and a reason")
+        known[parts[0]] = parts[1]
+    return known
+
+
+def model_selftest(build):
+    if not MODEL.is_dir():
+        return Result("model_unittest", False, "dv/model is missing")
+    code, text = run([sys.executable, "-m", "unittest", "discover", "dv/model"],
+                     build / "logs" / "model_unittest.log", VECTOR_TIMEOUT)
+    match = re.search(r"^Ran (\d+) tests?", text, re.M)
+    count = int(match.group(1)) if match else 0
+    if code == 0 and count > 0 and re.search(r"^OK", text, re.M):
+        return Result("model_unittest", True, f"{count} tests")
+    if count == 0:
+        return Result("model_unittest", False, "no test ran")
+    return Result("model_unittest", False, f"exit {code}, {count} tests")
+
+
+def generate(case, build):
+    try:
+        kind = json.loads(case.read_text()).get("format", "evec")
+    except (OSError, ValueError) as error:
+        return None, Result(case.stem, False, f"unreadable case file: {error}")
+    if kind not in ("evec", "tvec"):
+        return None, Result(case.stem, False, f"unknown vector format {kind}")
+    vector = build / "vectors" / f"{case.stem}.{kind}"
+    vector.parent.mkdir(parents=True, exist_ok=True)
+    code, _ = run([sys.executable, "dv/model/hb_vectors.py", str(case), "-o", str(vector)],
+                  build / "logs" / f"{case.stem}.vectors.log", VECTOR_TIMEOUT)
+    if code != 0 or not vector.exists() or vector.stat().st_size == 0:
+        return None, Result(case.stem, False, f"vector generation failed (exit {code})",
+                            build / "logs" / f"{case.stem}.vectors.log")
+    return vector, None
+
+
+def parse_bench(text, expected_names, log):
+    """Maps each expected case name to a Result from PASS/FAIL lines of a testbench."""
+    verdicts = {}
+    for line in text.splitlines():
+        match = re.match(r"^(PASS|FAIL) (\S+?):? (.*)$", line) or re.match(r"^(PASS|FAIL) (\S+)$", line)
+        if match:
+            name = match.group(2).rstrip(":")
+            detail = match.group(3) if match.lastindex >= 3 else ""
+            if name in verdicts and verdicts[name].passed and match.group(1) == "FAIL":
+                verdicts[name] = Result(name, False, detail, log)
+            elif name not in verdicts:
+                verdicts[name] = Result(name, match.group(1) == "PASS", detail, log)
+    stopped = re.search(r"%Error: .*?Assertion failed in (\S+?):? ", text)
+    missing = f"stopped by assertion {stopped.group(1)}" if stopped else \
+        "no verdict from the testbench"
+    return [verdicts.get(name) or Result(name, False, missing, log) for name in expected_names]
+
+
+def engine_cases(vector):
+    return [line.split()[1] for line in vector.read_text().splitlines()
+            if line.startswith("CASE ") and len(line.split()) > 1]
+
+
+def run_engine(binary, vector, build):
+    names = engine_cases(vector)
+    if not names:
+        return [Result(vector.stem, False, "vector file holds no case")], []
+    seed = seed_of(vector.stem)
+    log = build / "logs" / f"{vector.stem}.sim.log"
+    code, text = run([str(binary), f"+vec={vector}", "+verilator+rand+reset+2",
+                      f"+verilator+seed+{seed}"], log, SIM_TIMEOUT)
+    results = parse_bench(text, names, log)
+    if code not in (0, 1):
+        results = [r if not r.passed else Result(r.name, False, f"simulator exit {code}", log)
+                   for r in results]
+    iteration_max = [int(m.group(1)) for m in re.finditer(r"^ITER_MAX \S+ (\d+)", text, re.M)]
+    return results, iteration_max
+
+
+def frames_check(case, frames, build):
+    """The model's GF(2) check of the frames that the top testbench received."""
+    name = f"{case.stem}_gf2"
+    log = build / "logs" / f"{name}.log"
+    if not frames.exists():
+        return Result(name, False, "no received-frame file", log)
+    code, text = run([sys.executable, "dv/model/hb_vectors.py", str(case), "--check-frames",
+                      str(frames)], log, CHECK_TIMEOUT)
+    match = re.search(r"^(\d+) converged frames checked, (\d+) problems", text, re.M)
+    if code != 0 or not match:
+        return Result(name, False, f"GF(2) check of received frames failed (exit {code})", log)
+    if int(match.group(1)) == 0:
+        print(f"note: {name} not counted, the scenario has no converged frame to check")
+        return None
+    return Result(name, True, f"{match.group(1)} converged frames reproduce their events")
+
+
+def run_top(binary, case, vector, build, reset_test=False):
+    name = vector.stem + ("_reset" if reset_test else "")
+    seed = seed_of(name)
+    log = build / "logs" / f"{name}.sim.log"
+    frames = build / "frames" / f"{name}.frames"
+    frames.parent.mkdir(parents=True, exist_ok=True)
+    if frames.exists():
+        frames.unlink()
+    command = [str(binary), f"+vec={vector}", f"+name={name}", f"+frames={frames}",
+               f"+seed={seed}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if reset_test:
+        command.append("+reset_test")
+    code, text = run(command, log, SIM_TIMEOUT)
+    result = parse_bench(text, [name], log)[0]
+    if result.passed and code != 0:
+        result = Result(name, False, f"simulator exit {code}", log)
+    results = [result]
+    if result.passed and not reset_test:
+        checked = frames_check(case, frames, build)
+        if checked:
+            results.append(checked)
+    iteration_max = [int(m.group(1)) for m in re.finditer(r"^ITER_MAX \S+ (\d+)", text, re.M)]
+    return results, iteration_max
+
+
+def iteration_budget():
+    """The iteration budget of the shared header, so it is stated in one place."""
+    match = re.search(r"HB_ITER_BUDGET\s*=\s*(\d+)", DEFS.read_text())
+    if not match:
+        sys.exit(f"{DEFS.name}: no HB_ITER_BUDGET")
+    return int(match.group(1))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--eng-bin", required=True)
+    parser.add_argument("--top-bin", required=True)
+    parser.add_argument("--only", help="run the cases whose file name contains this text")
+    options = parser.parse_args()
+
+    build = (ROOT / options.build).resolve()
+    known = load_known_issues()
+    results = [model_selftest(build)]
+    print_result(results[0], known)
+
+    cases = sorted(CASES.glob("*.json")) if CASES.is_dir() else []
+    if options.only:
+        cases = [case for case in cases if options.only in case.name]
+    runnable = [case for case in cases if case.stem.startswith(("eng_", "top_"))]
+    for case in cases:
+        if case not in runnable:
+            print(f"note: {case.name} is neither an eng_ nor a top_ case and is not run")
+    if not runnable:
+        results.append(Result("cases", False, "no case in dv/tests/cases"))
+        print_result(results[-1], known)
+
+    engine_max = []
+    top_max = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        generated = list(pool.map(lambda case: generate(case, build), runnable))
+        jobs = []
+        for case, (vector, failure) in zip(runnable, generated):
+            if failure:
+                results.append(failure)
+                print_result(failure, known)
+            elif vector.suffix == ".evec":
+                jobs.append(("eng", pool.submit(run_engine, Path(options.eng_bin), vector, build)))
+            else:
+                jobs.append(("top", pool.submit(run_top, Path(options.top_bin), case, vector,
+                                                build)))
+                if vector.stem in RESET_CASES:
+                    jobs.append(("top", pool.submit(run_top, Path(options.top_bin), case, vector,
+                                                    build, True)))
+        if not any(case.stem in RESET_CASES for case in runnable) and not options.only:
+            results.append(Result("top_reset_mid_traffic", False,
+                                  f"none of {', '.join(RESET_CASES)} is in dv/tests/cases"))
+            print_result(results[-1], known)
+        for bench, job in jobs:
+            bench_results, iteration_max = job.result()
+            (engine_max if bench == "eng" else top_max).extend(iteration_max)
+            for result in bench_results:
+                results.append(result)
+                print_result(result, known)
+
+    # iteration-time target, measured at full size by both testbenches
+    budget = iteration_budget()
+    benches_run = {bench for bench, _ in jobs}
+    for label, values in (("engine", engine_max), ("top", top_max)):
+        if options.only and label[:3] not in benches_run:
+            continue
+        name = f"{label}_iteration_time"
+        measured = [value for value in values if value > 0]
+        if not measured:
+            result = Result(name, False, "no iteration interval measured")
+        else:
+            worst = max(measured)
+            print(f"make test: maximum cycles per iteration in the {label} testbench: {worst} "
+                  f"(budget {budget})")
+            result = Result(name, worst <= budget, f"{worst} cycles, budget {budget}")
+        results.append(result)
+        print_result(result, known)
+
+    passed = sum(1 for r in results if r.passed)
+    failed = sum(1 for r in results if not r.passed and r.name not in known)
+    known_failing = sum(1 for r in results if not r.passed and r.name in known)
+    if known_failing:
+        print(f"{known_failing} known issues, not counted as failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def print_result(result, known):
+    log = f" [{result.log.relative_to(ROOT) if result.log and result.log.is_relative_to(ROOT) else result.log}]" \
+        if result.log and not result.passed else ""
+    if result.passed:
+        note = " (listed as a known issue, but passes)" if result.name in known else ""
+        print(f"PASS {result.name}: {result.detail}{note}", flush=True)
+    elif result.name in known:
+        print(f"KNOWN {result.name}: {result.detail}{log} ({known[result.name]})", flush=True)
+    else:
+        print(f"FAIL {result.name}: {result.detail}{log}", flush=True)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

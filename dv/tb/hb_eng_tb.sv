@@ -1,0 +1,739 @@
+// Engine testbench, driven by the model's engine vectors
+module hb_eng_tb;
+  import hb_tb_pkg::*;
+
+  `include "hb_defs.vh"
+
+  localparam real CLOCK_PERIOD_NS = 12.5;
+  localparam integer COMMIT_WORDS = 2 * HB_VAR_CYCLES;
+  localparam integer DEFAULT_WATCHDOG = 60000;
+  localparam integer RELEASE_TIMEOUT = 16;
+  localparam integer MAX_REPORTED = 10;
+
+  typedef struct {
+    int          iteration;
+    int          lane;
+    int          slot;
+    int          word;
+    logic [63:0] data;
+  } snapshot_t;
+
+  class engine_case_t;
+    string            name;
+    int               line;
+    string            parse_error                 = "";
+    logic      [10:0] write_addr  [           $];
+    logic      [63:0] write_data  [           $];
+    bit               has_start;
+    bit               has_result;
+    int               iterations;
+    int               legs;
+    int               solutions;
+    bit               unconverged;
+    bit               zero_exit;
+    longint           max_cycles                  = -1;
+    logic      [47:0] commit_data [COMMIT_WORDS];
+    bit               commit_given[COMMIT_WORDS];
+    snapshot_t        c2v_expect  [           $];
+    snapshot_t        v2c_expect  [           $];
+    snapshot_t        marg_expect [           $];
+  endclass
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
+
+  // engine ports
+  logic        eng_start = 1'b0;
+  logic        eng_resume = 1'b0;
+  logic        eng_stop_req = 1'b0;
+  logic        eng_trunc_req = 1'b0;
+  logic        eng_abort_req = 1'b0;
+  logic        eng_release = 1'b0;
+  logic        eng_wr_valid = 1'b0;
+  logic [10:0] eng_wr_addr = '0;
+  logic [63:0] eng_wr_data = '0;
+  logic        eng_rd_valid = 1'b0;
+  logic [10:0] eng_rd_addr = '0;
+  wire         eng_rd_data_valid;
+  wire  [63:0] eng_rd_data;
+  wire  [ 1:0] eng_state;
+  wire  [63:0] eng_win;
+  wire         eng_iter_tick;
+  wire         eng_leg_tick;
+  wire         eng_done;
+  wire  [23:0] eng_result;
+
+  hb_eng u_eng (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .eng_start        (eng_start),
+      .eng_resume       (eng_resume),
+      .eng_stop_req     (eng_stop_req),
+      .eng_trunc_req    (eng_trunc_req),
+      .eng_abort_req    (eng_abort_req),
+      .eng_release      (eng_release),
+      .eng_wr_valid     (eng_wr_valid),
+      .eng_wr_addr      (eng_wr_addr),
+      .eng_wr_data      (eng_wr_data),
+      .eng_rd_valid     (eng_rd_valid),
+      .eng_rd_addr      (eng_rd_addr),
+      .eng_rd_data_valid(eng_rd_data_valid),
+      .eng_rd_data      (eng_rd_data),
+      .eng_state        (eng_state),
+      .eng_win          (eng_win),
+      .eng_iter_tick    (eng_iter_tick),
+      .eng_leg_tick     (eng_leg_tick),
+      .eng_done         (eng_done),
+      .eng_result       (eng_result)
+  );
+
+  // edge and marginal memory views
+  wire [63:0] c2v_view[HB_BANKS][HB_CHECK_CYCLES];
+  wire [63:0] v2c_view[HB_BANKS][HB_CHECK_CYCLES];
+  wire [63:0] marg0_view[HB_POSITIONS][HB_VAR_CYCLES];
+  wire [63:0] marg1_view[HB_POSITIONS][HB_VAR_CYCLES];
+
+  for (genvar lane = 0; lane < HB_CHECK_LANES; lane++) begin : g_bank_lane
+    for (genvar slot = 0; slot < HB_SLOTS; slot++) begin : g_bank_slot
+      for (genvar word = 0; word < HB_CHECK_CYCLES; word++) begin : g_word
+        assign c2v_view[lane*HB_SLOTS+slot][word] =
+            u_eng.u_emem.g_lane[lane].g_slot[slot].u_c2v.mem[word];
+        assign v2c_view[lane*HB_SLOTS+slot][word] =
+            u_eng.u_emem.g_lane[lane].g_slot[slot].u_v2c.mem[word];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < HB_POSITIONS; lane++) begin : g_marg_lane
+    for (genvar word = 0; word < HB_VAR_CYCLES; word++) begin : g_word
+      assign marg0_view[lane][word] = u_eng.u_vnu.g_lane[lane].u_marg0.mem[word];
+      assign marg1_view[lane][word] = u_eng.u_vnu.g_lane[lane].u_marg1.mem[word];
+    end
+  end
+
+  // Every variable phase that writes marginals writes all 12 lanes, so the
+  // write strobes of lane 0 tell which copy is the write copy of that phase.
+  wire marg0_write = u_eng.u_vnu.g_lane[0].u_marg0.ram_en && u_eng.u_vnu.g_lane[0].u_marg0.ram_we;
+  wire marg1_write = u_eng.u_vnu.g_lane[0].u_marg1.ram_en && u_eng.u_vnu.g_lane[0].u_marg1.ram_we;
+
+  // vector loading
+  engine_case_t cases[$];
+  string vector_path;
+  int file_errors;
+
+  function automatic void case_error(engine_case_t entry, input int line, input string text);
+    if (entry.parse_error.len() == 0) entry.parse_error = $sformatf("line %0d: %s", line, text);
+  endfunction
+
+  function automatic bit dec_fields(input string tokens[$], input int first, input int count,
+                                    output longint values[$]);
+    values.delete();
+    for (int i = first; i < first + count; i++) begin
+      longint value;
+      if (!parse_dec(tokens[i], value)) return 0;
+      values.push_back(value);
+    end
+    return 1;
+  endfunction
+
+  task automatic load_vectors(input string path);
+    int fd;
+    int line_number;
+    bit in_case;
+    engine_case_t current;
+    string line;
+    string tokens[$];
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL %s: cannot open vector file", path);
+      file_errors++;
+      return;
+    end
+
+    line_number = 0;
+    in_case = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      longint values[$];
+      logic [63:0] hex_value;
+      line_number++;
+      if (is_blank_or_comment(line)) continue;
+      split_tokens(line, tokens);
+
+      if (tokens[0] == "CASE") begin
+        if (in_case || tokens.size() != 2) begin
+          $display("FAIL %s: line %0d: CASE inside a case or without a name", path, line_number);
+          file_errors++;
+        end
+        current = new();
+        current.name = (tokens.size() > 1) ? tokens[1] : $sformatf("line%0d", line_number);
+        current.line = line_number;
+        in_case = 1;
+        continue;
+      end
+
+      if (!in_case) begin
+        $display("FAIL %s: line %0d: record outside a case", path, line_number);
+        file_errors++;
+        continue;
+      end
+
+      case (tokens[0])
+        "W": begin
+          logic [63:0] address;
+          if (tokens.size() != 3 || !parse_hex(
+                  tokens[1], address
+              ) || !parse_hex(
+                  tokens[2], hex_value
+              ) || address > 64'h7FF)
+            case_error(current, line_number, "bad W record");
+          else if (current.has_start) case_error(current, line_number, "W after START");
+          else begin
+            current.write_addr.push_back(address[10:0]);
+            current.write_data.push_back(hex_value);
+          end
+        end
+
+        "START": begin
+          if (tokens.size() != 1 || current.has_start)
+            case_error(current, line_number, "bad START");
+          current.has_start = 1;
+        end
+
+        "EXPECT_RESULT": begin
+          if (tokens.size() != 6 || !dec_fields(tokens, 1, 5, values))
+            case_error(current, line_number, "bad EXPECT_RESULT record");
+          else begin
+            current.has_result = 1;
+            current.iterations = int'(values[0]);
+            current.legs = int'(values[1]);
+            current.solutions = int'(values[2]);
+            current.unconverged = values[3] != 0;
+            current.zero_exit = values[4] != 0;
+          end
+        end
+
+        "EXPECT_COMMIT": begin
+          if (tokens.size() != 4 || !dec_fields(
+                  tokens, 1, 2, values
+              ) || !parse_hex(
+                  tokens[3], hex_value
+              ) || values[0] >= longint'(HB_VAR_CYCLES) || values[1] > 1 || hex_value[63:48] != 0)
+            case_error(current, line_number, "bad EXPECT_COMMIT record");
+          else begin
+            int index;
+            index = int'(2 * values[0] + values[1]);
+            current.commit_data[index] = hex_value[47:0];
+            current.commit_given[index] = 1;
+          end
+        end
+
+        "EXPECT_C2V", "EXPECT_V2C": begin
+          if (tokens.size() != 6 || !dec_fields(
+                  tokens, 1, 4, values
+              ) || !parse_hex(
+                  tokens[5], hex_value
+              ) || values[1] >= longint'(HB_CHECK_LANES) || values[2] >= longint'(HB_SLOTS) ||
+                  values[3] >= longint'(HB_CHECK_CYCLES))
+            case_error(current, line_number, {"bad ", tokens[0], " record"});
+          else begin
+            snapshot_t entry;
+            entry = '{
+                int'(values[0]),
+                int'(values[1]),
+                int'(values[2]),
+                int'(values[3]),
+                hex_value
+            };
+            if (tokens[0] == "EXPECT_C2V") current.c2v_expect.push_back(entry);
+            else current.v2c_expect.push_back(entry);
+          end
+        end
+
+        "EXPECT_MARG": begin
+          if (tokens.size() != 5 || !dec_fields(
+                  tokens, 1, 3, values
+              ) || !parse_hex(
+                  tokens[4], hex_value
+              ) || values[1] >= longint'(HB_POSITIONS) || values[2] >= longint'(HB_VAR_CYCLES))
+            case_error(current, line_number, "bad EXPECT_MARG record");
+          else
+            current.marg_expect.push_back('{int'(values[0]), int'(values[1]), 0, int'(values[2]),
+                                          hex_value});
+        end
+
+        "EXPECT_MAX_CYCLES": begin
+          if (tokens.size() != 2 || !dec_fields(tokens, 1, 1, values))
+            case_error(current, line_number, "bad EXPECT_MAX_CYCLES record");
+          else current.max_cycles = values[0];
+        end
+
+        "END": begin
+          if (!current.has_start) case_error(current, line_number, "no START");
+          if (!current.has_result) case_error(current, line_number, "no EXPECT_RESULT");
+          for (int i = 0; i < COMMIT_WORDS; i++)
+          if (!current.commit_given[i]) begin
+            case_error(current, line_number, $sformatf("no EXPECT_COMMIT for word %0d", i));
+            break;
+          end
+          cases.push_back(current);
+          in_case = 0;
+        end
+
+        default: case_error(current, line_number, {"unknown record ", tokens[0]});
+      endcase
+    end
+    $fclose(fd);
+
+    if (in_case) begin
+      $display("FAIL %s: case %s has no END", path, current.name);
+      file_errors++;
+    end
+    if (cases.size() == 0) begin
+      $display("FAIL %s: no case", path);
+      file_errors++;
+    end
+  endtask
+
+  // cycle counter, read latency and phase monitors
+  longint cycle = 0;
+  bit monitor_on = 1'b0;
+  bit trace = 1'b0;
+
+  int done_pulses;
+  int iter_ticks;
+  int leg_ticks;
+  longint last_tick_cycle;
+  bit tick_seen;
+  bit leg_since_tick;
+  int max_iter_cycles;
+
+  longint read_issue_cycle[$];
+  logic [63:0] read_data[$];
+  int read_latency_errors;
+
+  logic [1:0] phase_kind_now;
+  logic [1:0] phase_mode_now;
+  int phase_iteration;
+  bit last_start_later_init;
+  int marg0_writes;
+  int marg1_writes;
+  int capture_countdown;
+  logic [1:0] capture_kind;
+  logic [1:0] capture_mode;
+  int capture_iteration;
+  int capture_copy;
+  int monitor_errors;
+  string monitor_message;
+
+  logic [63:0] c2v_seen[int];
+  logic [63:0] v2c_seen[int];
+  logic [63:0] marg_seen[int];
+  engine_case_t active_case;
+
+  task automatic clear_monitors();
+    done_pulses = 0;
+    iter_ticks = 0;
+    leg_ticks = 0;
+    tick_seen = 0;
+    leg_since_tick = 0;
+    max_iter_cycles = 0;
+    read_issue_cycle.delete();
+    read_data.delete();
+    read_latency_errors = 0;
+    phase_iteration = -1;
+    last_start_later_init = 0;
+    capture_countdown = 0;
+    monitor_errors = 0;
+    monitor_message = "";
+    c2v_seen.delete();
+    v2c_seen.delete();
+    marg_seen.delete();
+  endtask
+
+  function automatic void monitor_error(input string text);
+    if (monitor_errors == 0) monitor_message = text;
+    monitor_errors++;
+  endfunction
+
+  // A phase writes every word of the edge memory it fills, so no byte of it
+  // may carry the invalid tag afterwards.
+  function automatic string invalid_word(input bit c2v);
+    for (int bank = 0; bank < HB_BANKS; bank++) begin
+      for (int word = 0; word < HB_CHECK_CYCLES; word++) begin
+        logic [63:0] data;
+        data = c2v ? c2v_view[bank][word] : v2c_view[bank][word];
+        for (int t = 0; t < HB_ROUNDS; t++) begin
+          if (data[8*t+HB_MSG_EXN_LSB+:HB_EXN_W] == HB_EXN_INVALID)
+            return $sformatf(
+                "%s lane %0d slot %0d addr %0d holds %016h",
+                c2v ? "C2V" : "V2C",
+                bank / HB_SLOTS,
+                bank % HB_SLOTS,
+                word,
+                data
+            );
+        end
+      end
+    end
+    return "";
+  endfunction
+
+  task automatic capture_snapshots();
+    string invalid;
+    bit later_init;
+    bit abandoned;
+
+    // A check phase that runs beside a scan ending the leg or the window may
+    // be abandoned before it has written every word.
+    later_init = capture_kind == HB_PHASE_INIT && capture_mode == HB_VMODE_LATER_INIT;
+    abandoned = eng_state != HB_ESTATE_RUNNING ||
+        (capture_kind == HB_PHASE_CHECK && phase_kind_now == HB_PHASE_INIT);
+    invalid = abandoned ? "" : invalid_word(capture_kind == HB_PHASE_CHECK);
+    if (invalid.len() != 0)
+      monitor_error($sformatf(
+                    "invalid tag after the %s phase of iteration %0d: %s",
+                    capture_kind == HB_PHASE_CHECK ? "check" : "variable",
+                    capture_iteration,
+                    invalid
+                    ));
+
+    if (capture_kind == HB_PHASE_CHECK) begin
+      foreach (active_case.c2v_expect[i]) begin
+        snapshot_t entry;
+        entry = active_case.c2v_expect[i];
+        if (entry.iteration == capture_iteration)
+          c2v_seen[i] = c2v_view[entry.lane*HB_SLOTS+entry.slot][entry.word];
+      end
+      return;
+    end
+
+    // a later leg's initial pass has no snapshot of its own
+    if (later_init) return;
+
+    foreach (active_case.v2c_expect[i]) begin
+      snapshot_t entry;
+      entry = active_case.v2c_expect[i];
+      if (entry.iteration == capture_iteration)
+        v2c_seen[i] = v2c_view[entry.lane*HB_SLOTS+entry.slot][entry.word];
+    end
+
+    foreach (active_case.marg_expect[i]) begin
+      snapshot_t entry;
+      entry = active_case.marg_expect[i];
+      if (entry.iteration != capture_iteration) continue;
+      if (capture_copy < 0) begin
+        monitor_error($sformatf("iteration %0d: no single marginal write copy", capture_iteration));
+        break;
+      end
+      marg_seen[i] = (capture_copy == 0) ? marg0_view[entry.lane][entry.word] :
+          marg1_view[entry.lane][entry.word];
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    if (rst_n && monitor_on) begin
+      if (eng_done) done_pulses++;
+      if (eng_leg_tick) begin
+        leg_ticks++;
+        leg_since_tick = 1;
+      end
+      if (eng_iter_tick) begin
+        iter_ticks++;
+        if (tick_seen && !leg_since_tick && int'(cycle - last_tick_cycle) > max_iter_cycles)
+          max_iter_cycles = int'(cycle - last_tick_cycle);
+        tick_seen = 1;
+        leg_since_tick = 0;
+        last_tick_cycle = cycle;
+      end
+
+      // access-port read latency
+      if (eng_rd_valid) read_issue_cycle.push_back(cycle);
+      if (eng_rd_data_valid) begin
+        if (read_issue_cycle.size() == 0 ||
+            cycle - read_issue_cycle.pop_front() != longint'(HB_EACC_RD_LAT))
+          read_latency_errors++;
+        read_data.push_back(eng_rd_data);
+      end
+
+      // Snapshots are taken two cycles after phase_done: the last bank write
+      // lands on the edge that samples phase_done, and no following phase
+      // writes the same memory that early.
+      if (capture_countdown > 0) begin
+        capture_countdown--;
+        if (capture_countdown == 0) capture_snapshots();
+      end
+
+      if (trace && (u_eng.phase_start || u_eng.phase_done || eng_iter_tick || eng_leg_tick))
+        $display(
+            "%0d: phase_start %0d kind %0d mode %0d phase_done %0d iter_tick %0d leg_tick %0d",
+            cycle,
+            u_eng.phase_start,
+            u_eng.phase_kind,
+            u_eng.vnu_mode,
+            u_eng.phase_done,
+            eng_iter_tick,
+            eng_leg_tick
+        );
+
+      if (u_eng.phase_start) begin
+        phase_kind_now = u_eng.phase_kind;
+        phase_mode_now = u_eng.vnu_mode;
+        phase_iteration = (u_eng.phase_kind == HB_PHASE_INIT) ? 0 : iter_ticks + 1;
+        last_start_later_init = u_eng.phase_kind == HB_PHASE_INIT &&
+            u_eng.vnu_mode == HB_VMODE_LATER_INIT;
+        marg0_writes = 0;
+        marg1_writes = 0;
+      end
+      if (marg0_write) marg0_writes++;
+      if (marg1_write) marg1_writes++;
+
+      if (u_eng.phase_done) begin
+        if (phase_iteration < 0) monitor_error("phase_done without phase_start");
+        else if (capture_countdown > 0) monitor_error("phase_done less than two cycles apart");
+        else begin
+          capture_kind = phase_kind_now;
+          capture_mode = phase_mode_now;
+          capture_iteration = phase_iteration;
+          capture_copy = (marg0_writes > 0 && marg1_writes == 0) ? 0 :
+              (marg1_writes > 0 && marg0_writes == 0) ? 1 : -1;
+          capture_countdown = 2;
+        end
+      end
+    end
+  end
+
+  // stimulus
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    eng_start <= 1'b0;
+    eng_release <= 1'b0;
+    eng_wr_valid <= 1'b0;
+    eng_rd_valid <= 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  typedef struct {
+    int    order;
+    string text;
+  } ordered_text_t;
+
+  // V2C and marginals of iteration i come after the C2V of iteration i
+  function automatic void compare_snapshots(input string kind, input snapshot_t expected[$],
+                                            input logic [63:0] seen[int], input int offset,
+                                            ref ordered_text_t found[$]);
+    foreach (expected[i]) begin
+      string where;
+      where = (kind == "MARG") ? $sformatf(
+          "MARG iteration %0d lane %0d b %0d",
+          expected[i].iteration,
+          expected[i].lane,
+          expected[i].word
+      ) : $sformatf(
+          "%s iteration %0d lane %0d slot %0d addr %0d",
+          kind,
+          expected[i].iteration,
+          expected[i].lane,
+          expected[i].slot,
+          expected[i].word
+      );
+      if (!seen.exists(i))
+        found.push_back('{2 * expected[i].iteration + offset, {where, ": not reached"}});
+      else if (seen[i] !== expected[i].data)
+        found.push_back('{2 * expected[i].iteration + offset,
+                        $sformatf("%s: %016h, expected %016h", where, seen[i], expected[i].data)});
+    end
+  endfunction
+
+  task automatic run_case(input engine_case_t entry, input longint watchdog, output bit passed);
+    string failures[$];
+    ordered_text_t snapshot_failures[$];
+    longint window_cycles;
+    longint start_cycle;
+    logic [23:0] result;
+
+    active_case = entry;
+    passed = 0;
+    if (entry.parse_error.len() != 0) begin
+      $display("FAIL %s: vector %s", entry.name, entry.parse_error);
+      return;
+    end
+
+    if (eng_state != HB_ESTATE_IDLE) apply_reset();
+
+    // load
+    foreach (entry.write_addr[i]) begin
+      @(posedge clk);
+      eng_wr_valid <= 1'b1;
+      eng_wr_addr  <= entry.write_addr[i];
+      eng_wr_data  <= entry.write_data[i];
+    end
+    @(posedge clk);
+    eng_wr_valid <= 1'b0;
+
+    // run
+    clear_monitors();
+    monitor_on = 1'b1;
+    @(posedge clk);
+    eng_start <= 1'b1;
+    @(posedge clk);
+    eng_start <= 1'b0;
+    start_cycle = cycle;
+    while (eng_state != HB_ESTATE_DONE) begin
+      @(posedge clk);
+      if (cycle - start_cycle > watchdog) begin
+        monitor_on = 1'b0;
+        $display("FAIL %s: watchdog, no DONE after %0d cycles (state %0d, %0d iterations)",
+                 entry.name, watchdog, eng_state, iter_ticks);
+        apply_reset();
+        return;
+      end
+    end
+    result = eng_result;
+    window_cycles = cycle - start_cycle;
+
+    // committed decision
+    for (int i = 0; i < COMMIT_WORDS; i++) begin
+      @(posedge clk);
+      eng_rd_valid <= 1'b1;
+      eng_rd_addr  <= HB_EA_COMMIT + 11'(i);
+    end
+    @(posedge clk);
+    eng_rd_valid <= 1'b0;
+    repeat (HB_EACC_RD_LAT + 4) @(posedge clk);
+    monitor_on = 1'b0;
+
+    // result fields
+    if (int'(result[HB_RES_ITER_LSB+:HB_ITER_W]) != entry.iterations)
+      failures.push_back(
+          $sformatf(
+          "iterations %0d, expected %0d", result[HB_RES_ITER_LSB+:HB_ITER_W], entry.iterations));
+    if (int'(result[HB_RES_LEGS_LSB+:HB_LEG_W]) != entry.legs)
+      failures.push_back($sformatf(
+                         "legs %0d, expected %0d", result[HB_RES_LEGS_LSB+:HB_LEG_W], entry.legs));
+    if (int'(result[HB_RES_SOL_LSB+:HB_SOL_W]) != entry.solutions)
+      failures.push_back(
+          $sformatf("solutions %0d, expected %0d", result[HB_RES_SOL_LSB+:HB_SOL_W], entry.solutions
+          ));
+    if (result[HB_RES_UNCONV_BIT] != entry.unconverged)
+      failures.push_back(
+          $sformatf("unconverged %0d, expected %0d", result[HB_RES_UNCONV_BIT], entry.unconverged));
+    if (result[HB_RES_ZERO_BIT] != entry.zero_exit)
+      failures.push_back($sformatf(
+                         "zero exit %0d, expected %0d", result[HB_RES_ZERO_BIT], entry.zero_exit));
+    if (result[HB_RES_INTEGRITY_BIT]) failures.push_back("integrity bit set");
+    if (result[HB_RES_TRUNC_BIT]) failures.push_back("truncated bit set");
+
+    // START to DONE within the window budget less the load
+    if (entry.max_cycles >= 0 && window_cycles > entry.max_cycles)
+      failures.push_back(
+          $sformatf("%0d cycles from START to DONE, budget %0d", window_cycles, entry.max_cycles));
+
+    // control pulses against the result
+    if (monitor_errors != 0) failures.push_back(monitor_message);
+    if (done_pulses != 1) failures.push_back($sformatf("%0d eng_done pulses", done_pulses));
+    if (iter_ticks != entry.iterations)
+      failures.push_back($sformatf(
+                         "%0d eng_iter_tick pulses, expected %0d", iter_ticks, entry.iterations));
+    // A later leg's initial pass that runs beside the scan ending the window
+    // has had its leg tick, but the leg does not count as started.
+    if (leg_ticks + 1 != entry.legs + int'(last_start_later_init))
+      failures.push_back($sformatf("%0d eng_leg_tick pulses for %0d legs", leg_ticks, entry.legs));
+
+    // Snapshot mismatches go first, in phase order, since the earliest one
+    // locates the fault.
+    compare_snapshots("V2C", entry.v2c_expect, v2c_seen, 0, snapshot_failures);
+    compare_snapshots("C2V", entry.c2v_expect, c2v_seen, -1, snapshot_failures);
+    compare_snapshots("MARG", entry.marg_expect, marg_seen, 0, snapshot_failures);
+    snapshot_failures.sort() with (item.order);
+    foreach (snapshot_failures[i]) failures.push_back(snapshot_failures[i].text);
+
+    // committed words
+    if (read_latency_errors != 0)
+      failures.push_back(
+          $sformatf("%0d reads not returned after %0d cycles", read_latency_errors, HB_EACC_RD_LAT
+          ));
+    if (read_data.size() != COMMIT_WORDS)
+      failures.push_back($sformatf("%0d of %0d read words returned", read_data.size(), COMMIT_WORDS
+                         ));
+    else
+      for (int i = 0; i < COMMIT_WORDS; i++)
+        if (read_data[i][47:0] !== entry.commit_data[i])
+          failures.push_back($sformatf(
+                             "commit b=%0d h=%0d: %012h, expected %012h",
+                             i / 2,
+                             i % 2,
+                             read_data[i][47:0],
+                             entry.commit_data[i]
+                             ));
+
+    // back to idle
+    @(posedge clk);
+    eng_release <= 1'b1;
+    @(posedge clk);
+    eng_release <= 1'b0;
+    start_cycle = cycle;
+    while (eng_state != HB_ESTATE_IDLE && cycle - start_cycle < longint'(RELEASE_TIMEOUT))
+      @(posedge clk);
+    if (eng_state != HB_ESTATE_IDLE) begin
+      failures.push_back("no IDLE after eng_release");
+      apply_reset();
+    end
+
+    $display("ITER_MAX %s %0d", entry.name, max_iter_cycles);
+    if (failures.size() == 0) begin
+      passed = 1;
+      $display(
+          "PASS %s: %0d iterations, %0d legs, %0d solutions, %0d cycles, max %0d per iteration",
+          entry.name, entry.iterations, entry.legs, entry.solutions, window_cycles,
+          max_iter_cycles);
+    end else begin
+      $display("FAIL %s: %s (%0d mismatches)", entry.name, failures[0], failures.size());
+      for (int i = 1; i < failures.size() && i < MAX_REPORTED; i++)
+      $display("  %s: %s", entry.name, failures[i]);
+    end
+  endtask
+
+  initial begin
+    longint watchdog;
+    int passed_count;
+    int failed_count;
+
+    file_errors = 0;
+    if (!$value$plusargs("vec=%s", vector_path)) begin
+      $display("FAIL hb_eng_tb: no +vec=<file>");
+      $fatal(1);
+    end
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = longint'(DEFAULT_WATCHDOG);
+    trace = $test$plusargs("trace");
+
+    load_vectors(vector_path);
+
+    // rst_n falls after time zero, so the asynchronous reset sees an edge
+    #1;
+    apply_reset();
+
+    passed_count = 0;
+    failed_count = 0;
+    foreach (cases[i]) begin
+      bit passed;
+      run_case(cases[i], watchdog, passed);
+      if (passed) passed_count++;
+      else failed_count++;
+    end
+
+    $display("DONE %0d passed, %0d failed", passed_count, failed_count + file_errors);
+    if (failed_count + file_errors != 0) $fatal(1, "engine testbench failed");
+    else $finish;
+  end
+
+endmodule

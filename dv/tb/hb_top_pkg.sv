@@ -1,0 +1,785 @@
+// Classes of the top-level testbench
+package hb_top_pkg;
+  import hb_tb_pkg::*;
+
+  `include "hb_defs.vh"
+  `include "hb_regs.vh"
+
+  localparam integer NUM_STREAMS = HB_NUM_STREAMS;
+  localparam integer HOST_TIMEOUT = 2000;
+  localparam integer BEAT_TIMEOUT = 2000;
+  localparam integer MAX_LOG_DRAIN = 64;
+
+  // xorshift32, so every thread draws its own repeatable sequence
+  class hb_random;
+    bit [31:0] state;
+
+    function new(input int unsigned seed);
+      state = (seed == 0) ? 32'h1234_5678 : seed;
+      void'(next());
+    endfunction
+
+    function bit [31:0] next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function int range(input int low, input int high);
+      if (high <= low) return low;
+      return low + int'(next() % 32'(high - low + 1));
+    endfunction
+
+    function bit chance(input int percent);
+      return int'(next() % 100) < percent;
+    endfunction
+  endclass
+
+  // scenario records
+
+  class hb_packet;
+    string       source;
+    int          stream;
+    int          round;
+    bit          drop;
+    longint      earliest;
+    int          tlast_beat;
+    logic [ 3:0] dest[$];
+    logic [63:0] data[$];
+  endclass
+
+  class hb_frame;
+    int          stream;
+    int          line;
+    logic [63:0] beats[$];
+  endclass
+
+  typedef enum {
+    HOST_WRITE,
+    HOST_READ,
+    HOST_WAIT
+  } host_kind_t;
+
+  class hb_host_op;
+    host_kind_t  kind;
+    int          line;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [ 1:0] resp;
+    int          cycles;
+  endclass
+
+  class hb_err_entry;
+    int          code;
+    int          stream;
+    bit          any_detail;
+    logic [15:0] detail;
+    int          line;
+  endclass
+
+  class hb_scenario;
+    string       name;
+    string       problems[$];
+    hb_host_op   host_ops[$];
+    int          prefix_ops;
+    bit          has_round;
+    int          period[NUM_STREAMS];
+    int          jitter[NUM_STREAMS];
+    bit          timing_given[NUM_STREAMS];
+    hb_packet    rounds[NUM_STREAMS][$];
+    hb_packet    packets[$];
+    hb_frame     frames[NUM_STREAMS][$];
+    int          frame_count;
+    hb_err_entry errors[$];
+    longint      done_after;
+    bit          has_done_after;
+
+    function void problem(input int line, input string text);
+      problems.push_back($sformatf("line %0d: %s", line, text));
+    endfunction
+
+    // beats given as <tdest hex>:<data hex16>
+    function bit parse_beats(input string tokens[$], input int first, input int count,
+                             input hb_packet packet);
+      if (tokens.size() != first + count) return 0;
+      for (int i = first; i < first + count; i++) begin
+        int colon;
+        logic [63:0] dest;
+        logic [63:0] data;
+        colon = -1;
+        for (int c = 0; c < tokens[i].len(); c++) if (tokens[i].getc(c) == ":") colon = c;
+        if (colon <= 0 || colon == tokens[i].len() - 1) return 0;
+        if (!parse_hex(tokens[i].substr(0, colon - 1), dest) || dest > 15) return 0;
+        if (!parse_hex(tokens[i].substr(colon + 1, tokens[i].len() - 1), data)) return 0;
+        packet.dest.push_back(dest[3:0]);
+        packet.data.push_back(data);
+      end
+      return 1;
+    endfunction
+
+    function bit load(input string path);
+      int fd;
+      int line_number;
+      string line;
+      string tokens[$];
+
+      prefix_ops = -1;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        problems.push_back({"cannot open ", path});
+        return 0;
+      end
+
+      line_number = 0;
+      while ($fgets(line, fd) != 0) begin
+        longint values[6];
+        logic [63:0] hex[3];
+        bit good;
+        line_number++;
+        if (is_blank_or_comment(line)) continue;
+        split_tokens(line, tokens);
+        good = 1;
+
+        case (tokens[0])
+          "REG_W", "REG_R": begin
+            hb_host_op op;
+            int fields;
+            op = new();
+            op.kind = (tokens[0] == "REG_W") ? HOST_WRITE : HOST_READ;
+            op.line = line_number;
+            fields = (op.kind == HOST_WRITE) ? 4 : 5;
+            if (tokens.size() != fields) good = 0;
+            else begin
+              good = parse_hex(tokens[1], hex[0]) && hex[0] <= 64'hFFFF &&
+                     parse_hex(tokens[2], hex[1]) && hex[1] <= 64'hFFFF_FFFF;
+              if (op.kind == HOST_READ)
+                good = good && parse_hex(tokens[3], hex[2]) && hex[2] <= 64'hFFFF_FFFF;
+              else hex[2] = '1;
+              good = good && parse_dec(tokens[fields-1], values[0]) && values[0] <= 3;
+            end
+            if (good) begin
+              op.addr = hex[0][15:0];
+              op.data = hex[1][31:0];
+              op.mask = hex[2][31:0];
+              op.resp = values[0][1:0];
+              host_ops.push_back(op);
+            end
+          end
+
+          "WAIT": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_WAIT;
+            op.line = line_number;
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]);
+            if (good) begin
+              op.cycles = int'(values[0]);
+              host_ops.push_back(op);
+            end
+          end
+
+          "TIMING": begin
+            good = tokens.size() == 4 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   parse_dec(tokens[3], values[2]) && values[1] > values[2];
+            if (good) begin
+              period[int'(values[0])] = int'(values[1]);
+              jitter[int'(values[0])] = int'(values[2]);
+              timing_given[int'(values[0])] = 1;
+            end
+          end
+
+          "ROUND": begin
+            hb_packet packet;
+            packet = new();
+            good = tokens.size() >= 6 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   parse_dec(tokens[3], values[2]) && values[2] <= 1 &&
+                   parse_dec(tokens[4], values[3]) && values[3] >= 1 &&
+                   parse_dec(tokens[5], values[4]) && values[4] <= values[3] &&
+                   parse_beats(tokens, 6, int'(values[3]), packet);
+            if (good) begin
+              if (!has_round) prefix_ops = host_ops.size();
+              has_round = 1;
+              packet.source = $sformatf("ROUND line %0d", line_number);
+              packet.stream = int'(values[0]);
+              packet.round = int'(values[1]);
+              packet.drop = values[2] != 0;
+              packet.tlast_beat = int'(values[4]);
+              rounds[int'(values[0])].push_back(packet);
+            end
+          end
+
+          "PKT": begin
+            hb_packet packet;
+            packet = new();
+            good = tokens.size() >= 4 && parse_dec(tokens[1], values[0]) &&
+                   parse_dec(tokens[2], values[1]) && values[1] >= 1 &&
+                   parse_dec(tokens[3], values[2]) && values[2] <= values[1] &&
+                   parse_beats(tokens, 4, int'(values[1]), packet);
+            if (good) begin
+              packet.source = $sformatf("PKT line %0d", line_number);
+              packet.stream = -1;
+              packet.earliest = values[0];
+              packet.tlast_beat = int'(values[2]);
+              packets.push_back(packet);
+            end
+          end
+
+          "FRAME": begin
+            hb_frame frame;
+            frame = new();
+            good = tokens.size() >= 3 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] >= 1 && longint'(tokens.size()) == 3 + values[1];
+            for (int i = 3; good && i < tokens.size(); i++) begin
+              good = parse_hex(tokens[i], hex[0]);
+              frame.beats.push_back(hex[0]);
+            end
+            if (good) begin
+              frame.stream = int'(values[0]);
+              frame.line = line_number;
+              frames[int'(values[0])].push_back(frame);
+              frame_count++;
+            end
+          end
+
+          "ERR": begin
+            hb_err_entry entry;
+            entry = new();
+            good = tokens.size() == 4 && parse_dec(tokens[1], values[0]) && values[0] < 32 &&
+                   parse_dec(tokens[2], values[1]) && values[1] < longint'(NUM_STREAMS);
+            if (good && tokens[3] == "*") entry.any_detail = 1;
+            else good = good && parse_hex(tokens[3], hex[0]) && hex[0] <= 64'hFFFF;
+            if (good) begin
+              entry.code = int'(values[0]);
+              entry.stream = int'(values[1]);
+              entry.detail = hex[0][15:0];
+              entry.line = line_number;
+              errors.push_back(entry);
+            end
+          end
+
+          "DONE_AFTER": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) && !has_done_after;
+            if (good) begin
+              done_after = values[0];
+              has_done_after = 1;
+            end
+          end
+
+          default: problem(line_number, {"unknown record ", tokens[0]});
+        endcase
+        if (!good) problem(line_number, {"bad ", tokens[0], " record"});
+      end
+      $fclose(fd);
+
+      if (prefix_ops < 0) prefix_ops = host_ops.size();
+      if (frame_count == 0 && !host_ops.sum() with (int'(item.kind == HOST_READ)))
+        problem(line_number, "no FRAME and no REG_R record, so the scenario checks nothing");
+      if (!has_done_after) problem(line_number, "no DONE_AFTER record");
+      for (int s = 0; s < NUM_STREAMS; s++)
+        if (rounds[s].size() != 0 && !timing_given[s])
+          problem(line_number, $sformatf("stream %0d has rounds but no TIMING", s));
+      return problems.size() == 0;
+    endfunction
+  endclass
+
+  // shared run state of one pass through the scenario
+  class hb_run_state;
+    bit     abort;
+    bit     host_prefix_done;
+    bit     host_done;
+    bit     readout_done;
+    string  errors[$];
+
+    function void error(input string text);
+      errors.push_back(text);
+    endfunction
+  endclass
+
+  // AXI4-Lite host
+  class hb_axil_host;
+    virtual hb_axil_if vif;
+    hb_random          random;
+    hb_run_state       state;
+
+    function new(virtual hb_axil_if vif, input int unsigned seed);
+      this.vif = vif;
+      random = new(seed);
+    endfunction
+
+    task idle();
+      vif.awvalid <= 1'b0;
+      vif.wvalid <= 1'b0;
+      vif.bready <= 1'b0;
+      vif.arvalid <= 1'b0;
+      vif.rready <= 1'b0;
+    endtask
+
+    // write address and data go out in a random order, a cycle or two apart
+    task write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+               output logic [1:0] resp, output bit ok);
+      bit aw_done;
+      bit w_done;
+      int aw_delay;
+      int w_delay;
+      int ready_delay;
+      int cycles;
+      logic [2:0] prot;
+
+      ok = 0;
+      resp = 2'b00;
+      prot = 3'(random.range(0, 7));
+      aw_done = 0;
+      w_done = 0;
+      aw_delay = random.chance(70) ? 0 : random.range(1, 2);
+      w_delay = random.chance(70) ? 0 : random.range(1, 2);
+      cycles = 0;
+      while (!(aw_done && w_done)) begin
+        if (!aw_done && cycles >= aw_delay) begin
+          vif.awvalid <= 1'b1;
+          vif.awaddr <= addr;
+          vif.awprot <= prot;
+        end
+        if (!w_done && cycles >= w_delay) begin
+          vif.wvalid <= 1'b1;
+          vif.wdata <= data;
+          vif.wstrb <= strb;
+        end
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (vif.awvalid && vif.awready) begin
+          aw_done = 1;
+          vif.awvalid <= 1'b0;
+        end
+        if (vif.wvalid && vif.wready) begin
+          w_done = 1;
+          vif.wvalid <= 1'b0;
+        end
+        if (++cycles > HOST_TIMEOUT) begin
+          state.error($sformatf("write %04h: AWREADY/WREADY not seen in %0d cycles", addr,
+                                HOST_TIMEOUT));
+          idle();
+          return;
+        end
+      end
+
+      ready_delay = random.chance(60) ? 0 : random.range(1, 3);
+      cycles = 0;
+      forever begin
+        if (cycles >= ready_delay) vif.bready <= 1'b1;
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (vif.bvalid && vif.bready) begin
+          resp = vif.bresp;
+          vif.bready <= 1'b0;
+          ok = 1;
+          return;
+        end
+        if (++cycles > HOST_TIMEOUT) begin
+          state.error($sformatf("write %04h: no BVALID in %0d cycles", addr, HOST_TIMEOUT));
+          idle();
+          return;
+        end
+      end
+    endtask
+
+    task read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp,
+              output bit ok);
+      int ready_delay;
+      int cycles;
+
+      ok = 0;
+      data = '0;
+      resp = 2'b00;
+      cycles = 0;
+      vif.arvalid <= 1'b1;
+      vif.araddr <= addr;
+      vif.arprot <= 3'(random.range(0, 7));
+      forever begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (vif.arvalid && vif.arready) break;
+        if (++cycles > HOST_TIMEOUT) begin
+          state.error($sformatf("read %04h: no ARREADY in %0d cycles", addr, HOST_TIMEOUT));
+          idle();
+          return;
+        end
+      end
+      vif.arvalid <= 1'b0;
+
+      ready_delay = random.chance(60) ? 0 : random.range(1, 3);
+      cycles = 0;
+      forever begin
+        if (cycles >= ready_delay) vif.rready <= 1'b1;
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (vif.rvalid && vif.rready) begin
+          data = vif.rdata;
+          resp = vif.rresp;
+          vif.rready <= 1'b0;
+          ok = 1;
+          return;
+        end
+        if (++cycles > HOST_TIMEOUT) begin
+          state.error($sformatf("read %04h: no RVALID in %0d cycles", addr, HOST_TIMEOUT));
+          idle();
+          return;
+        end
+      end
+    endtask
+
+    // host records in file order
+    task run(input hb_scenario scenario);
+      foreach (scenario.host_ops[i]) begin
+        hb_host_op op;
+        logic [31:0] data;
+        logic [1:0] resp;
+        bit ok;
+        op = scenario.host_ops[i];
+        if (i == scenario.prefix_ops) state.host_prefix_done = 1;
+        case (op.kind)
+          HOST_WRITE: begin
+            write(op.addr, op.data, 4'hF, resp, ok);
+            if (ok && resp != op.resp)
+              state.error($sformatf("line %0d: REG_W %04h got resp %0d, expected %0d", op.line,
+                                    op.addr, resp, op.resp));
+          end
+          HOST_READ: begin
+            read(op.addr, data, resp, ok);
+            if (ok && ((data & op.mask) != op.data || resp != op.resp))
+              state.error($sformatf(
+                          "line %0d: REG_R %04h got %08h resp %0d, expected %08h/%08h resp %0d",
+                          op.line, op.addr, data, resp, op.data, op.mask, op.resp));
+          end
+          default: begin
+            ok = 1;
+            repeat (op.cycles) begin
+              @(posedge vif.clk);
+              if (state.abort) break;
+            end
+          end
+        endcase
+        if (state.abort || !ok) break;
+      end
+      state.host_prefix_done = 1;
+      state.host_done = 1;
+    endtask
+  endclass
+
+  // readout controller: rounds of every stream at their period, and PKT records
+  class hb_readout;
+    virtual hb_axis_if vif;
+    hb_random          random;
+    hb_run_state       state;
+    longint            now;
+    int                beats_sent;
+
+    function new(virtual hb_axis_if vif, input int unsigned seed);
+      this.vif = vif;
+      random = new(seed);
+    endfunction
+
+    task idle();
+      vif.tvalid <= 1'b0;
+      vif.tlast <= 1'b0;
+    endtask
+
+    task tick();
+      @(posedge vif.clk);
+      now++;
+    endtask
+
+    task send(input hb_packet packet, output bit ok);
+      ok = 0;
+      for (int beat = 0; beat < packet.data.size(); beat++) begin
+        int cycles;
+        vif.tvalid <= 1'b1;
+        vif.tdata <= packet.data[beat];
+        vif.tdest <= packet.dest[beat];
+        vif.tlast <= (beat == packet.tlast_beat);
+        cycles = 0;
+        forever begin
+          tick();
+          if (state.abort) return;
+          if (vif.tready) break;
+          if (++cycles > BEAT_TIMEOUT) begin
+            state.error($sformatf("%s: beat %0d not accepted in %0d cycles", packet.source, beat,
+                                  BEAT_TIMEOUT));
+            idle();
+            return;
+          end
+        end
+        beats_sent++;
+      end
+      idle();
+      ok = 1;
+    endtask
+
+    // The cycle count starts at the end of reset. Rounds start once the host
+    // has finished the records ahead of the first ROUND.
+    task run(input hb_scenario scenario);
+      int next_round[NUM_STREAMS];
+      longint due[NUM_STREAMS];
+      longint base;
+      int next_packet;
+      bit ok;
+
+      now = 0;
+      beats_sent = 0;
+      next_packet = 0;
+      base = -1;
+      foreach (next_round[s]) next_round[s] = 0;
+      idle();
+
+      forever begin
+        hb_packet chosen;
+        longint chosen_due;
+        int chosen_stream;
+        bit rounds_left;
+
+        if (state.abort) return;
+        if (base < 0 && (state.host_prefix_done || !scenario.has_round)) begin
+          base = now;
+          for (int s = 0; s < NUM_STREAMS; s++)
+            if (scenario.rounds[s].size() != 0) begin
+              int offset;
+              offset = random.range(0, scenario.jitter[s]);
+              due[s] = base + longint'(offset);
+            end
+        end
+
+        // earliest due packet whose time has come
+        chosen = null;
+        chosen_due = 0;
+        chosen_stream = -1;
+        rounds_left = 0;
+        if (next_packet < scenario.packets.size() && scenario.packets[next_packet].earliest <= now)
+        begin
+          chosen = scenario.packets[next_packet];
+          chosen_due = chosen.earliest;
+        end
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          if (next_round[s] >= scenario.rounds[s].size()) continue;
+          rounds_left = 1;
+          if (base < 0 || due[s] > now) continue;
+          if (chosen == null || due[s] < chosen_due) begin
+            chosen = scenario.rounds[s][next_round[s]];
+            chosen_due = due[s];
+            chosen_stream = s;
+          end
+        end
+
+        if (chosen == null) begin
+          if (!rounds_left && next_packet >= scenario.packets.size()) break;
+          tick();
+          continue;
+        end
+
+        if (chosen_stream < 0) next_packet++;
+        else begin
+          // the next round is due one period later, jittered, never sooner
+          // than the period less the jitter after this one was due
+          int jitter;
+          int offset;
+          longint step;
+          longint shortest;
+          jitter = scenario.jitter[chosen_stream];
+          offset = random.range(-jitter, jitter);
+          step = longint'(scenario.period[chosen_stream]) + longint'(offset);
+          shortest = longint'(scenario.period[chosen_stream]) - longint'(jitter);
+          next_round[chosen_stream]++;
+          due[chosen_stream] = due[chosen_stream] + step;
+          if (due[chosen_stream] < chosen_due + shortest)
+            due[chosen_stream] = chosen_due + shortest;
+          if (chosen.drop) continue;
+        end
+        send(chosen, ok);
+        if (!ok) return;
+      end
+      state.readout_done = 1;
+    endtask
+  endclass
+
+  // correction consumer with seeded backpressure
+  class hb_consumer;
+    virtual hb_axis_if vif;
+    hb_random          random;
+    hb_run_state       state;
+    bit                stop;
+    int                ready_percent;
+    logic [63:0]       beats[$];
+    logic [ 3:0]       frame_dest;
+    hb_frame           received[$];
+
+    function new(virtual hb_axis_if vif, input int unsigned seed, input int ready_percent);
+      this.vif = vif;
+      random = new(seed);
+      this.ready_percent = ready_percent;
+    endfunction
+
+    function bit in_frame();
+      return beats.size() != 0;
+    endfunction
+
+    task run();
+      int stall;
+      stall = 0;
+      beats.delete();
+      forever begin
+        // mostly short gaps, now and then a long stall
+        if (stall > 0) stall--;
+        else if (random.chance(2)) stall = random.range(20, 200);
+        vif.tready <= (stall == 0) && random.chance(ready_percent);
+        @(posedge vif.clk);
+        if (state.abort || stop) begin
+          vif.tready <= 1'b0;
+          return;
+        end
+        if (vif.tvalid && vif.tready) begin
+          if (beats.size() == 0) frame_dest = vif.tdest;
+          else if (vif.tdest != frame_dest)
+            state.error($sformatf("m_axis_tdest changed from %0d to %0d inside a frame",
+                                  frame_dest, vif.tdest));
+          beats.push_back(vif.tdata);
+          if (vif.tlast) begin
+            hb_frame frame;
+            frame = new();
+            frame.stream = int'(frame_dest);
+            frame.beats = beats;
+            received.push_back(frame);
+            beats.delete();
+          end
+        end
+      end
+    endtask
+  endclass
+
+  // per-stream frame comparison
+  class hb_scoreboard;
+    hb_scenario scenario;
+    int         next_frame[NUM_STREAMS];
+    int         received[NUM_STREAMS];
+    int         mismatched[NUM_STREAMS];
+    int         unexpected[NUM_STREAMS];
+    string      errors[$];
+    int         checked;
+    int         file;
+
+    function new(input hb_scenario scenario, input int file);
+      this.scenario = scenario;
+      this.file = file;
+    endfunction
+
+    function void check(input hb_frame frame);
+      hb_frame expected;
+      int stream;
+      string where;
+
+      stream = frame.stream;
+      received[stream]++;
+      if (file != 0) begin
+        $fwrite(file, "FRAME %0d %0d", stream, frame.beats.size());
+        foreach (frame.beats[i]) $fwrite(file, " %016h", frame.beats[i]);
+        $fwrite(file, "\n");
+      end
+
+      if (frame.beats[0][HB_FRM_STREAM_LSB+:HB_STREAM_W] != 4'(stream)) begin
+        errors.push_back($sformatf("stream %0d: frame header names stream %0d", stream,
+                                   frame.beats[0][HB_FRM_STREAM_LSB+:HB_STREAM_W]));
+        mismatched[stream]++;
+      end
+      if (next_frame[stream] >= scenario.frames[stream].size()) begin
+        unexpected[stream]++;
+        errors.push_back($sformatf("stream %0d: unexpected frame, window %0d", stream,
+                                   frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]));
+        return;
+      end
+
+      expected = scenario.frames[stream][next_frame[stream]];
+      next_frame[stream]++;
+      where = $sformatf("stream %0d frame %0d (FRAME line %0d, window %0d)", stream,
+                        next_frame[stream] - 1, expected.line,
+                        expected.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]);
+      if (frame.beats.size() != expected.beats.size()) begin
+        mismatched[stream]++;
+        errors.push_back($sformatf("%s: %0d beats, expected %0d", where, frame.beats.size(),
+                                   expected.beats.size()));
+        return;
+      end
+      foreach (frame.beats[i]) begin
+        logic [63:0] mask;
+        mask = (i == 0) ? ~(64'd1 << HB_FRM_LATE_BIT) : '1;
+        if ((frame.beats[i] & mask) != (expected.beats[i] & mask)) begin
+          mismatched[stream]++;
+          errors.push_back($sformatf("%s: beat %0d is %016h, expected %016h", where, i,
+                                     frame.beats[i], expected.beats[i]));
+          return;
+        end
+      end
+      checked++;
+    endfunction
+
+    function bit all_received();
+      for (int s = 0; s < NUM_STREAMS; s++)
+        if (next_frame[s] < scenario.frames[s].size()) return 0;
+      return 1;
+    endfunction
+
+    function void report(input string name);
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (scenario.frames[s].size() == 0 && received[s] == 0) continue;
+        $display("  %s: stream %0d: %0d of %0d frames, %0d mismatched, %0d unexpected", name, s,
+                 received[s], scenario.frames[s].size(), mismatched[s], unexpected[s]);
+        if (next_frame[s] < scenario.frames[s].size())
+          errors.push_back($sformatf("stream %0d: %0d expected frames missing", s,
+                                     scenario.frames[s].size() - next_frame[s]));
+      end
+    endfunction
+  endclass
+
+  // error-log multiset comparison, exact details first, then wildcards
+  function automatic void compare_errlog(input hb_scenario scenario, input logic [31:0] seen[$],
+                                         ref string errors[$]);
+    bit used[$];
+    bit matched[$];
+    foreach (scenario.errors[i]) used.push_back(0);
+    foreach (seen[j]) matched.push_back(0);
+
+    for (int pass = 0; pass < 2; pass++)
+      foreach (seen[j]) begin
+        if (matched[j]) continue;
+        foreach (scenario.errors[i]) begin
+          hb_err_entry entry;
+          entry = scenario.errors[i];
+          if (used[i] || entry.any_detail != (pass == 1)) continue;
+          if (entry.code == int'(seen[j][HB_ERRLOG_CODE_LSB+:HB_ERR_CODE_W]) &&
+              entry.stream == int'(seen[j][HB_ERRLOG_STREAM_LSB+:HB_STREAM_W]) &&
+              (entry.any_detail || entry.detail == seen[j][HB_ERRLOG_DETAIL_LSB+:HB_ERR_DETAIL_W]))
+          begin
+            used[i] = 1;
+            matched[j] = 1;
+            break;
+          end
+        end
+      end
+
+    foreach (seen[j])
+      if (!matched[j])
+        errors.push_back($sformatf("unexpected error-log entry code %0d stream %0d detail %04h",
+                                   seen[j][HB_ERRLOG_CODE_LSB+:HB_ERR_CODE_W],
+                                   seen[j][HB_ERRLOG_STREAM_LSB+:HB_STREAM_W],
+                                   seen[j][HB_ERRLOG_DETAIL_LSB+:HB_ERR_DETAIL_W]));
+    foreach (scenario.errors[i])
+      if (!used[i])
+        errors.push_back($sformatf("missing error-log entry %0d stream %0d detail %s, line %0d",
+                                   scenario.errors[i].code, scenario.errors[i].stream,
+                                   scenario.errors[i].any_detail ? "*" :
+                                   $sformatf("%04h", scenario.errors[i].detail),
+                                   scenario.errors[i].line));
+  endfunction
+
+endpackage

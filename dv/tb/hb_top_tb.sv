@@ -1,0 +1,436 @@
+// Top-level testbench: plays a model scenario through the ports of hb_top
+module hb_top_tb;
+  import hb_tb_pkg::*;
+  import hb_top_pkg::*;
+
+  localparam real CLOCK_PERIOD_NS = 12.5;
+  localparam integer WATCHDOG_MARGIN = 20000;
+  localparam integer RESET_CYCLES = 5;
+  localparam integer PROBE_TIMEOUT = 64;
+  localparam integer DEFAULT_READY_PERCENT = 75;
+
+  // A transfer offered right after rst_n rises can complete on the fifth
+  // rising edge at the earliest, because the ports are ready from the fourth.
+  localparam integer FIRST_READY_EDGE = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
+
+  hb_axis_if syn_if (.clk(clk));
+  hb_axis_if cor_if (.clk(clk));
+  hb_axil_if host_if (.clk(clk));
+  wire irq;
+
+  hb_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (syn_if.tvalid),
+      .s_axis_tready (syn_if.tready),
+      .s_axis_tdata  (syn_if.tdata),
+      .s_axis_tlast  (syn_if.tlast),
+      .s_axis_tdest  (syn_if.tdest),
+      .m_axis_tvalid (cor_if.tvalid),
+      .m_axis_tready (cor_if.tready),
+      .m_axis_tdata  (cor_if.tdata),
+      .m_axis_tlast  (cor_if.tlast),
+      .m_axis_tdest  (cor_if.tdest),
+      .s_axil_awvalid(host_if.awvalid),
+      .s_axil_awready(host_if.awready),
+      .s_axil_awaddr (host_if.awaddr),
+      .s_axil_awprot (host_if.awprot),
+      .s_axil_wvalid (host_if.wvalid),
+      .s_axil_wready (host_if.wready),
+      .s_axil_wdata  (host_if.wdata),
+      .s_axil_wstrb  (host_if.wstrb),
+      .s_axil_bvalid (host_if.bvalid),
+      .s_axil_bready (host_if.bready),
+      .s_axil_bresp  (host_if.bresp),
+      .s_axil_arvalid(host_if.arvalid),
+      .s_axil_arready(host_if.arready),
+      .s_axil_araddr (host_if.araddr),
+      .s_axil_arprot (host_if.arprot),
+      .s_axil_rvalid (host_if.rvalid),
+      .s_axil_rready (host_if.rready),
+      .s_axil_rdata  (host_if.rdata),
+      .s_axil_rresp  (host_if.rresp),
+      .irq           (irq)
+  );
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // iteration time of every engine, leg and window boundaries excluded
+  int iteration_max = 0;
+
+  for (genvar e = 0; e < HB_NUM_ENGINES; e++) begin : g_iteration
+    longint last_tick;
+    bit     tick_seen = 1'b0;
+
+    always @(posedge clk) begin
+      if (!rst_n || u_dut.g_eng[e].u_eng.eng_leg_tick || u_dut.g_eng[e].u_eng.eng_done)
+        tick_seen = 1'b0;
+      else if (u_dut.g_eng[e].u_eng.eng_iter_tick) begin
+        if (tick_seen && int'(cycle - last_tick) > iteration_max)
+          iteration_max = int'(cycle - last_tick);
+        tick_seen = 1'b1;
+        last_tick = cycle;
+      end
+    end
+  end
+
+  // outputs that must be low while rst_n is low
+  function automatic string outputs_in_reset();
+    string active;
+    active = "";
+    if (syn_if.tready) active = {active, " s_axis_tready"};
+    if (cor_if.tvalid) active = {active, " m_axis_tvalid"};
+    if (host_if.awready) active = {active, " s_axil_awready"};
+    if (host_if.wready) active = {active, " s_axil_wready"};
+    if (host_if.arready) active = {active, " s_axil_arready"};
+    if (host_if.bvalid) active = {active, " s_axil_bvalid"};
+    if (host_if.rvalid) active = {active, " s_axil_rvalid"};
+    if (irq) active = {active, " irq"};
+    return active;
+  endfunction
+
+  hb_scenario  scenario;
+  hb_axil_host host;
+  hb_readout   readout;
+  hb_consumer  consumer;
+  hb_random    random;
+  string       test_name;
+  string       failures  [$];
+
+  task automatic drive_idle();
+    syn_if.tvalid <= 1'b0;
+    syn_if.tlast <= 1'b0;
+    syn_if.tdata <= '0;
+    syn_if.tdest <= '0;
+    cor_if.tready <= 1'b0;
+    host_if.awvalid <= 1'b0;
+    host_if.awaddr <= '0;
+    host_if.awprot <= '0;
+    host_if.wvalid <= 1'b0;
+    host_if.wdata <= '0;
+    host_if.wstrb <= '0;
+    host_if.bready <= 1'b0;
+    host_if.arvalid <= 1'b0;
+    host_if.araddr <= '0;
+    host_if.arprot <= '0;
+    host_if.rready <= 1'b0;
+  endtask
+
+  // quiet reset between passes
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    drive_idle();
+    repeat (RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic new_pass(output hb_run_state state);
+    state = new();
+    host.state = state;
+    readout.state = state;
+    consumer.state = state;
+    consumer.stop = 0;
+    consumer.received.delete();
+    consumer.beats.delete();
+  endtask
+
+  function automatic int scenario_beats();
+    int total;
+    total = 0;
+    foreach (scenario.packets[i]) total += scenario.packets[i].data.size();
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      foreach (scenario.rounds[s][i]) begin
+        if (!scenario.rounds[s][i].drop) total += scenario.rounds[s][i].data.size();
+      end
+    end
+    return total;
+  endfunction
+
+  // A pass with rst_n asserted in mid-traffic, then a transfer on every port
+  // in the first cycle after the reset ends.
+  task automatic interrupted_pass(input longint watchdog);
+    hb_run_state state;
+    longint start;
+    int trigger_beats;
+    int extra_cycles;
+    int total_beats;
+    string active;
+    int edge_count;
+    int aw_edge;
+    int w_edge;
+    int ar_edge;
+    int s_edge;
+    int b_edge;
+    int r_edge;
+    bit frame_seen;
+
+    new_pass(state);
+    total_beats   = scenario_beats();
+    trigger_beats = random.range((total_beats + 3) / 4, (3 * total_beats + 3) / 4);
+    extra_cycles  = random.range(0, 3000);
+    fork
+      host.run(scenario);
+      readout.run(scenario);
+      consumer.run();
+    join_none
+
+    start = cycle;
+    while (readout.beats_sent < trigger_beats && !state.readout_done) begin
+      @(posedge clk);
+      if (cycle - start > watchdog) begin
+        failures.push_back($sformatf(
+                           "interrupted pass: %0d of %0d beats sent in %0d cycles",
+                           readout.beats_sent,
+                           trigger_beats,
+                           watchdog
+                           ));
+        break;
+      end
+    end
+    repeat (extra_cycles) @(posedge clk);
+    $display("%s: rst_n asserted %0d beats into the traffic, %0d cycles later", test_name,
+             readout.beats_sent, extra_cycles);
+
+    // assert rst_n between edges and drop every VALID with it
+    repeat (random.range(1, 9)) #(CLOCK_PERIOD_NS / 10.0);
+    state.abort = 1;
+    rst_n <= 1'b0;
+    drive_idle();
+    #1;
+    active = outputs_in_reset();
+    if (active.len() != 0) failures.push_back({"active right after rst_n fell:", active});
+    repeat (random.range(
+        2, 12
+    )) begin
+      @(posedge clk);
+      active = outputs_in_reset();
+      if (active.len() != 0) failures.push_back({"active during reset:", active});
+    end
+
+    // offer a write, a read and an input beat from the first cycle after reset
+    @(negedge clk);
+    rst_n <= 1'b1;
+    host_if.awvalid <= 1'b1;
+    host_if.awaddr <= HB_REG_IRQ_ENABLE;
+    host_if.wvalid <= 1'b1;
+    host_if.wdata <= '0;
+    host_if.wstrb <= 4'hF;
+    host_if.bready <= 1'b1;
+    host_if.arvalid <= 1'b1;
+    host_if.araddr <= HB_REG_ID;
+    host_if.rready <= 1'b1;
+    syn_if.tvalid <= 1'b1;
+    syn_if.tdata <= '0;
+    syn_if.tdest <= '0;
+    syn_if.tlast <= 1'b1;
+    cor_if.tready <= 1'b1;
+
+    aw_edge = 0;
+    w_edge = 0;
+    ar_edge = 0;
+    s_edge = 0;
+    b_edge = 0;
+    r_edge = 0;
+    frame_seen = 0;
+    for (edge_count = 1; edge_count <= PROBE_TIMEOUT; edge_count++) begin
+      @(posedge clk);
+      if (host_if.awvalid && host_if.awready) begin
+        aw_edge = edge_count;
+        host_if.awvalid <= 1'b0;
+      end
+      if (host_if.wvalid && host_if.wready) begin
+        w_edge = edge_count;
+        host_if.wvalid <= 1'b0;
+      end
+      if (host_if.arvalid && host_if.arready) begin
+        ar_edge = edge_count;
+        host_if.arvalid <= 1'b0;
+      end
+      if (syn_if.tvalid && syn_if.tready) begin
+        s_edge = edge_count;
+        syn_if.tvalid <= 1'b0;
+        syn_if.tlast  <= 1'b0;
+      end
+      if (host_if.bvalid && host_if.bready) begin
+        b_edge = edge_count;
+        host_if.bready <= 1'b0;
+        if (host_if.bresp != 2'b00) failures.push_back("probe write: BRESP not OKAY");
+      end
+      if (host_if.rvalid && host_if.rready) begin
+        r_edge = edge_count;
+        host_if.rready <= 1'b0;
+        if (host_if.rdata != HB_ID_VALUE || host_if.rresp != 2'b00)
+          failures.push_back($sformatf(
+                             "probe read of ID: %08h resp %0d", host_if.rdata, host_if.rresp));
+      end
+      if (cor_if.tvalid && !frame_seen) begin
+        frame_seen = 1;
+        failures.push_back(
+            $sformatf("m_axis_tvalid %0d edges after reset, with no stream enabled", edge_count));
+      end
+    end
+    cor_if.tready <= 1'b0;
+
+    if (aw_edge != FIRST_READY_EDGE || w_edge != FIRST_READY_EDGE ||
+        ar_edge != FIRST_READY_EDGE || s_edge != FIRST_READY_EDGE)
+      failures.push_back($sformatf(
+                         "AW, W, AR, s_axis taken on edges %0d %0d %0d %0d after reset, not %0d",
+                         aw_edge,
+                         w_edge,
+                         ar_edge,
+                         s_edge,
+                         FIRST_READY_EDGE
+                         ));
+    if (b_edge == 0 || r_edge == 0)
+      failures.push_back($sformatf(
+                         "after reset no %s%s within %0d cycles",
+                         b_edge == 0 ? "B " : "",
+                         r_edge == 0 ? "R" : "",
+                         PROBE_TIMEOUT
+                         ));
+    foreach (state.errors[i]) $display("  %s: interrupted pass: %s", test_name, state.errors[i]);
+  endtask
+
+  // the full pass, compared against the scenario
+  task automatic checked_pass(input longint watchdog, input int frames_file);
+    hb_run_state state;
+    hb_scoreboard scoreboard;
+    longint start;
+    logic [31:0] entries[$];
+    bit timed_out;
+
+    new_pass(state);
+    scoreboard = new(scenario, frames_file);
+    start = cycle;
+    timed_out = 0;
+    fork
+      host.run(scenario);
+      readout.run(scenario);
+      consumer.run();
+    join_none
+
+    forever begin
+      @(posedge clk);
+      while (consumer.received.size() != 0) scoreboard.check(consumer.received.pop_front());
+      if (state.host_done && state.readout_done && scoreboard.all_received() &&
+          cycle - start >= scenario.done_after)
+        break;
+      if (cycle - start > watchdog) begin
+        timed_out = 1;
+        break;
+      end
+    end
+    consumer.stop = 1;
+    @(posedge clk);
+    while (consumer.received.size() != 0) scoreboard.check(consumer.received.pop_front());
+
+    scoreboard.report(test_name);
+    foreach (scoreboard.errors[i]) failures.push_back(scoreboard.errors[i]);
+    foreach (state.errors[i]) failures.push_back(state.errors[i]);
+    if (timed_out)
+      failures.push_back($sformatf(
+                         "watchdog after %0d cycles: host %s, readout %s, %0d of %0d frames",
+                         watchdog,
+                         state.host_done ? "done" : "busy",
+                         state.readout_done ? "done" : "busy",
+                         scoreboard.checked,
+                         scenario.frame_count
+                         ));
+    if (consumer.in_frame()) failures.push_back("a frame still in progress at the end");
+
+    // The log is drained after a watchdog too, as long as the host is free,
+    // because its entries usually tell why frames are missing.
+    if (!state.host_done) state.abort = 1;
+    else begin
+      for (int i = 0; i < MAX_LOG_DRAIN; i++) begin
+        logic [31:0] data;
+        logic [1:0] resp;
+        bit ok;
+        host.read(HB_REG_ERRLOG, data, resp, ok);
+        if (!ok || resp != 2'b00) begin
+          failures.push_back("ERRLOG read failed");
+          break;
+        end
+        if (!data[HB_ERRLOG_VALID_BIT]) break;
+        entries.push_back(data);
+        if (i == MAX_LOG_DRAIN - 1) failures.push_back("ERRLOG does not run empty");
+      end
+      compare_errlog(scenario, entries, failures);
+    end
+
+    $display("%s: %0d frames checked, %0d error-log entries", test_name, scoreboard.checked,
+             entries.size());
+  endtask
+
+  initial begin
+    string vector_path;
+    string frames_path;
+    int unsigned seed;
+    int ready_percent;
+    longint watchdog;
+    int frames_file;
+    bit reset_test;
+
+    drive_idle();
+    if (!$value$plusargs("vec=%s", vector_path)) begin
+      $display("FAIL hb_top_tb: no +vec=<file>");
+      $fatal(1);
+    end
+    if (!$value$plusargs("name=%s", test_name)) test_name = "hb_top_tb";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = DEFAULT_READY_PERCENT;
+    reset_test = $test$plusargs("reset_test");
+
+    scenario   = new();
+    if (!scenario.load(vector_path)) begin
+      $display("FAIL %s: vector %s", test_name, scenario.problems[0]);
+      $fatal(1);
+    end
+    if (!$value$plusargs("watchdog=%d", watchdog))
+      watchdog = scenario.done_after + scenario.done_after / 2 + longint'(WATCHDOG_MARGIN);
+
+    frames_file = 0;
+    if ($value$plusargs("frames=%s", frames_path)) begin
+      frames_file = $fopen(frames_path, "w");
+      if (frames_file == 0) begin
+        $display("FAIL %s: cannot write %s", test_name, frames_path);
+        $fatal(1);
+      end
+    end
+
+    random = new(seed);
+    host = new(host_if, seed * 3 + 1);
+    readout = new(syn_if, seed * 3 + 2);
+    consumer = new(cor_if, seed * 3 + 3, ready_percent);
+
+    // rst_n falls after time zero, so the asynchronous reset sees an edge
+    #1;
+    apply_reset();
+    if (reset_test) begin
+      interrupted_pass(watchdog);
+      apply_reset();
+    end
+    checked_pass(watchdog, frames_file);
+    if (frames_file != 0) $fclose(frames_file);
+
+    $display("ITER_MAX %s %0d", test_name, iteration_max);
+    if (failures.size() == 0) begin
+      $display("PASS %s: %0d frames, seed %0d, max %0d cycles per iteration", test_name,
+               scenario.frame_count, seed, iteration_max);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s (%0d problems, seed %0d)", test_name, failures[0], failures.size(),
+               seed);
+      for (int i = 1; i < failures.size() && i < 20; i++)
+      $display("  %s: %s", test_name, failures[i]);
+      $fatal(1, "top-level testbench failed");
+    end
+  end
+
+endmodule
