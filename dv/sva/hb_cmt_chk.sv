@@ -1,26 +1,28 @@
 // Assertions bound into hb_cmt
 module hb_cmt_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 7:0] eng_state,
-    input logic [ 3:0] eng_rd_valid,
-    input logic [ 3:0] eng_release,
-    input logic [31:0] cfg_class,
-    input logic [31:0] ctab_active_m,
-    input logic [35:0] ctab_active_n,
-    input logic        m_axis_tvalid,
-    input logic        m_axis_tready,
-    input logic [63:0] m_axis_tdata,
-    input logic        m_axis_tlast,
-    input logic [ 3:0] m_axis_tdest,
-    input logic        out_push,
-    input logic        out_pop,
-    input logic        out_full,
-    input logic        out_empty,
-    input logic        commit,
-    input logic [ 3:0] cmt_win_stream,
-    input logic [ 7:0] cmt_win_epoch,
-    input logic [15:0] cmt_win_wseq
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  7:0] eng_state,
+    input logic [  3:0] eng_rd_valid,
+    input logic [  3:0] eng_release,
+    input logic [ 15:0] cfg_enabled,
+    input logic [127:0] cfg_epoch,
+    input logic [ 31:0] cfg_class,
+    input logic [ 31:0] ctab_active_m,
+    input logic [ 35:0] ctab_active_n,
+    input logic         m_axis_tvalid,
+    input logic         m_axis_tready,
+    input logic [ 63:0] m_axis_tdata,
+    input logic         m_axis_tlast,
+    input logic [  3:0] m_axis_tdest,
+    input logic         out_push,
+    input logic         out_pop,
+    input logic         out_full,
+    input logic         out_empty,
+    input logic         commit,
+    input logic [  3:0] cmt_win_stream,
+    input logic [  7:0] cmt_win_epoch,
+    input logic [ 15:0] cmt_win_wseq
 );
 
   localparam logic [1:0] ESTATE_DONE = 2'd2;
@@ -65,6 +67,11 @@ module hb_cmt_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         eng_release[e] |-> eng_state[e*2+:2] == ESTATE_DONE);
   end
+
+  // a commit is for an enabled stream in the window's own epoch
+  a_commit_stream_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> cfg_enabled[cmt_win_stream] && (cfg_epoch[cmt_win_stream*8+:8] == cmt_win_epoch));
 
   // commits of one stream and epoch in window order
   logic        seen             [16];

@@ -22,6 +22,9 @@ module hb_ing_chk (
     input logic         syn_rsp_tag_err,
     input logic         ing_rd_valid_s1,
     input logic         ing_wr_s1,
+    input logic         ing_header_s1,
+    input logic [  3:0] ing_stream_s1,
+    input logic         accept,
     input logic         win_valid,
     input logic [  3:0] win_stream,
     input logic [ 15:0] win_wseq,
@@ -126,6 +129,23 @@ module hb_ing_chk (
 
   a_window_order :
   assert property (@(posedge clk) disable iff (!rst_n) !win_order_bad);
+
+  // A packet whose stream is disabled or enabled at any time from its header
+  // to its last beat is never stored.
+  logic stream_off_now;
+  logic pkt_disturbed;
+
+  assign stream_off_now = !cfg_enabled[ing_stream_s1] || cfg_enable_pulse[ing_stream_s1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pkt_disturbed <= 1'b0;
+    else if (ing_header_s1) pkt_disturbed <= stream_off_now;
+    else pkt_disturbed <= pkt_disturbed || stream_off_now;
+  end
+
+  a_accept_undisturbed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> !stream_off_now && (ing_header_s1 || !pkt_disturbed));
 
   // every dropped packet is logged, and never as a gap
   a_drop_logged :

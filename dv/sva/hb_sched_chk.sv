@@ -1,31 +1,37 @@
 // Assertions bound into hb_sched
 module hb_sched_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [15:0] cfg_enabled,
-    input logic [15:0] cfg_disable_pulse,
-    input logic        win_valid,
-    input logic [ 3:0] win_stream,
-    input logic        disp_valid,
-    input logic        disp_ready,
-    input logic [ 3:0] disp_stream,
-    input logic [ 1:0] disp_engine,
-    input logic [15:0] disp_wseq,
-    input logic [ 7:0] disp_erase,
-    input logic        disp_resume,
-    input logic [ 7:0] eng_state,
-    input logic [ 3:0] eng_stop_req,
-    input logic [ 3:0] eng_trunc_req,
-    input logic [ 3:0] eng_abort_req,
-    input logic [ 3:0] ctx_load_abort,
-    input logic        cmt_done_valid,
-    input logic [ 3:0] cmt_done_stream,
-    input logic [15:0] cnt_preempt_inc,
-    input logic [ 3:0] eng_reserved,
-    input logic [15:0] eng_owner,
-    input logic [15:0] sched_in_flight,
-    input logic [15:0] sched_stalled,
-    input logic [15:0] sched_queue_full
+    input logic         clk,
+    input logic         rst_n,
+    input logic [ 15:0] cfg_enabled,
+    input logic [ 15:0] cfg_enable_pulse,
+    input logic [ 15:0] cfg_disable_pulse,
+    input logic         win_valid,
+    input logic [  3:0] win_stream,
+    input logic         disp_valid,
+    input logic         disp_ready,
+    input logic [  3:0] disp_stream,
+    input logic [  1:0] disp_engine,
+    input logic [ 15:0] disp_wseq,
+    input logic [  7:0] disp_erase,
+    input logic         disp_resume,
+    input logic [  7:0] eng_state,
+    input logic [  3:0] eng_stop_req,
+    input logic [  3:0] eng_trunc_req,
+    input logic [  3:0] eng_abort_req,
+    input logic [  3:0] ctx_load_abort,
+    input logic [ 15:0] sched_halt_set,
+    input logic         cmt_done_valid,
+    input logic [  3:0] cmt_done_stream,
+    input logic [ 15:0] cnt_preempt_inc,
+    input logic [  3:0] eng_reserved,
+    input logic [ 15:0] eng_owner,
+    input logic [ 15:0] sched_in_flight,
+    input logic [ 15:0] sched_stalled,
+    input logic [ 15:0] sched_queue_full,
+    input logic [ 15:0] sched_cand,
+    input logic [511:0] sched_head_deadline,
+    input logic         offer_fire,
+    input logic [  3:0] sel_stream_s2
 );
 
   localparam int Engines = 4;
@@ -119,6 +125,38 @@ module hb_sched_chk (
       eng_abort_req
   )) == 4'b0)
   else $error("%m: abort request longer than one cycle");
+
+  // earliest deadline first, lowest stream on ties
+  logic passed_over;
+
+  always_comb begin
+    logic [31:0] lead;
+    passed_over = 1'b0;
+    for (int s = 0; s < 16; s++) begin
+      lead = sched_head_deadline[sel_stream_s2*32+:32] - sched_head_deadline[s*32+:32];
+      if (offer_fire && sched_cand[s] && (s != int'(sel_stream_s2)) &&
+          ((!lead[31] && (lead != 32'd0)) || ((lead == 32'd0) && (s < int'(sel_stream_s2))))) begin
+        passed_over = 1'b1;
+      end
+    end
+  end
+
+  a_dispatch_earliest :
+  assert property (@(posedge clk) disable iff (!rst_n) !passed_over)
+  else $error("%m: a waiting window with an earlier deadline was passed over");
+
+  // a halted stream is not dispatched again until it is enabled
+  logic [15:0] halted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) halted <= 16'd0;
+    else halted <= (halted | sched_halt_set) & ~cfg_enable_pulse;
+  end
+
+  a_halted_not_dispatched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_fire |-> !halted[sel_stream_s2] && !sched_halt_set[sel_stream_s2])
+  else $error("%m: dispatch of a halted stream");
 
   // preemption, truncation and resume are not built
   a_reserved_outputs :

@@ -22,8 +22,9 @@ module hb_fifo #(
   reg [ADDR_W-1:0] fifo_rd_ptr;
   reg [ADDR_W:0] fifo_level;
 
-  wire fifo_do_push = fifo_push && !fifo_full;
   wire fifo_do_pop = fifo_pop && !fifo_empty;
+  // a full FIFO takes a push in a cycle that pops
+  wire fifo_do_push = fifo_push && (!fifo_full || fifo_do_pop);
 
   // pointers and level
   always @(posedge clk or negedge rst_n) begin

@@ -1,7 +1,9 @@
 // Window commit. The lowest finished engine is either retired without a frame
 // (integrity error, disabled stream, old epoch) or, once an output buffer slot
-// is free, read out into the frame buffer, written into the slot as a frame,
-// and released together with its carry and ring rounds. A separate reader
+// is free, read out into the frame buffer and written into the slot as a frame.
+// The header is written last, in the cycle that commits the window together
+// with its carry and ring rounds, and the stream is checked again there so that
+// a disable during the readout still retires the window. A separate reader
 // streams committed slots in order through a small prefetch FIFO onto m_axis,
 // and has priority on the buffer SRAM so that a frame never stalls mid-way.
 module hb_cmt (
@@ -101,7 +103,6 @@ module hb_cmt (
   reg cmt_disc_ref_clr;
   reg cmt_disc_err;
   reg [HB_ERR_CODE_W-1:0] cmt_disc_code;
-  reg cmt_late;
 
   wire    [HB_NUM_STREAMS-1:0] win_stream_bit = {{(HB_NUM_STREAMS - 1) {1'b0}}, 1'b1} << cmt_win_stream;
   wire [HB_NUM_ENGINES-1:0] cmt_eng_bit = {{(HB_NUM_ENGINES - 1) {1'b0}}, 1'b1} << cmt_eng;
@@ -127,7 +128,9 @@ module hb_cmt (
   wire stream_enabled = cfg_enabled[cmt_win_stream];
   wire epoch_ok = (cfg_epoch[cmt_win_stream*HB_EPOCH_W+:HB_EPOCH_W] == cmt_win_epoch);
   wire integrity = cmt_result[HB_RES_INTEGRITY_BIT];
-  wire discard = integrity || !stream_enabled || !epoch_ok;
+  wire stream_ok = stream_enabled && epoch_ok;
+  wire discard = integrity || !stream_ok;
+  wire late = stream_late[cmt_win_stream];
   wire [HB_CLASS_W-1:0] win_class = cfg_class[cmt_win_stream*HB_CLASS_W+:HB_CLASS_W];
   wire [HB_QUBIT_W-1:0] class_n = ctab_active_n[win_class*HB_QUBIT_W+:HB_QUBIT_W];
   wire [HB_CHECK_W-1:0] class_m = ctab_active_m[win_class*HB_CHECK_W+:HB_CHECK_W];
@@ -153,16 +156,17 @@ module hb_cmt (
   wire arrive = (cmt_state == ST_READ) && eng_rd_data_valid[cmt_eng];
   wire captured_all = cmt_cap_valid_s1 && (cmt_cap_index_s1 == DEC_WORDS - 1'b1);
 
-  // Frame beat sequencer. The header goes last so that its late flag is
-  // sampled in the cycle before the commit.
+  // frame beat sequencer, header last
   reg [BEAT_W-1:0] cmt_wbeat;
   reg [1:0] cmt_wround;
   reg cmt_wmeas;
   reg [2:0] cmt_wword;
-  reg cmt_wheader;
 
   wire rd_issue;
   wire wr_beat = (cmt_state == ST_WRITE) && !rd_issue;
+  wire finishing = (cmt_state == ST_FINISH);
+  wire commit = finishing && stream_ok && !rd_issue;
+  wire drop = finishing && !stream_ok;
   wire                   word_end = cmt_wmeas ? (cmt_wword + 1'b1 == cmt_meas_beats) :
       ({1'b0, cmt_wword} + 1'b1 == cmt_data_beats);
   wire beats_end = (cmt_wbeat == cmt_last_beat);
@@ -186,14 +190,12 @@ module hb_cmt (
       cmt_disc_ref_clr <= 1'b0;
       cmt_disc_err     <= 1'b0;
       cmt_disc_code    <= {HB_ERR_CODE_W{1'b0}};
-      cmt_late         <= 1'b0;
       cmt_issue_count  <= {WORDS_W{1'b0}};
       cmt_arrive_count <= {WORDS_W{1'b0}};
       cmt_wbeat        <= {BEAT_W{1'b0}};
       cmt_wround       <= 2'd0;
       cmt_wmeas        <= 1'b0;
       cmt_wword        <= 3'd0;
-      cmt_wheader      <= 1'b0;
     end else begin
       cmt_hold <= {HB_NUM_ENGINES{1'b0}};
       case (cmt_state)
@@ -241,41 +243,51 @@ module hb_cmt (
             cmt_arrive_count <= cmt_arrive_count + 1'b1;
           end
           if (captured_all) begin
-            cmt_wbeat   <= {{(BEAT_W - 1) {1'b0}}, 1'b1};
-            cmt_wround  <= 2'd0;
-            cmt_wmeas   <= (cmt_data_beats == 4'd0);
-            cmt_wword   <= 3'd0;
-            cmt_wheader <= (cmt_last_beat == {BEAT_W{1'b0}});
-            cmt_state   <= ST_WRITE;
+            cmt_wround <= 2'd0;
+            cmt_wmeas  <= (cmt_data_beats == 4'd0);
+            cmt_wword  <= 3'd0;
+            if (cmt_last_beat == {BEAT_W{1'b0}}) begin
+              cmt_wbeat <= {BEAT_W{1'b0}};
+              cmt_state <= ST_FINISH;
+            end else begin
+              cmt_wbeat <= {{(BEAT_W - 1) {1'b0}}, 1'b1};
+              cmt_state <= ST_WRITE;
+            end
           end
         end
 
         ST_WRITE: begin
           if (wr_beat) begin
-            if (cmt_wheader) begin
-              cmt_late  <= stream_late[cmt_win_stream];
+            cmt_wbeat <= beats_end ? {BEAT_W{1'b0}} : cmt_wbeat + 1'b1;
+            if (beats_end) begin
               cmt_state <= ST_FINISH;
-            end else begin
-              cmt_wheader <= beats_end;
-              cmt_wbeat   <= beats_end ? {BEAT_W{1'b0}} : cmt_wbeat + 1'b1;
-              if (word_end) begin
-                cmt_wword <= 3'd0;
-                if (cmt_wmeas || (cmt_meas_beats == 3'd0)) begin
-                  cmt_wround <= cmt_wround + 1'b1;
-                  cmt_wmeas  <= (cmt_data_beats == 4'd0);
-                end else begin
-                  cmt_wmeas <= 1'b1;
-                end
+            end
+            if (word_end) begin
+              cmt_wword <= 3'd0;
+              if (cmt_wmeas || (cmt_meas_beats == 3'd0)) begin
+                cmt_wround <= cmt_wround + 1'b1;
+                cmt_wmeas  <= (cmt_data_beats == 4'd0);
               end else begin
-                cmt_wword <= cmt_wword + 1'b1;
+                cmt_wmeas <= 1'b1;
               end
+            end else begin
+              cmt_wword <= cmt_wword + 1'b1;
             end
           end
         end
 
+        // When the stream was disabled or enabled again since the check, the
+        // slot is freed and the window leaves by the discard path.
         ST_FINISH: begin
-          cmt_hold  <= cmt_eng_bit;
-          cmt_state <= ST_IDLE;
+          if (drop) begin
+            cmt_disc_ref_clr <= epoch_ok;
+            cmt_disc_err     <= stream_enabled;
+            cmt_disc_code    <= HB_ERR_TAG_MISMATCH;
+            cmt_state        <= ST_DISCARD;
+          end else if (commit) begin
+            cmt_hold  <= cmt_eng_bit;
+            cmt_state <= ST_IDLE;
+          end
         end
 
         default: cmt_state <= ST_IDLE;
@@ -331,7 +343,7 @@ module hb_cmt (
   assign header[HB_FRM_SOL_LSB+:HB_SOL_W] = cmt_result[HB_RES_SOL_LSB+:HB_SOL_W];
   assign header[HB_FRM_UNCONV_BIT] = cmt_result[HB_RES_UNCONV_BIT];
   assign header[HB_FRM_ERASE_BIT] = |cmt_win_erase;
-  assign header[HB_FRM_LATE_BIT] = stream_late[cmt_win_stream];
+  assign header[HB_FRM_LATE_BIT] = late;
   assign header[HB_FRM_ERASE_ROUNDS_LSB-1:HB_FRM_LATE_BIT+1] =
       {(HB_FRM_ERASE_ROUNDS_LSB - HB_FRM_LATE_BIT - 1) {1'b0}};
   assign header[HB_FRM_ERASE_ROUNDS_LSB+:HB_ROUNDS] = cmt_win_erase;
@@ -358,7 +370,6 @@ module hb_cmt (
   assign rd_issue = (cmt_slots_ready != {LEVEL_W{1'b0}}) && out_room;
   wire    rd_frame_done = rd_issue && rd_slot_last;
   wire    alloc = (cmt_state == ST_CHECK) && !discard && slot_free;
-  wire    commit = (cmt_state == ST_FINISH);
   integer k;
 
   always @(posedge clk or negedge rst_n) begin
@@ -373,7 +384,7 @@ module hb_cmt (
         cmt_slot_stream[k] <= {HB_STREAM_W{1'b0}};
       end
     end else begin
-      cmt_slots_used  <= cmt_slots_used + {2'd0, alloc} - {2'd0, rd_frame_done};
+      cmt_slots_used  <= cmt_slots_used + {2'd0, alloc} - {2'd0, rd_frame_done} - {2'd0, drop};
       cmt_slots_ready <= cmt_slots_ready + {2'd0, commit} - {2'd0, rd_frame_done};
       if (commit) begin
         cmt_slot_last[cmt_wr_slot]   <= cmt_last_beat;
@@ -390,10 +401,10 @@ module hb_cmt (
   end
 
   // buffer SRAM port, reader first
-  assign obuf_en    = rd_issue || wr_beat;
-  assign obuf_we    = wr_beat;
+  assign obuf_en    = rd_issue || wr_beat || commit;
+  assign obuf_we    = wr_beat || commit;
   assign obuf_addr  = rd_issue ? {cmt_rd_slot, cmt_rbeat} : {cmt_wr_slot, cmt_wbeat};
-  assign obuf_wdata = cmt_wheader ? header : beat_data;
+  assign obuf_wdata = finishing ? header : beat_data;
 
   // read pipeline into the FIFO
   always @(posedge clk or negedge rst_n) begin
@@ -473,9 +484,9 @@ module hb_cmt (
   assign cnt_window_inc = commit ? win_stream_bit : {HB_NUM_STREAMS{1'b0}};
   assign cnt_unconv_inc    = (commit && cmt_result[HB_RES_UNCONV_BIT]) ? win_stream_bit :
       {HB_NUM_STREAMS{1'b0}};
-  assign cnt_miss_inc = (commit && cmt_late) ? win_stream_bit : {HB_NUM_STREAMS{1'b0}};
+  assign cnt_miss_inc = (commit && late) ? win_stream_bit : {HB_NUM_STREAMS{1'b0}};
 
-  assign cmt_err_valid = disc_logged || (commit && cmt_late);
+  assign cmt_err_valid = disc_logged || (commit && late);
   assign cmt_err_code = discarding ? cmt_disc_code : HB_ERR_DEADLINE;
   assign cmt_err_stream = cmt_win_stream;
   assign cmt_err_detail = cmt_win_wseq;

@@ -93,7 +93,6 @@ module hb_ing (
   end
 
   // parser
-  wire                       ing_valid_s1;
   wire                       ing_header_s1;
   wire                       ing_last_s1;
   wire [    HB_STREAM_W-1:0] ing_stream_s1;
@@ -114,7 +113,6 @@ module hb_ing (
       .ing_beat_dest    (s_axis_tdest),
       .cfg_class        (cfg_class),
       .ctab_active_m    (ctab_active_m),
-      .ing_valid_s1     (ing_valid_s1),
       .ing_header_s1    (ing_header_s1),
       .ing_last_s1      (ing_last_s1),
       .ing_stream_s1    (ing_stream_s1),
@@ -143,6 +141,7 @@ module hb_ing (
   // header lookup
   wire [HB_STREAM_W-1:0] hs = ing_stream_s1;
   wire stream_off = !cfg_enabled[hs] || cfg_enable_pulse[hs];
+  wire [HB_EPOCH_W-1:0] hdr_epoch = cfg_epoch[hs*HB_EPOCH_W+:HB_EPOCH_W];
   wire hdr_started = st_started[hs];
   wire [HB_SEQ_W-1:0] hdr_expected = st_expected[hs*HB_SEQ_W+:HB_SEQ_W];
   wire [ROUND_W-1:0] hdr_round = st_round[hs*ROUND_W+:ROUND_W];
@@ -163,6 +162,7 @@ module hb_ing (
   reg [ROUND_W-1:0] ing_pkt_round;
   reg [HB_RING_W-1:0] ing_pkt_slot;
   reg [HB_SEQ_W-1:0] ing_pkt_seq;
+  reg [HB_EPOCH_W-1:0] ing_pkt_epoch;
   reg [RAW_W-1:0] ing_pkt_prev;
   reg ing_pkt_write_ok;
 
@@ -177,6 +177,7 @@ module hb_ing (
       ing_pkt_round    <= {ROUND_W{1'b0}};
       ing_pkt_slot     <= {HB_RING_W{1'b0}};
       ing_pkt_seq      <= {HB_SEQ_W{1'b0}};
+      ing_pkt_epoch    <= {HB_EPOCH_W{1'b0}};
       ing_pkt_write_ok <= 1'b0;
     end else if (ing_header_s1) begin
       ing_pkt_disabled <= stream_off;
@@ -186,9 +187,11 @@ module hb_ing (
       ing_pkt_round    <= hdr_round;
       ing_pkt_slot     <= hdr_slot;
       ing_pkt_seq      <= ing_seq_s1;
+      ing_pkt_epoch    <= hdr_epoch;
       ing_pkt_write_ok <= hdr_write_ok;
-    end else if (ing_valid_s1 && stream_off) begin
-      // an enable or disable during the packet drops it as disabled
+    end else if (stream_off) begin
+      // Watched in every cycle, not only on beats, because a packet can be
+      // stalled between beats while its stream is disabled and enabled again.
       ing_pkt_disabled <= 1'b1;
       ing_pkt_write_ok <= 1'b0;
     end
@@ -230,7 +233,8 @@ module hb_ing (
   // is looked at after the sequence check because the room needed depends on
   // the gap.
   wire                       halted_now = st_halted[hs] || halt_set[hs];
-  wire                       dropped_disabled = pkt_disabled || stream_off;
+  wire                       epoch_moved = !ing_header_s1 && (ing_pkt_epoch != hdr_epoch);
+  wire                       dropped_disabled = pkt_disabled || stream_off || epoch_moved;
   reg  [  HB_ERR_CODE_W-1:0] dec_code;
   reg  [HB_ERR_DETAIL_W-1:0] dec_detail;
   reg                        dec_accept;

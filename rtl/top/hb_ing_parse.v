@@ -18,7 +18,6 @@ module hb_ing_parse (
     input wire [31:0] ctab_active_m,
 
     // classified beat
-    output wire         ing_valid_s1,
     output wire         ing_header_s1,
     output wire         ing_last_s1,
     output wire [  3:0] ing_stream_s1,
@@ -167,7 +166,6 @@ module hb_ing_parse (
     end
   end
 
-  assign ing_valid_s1 = ing_in_valid_s1;
   assign ing_header_s1 = header;
   assign ing_last_s1 = ing_in_valid_s1 && ing_in_last_s1;
   assign ing_stream_s1 = stream;

@@ -2,7 +2,8 @@
 // deadlines, and its head window moves through wait, load, run and commit. A
 // two-stage tournament picks the waiting head with the earliest deadline, and
 // the pick is offered to the context manager together with the lowest free
-// engine. Disable retires the stream's windows, aborting a running one.
+// engine. Disable retires the stream's windows, aborting a running one, and a
+// halt drops them until the stream is enabled again.
 module hb_sched (
     input wire clk,
     input wire rst_n,
@@ -39,6 +40,9 @@ module hb_sched (
     output wire [3:0] eng_abort_req,
     input  wire [3:0] ctx_load_abort,
 
+    // stream halted on a tag or integrity error
+    input wire [15:0] sched_halt_set,
+
     // window committed or discarded by the commit unit
     input wire       cmt_done_valid,
     input wire [3:0] cmt_done_stream,
@@ -60,6 +64,10 @@ module hb_sched (
   localparam integer EntryDeadlineLsb = HB_WSEQ_W + HB_ROUNDS;
   localparam integer Groups = 4;
   localparam integer GroupSize = HB_NUM_STREAMS / Groups;
+
+  // hb_ing pulses win_valid two cycles after it writes the round that
+  // completes the window, so the ready time is taken that far back
+  localparam [HB_TIME_W-1:0] ReadyLag = 32'd2;
 
   // head window state
   localparam integer HeadW = 2;
@@ -150,7 +158,8 @@ module hb_sched (
   end
 
   assign push_period = cfg_period[win_stream*HB_PERIOD_W+:HB_PERIOD_W];
-  assign push_deadline = sched_now + {{(HB_TIME_W - HB_PERIOD_W - 2) {1'b0}}, push_period, 2'b00};
+  assign push_deadline = sched_now - ReadyLag +
+      {{(HB_TIME_W - HB_PERIOD_W - 2) {1'b0}}, push_period, 2'b00};
 
   // Deficit round robin is not built yet, so every stream is within its share.
   assign sched_share_ok = {HB_NUM_STREAMS{1'b1}};
@@ -172,6 +181,7 @@ module hb_sched (
       wire                   full;
       wire                   push;
       wire                   load_abort;
+      wire                   halt;
       wire                   aborted;
       wire                   committed;
       wire                   pop;
@@ -182,6 +192,7 @@ module hb_sched (
       assign push = win_valid && (win_stream == s) && cfg_enabled[s] && !cfg_disable_pulse[s] &&
           !stalled && !full;
       assign load_abort = (head_state == HeadLoad) && ctx_load_abort[engine];
+      assign halt = sched_halt_set[s];
       assign aborted = (head_state == HeadRun) && (estate == HB_ESTATE_IDLE);
       assign committed = cmt_done_valid && (cmt_done_stream == s) &&
           ((head_state == HeadRun) || (head_state == HeadCommit));
@@ -230,8 +241,9 @@ module hb_sched (
       end
 
       // Disable drops the waiting windows at once and marks a dispatched one
-      // for retirement. A failed load halts the stream in ingest, so its
-      // later windows are dropped until it is enabled again.
+      // for retirement. A halt (failed load, or a window discarded for a tag
+      // or integrity error) does the same and also stalls the stream, because
+      // its later windows would start from a carry that was never written.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count   <= {CountW{1'b0}};
@@ -245,13 +257,16 @@ module hb_sched (
           count   <= {CountW{1'b0}};
           retire  <= 1'b0;
           stalled <= 1'b1;
-        end else if (cfg_disable_pulse[s]) begin
+        end else if (cfg_disable_pulse[s] || halt) begin
           if ((head_state != HeadWait) && !pop) begin
             count  <= {{(CountW - 1) {1'b0}}, 1'b1};
             retire <= 1'b1;
           end else begin
             count  <= {CountW{1'b0}};
             retire <= 1'b0;
+          end
+          if (halt) begin
+            stalled <= 1'b1;
           end
         end else begin
           count <= slot + {{(CountW - 1) {1'b0}}, push};
@@ -277,7 +292,7 @@ module hb_sched (
       end
 
       assign sched_cand[s] = (count != {CountW{1'b0}}) && (head_state == HeadWait) &&
-          cfg_enabled[s] && !cfg_disable_pulse[s] && sched_share_ok[s];
+          cfg_enabled[s] && !cfg_disable_pulse[s] && !halt && sched_share_ok[s];
       assign sched_retire[s] = retire;
       assign sched_stalled[s] = stalled;
       assign sched_queue_full[s] = full;
@@ -380,9 +395,27 @@ module hb_sched (
     end
   end
 
-  // Dispatch offer. The pick is two cycles old, so it is checked against the
-  // stream's current state. An offer is made only while the context manager
-  // is idle, so it is taken in the next cycle.
+  // The pick reflects the candidates of two cycles ago. A stream that became a
+  // candidate since then may have an earlier deadline, so the offer waits until
+  // the tournament has seen it. Candidates that drop out are caught by
+  // checking the picked stream against its current state.
+  reg [HB_NUM_STREAMS-1:0] sel_cand_q;
+  reg sel_cand_new_q;
+  wire sel_cand_new = |(sched_cand & ~sel_cand_q);
+  wire sel_current = !sel_cand_new && !sel_cand_new_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_cand_q     <= {HB_NUM_STREAMS{1'b0}};
+      sel_cand_new_q <= 1'b0;
+    end else begin
+      sel_cand_q     <= sched_cand;
+      sel_cand_new_q <= sel_cand_new;
+    end
+  end
+
+  // Dispatch offer. An offer is made only while the context manager is idle,
+  // so it is taken in the next cycle.
   genvar e;
   generate
     for (e = 0; e < HB_NUM_ENGINES; e = e + 1) begin : g_free
@@ -392,8 +425,8 @@ module hb_sched (
   endgenerate
 
   assign offer_engine_next = eng_free[0] ? 2'd0 : eng_free[1] ? 2'd1 : eng_free[2] ? 2'd2 : 2'd3;
-  assign offer_fire = sel_valid_s2 && sched_cand[sel_stream_s2] && (|eng_free) && disp_ready &&
-      !offer_valid;
+  assign offer_fire = sel_valid_s2 && sel_current && sched_cand[sel_stream_s2] && (|eng_free) &&
+      disp_ready && !offer_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -459,7 +492,11 @@ module hb_sched (
     end
   endgenerate
 
-  // status, reference release and iteration counts
+  // Status, reference release and iteration counts. The late flag is
+  // registered, so it is compared against the time of the cycle in which it
+  // is read: a window committed in that cycle is late when the flag is set.
+  wire [HB_TIME_W-1:0] sched_now_next = sched_now + 1'b1;
+
   always @(*) begin
     cnt_iter_next = {HB_NUM_STREAMS{1'b0}};
     for (tick = 0; tick < HB_NUM_ENGINES; tick = tick + 1) begin
@@ -469,7 +506,7 @@ module hb_sched (
     end
     for (late = 0; late < HB_NUM_STREAMS; late = late + 1) begin
       sched_late_next[late] = sched_has_head[late] &&
-          time_before(sched_head_deadline[late*HB_TIME_W+:HB_TIME_W], sched_now);
+          time_before(sched_head_deadline[late*HB_TIME_W+:HB_TIME_W], sched_now_next);
     end
   end
 

@@ -108,6 +108,7 @@ module hb_top (
 
   // ingest
   wire [                HB_NUM_STREAMS-1:0] ing_halt_set;
+  wire [                HB_NUM_STREAMS-1:0] sched_halt_set;
   wire [                HB_NUM_STREAMS-1:0] ing_halted;
   wire                                      win_valid;
   wire [                   HB_STREAM_W-1:0] win_stream;
@@ -217,8 +218,9 @@ module hb_top (
   wire [                HB_NUM_ENGINES-1:0] engine_busy;
 
   // glue
-  assign ing_halt_set = ctx_halt_set | cmt_halt_set;
-  assign ctab_ref_clr = sched_ref_clr | cmt_ref_clr;
+  assign ing_halt_set   = ctx_halt_set | cmt_halt_set;
+  assign sched_halt_set = ctx_halt_set | cmt_halt_set;
+  assign ctab_ref_clr   = sched_ref_clr | cmt_ref_clr;
 
   // reset synchronizer and readiness delay
   hb_reset_sync u_reset_sync (
@@ -453,6 +455,7 @@ module hb_top (
       .eng_trunc_req    (eng_trunc_req),
       .eng_abort_req    (eng_abort_req),
       .ctx_load_abort   (ctx_load_abort),
+      .sched_halt_set   (sched_halt_set),
       .cmt_done_valid   (cmt_done_valid),
       .cmt_done_stream  (cmt_done_stream),
       .stream_late      (stream_late),
