@@ -56,19 +56,21 @@ module hb_csr_errlog (
   endgenerate
 
   // round robin from the pointer
+  // The sum gets one spare bit, because pointer plus offset reaches 2 x SOURCES - 2
+  // and would wrap in SOURCE_W bits, skipping a source for good.
   reg                    pick_valid;
   reg     [SOURCE_W-1:0] pick;
-  reg     [SOURCE_W-1:0] candidate;
+  reg     [  SOURCE_W:0] candidate;
   integer                offset;
   always @(*) begin
     pick_valid = 1'b0;
     pick       = {SOURCE_W{1'b0}};
     for (offset = SOURCES - 1; offset >= 0; offset = offset - 1) begin
-      candidate = pointer_q + offset[SOURCE_W-1:0];
-      if (candidate > LAST_SOURCE) candidate = candidate - SOURCES[SOURCE_W-1:0];
-      if (queue_valid[candidate]) begin
+      candidate = {1'b0, pointer_q} + offset[SOURCE_W:0];
+      if (candidate > {1'b0, LAST_SOURCE}) candidate = candidate - SOURCES[SOURCE_W:0];
+      if (queue_valid[candidate[SOURCE_W-1:0]]) begin
         pick_valid = 1'b1;
-        pick       = candidate;
+        pick       = candidate[SOURCE_W-1:0];
       end
     end
     queue_pop = {SOURCES{1'b0}};
