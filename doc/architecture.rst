@@ -328,7 +328,8 @@ both pipelines. The engine pipeline fixes these latencies (in
 registered V2C input to its registered C2V output, the variable phase
 presents C2V words to the variable-node array ``HB_VAR_RD_LAT`` cycles after
 issue, and the variable-node array takes ``HB_VNU_LAT`` cycles. With the
-macro read and write cycles a full iteration takes 69 cycles.
+macro read and write cycles a full iteration takes 70 cycles: 28 for the
+check phase and 42 for the variable phase.
 
 Legs, scans and stopping
 ~~~~~~~~~~~~~~~~~~~~~~~~

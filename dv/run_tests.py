@@ -20,6 +20,9 @@ VECTOR_TIMEOUT = 600
 SIM_TIMEOUT = 900
 CHECK_TIMEOUT = 300
 
+# model runs must leave no bytecode in the source tree
+CHILD_ENV = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+
 # top cases that also run with rst_n asserted in mid-traffic
 RESET_CASES = ("top_one_stream_288", "top_four_engines")
 
@@ -42,7 +45,7 @@ def run(command, log_path, timeout):
     try:
         completed = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, timeout=timeout, text=True,
-                                   errors="replace")
+                                   errors="replace", env=CHILD_ENV)
         code, text = completed.returncode, completed.stdout
     except subprocess.TimeoutExpired as error:
         output = error.stdout or ""

@@ -677,5 +677,53 @@ class EngineCases(unittest.TestCase):
             hv.engine_case(self.case(expect={"erasure_changes_decode": True}), {})
 
 
+
+class FaultScenarios(unittest.TestCase):
+    """The directed top-level scenarios generate and carry their own checks."""
+
+    CASES = Path(__file__).resolve().parent.parent / "tests" / "cases"
+
+    def scenario(self, name):
+        import json
+        import hb_top_vectors as tv
+        spec = json.loads((self.CASES / f"{name}.json").read_text())
+        lines, _, frames = tv.run_scenario(spec)
+        return lines, frames
+
+    def records(self, lines, kind):
+        return [line.split() for line in lines if line.split()[:1] == [kind]]
+
+    def test_disable_midpacket(self):
+        lines, frames = self.scenario("top_disable_midpacket")
+        stalled = [line for line in self.records(lines, "PKT") if "STALL" in line]
+        self.assertEqual(len(stalled), 1)
+        self.assertEqual(self.records(lines, "ERR"), [["ERR", str(hs.ERR_DISABLED), "5", "*"]])
+        # the new sequence starts after the stalled round, so its window 0 is
+        # the first window of the frames
+        self.assertEqual([frame.wseq for frame in frames], [0, 1])
+
+    def test_integrity_abort(self):
+        lines, frames = self.scenario("top_integrity_abort")
+        self.assertEqual(len(self.records(lines, "CORRUPT_V2C")), 1)
+        codes = sorted(int(record[1]) for record in self.records(lines, "ERR"))
+        self.assertEqual(codes, [hs.ERR_HALTED, hs.ERR_HALTED, hs.ERR_INTEGRITY])
+        hit = [frame.wseq for frame in frames if frame.stream == 6]
+        self.assertEqual(hit, [0, 0])
+
+    def test_late_flags(self):
+        lines, frames = self.scenario("top_late")
+        self.assertIn("CHECK_LATE", lines)
+        self.assertTrue(all((frame.beats[0] >> 50) & 1 for frame in frames))
+        self.assertEqual(len(self.records(lines, "ERR")), len(frames))
+
+    def test_disable_commit_and_strobes(self):
+        lines, frames = self.scenario("top_disable_commit")
+        self.assertEqual([frame.wseq for frame in frames], [0])
+        self.assertEqual(len(self.records(lines, "WAIT_ENGINE")), 1)
+        lines, frames = self.scenario("top_axil_strobes")
+        self.assertFalse(frames)
+        self.assertTrue(all(record[4] == "2" for record in self.records(lines, "REG_WSTRB")))
+
+
 if __name__ == "__main__":
     unittest.main()

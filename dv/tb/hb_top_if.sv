@@ -33,3 +33,21 @@ interface hb_axil_if (
   logic [31:0] rdata;
   logic [ 1:0] rresp;
 endinterface
+
+// Engine status seen by the host thread, and the V2C corruption request it
+// hands back to the testbench
+interface hb_probe_if (
+    input logic clk
+);
+  localparam integer ENGINES = 4;
+
+  logic [ 1:0] eng_state      [ENGINES];
+  logic [63:0] eng_win        [ENGINES];
+
+  logic        corrupt_valid;
+  logic [ 1:0] corrupt_engine;
+  logic [ 2:0] corrupt_lane;
+  logic [ 2:0] corrupt_slot;
+  logic [ 4:0] corrupt_addr;
+  logic [ 2:0] corrupt_round;
+endinterface

@@ -9,6 +9,8 @@ package hb_top_pkg;
   localparam integer HOST_TIMEOUT = 2000;
   localparam integer BEAT_TIMEOUT = 2000;
   localparam integer MAX_LOG_DRAIN = 64;
+  localparam integer EVENT_TIMEOUT = 400000;
+  localparam integer CORRUPT_MAX_CYCLES = 40000;
 
   // xorshift32, so every thread draws its own repeatable sequence
   class hb_random;
@@ -47,6 +49,7 @@ package hb_top_pkg;
     int          tlast_beat;
     logic [ 3:0] dest[$];
     logic [63:0] data[$];
+    int          stall[$];
   endclass
 
   class hb_frame;
@@ -58,7 +61,10 @@ package hb_top_pkg;
   typedef enum {
     HOST_WRITE,
     HOST_READ,
-    HOST_WAIT
+    HOST_WAIT,
+    HOST_WAIT_BEATS,
+    HOST_WAIT_ENGINE,
+    HOST_CORRUPT
   } host_kind_t;
 
   class hb_host_op;
@@ -67,8 +73,17 @@ package hb_top_pkg;
     logic [15:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
+    logic [ 3:0] strb = 4'hF;
     logic [ 1:0] resp;
     int          cycles;
+    int          stream;
+    int          wseq;
+    int          beats;
+    bit          at_done;
+    int          lane;
+    int          slot;
+    int          word;
+    int          round;
   endclass
 
   class hb_err_entry;
@@ -95,19 +110,29 @@ package hb_top_pkg;
     hb_err_entry errors[$];
     longint      done_after;
     bit          has_done_after;
+    bit          check_late;
 
     function void problem(input int line, input string text);
       problems.push_back($sformatf("line %0d: %s", line, text));
     endfunction
 
-    // beats given as <tdest hex>:<data hex16>
+    // beats given as <tdest hex>:<data hex16>, each optionally preceded by
+    // STALL <cycles dec> (TVALID low for that many cycles before the beat)
     function bit parse_beats(input string tokens[$], input int first, input int count,
                              input hb_packet packet);
-      if (tokens.size() != first + count) return 0;
-      for (int i = first; i < first + count; i++) begin
+      int stall;
+      stall = 0;
+      for (int i = first; i < tokens.size(); i++) begin
         int colon;
         logic [63:0] dest;
         logic [63:0] data;
+        longint cycles;
+        if (tokens[i] == "STALL") begin
+          if (i + 1 >= tokens.size() || !parse_dec(tokens[i+1], cycles)) return 0;
+          stall += int'(cycles);
+          i++;
+          continue;
+        end
         colon = -1;
         for (int c = 0; c < tokens[i].len(); c++) if (tokens[i].getc(c) == ":") colon = c;
         if (colon <= 0 || colon == tokens[i].len() - 1) return 0;
@@ -115,8 +140,10 @@ package hb_top_pkg;
         if (!parse_hex(tokens[i].substr(colon + 1, tokens[i].len() - 1), data)) return 0;
         packet.dest.push_back(dest[3:0]);
         packet.data.push_back(data);
+        packet.stall.push_back(stall);
+        stall = 0;
       end
-      return 1;
+      return packet.data.size() == count && stall == 0;
     endfunction
 
     function bit load(input string path);
@@ -166,6 +193,84 @@ package hb_top_pkg;
               op.resp = values[0][1:0];
               host_ops.push_back(op);
             end
+          end
+
+          "REG_WSTRB": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_WRITE;
+            op.line = line_number;
+            good = tokens.size() == 5 && parse_hex(tokens[1], hex[0]) && hex[0] <= 64'hFFFF &&
+                   parse_hex(tokens[2], hex[1]) && hex[1] <= 64'hFFFF_FFFF &&
+                   parse_hex(tokens[3], hex[2]) && hex[2] <= 64'hF &&
+                   parse_dec(tokens[4], values[0]) && values[0] <= 3;
+            if (good) begin
+              op.addr = hex[0][15:0];
+              op.data = hex[1][31:0];
+              op.strb = hex[2][3:0];
+              op.resp = values[0][1:0];
+              host_ops.push_back(op);
+            end
+          end
+
+          "WAIT_BEATS": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_WAIT_BEATS;
+            op.line = line_number;
+            good = tokens.size() == 3 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]);
+            if (good) begin
+              op.stream = int'(values[0]);
+              op.beats = int'(values[1]);
+              host_ops.push_back(op);
+            end
+          end
+
+          "WAIT_ENGINE": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_WAIT_ENGINE;
+            op.line = line_number;
+            good = tokens.size() == 5 && (tokens[1] == "RUN" || tokens[1] == "DONE") &&
+                   parse_dec(tokens[2], values[0]) && values[0] < longint'(NUM_STREAMS) &&
+                   parse_dec(tokens[3], values[1]) && values[1] <= 65535 &&
+                   parse_dec(tokens[4], values[2]);
+            if (good) begin
+              op.at_done = tokens[1] == "DONE";
+              op.stream = int'(values[0]);
+              op.wseq = int'(values[1]);
+              op.cycles = int'(values[2]);
+              host_ops.push_back(op);
+            end
+          end
+
+          "CORRUPT_V2C": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_CORRUPT;
+            op.line = line_number;
+            good = tokens.size() == 7 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535 && parse_dec(tokens[3], values[2]) &&
+                   values[2] < longint'(HB_CHECK_LANES) && parse_dec(tokens[4], values[3]) &&
+                   values[3] < longint'(HB_SLOTS) && parse_dec(tokens[5], values[4]) &&
+                   values[4] < longint'(HB_CHECK_CYCLES) && parse_dec(tokens[6], values[5]) &&
+                   values[5] < 8;
+            if (good) begin
+              op.stream = int'(values[0]);
+              op.wseq = int'(values[1]);
+              op.lane = int'(values[2]);
+              op.slot = int'(values[3]);
+              op.word = int'(values[4]);
+              op.round = int'(values[5]);
+              host_ops.push_back(op);
+            end
+          end
+
+          "CHECK_LATE": begin
+            good = tokens.size() == 1;
+            check_late = 1;
           end
 
           "WAIT": begin
@@ -289,6 +394,7 @@ package hb_top_pkg;
 
   // shared run state of one pass through the scenario
   class hb_run_state;
+    int     stream_beats[NUM_STREAMS];
     bit     abort;
     bit     host_prefix_done;
     bit     host_done;
@@ -302,9 +408,10 @@ package hb_top_pkg;
 
   // AXI4-Lite host
   class hb_axil_host;
-    virtual hb_axil_if vif;
-    hb_random          random;
-    hb_run_state       state;
+    virtual hb_axil_if  vif;
+    virtual hb_probe_if probe;
+    hb_random           random;
+    hb_run_state        state;
 
     function new(virtual hb_axil_if vif, input int unsigned seed);
       this.vif = vif;
@@ -432,6 +539,79 @@ package hb_top_pkg;
       end
     endtask
 
+    function bit engine_has(input int engine, input int stream, input int wseq);
+      return probe.eng_win[engine][HB_WIN0_STREAM_LSB+:HB_STREAM_W] == 4'(stream) &&
+             probe.eng_win[engine][HB_WIN0_WSEQ_LSB+:HB_WSEQ_W] == 16'(wseq);
+    endfunction
+
+    task wait_beats(input hb_host_op op);
+      int cycles;
+      cycles = 0;
+      while (state.stream_beats[op.stream] < op.beats) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: %0d of %0d beats of stream %0d in %0d cycles", op.line,
+                                state.stream_beats[op.stream], op.beats, op.stream,
+                                EVENT_TIMEOUT));
+          return;
+        end
+      end
+    endtask
+
+    // Returns the engine that entered RUNNING (or DONE) with the window, -1 on a
+    // time-out. A state already held when the wait starts does not count.
+    task wait_engine(input hb_host_op op, input bit at_done, output int engine);
+      logic [HB_ESTATE_W-1:0] wanted;
+      logic [HB_ESTATE_W-1:0] last[HB_NUM_ENGINES];
+      int cycles;
+      wanted = at_done ? HB_ESTATE_DONE : HB_ESTATE_RUNNING;
+      engine = -1;
+      for (int e = 0; e < HB_NUM_ENGINES; e++) last[e] = probe.eng_state[e];
+      cycles = 0;
+      while (engine < 0) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+        for (int e = 0; e < HB_NUM_ENGINES; e++) begin
+          if (engine < 0 && probe.eng_state[e] == wanted && last[e] != wanted &&
+              engine_has(e, op.stream, op.wseq))
+            engine = e;
+          last[e] = probe.eng_state[e];
+        end
+        if (engine < 0 && ++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: no engine %s window %0d of stream %0d in %0d cycles",
+                                op.line, at_done ? "finished" : "started", op.wseq, op.stream,
+                                EVENT_TIMEOUT));
+          return;
+        end
+      end
+    endtask
+
+    // The invalid tag is written again every cycle while the engine runs the
+    // window, because the variable phase rewrites the word each iteration.
+    task corrupt(input hb_host_op op);
+      int engine;
+      int cycles;
+      wait_engine(op, 0, engine);
+      if (engine < 0) return;
+      probe.corrupt_engine <= 2'(engine);
+      probe.corrupt_lane <= 3'(op.lane);
+      probe.corrupt_slot <= 3'(op.slot);
+      probe.corrupt_addr <= 5'(op.word);
+      probe.corrupt_round <= 3'(op.round);
+      probe.corrupt_valid <= 1'b1;
+      cycles = 0;
+      while (probe.eng_state[engine] == HB_ESTATE_RUNNING && engine_has(engine, op.stream, op.wseq)
+             && cycles < CORRUPT_MAX_CYCLES) begin
+        @(posedge vif.clk);
+        cycles++;
+        if (state.abort) break;
+      end
+      probe.corrupt_valid <= 1'b0;
+      $display("line %0d: V2C word of engine %0d corrupted for %0d cycles of window %0d", op.line,
+               engine, cycles, op.wseq);
+    endtask
+
     // host records in file order
     task run(input hb_scenario scenario);
       foreach (scenario.host_ops[i]) begin
@@ -443,10 +623,10 @@ package hb_top_pkg;
         if (i == scenario.prefix_ops) state.host_prefix_done = 1;
         case (op.kind)
           HOST_WRITE: begin
-            write(op.addr, op.data, 4'hF, resp, ok);
+            write(op.addr, op.data, op.strb, resp, ok);
             if (ok && resp != op.resp)
-              state.error($sformatf("line %0d: REG_W %04h got resp %0d, expected %0d", op.line,
-                                    op.addr, resp, op.resp));
+              state.error($sformatf("line %0d: REG_W %04h (wstrb %h) got resp %0d, expected %0d",
+                                    op.line, op.addr, op.strb, resp, op.resp));
           end
           HOST_READ: begin
             read(op.addr, data, resp, ok);
@@ -454,6 +634,24 @@ package hb_top_pkg;
               state.error($sformatf(
                           "line %0d: REG_R %04h got %08h resp %0d, expected %08h/%08h resp %0d",
                           op.line, op.addr, data, resp, op.data, op.mask, op.resp));
+          end
+          HOST_WAIT_BEATS: begin
+            ok = 1;
+            wait_beats(op);
+          end
+          HOST_WAIT_ENGINE: begin
+            int engine;
+            ok = 1;
+            wait_engine(op, op.at_done, engine);
+            if (engine >= 0)
+              repeat (op.cycles) begin
+                @(posedge vif.clk);
+                if (state.abort) break;
+              end
+          end
+          HOST_CORRUPT: begin
+            ok = 1;
+            corrupt(op);
           end
           default: begin
             ok = 1;
@@ -497,6 +695,13 @@ package hb_top_pkg;
       ok = 0;
       for (int beat = 0; beat < packet.data.size(); beat++) begin
         int cycles;
+        if (packet.stall[beat] > 0) begin
+          idle();
+          repeat (packet.stall[beat]) begin
+            tick();
+            if (state.abort) return;
+          end
+        end
         vif.tvalid <= 1'b1;
         vif.tdata <= packet.data[beat];
         vif.tdest <= packet.dest[beat];
@@ -514,6 +719,7 @@ package hb_top_pkg;
           end
         end
         beats_sent++;
+        state.stream_beats[packet.dest[0]]++;
       end
       idle();
       ok = 1;
@@ -712,7 +918,7 @@ package hb_top_pkg;
       end
       foreach (frame.beats[i]) begin
         logic [63:0] mask;
-        mask = (i == 0) ? ~(64'd1 << HB_FRM_LATE_BIT) : '1;
+        mask = (i == 0 && !scenario.check_late) ? ~(64'd1 << HB_FRM_LATE_BIT) : '1;
         if ((frame.beats[i] & mask) != (expected.beats[i] & mask)) begin
           mismatched[stream]++;
           errors.push_back($sformatf("%s: beat %0d is %016h, expected %016h", where, i,

@@ -20,6 +20,7 @@ module hb_top_tb;
   hb_axis_if syn_if (.clk(clk));
   hb_axis_if cor_if (.clk(clk));
   hb_axil_if host_if (.clk(clk));
+  hb_probe_if probe_if (.clk(clk));
   wire irq;
 
   hb_top u_dut (
@@ -79,6 +80,27 @@ module hb_top_tb;
     end
   end
 
+  // engine status for the host thread, and V2C corruption on request
+  //
+  // The corruption writes the bank's array through the hierarchy, so the
+  // simulator reports each V2C array as driven from two blocks. That warning
+  // is expected here.
+  for (genvar e = 0; e < HB_NUM_ENGINES; e++) begin : g_probe
+    assign probe_if.eng_state[e] = u_dut.g_eng[e].u_eng.eng_state;
+    assign probe_if.eng_win[e]   = u_dut.g_eng[e].u_eng.eng_win;
+
+    for (genvar k = 0; k < HB_CHECK_LANES; k++) begin : g_lane
+      for (genvar s = 0; s < HB_SLOTS; s++) begin : g_slot
+        always @(posedge clk) begin
+          if (probe_if.corrupt_valid && probe_if.corrupt_engine == 2'(e) &&
+              probe_if.corrupt_lane == 3'(k) && probe_if.corrupt_slot == 3'(s))
+            u_dut.g_eng[e].u_eng.u_emem.g_lane[k].g_slot[s].u_v2c.mem[probe_if.corrupt_addr][
+                8*probe_if.corrupt_round+HB_MSG_EXN_LSB+:HB_EXN_W] <= HB_EXN_INVALID;
+        end
+      end
+    end
+  end
+
   // outputs that must be low while rst_n is low
   function automatic string outputs_in_reset();
     string active;
@@ -119,6 +141,7 @@ module hb_top_tb;
     host_if.araddr <= '0;
     host_if.arprot <= '0;
     host_if.rready <= 1'b0;
+    probe_if.corrupt_valid <= 1'b0;
   endtask
 
   // quiet reset between passes
@@ -406,6 +429,7 @@ module hb_top_tb;
 
     random = new(seed);
     host = new(host_if, seed * 3 + 1);
+    host.probe = probe_if;
     readout = new(syn_if, seed * 3 + 2);
     consumer = new(cor_if, seed * 3 + 3, ready_percent);
 

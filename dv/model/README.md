@@ -19,6 +19,7 @@ timing so that scenarios keep every ring below 12 rounds.
 | `hb_sched_model.py` | earliest-deadline dispatch over four engines |
 | `hb_top_special.py` | scripted top-level scenarios: packet errors, class rewrite, refused graphs, stale schedule |
 | `hb_top_host.py` | host-only scenarios: every register, a write into a busy copy |
+| `hb_top_faults.py` | directed scenarios: disables mid-packet and mid-commit, an integrity abort, late windows, refused strobes |
 | `hb_vectors.py` | command line for `.evec` and `.tvec` files |
 | `hb_accuracy.py` | logical failures of the bit-exact and float decoders on the same noise |
 
@@ -91,6 +92,77 @@ first graph too and fails if the first frame would come out the same, so the
 scenario can tell a skipped schedule load. The GF(2) check of received
 frames starts each stream's carry again at window 0.
 
+## Vector files
+
+The generator writes text files into the build folder, one record per line,
+with `#` starting a comment line. Numbers are hex without `0x` unless marked
+dec.
+
+Engine vectors (`.evec`) hold one or more cases:
+
+| Record | Meaning |
+|---|---|
+| `CASE <name>` | starts a case |
+| `W <addr hex3> <data hex16>` | access-port write before start, in file order |
+| `START` | start pulse |
+| `EXPECT_RESULT <iterations dec> <legs dec> <solutions dec> <unconverged 0/1> <zero exit 0/1>` | result fields at DONE |
+| `EXPECT_MAX_CYCLES <n dec>` | cycles from START to DONE, at most n |
+| `EXPECT_COMMIT <b dec> <h dec> <data hex12>` | committed decision word b, half h (read at 0x500 + 2b + h) |
+| `EXPECT_C2V <iteration dec> <lane dec> <slot dec> <addr dec> <data hex16>` | C2V bank word after the check phase of that iteration |
+| `EXPECT_V2C <iteration dec> <lane dec> <slot dec> <addr dec> <data hex16>` | V2C bank word after the variable phase of that iteration (0 is the first initial pass) |
+| `EXPECT_MARG <iteration dec> <lane dec> <b dec> <data hex16>` | marginal written by the variable phase of that iteration |
+| `END` | ends a case |
+
+Top-level vectors (`.tvec`) hold one scenario:
+
+| Record | Meaning |
+|---|---|
+| `REG_W <addr hex4> <data hex8> <resp dec>` | host write, waits for B, response 0 OKAY or 2 SLVERR |
+| `REG_R <addr hex4> <data hex8> <mask hex8> <resp dec>` | host read, compares the masked data |
+| `WAIT <cycles dec>` | the host waits |
+| `TIMING <stream dec> <period dec> <jitter dec>` | round period and uniform jitter of a stream in the readout controller |
+| `ROUND <stream dec> <round dec> <drop 0/1> <beats dec> <tlast beat dec> <tdest hex>:<data hex16> ...` | one round, sent in stream order at the stream's period, skipped when dropped |
+| `PKT <cycle dec> <beats dec> <tlast beat dec> <tdest hex>:<data hex16> ...` | one packet offered no earlier than that cycle after reset |
+| `FRAME <stream dec> <beats dec> <beat hex16> ...` | expected frame, in order per stream, late bit masked |
+| `ERR <code dec> <stream dec> <detail hex4 or *>` | expected error-log entry, compared as a multiset at the end |
+| `DONE_AFTER <cycles dec>` | the scenario ends when every frame has arrived and at least this many cycles have passed |
+
+Host records run in order in one thread and packets in another. The model
+picks round periods long enough that no ring overflows, and scenarios that
+need ring-full or other timing-dependent behaviour use `PKT` records at fixed
+cycles.
+
+## Directed fault scenarios
+
+`hb_top_faults.py` holds scenarios that aim at one corner of the interface
+each. They place packets at fixed cycles (`PKT`) and let the host wait for
+an event in the testbench instead of a cycle count, so the disable or the
+corruption lands at the same point of the traffic on every run.
+
+| Scenario | What happens | Expected by the model |
+|---|---|---|
+| `disable_midpacket` | a round stalls 1,000 cycles after its header and first data beat, the host disables and enables the stream in the gap | that round is logged `DISABLED`, the next round starts a new sequence at epoch 2 |
+| `integrity_abort` | window 0 of a pinned class runs to its cap while windows 1 and 2 queue, then a V2C word of window 1 gets the invalid tag | no frame for windows 1 and 2, `INTEGRITY` with detail 1, the stream halted until it is enabled again, the other stream unchanged |
+| `disable_commit` | the host disables the stream 30 cycles (or 80, near the end of the read-out) after a window reaches DONE | no frame for that window or any later one, `WINDOWS` counts only the earlier frames |
+| `late` | `PERIOD` is 16, so every deadline falls inside the load | late bit set in every header, `MISSES` and the `DEADLINE` entries equal the frame count |
+| `axil_strobes` | writes with every strobe other than `4'hF`, reads and writes of unmapped addresses | SLVERR, register unchanged, unmapped reads return 0, nothing logged |
+
+These scenarios use records on top of the ones the model always writes:
+
+| Record | Meaning |
+|---|---|
+| `STALL <cycles dec>` | inside the beat list of `PKT` or `ROUND`, before a beat: `s_axis_tvalid` stays low for that many cycles first |
+| `REG_WSTRB <addr hex4> <data hex8> <wstrb hex1> <resp dec>` | host write with the given strobes |
+| `WAIT_BEATS <stream dec> <beats dec>` | the host waits until the testbench has sent that many beats of packets whose header beat has `s_axis_tdest` = stream |
+| `WAIT_ENGINE <RUN or DONE> <stream dec> <wseq dec> <cycles dec>` | the host waits until an engine enters RUNNING (or DONE) with that window in its WIN0, then waits the given cycles |
+| `CORRUPT_V2C <stream dec> <wseq dec> <lane dec> <slot dec> <addr dec> <round dec>` | the host waits as for `WAIT_ENGINE RUN`, then the testbench writes exn `2'b11` into byte `round` of that V2C word in every cycle while the engine still runs the window |
+| `CHECK_LATE` | header bit 50 is compared too, for every frame of the scenario |
+
+The corruption is repeated because the variable phase rewrites every V2C
+word of a used edge in each iteration. It stops as soon as the engine leaves
+RUNNING, and the next window on that engine overwrites the word in its first
+initial pass.
+
 ## Readings of the specification
 
 Where the text allows more than one reading, the model takes the one below.
@@ -107,3 +179,9 @@ Where the text allows more than one reading, the model takes the one below.
   `PRIOR_INVALID`) are expected with stream 0.
 - A refused `CLASS` or `ENABLE` write returns SLVERR.
 - A lane above 5 reports result 2 even though it also leaves a word uncovered.
+- A write refused for its strobes and an access to an unmapped address are
+  not errors in the sense of the log, so they leave no entry and do not set
+  `IRQ_STATUS.ERROR`.
+- Every window committed late gives its own `DEADLINE` entry.
+- The halted bit of a disabled stream is left unchecked, because the
+  interface only says that the next enable ends the halt.
