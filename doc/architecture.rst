@@ -504,7 +504,9 @@ Scheduler
 
 The scheduler keeps each stream's head window (waiting, running on an
 engine, preempted, committing) and its deadline, which is its ready time
-plus 4 round periods. A stream has at most one window in the engines, since
+plus 4 round periods. The ready time is the cycle in which the round that
+completes the window is written into the ring, and a window is late when it
+is committed in a cycle after its deadline. A stream has at most one window in the engines, since
 its next window needs this window's carry. Among the waiting windows of
 eligible streams, the earliest deadline is dispatched to a free engine
 (lowest stream number on ties, lowest free engine first). The scheduler is

@@ -69,7 +69,9 @@ known issues in the README.
      - serious
      - Per-stream epoch in every tag, disable retires the window at once,
        enable refused until it is retired.
-     - pending
+     - ``top_disable_midpacket``, ``top_disable_commit`` and
+       ``top_disable_commit_end`` (disable around a packet and a commit);
+       the preempted-window case is pending
    * - 7
      - A stream switched to a class of another graph decodes its overlapping
        window on the new graph. A commit that changes a graph does the same
