@@ -71,7 +71,7 @@ known issues in the README.
        enable refused until it is retired.
      - ``top_disable_midpacket``, ``top_disable_commit`` and
        ``top_disable_commit_end`` (disable around a packet and a commit);
-       the preempted-window case is pending
+       the preempted-window and full-buffer cases are pending
    * - 7
      - A stream switched to a class of another graph decodes its overlapping
        window on the new graph. A commit that changes a graph does the same
