@@ -1,0 +1,50 @@
+# OpenROAD flow setup for Humpback-BP (hb_top, or one engine with DESIGN_NAME=hb_eng)
+
+HB_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+HB_ROOT := $(abspath $(HB_SYN_DIR)/..)
+
+export DESIGN_NAME ?= hb_top
+export PLATFORM = ihp-sg13g2
+
+# sources from the shipped build list of the chosen top
+HB_LIST := $(HB_ROOT)/rtl/$(DESIGN_NAME).f
+HB_LIST_ITEMS := $(shell cat $(HB_LIST))
+
+HB_SOURCES = $(addprefix $(HB_ROOT)/,$(filter %.v %.sv,$(HB_LIST_ITEMS)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(HB_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(HB_LIST_ITEMS))))
+export VERILOG_DEFINES = -D HB_SRAM_MACROS
+export SDC_FILE = $(HB_SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# The cover loop nest of the code-table checker runs past the frontend's
+# default of 4,000 unrolled iterations.
+export SYNTH_SLANG_ARGS = --unroll-limit 65536
+
+# The shared variant swaps the four engines for a flop stub, so the shared
+# units can be synthesized and timed in minutes. The engine is timed alone.
+ifeq ($(FLOW_VARIANT),shared)
+  export VERILOG_FILES = $(filter-out %/hb_eng.v,$(HB_SOURCES)) $(HB_SYN_DIR)/hb_eng_stub.v
+else
+  export VERILOG_FILES = $(HB_SOURCES)
+endif
+
+# SRAM macros behind hb_ram_1p
+HB_SRAM_DIR ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+HB_SRAM_MACROS = \
+  RM_IHPSG13_1P_64x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x48_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_1P_2048x64_c2_bm_bist
+
+export ADDITIONAL_LEFS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+# timing corners
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
