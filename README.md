@@ -106,8 +106,12 @@ weakness that no committed test shows. No test is listed as failing
   over every 80,000 cycles at weights 1:2:4:8) and the accuracy target
   (2,000 windows of the 144-qubit code against the floating-point model) have
   not been measured, because `make perf` does not exist yet.
-- `make synth` and `make pnr` are not built. The files in `syn/` are a first
-  synthesis setup for the OpenROAD flow and have produced no sign-off figure.
+- `make synth` and `make pnr` are not built. `syn/run_syn.sh hb_eng DIR`
+  runs the OpenROAD flow's synthesis of one engine and a timing report. On
+  the current RTL it gave 563,443 cells and 12.6 mm2 (6.4 mm2 of it SRAM
+  macros) before buffering. Timing before buffering and placement is not a
+  usable figure, because enables with thousands of loads are still unbuffered,
+  so the 80 MHz target has not been checked.
 - Coverage, formal and mutation runs are not built.
 - The engine's stop, truncate and resume paths are not driven by any
   committed test. Abort is driven through a stream disable.
