@@ -123,7 +123,8 @@ weakness that no committed test shows. No test is listed as failing
   cycles, longer than the 64 cycles the window budget allows for the hand-over.
 - Whether the late flag is right for a window committed within a cycle or two
   of its deadline was shown only by a scratch simulation, and no committed
-  test decides it.
+  test decides it. The same holds for earliest-deadline order when a window
+  becomes ready in the two cycles before an engine frees.
 - The AXI4-Lite checker's one-transaction-at-a-time properties never fire,
   because the testbench host never overlaps transactions.
 - `make test` takes about 6 minutes on 8 cores (the top-level testbench
