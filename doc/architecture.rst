@@ -459,6 +459,10 @@ or stopped and return ``HB_EACC_RD_LAT`` cycles later.
    * - 0x580 + i
      - read, write
      - relay state for a context save, four words
+   * - 0x5C0 + b
+     - read
+     - the committed decision of rounds 0 to 3, packed: position j in round t
+       in bit 4 j + t
 
 The code tables present a class copy to the context manager in the same
 formats: table words 0 to 143 are the schedule rows (row b word j at 4b + j)
@@ -502,29 +506,110 @@ refused.
 Scheduler
 ~~~~~~~~~
 
-The scheduler keeps each stream's head window (waiting, running on an
-engine, preempted, committing) and its deadline, which is its ready time
-plus 4 round periods. The ready time is the cycle in which the round that
-completes the window is written into the ring, and a window is late when it
-is committed in a cycle after its deadline. A stream has at most one window in the engines, since
-its next window needs this window's carry. Among the waiting windows of
-eligible streams, the earliest deadline is dispatched to a free engine
-(lowest stream number on ties, lowest free engine first). The scheduler is
-work-conserving.
+The scheduler keeps up to three ready windows per stream. The head window of
+a stream is waiting, loading, running on an engine, saving, preempted (its
+context is in the context memory) or committing. A stream has at most one
+window in the engines, since its next window needs this window's carry.
 
-Deficit-weighted round robin charged in executed iterations, the latest
-start time of a window, preemption at leg boundaries and truncation at the
-deadline are specified here and are not built yet:
+The deadline of a window is its ready time plus 4 round periods. The ready
+time is the cycle in which the round that completes the window is written
+into the ring. Ingest announces a ready window a few cycles later and gives
+the lag with it, so that both windows made ready by one packet with a gap
+get exact deadlines. A window is late when it is committed in a cycle after
+its deadline.
 
-* a window still unfinished at its deadline is truncated: a running window
-  ends at its next iteration boundary, a preempted one is committed from its
-  saved context, and a window that never reached an engine is committed
-  without one, with a zero correction, the late and unconverged flags and
-  its round-0 to round-3 events XORed into the next carry;
-* a window's latest start is its deadline less the cycles of its remaining
-  in-share iterations (limited by its cap) and one preemption wait; a
-  window whose latest start has come is dispatched first, preempting an
-  over-share engine at its leg boundary if needed.
+Deficit
+^^^^^^^
+
+Each stream has a signed deficit D in iterations, held within -2048 to 2047.
+Every iteration that an engine completes for the stream's window takes 1 from
+D. Whenever no backlogged stream has D > 0, every backlogged stream adds
+Q x w to D, where Q is 8 iterations (``HB_SCHED_QUANTUM``, the shortest leg)
+and w is the stream's weight. A stream is backlogged while it has a window
+waiting, loading, running, saving or preempted. A stream that is not
+backlogged holds min(D, 0), so it never banks credit while idle and never
+loses a debt.
+
+A stream is eligible when it is backlogged and D > 0, and over its share
+when D <= 0. Its overrun is -D. The weight register is sampled at each
+dispatch of the stream's window (a new window or a resume), and the sampled
+weight is used for the stream's replenishments until its next dispatch, so a
+weight write applies from the next dispatch. Before the first dispatch after
+enable the register value is used.
+
+Latest start
+^^^^^^^^^^^^
+
+For a waiting or preempted window of an eligible stream let N = min(cap -
+done, D), where done is the number of iterations the window has completed.
+Its latest start is
+
+    LS = deadline - (72 N + 42 (floor(N / 8) + 1) + 5,500)
+
+in cycles. The constant 5,500 (``HB_SCHED_FIXED_COST``) covers a load of 200
+cycles, a final scan and hand-over of 64, and the worst preemption wait: one
+64-iteration leg (4,608), its scan (24) and a save (600). The division by 8 is
+a shift. The window is urgent from the cycle in which the time reaches LS.
+
+A window is within its stream's share when its stream is eligible at its
+ready time and the window needs at most N iterations with LS at or after its
+ready time. Such a window finishes by its deadline as long as no more than
+four urgent windows compete for the engines at once.
+
+Dispatch
+^^^^^^^^
+
+A window can be dispatched when it is the head of an enabled stream that is
+not halted, it is waiting or preempted, and its deadline has not passed. The
+scheduler dispatches in three classes: urgent windows first, then windows of
+eligible streams, then any other window, so that an engine never stays idle
+while a window can be dispatched. Within a class the earliest deadline wins,
+and the lowest stream number on ties. The window goes to the lowest free
+engine. A preempted window is restored into whichever engine is free, not
+necessarily the one that ran it.
+
+Preemption
+^^^^^^^^^^
+
+When a window of the first two classes can be dispatched, no engine is free
+and no stop request is outstanding, the scheduler asks one engine to stop at
+its next leg boundary. The candidates are the engines running a window that
+is not being truncated, of a stream whose overrun is more than Q when the
+waiting window is eligible, or of a stream that is over its share when the
+waiting window is urgent. Among them the scheduler picks the engine with the
+fewest iterations left in its current leg, and the lowest engine number on
+ties. At most one stop request is outstanding at a time.
+
+The engine completes the leg, scans its last pass and reports stopped. The
+context manager then saves the context and releases the engine, and the
+window is preempted. Each stop counts once in the stream's ``PREEMPTIONS``
+counter. When the window ends in that leg (converged, at the cap, or
+truncated), the engine reports done instead and the request lapses without a
+count.
+
+Truncation
+^^^^^^^^^^
+
+A window still unfinished when its deadline passes is truncated.
+
+* A running or loading window is asked to truncate. The engine ends at its
+  next iteration boundary and the window is committed from the engine as
+  usual, with its best decision (the kept solution of lowest weight, else
+  the best unconverged decision with the unconverged flag).
+* A window being saved completes its save and is then treated as preempted.
+* A preempted window is committed from its saved context without an
+  engine, with the result it had when it stopped.
+* A waiting window that was never dispatched is committed without an
+  engine, with a zero correction, the unconverged flag, 0 iterations, 0 legs
+  and 0 solutions. The events of its rounds 0 to 3 are folded into the carry
+  per check (carry' = carry XOR e(c, 0) XOR e(c, 1) XOR e(c, 2) XOR e(c, 3)),
+  so that the next window's round-0 syndrome still accounts for them.
+
+A truncated window always carries the late and truncated flags, counts in
+``MISSES``, logs ``DEADLINE`` and raises the ``DEADLINE`` interrupt cause.
+Its rounds 0 to 3 are released at the commit, so the stream's next window
+starts on time and its ring never holds more than 12 rounds when rounds
+arrive at the programmed period.
 
 Dispatch and load
 ~~~~~~~~~~~~~~~~~
@@ -537,23 +622,90 @@ epoch, window sequence, seed, S and cap latched at dispatch) and the class
 parameters. Every request to the syndrome SRAM and the code tables carries
 the stream tag of its window, and the owner of the region is checked.
 
+Context memory
+~~~~~~~~~~~~~~
+
+A preempted window's context is kept in six single-port 2048x64 banks.
+Stream s uses bank floor(s / 3) at base 640 x (s mod 3), both taken from a
+16-entry table, so streams of different banks are saved and restored in
+parallel. A context is 584 words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words
+     - Content
+   * - 0 to 431
+     - marginals of lane l in variable cycle b at 36 l + b (engine words
+       0x100 + 64 l + b)
+   * - 432 to 503
+     - best solution, engine words 0x400 to 0x447
+   * - 504 to 575
+     - best unconverged decision, engine words 0x480 to 0x4C7
+   * - 576 to 579
+     - relay state words, engine words 0x580 to 0x583
+   * - 580
+     - WIN0 as loaded
+   * - 581
+     - WIN1 (seed) as loaded
+   * - 582
+     - the engine result at the stop
+   * - 583
+     - tag: ``[3:0]`` stream, ``[15:8]`` epoch
+
+Each stream slot has an owner record (valid, epoch) in flops. A save writes
+the slot and sets the record, a restore or a commit from the context reads it
+and clears the record. Every context access carries the stream and epoch of
+its window, and is checked against the record (a save also against a record
+that is still valid) before it reaches the bank. A mismatch suppresses the
+access, aborts the window without a frame, logs ``TAG_MISMATCH`` with the
+window sequence as detail, raises the interrupt and halts the stream.
+
+The context manager has two channels that run at the same time: a load
+channel for new windows, restores and commits from a context, and a save
+channel. A restore is a load that also writes the marginals, both kept
+decisions and the relay state words back before it pulses resume instead of
+start, and it re-reads the events from the ring, which keeps them until the
+window is committed. A save reads the 580 engine words through the engine's
+access port while the engine is stopped, then releases the engine.
+
+A commit from a context reads the kept decision that the result names (the
+best solution when one is kept, else the best unconverged decision) and
+passes it to the commit unit in the packed commit format below. A commit of
+a never-dispatched window reads the window's rounds 0 to 3 from the ring,
+folds them into the carry, and passes an all-zero decision.
+
+Disabling a stream discards a preempted context at once and clears its
+record. A window being saved is discarded when the save ends.
+
 Commit
 ~~~~~~
 
-The commit unit reads the committed decisions (rounds 0 to 3, data and
-measurement) out of the finished engine into an output buffer that holds
-one frame per engine, then releases the engine. It writes round 3's
-measurement decisions as the stream's carry and releases rounds 0 to 3 of
-the ring. Frames of one stream leave in window order.
+The commit unit has five lanes, one per engine and one for the context
+manager, each with its own output-buffer bank of four frame slots (five
+single-port 256x64 macros). A lane reads the committed decision of rounds 0
+to 3 in the packed format, one word per variable cycle b (36 words, engine
+words 0x5C0 + b, bit 4 j + t holding position j in round t), writes it and
+the header into a free slot of its bank and releases its engine after the
+last word. The commit effects of a window (carry, ring release, reference
+release, counters and interrupt causes) take effect in one commit cycle,
+arbitrated round robin between lanes. It writes round 3's measurement
+decisions as the stream's carry, except for a never-dispatched window whose
+carry the context manager has already folded. Frames leave in commit order,
+so frames of one stream leave in window order. A lane whose bank is full
+holds its engine, and the consumer's backpressure holds engines only in that
+case. With a free slot, a window is committed at most 64 cycles
+(``HB_HANDOVER_MAX``) after its engine reports done, even when all four
+engines finish in one cycle.
 
 Isolation
 ~~~~~~~~~
 
 Every stream has an epoch number, advanced each time it is enabled. Every
-window, table reference, engine and frame carries the stream and epoch, so a
-window of an old epoch can never write a carry, release ring rounds or emit a
-frame for the new one. A mismatch suppresses the access, aborts the window
-without a frame, logs an error and raises the interrupt.
+window, table reference, engine, context and frame carries the stream and
+epoch, so a window of an old epoch can never write a carry, release ring
+rounds or emit a frame for the new one. A mismatch suppresses the access,
+aborts the window without a frame, logs an error and raises the interrupt.
 
 Verification reading of the targets
 -----------------------------------

@@ -219,6 +219,9 @@ not interleaved, and the beats of a frame follow each other as fast as
      - ``[50]``
      - late: the window was committed after its deadline
    * - 
+     - ``[51]``
+     - truncated: the window was ended at its deadline (see below)
+   * - 
      - ``[63:56]``
      - erasure flag of each of the window's rounds 0 to 7
    * - 
@@ -231,13 +234,24 @@ not interleaved, and the beats of a frame follow each other as fast as
      - bit i of measurement beat w
      - measurement flip of base check 64w + i in round t, 0 at or above m
 
-A full-size frame is 33 beats. A window is committed about 110 cycles after
-its engine finishes when a frame slot is free, and one window is committed at
-a time. The late flag is sampled when the frame header is built. The detail
-of ``INTEGRITY``, ``TAG_MISMATCH`` (raised at commit) and ``DEADLINE`` entries
-is the window sequence number. The late flag is a timing flag and is left out
-of every bit-exact comparison. Frames of one stream leave in window order.
-The order of frames of different streams is free. A converged frame's
+A full-size frame is 33 beats. While a frame slot is free, a window is
+committed at most 64 cycles after its engine finishes, even when all four
+engines finish in one cycle. The late flag is sampled in the commit cycle.
+The detail of ``INTEGRITY``, ``TAG_MISMATCH`` (raised at commit) and
+``DEADLINE`` entries is the window sequence number. The late and truncated flags are timing flags and are left out of every
+bit-exact comparison. Frames of one stream leave in window order.
+The order of frames of different streams is free.
+
+A window still unfinished when its deadline passes is truncated and
+committed with the late and truncated flags. A window that was running ends
+at its next iteration boundary and carries its best decision so far. A
+preempted window carries the decision it had kept when it was preempted. A
+window that never reached an engine carries a zero correction, the
+unconverged flag and 0 iterations, legs and solutions, and its events of
+rounds 0 to 3 are folded into the carry of the next window, so that the
+consumer's frame stays right. Any of these without a kept solution also has
+the unconverged flag. A truncated window counts in ``MISSES`` and logs
+``DEADLINE``. A converged frame's
 corrections reproduce the window's committed events: for every real check c
 and round t = 0..3, the parity of the data corrections of round t on the
 check's qubits, XOR the measurement flips (c, t) and (c, t-1) (the carry for
@@ -388,8 +402,9 @@ Per-stream counters
 
 Stream s has a block at 0x0400 + 0x20 s of read-only 32-bit counters that
 wrap: ``WINDOWS`` (0x00, committed frames), ``ITERATIONS`` (0x04, complete
-iterations executed for the stream), ``PREEMPTIONS`` (0x08), ``MISSES``
-(0x0C, windows committed late) and ``UNCONVERGED`` (0x10).
+iterations executed for the stream), ``PREEMPTIONS`` (0x08, windows stopped
+at a leg boundary and saved), ``MISSES`` (0x0C, windows committed late) and
+``UNCONVERGED`` (0x10).
 
 Per-class registers
 ~~~~~~~~~~~~~~~~~~~
@@ -553,7 +568,8 @@ Streams
 Writing 1 to ``ENABLE`` of a disabled stream advances its epoch, clears its
 ring, previous syndrome, carry and sequence, and enables it. Writing 0
 disables it at once: its input is dropped and its window is retired, a
-running one at its next iteration boundary and a waiting one at once.
+running one at its next iteration boundary, a preempted or waiting one at
+once, and one being saved when its save ends.
 Frames already in the output buffer still leave. An enable is refused until
 the old window is retired (``SSTATUS.active`` reads 0).
 
@@ -589,7 +605,17 @@ Requests that meet
      - both take effect; a push into a full log with a pop in the same cycle
        is kept
    * - two engines finishing in one cycle
-     - both frames are committed; their order is free
+     - both frames are committed, each within 64 cycles while a frame slot
+       is free; their order is free
+   * - disable of a stream whose window is being truncated
+     - a disable before the commit cycle retires the window without a frame;
+       a frame committed before the disable still leaves
+   * - disable of a stream whose window is preempted
+     - the saved context is discarded at once and the stream is retired
+   * - weight write while the stream's window runs or is preempted
+     - applies from the stream's next dispatch, including a resume
+   * - stop request and the end of the window in the same leg
+     - the window ends as it would have; no preemption is counted
    * - ingest and an engine load on the syndrome SRAM
      - served round robin; a load reads only complete rounds, so the order
        does not change any result

@@ -99,6 +99,13 @@ localparam integer HB_PERIOD_W = 24;
 localparam integer HB_TIME_W = 32;
 localparam integer HB_WEIGHT_CFG_W = 4;
 
+// scheduler: deficit, latest start and the ready lag from ingest
+localparam integer HB_DEFICIT_W = 12;
+localparam integer HB_SCHED_QUANTUM = 8;
+localparam integer HB_LEG_COST = 42;
+localparam integer HB_SCHED_FIXED_COST = 5500;
+localparam integer HB_WIN_LAG_W = 3;
+
 // schedule row: one per variable cycle, 24 port fields then 12 position types
 localparam integer HB_SCHED_ROW_W = 256;
 localparam integer HB_SCHED_WORDS = 4;
@@ -169,6 +176,25 @@ localparam [10:0] HB_EA_STATE = 11'h580;
 localparam integer HB_EA_STATE_WORDS = 4;
 localparam integer HB_EA_MARG_LANE_STRIDE = 64;
 localparam integer HB_CTAB_CLS_WORD = 144;
+localparam [10:0] HB_EA_PACKED = 11'h5C0;
+localparam integer HB_PACKED_W = 48;
+
+// context memory: six banks, three stream slots each
+localparam integer HB_CTX_BANKS = 6;
+localparam integer HB_CTX_BANK_W = 3;
+localparam integer HB_CTX_BANK_WORDS = 2048;
+localparam integer HB_CTX_ADDR_W = 11;
+localparam integer HB_CTX_SLOT_STRIDE = 640;
+localparam integer HB_CTX_WORDS = 584;
+localparam integer HB_CTX_ENG_WORDS = 580;
+localparam integer HB_CTX_MARG = 0;
+localparam integer HB_CTX_SOL = 432;
+localparam integer HB_CTX_UNC = 504;
+localparam integer HB_CTX_STATE = 576;
+localparam integer HB_CTX_WIN0 = 580;
+localparam integer HB_CTX_WIN1 = 581;
+localparam integer HB_CTX_RESULT = 582;
+localparam integer HB_CTX_TAG = 583;
 
 // WIN0 fields
 localparam integer HB_WIN0_STREAM_LSB = 0;
@@ -209,7 +235,14 @@ localparam integer HB_FRM_UNCONV_BIT = 48;
 localparam integer HB_FRM_ERASE_BIT = 49;
 localparam integer HB_FRM_LATE_BIT = 50;
 localparam integer HB_FRM_ERASE_ROUNDS_LSB = 56;
+localparam integer HB_FRM_TRUNC_BIT = 51;
 localparam integer HB_FRAME_MAX_BEATS = 33;
+
+// commit lanes: one per engine and one for the context manager
+localparam integer HB_CMT_LANES = 5;
+localparam integer HB_CMT_LANE_W = 3;
+localparam integer HB_CMT_SLOTS = 4;
+localparam integer HB_HANDOVER_MAX = 64;
 
 // error codes in the error log
 localparam integer HB_ERR_CODE_W = 5;

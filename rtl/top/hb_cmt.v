@@ -14,11 +14,23 @@ module hb_cmt (
     input  wire [  7:0] eng_state,
     input  wire [255:0] eng_win,
     input  wire [ 95:0] eng_result,
-    output wire [  3:0] eng_rd_valid,
-    output wire [ 10:0] eng_rd_addr,
+    output wire [  3:0] cmt_rd_valid,
+    output wire [ 43:0] cmt_rd_addr,
     input  wire [  3:0] eng_rd_data_valid,
     input  wire [255:0] eng_rd_data,
-    output wire [  3:0] eng_release,
+    output wire [  3:0] cmt_eng_release,
+
+    // commits from the context manager
+    input  wire        ctxc_valid,
+    output wire        ctxc_ready,
+    input  wire [ 3:0] ctxc_stream,
+    input  wire [ 7:0] ctxc_epoch,
+    input  wire [15:0] ctxc_wseq,
+    input  wire [ 7:0] ctxc_erase,
+    input  wire [23:0] ctxc_result,
+    input  wire        ctxc_carry_done,
+    input  wire        ctxc_word_valid,
+    input  wire [47:0] ctxc_word,
 
     // stream state
     input wire [ 15:0] cfg_enabled,
@@ -46,13 +58,6 @@ module hb_cmt (
     output wire [15:0] cnt_miss_inc,
     output wire [15:0] cnt_unconv_inc,
     output wire        cmt_irq_integrity,
-
-    // output buffer SRAM
-    output wire        obuf_en,
-    output wire        obuf_we,
-    output wire [ 7:0] obuf_addr,
-    output wire [63:0] obuf_wdata,
-    input  wire [63:0] obuf_rdata,
 
     // correction output
     output wire        m_axis_tvalid,

@@ -17,8 +17,18 @@ module hb_ctx (
     input  wire [ 7:0] disp_erase,
     input  wire        disp_resume,
 
+    // commit without an engine
+    input  wire        trunc_valid,
+    output wire        trunc_ready,
+    input  wire [ 3:0] trunc_stream,
+    input  wire [15:0] trunc_wseq,
+    input  wire [ 7:0] trunc_erase,
+    input  wire        trunc_saved,
+
     // stream configuration latched at dispatch
+    input wire [ 15:0] cfg_enabled,
     input wire [ 15:0] cfg_enable_pulse,
+    input wire [ 15:0] cfg_disable_pulse,
     input wire [127:0] cfg_epoch,
     input wire [ 31:0] cfg_class,
     input wire [127:0] cfg_cap,
@@ -57,12 +67,38 @@ module hb_ctx (
     input wire [  7:0] carry_wr_epoch,
     input wire [143:0] carry_wr_data,
 
-    // engine loads
+    // engine loads and restores
     output wire [ 3:0] eng_wr_valid,
     output wire [10:0] eng_wr_addr,
     output wire [63:0] eng_wr_data,
     output wire [ 3:0] eng_start,
     output wire [ 3:0] eng_resume,
+    output wire [27:0] ctx_eng_leglen,
+
+    // engine saves
+    input  wire [  7:0] eng_state,
+    output wire [  3:0] ctx_rd_valid,
+    output wire [ 10:0] ctx_rd_addr,
+    input  wire [  3:0] eng_rd_data_valid,
+    input  wire [255:0] eng_rd_data,
+    input  wire [ 95:0] eng_result,
+    output wire [  3:0] ctx_eng_release,
+    output wire         save_done_valid,
+    output wire [  3:0] save_done_stream,
+    output wire         ctx_drop_valid,
+    output wire [  3:0] ctx_drop_stream,
+
+    // commits from a context or without an engine
+    output wire        ctxc_valid,
+    input  wire        ctxc_ready,
+    output wire [ 3:0] ctxc_stream,
+    output wire [ 7:0] ctxc_epoch,
+    output wire [15:0] ctxc_wseq,
+    output wire [ 7:0] ctxc_erase,
+    output wire [23:0] ctxc_result,
+    output wire        ctxc_carry_done,
+    output wire        ctxc_word_valid,
+    output wire [47:0] ctxc_word,
 
     // a load aborted by a tag mismatch
     output wire [15:0] ctx_halt_set,

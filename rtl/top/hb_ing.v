@@ -31,6 +31,7 @@ module hb_ing (
     output wire [ 3:0] win_stream,
     output wire [15:0] win_wseq,
     output wire [ 7:0] win_erase,
+    output wire [ 2:0] win_lag,
 
     // ring release after commit
     input wire       release_valid,

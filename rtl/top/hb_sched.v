@@ -13,6 +13,7 @@ module hb_sched (
     input wire [ 15:0] cfg_enable_pulse,
     input wire [ 15:0] cfg_disable_pulse,
     input wire [ 63:0] cfg_weight,
+    input wire [127:0] cfg_cap,
     input wire [383:0] cfg_period,
 
     // window ready from ingest
@@ -20,8 +21,9 @@ module hb_sched (
     input wire [ 3:0] win_stream,
     input wire [15:0] win_wseq,
     input wire [ 7:0] win_erase,
+    input wire [ 2:0] win_lag,
 
-    // dispatch to the context manager
+    // dispatch and resume to the context manager
     output wire        disp_valid,
     input  wire        disp_ready,
     output wire [ 3:0] disp_stream,
@@ -29,6 +31,14 @@ module hb_sched (
     output wire [15:0] disp_wseq,
     output wire [ 7:0] disp_erase,
     output wire        disp_resume,
+
+    // commit without an engine, to the context manager
+    output wire        trunc_valid,
+    input  wire        trunc_ready,
+    output wire [ 3:0] trunc_stream,
+    output wire [15:0] trunc_wseq,
+    output wire [ 7:0] trunc_erase,
+    output wire        trunc_saved,
 
     // engines
     input  wire [7:0] eng_state,
@@ -38,7 +48,14 @@ module hb_sched (
     output wire [3:0] eng_stop_req,
     output wire [3:0] eng_trunc_req,
     output wire [3:0] eng_abort_req,
-    input  wire [3:0] ctx_load_abort,
+
+    // context manager events
+    input wire [ 3:0] ctx_load_abort,
+    input wire [27:0] ctx_eng_leglen,
+    input wire        save_done_valid,
+    input wire [ 3:0] save_done_stream,
+    input wire        ctx_drop_valid,
+    input wire [ 3:0] ctx_drop_stream,
 
     // stream halted on a tag or integrity error
     input wire [15:0] sched_halt_set,

@@ -45,8 +45,6 @@ module hb_top (
 
   localparam integer SynRamWords = 1024;
   localparam integer TabRamWords = 2048;
-  localparam integer ObufWords = 256;
-  localparam integer ObufAddrW = 8;
   localparam integer ReadyDelay = 2;
 
   // reset and readiness
@@ -114,6 +112,7 @@ module hb_top (
   wire [                   HB_STREAM_W-1:0] win_stream;
   wire [                     HB_WSEQ_W-1:0] win_wseq;
   wire [                     HB_ROUNDS-1:0] win_erase;
+  wire [                  HB_WIN_LAG_W-1:0] win_lag;
   wire                                      release_valid;
   wire [                   HB_STREAM_W-1:0] release_stream;
   wire [                    HB_EPOCH_W-1:0] release_epoch;
@@ -145,6 +144,36 @@ module hb_top (
   wire [                     HB_ROUNDS-1:0] disp_erase;
   wire                                      disp_resume;
 
+  // commit without an engine
+  wire                                      trunc_valid;
+  wire                                      trunc_ready;
+  wire [                   HB_STREAM_W-1:0] trunc_stream;
+  wire [                     HB_WSEQ_W-1:0] trunc_wseq;
+  wire [                     HB_ROUNDS-1:0] trunc_erase;
+  wire                                      trunc_saved;
+
+  // context saves
+  wire [                HB_NUM_ENGINES-1:0] ctx_rd_valid;
+  wire [                HB_EACC_ADDR_W-1:0] ctx_rd_addr;
+  wire [                HB_NUM_ENGINES-1:0] ctx_eng_release;
+  wire [    HB_NUM_ENGINES*HB_LEGLEN_W-1:0] ctx_eng_leglen;
+  wire                                      save_done_valid;
+  wire [                   HB_STREAM_W-1:0] save_done_stream;
+  wire                                      ctx_drop_valid;
+  wire [                   HB_STREAM_W-1:0] ctx_drop_stream;
+
+  // commits from the context manager
+  wire                                      ctxc_valid;
+  wire                                      ctxc_ready;
+  wire [                   HB_STREAM_W-1:0] ctxc_stream;
+  wire [                    HB_EPOCH_W-1:0] ctxc_epoch;
+  wire [                     HB_WSEQ_W-1:0] ctxc_wseq;
+  wire [                     HB_ROUNDS-1:0] ctxc_erase;
+  wire [                   HB_RESULT_W-1:0] ctxc_result;
+  wire                                      ctxc_carry_done;
+  wire                                      ctxc_word_valid;
+  wire [                   HB_PACKED_W-1:0] ctxc_word;
+
   // stream status
   wire [                HB_NUM_STREAMS-1:0] stream_late;
   wire [                HB_NUM_STREAMS-1:0] stream_active;
@@ -162,13 +191,6 @@ module hb_top (
   wire                                      cmt_done_valid;
   wire [                   HB_STREAM_W-1:0] cmt_done_stream;
   wire                                      cmt_irq_integrity;
-
-  // output buffer SRAM
-  wire                                      obuf_en;
-  wire                                      obuf_we;
-  wire [                     ObufAddrW-1:0] obuf_addr;
-  wire [                     HB_WORD_W-1:0] obuf_wdata;
-  wire [                     HB_WORD_W-1:0] obuf_rdata;
 
   // counters
   wire [                HB_NUM_STREAMS-1:0] cnt_window_inc;
@@ -206,7 +228,10 @@ module hb_top (
   wire [                HB_EACC_ADDR_W-1:0] eng_wr_addr;
   wire [                     HB_WORD_W-1:0] eng_wr_data;
   wire [                HB_NUM_ENGINES-1:0] eng_rd_valid;
-  wire [                HB_EACC_ADDR_W-1:0] eng_rd_addr;
+  wire [ HB_NUM_ENGINES*HB_EACC_ADDR_W-1:0] eng_rd_addr;
+  wire [                HB_NUM_ENGINES-1:0] cmt_rd_valid;
+  wire [ HB_NUM_ENGINES*HB_EACC_ADDR_W-1:0] cmt_rd_addr;
+  wire [                HB_NUM_ENGINES-1:0] cmt_eng_release;
   wire [                HB_NUM_ENGINES-1:0] eng_rd_data_valid;
   wire [      HB_NUM_ENGINES*HB_WORD_W-1:0] eng_rd_data;
   wire [    HB_NUM_ENGINES*HB_ESTATE_W-1:0] eng_state;
@@ -221,6 +246,11 @@ module hb_top (
   assign ing_halt_set   = ctx_halt_set | cmt_halt_set;
   assign sched_halt_set = ctx_halt_set | cmt_halt_set;
   assign ctab_ref_clr   = sched_ref_clr | cmt_ref_clr;
+
+  // The commit unit reads finished engines and the context manager reads
+  // stopped ones, so the two never address one engine at once.
+  assign eng_rd_valid   = cmt_rd_valid | ctx_rd_valid;
+  assign eng_release    = cmt_eng_release | ctx_eng_release;
 
   // reset synchronizer and readiness delay
   hb_reset_sync u_reset_sync (
@@ -326,6 +356,7 @@ module hb_top (
       .win_stream      (win_stream),
       .win_wseq        (win_wseq),
       .win_erase       (win_erase),
+      .win_lag         (win_lag),
       .release_valid   (release_valid),
       .release_stream  (release_stream),
       .release_epoch   (release_epoch),
@@ -435,11 +466,13 @@ module hb_top (
       .cfg_enable_pulse (cfg_enable_pulse),
       .cfg_disable_pulse(cfg_disable_pulse),
       .cfg_weight       (cfg_weight),
+      .cfg_cap          (cfg_cap),
       .cfg_period       (cfg_period),
       .win_valid        (win_valid),
       .win_stream       (win_stream),
       .win_wseq         (win_wseq),
       .win_erase        (win_erase),
+      .win_lag          (win_lag),
       .disp_valid       (disp_valid),
       .disp_ready       (disp_ready),
       .disp_stream      (disp_stream),
@@ -447,6 +480,12 @@ module hb_top (
       .disp_wseq        (disp_wseq),
       .disp_erase       (disp_erase),
       .disp_resume      (disp_resume),
+      .trunc_valid      (trunc_valid),
+      .trunc_ready      (trunc_ready),
+      .trunc_stream     (trunc_stream),
+      .trunc_wseq       (trunc_wseq),
+      .trunc_erase      (trunc_erase),
+      .trunc_saved      (trunc_saved),
       .eng_state        (eng_state),
       .eng_iter_tick    (eng_iter_tick),
       .eng_leg_tick     (eng_leg_tick),
@@ -455,6 +494,11 @@ module hb_top (
       .eng_trunc_req    (eng_trunc_req),
       .eng_abort_req    (eng_abort_req),
       .ctx_load_abort   (ctx_load_abort),
+      .ctx_eng_leglen   (ctx_eng_leglen),
+      .save_done_valid  (save_done_valid),
+      .save_done_stream (save_done_stream),
+      .ctx_drop_valid   (ctx_drop_valid),
+      .ctx_drop_stream  (ctx_drop_stream),
       .sched_halt_set   (sched_halt_set),
       .cmt_done_valid   (cmt_done_valid),
       .cmt_done_stream  (cmt_done_stream),
@@ -476,7 +520,15 @@ module hb_top (
       .disp_wseq        (disp_wseq),
       .disp_erase       (disp_erase),
       .disp_resume      (disp_resume),
+      .trunc_valid      (trunc_valid),
+      .trunc_ready      (trunc_ready),
+      .trunc_stream     (trunc_stream),
+      .trunc_wseq       (trunc_wseq),
+      .trunc_erase      (trunc_erase),
+      .trunc_saved      (trunc_saved),
+      .cfg_enabled      (cfg_enabled),
       .cfg_enable_pulse (cfg_enable_pulse),
+      .cfg_disable_pulse(cfg_disable_pulse),
       .cfg_epoch        (cfg_epoch),
       .cfg_class        (cfg_class),
       .cfg_cap          (cfg_cap),
@@ -513,6 +565,28 @@ module hb_top (
       .eng_wr_data      (eng_wr_data),
       .eng_start        (eng_start),
       .eng_resume       (eng_resume),
+      .ctx_eng_leglen   (ctx_eng_leglen),
+      .eng_state        (eng_state),
+      .ctx_rd_valid     (ctx_rd_valid),
+      .ctx_rd_addr      (ctx_rd_addr),
+      .eng_rd_data_valid(eng_rd_data_valid),
+      .eng_rd_data      (eng_rd_data),
+      .eng_result       (eng_result),
+      .ctx_eng_release  (ctx_eng_release),
+      .save_done_valid  (save_done_valid),
+      .save_done_stream (save_done_stream),
+      .ctx_drop_valid   (ctx_drop_valid),
+      .ctx_drop_stream  (ctx_drop_stream),
+      .ctxc_valid       (ctxc_valid),
+      .ctxc_ready       (ctxc_ready),
+      .ctxc_stream      (ctxc_stream),
+      .ctxc_epoch       (ctxc_epoch),
+      .ctxc_wseq        (ctxc_wseq),
+      .ctxc_erase       (ctxc_erase),
+      .ctxc_result      (ctxc_result),
+      .ctxc_carry_done  (ctxc_carry_done),
+      .ctxc_word_valid  (ctxc_word_valid),
+      .ctxc_word        (ctxc_word),
       .ctx_halt_set     (ctx_halt_set),
       .ctx_load_abort   (ctx_load_abort),
       .ctx_err_valid    (ctx_err_valid),
@@ -528,11 +602,21 @@ module hb_top (
       .eng_state        (eng_state),
       .eng_win          (eng_win),
       .eng_result       (eng_result),
-      .eng_rd_valid     (eng_rd_valid),
-      .eng_rd_addr      (eng_rd_addr),
+      .cmt_rd_valid     (cmt_rd_valid),
+      .cmt_rd_addr      (cmt_rd_addr),
       .eng_rd_data_valid(eng_rd_data_valid),
       .eng_rd_data      (eng_rd_data),
-      .eng_release      (eng_release),
+      .cmt_eng_release  (cmt_eng_release),
+      .ctxc_valid       (ctxc_valid),
+      .ctxc_ready       (ctxc_ready),
+      .ctxc_stream      (ctxc_stream),
+      .ctxc_epoch       (ctxc_epoch),
+      .ctxc_wseq        (ctxc_wseq),
+      .ctxc_erase       (ctxc_erase),
+      .ctxc_result      (ctxc_result),
+      .ctxc_carry_done  (ctxc_carry_done),
+      .ctxc_word_valid  (ctxc_word_valid),
+      .ctxc_word        (ctxc_word),
       .cfg_enabled      (cfg_enabled),
       .cfg_epoch        (cfg_epoch),
       .cfg_class        (cfg_class),
@@ -554,11 +638,6 @@ module hb_top (
       .cnt_miss_inc     (cnt_miss_inc),
       .cnt_unconv_inc   (cnt_unconv_inc),
       .cmt_irq_integrity(cmt_irq_integrity),
-      .obuf_en          (obuf_en),
-      .obuf_we          (obuf_we),
-      .obuf_addr        (obuf_addr),
-      .obuf_wdata       (obuf_wdata),
-      .obuf_rdata       (obuf_rdata),
       .m_axis_tvalid    (m_axis_tvalid),
       .m_axis_tready    (m_axis_tready),
       .m_axis_tdata     (m_axis_tdata),
@@ -570,25 +649,13 @@ module hb_top (
       .cmt_err_detail   (cmt_err_detail)
   );
 
-  hb_ram_1p #(
-      .WORDS (ObufWords),
-      .WIDTH (HB_WORD_W),
-      .ADDR_W(ObufAddrW)
-  ) u_obuf (
-      .clk      (clk),
-      .ram_en   (obuf_en),
-      .ram_we   (obuf_we),
-      .ram_addr (obuf_addr),
-      .ram_wdata(obuf_wdata),
-      .ram_bmask({HB_WORD_W{1'b1}}),
-      .ram_rdata(obuf_rdata)
-  );
-
   // engines
   genvar e;
   generate
     for (e = 0; e < HB_NUM_ENGINES; e = e + 1) begin : g_eng
       assign engine_busy[e] = |eng_state[e*HB_ESTATE_W+:HB_ESTATE_W];
+      assign eng_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W] =
+          ctx_rd_valid[e] ? ctx_rd_addr : cmt_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W];
 
       hb_eng u_eng (
           .clk              (clk),
@@ -603,7 +670,7 @@ module hb_top (
           .eng_wr_addr      (eng_wr_addr),
           .eng_wr_data      (eng_wr_data),
           .eng_rd_valid     (eng_rd_valid[e]),
-          .eng_rd_addr      (eng_rd_addr),
+          .eng_rd_addr      (eng_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W]),
           .eng_rd_data_valid(eng_rd_data_valid[e]),
           .eng_rd_data      (eng_rd_data[e*HB_WORD_W+:HB_WORD_W]),
           .eng_state        (eng_state[e*HB_ESTATE_W+:HB_ESTATE_W]),
