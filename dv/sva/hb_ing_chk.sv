@@ -28,6 +28,10 @@ module hb_ing_chk (
     input logic         win_valid,
     input logic [  3:0] win_stream,
     input logic [ 15:0] win_wseq,
+    input logic [  2:0] win_lag,
+    input logic [ 15:0] announce_wait,
+    input logic [ 15:0] announce_two,
+    input logic [ 15:0] announce_pick,
     input logic         release_valid,
     input logic [  3:0] release_stream,
     input logic [  7:0] release_epoch,
@@ -129,6 +133,46 @@ module hb_ing_chk (
 
   a_window_order :
   assert property (@(posedge clk) disable iff (!rst_n) !win_order_bad);
+
+  // The window announced by a win_valid pulse was made ready by the stream's
+  // last packet accepted at least two cycles earlier. That holds only while no
+  // window of an older packet is still waiting, which is checked below.
+  logic [31:0] now;
+  logic [31:0] accept_time[16];
+  logic [31:0] accept_before[16];
+  logic [31:0] lag_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= 32'd0;
+      for (int s = 0; s < 16; s++) begin
+        accept_time[s]   <= 32'd0;
+        accept_before[s] <= 32'd0;
+      end
+    end else begin
+      now <= now + 32'd1;
+      if (accept) begin
+        accept_time[ing_stream_s1]   <= now;
+        accept_before[ing_stream_s1] <= accept_time[ing_stream_s1];
+      end
+    end
+  end
+
+  assign lag_seen = (now - accept_time[win_stream] == 32'd1) ? now - accept_before[win_stream] :
+      now - accept_time[win_stream];
+
+  a_lag_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) win_valid |-> lag_seen == 32'(win_lag));
+
+  a_lag_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) win_valid |-> win_lag inside {[2 : 6]});
+
+  for (genvar s = 0; s < 16; s++) begin : g_lag
+    a_no_older_window_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accept && (ing_stream_s1 == s) |->
+        !announce_wait[s] || (announce_pick[s] && !announce_two[s]));
+  end
 
   // A packet whose stream is disabled or enabled at any time from its header
   // to its last beat is never stored.

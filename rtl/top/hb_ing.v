@@ -72,6 +72,12 @@ module hb_ing (
   localparam integer GAP_W = 3;
   localparam [GAP_W-1:0] GAP_MAX = 3'd4;
 
+  // A window is announced at the earliest two cycles after its ready time
+  // (round register, then the announcement register), and the age counts on
+  // from there.
+  localparam [HB_WIN_LAG_W-1:0] LAG_BASE = 3'd2;
+  localparam [HB_WIN_LAG_W-1:0] AGE_MAX = 3'd5;
+
   // SRAM arbitration. When a beat and a ring read both wait, they take turns,
   // so neither waits more than one cycle.
   reg  ing_read_prio;
@@ -136,7 +142,12 @@ module hb_ing (
   wire [HB_NUM_STREAMS*HB_RING_ROUNDS-1:0] st_missing;
   wire [HB_NUM_STREAMS*RAW_W-1:0] st_prev;
   wire [HB_NUM_STREAMS*HB_WSEQ_W-1:0] st_announced;
+  wire [HB_NUM_STREAMS*HB_WIN_LAG_W-1:0] st_age;
   wire [HB_NUM_STREAMS-1:0] announce_wait;
+  // announce_two is only looked at by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HB_NUM_STREAMS-1:0] announce_two;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [HB_NUM_STREAMS-1:0] announce_pick;
 
   // header lookup
@@ -287,6 +298,7 @@ module hb_ing (
       reg started;
       reg halted;
       reg [HB_WSEQ_W-1:0] announced;
+      reg [HB_WIN_LAG_W-1:0] age;
       reg [HB_SEQ_W-1:0] expected;
       reg [ROUND_W-1:0] round;
       reg [COUNT_W-1:0] count;
@@ -310,6 +322,7 @@ module hb_ing (
           started   <= 1'b0;
           halted    <= 1'b0;
           announced <= {HB_WSEQ_W{1'b0}};
+          age       <= {HB_WIN_LAG_W{1'b0}};
           expected  <= {HB_SEQ_W{1'b0}};
           round     <= {ROUND_W{1'b0}};
           count     <= {COUNT_W{1'b0}};
@@ -320,6 +333,7 @@ module hb_ing (
           started   <= 1'b0;
           halted    <= 1'b0;
           announced <= {HB_WSEQ_W{1'b0}};
+          age       <= {HB_WIN_LAG_W{1'b0}};
           expected  <= {HB_SEQ_W{1'b0}};
           round     <= {ROUND_W{1'b0}};
           count     <= {COUNT_W{1'b0}};
@@ -334,6 +348,9 @@ module hb_ing (
             started  <= 1'b1;
             expected <= pkt_seq + 1'b1;
             round    <= next_round;
+            age      <= {HB_WIN_LAG_W{1'b0}};
+          end else if (age != AGE_MAX) begin
+            age <= age + 1'b1;
           end
           if (announce_pick[s]) begin
             announced <= announced + 1'b1;
@@ -361,11 +378,13 @@ module hb_ing (
       assign st_started[s] = started;
       assign st_halted[s] = halted;
       assign st_announced[s*HB_WSEQ_W+:HB_WSEQ_W] = announced;
+      assign st_age[s*HB_WIN_LAG_W+:HB_WIN_LAG_W] = age;
 
       // window w is complete once round 4w + 7 is stored, so it waits while
       // the round counter is two or more quads ahead of it
       wire [HB_WSEQ_W-1:0] quads_ahead = round[ROUND_W-1:2] - announced;
       assign announce_wait[s] = cfg_enabled[s] && !enable && (quads_ahead >= 16'd2);
+      assign announce_two[s] = quads_ahead >= 16'd3;
       assign st_expected[s*HB_SEQ_W+:HB_SEQ_W] = expected;
       assign st_round[s*ROUND_W+:ROUND_W] = round;
       assign st_count[s*COUNT_W+:COUNT_W] = count;
@@ -439,10 +458,15 @@ module hb_ing (
     announce_missing[group_second*4+:4], announce_missing[group_first*4+:4]
   };
 
+  // Every window of a stream waiting here was made ready by the stream's last
+  // accepted packet, so the stream's age since that packet gives the lag.
+  wire [HB_WIN_LAG_W-1:0] announce_age = st_age[announce_stream*HB_WIN_LAG_W+:HB_WIN_LAG_W];
+
   reg ing_win_valid_q;
   reg [HB_STREAM_W-1:0] ing_win_stream_q;
   reg [HB_WSEQ_W-1:0] ing_win_wseq_q;
   reg [HB_ROUNDS-1:0] ing_win_erase_q;
+  reg [HB_WIN_LAG_W-1:0] ing_win_lag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,12 +474,14 @@ module hb_ing (
       ing_win_stream_q <= {HB_STREAM_W{1'b0}};
       ing_win_wseq_q   <= {HB_WSEQ_W{1'b0}};
       ing_win_erase_q  <= {HB_ROUNDS{1'b0}};
+      ing_win_lag_q    <= {HB_WIN_LAG_W{1'b0}};
     end else begin
       ing_win_valid_q <= announce_any;
       if (announce_any) begin
         ing_win_stream_q <= announce_stream;
         ing_win_wseq_q   <= announce_wseq;
         ing_win_erase_q  <= announce_erase;
+        ing_win_lag_q    <= announce_age + LAG_BASE;
       end
     end
   end
@@ -464,6 +490,7 @@ module hb_ing (
   assign win_stream = ing_win_stream_q;
   assign win_wseq   = ing_win_wseq_q;
   assign win_erase  = ing_win_erase_q;
+  assign win_lag    = ing_win_lag_q;
 
   // ring reads, tag checked at the request
   wire [HB_RING_ROUNDS-1:0] rd_stored = st_stored[syn_rd_stream*HB_RING_ROUNDS+:HB_RING_ROUNDS];
