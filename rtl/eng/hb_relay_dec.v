@@ -1,7 +1,8 @@
 // Decision memory: four regions of 36 words in two 256x48 RAMs, positions 0-5
 // in u_dec0 and 6-11 in u_dec1, region r word b at address 64r+b. Each region
 // plays one role (scratch of even passes, scratch of odd passes, best solution,
-// best unconverged) and a promotion swaps two roles without moving data.
+// best unconverged) and a promotion swaps two roles without moving data. The
+// packed commit read takes both RAMs in one access and keeps rounds 0 to 3.
 module hb_relay_dec (
     input wire clk,
     input wire rst_n,
@@ -76,13 +77,19 @@ module hb_relay_dec (
   wire rly_acc_unc = acc_addr[HB_EACC_ADDR_W-1:WindowW] == HB_EA_DEC_UNC[HB_EACC_ADDR_W-1:WindowW];
   wire rly_acc_commit = acc_addr[HB_EACC_ADDR_W-1:WindowW]
                         == HB_EA_COMMIT[HB_EACC_ADDR_W-1:WindowW];
-  wire rly_acc_use_unc = rly_acc_unc | (rly_acc_commit & ~rly_have_sol);
+  wire rly_acc_packed = (acc_addr[HB_EACC_ADDR_W-1:HB_VCYC_W]
+                         == HB_EA_PACKED[HB_EACC_ADDR_W-1:HB_VCYC_W])
+                        & (acc_addr[HB_VCYC_W-1:0] < HB_VAR_CYCLES[HB_VCYC_W-1:0]);
+  wire rly_acc_use_unc = rly_acc_unc | ((rly_acc_commit | rly_acc_packed) & ~rly_have_sol);
   wire [RegionW-1:0] rly_acc_region = rly_acc_use_unc ? rly_region_unc : rly_region_sol;
   wire rly_acc_half = rly_acc_offset[0];
-  wire [HB_VCYC_W-1:0] rly_acc_word = rly_acc_offset[WindowW-1:1];
+  wire [HB_VCYC_W-1:0] rly_acc_word = rly_acc_packed ? acc_addr[HB_VCYC_W-1:0]
+                                                     : rly_acc_offset[WindowW-1:1];
 
-  wire rly_acc_rd = acc_rd_valid & rly_acc_rd_open & rly_acc_in_window
-                    & (rly_acc_sol | rly_acc_unc | rly_acc_commit);
+  wire rly_acc_rd_split = acc_rd_valid & rly_acc_rd_open & rly_acc_in_window
+                          & (rly_acc_sol | rly_acc_unc | rly_acc_commit);
+  wire rly_acc_rd_packed = acc_rd_valid & rly_acc_rd_open & rly_acc_packed;
+  wire rly_acc_rd = rly_acc_rd_split | rly_acc_rd_packed;
   wire rly_acc_wr = acc_wr_valid & rly_acc_wr_open & rly_acc_in_window
                     & (rly_acc_sol | rly_acc_unc);
 
@@ -90,8 +97,10 @@ module hb_relay_dec (
   wire rly_pass_wr = vnu_out_valid & rly_pass_active;
   wire [RamAddrW-1:0] rly_ram_addr = rly_pass_wr ? {rly_region_pass, vnu_out_b}
                                                  : {rly_acc_region, rly_acc_word};
-  wire rly_ram_en0 = rly_pass_wr | ((rly_acc_rd | rly_acc_wr) & ~rly_acc_half);
-  wire rly_ram_en1 = rly_pass_wr | ((rly_acc_rd | rly_acc_wr) & rly_acc_half);
+  wire rly_ram_en0 = rly_pass_wr | rly_acc_rd_packed
+                     | ((rly_acc_rd_split | rly_acc_wr) & ~rly_acc_half);
+  wire rly_ram_en1 = rly_pass_wr | rly_acc_rd_packed
+                     | ((rly_acc_rd_split | rly_acc_wr) & rly_acc_half);
   wire rly_ram_we = rly_pass_wr | rly_acc_wr;
   wire [HalfW-1:0] rly_ram_wdata0 = rly_pass_wr ? vnu_out_dec[HalfW-1:0] : rly_acc_wdata;
   wire [HalfW-1:0] rly_ram_wdata1 = rly_pass_wr ? vnu_out_dec[HB_DEC_W-1:HalfW] : rly_acc_wdata;
@@ -127,27 +136,49 @@ module hb_relay_dec (
   );
 
   // read pipeline: RAM, register, select
-  reg                 rly_rd_valid_s1;
-  reg                 rly_rd_half_s1;
-  reg                 rly_rd_valid_s2;
-  reg                 rly_rd_half_s2;
-  reg [    HalfW-1:0] rly_rd_data0_s2;
-  reg [    HalfW-1:0] rly_rd_data1_s2;
-  reg [HB_WORD_W-1:0] rly_rd_data_s3;
+  reg                       rly_rd_valid_s1;
+  reg                       rly_rd_half_s1;
+  reg                       rly_rd_packed_s1;
+  reg                       rly_rd_valid_s2;
+  reg                       rly_rd_half_s2;
+  reg                       rly_rd_packed_s2;
+  reg     [      HalfW-1:0] rly_rd_data0_s2;
+  reg     [      HalfW-1:0] rly_rd_data1_s2;
+  reg     [  HB_WORD_W-1:0] rly_rd_data_s3;
+
+  // packed layout: position j round t in bit 4j + t, rounds 0 to 3 only
+  wire    [   HB_DEC_W-1:0] rly_rd_both_s2 = {rly_rd_data1_s2, rly_rd_data0_s2};
+  reg     [HB_PACKED_W-1:0] rly_rd_pack_s2;
+  integer                   j;
+  integer                   t;
+
+  always @(*) begin
+    for (j = 0; j < HB_POSITIONS; j = j + 1) begin
+      for (t = 0; t < HB_COMMIT_ROUNDS; t = t + 1) begin
+        rly_rd_pack_s2[HB_COMMIT_ROUNDS*j+t] = rly_rd_both_s2[HB_ROUNDS*j+t];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rly_rd_valid_s1 <= 1'b0;
-      rly_rd_half_s1  <= 1'b0;
-      rly_rd_valid_s2 <= 1'b0;
-      rly_rd_half_s2  <= 1'b0;
-      rly_rd_data_s3  <= {HB_WORD_W{1'b0}};
+      rly_rd_valid_s1  <= 1'b0;
+      rly_rd_half_s1   <= 1'b0;
+      rly_rd_packed_s1 <= 1'b0;
+      rly_rd_valid_s2  <= 1'b0;
+      rly_rd_half_s2   <= 1'b0;
+      rly_rd_packed_s2 <= 1'b0;
+      rly_rd_data_s3   <= {HB_WORD_W{1'b0}};
     end else begin
-      rly_rd_valid_s1 <= rly_acc_rd;
-      rly_rd_half_s1  <= rly_acc_half;
-      rly_rd_valid_s2 <= rly_rd_valid_s1;
-      rly_rd_half_s2  <= rly_rd_half_s1;
-      if (rly_rd_valid_s2) begin
+      rly_rd_valid_s1  <= rly_acc_rd;
+      rly_rd_half_s1   <= rly_acc_half;
+      rly_rd_packed_s1 <= rly_acc_rd_packed;
+      rly_rd_valid_s2  <= rly_rd_valid_s1;
+      rly_rd_half_s2   <= rly_rd_half_s1;
+      rly_rd_packed_s2 <= rly_rd_packed_s1;
+      if (rly_rd_valid_s2 && rly_rd_packed_s2) begin
+        rly_rd_data_s3 <= {{(HB_WORD_W - HB_PACKED_W) {1'b0}}, rly_rd_pack_s2};
+      end else if (rly_rd_valid_s2) begin
         rly_rd_data_s3 <= {
           {(HB_WORD_W - HalfW) {1'b0}}, rly_rd_half_s2 ? rly_rd_data1_s2 : rly_rd_data0_s2
         };
