@@ -14,29 +14,54 @@ module hb_sched_chk (
     input logic [ 15:0] disp_wseq,
     input logic [  7:0] disp_erase,
     input logic         disp_resume,
+    input logic         trunc_valid,
+    input logic         trunc_ready,
+    input logic [  3:0] trunc_stream,
+    input logic [ 15:0] trunc_wseq,
+    input logic [  7:0] trunc_erase,
+    input logic         trunc_saved,
     input logic [  7:0] eng_state,
     input logic [  3:0] eng_stop_req,
     input logic [  3:0] eng_trunc_req,
     input logic [  3:0] eng_abort_req,
     input logic [  3:0] ctx_load_abort,
+    input logic         save_done_valid,
+    input logic [  3:0] save_done_stream,
+    input logic         ctx_drop_valid,
+    input logic [  3:0] ctx_drop_stream,
     input logic [ 15:0] sched_halt_set,
     input logic         cmt_done_valid,
     input logic [  3:0] cmt_done_stream,
     input logic [ 15:0] cnt_preempt_inc,
     input logic [  3:0] eng_reserved,
     input logic [ 15:0] eng_owner,
+    input logic [  3:0] eng_free,
+    input logic [  3:0] eng_stop_pending,
     input logic [ 15:0] sched_in_flight,
     input logic [ 15:0] sched_stalled,
     input logic [ 15:0] sched_queue_full,
     input logic [ 15:0] sched_cand,
+    input logic [ 31:0] sched_class,
+    input logic [ 15:0] sched_late,
+    input logic [ 15:0] sched_waiting,
+    input logic [ 15:0] sched_preempted,
+    input logic [ 15:0] sched_backlogged,
+    input logic [191:0] sched_deficit,
     input logic [511:0] sched_head_deadline,
     input logic         offer_fire,
-    input logic [  3:0] sel_stream_s2
+    input logic         offer_valid,
+    input logic [  3:0] sel_stream_s2,
+    input logic         trunc_fire,
+    input logic [  3:0] trunc_pick
 );
 
   localparam int Engines = 4;
+  localparam int Streams = 16;
+  localparam int DeficitW = 12;
   localparam logic [1:0] EngineIdle = 2'd0;
   localparam logic [1:0] EngineRunning = 2'd1;
+  // cycles a dispatchable window may wait beside a free engine
+  localparam int IdleLimit = 6;
 
   logic shared_stream;
   logic dispatch_stream_busy;
@@ -87,7 +112,8 @@ module hb_sched_chk (
   // verilog_format: off
   a_dispatch_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disp_valid && !disp_ready |=> $stable({disp_stream, disp_engine, disp_wseq, disp_erase}))
+      disp_valid && !disp_ready |=>
+      $stable({disp_stream, disp_engine, disp_wseq, disp_erase, disp_resume}))
   else $error("%m: dispatch payload changed while waiting");
   // verilog_format: on
 
@@ -95,6 +121,49 @@ module hb_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       disp_valid |-> eng_reserved[disp_engine] && eng_owner[disp_engine*4+:4] == disp_stream)
   else $error("%m: dispatched engine is not reserved for the stream");
+
+  a_dispatch_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_fire |-> !sched_late[sel_stream_s2] &&
+      (sched_waiting[sel_stream_s2] || sched_preempted[sel_stream_s2]))
+  else $error("%m: dispatch of a head that is not waiting, or past its deadline");
+
+  logic offer_preempted;
+  logic trunc_preempted;
+
+  assign offer_preempted = sched_preempted[sel_stream_s2];
+  assign trunc_preempted = sched_preempted[trunc_pick];
+
+  a_resume_preempted :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_fire |=> disp_resume == $past(
+      offer_preempted
+  ))
+  else $error("%m: resume flag does not match the head state");
+
+  // truncation handshake
+  a_trunc_held :
+  assert property (@(posedge clk) disable iff (!rst_n) trunc_valid && !trunc_ready |=> trunc_valid)
+  else $error("%m: truncation withdrawn before it was taken");
+
+  // verilog_format: off
+  a_trunc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trunc_valid && !trunc_ready |=>
+      $stable({trunc_stream, trunc_wseq, trunc_erase, trunc_saved}))
+  else $error("%m: truncation payload changed while waiting");
+  // verilog_format: on
+
+  a_trunc_late_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trunc_fire |-> sched_late[trunc_pick] &&
+      (sched_waiting[trunc_pick] || sched_preempted[trunc_pick]))
+  else $error("%m: truncation of a head that is not late, or not waiting or preempted");
+
+  a_trunc_saved :
+  assert property (@(posedge clk) disable iff (!rst_n) trunc_fire |=> trunc_saved == $past(
+      trunc_preempted
+  ))
+  else $error("%m: saved flag does not match the head state");
 
   // window queue and retirement
   a_queue_room :
@@ -108,16 +177,31 @@ module hb_sched_chk (
       cmt_done_valid |-> sched_in_flight[cmt_done_stream])
   else $error("%m: commit of a stream with no window in flight");
 
+  a_save_done_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      save_done_valid |-> sched_in_flight[save_done_stream])
+  else $error("%m: save done for a stream with no window in flight");
+
+  a_drop_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_drop_valid |-> sched_in_flight[ctx_drop_stream])
+  else $error("%m: context drop for a stream with no window in flight");
+
   a_load_abort_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_load_abort & ~eng_reserved) == 4'b0)
   else $error("%m: load abort for an engine that is not reserved");
 
+  // engine requests: only to a running engine, one cycle each
+  logic [3:0] running;
+
+  always_comb begin
+    for (int e = 0; e < Engines; e++) begin
+      running[e] = eng_state[e*2+:2] == EngineRunning;
+    end
+  end
+
   a_abort_running :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (eng_abort_req[0] -> eng_state[1:0] == EngineRunning) &&
-      (eng_abort_req[1] -> eng_state[3:2] == EngineRunning) &&
-      (eng_abort_req[2] -> eng_state[5:4] == EngineRunning) &&
-      (eng_abort_req[3] -> eng_state[7:6] == EngineRunning))
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_abort_req & ~running) == 4'b0)
   else $error("%m: abort request to an engine that is not running");
 
   a_abort_pulse :
@@ -126,24 +210,106 @@ module hb_sched_chk (
   )) == 4'b0)
   else $error("%m: abort request longer than one cycle");
 
-  // earliest deadline first, lowest stream on ties
+  a_trunc_running :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_trunc_req & ~running) == 4'b0)
+  else $error("%m: truncate request to an engine that is not running");
+
+  a_trunc_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_trunc_req & $past(
+      eng_trunc_req
+  )) == 4'b0)
+  else $error("%m: truncate request longer than one cycle");
+
+  logic trunc_owner_late;
+
+  always_comb begin
+    trunc_owner_late = 1'b1;
+    for (int e = 0; e < Engines; e++) begin
+      if (eng_trunc_req[e] && !sched_late[eng_owner[e*4+:4]]) begin
+        trunc_owner_late = 1'b0;
+      end
+    end
+  end
+
+  a_trunc_after_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) trunc_owner_late)
+  else $error("%m: truncate request before the window's deadline");
+
+  a_stop_running :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_stop_req & ~running) == 4'b0)
+  else $error("%m: stop request to an engine that is not running");
+
+  a_stop_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      eng_stop_req
+  ) && ((eng_stop_req == 4'b0) || (eng_stop_pending == 4'b0)))
+  else $error("%m: a second stop request while one is outstanding");
+
+  a_stop_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eng_stop_pending))
+  else $error("%m: more than one stop request outstanding");
+
+  a_preempt_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_preempt_inc != 16'b0 |-> $past(
+      save_done_valid
+  ) && (cnt_preempt_inc == (16'b1 << $past(
+      save_done_stream
+  ))))
+  else $error("%m: preemption counted without a save");
+
+  // A stream that stays out of the backlog holds no credit.
+  logic [15:0] idle_credit;
+
+  always_comb begin
+    for (int s = 0; s < Streams; s++) begin
+      idle_credit[s] = !sched_backlogged[s] && ($signed(sched_deficit[s*DeficitW+:DeficitW]) > 0);
+    end
+  end
+
+  a_idle_no_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) (idle_credit & $past(
+      ~sched_backlogged
+  )) == 16'b0)
+  else $error("%m: a stream banks credit while not backlogged");
+
+  // highest class first, then earliest deadline, then lowest stream
   logic passed_over;
 
   always_comb begin
     logic [31:0] lead;
+    logic [ 1:0] class_pick;
+    logic [ 1:0] class_other;
     passed_over = 1'b0;
-    for (int s = 0; s < 16; s++) begin
+    class_pick  = sched_class[sel_stream_s2*2+:2];
+    for (int s = 0; s < Streams; s++) begin
       lead = sched_head_deadline[sel_stream_s2*32+:32] - sched_head_deadline[s*32+:32];
+      class_other = sched_class[s*2+:2];
       if (offer_fire && sched_cand[s] && (s != int'(sel_stream_s2)) &&
-          ((!lead[31] && (lead != 32'd0)) || ((lead == 32'd0) && (s < int'(sel_stream_s2))))) begin
+          ((class_other > class_pick) || ((class_other == class_pick) &&
+          ((!lead[31] && (lead != 32'd0)) || ((lead == 32'd0) && (s < int'(sel_stream_s2))))))) begin
         passed_over = 1'b1;
       end
     end
   end
 
-  a_dispatch_earliest :
+  a_dispatch_order :
   assert property (@(posedge clk) disable iff (!rst_n) !passed_over)
-  else $error("%m: a waiting window with an earlier deadline was passed over");
+  else $error("%m: a waiting window of a higher class or earlier deadline was passed over");
+
+  // Work conservation: a dispatchable window never waits beside a free engine
+  // for longer than the selection pipeline takes.
+  int idle_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idle_cycles <= 0;
+    else if ((sched_cand != 16'b0) && (eng_free != 4'b0) && !offer_valid)
+      idle_cycles <= idle_cycles + 1;
+    else idle_cycles <= 0;
+  end
+
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_cycles <= IdleLimit)
+  else $error("%m: a free engine stayed idle beside a dispatchable window");
 
   // a halted stream is not dispatched again until it is enabled
   logic [15:0] halted;
@@ -157,12 +323,6 @@ module hb_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       offer_fire |-> !halted[sel_stream_s2] && !sched_halt_set[sel_stream_s2])
   else $error("%m: dispatch of a halted stream");
-
-  // preemption, truncation and resume are not built
-  a_reserved_outputs :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !disp_resume && eng_stop_req == 4'b0 && eng_trunc_req == 4'b0 && cnt_preempt_inc == 16'b0)
-  else $error("%m: reserved output driven");
 
 endmodule
 

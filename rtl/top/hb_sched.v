@@ -1,9 +1,9 @@
-// Window scheduler. Each stream queues up to three ready windows with their
-// deadlines, and its head window moves through wait, load, run and commit. A
-// two-stage tournament picks the waiting head with the earliest deadline, and
-// the pick is offered to the context manager together with the lowest free
-// engine. Disable retires the stream's windows, aborting a running one, and a
-// halt drops them until the stream is enabled again.
+// Window scheduler. Each stream queues up to three ready windows, and its head
+// window is dispatched, resumed, preempted or truncated at its deadline. A
+// two-stage tournament picks urgent heads first, then heads of streams with
+// credit left in their deficit, then any other, and earliest deadline within a
+// class. A stop request goes to one running engine of a stream over its share
+// when a window of the first two classes finds no free engine.
 module hb_sched (
     input wire clk,
     input wire rst_n,
@@ -73,377 +73,251 @@ module hb_sched (
 );
   `include "hb_defs.vh"
 
-  localparam integer CountW = 2;
-  localparam [CountW-1:0] CountFull = 2'd3;
-  localparam integer EntryW = HB_TIME_W + HB_ROUNDS + HB_WSEQ_W;
-  localparam integer EntryWseqLsb = 0;
-  localparam integer EntryEraseLsb = HB_WSEQ_W;
-  localparam integer EntryDeadlineLsb = HB_WSEQ_W + HB_ROUNDS;
-  localparam integer Groups = 4;
-  localparam integer GroupSize = HB_NUM_STREAMS / Groups;
 
-  // hb_ing pulses win_valid two cycles after it writes the round that
-  // completes the window, so the ready time is taken that far back
-  localparam [HB_TIME_W-1:0] ReadyLag = 32'd2;
+  localparam integer ClassW = 2;
+  localparam [ClassW-1:0] ClassOther = 2'd0;
+  localparam [ClassW-1:0] ClassEligible = 2'd1;
+  localparam [ClassW-1:0] ClassUrgent = 2'd2;
+  localparam integer SlackW = 26;
 
-  // head window state
-  localparam integer HeadW = 2;
-  localparam [1:0] HeadWait = 2'd0;
-  localparam [1:0] HeadLoad = 2'd1;
-  localparam [1:0] HeadRun = 2'd2;
-  localparam [1:0] HeadCommit = 2'd3;
-
-  // Cycle time and the deadlines are compared modulo 2^32. A deadline lies
-  // at most 4 x (2^24 - 1) cycles ahead, so the sign of the difference is
-  // always the order.
-  function automatic time_before;
-    input [HB_TIME_W-1:0] time_a;
-    input [HB_TIME_W-1:0] time_b;
-    reg [HB_TIME_W-1:0] diff;
-    begin
-      diff = time_a - time_b;
-      time_before = diff[HB_TIME_W-1];
-    end
-  endfunction
-
-  // Weight, leg ticks and done pulses feed the deficit round robin and
-  // preemption, which are not built yet.
+  // The engine state shows a finished window as DONE or STOPPED, so the done
+  // pulses are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] sched_unused_weight = cfg_weight;
-  wire [3:0] sched_unused_leg = eng_leg_tick;
-  wire [3:0] sched_unused_done = eng_done;
+  wire [HB_NUM_ENGINES-1:0] sched_unused_done = eng_done;
 
   // read by the bound checker only
   wire [HB_NUM_STREAMS-1:0] sched_stalled;
   wire [HB_NUM_STREAMS-1:0] sched_queue_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg [HB_TIME_W-1:0] sched_now;
-
-  // per-stream view
-  wire [HB_NUM_STREAMS-1:0] sched_cand;
-  wire [HB_NUM_STREAMS-1:0] sched_retire;
+  wire [HB_NUM_STREAMS-1:0] sched_backlogged;
+  wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_deficit;
+  wire [HB_NUM_STREAMS*HB_ITER_W-1:0] sched_done;
   wire [HB_NUM_STREAMS-1:0] sched_pop;
   wire [HB_NUM_STREAMS*HB_TIME_W-1:0] sched_head_deadline;
+  wire [HB_NUM_STREAMS-1:0] sched_engine_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [HB_NUM_STREAMS-1:0] sched_running;
+
+  reg [HB_TIME_W-1:0] sched_now;
+  wire [HB_TIME_W-1:0] sched_now_next = sched_now + 1'b1;
+
+  // per-stream view
+  wire [HB_NUM_STREAMS-1:0] sched_waiting;
+  wire [HB_NUM_STREAMS-1:0] sched_preempted;
+  wire [HB_NUM_STREAMS-1:0] sched_in_flight;
+  wire [HB_NUM_STREAMS-1:0] sched_retire;
+  wire [HB_NUM_STREAMS-1:0] sched_ref_clr_now;
+  wire [HB_NUM_STREAMS-1:0] sched_preempt_now;
+  wire [HB_NUM_STREAMS-1:0] sched_late;
+  wire [HB_NUM_STREAMS-1:0] sched_urgent;
+  wire [HB_NUM_STREAMS-1:0] sched_positive;
+  wire [HB_NUM_STREAMS-1:0] sched_eligible;
+  wire [HB_NUM_STREAMS-1:0] sched_over_quantum;
+  wire [HB_NUM_STREAMS*SlackW-1:0] sched_head_slack;
   wire [HB_NUM_STREAMS*HB_WSEQ_W-1:0] sched_head_wseq;
   wire [HB_NUM_STREAMS*HB_ROUNDS-1:0] sched_head_erase;
-  wire [HB_NUM_STREAMS-1:0] sched_share_ok;
+  wire [HB_NUM_STREAMS-1:0] sched_cand;
+  wire [HB_NUM_STREAMS*ClassW-1:0] sched_class;
+  wire [HB_NUM_STREAMS-1:0] sched_trunc_need;
+  wire sched_replenish;
 
   // per-engine view
   wire [HB_NUM_ENGINES-1:0] eng_reserved;
   wire [HB_NUM_ENGINES*HB_STREAM_W-1:0] eng_owner;
   wire [HB_NUM_ENGINES-1:0] eng_free;
+  wire [HB_NUM_ENGINES-1:0] eng_running;
+  wire [HB_NUM_ENGINES-1:0] eng_abort_now;
+  wire [HB_NUM_ENGINES-1:0] eng_trunc_now;
+  wire [HB_NUM_ENGINES-1:0] eng_stop_now;
+  wire [HB_NUM_ENGINES-1:0] eng_stop_pending;
+  wire [HB_NUM_ENGINES-1:0] eng_truncating;
+  wire [HB_NUM_ENGINES*HB_LEGLEN_W-1:0] eng_leg_left;
+  reg [HB_NUM_ENGINES-1:0] stop_pick_q;
 
-  // selection pipeline
-  reg [Groups-1:0] sel_valid_s1;
-  reg [Groups*HB_STREAM_W-1:0] sel_stream_s1;
-  reg [Groups*HB_TIME_W-1:0] sel_deadline_s1;
-  reg sel_valid_s2;
-  reg [HB_STREAM_W-1:0] sel_stream_s2;
-
-  // dispatch offer
+  // selection and dispatch offer
+  wire sel_valid_s2;
+  wire [HB_STREAM_W-1:0] sel_stream_s2;
+  wire [ClassW-1:0] sel_class_s2;
   reg offer_valid;
   reg [HB_STREAM_W-1:0] offer_stream;
   reg [HB_ENGINE_W-1:0] offer_engine;
   reg [HB_WSEQ_W-1:0] offer_wseq;
   reg [HB_ROUNDS-1:0] offer_erase;
+  reg offer_resume;
   wire offer_fire;
+  wire offer_taken = offer_valid && disp_ready;
   wire [HB_ENGINE_W-1:0] offer_engine_next;
-  wire [HB_PERIOD_W-1:0] push_period;
-  wire [HB_TIME_W-1:0] push_deadline;
 
-  // registered pulses and flags
+  // truncation offer
+  reg trunc_offer_valid;
+  reg [HB_STREAM_W-1:0] trunc_offer_stream;
+  reg [HB_WSEQ_W-1:0] trunc_offer_wseq;
+  reg [HB_ROUNDS-1:0] trunc_offer_erase;
+  reg trunc_offer_saved;
+  wire trunc_fire;
+  reg [HB_STREAM_W-1:0] trunc_pick;
+
+  // iteration ticks of each stream's window
+  reg [HB_NUM_STREAMS-1:0] sched_iter_tick;
   reg [HB_NUM_STREAMS-1:0] sched_ref_clr_q;
-  reg [HB_NUM_STREAMS-1:0] sched_late_q;
   reg [HB_NUM_STREAMS-1:0] cnt_iter_q;
-  wire [HB_NUM_ENGINES-1:0] eng_abort_now;
-  reg [HB_NUM_STREAMS-1:0] cnt_iter_next;
-  reg [HB_NUM_STREAMS-1:0] sched_late_next;
-  wire [HB_NUM_STREAMS-1:0] sched_in_flight;
-  wire [HB_NUM_STREAMS-1:0] sched_has_head;
-
+  reg [HB_NUM_STREAMS-1:0] cnt_preempt_q;
   integer tick;
-  integer late;
 
   // cycle time
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_now <= {HB_TIME_W{1'b0}};
     end else begin
-      sched_now <= sched_now + 1'b1;
+      sched_now <= sched_now_next;
     end
   end
 
-  assign push_period = cfg_period[win_stream*HB_PERIOD_W+:HB_PERIOD_W];
-  assign push_deadline = sched_now - ReadyLag +
+  // The ready time is win_lag cycles before the window is announced.
+  wire [HB_PERIOD_W-1:0] push_period = cfg_period[win_stream*HB_PERIOD_W+:HB_PERIOD_W];
+  wire [HB_TIME_W-1:0] push_deadline = sched_now -
+      {{(HB_TIME_W - HB_WIN_LAG_W) {1'b0}}, win_lag} +
       {{(HB_TIME_W - HB_PERIOD_W - 2) {1'b0}}, push_period, 2'b00};
 
-  // Deficit round robin is not built yet, so every stream is within its share.
-  assign sched_share_ok = {HB_NUM_STREAMS{1'b1}};
+  always @(*) begin
+    sched_iter_tick = {HB_NUM_STREAMS{1'b0}};
+    for (tick = 0; tick < HB_NUM_ENGINES; tick = tick + 1) begin
+      if (eng_iter_tick[tick] && eng_reserved[tick]) begin
+        sched_iter_tick[eng_owner[tick*HB_STREAM_W+:HB_STREAM_W]] = 1'b1;
+      end
+    end
+  end
 
-  // stream queues and head state
+  // Replenish every backlogged stream when none of them has credit left.
+  assign sched_replenish = (|sched_backlogged) && !(|(sched_backlogged & sched_positive));
+
+  // streams
   genvar s;
   generate
     for (s = 0; s < HB_NUM_STREAMS; s = s + 1) begin : g_stream
-      reg  [      HeadW-1:0] head_state;
-      reg  [     CountW-1:0] count;
-      reg                    retire;
-      reg                    stalled;
-      reg  [HB_ENGINE_W-1:0] engine;
-      reg  [     EntryW-1:0] entry0;
-      reg  [     EntryW-1:0] entry1;
-      reg  [     EntryW-1:0] entry2;
+      wire engine_held;
 
-      wire [HB_ESTATE_W-1:0] estate = eng_state[engine*HB_ESTATE_W+:HB_ESTATE_W];
-      wire                   full;
-      wire                   push;
-      wire                   load_abort;
-      wire                   halt;
-      wire                   aborted;
-      wire                   committed;
-      wire                   pop;
-      wire                   dispatched;
-      wire [     CountW-1:0] slot;
+      hb_sched_stream u_stream (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .now_next         (sched_now_next),
+          .cfg_enabled      (cfg_enabled[s]),
+          .cfg_enable_pulse (cfg_enable_pulse[s]),
+          .cfg_disable_pulse(cfg_disable_pulse[s]),
+          .cfg_weight       (cfg_weight[s*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W]),
+          .cfg_cap          (cfg_cap[s*HB_ITER_W+:HB_ITER_W]),
+          .halt             (sched_halt_set[s]),
+          .win_hit          (win_valid && (win_stream == s)),
+          .win_deadline     (push_deadline),
+          .win_wseq         (win_wseq),
+          .win_erase        (win_erase),
+          .dispatch         (offer_fire && (sel_stream_s2 == s)),
+          .dispatch_engine  (offer_engine_next),
+          .dispatch_taken   (offer_taken && (offer_stream == s)),
+          .trunc_offer      (trunc_fire && (trunc_pick == s)),
+          .eng_state        (eng_state),
+          .ctx_load_abort   (ctx_load_abort),
+          .iter_tick        (sched_iter_tick[s]),
+          .save_done        (save_done_valid && (save_done_stream == s)),
+          .ctx_drop         (ctx_drop_valid && (ctx_drop_stream == s)),
+          .cmt_done         (cmt_done_valid && (cmt_done_stream == s)),
+          .replenish        (sched_replenish),
+          .head_waiting     (sched_waiting[s]),
+          .head_preempted   (sched_preempted[s]),
+          .head_running     (sched_running[s]),
+          .in_flight        (sched_in_flight[s]),
+          .head_deadline    (sched_head_deadline[s*HB_TIME_W+:HB_TIME_W]),
+          .head_wseq        (sched_head_wseq[s*HB_WSEQ_W+:HB_WSEQ_W]),
+          .head_erase       (sched_head_erase[s*HB_ROUNDS+:HB_ROUNDS]),
+          .head_late        (sched_late[s]),
+          .head_slack       (sched_head_slack[s*SlackW+:SlackW]),
+          .head_urgent      (sched_urgent[s]),
+          .head_done        (sched_done[s*HB_ITER_W+:HB_ITER_W]),
+          .retire           (sched_retire[s]),
+          .stalled          (sched_stalled[s]),
+          .queue_full       (sched_queue_full[s]),
+          .pop              (sched_pop[s]),
+          .ref_clr          (sched_ref_clr_now[s]),
+          .preempted        (sched_preempt_now[s]),
+          .backlogged       (sched_backlogged[s]),
+          .positive         (sched_positive[s]),
+          .over_quantum     (sched_over_quantum[s]),
+          .deficit          (sched_deficit[s*HB_DEFICIT_W+:HB_DEFICIT_W])
+      );
 
-      assign full = (count == CountFull) && !pop;
-      assign push = win_valid && (win_stream == s) && cfg_enabled[s] && !cfg_disable_pulse[s] &&
-          !stalled && !full;
-      assign load_abort = (head_state == HeadLoad) && ctx_load_abort[engine];
-      assign halt = sched_halt_set[s];
-      assign aborted = (head_state == HeadRun) && (estate == HB_ESTATE_IDLE);
-      assign committed = cmt_done_valid && (cmt_done_stream == s) &&
-          ((head_state == HeadRun) || (head_state == HeadCommit));
-      assign pop = load_abort || aborted || committed;
-      assign dispatched = offer_fire && (sel_stream_s2 == s);
-      assign slot = count - {{(CountW - 1) {1'b0}}, pop};
+      // A stream whose previous window still holds an engine waits for the
+      // engine's release, so two engines never hold one stream.
+      assign engine_held =
+          (eng_reserved[0] && (eng_owner[0*HB_STREAM_W+:HB_STREAM_W] == s)) ||
+          (eng_reserved[1] && (eng_owner[1*HB_STREAM_W+:HB_STREAM_W] == s)) ||
+          (eng_reserved[2] && (eng_owner[2*HB_STREAM_W+:HB_STREAM_W] == s)) ||
+          (eng_reserved[3] && (eng_owner[3*HB_STREAM_W+:HB_STREAM_W] == s));
 
-      // head window state
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          head_state <= HeadWait;
-          engine     <= {HB_ENGINE_W{1'b0}};
-        end else if (cfg_enable_pulse[s]) begin
-          head_state <= HeadWait;
-        end else begin
-          case (head_state)
-            HeadWait: begin
-              if (dispatched) begin
-                head_state <= HeadLoad;
-                engine     <= offer_engine_next;
-              end
-            end
-            HeadLoad: begin
-              if (load_abort) begin
-                head_state <= HeadWait;
-              end else if (estate == HB_ESTATE_DONE) begin
-                head_state <= HeadCommit;
-              end else if (estate != HB_ESTATE_IDLE) begin
-                head_state <= HeadRun;
-              end
-            end
-            HeadRun: begin
-              if (pop) begin
-                head_state <= HeadWait;
-              end else if (estate == HB_ESTATE_DONE) begin
-                head_state <= HeadCommit;
-              end
-            end
-            default: begin
-              if (committed) begin
-                head_state <= HeadWait;
-              end
-            end
-          endcase
-        end
-      end
+      wire stream_open = cfg_enabled[s] && !cfg_disable_pulse[s] && !sched_halt_set[s] &&
+          !sched_retire[s];
 
-      // Disable drops the waiting windows at once and marks a dispatched one
-      // for retirement. A halt (failed load, or a window discarded for a tag
-      // or integrity error) does the same and also stalls the stream, because
-      // its later windows would start from a carry that was never written.
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count   <= {CountW{1'b0}};
-          retire  <= 1'b0;
-          stalled <= 1'b0;
-        end else if (cfg_enable_pulse[s]) begin
-          count   <= {CountW{1'b0}};
-          retire  <= 1'b0;
-          stalled <= 1'b0;
-        end else if (load_abort) begin
-          count   <= {CountW{1'b0}};
-          retire  <= 1'b0;
-          stalled <= 1'b1;
-        end else if (cfg_disable_pulse[s] || halt) begin
-          if ((head_state != HeadWait) && !pop) begin
-            count  <= {{(CountW - 1) {1'b0}}, 1'b1};
-            retire <= 1'b1;
-          end else begin
-            count  <= {CountW{1'b0}};
-            retire <= 1'b0;
-          end
-          if (halt) begin
-            stalled <= 1'b1;
-          end
-        end else begin
-          count <= slot + {{(CountW - 1) {1'b0}}, push};
-          if (pop) begin
-            retire <= 1'b0;
-          end
-        end
-      end
-
-      // queue entries
-      always @(posedge clk) begin
-        if (pop) begin
-          entry0 <= entry1;
-          entry1 <= entry2;
-        end
-        if (push) begin
-          case (slot)
-            2'd0: entry0 <= {push_deadline, win_erase, win_wseq};
-            2'd1: entry1 <= {push_deadline, win_erase, win_wseq};
-            default: entry2 <= {push_deadline, win_erase, win_wseq};
-          endcase
-        end
-      end
-
-      assign sched_cand[s] = (count != {CountW{1'b0}}) && (head_state == HeadWait) &&
-          cfg_enabled[s] && !cfg_disable_pulse[s] && !halt && sched_share_ok[s];
-      assign sched_retire[s] = retire;
-      assign sched_stalled[s] = stalled;
-      assign sched_queue_full[s] = full;
-      assign sched_pop[s] = pop;
-      assign sched_in_flight[s] = head_state != HeadWait;
-      assign sched_has_head[s] = count != {CountW{1'b0}};
-      assign sched_head_deadline[s*HB_TIME_W+:HB_TIME_W] = entry0[EntryDeadlineLsb+:HB_TIME_W];
-      assign sched_head_wseq[s*HB_WSEQ_W+:HB_WSEQ_W] = entry0[EntryWseqLsb+:HB_WSEQ_W];
-      assign sched_head_erase[s*HB_ROUNDS+:HB_ROUNDS] = entry0[EntryEraseLsb+:HB_ROUNDS];
+      assign sched_engine_held[s] = engine_held;
+      assign sched_eligible[s] = sched_backlogged[s] && sched_positive[s];
+      assign sched_cand[s] = (sched_waiting[s] || sched_preempted[s]) && stream_open &&
+          !sched_late[s] && !engine_held;
+      assign sched_trunc_need[s] = (sched_waiting[s] || sched_preempted[s]) && stream_open &&
+          !sched_stalled[s] && sched_late[s];
+      assign sched_class[s*ClassW+:ClassW] = sched_urgent[s] ? ClassUrgent :
+          sched_eligible[s] ? ClassEligible : ClassOther;
     end
   endgenerate
 
-  // Tournament, stage 1: four groups of four streams
-  localparam integer PickW = 1 + HB_STREAM_W + HB_TIME_W;
-  localparam integer PickStreamLsb = HB_TIME_W;
-  localparam integer PickValidBit = HB_TIME_W + HB_STREAM_W;
-
-  // The lower-numbered candidate wins a tie.
-  function automatic [PickW-1:0] pick_earlier;
-    input [PickW-1:0] pick_a;
-    input [PickW-1:0] pick_b;
-    begin
-      if (pick_a[PickValidBit] && (!pick_b[PickValidBit] || !time_before(
-              pick_b[HB_TIME_W-1:0], pick_a[HB_TIME_W-1:0]
-          ))) begin
-        pick_earlier = pick_a;
-      end else begin
-        pick_earlier = pick_b;
-      end
-    end
-  endfunction
-
-  reg [HB_NUM_STREAMS*PickW-1:0] sel_leaf;
-  reg [Groups*PickW-1:0] sel_group;
-  reg [PickW-1:0] sel_pair_lo;
-  reg [PickW-1:0] sel_pair_hi;
-  reg [PickW-1:0] sel_top_lo;
-  reg [PickW-1:0] sel_top_hi;
-  reg [PickW-1:0] sel_final;
-  reg [Groups-1:0] sel_group_valid;
-  reg [Groups*HB_STREAM_W-1:0] sel_group_stream;
-  reg [Groups*HB_TIME_W-1:0] sel_group_deadline;
-  reg [Groups*PickW-1:0] sel_group_s1;
-  integer leaf;
-  integer g;
-  integer g1;
-
-  always @(*) begin
-    for (leaf = 0; leaf < HB_NUM_STREAMS; leaf = leaf + 1) begin
-      sel_leaf[leaf*PickW+:PickW] = {
-        sched_cand[leaf], leaf[HB_STREAM_W-1:0], sched_head_deadline[leaf*HB_TIME_W+:HB_TIME_W]
-      };
-    end
-    for (g = 0; g < Groups; g = g + 1) begin
-      sel_pair_lo = pick_earlier(sel_leaf[(GroupSize*g)*PickW+:PickW],
-                                 sel_leaf[(GroupSize*g+1)*PickW+:PickW]);
-      sel_pair_hi = pick_earlier(sel_leaf[(GroupSize*g+2)*PickW+:PickW],
-                                 sel_leaf[(GroupSize*g+3)*PickW+:PickW]);
-      sel_group[g*PickW+:PickW] = pick_earlier(sel_pair_lo, sel_pair_hi);
-      sel_group_valid[g] = sel_group[g*PickW+PickValidBit];
-      sel_group_stream[g*HB_STREAM_W+:HB_STREAM_W] = sel_group[g*PickW+PickStreamLsb+:HB_STREAM_W];
-      sel_group_deadline[g*HB_TIME_W+:HB_TIME_W] = sel_group[g*PickW+:HB_TIME_W];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_valid_s1 <= {Groups{1'b0}};
-    end else begin
-      sel_valid_s1 <= sel_group_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    sel_stream_s1   <= sel_group_stream;
-    sel_deadline_s1 <= sel_group_deadline;
-  end
-
-  // Tournament, stage 2: the four group winners
-  always @(*) begin
-    for (g1 = 0; g1 < Groups; g1 = g1 + 1) begin
-      sel_group_s1[g1*PickW+:PickW] = {
-        sel_valid_s1[g1],
-        sel_stream_s1[g1*HB_STREAM_W+:HB_STREAM_W],
-        sel_deadline_s1[g1*HB_TIME_W+:HB_TIME_W]
-      };
-    end
-    sel_top_lo = pick_earlier(sel_group_s1[0+:PickW], sel_group_s1[PickW+:PickW]);
-    sel_top_hi = pick_earlier(sel_group_s1[2*PickW+:PickW], sel_group_s1[3*PickW+:PickW]);
-    sel_final  = pick_earlier(sel_top_lo, sel_top_hi);
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_valid_s2  <= 1'b0;
-      sel_stream_s2 <= {HB_STREAM_W{1'b0}};
-    end else begin
-      sel_valid_s2  <= sel_final[PickValidBit];
-      sel_stream_s2 <= sel_final[PickStreamLsb+:HB_STREAM_W];
-    end
-  end
+  // dispatch selection
+  hb_sched_select u_select (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cand       (sched_cand),
+      .cand_class (sched_class),
+      .cand_slack (sched_head_slack),
+      .pick_valid (sel_valid_s2),
+      .pick_stream(sel_stream_s2),
+      .pick_class (sel_class_s2)
+  );
 
   // The pick reflects the candidates of two cycles ago. A stream that became a
-  // candidate since then may have an earlier deadline, so the offer waits until
-  // the tournament has seen it. Candidates that drop out are caught by
-  // checking the picked stream against its current state.
+  // candidate or moved to a higher class since then may beat it, so the offer
+  // waits until the tournament has seen the change. A pick that dropped out or
+  // fell to a lower class is caught by checking it against its current state.
   reg [HB_NUM_STREAMS-1:0] sel_cand_q;
-  reg sel_cand_new_q;
-  wire sel_cand_new = |(sched_cand & ~sel_cand_q);
-  wire sel_current = !sel_cand_new && !sel_cand_new_q;
+  reg [HB_NUM_STREAMS*ClassW-1:0] sel_class_q;
+  reg sel_rise_q;
+  reg sel_rise;
+  integer rise;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_cand_q     <= {HB_NUM_STREAMS{1'b0}};
-      sel_cand_new_q <= 1'b0;
-    end else begin
-      sel_cand_q     <= sched_cand;
-      sel_cand_new_q <= sel_cand_new;
+  always @(*) begin
+    sel_rise = 1'b0;
+    for (rise = 0; rise < HB_NUM_STREAMS; rise = rise + 1) begin
+      if (sched_cand[rise] && (!sel_cand_q[rise] ||
+          (sched_class[rise*ClassW+:ClassW] > sel_class_q[rise*ClassW+:ClassW]))) begin
+        sel_rise = 1'b1;
+      end
     end
   end
 
-  // Dispatch offer. An offer is made only while the context manager is idle,
-  // so it is taken in the next cycle.
-  genvar e;
-  generate
-    for (e = 0; e < HB_NUM_ENGINES; e = e + 1) begin : g_free
-      assign eng_free[e] = !eng_reserved[e] &&
-          (eng_state[e*HB_ESTATE_W+:HB_ESTATE_W] == HB_ESTATE_IDLE);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_cand_q  <= {HB_NUM_STREAMS{1'b0}};
+      sel_class_q <= {(HB_NUM_STREAMS * ClassW) {1'b0}};
+      sel_rise_q  <= 1'b0;
+    end else begin
+      sel_cand_q  <= sched_cand;
+      sel_class_q <= sched_class;
+      sel_rise_q  <= sel_rise;
     end
-  endgenerate
+  end
 
+  wire sel_current = !sel_rise && !sel_rise_q;
+  wire [ClassW-1:0] sel_class_now = sched_class[sel_stream_s2*ClassW+:ClassW];
+
+  // Dispatch offer to the lowest free engine, held until it is taken.
   assign offer_engine_next = eng_free[0] ? 2'd0 : eng_free[1] ? 2'd1 : eng_free[2] ? 2'd2 : 2'd3;
-  assign offer_fire = sel_valid_s2 && sel_current && sched_cand[sel_stream_s2] && (|eng_free) &&
-      disp_ready && !offer_valid;
+  assign offer_fire = sel_valid_s2 && sel_current && sched_cand[sel_stream_s2] &&
+      (sel_class_now >= sel_class_s2) && (|eng_free) && !offer_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -452,90 +326,137 @@ module hb_sched (
       offer_engine <= {HB_ENGINE_W{1'b0}};
       offer_wseq   <= {HB_WSEQ_W{1'b0}};
       offer_erase  <= {HB_ROUNDS{1'b0}};
+      offer_resume <= 1'b0;
     end else if (offer_fire) begin
       offer_valid  <= 1'b1;
       offer_stream <= sel_stream_s2;
       offer_engine <= offer_engine_next;
       offer_wseq   <= sched_head_wseq[sel_stream_s2*HB_WSEQ_W+:HB_WSEQ_W];
       offer_erase  <= sched_head_erase[sel_stream_s2*HB_ROUNDS+:HB_ROUNDS];
-    end else if (disp_ready) begin
+      offer_resume <= sched_preempted[sel_stream_s2];
+    end else if (offer_taken) begin
       offer_valid <= 1'b0;
     end
   end
 
-  // engine reservations and abort requests
+  // Truncation offer: the lowest stream whose waiting or preempted head has
+  // passed its deadline goes to the context manager, held until it is taken.
+  integer need;
+
+  always @(*) begin
+    trunc_pick = {HB_STREAM_W{1'b0}};
+    for (need = HB_NUM_STREAMS - 1; need >= 0; need = need - 1) begin
+      if (sched_trunc_need[need]) begin
+        trunc_pick = need[HB_STREAM_W-1:0];
+      end
+    end
+  end
+
+  assign trunc_fire = (|sched_trunc_need) && !trunc_offer_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trunc_offer_valid  <= 1'b0;
+      trunc_offer_stream <= {HB_STREAM_W{1'b0}};
+      trunc_offer_wseq   <= {HB_WSEQ_W{1'b0}};
+      trunc_offer_erase  <= {HB_ROUNDS{1'b0}};
+      trunc_offer_saved  <= 1'b0;
+    end else if (trunc_fire) begin
+      trunc_offer_valid  <= 1'b1;
+      trunc_offer_stream <= trunc_pick;
+      trunc_offer_wseq   <= sched_head_wseq[trunc_pick*HB_WSEQ_W+:HB_WSEQ_W];
+      trunc_offer_erase  <= sched_head_erase[trunc_pick*HB_ROUNDS+:HB_ROUNDS];
+      trunc_offer_saved  <= sched_preempted[trunc_pick];
+    end else if (trunc_ready) begin
+      trunc_offer_valid <= 1'b0;
+    end
+  end
+
+  // engines
+  genvar e;
   generate
     for (e = 0; e < HB_NUM_ENGINES; e = e + 1) begin : g_engine
-      reg reserved;
-      reg started;
-      reg abort_sent;
-      reg [HB_STREAM_W-1:0] owner;
-      wire [HB_ESTATE_W-1:0] estate = eng_state[e*HB_ESTATE_W+:HB_ESTATE_W];
-      wire release_engine = reserved &&
-          ((started && (estate == HB_ESTATE_IDLE)) || ctx_load_abort[e]);
-      wire abort_now = reserved && (estate == HB_ESTATE_RUNNING) && sched_retire[owner] &&
-          !abort_sent;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          reserved   <= 1'b0;
-          started    <= 1'b0;
-          abort_sent <= 1'b0;
-          owner      <= {HB_STREAM_W{1'b0}};
-        end else begin
-          if (offer_fire && (offer_engine_next == e)) begin
-            reserved   <= 1'b1;
-            started    <= 1'b0;
-            abort_sent <= 1'b0;
-            owner      <= sel_stream_s2;
-          end else if (release_engine) begin
-            reserved   <= 1'b0;
-            started    <= 1'b0;
-            abort_sent <= 1'b0;
-          end else begin
-            if (reserved && (estate != HB_ESTATE_IDLE)) begin
-              started <= 1'b1;
-            end
-            if (abort_now) begin
-              abort_sent <= 1'b1;
-            end
-          end
-        end
-      end
-
-      assign eng_reserved[e] = reserved;
-      assign eng_owner[e*HB_STREAM_W+:HB_STREAM_W] = owner;
-      assign eng_abort_now[e] = abort_now;
+      hb_sched_engine u_engine (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .estate        (eng_state[e*HB_ESTATE_W+:HB_ESTATE_W]),
+          .iter_tick     (eng_iter_tick[e]),
+          .leg_tick      (eng_leg_tick[e]),
+          .leglen        (ctx_eng_leglen[e*HB_LEGLEN_W+:HB_LEGLEN_W]),
+          .load_abort    (ctx_load_abort[e]),
+          .reserve       (offer_fire && (offer_engine_next == e)),
+          .reserve_stream(sel_stream_s2),
+          .stream_retire (sched_retire),
+          .stream_late   (sched_late),
+          .stop_issue    (stop_pick_q[e]),
+          .reserved      (eng_reserved[e]),
+          .owner         (eng_owner[e*HB_STREAM_W+:HB_STREAM_W]),
+          .free          (eng_free[e]),
+          .running       (eng_running[e]),
+          .abort_now     (eng_abort_now[e]),
+          .trunc_now     (eng_trunc_now[e]),
+          .stop_now      (eng_stop_now[e]),
+          .stop_pending  (eng_stop_pending[e]),
+          .truncating    (eng_truncating[e]),
+          .leg_left      (eng_leg_left[e*HB_LEGLEN_W+:HB_LEGLEN_W])
+      );
     end
   endgenerate
 
-  // Status, reference release and iteration counts. The late flag is
-  // registered, so it is compared against the time of the cycle in which it
-  // is read: a window committed in that cycle is late when the flag is set.
-  wire [HB_TIME_W-1:0] sched_now_next = sched_now + 1'b1;
+  // Preemption. With a window of the first two classes picked, no engine free
+  // and no offer or stop request outstanding, one running engine is asked to
+  // stop. An urgent window may stop a stream that is over its share, an
+  // eligible one only a stream more than a quantum over it.
+  reg [HB_NUM_ENGINES-1:0] stop_victim;
+  reg [HB_NUM_ENGINES-1:0] stop_pick;
+  reg [HB_LEGLEN_W-1:0] stop_left;
+  reg stop_found;
+  integer victim;
+
+  wire stop_wanted = sel_valid_s2 && (sel_class_s2 != ClassOther) && sched_cand[sel_stream_s2] &&
+      !(|eng_free) && !offer_valid && !(|eng_stop_pending) && !(|stop_pick_q);
 
   always @(*) begin
-    cnt_iter_next = {HB_NUM_STREAMS{1'b0}};
-    for (tick = 0; tick < HB_NUM_ENGINES; tick = tick + 1) begin
-      if (eng_iter_tick[tick] && eng_reserved[tick]) begin
-        cnt_iter_next[eng_owner[tick*HB_STREAM_W+:HB_STREAM_W]] = 1'b1;
+    stop_pick  = {HB_NUM_ENGINES{1'b0}};
+    stop_left  = {HB_LEGLEN_W{1'b0}};
+    stop_found = 1'b0;
+    for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
+      stop_victim[victim] = eng_running[victim] && !eng_truncating[victim] &&
+          sched_running[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]] &&
+          !sched_retire[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]] &&
+          ((sel_class_s2 == ClassUrgent) ?
+              !sched_positive[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]] :
+              sched_over_quantum[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]]);
+      if (stop_victim[victim] &&
+          (!stop_found || (eng_leg_left[victim*HB_LEGLEN_W+:HB_LEGLEN_W] < stop_left))) begin
+        stop_pick = {HB_NUM_ENGINES{1'b0}};
+        stop_pick[victim] = 1'b1;
+        stop_left = eng_leg_left[victim*HB_LEGLEN_W+:HB_LEGLEN_W];
+        stop_found = 1'b1;
       end
-    end
-    for (late = 0; late < HB_NUM_STREAMS; late = late + 1) begin
-      sched_late_next[late] = sched_has_head[late] &&
-          time_before(sched_head_deadline[late*HB_TIME_W+:HB_TIME_W], sched_now_next);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_ref_clr_q <= {HB_NUM_STREAMS{1'b0}};
-      sched_late_q    <= {HB_NUM_STREAMS{1'b0}};
-      cnt_iter_q      <= {HB_NUM_STREAMS{1'b0}};
+      stop_pick_q <= {HB_NUM_ENGINES{1'b0}};
+    end else if (stop_wanted) begin
+      stop_pick_q <= stop_pick;
     end else begin
-      sched_ref_clr_q <= sched_pop;
-      cnt_iter_q      <= cnt_iter_next;
-      sched_late_q    <= sched_late_next;
+      stop_pick_q <= {HB_NUM_ENGINES{1'b0}};
+    end
+  end
+
+  // registered pulses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_ref_clr_q <= {HB_NUM_STREAMS{1'b0}};
+      cnt_iter_q      <= {HB_NUM_STREAMS{1'b0}};
+      cnt_preempt_q   <= {HB_NUM_STREAMS{1'b0}};
+    end else begin
+      sched_ref_clr_q <= sched_ref_clr_now;
+      cnt_iter_q      <= sched_iter_tick;
+      cnt_preempt_q   <= sched_preempt_now;
     end
   end
 
@@ -544,18 +465,19 @@ module hb_sched (
   assign disp_engine = offer_engine;
   assign disp_wseq = offer_wseq;
   assign disp_erase = offer_erase;
-  // The abort is decoded from the engine state of this cycle, so it never
-  // reaches an engine that has just finished.
+  assign disp_resume = offer_resume;
+  assign trunc_valid = trunc_offer_valid;
+  assign trunc_stream = trunc_offer_stream;
+  assign trunc_wseq = trunc_offer_wseq;
+  assign trunc_erase = trunc_offer_erase;
+  assign trunc_saved = trunc_offer_saved;
+  assign eng_stop_req = eng_stop_now;
+  assign eng_trunc_req = eng_trunc_now;
   assign eng_abort_req = eng_abort_now;
   assign stream_active = sched_in_flight;
-  assign stream_late = sched_late_q;
+  assign stream_late = sched_late;
   assign sched_ref_clr = sched_ref_clr_q;
   assign cnt_iter_inc = cnt_iter_q;
-
-  // Reserved until preemption, truncation and resume are built
-  assign disp_resume = 1'b0;
-  assign eng_stop_req = {HB_NUM_ENGINES{1'b0}};
-  assign eng_trunc_req = {HB_NUM_ENGINES{1'b0}};
-  assign cnt_preempt_inc = {HB_NUM_STREAMS{1'b0}};
+  assign cnt_preempt_inc = cnt_preempt_q;
 
 endmodule

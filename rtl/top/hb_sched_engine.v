@@ -1,0 +1,123 @@
+// Scheduler view of one engine: the reservation made at dispatch, the owner
+// stream, the iterations left in the current leg and the stop, truncate and
+// abort requests sent to it. Every request is decoded from the engine state of
+// this cycle, so none reaches an engine that is not running.
+module hb_sched_engine (
+    input wire clk,
+    input wire rst_n,
+
+    // engine status
+    input wire [1:0] estate,
+    input wire       iter_tick,
+    input wire       leg_tick,
+    input wire [6:0] leglen,
+    input wire       load_abort,
+
+    // reservation at dispatch
+    input wire       reserve,
+    input wire [3:0] reserve_stream,
+
+    // owner stream status
+    input wire [15:0] stream_retire,
+    input wire [15:0] stream_late,
+
+    // stop request picked by the scheduler
+    input wire stop_issue,
+
+    output wire       reserved,
+    output wire [3:0] owner,
+    output wire       free,
+    output wire       running,
+    output wire       abort_now,
+    output wire       trunc_now,
+    output wire       stop_now,
+    output wire       stop_pending,
+    output wire       truncating,
+    output wire [6:0] leg_left
+);
+  `include "hb_defs.vh"
+
+  reg reserved_q;
+  reg started;
+  reg abort_sent;
+  reg trunc_sent;
+  reg stop_sent;
+  reg running_q;
+  reg [HB_STREAM_W-1:0] owner_q;
+  reg [HB_LEGLEN_W-1:0] leg_iter;
+
+  wire is_idle = estate == HB_ESTATE_IDLE;
+  wire is_running = estate == HB_ESTATE_RUNNING;
+  wire owner_retire = stream_retire[owner_q];
+  wire owner_late = stream_late[owner_q];
+  wire release_engine = reserved_q && ((started && is_idle) || load_abort);
+
+  assign abort_now = reserved_q && is_running && owner_retire && !abort_sent;
+  assign trunc_now = reserved_q && is_running && owner_late && !owner_retire && !trunc_sent;
+  assign stop_now  = reserved_q && is_running && stop_issue && !stop_sent;
+
+  // reservation and requests sent
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= 1'b0;
+      started    <= 1'b0;
+      abort_sent <= 1'b0;
+      trunc_sent <= 1'b0;
+      stop_sent  <= 1'b0;
+      owner_q    <= {HB_STREAM_W{1'b0}};
+    end else if (reserve) begin
+      reserved_q <= 1'b1;
+      started    <= 1'b0;
+      abort_sent <= 1'b0;
+      trunc_sent <= 1'b0;
+      stop_sent  <= 1'b0;
+      owner_q    <= reserve_stream;
+    end else if (release_engine) begin
+      reserved_q <= 1'b0;
+      started    <= 1'b0;
+      abort_sent <= 1'b0;
+      trunc_sent <= 1'b0;
+      stop_sent  <= 1'b0;
+    end else begin
+      if (reserved_q && !is_idle) begin
+        started <= 1'b1;
+      end
+      if (abort_now) begin
+        abort_sent <= 1'b1;
+      end
+      if (trunc_now) begin
+        trunc_sent <= 1'b1;
+      end
+      if (stop_now) begin
+        stop_sent <= 1'b1;
+      end
+    end
+  end
+
+  // Iterations in the current leg. The count restarts when the engine starts
+  // or resumes and at every later leg, as the relay's own leg count does.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      leg_iter  <= {HB_LEGLEN_W{1'b0}};
+    end else begin
+      running_q <= is_running;
+      if ((is_running && !running_q) || leg_tick) begin
+        leg_iter <= {HB_LEGLEN_W{1'b0}};
+      end else if (iter_tick) begin
+        leg_iter <= leg_iter + 1'b1;
+      end
+    end
+  end
+
+  assign reserved = reserved_q;
+  assign owner = owner_q;
+  assign free = !reserved_q && is_idle;
+  assign running = reserved_q && is_running;
+  // The request is answered when the engine stops (then it stays outstanding
+  // until the save releases the engine) or lapses when the window ends first.
+  assign stop_pending = stop_sent && (is_running || (estate == HB_ESTATE_STOPPED));
+  assign truncating = trunc_sent || owner_late;
+  assign leg_left = (leglen > leg_iter) ? (leglen - leg_iter) : {HB_LEGLEN_W{1'b0}};
+
+endmodule

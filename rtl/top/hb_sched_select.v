@@ -1,0 +1,104 @@
+// Dispatch selection over the sixteen stream heads, as a two-stage tournament.
+// A candidate of a higher class wins, then the smaller slack to the deadline,
+// then the lower stream. Stage 1 picks one of each group of four streams and
+// stage 2 one of the four group winners, so the pick is two cycles old.
+module hb_sched_select (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [ 15:0] cand,
+    input wire [ 31:0] cand_class,
+    input wire [415:0] cand_slack,
+
+    output wire       pick_valid,
+    output wire [3:0] pick_stream,
+    output wire [1:0] pick_class
+);
+  `include "hb_defs.vh"
+
+  localparam integer Groups = 4;
+  localparam integer GroupSize = HB_NUM_STREAMS / Groups;
+  localparam integer ClassW = 2;
+  localparam integer SlackW = 26;
+
+  // pick record: valid, class, stream, slack
+  localparam integer PickW = 1 + ClassW + HB_STREAM_W + SlackW;
+  localparam integer PickStreamLsb = SlackW;
+  localparam integer PickClassLsb = SlackW + HB_STREAM_W;
+  localparam integer PickValidBit = SlackW + HB_STREAM_W + ClassW;
+
+  // Pick a is always the lower stream, so it wins a full tie.
+  function automatic [PickW-1:0] pick_first;
+    input [PickW-1:0] pick_a;
+    input [PickW-1:0] pick_b;
+    reg [ClassW-1:0] class_a;
+    reg [ClassW-1:0] class_b;
+    reg a_wins;
+    begin
+      class_a = pick_a[PickClassLsb+:ClassW];
+      class_b = pick_b[PickClassLsb+:ClassW];
+      a_wins = pick_a[PickValidBit] && (!pick_b[PickValidBit] || (class_a > class_b) ||
+          ((class_a == class_b) && (pick_a[SlackW-1:0] <= pick_b[SlackW-1:0])));
+      pick_first = a_wins ? pick_a : pick_b;
+    end
+  endfunction
+
+  // stage 1: four groups of four streams
+  reg [HB_NUM_STREAMS*PickW-1:0] leaf;
+  reg [Groups*PickW-1:0] group_pick;
+  reg [PickW-1:0] pair_lo;
+  reg [PickW-1:0] pair_hi;
+  integer s;
+  integer g;
+
+  always @(*) begin
+    for (s = 0; s < HB_NUM_STREAMS; s = s + 1) begin
+      leaf[s*PickW+:PickW] = {
+        cand[s], cand_class[s*ClassW+:ClassW], s[HB_STREAM_W-1:0], cand_slack[s*SlackW+:SlackW]
+      };
+    end
+    for (g = 0; g < Groups; g = g + 1) begin
+      pair_lo = pick_first(leaf[(GroupSize*g)*PickW+:PickW], leaf[(GroupSize*g+1)*PickW+:PickW]);
+      pair_hi = pick_first(leaf[(GroupSize*g+2)*PickW+:PickW], leaf[(GroupSize*g+3)*PickW+:PickW]);
+      group_pick[g*PickW+:PickW] = pick_first(pair_lo, pair_hi);
+    end
+  end
+
+  reg [Groups*PickW-1:0] group_pick_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_pick_s1 <= {(Groups * PickW) {1'b0}};
+    end else begin
+      group_pick_s1 <= group_pick;
+    end
+  end
+
+  // stage 2: the four group winners
+  wire [PickW-1:0] top_lo = pick_first(group_pick_s1[0+:PickW], group_pick_s1[PickW+:PickW]);
+  wire [PickW-1:0] top_hi = pick_first(
+      group_pick_s1[2*PickW+:PickW], group_pick_s1[3*PickW+:PickW]
+  );
+  wire [PickW-1:0] final_pick = pick_first(top_lo, top_hi);
+
+  reg pick_valid_s2;
+  reg [HB_STREAM_W-1:0] pick_stream_s2;
+  reg [ClassW-1:0] pick_class_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_s2  <= 1'b0;
+      pick_stream_s2 <= {HB_STREAM_W{1'b0}};
+      pick_class_s2  <= {ClassW{1'b0}};
+    end else begin
+      pick_valid_s2  <= final_pick[PickValidBit];
+      pick_stream_s2 <= final_pick[PickStreamLsb+:HB_STREAM_W];
+      pick_class_s2  <= final_pick[PickClassLsb+:ClassW];
+    end
+  end
+
+  assign pick_valid  = pick_valid_s2;
+  assign pick_stream = pick_stream_s2;
+  assign pick_class  = pick_class_s2;
+
+endmodule

@@ -1,0 +1,378 @@
+// One stream of the scheduler: its queue of ready windows, the state of the
+// head window, the deficit and the urgency of the head. The head goes from wait
+// through load and run to commit, or through save to preempted and back to load
+// on a resume. The slack to the head deadline is registered for the current
+// cycle, so the late flag, the urgency and the selection need no wide subtract.
+module hb_sched_stream (
+    input wire clk,
+    input wire rst_n,
+
+    // time and stream configuration
+    input wire [31:0] now_next,
+    input wire        cfg_enabled,
+    input wire        cfg_enable_pulse,
+    input wire        cfg_disable_pulse,
+    input wire [ 3:0] cfg_weight,
+    input wire [ 7:0] cfg_cap,
+    input wire        halt,
+
+    // ready window from ingest
+    input wire        win_hit,
+    input wire [31:0] win_deadline,
+    input wire [15:0] win_wseq,
+    input wire [ 7:0] win_erase,
+
+    // scheduler and unit events for this stream
+    input wire       dispatch,
+    input wire [1:0] dispatch_engine,
+    input wire       dispatch_taken,
+    input wire       trunc_offer,
+    input wire [7:0] eng_state,
+    input wire [3:0] ctx_load_abort,
+    input wire       iter_tick,
+    input wire       save_done,
+    input wire       ctx_drop,
+    input wire       cmt_done,
+    input wire       replenish,
+
+    // head window
+    output wire        head_waiting,
+    output wire        head_preempted,
+    output wire        head_running,
+    output wire        in_flight,
+    output wire [31:0] head_deadline,
+    output wire [15:0] head_wseq,
+    output wire [ 7:0] head_erase,
+    output wire        head_late,
+    output wire [25:0] head_slack,
+    output wire        head_urgent,
+    output wire [ 7:0] head_done,
+
+    // queue
+    output wire retire,
+    output wire stalled,
+    output wire queue_full,
+    output wire pop,
+    output wire ref_clr,
+    output wire preempted,
+
+    // deficit
+    output wire        backlogged,
+    output wire        positive,
+    output wire        over_quantum,
+    output wire [11:0] deficit
+);
+  `include "hb_defs.vh"
+
+  localparam integer CountW = 2;
+  localparam [CountW-1:0] CountFull = 2'd3;
+  localparam integer EntryW = HB_TIME_W + HB_ROUNDS + HB_WSEQ_W;
+  localparam integer EntryWseqLsb = 0;
+  localparam integer EntryEraseLsb = HB_WSEQ_W;
+  localparam integer EntryDeadlineLsb = HB_WSEQ_W + HB_ROUNDS;
+
+  // head window state
+  localparam integer HeadW = 3;
+  localparam [HeadW-1:0] HeadWait = 3'd0;
+  localparam [HeadW-1:0] HeadLoad = 3'd1;
+  localparam [HeadW-1:0] HeadRun = 3'd2;
+  localparam [HeadW-1:0] HeadSave = 3'd3;
+  localparam [HeadW-1:0] HeadPreempt = 3'd4;
+  localparam [HeadW-1:0] HeadCommit = 3'd5;
+
+  // slack and latest start
+  localparam integer SlackW = 26;
+  localparam integer CostW = 15;
+  localparam [CostW-1:0] CostSaturated = {CostW{1'b1}};
+  localparam integer SumW = HB_DEFICIT_W + 2;
+  localparam signed [SumW-1:0] DeficitMax = 14'sd2047;
+  localparam signed [SumW-1:0] DeficitMin = -14'sd2048;
+  localparam integer QuantumW = HB_WEIGHT_CFG_W + 3;
+
+  reg [HeadW-1:0] head_state;
+  reg [CountW-1:0] count;
+  reg retire_q;
+  reg stalled_q;
+  reg [HB_ENGINE_W-1:0] engine;
+  reg [EntryW-1:0] entry0;
+  reg [EntryW-1:0] entry1;
+  reg [EntryW-1:0] entry2;
+
+  wire [HB_ESTATE_W-1:0] estate = eng_state[engine*HB_ESTATE_W+:HB_ESTATE_W];
+  wire in_wait = head_state == HeadWait;
+  wire in_load = head_state == HeadLoad;
+  wire in_run = head_state == HeadRun;
+  wire in_save = head_state == HeadSave;
+  wire in_preempt = head_state == HeadPreempt;
+  wire in_commit = head_state == HeadCommit;
+  wire has_head = count != {CountW{1'b0}};
+  wire stop_stream = cfg_disable_pulse || halt;
+
+  // retirement events
+  wire full = (count == CountFull) && !pop;
+  wire push = win_hit && cfg_enabled && !cfg_disable_pulse && !stalled_q && !full;
+  wire load_abort = in_load && ctx_load_abort[engine];
+  wire aborted = in_run && (estate == HB_ESTATE_IDLE);
+  wire committed = cmt_done && (in_run || in_commit);
+  wire dropped = ctx_drop && (in_save || in_preempt || in_commit);
+  wire saved_retired = save_done && in_save && retire_q;
+  wire drop_preempted = stop_stream && in_preempt;
+  wire [CountW-1:0] slot = count - {{(CountW - 1) {1'b0}}, pop};
+  wire [EntryW-1:0] win_entry = {win_deadline, win_erase, win_wseq};
+
+  assign pop = load_abort || aborted || committed || dropped || saved_retired;
+
+  // head window state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_state <= HeadWait;
+      engine     <= {HB_ENGINE_W{1'b0}};
+    end else if (cfg_enable_pulse || pop || drop_preempted) begin
+      head_state <= HeadWait;
+    end else begin
+      case (head_state)
+        HeadWait, HeadPreempt: begin
+          if (dispatch) begin
+            head_state <= HeadLoad;
+            engine     <= dispatch_engine;
+          end else if (trunc_offer) begin
+            head_state <= HeadCommit;
+          end
+        end
+        HeadLoad, HeadRun: begin
+          if (estate == HB_ESTATE_DONE) begin
+            head_state <= HeadCommit;
+          end else if (estate == HB_ESTATE_STOPPED) begin
+            head_state <= HeadSave;
+          end else if (estate == HB_ESTATE_RUNNING) begin
+            head_state <= HeadRun;
+          end
+        end
+        HeadSave: begin
+          if (save_done) begin
+            head_state <= HeadPreempt;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Disable drops the waiting windows and a preempted one at once, and marks a
+  // window still held by an engine, the context manager or the commit unit for
+  // retirement. A halt does the same and also stalls the stream, because its
+  // later windows would start from a carry that was never written.
+  reg [CountW-1:0] count_next;
+
+  always @(*) begin
+    if (cfg_enable_pulse || load_abort) begin
+      count_next = {CountW{1'b0}};
+    end else if (stop_stream) begin
+      if ((in_load || in_run || in_save || in_commit) && !pop) begin
+        count_next = {{(CountW - 1) {1'b0}}, 1'b1};
+      end else begin
+        count_next = {CountW{1'b0}};
+      end
+    end else begin
+      count_next = slot + {{(CountW - 1) {1'b0}}, push};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count     <= {CountW{1'b0}};
+      retire_q  <= 1'b0;
+      stalled_q <= 1'b0;
+    end else begin
+      count <= count_next;
+      if (cfg_enable_pulse) begin
+        retire_q  <= 1'b0;
+        stalled_q <= 1'b0;
+      end else if (load_abort) begin
+        retire_q  <= 1'b0;
+        stalled_q <= 1'b1;
+      end else if (stop_stream) begin
+        retire_q <= (in_load || in_run || in_save || in_commit) && !pop;
+        if (halt) begin
+          stalled_q <= 1'b1;
+        end
+      end else if (pop) begin
+        retire_q <= 1'b0;
+      end
+    end
+  end
+
+  // queue entries
+  reg [EntryW-1:0] entry0_next;
+
+  always @(*) begin
+    if (push && (slot == 2'd0)) begin
+      entry0_next = win_entry;
+    end else if (pop) begin
+      entry0_next = entry1;
+    end else begin
+      entry0_next = entry0;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry0 <= entry0_next;
+    if (pop) begin
+      entry1 <= entry2;
+    end
+    if (push && (slot == 2'd1)) begin
+      entry1 <= win_entry;
+    end
+    if (push && (slot == 2'd2)) begin
+      entry2 <= win_entry;
+    end
+  end
+
+  // Slack of the head deadline for the next cycle. A deadline lies at most
+  // 4 x (2^24 - 1) cycles ahead, so a slack that is not negative fits in 26
+  // bits, and the sign of the 32-bit difference tells a passed deadline.
+  wire [HB_TIME_W-1:0] slack_full = entry0_next[EntryDeadlineLsb+:HB_TIME_W] - now_next;
+  wire slack_negative = slack_full[HB_TIME_W-1];
+  wire [CostW-1:0] slack_short = (slack_full[HB_TIME_W-1:CostW] != {(HB_TIME_W - CostW) {1'b0}}) ?
+      CostSaturated : slack_full[CostW-1:0];
+
+  reg late_q;
+  reg [SlackW-1:0] slack_q;
+  reg urgent_q;
+  reg [CostW-1:0] cost_q;
+
+  // done iterations, cap and weight of the dispatched window
+  reg [HB_ITER_W-1:0] done_q;
+  reg [HB_ITER_W-1:0] cap_q;
+  reg [HB_WEIGHT_CFG_W-1:0] weight_q;
+  reg weight_sampled;
+  reg fresh;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q         <= {HB_ITER_W{1'b0}};
+      cap_q          <= {HB_ITER_W{1'b0}};
+      weight_q       <= {HB_WEIGHT_CFG_W{1'b0}};
+      weight_sampled <= 1'b0;
+      fresh          <= 1'b0;
+    end else begin
+      if (dispatch && in_wait) begin
+        done_q <= {HB_ITER_W{1'b0}};
+      end else if (iter_tick) begin
+        done_q <= done_q + 1'b1;
+      end
+      if (dispatch) begin
+        fresh <= in_wait;
+      end
+      if (dispatch_taken && fresh) begin
+        cap_q <= cfg_cap;
+      end
+      if (cfg_enable_pulse) begin
+        weight_sampled <= 1'b0;
+      end else if (dispatch_taken) begin
+        weight_q       <= cfg_weight;
+        weight_sampled <= 1'b1;
+      end
+    end
+  end
+
+  // deficit
+  reg signed [HB_DEFICIT_W-1:0] deficit_q;
+  reg signed [SumW-1:0] deficit_sum;
+  reg signed [HB_DEFICIT_W-1:0] deficit_next;
+
+  wire [HB_WEIGHT_CFG_W-1:0] weight = weight_sampled ? weight_q : cfg_weight;
+  wire [QuantumW-1:0] quantum = weight * HB_SCHED_QUANTUM[QuantumW-1:0];
+  wire backlogged_now = !retire_q && ((count > 2'd1) || ((count == 2'd1) && !in_commit));
+
+  always @(*) begin
+    deficit_sum = {{(SumW - HB_DEFICIT_W) {deficit_q[HB_DEFICIT_W-1]}}, deficit_q};
+    if (replenish && backlogged_now) begin
+      deficit_sum = deficit_sum + $signed({{(SumW - QuantumW) {1'b0}}, quantum});
+    end
+    if (iter_tick) begin
+      deficit_sum = deficit_sum - 14'sd1;
+    end
+    if (!backlogged_now && (deficit_sum > 14'sd0)) begin
+      deficit_next = {HB_DEFICIT_W{1'b0}};
+    end else if (deficit_sum > DeficitMax) begin
+      deficit_next = DeficitMax[HB_DEFICIT_W-1:0];
+    end else if (deficit_sum < DeficitMin) begin
+      deficit_next = DeficitMin[HB_DEFICIT_W-1:0];
+    end else begin
+      deficit_next = deficit_sum[HB_DEFICIT_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit_q <= {HB_DEFICIT_W{1'b0}};
+    end else begin
+      deficit_q <= deficit_next;
+    end
+  end
+
+  wire deficit_positive = !deficit_q[HB_DEFICIT_W-1] && (deficit_q != {HB_DEFICIT_W{1'b0}});
+
+  // Latest start, as slack <= 72 N + 42 (N / 8 + 1) + fixed cost with
+  // N = min(cap - done, D). N is registered and the cost after it, so a change
+  // of N shows in the urgency two cycles later, and a stream that has just
+  // become eligible is not urgent before its cost has passed both stages. The
+  // compare itself uses the slack of the cycle it is registered for, so a
+  // window with a steady N is urgent from exactly the cycle in which the time
+  // reaches its latest start.
+  reg [HB_ITER_W-1:0] need_q;
+  reg need_valid_q;
+  reg cost_valid_q;
+
+  wire eligible_head = deficit_positive && backlogged_now && ((in_wait && has_head) || in_preempt);
+  wire [HB_ITER_W-1:0] remaining = in_preempt ? (cap_q - done_q) : cfg_cap;
+  wire deficit_above = (deficit_q[HB_DEFICIT_W-1:HB_ITER_W] != {(HB_DEFICIT_W - HB_ITER_W) {1'b0}}) ||
+      (deficit_q[HB_ITER_W-1:0] >= remaining);
+  wire [HB_ITER_W-1:0] need = deficit_above ? remaining : deficit_q[HB_ITER_W-1:0];
+  wire [HB_ITER_W-3-1:0] legs = need_q[HB_ITER_W-1:3] + 1'b1;
+  wire [CostW-1:0] cost = {1'b0, need_q, 6'd0} + {4'd0, need_q, 3'd0} + {5'd0, legs, 5'd0} +
+      {7'd0, legs, 3'd0} + {9'd0, legs, 1'b0} + HB_SCHED_FIXED_COST[CostW-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= 1'b0;
+      slack_q <= {SlackW{1'b0}};
+      urgent_q <= 1'b0;
+      need_q <= {HB_ITER_W{1'b0}};
+      cost_q <= {CostW{1'b0}};
+      need_valid_q <= 1'b0;
+      cost_valid_q <= 1'b0;
+    end else begin
+      late_q <= (count_next != {CountW{1'b0}}) && slack_negative;
+      slack_q <= slack_full[SlackW-1:0];
+      urgent_q <= cost_valid_q && !slack_negative && (slack_short <= cost_q);
+      need_q <= need;
+      cost_q <= cost;
+      need_valid_q <= eligible_head;
+      cost_valid_q <= need_valid_q && eligible_head;
+    end
+  end
+
+  assign head_waiting = in_wait && has_head;
+  assign head_preempted = in_preempt;
+  assign head_running = in_run;
+  assign in_flight = !in_wait;
+  assign head_deadline = entry0[EntryDeadlineLsb+:HB_TIME_W];
+  assign head_wseq = entry0[EntryWseqLsb+:HB_WSEQ_W];
+  assign head_erase = entry0[EntryEraseLsb+:HB_ROUNDS];
+  assign head_late = late_q;
+  assign head_slack = slack_q;
+  assign head_urgent = urgent_q && eligible_head;
+  assign head_done = done_q;
+  assign retire = retire_q;
+  assign stalled = stalled_q;
+  assign queue_full = full;
+  assign ref_clr = pop || drop_preempted;
+  assign preempted = save_done && in_save;
+  assign backlogged = backlogged_now;
+  assign positive = deficit_positive;
+  assign over_quantum = deficit_q < -$signed(HB_SCHED_QUANTUM[HB_DEFICIT_W-1:0]);
+  assign deficit = deficit_q;
+
+endmodule
