@@ -116,7 +116,9 @@ module hb_sched_stream (
   wire committed = cmt_done && (in_run || in_commit);
   wire dropped = ctx_drop && (in_save || in_preempt || in_commit);
   wire saved_retired = save_done && in_save && retire_q;
-  wire drop_preempted = stop_stream && in_preempt;
+  // A save that ends in the cycle of a disable leaves a preempted head marked
+  // for retirement, which is dropped in the next cycle.
+  wire drop_preempted = (stop_stream || retire_q) && in_preempt;
   wire [CountW-1:0] slot = count - {{(CountW - 1) {1'b0}}, pop};
   wire [EntryW-1:0] win_entry = {win_deadline, win_erase, win_wseq};
 
@@ -173,6 +175,8 @@ module hb_sched_stream (
       end else begin
         count_next = {CountW{1'b0}};
       end
+    end else if (drop_preempted) begin
+      count_next = {CountW{1'b0}};
     end else begin
       count_next = slot + {{(CountW - 1) {1'b0}}, push};
     end
@@ -196,7 +200,7 @@ module hb_sched_stream (
         if (halt) begin
           stalled_q <= 1'b1;
         end
-      end else if (pop) begin
+      end else if (pop || drop_preempted) begin
         retire_q <= 1'b0;
       end
     end
