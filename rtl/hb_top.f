@@ -22,7 +22,11 @@ rtl/ctab/hb_ctab.v
 rtl/ctab/hb_ctab_check.v
 rtl/ctab/hb_prior_conv.v
 rtl/top/hb_cmt.v
+rtl/top/hb_cmt_arb.v
+rtl/top/hb_cmt_ctxl.v
 rtl/top/hb_cmt_frame.v
+rtl/top/hb_cmt_lane.v
+rtl/top/hb_cmt_out.v
 rtl/top/hb_csr.v
 rtl/top/hb_csr_axil.v
 rtl/top/hb_csr_counters.v

@@ -3,29 +3,48 @@ module hb_cmt_chk (
     input logic         clk,
     input logic         rst_n,
     input logic [  7:0] eng_state,
-    input logic [  3:0] eng_rd_valid,
-    input logic [  3:0] eng_release,
+    input logic [  3:0] cmt_rd_valid,
+    input logic [  3:0] eng_rd_data_valid,
+    input logic [  3:0] cmt_eng_release,
+    input logic         ctxc_valid,
+    input logic         ctxc_ready,
+    input logic [  3:0] ctxc_stream,
+    input logic [  7:0] ctxc_epoch,
+    input logic [ 15:0] ctxc_wseq,
+    input logic         ctxc_word_valid,
     input logic [ 15:0] cfg_enabled,
     input logic [127:0] cfg_epoch,
     input logic [ 31:0] cfg_class,
     input logic [ 31:0] ctab_active_m,
     input logic [ 35:0] ctab_active_n,
+    input logic         release_valid,
+    input logic [  3:0] release_stream,
+    input logic [  7:0] release_epoch,
+    input logic         cmt_done_valid,
+    input logic [ 15:0] cmt_err_detail,
     input logic         m_axis_tvalid,
     input logic         m_axis_tready,
     input logic [ 63:0] m_axis_tdata,
     input logic         m_axis_tlast,
     input logic [  3:0] m_axis_tdest,
+    input logic [  4:0] lane_req,
+    input logic [  4:0] lane_done,
+    input logic [  4:0] lane_slot_free,
+    input logic [  4:0] lane_wr_valid,
+    input logic         hdr_wr_valid,
+    input logic [  2:0] hdr_wr_lane,
+    input logic         order_push,
+    input logic         order_full,
     input logic         out_push,
     input logic         out_pop,
     input logic         out_full,
-    input logic         out_empty,
-    input logic         commit,
-    input logic [  3:0] cmt_win_stream,
-    input logic [  7:0] cmt_win_epoch,
-    input logic [ 15:0] cmt_win_wseq
+    input logic         out_empty
 );
 
   localparam logic [1:0] ESTATE_DONE = 2'd2;
+  localparam int EACC_RD_LAT = 3;
+  localparam int HANDOVER_MAX = 64;
+  localparam int PACKED_WORDS = 36;
 
   // Flops see no reset edge at power-up when the reset starts low, so they
   // clear on its first clock edge, and the reset checks start from the second.
@@ -50,28 +69,123 @@ module hb_cmt_chk (
       m_axis_tdest
   ));
 
-  // prefetch FIFO
+  // commit order queue and prefetch FIFO
+  a_order_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(order_push && order_full));
+
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(out_push && out_full));
 
   a_fifo_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(out_pop && out_empty));
 
-  // engine access only while the engine is done
+  // one window leaves per cycle, and only a lane that asked
+  a_done_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_done));
+
+  a_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_done & ~lane_req) == 5'd0);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_done_valid == (lane_done != 5'd0));
+
+  // a lane writing its bank never meets the header write there
+  for (genvar l = 0; l < 5; l++) begin : g_bank
+    a_bank_one_writer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(lane_wr_valid[l] && hdr_wr_valid && (hdr_wr_lane == l)));
+  end
+
+  // engine access only while the engine is done, and the data comes back
   for (genvar e = 0; e < 4; e++) begin : g_engine
     a_read_done_engine :
     assert property (@(posedge clk) disable iff (!rst_n)
-        eng_rd_valid[e] |-> eng_state[e*2+:2] == ESTATE_DONE);
+        cmt_rd_valid[e] |-> eng_state[e*2+:2] == ESTATE_DONE);
+
+    a_read_returns :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmt_rd_valid[e] |-> ##EACC_RD_LAT eng_rd_data_valid[e]);
 
     a_release_done_engine :
     assert property (@(posedge clk) disable iff (!rst_n)
-        eng_release[e] |-> eng_state[e*2+:2] == ESTATE_DONE);
+        cmt_eng_release[e] |-> eng_state[e*2+:2] == ESTATE_DONE);
   end
+
+  // Hand-over bound: while the lane's bank has a free slot when its engine
+  // reports done, the window leaves within 64 cycles.
+  logic [1:0] state_before[4];
+  logic       waiting     [4];
+  logic       slot_at_done[4];
+  logic [7:0] wait_cycles [4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 4; e++) begin
+        state_before[e] <= 2'd0;
+        waiting[e]      <= 1'b0;
+        slot_at_done[e] <= 1'b0;
+        wait_cycles[e]  <= 8'd0;
+      end
+    end else begin
+      for (int e = 0; e < 4; e++) begin
+        state_before[e] <= eng_state[e*2+:2];
+        if (lane_done[e]) begin
+          waiting[e] <= 1'b0;
+        end else if (!waiting[e] && (eng_state[e*2+:2] == ESTATE_DONE) &&
+                     (state_before[e] != ESTATE_DONE)) begin
+          waiting[e]      <= 1'b1;
+          slot_at_done[e] <= lane_slot_free[e];
+          wait_cycles[e]  <= 8'd1;
+        end else if (waiting[e] && (wait_cycles[e] != 8'hFF)) begin
+          wait_cycles[e] <= wait_cycles[e] + 8'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 4; e++) begin : g_handover
+    a_handover_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting[e] && slot_at_done[e] |-> wait_cycles[e] <= 8'(HANDOVER_MAX));
+  end
+
+  // context manager hand-over: valid held, a free slot behind every ready,
+  // and exactly 36 words after each transfer
+  a_ctxc_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxc_valid && !ctxc_ready |=> ctxc_valid);
+
+  a_ctxc_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxc_valid && !ctxc_ready |=> $stable(
+      ctxc_stream
+  ) && $stable(
+      ctxc_epoch
+  ) && $stable(
+      ctxc_wseq
+  ));
+
+  a_ctxc_ready_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxc_ready |-> lane_slot_free[4]);
+
+  logic [5:0] ctxc_words_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctxc_words_due <= 6'd0;
+    else if (ctxc_valid && ctxc_ready) ctxc_words_due <= 6'(PACKED_WORDS);
+    else if (ctxc_word_valid && (ctxc_words_due != 6'd0)) ctxc_words_due <= ctxc_words_due - 6'd1;
+  end
+
+  a_ctxc_word_due :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxc_word_valid |-> ctxc_words_due != 6'd0);
+
+  a_ctxc_words_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctxc_valid && ctxc_ready |-> ctxc_words_due == 6'd0);
 
   // a commit is for an enabled stream in the window's own epoch
   a_commit_stream_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit |-> cfg_enabled[cmt_win_stream] && (cfg_epoch[cmt_win_stream*8+:8] == cmt_win_epoch));
+      release_valid |-> cfg_enabled[release_stream] &&
+      (cfg_epoch[release_stream*8+:8] == release_epoch));
 
   // commits of one stream and epoch in window order
   logic        seen             [16];
@@ -80,9 +194,9 @@ module hb_cmt_chk (
   logic [15:0] wseq_step;
   logic        commit_order_bad;
 
-  assign wseq_step = cmt_win_wseq - seen_wseq[cmt_win_stream];
-  assign commit_order_bad = commit && seen[cmt_win_stream] && (seen_epoch[cmt_win_stream] == cmt_win_epoch) &&
-      ((wseq_step == 16'd0) || wseq_step[15]);
+  assign wseq_step = cmt_err_detail - seen_wseq[release_stream];
+  assign commit_order_bad = release_valid && seen[release_stream] &&
+      (seen_epoch[release_stream] == release_epoch) && ((wseq_step == 16'd0) || wseq_step[15]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,18 +205,21 @@ module hb_cmt_chk (
         seen_epoch[s] <= 8'd0;
         seen_wseq[s]  <= 16'd0;
       end
-    end else if (commit) begin
-      seen[cmt_win_stream]       <= 1'b1;
-      seen_epoch[cmt_win_stream] <= cmt_win_epoch;
-      seen_wseq[cmt_win_stream]  <= cmt_win_wseq;
+    end else if (release_valid) begin
+      seen[release_stream]       <= 1'b1;
+      seen_epoch[release_stream] <= release_epoch;
+      seen_wseq[release_stream]  <= cmt_err_detail;
     end
   end
 
   a_commit_order :
   assert property (@(posedge clk) disable iff (!rst_n) !commit_order_bad);
 
-  // frames leave in commit order with the beat count of their class
-  localparam int QUEUE_DEPTH = 8;
+  // Frames leave in commit order with the beat count of their class. Up to
+  // 20 frames wait in the slots, two in the expansion buffers and the tail
+  // of one more in the prefetch FIFO.
+  localparam int QUEUE_DEPTH = 32;
+  localparam int FRAMES_MAX = 23;
 
   function automatic logic [5:0] frame_beats(input logic [8:0] n, input logic [7:0] m);
     logic [3:0] data_beats;
@@ -114,22 +231,22 @@ module hb_cmt_chk (
 
   logic [ 1:0] commit_class;
   logic [25:0] frame_queue    [QUEUE_DEPTH];
-  logic [ 2:0] queue_head;
-  logic [ 2:0] queue_tail;
-  logic [ 3:0] queue_level;
+  logic [ 4:0] queue_head;
+  logic [ 4:0] queue_tail;
+  logic [ 5:0] queue_level;
   logic [ 5:0] beat_index;
   logic [25:0] frame_expected;
   logic        frame_bad;
   logic        beat_fire;
 
-  assign commit_class = cfg_class[cmt_win_stream*2+:2];
+  assign commit_class = cfg_class[release_stream*2+:2];
   assign beat_fire = m_axis_tvalid && m_axis_tready;
   assign frame_expected = frame_queue[queue_head];
 
   always_comb begin
     frame_bad = 1'b0;
     if (beat_fire) begin
-      if (queue_level == 4'd0) frame_bad = 1'b1;
+      if (queue_level == 6'd0) frame_bad = 1'b1;
       else if (m_axis_tdest != frame_expected[25:22]) frame_bad = 1'b1;
       else if (m_axis_tlast != (beat_index == frame_expected[5:0] - 6'd1)) frame_bad = 1'b1;
       else if ((beat_index == 6'd0) && ((m_axis_tdata[3:0] != frame_expected[25:22]) ||
@@ -140,24 +257,24 @@ module hb_cmt_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_head  <= 3'd0;
-      queue_tail  <= 3'd0;
-      queue_level <= 4'd0;
+      queue_head  <= 5'd0;
+      queue_tail  <= 5'd0;
+      queue_level <= 6'd0;
       beat_index  <= 6'd0;
     end else begin
-      if (commit) begin
+      if (release_valid) begin
         frame_queue[queue_tail] <= {
-          cmt_win_stream,
-          cmt_win_wseq,
+          release_stream,
+          cmt_err_detail,
           frame_beats(ctab_active_n[commit_class*9+:9], ctab_active_m[commit_class*8+:8])
         };
-        queue_tail <= queue_tail + 3'd1;
+        queue_tail <= queue_tail + 5'd1;
       end
       if (beat_fire) begin
         beat_index <= m_axis_tlast ? 6'd0 : beat_index + 6'd1;
-        if (m_axis_tlast) queue_head <= queue_head + 3'd1;
+        if (m_axis_tlast) queue_head <= queue_head + 5'd1;
       end
-      queue_level <= queue_level + 4'(commit) - 4'(beat_fire && m_axis_tlast);
+      queue_level <= queue_level + 6'(release_valid) - 6'(beat_fire && m_axis_tlast);
     end
   end
 
@@ -165,7 +282,7 @@ module hb_cmt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !frame_bad);
 
   a_frame_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_level <= 4'd5);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_level <= 6'(FRAMES_MAX));
 
 endmodule
 

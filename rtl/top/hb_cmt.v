@@ -1,11 +1,8 @@
-// Window commit. The lowest finished engine is either retired without a frame
-// (integrity error, disabled stream, old epoch) or, once an output buffer slot
-// is free, read out into the frame buffer and written into the slot as a frame.
-// The header is written last, in the cycle that commits the window together
-// with its carry and ring rounds, and the stream is checked again there so that
-// a disable during the readout still retires the window. A separate reader
-// streams committed slots in order through a small prefetch FIFO onto m_axis,
-// and has priority on the buffer SRAM so that a frame never stalls mid-way.
+// Window commit. Each engine has its own lane and the context manager a fifth,
+// and every lane writes its windows into four frame slots of its own buffer
+// bank, so engines are read out in parallel. The commit effects of a window
+// happen in one commit cycle picked round robin between the lanes, and an
+// output reader sends the frames in commit order.
 module hb_cmt (
     input wire clk,
     input wire rst_n,
@@ -73,427 +70,270 @@ module hb_cmt (
 );
   `include "hb_defs.vh"
 
-  localparam integer WIN_W = 64;
-  localparam integer BEAT_W = 6;
   localparam integer SLOT_W = 2;
-  localparam integer SLOTS = 4;
-  localparam integer LEVEL_W = 3;
-  localparam integer WORDS_W = 7;
-  localparam [WORDS_W-1:0] DEC_WORDS = 7'd72;
-  localparam integer OUT_W = HB_WORD_W + HB_STREAM_W + 1;
-  localparam integer OUT_DEPTH = 4;
-  localparam integer OUT_ADDR_W = 2;
+  localparam integer BANK_WORDS = 256;
+  localparam integer BANK_ADDR_W = 8;
+  localparam integer CTX_LANE = HB_NUM_ENGINES;
 
-  localparam integer STATE_W = 3;
-  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_W-1:0] ST_CHECK = 3'd1;
-  localparam [STATE_W-1:0] ST_DISCARD = 3'd2;
-  localparam [STATE_W-1:0] ST_READ = 3'd3;
-  localparam [STATE_W-1:0] ST_WRITE = 3'd4;
-  localparam [STATE_W-1:0] ST_FINISH = 3'd5;
-
-  reg [STATE_W-1:0] cmt_state;
-  reg [HB_ENGINE_W-1:0] cmt_eng;
-  reg [HB_NUM_ENGINES-1:0] cmt_hold;
-  reg [HB_STREAM_W-1:0] cmt_win_stream;
-  reg [HB_EPOCH_W-1:0] cmt_win_epoch;
-  reg [HB_WSEQ_W-1:0] cmt_win_wseq;
-  reg [HB_ROUNDS-1:0] cmt_win_erase;
-  reg [HB_RESULT_W-1:0] cmt_result;
-  reg [HB_QUBIT_W-1:0] cmt_n;
-  reg [HB_CHECK_W-1:0] cmt_m;
-  reg [3:0] cmt_data_beats;
-  reg [2:0] cmt_meas_beats;
-  reg [BEAT_W-1:0] cmt_last_beat;
-  reg cmt_disc_ref_clr;
-  reg cmt_disc_err;
-  reg [HB_ERR_CODE_W-1:0] cmt_disc_code;
-
-  wire    [HB_NUM_STREAMS-1:0] win_stream_bit = {{(HB_NUM_STREAMS - 1) {1'b0}}, 1'b1} << cmt_win_stream;
-  wire [HB_NUM_ENGINES-1:0] cmt_eng_bit = {{(HB_NUM_ENGINES - 1) {1'b0}}, 1'b1} << cmt_eng;
-
-  // Lowest finished engine. The engine released in the previous cycle is
-  // skipped once in case its state still reads DONE.
-  reg pick_valid;
-  reg [HB_ENGINE_W-1:0] pick_eng;
-  integer e;
-
-  always @(*) begin
-    pick_valid = 1'b0;
-    pick_eng   = {HB_ENGINE_W{1'b0}};
-    for (e = HB_NUM_ENGINES - 1; e >= 0; e = e - 1) begin
-      if ((eng_state[e*HB_ESTATE_W+:HB_ESTATE_W] == HB_ESTATE_DONE) && !cmt_hold[e]) begin
-        pick_valid = 1'b1;
-        pick_eng   = e[HB_ENGINE_W-1:0];
-      end
-    end
-  end
-
-  // retire or commit
-  wire stream_enabled = cfg_enabled[cmt_win_stream];
-  wire epoch_ok = (cfg_epoch[cmt_win_stream*HB_EPOCH_W+:HB_EPOCH_W] == cmt_win_epoch);
-  wire integrity = cmt_result[HB_RES_INTEGRITY_BIT];
-  wire stream_ok = stream_enabled && epoch_ok;
-  wire discard = integrity || !stream_ok;
-  wire late = stream_late[cmt_win_stream];
-  wire [HB_CLASS_W-1:0] win_class = cfg_class[cmt_win_stream*HB_CLASS_W+:HB_CLASS_W];
-  wire [HB_QUBIT_W-1:0] class_n = ctab_active_n[win_class*HB_QUBIT_W+:HB_QUBIT_W];
-  wire [HB_CHECK_W-1:0] class_m = ctab_active_m[win_class*HB_CHECK_W+:HB_CHECK_W];
-  wire [3:0] class_data_beats = {1'b0, class_n[8:6]} + {3'd0, (class_n[5:0] != 6'd0)};
-  wire [2:0] class_meas_beats = {1'b0, class_m[7:6]} + {2'd0, (class_m[5:0] != 6'd0)};
-  wire [3:0] class_round_beats = class_data_beats + {1'b0, class_meas_beats};
-
-  // output buffer slots
-  reg [LEVEL_W-1:0] cmt_slots_used;
-  reg [LEVEL_W-1:0] cmt_slots_ready;
-  reg [SLOT_W-1:0] cmt_wr_slot;
-  reg [SLOT_W-1:0] cmt_rd_slot;
-  wire slot_free = (cmt_slots_used != SLOTS[LEVEL_W-1:0]);
-
-  // decision word reads and capture
-  reg [WORDS_W-1:0] cmt_issue_count;
-  reg [WORDS_W-1:0] cmt_arrive_count;
-  reg cmt_cap_valid_s1;
-  reg [WORDS_W-1:0] cmt_cap_index_s1;
-  reg [HB_WORD_W-1:0] cmt_cap_data_s1;
-
-  wire issue = (cmt_state == ST_READ) && (cmt_issue_count != DEC_WORDS);
-  wire arrive = (cmt_state == ST_READ) && eng_rd_data_valid[cmt_eng];
-  wire captured_all = cmt_cap_valid_s1 && (cmt_cap_index_s1 == DEC_WORDS - 1'b1);
-
-  // frame beat sequencer, header last
-  reg [BEAT_W-1:0] cmt_wbeat;
-  reg [1:0] cmt_wround;
-  reg cmt_wmeas;
-  reg [2:0] cmt_wword;
-
-  wire rd_issue;
-  wire wr_beat = (cmt_state == ST_WRITE) && !rd_issue;
-  wire finishing = (cmt_state == ST_FINISH);
-  wire commit = finishing && stream_ok && !rd_issue;
-  wire drop = finishing && !stream_ok;
-  wire                   word_end = cmt_wmeas ? (cmt_wword + 1'b1 == cmt_meas_beats) :
-      ({1'b0, cmt_wword} + 1'b1 == cmt_data_beats);
-  wire beats_end = (cmt_wbeat == cmt_last_beat);
-
-  // FSM
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmt_state        <= ST_IDLE;
-      cmt_eng          <= {HB_ENGINE_W{1'b0}};
-      cmt_hold         <= {HB_NUM_ENGINES{1'b0}};
-      cmt_win_stream   <= {HB_STREAM_W{1'b0}};
-      cmt_win_epoch    <= {HB_EPOCH_W{1'b0}};
-      cmt_win_wseq     <= {HB_WSEQ_W{1'b0}};
-      cmt_win_erase    <= {HB_ROUNDS{1'b0}};
-      cmt_result       <= {HB_RESULT_W{1'b0}};
-      cmt_n            <= {HB_QUBIT_W{1'b0}};
-      cmt_m            <= {HB_CHECK_W{1'b0}};
-      cmt_data_beats   <= 4'd0;
-      cmt_meas_beats   <= 3'd0;
-      cmt_last_beat    <= {BEAT_W{1'b0}};
-      cmt_disc_ref_clr <= 1'b0;
-      cmt_disc_err     <= 1'b0;
-      cmt_disc_code    <= {HB_ERR_CODE_W{1'b0}};
-      cmt_issue_count  <= {WORDS_W{1'b0}};
-      cmt_arrive_count <= {WORDS_W{1'b0}};
-      cmt_wbeat        <= {BEAT_W{1'b0}};
-      cmt_wround       <= 2'd0;
-      cmt_wmeas        <= 1'b0;
-      cmt_wword        <= 3'd0;
-    end else begin
-      cmt_hold <= {HB_NUM_ENGINES{1'b0}};
-      case (cmt_state)
-        ST_IDLE: begin
-          if (pick_valid) begin
-            cmt_eng    <= pick_eng;
-            cmt_win_stream <= eng_win[pick_eng*WIN_W+HB_WIN0_STREAM_LSB+:HB_STREAM_W];
-            cmt_win_epoch  <= eng_win[pick_eng*WIN_W+HB_WIN0_EPOCH_LSB+:HB_EPOCH_W];
-            cmt_win_wseq   <= eng_win[pick_eng*WIN_W+HB_WIN0_WSEQ_LSB+:HB_WSEQ_W];
-            cmt_win_erase  <= eng_win[pick_eng*WIN_W+HB_WIN0_ERASE_LSB+:HB_ROUNDS];
-            cmt_result <= eng_result[pick_eng*HB_RESULT_W+:HB_RESULT_W];
-            cmt_state  <= ST_CHECK;
-          end
-        end
-
-        // waits here for a slot, and a disable while waiting retires it
-        ST_CHECK: begin
-          if (discard) begin
-            cmt_disc_ref_clr <= epoch_ok;
-            cmt_disc_err     <= stream_enabled;
-            cmt_disc_code    <= epoch_ok ? HB_ERR_INTEGRITY : HB_ERR_TAG_MISMATCH;
-            cmt_state        <= ST_DISCARD;
-          end else if (slot_free) begin
-            cmt_n            <= class_n;
-            cmt_m            <= class_m;
-            cmt_data_beats   <= class_data_beats;
-            cmt_meas_beats   <= class_meas_beats;
-            cmt_last_beat    <= {class_round_beats, 2'b00};
-            cmt_issue_count  <= {WORDS_W{1'b0}};
-            cmt_arrive_count <= {WORDS_W{1'b0}};
-            cmt_state        <= ST_READ;
-          end
-        end
-
-        ST_DISCARD: begin
-          cmt_hold  <= cmt_eng_bit;
-          cmt_state <= ST_IDLE;
-        end
-
-        ST_READ: begin
-          if (issue) begin
-            cmt_issue_count <= cmt_issue_count + 1'b1;
-          end
-          if (arrive) begin
-            cmt_arrive_count <= cmt_arrive_count + 1'b1;
-          end
-          if (captured_all) begin
-            cmt_wround <= 2'd0;
-            cmt_wmeas  <= (cmt_data_beats == 4'd0);
-            cmt_wword  <= 3'd0;
-            if (cmt_last_beat == {BEAT_W{1'b0}}) begin
-              cmt_wbeat <= {BEAT_W{1'b0}};
-              cmt_state <= ST_FINISH;
-            end else begin
-              cmt_wbeat <= {{(BEAT_W - 1) {1'b0}}, 1'b1};
-              cmt_state <= ST_WRITE;
-            end
-          end
-        end
-
-        ST_WRITE: begin
-          if (wr_beat) begin
-            cmt_wbeat <= beats_end ? {BEAT_W{1'b0}} : cmt_wbeat + 1'b1;
-            if (beats_end) begin
-              cmt_state <= ST_FINISH;
-            end
-            if (word_end) begin
-              cmt_wword <= 3'd0;
-              if (cmt_wmeas || (cmt_meas_beats == 3'd0)) begin
-                cmt_wround <= cmt_wround + 1'b1;
-                cmt_wmeas  <= (cmt_data_beats == 4'd0);
-              end else begin
-                cmt_wmeas <= 1'b1;
-              end
-            end else begin
-              cmt_wword <= cmt_wword + 1'b1;
-            end
-          end
-        end
-
-        // When the stream was disabled or enabled again since the check, the
-        // slot is freed and the window leaves by the discard path.
-        ST_FINISH: begin
-          if (drop) begin
-            cmt_disc_ref_clr <= epoch_ok;
-            cmt_disc_err     <= stream_enabled;
-            cmt_disc_code    <= HB_ERR_TAG_MISMATCH;
-            cmt_state        <= ST_DISCARD;
-          end else if (commit) begin
-            cmt_hold  <= cmt_eng_bit;
-            cmt_state <= ST_IDLE;
-          end
-        end
-
-        default: cmt_state <= ST_IDLE;
-      endcase
-    end
-  end
-
-  // capture the returned words one cycle before the frame buffer
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmt_cap_valid_s1 <= 1'b0;
-      cmt_cap_index_s1 <= {WORDS_W{1'b0}};
-    end else begin
-      cmt_cap_valid_s1 <= arrive;
-      cmt_cap_index_s1 <= cmt_arrive_count;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (arrive) begin
-      cmt_cap_data_s1 <= eng_rd_data[cmt_eng*HB_WORD_W+:HB_WORD_W];
-    end
-  end
-
-  assign eng_rd_valid = issue ? cmt_eng_bit : {HB_NUM_ENGINES{1'b0}};
-  assign eng_rd_addr  = HB_EA_COMMIT + {{(HB_EACC_ADDR_W - WORDS_W) {1'b0}}, cmt_issue_count};
-
-  // frame buffer
-  wire [HB_WORD_W-1:0] beat_data;
-  wire [HB_MAX_CHECKS-1:0] carry;
-
-  hb_cmt_frame u_frame (
-      .clk             (clk),
-      .cmt_cap_valid_s1(cmt_cap_valid_s1),
-      .cmt_cap_index_s1(cmt_cap_index_s1),
-      .cmt_cap_data_s1 (cmt_cap_data_s1),
-      .cmt_frame_n     (cmt_n),
-      .cmt_frame_m     (cmt_m),
-      .cmt_sel_round   (cmt_wround),
-      .cmt_sel_meas    (cmt_wmeas),
-      .cmt_sel_word    (cmt_wword),
-      .cmt_beat_data   (beat_data),
-      .cmt_carry       (carry)
-  );
-
-  // header beat
-  wire [HB_WORD_W-1:0] header;
-  assign header[HB_FRM_STREAM_LSB+:HB_STREAM_W] = cmt_win_stream;
-  assign header[HB_FRM_WSEQ_LSB-1:HB_STREAM_W] = {(HB_FRM_WSEQ_LSB - HB_STREAM_W) {1'b0}};
-  assign header[HB_FRM_WSEQ_LSB+:HB_WSEQ_W] = cmt_win_wseq;
-  assign header[HB_FRM_ITER_LSB+:HB_ITER_W] = cmt_result[HB_RES_ITER_LSB+:HB_ITER_W];
-  assign header[HB_FRM_LEGS_LSB+:HB_LEG_W] = cmt_result[HB_RES_LEGS_LSB+:HB_LEG_W];
-  assign header[HB_FRM_SOL_LSB+:HB_SOL_W] = cmt_result[HB_RES_SOL_LSB+:HB_SOL_W];
-  assign header[HB_FRM_UNCONV_BIT] = cmt_result[HB_RES_UNCONV_BIT];
-  assign header[HB_FRM_ERASE_BIT] = |cmt_win_erase;
-  assign header[HB_FRM_LATE_BIT] = late;
-  assign header[HB_FRM_ERASE_ROUNDS_LSB-1:HB_FRM_LATE_BIT+1] =
-      {(HB_FRM_ERASE_ROUNDS_LSB - HB_FRM_LATE_BIT - 1) {1'b0}};
-  assign header[HB_FRM_ERASE_ROUNDS_LSB+:HB_ROUNDS] = cmt_win_erase;
-
-  // slot bookkeeping
-  reg [BEAT_W-1:0] cmt_slot_last[0:SLOTS-1];
-  reg [HB_STREAM_W-1:0] cmt_slot_stream[0:SLOTS-1];
-  reg [BEAT_W-1:0] cmt_rbeat;
-
-  wire [OUT_ADDR_W:0] out_count;
-  reg cmt_out_valid_s1;
-  reg cmt_out_last_s1;
-  reg [HB_STREAM_W-1:0] cmt_out_dest_s1;
-  reg cmt_out_valid_s2;
-  reg cmt_out_last_s2;
-  reg [HB_STREAM_W-1:0] cmt_out_dest_s2;
-  reg [HB_WORD_W-1:0] cmt_out_data_s2;
-
-  // a read is issued only when the FIFO can take it and everything in flight
-  wire [LEVEL_W-1:0] out_committed = out_count + {2'd0, cmt_out_valid_s1} +
-      {2'd0, cmt_out_valid_s2};
-  wire rd_slot_last = (cmt_rbeat == cmt_slot_last[cmt_rd_slot]);
-  wire out_room = (out_committed < OUT_DEPTH[LEVEL_W-1:0]);
-  assign rd_issue = (cmt_slots_ready != {LEVEL_W{1'b0}}) && out_room;
-  wire    rd_frame_done = rd_issue && rd_slot_last;
-  wire    alloc = (cmt_state == ST_CHECK) && !discard && slot_free;
-  integer k;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmt_slots_used  <= {LEVEL_W{1'b0}};
-      cmt_slots_ready <= {LEVEL_W{1'b0}};
-      cmt_wr_slot     <= {SLOT_W{1'b0}};
-      cmt_rd_slot     <= {SLOT_W{1'b0}};
-      cmt_rbeat       <= {BEAT_W{1'b0}};
-      for (k = 0; k < SLOTS; k = k + 1) begin
-        cmt_slot_last[k]   <= {BEAT_W{1'b0}};
-        cmt_slot_stream[k] <= {HB_STREAM_W{1'b0}};
-      end
-    end else begin
-      cmt_slots_used  <= cmt_slots_used + {2'd0, alloc} - {2'd0, rd_frame_done} - {2'd0, drop};
-      cmt_slots_ready <= cmt_slots_ready + {2'd0, commit} - {2'd0, rd_frame_done};
-      if (commit) begin
-        cmt_slot_last[cmt_wr_slot]   <= cmt_last_beat;
-        cmt_slot_stream[cmt_wr_slot] <= cmt_win_stream;
-        cmt_wr_slot                  <= cmt_wr_slot + 1'b1;
-      end
-      if (rd_issue) begin
-        cmt_rbeat <= rd_slot_last ? {BEAT_W{1'b0}} : cmt_rbeat + 1'b1;
-        if (rd_slot_last) begin
-          cmt_rd_slot <= cmt_rd_slot + 1'b1;
-        end
-      end
-    end
-  end
-
-  // buffer SRAM port, reader first
-  assign obuf_en    = rd_issue || wr_beat || commit;
-  assign obuf_we    = wr_beat || commit;
-  assign obuf_addr  = rd_issue ? {cmt_rd_slot, cmt_rbeat} : {cmt_wr_slot, cmt_wbeat};
-  assign obuf_wdata = finishing ? header : beat_data;
-
-  // read pipeline into the FIFO
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmt_out_valid_s1 <= 1'b0;
-      cmt_out_last_s1  <= 1'b0;
-      cmt_out_dest_s1  <= {HB_STREAM_W{1'b0}};
-      cmt_out_valid_s2 <= 1'b0;
-      cmt_out_last_s2  <= 1'b0;
-      cmt_out_dest_s2  <= {HB_STREAM_W{1'b0}};
-    end else begin
-      cmt_out_valid_s1 <= rd_issue;
-      cmt_out_last_s1  <= rd_slot_last;
-      cmt_out_dest_s1  <= cmt_slot_stream[cmt_rd_slot];
-      cmt_out_valid_s2 <= cmt_out_valid_s1;
-      cmt_out_last_s2  <= cmt_out_last_s1;
-      cmt_out_dest_s2  <= cmt_out_dest_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cmt_out_valid_s1) begin
-      cmt_out_data_s2 <= obuf_rdata;
-    end
-  end
-
-  wire             out_push = cmt_out_valid_s2;
-  wire             out_pop = m_axis_tvalid && m_axis_tready;
-  wire             out_empty;
-  // out_full is only looked at by the bound checker
+  // lane buses, lane l in field l
+  wire [HB_CMT_LANES-1:0] lane_req;
+  wire [HB_CMT_LANES-1:0] lane_discard;
+  wire [HB_CMT_LANES-1:0] lane_carry_done;
+  wire [HB_CMT_LANES*HB_STREAM_W-1:0] lane_stream;
+  wire [HB_CMT_LANES*HB_EPOCH_W-1:0] lane_epoch;
+  wire [HB_CMT_LANES*HB_WSEQ_W-1:0] lane_wseq;
+  wire [HB_CMT_LANES*HB_ROUNDS-1:0] lane_erase;
+  wire [HB_CMT_LANES*HB_RESULT_W-1:0] lane_result;
+  wire [HB_CMT_LANES*HB_MAX_CHECKS-1:0] lane_carry;
+  wire [HB_CMT_LANES*HB_QUBIT_W-1:0] lane_n;
+  wire [HB_CMT_LANES*HB_CHECK_W-1:0] lane_m;
+  wire [HB_CMT_LANES*SLOT_W-1:0] lane_slot;
+  wire [HB_CMT_LANES-1:0] lane_done;
+  wire [HB_CMT_LANES-1:0] lane_framed;
+  // lane_slot_free is only looked at by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             out_full;
+  wire [HB_CMT_LANES-1:0] lane_slot_free;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [OUT_W-1:0] out_head;
+  wire [HB_CMT_LANES-1:0] lane_frame_read;
+  wire [HB_CMT_LANES-1:0] lane_wr_valid;
+  wire [HB_CMT_LANES*BANK_ADDR_W-1:0] lane_wr_addr;
+  wire [HB_CMT_LANES*HB_PACKED_W-1:0] lane_wr_data;
 
-  hb_fifo #(
-      .WIDTH (OUT_W),
-      .DEPTH (OUT_DEPTH),
-      .ADDR_W(OUT_ADDR_W)
-  ) u_out_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (out_push),
-      .fifo_wdata({cmt_out_last_s2, cmt_out_dest_s2, cmt_out_data_s2}),
-      .fifo_pop  (out_pop),
-      .fifo_rdata(out_head),
-      .fifo_empty(out_empty),
-      .fifo_full (out_full),
-      .fifo_count(out_count)
+  // engine lanes
+  genvar e;
+  generate
+    for (e = 0; e < HB_NUM_ENGINES; e = e + 1) begin : g_lane
+      hb_cmt_lane u_lane (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .eng_state        (eng_state[e*HB_ESTATE_W+:HB_ESTATE_W]),
+          .eng_win          (eng_win[e*HB_WORD_W+:HB_WORD_W]),
+          .eng_result       (eng_result[e*HB_RESULT_W+:HB_RESULT_W]),
+          .lane_rd_valid    (cmt_rd_valid[e]),
+          .lane_rd_addr     (cmt_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W]),
+          .eng_rd_data_valid(eng_rd_data_valid[e]),
+          .eng_rd_data      (eng_rd_data[e*HB_WORD_W+:HB_WORD_W]),
+          .cfg_enabled      (cfg_enabled),
+          .cfg_epoch        (cfg_epoch),
+          .cfg_class        (cfg_class),
+          .ctab_active_m    (ctab_active_m),
+          .ctab_active_n    (ctab_active_n),
+          .lane_wr_valid    (lane_wr_valid[e]),
+          .lane_wr_addr     (lane_wr_addr[e*BANK_ADDR_W+:BANK_ADDR_W]),
+          .lane_wr_data     (lane_wr_data[e*HB_PACKED_W+:HB_PACKED_W]),
+          .lane_frame_read  (lane_frame_read[e]),
+          .lane_slot_free   (lane_slot_free[e]),
+          .lane_req         (lane_req[e]),
+          .lane_discard     (lane_discard[e]),
+          .lane_stream      (lane_stream[e*HB_STREAM_W+:HB_STREAM_W]),
+          .lane_epoch       (lane_epoch[e*HB_EPOCH_W+:HB_EPOCH_W]),
+          .lane_wseq        (lane_wseq[e*HB_WSEQ_W+:HB_WSEQ_W]),
+          .lane_erase       (lane_erase[e*HB_ROUNDS+:HB_ROUNDS]),
+          .lane_result      (lane_result[e*HB_RESULT_W+:HB_RESULT_W]),
+          .lane_carry       (lane_carry[e*HB_MAX_CHECKS+:HB_MAX_CHECKS]),
+          .lane_n           (lane_n[e*HB_QUBIT_W+:HB_QUBIT_W]),
+          .lane_m           (lane_m[e*HB_CHECK_W+:HB_CHECK_W]),
+          .lane_slot        (lane_slot[e*SLOT_W+:SLOT_W]),
+          .lane_done        (lane_done[e]),
+          .lane_framed      (lane_framed[e])
+      );
+
+      assign lane_carry_done[e] = 1'b0;
+      assign cmt_eng_release[e] = lane_done[e];
+    end
+  endgenerate
+
+  // context manager lane
+  hb_cmt_ctxl u_ctxl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctxc_valid     (ctxc_valid),
+      .ctxc_ready     (ctxc_ready),
+      .ctxc_stream    (ctxc_stream),
+      .ctxc_epoch     (ctxc_epoch),
+      .ctxc_wseq      (ctxc_wseq),
+      .ctxc_erase     (ctxc_erase),
+      .ctxc_result    (ctxc_result),
+      .ctxc_carry_done(ctxc_carry_done),
+      .ctxc_word_valid(ctxc_word_valid),
+      .ctxc_word      (ctxc_word),
+      .cfg_class      (cfg_class),
+      .ctab_active_m  (ctab_active_m),
+      .ctab_active_n  (ctab_active_n),
+      .lane_wr_valid  (lane_wr_valid[CTX_LANE]),
+      .lane_wr_addr   (lane_wr_addr[CTX_LANE*BANK_ADDR_W+:BANK_ADDR_W]),
+      .lane_wr_data   (lane_wr_data[CTX_LANE*HB_PACKED_W+:HB_PACKED_W]),
+      .lane_frame_read(lane_frame_read[CTX_LANE]),
+      .lane_slot_free (lane_slot_free[CTX_LANE]),
+      .lane_req       (lane_req[CTX_LANE]),
+      .lane_carry_done(lane_carry_done[CTX_LANE]),
+      .lane_stream    (lane_stream[CTX_LANE*HB_STREAM_W+:HB_STREAM_W]),
+      .lane_epoch     (lane_epoch[CTX_LANE*HB_EPOCH_W+:HB_EPOCH_W]),
+      .lane_wseq      (lane_wseq[CTX_LANE*HB_WSEQ_W+:HB_WSEQ_W]),
+      .lane_erase     (lane_erase[CTX_LANE*HB_ROUNDS+:HB_ROUNDS]),
+      .lane_result    (lane_result[CTX_LANE*HB_RESULT_W+:HB_RESULT_W]),
+      .lane_carry     (lane_carry[CTX_LANE*HB_MAX_CHECKS+:HB_MAX_CHECKS]),
+      .lane_n         (lane_n[CTX_LANE*HB_QUBIT_W+:HB_QUBIT_W]),
+      .lane_m         (lane_m[CTX_LANE*HB_CHECK_W+:HB_CHECK_W]),
+      .lane_slot      (lane_slot[CTX_LANE*SLOT_W+:SLOT_W]),
+      .lane_done      (lane_done[CTX_LANE]),
+      .lane_framed    (lane_framed[CTX_LANE])
   );
 
-  assign m_axis_tvalid = !out_empty;
-  assign m_axis_tdata  = out_head[HB_WORD_W-1:0];
-  assign m_axis_tdest  = out_head[HB_WORD_W+:HB_STREAM_W];
-  assign m_axis_tlast  = out_head[OUT_W-1];
+  assign lane_discard[CTX_LANE] = 1'b0;
 
-  // effects of the DISCARD and FINISH states
-  wire discarding = (cmt_state == ST_DISCARD);
-  wire disc_logged = discarding && cmt_disc_err;
+  // commit arbiter
+  wire hdr_wr_valid;
+  wire [HB_CMT_LANE_W-1:0] hdr_wr_lane;
+  wire [BANK_ADDR_W-1:0] hdr_wr_addr;
+  wire [HB_WORD_W-1:0] hdr_wr_data;
+  wire order_push;
+  wire [HB_CMT_LANE_W-1:0] order_lane;
+  wire [HB_QUBIT_W-1:0] order_n;
+  wire [HB_CHECK_W-1:0] order_m;
 
-  assign eng_release = (discarding || commit) ? cmt_eng_bit : {HB_NUM_ENGINES{1'b0}};
-  assign cmt_done_valid = discarding || commit;
-  assign cmt_done_stream = cmt_win_stream;
-  assign cmt_ref_clr       = (commit || (discarding && cmt_disc_ref_clr)) ? win_stream_bit :
-      {HB_NUM_STREAMS{1'b0}};
-  assign cmt_halt_set = disc_logged ? win_stream_bit : {HB_NUM_STREAMS{1'b0}};
-  assign cmt_irq_integrity = disc_logged;
+  hb_cmt_arb u_arb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lane_req         (lane_req),
+      .lane_discard     (lane_discard),
+      .lane_carry_done  (lane_carry_done),
+      .lane_stream      (lane_stream),
+      .lane_epoch       (lane_epoch),
+      .lane_wseq        (lane_wseq),
+      .lane_erase       (lane_erase),
+      .lane_result      (lane_result),
+      .lane_carry       (lane_carry),
+      .lane_n           (lane_n),
+      .lane_m           (lane_m),
+      .lane_slot        (lane_slot),
+      .lane_done        (lane_done),
+      .lane_framed      (lane_framed),
+      .cfg_enabled      (cfg_enabled),
+      .cfg_epoch        (cfg_epoch),
+      .stream_late      (stream_late),
+      .hdr_wr_valid     (hdr_wr_valid),
+      .hdr_wr_lane      (hdr_wr_lane),
+      .hdr_wr_addr      (hdr_wr_addr),
+      .hdr_wr_data      (hdr_wr_data),
+      .order_push       (order_push),
+      .order_lane       (order_lane),
+      .order_n          (order_n),
+      .order_m          (order_m),
+      .release_valid    (release_valid),
+      .release_stream   (release_stream),
+      .release_epoch    (release_epoch),
+      .carry_wr_valid   (carry_wr_valid),
+      .carry_wr_stream  (carry_wr_stream),
+      .carry_wr_epoch   (carry_wr_epoch),
+      .carry_wr_data    (carry_wr_data),
+      .cmt_ref_clr      (cmt_ref_clr),
+      .cmt_halt_set     (cmt_halt_set),
+      .cmt_done_valid   (cmt_done_valid),
+      .cmt_done_stream  (cmt_done_stream),
+      .cnt_window_inc   (cnt_window_inc),
+      .cnt_miss_inc     (cnt_miss_inc),
+      .cnt_unconv_inc   (cnt_unconv_inc),
+      .cmt_irq_integrity(cmt_irq_integrity),
+      .cmt_err_valid    (cmt_err_valid),
+      .cmt_err_code     (cmt_err_code),
+      .cmt_err_stream   (cmt_err_stream),
+      .cmt_err_detail   (cmt_err_detail)
+  );
 
-  assign release_valid = commit;
-  assign release_stream = cmt_win_stream;
-  assign release_epoch = cmt_win_epoch;
-  assign carry_wr_valid = commit;
-  assign carry_wr_stream = cmt_win_stream;
-  assign carry_wr_epoch = cmt_win_epoch;
-  assign carry_wr_data = carry;
+  // output-buffer banks: lane writes, then the header, then the reader
+  wire [HB_CMT_LANES-1:0] bank_busy;
+  wire rd_valid;
+  wire [HB_CMT_LANE_W-1:0] rd_lane;
+  wire [BANK_ADDR_W-1:0] rd_addr;
+  wire [HB_CMT_LANES*HB_WORD_W-1:0] bank_rdata_q;
 
-  assign cnt_window_inc = commit ? win_stream_bit : {HB_NUM_STREAMS{1'b0}};
-  assign cnt_unconv_inc    = (commit && cmt_result[HB_RES_UNCONV_BIT]) ? win_stream_bit :
-      {HB_NUM_STREAMS{1'b0}};
-  assign cnt_miss_inc = (commit && late) ? win_stream_bit : {HB_NUM_STREAMS{1'b0}};
+  genvar l;
+  generate
+    for (l = 0; l < HB_CMT_LANES; l = l + 1) begin : g_bank
+      wire lane_wr = lane_wr_valid[l];
+      wire hdr_wr = hdr_wr_valid && (hdr_wr_lane == l);
+      wire rd = rd_valid && (rd_lane == l);
+      wire [BANK_ADDR_W-1:0] lane_addr = lane_wr_addr[l*BANK_ADDR_W+:BANK_ADDR_W];
+      wire [HB_WORD_W-1:0] lane_data = {
+        {(HB_WORD_W - HB_PACKED_W) {1'b0}}, lane_wr_data[l*HB_PACKED_W+:HB_PACKED_W]
+      };
+      wire bank_en = lane_wr || hdr_wr || rd;
+      wire bank_we = lane_wr || hdr_wr;
+      wire [BANK_ADDR_W-1:0] bank_addr = lane_wr ? lane_addr : (hdr_wr ? hdr_wr_addr : rd_addr);
+      wire [HB_WORD_W-1:0] bank_wdata = lane_wr ? lane_data : hdr_wr_data;
+      wire [HB_WORD_W-1:0] bank_rdata;
+      reg bank_rd_s1;
+      reg [HB_WORD_W-1:0] bank_rdata_s2;
 
-  assign cmt_err_valid = disc_logged || (commit && late);
-  assign cmt_err_code = discarding ? cmt_disc_code : HB_ERR_DEADLINE;
-  assign cmt_err_stream = cmt_win_stream;
-  assign cmt_err_detail = cmt_win_wseq;
+      assign bank_busy[l] = lane_wr || hdr_wr;
+
+      hb_ram_1p #(
+          .WORDS (BANK_WORDS),
+          .WIDTH (HB_WORD_W),
+          .ADDR_W(BANK_ADDR_W)
+      ) u_obuf (
+          .clk      (clk),
+          .ram_en   (bank_en),
+          .ram_we   (bank_we),
+          .ram_addr (bank_addr),
+          .ram_wdata(bank_wdata),
+          .ram_bmask({HB_WORD_W{1'b1}}),
+          .ram_rdata(bank_rdata)
+      );
+
+      // the macro's read data is late, so it is registered before the select
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_rd_s1 <= 1'b0;
+        end else begin
+          bank_rd_s1 <= rd;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (bank_rd_s1) begin
+          bank_rdata_s2 <= bank_rdata;
+        end
+      end
+
+      assign bank_rdata_q[l*HB_WORD_W+:HB_WORD_W] = bank_rdata_s2;
+    end
+  endgenerate
+
+  // output reader
+  // order_full and the FIFO flags are only looked at by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire order_full;
+  wire out_push;
+  wire out_pop;
+  wire out_full;
+  wire out_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hb_cmt_out u_out (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .order_push     (order_push),
+      .order_lane     (order_lane),
+      .order_n        (order_n),
+      .order_m        (order_m),
+      .bank_busy      (bank_busy),
+      .rd_valid       (rd_valid),
+      .rd_lane        (rd_lane),
+      .rd_addr        (rd_addr),
+      .bank_rdata_q   (bank_rdata_q),
+      .lane_frame_read(lane_frame_read),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tdest   (m_axis_tdest),
+      .order_full     (order_full),
+      .out_push       (out_push),
+      .out_pop        (out_pop),
+      .out_full       (out_full),
+      .out_empty      (out_empty)
+  );
 
 endmodule

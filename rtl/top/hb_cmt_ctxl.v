@@ -1,0 +1,207 @@
+// Commit lane of the context manager, for windows committed without an
+// engine. A window is taken only while the bank has a free slot, because its
+// 36 packed words follow without backpressure. The words go into the slot and
+// the carry as they arrive, and the stream is checked in the commit cycle.
+module hb_cmt_ctxl (
+    input wire clk,
+    input wire rst_n,
+
+    // commits from the context manager
+    input  wire        ctxc_valid,
+    output wire        ctxc_ready,
+    input  wire [ 3:0] ctxc_stream,
+    input  wire [ 7:0] ctxc_epoch,
+    input  wire [15:0] ctxc_wseq,
+    input  wire [ 7:0] ctxc_erase,
+    input  wire [23:0] ctxc_result,
+    input  wire        ctxc_carry_done,
+    input  wire        ctxc_word_valid,
+    input  wire [47:0] ctxc_word,
+
+    // class sizes
+    input wire [31:0] cfg_class,
+    input wire [31:0] ctab_active_m,
+    input wire [35:0] ctab_active_n,
+
+    // output-buffer bank
+    output wire        lane_wr_valid,
+    output wire [ 7:0] lane_wr_addr,
+    output wire [47:0] lane_wr_data,
+    input  wire        lane_frame_read,
+    output wire        lane_slot_free,
+
+    // commit request
+    output wire         lane_req,
+    output wire         lane_carry_done,
+    output wire [  3:0] lane_stream,
+    output wire [  7:0] lane_epoch,
+    output wire [ 15:0] lane_wseq,
+    output wire [  7:0] lane_erase,
+    output wire [ 23:0] lane_result,
+    output wire [143:0] lane_carry,
+    output wire [  8:0] lane_n,
+    output wire [  7:0] lane_m,
+    output wire [  1:0] lane_slot,
+    input  wire         lane_done,
+    input  wire         lane_framed
+);
+  `include "hb_defs.vh"
+
+  localparam integer WORD_W = 6;
+  localparam integer SLOT_W = 2;
+  localparam integer LEVEL_W = 3;
+  localparam integer QUAD = 4;
+  localparam integer MEAS_POS = 8;
+  localparam integer CARRY_ROUND = HB_COMMIT_ROUNDS - 1;
+  localparam [WORD_W-1:0] LAST_WORD = 6'd36;
+
+  localparam integer STATE_W = 2;
+  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
+  localparam [STATE_W-1:0] ST_TAKE = 2'd1;
+  localparam [STATE_W-1:0] ST_REQ = 2'd2;
+
+  reg [STATE_W-1:0] ctxl_state;
+  reg ctxl_carry_done_q;
+  reg [HB_STREAM_W-1:0] ctxl_stream_q;
+  reg [HB_EPOCH_W-1:0] ctxl_epoch_q;
+  reg [HB_WSEQ_W-1:0] ctxl_wseq_q;
+  reg [HB_ROUNDS-1:0] ctxl_erase_q;
+  reg [HB_RESULT_W-1:0] ctxl_result_q;
+  reg [HB_QUBIT_W-1:0] ctxl_n_q;
+  reg [HB_CHECK_W-1:0] ctxl_m_q;
+
+  // slots of the bank
+  reg [SLOT_W-1:0] ctxl_wr_slot;
+  reg [LEVEL_W-1:0] ctxl_slots_used;
+  wire slot_free = (ctxl_slots_used != HB_CMT_SLOTS[LEVEL_W-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctxl_wr_slot    <= {SLOT_W{1'b0}};
+      ctxl_slots_used <= {LEVEL_W{1'b0}};
+    end else begin
+      if (lane_framed) begin
+        ctxl_wr_slot <= ctxl_wr_slot + 1'b1;
+      end
+      ctxl_slots_used <= ctxl_slots_used + {2'd0, lane_framed} - {2'd0, lane_frame_read};
+    end
+  end
+
+  // window hand-over
+  wire take = ctxc_valid && ctxc_ready;
+  wire [HB_CLASS_W-1:0] take_class = cfg_class[ctxc_stream*HB_CLASS_W+:HB_CLASS_W];
+
+  reg ctxl_cap_valid_s1;
+  reg [WORD_W-1:0] ctxl_cap_word_s1;
+  reg [HB_PACKED_W-1:0] ctxl_cap_data_s1;
+  reg [WORD_W-1:0] ctxl_arrive_word;
+  wire captured_all = ctxl_cap_valid_s1 && (ctxl_cap_word_s1 == LAST_WORD);
+  wire arrive = ctxc_word_valid && (ctxl_state == ST_TAKE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctxl_state        <= ST_IDLE;
+      ctxl_carry_done_q <= 1'b0;
+      ctxl_stream_q     <= {HB_STREAM_W{1'b0}};
+      ctxl_epoch_q      <= {HB_EPOCH_W{1'b0}};
+      ctxl_wseq_q       <= {HB_WSEQ_W{1'b0}};
+      ctxl_erase_q      <= {HB_ROUNDS{1'b0}};
+      ctxl_result_q     <= {HB_RESULT_W{1'b0}};
+      ctxl_n_q          <= {HB_QUBIT_W{1'b0}};
+      ctxl_m_q          <= {HB_CHECK_W{1'b0}};
+    end else begin
+      case (ctxl_state)
+        ST_IDLE: begin
+          if (take) begin
+            ctxl_carry_done_q <= ctxc_carry_done;
+            ctxl_stream_q     <= ctxc_stream;
+            ctxl_epoch_q      <= ctxc_epoch;
+            ctxl_wseq_q       <= ctxc_wseq;
+            ctxl_erase_q      <= ctxc_erase;
+            ctxl_result_q     <= ctxc_result;
+            ctxl_n_q          <= ctab_active_n[take_class*HB_QUBIT_W+:HB_QUBIT_W];
+            ctxl_m_q          <= ctab_active_m[take_class*HB_CHECK_W+:HB_CHECK_W];
+            ctxl_state        <= ST_TAKE;
+          end
+        end
+
+        ST_TAKE: begin
+          if (captured_all) begin
+            ctxl_state <= ST_REQ;
+          end
+        end
+
+        ST_REQ: begin
+          if (lane_done) begin
+            ctxl_state <= ST_IDLE;
+          end
+        end
+
+        default: ctxl_state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // captured word, written into the bank at word 1 + b
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctxl_arrive_word  <= {WORD_W{1'b0}};
+      ctxl_cap_valid_s1 <= 1'b0;
+      ctxl_cap_word_s1  <= {WORD_W{1'b0}};
+    end else begin
+      ctxl_cap_valid_s1 <= arrive;
+      if (take) begin
+        ctxl_arrive_word <= 6'd1;
+      end else if (arrive) begin
+        ctxl_arrive_word <= ctxl_arrive_word + 1'b1;
+      end
+      if (arrive) begin
+        ctxl_cap_word_s1 <= ctxl_arrive_word;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arrive) begin
+      ctxl_cap_data_s1 <= ctxc_word;
+    end
+  end
+
+  // carry from round 3 of the measurement positions
+  reg [HB_MAX_CHECKS-1:0] ctxl_carry_q;
+  wire [WORD_W-1:0] cap_b = ctxl_cap_word_s1 - 1'b1;
+
+  genvar q;
+  genvar k;
+  generate
+    for (q = 0; q < HB_VAR_CYCLES; q = q + 1) begin : g_carry
+      for (k = 0; k < QUAD; k = k + 1) begin : g_check
+        always @(posedge clk) begin
+          if (ctxl_cap_valid_s1 && (cap_b == q)) begin
+            ctxl_carry_q[QUAD*q+k] <= ctxl_cap_data_s1[HB_COMMIT_ROUNDS*(MEAS_POS+k)+CARRY_ROUND];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign ctxc_ready      = (ctxl_state == ST_IDLE) && slot_free;
+
+  assign lane_wr_valid   = ctxl_cap_valid_s1;
+  assign lane_wr_addr    = {ctxl_wr_slot, ctxl_cap_word_s1};
+  assign lane_wr_data    = ctxl_cap_data_s1;
+  assign lane_slot_free  = slot_free;
+
+  assign lane_req        = (ctxl_state == ST_REQ);
+  assign lane_carry_done = ctxl_carry_done_q;
+  assign lane_stream     = ctxl_stream_q;
+  assign lane_epoch      = ctxl_epoch_q;
+  assign lane_wseq       = ctxl_wseq_q;
+  assign lane_erase      = ctxl_erase_q;
+  assign lane_result     = ctxl_result_q;
+  assign lane_carry      = ctxl_carry_q;
+  assign lane_n          = ctxl_n_q;
+  assign lane_m          = ctxl_m_q;
+  assign lane_slot       = ctxl_wr_slot;
+
+endmodule
