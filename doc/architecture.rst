@@ -513,9 +513,10 @@ window in the engines, since its next window needs this window's carry.
 
 The deadline of a window is its ready time plus 4 round periods. The ready
 time is the cycle in which the round that completes the window is written
-into the ring. Ingest announces a ready window a few cycles later and gives
-the lag with it, so that both windows made ready by one packet with a gap
-get exact deadlines. A window is late when it is committed in a cycle after
+into the ring. Ingest announces a ready window two cycles later, and the
+second window of a packet with a gap three cycles later, and gives the lag
+with it, so that both windows made ready by one packet with a gap get exact
+deadlines. A window is late when it is committed in a cycle after
 its deadline.
 
 Deficit
@@ -697,6 +698,22 @@ holds its engine, and the consumer's backpressure holds engines only in that
 case. With a free slot, a window is committed at most 64 cycles
 (``HB_HANDOVER_MAX``) after its engine reports done, even when all four
 engines finish in one cycle.
+
+Slot s of a bank holds the header at word 64 s and packed word b at word
+64 s + 1 + b. A lane asks for its commit cycle once its last word is in the
+bank. The arbiter registers the window it picks, and the next cycle is the
+commit cycle, in which the stream is checked again, the late flag is sampled
+and the header is written. With no other lane waiting a window is committed
+43 cycles after its engine reports done, and when all four engines finish in
+one cycle the last of them is committed after 46 cycles.
+
+The output reader reads the header and the 36 words of the oldest committed
+frame into one of two expansion buffers, in natural qubit and check order,
+while the other buffer sends its frame through a four-beat FIFO. Lane writes
+have priority on a bank, and the reader waits while a lane writes the bank
+it reads. Reading a frame takes at least 37 cycles, so full-size frames sent
+back to back have a few idle cycles between them, while the beats of one
+frame always follow each other as fast as ``m_axis_tready`` allows.
 
 Isolation
 ~~~~~~~~~
