@@ -33,6 +33,10 @@ rtl/top/hb_csr_counters.v
 rtl/top/hb_csr_errlog.v
 rtl/top/hb_csr_errq.v
 rtl/top/hb_ctx.v
+rtl/top/hb_ctx_events.v
+rtl/top/hb_ctx_load.v
+rtl/top/hb_ctx_mem.v
+rtl/top/hb_ctx_save.v
 rtl/top/hb_ing.v
 rtl/top/hb_ing_parse.v
 rtl/top/hb_sched.v

@@ -1,9 +1,8 @@
-// Context manager. A dispatched window is loaded into its engine through the
-// access port: the class words and, unless the engine already holds the copy,
-// the schedule are streamed from the code tables while the 24 event words are
-// read from the ring and transposed from rounds to checks with the carry in
-// round 0. The engine is started once every word is written. A tag error on
-// either read port aborts the load and halts the stream.
+// Context manager. The load channel loads new windows, restores preempted
+// ones and commits windows without an engine, while the save channel copies
+// stopped engines into the context banks. Every context access is checked
+// against the owner record of its stream slot, and a mismatch aborts the
+// window, logs TAG_MISMATCH and halts the stream.
 module hb_ctx (
     input wire clk,
     input wire rst_n,
@@ -111,466 +110,315 @@ module hb_ctx (
 );
   `include "hb_defs.vh"
 
-  localparam integer TabWordW = 8;
-  localparam integer TabCountW = 8;
-  localparam [TabCountW-1:0] TabTotalShort = 8'd3;
-  localparam [TabCountW-1:0] TabTotalFull = 8'd147;
-  localparam [TabWordW-1:0] ClassWordFirst = 8'd144;
-  localparam [TabWordW-1:0] ClassWordLast = 8'd146;
-  localparam [HB_EACC_ADDR_W-1:0] ClassWordsAddr = 11'd3;
-  localparam integer SynCountW = 5;
-  localparam [SynCountW-1:0] SynTotal = 5'd24;
-  localparam integer RoundW = 3;
-  localparam [1:0] LastSynWord = 2'd2;
-  localparam integer LastWordBits = HB_MAX_CHECKS - 2 * HB_WORD_W;
-  localparam integer LocalCountW = 5;
-  localparam [LocalCountW-1:0] LocalWin0 = 0;
-  localparam [LocalCountW-1:0] LocalWin1 = 1;
-  localparam [LocalCountW-1:0] LocalSynFirst = 2;
-  localparam [LocalCountW-1:0] LocalTotal = 5'd26;
-  localparam integer WinPadCopy = HB_WIN0_ERASE_LSB - HB_WIN0_COPY_LSB - HB_COPY_W;
-  localparam integer WinPadSol = HB_WIN0_COPY_LSB - HB_WIN0_SOL_LSB - HB_SOL_W;
-  localparam integer WinPadStream = HB_WIN0_EPOCH_LSB - HB_WIN0_STREAM_LSB - HB_STREAM_W;
+  // owner record of every stream slot
+  reg     [          HB_NUM_STREAMS-1:0] ctx_owner_valid_q;
+  reg     [              HB_EPOCH_W-1:0] ctx_owner_epoch_q [0:HB_NUM_STREAMS-1];
+  integer                                stream;
 
-  // load state
-  localparam integer StateW = 2;
-  localparam [StateW-1:0] CtxIdle = 2'd0;
-  localparam [StateW-1:0] CtxLoad = 2'd1;
-  localparam [StateW-1:0] CtxDrain = 2'd2;
+  // window events
+  wire                                   ev_start;
+  wire                                   ev_short;
+  wire                                   ev_issue_en;
+  wire    [             HB_STREAM_W-1:0] ev_stream;
+  wire    [              HB_EPOCH_W-1:0] ev_epoch;
+  wire    [                         1:0] ev_wseq_low;
+  wire                                   ev_shift;
+  wire                                   ev_fold;
+  wire    [           HB_SYN_BITS_W-1:0] ev_bits;
+  wire                                   ev_complete;
+  wire                                   ev_drained;
+  wire                                   ev_tag_err;
 
-  // Resume is not built yet.
+  // load channel context reads
+  wire                                   ldm_req_valid;
+  wire    [             HB_STREAM_W-1:0] ldm_req_stream;
+  wire    [              HB_EPOCH_W-1:0] ldm_req_epoch;
+  wire    [                         9:0] ldm_req_word;
+  wire                                   ldm_req_ready;
+  wire                                   ldm_req_ok;
+  wire                                   ldm_rsp_valid;
+  wire    [               HB_WORD_W-1:0] ldm_rsp_data;
+  wire                                   ldm_rsp_tag_err;
+  wire                                   ld_own_clr;
+  wire    [             HB_STREAM_W-1:0] ld_own_stream;
+
+  // save channel context writes
+  wire                                   svm_req_valid;
+  wire    [             HB_STREAM_W-1:0] svm_req_stream;
+  wire    [                         9:0] svm_req_word;
+  wire    [               HB_WORD_W-1:0] svm_req_data;
+  wire                                   svm_req_ready;
+  wire                                   svm_req_ok;
+  wire                                   sv_own_set;
+  wire    [             HB_STREAM_W-1:0] sv_own_stream;
+  wire    [              HB_EPOCH_W-1:0] sv_own_epoch;
+
+  // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                                       ctx_unused_resume = disp_resume;
+  wire    [            HB_CTX_BANKS-1:0] mem_bank_en;
+  wire                                   sv_fifo_overrun;
+  wire                                   ld_quiet;
+  wire                                   ld_tag_word_bad;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg     [                      StateW-1:0] ctx_state;
-  wire                                       ctx_accept;
+  // per-engine record of the loaded window
+  wire    [HB_NUM_ENGINES*HB_WORD_W-1:0] ld_rec_win0;
+  wire    [HB_NUM_ENGINES*HB_SEED_W-1:0] ld_rec_seed;
 
-  // window latched at dispatch
-  reg     [                 HB_STREAM_W-1:0] ld_stream;
-  reg     [                 HB_ENGINE_W-1:0] ld_engine;
-  reg     [                   HB_WSEQ_W-1:0] ld_wseq;
-  reg     [                   HB_ROUNDS-1:0] ld_erase;
-  reg     [                  HB_EPOCH_W-1:0] ld_epoch;
-  reg     [                   HB_COPY_W-1:0] ld_copy;
-  reg     [                   HB_ITER_W-1:0] ld_cap;
-  reg     [                    HB_SOL_W-1:0] ld_solutions;
-  reg     [                   HB_SEED_W-1:0] ld_seed;
-  reg                                        ld_sched;
-  reg                                        ld_dirty;
-  reg                                        ld_error;
-  wire    [                  HB_CLASS_W-1:0] disp_class;
-  wire    [                   HB_COPY_W-1:0] disp_copy;
-  wire                                       disp_held;
+  // outcomes of both channels
+  wire                                   ld_err_valid;
+  wire    [             HB_STREAM_W-1:0] ld_err_stream;
+  wire    [         HB_ERR_DETAIL_W-1:0] ld_err_detail;
+  wire    [          HB_NUM_STREAMS-1:0] ld_halt_set;
+  wire                                   ld_drop_valid;
+  wire    [             HB_STREAM_W-1:0] ld_drop_stream;
+  wire                                   sv_err_valid;
+  wire    [             HB_STREAM_W-1:0] sv_err_stream;
+  wire    [         HB_ERR_DETAIL_W-1:0] sv_err_detail;
+  wire    [          HB_NUM_STREAMS-1:0] sv_halt_set;
+  wire                                   sv_drop_valid;
+  wire    [             HB_STREAM_W-1:0] sv_drop_stream;
 
-  // held schedule per engine
-  reg     [              HB_NUM_ENGINES-1:0] held_valid;
-  reg     [    HB_NUM_ENGINES*HB_COPY_W-1:0] held_copy;
+  // second of two reports in one cycle
+  reg                                    err_held;
+  reg     [             HB_STREAM_W-1:0] err_held_stream;
+  reg     [         HB_ERR_DETAIL_W-1:0] err_held_detail;
+  reg                                    drop_held;
+  reg     [             HB_STREAM_W-1:0] drop_held_stream;
 
-  // table reads
-  reg                                        tab_valid_q;
-  reg     [                   TabCountW-1:0] tab_issued;
-  reg     [                   TabCountW-1:0] tab_received;
-  reg     [                    TabWordW-1:0] tab_word_q;
-  wire    [                   TabCountW-1:0] tab_total;
-  wire                                       tab_fire;
-
-  // syndrome reads
-  reg                                        syn_valid_q;
-  reg     [                   SynCountW-1:0] syn_issued;
-  reg     [                      RoundW-1:0] syn_round_q;
-  reg     [                             1:0] syn_word_q;
-  reg     [                   SynCountW-1:0] syn_received;
-  reg     [                      RoundW-1:0] rsp_round;
-  reg     [                             1:0] rsp_word;
-  wire                                       syn_fire;
-  wire                                       syn_complete;
-
-  // events of the window by round, and the carry of every stream
-  reg     [     HB_ROUNDS*HB_MAX_CHECKS-1:0] evt_round;
-  reg     [HB_NUM_STREAMS*HB_MAX_CHECKS-1:0] carry_store;
-  wire    [               HB_MAX_CHECKS-1:0] ld_carry;
-  wire    [               HB_SYN_BITS_W-1:0] syn_word_bits;
-
-  // engine write port
-  reg                                        tab_wr_s1;
-  reg     [              HB_EACC_ADDR_W-1:0] tab_wr_addr_s1;
-  reg     [                   HB_WORD_W-1:0] tab_wr_data_s1;
-  reg     [                 LocalCountW-1:0] local_count;
-  wire                                       local_win;
-  wire                                       local_syn;
-  reg     [              HB_NUM_ENGINES-1:0] wr_valid_q;
-  reg     [              HB_EACC_ADDR_W-1:0] wr_addr_q;
-  reg     [                   HB_WORD_W-1:0] wr_data_q;
-  reg     [              HB_EACC_ADDR_W-1:0] wr_addr_next;
-  reg     [                   HB_WORD_W-1:0] wr_data_next;
-  wire                                       wr_local;
-  wire                                       load_written;
-  wire                                       reads_drained;
-  wire    [              HB_NUM_ENGINES-1:0] ld_engine_hot;
-
-  // pulses
-  reg     [              HB_NUM_ENGINES-1:0] start_q;
-  reg     [              HB_NUM_ENGINES-1:0] abort_q;
-  reg     [              HB_NUM_STREAMS-1:0] halt_q;
-  reg                                        err_q;
-
-  reg     [              HB_NUM_ENGINES-1:0] held_dirty;
-
-  integer                                    t;
-  integer                                    k;
-  integer                                    engine;
-
-  // dispatch accept and latch
-  assign ctx_accept = disp_valid && (ctx_state == CtxIdle);
-  assign disp_class = cfg_class[disp_stream*HB_CLASS_W+:HB_CLASS_W];
-  assign disp_copy = {disp_class, ctab_active_index[disp_class]};
-  assign disp_held = held_valid[disp_engine] &&
-      (held_copy[disp_engine*HB_COPY_W+:HB_COPY_W] == disp_copy) && !ctab_copy_dirty[disp_copy];
-
+  // Owner records. Disable and enable clear a record at once, a finished save
+  // sets it and the end of a restore or a commit from the context clears it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ld_stream    <= {HB_STREAM_W{1'b0}};
-      ld_engine    <= {HB_ENGINE_W{1'b0}};
-      ld_wseq      <= {HB_WSEQ_W{1'b0}};
-      ld_erase     <= {HB_ROUNDS{1'b0}};
-      ld_epoch     <= {HB_EPOCH_W{1'b0}};
-      ld_copy      <= {HB_COPY_W{1'b0}};
-      ld_cap       <= {HB_ITER_W{1'b0}};
-      ld_solutions <= {HB_SOL_W{1'b0}};
-      ld_seed      <= {HB_SEED_W{1'b0}};
-      ld_sched     <= 1'b0;
-    end else if (ctx_accept) begin
-      ld_stream    <= disp_stream;
-      ld_engine    <= disp_engine;
-      ld_wseq      <= disp_wseq;
-      ld_erase     <= disp_erase;
-      ld_epoch     <= cfg_epoch[disp_stream*HB_EPOCH_W+:HB_EPOCH_W];
-      ld_copy      <= disp_copy;
-      ld_cap       <= cfg_cap[disp_stream*HB_ITER_W+:HB_ITER_W];
-      ld_solutions <= cfg_solutions[disp_stream*HB_SOL_W+:HB_SOL_W];
-      ld_seed      <= cfg_seed[disp_stream*HB_SEED_W+:HB_SEED_W];
-      ld_sched     <= !disp_held;
-    end
-  end
-
-  assign tab_total = ld_sched ? TabTotalFull : TabTotalShort;
-
-  // load sequence
-  assign load_written = (local_count == LocalTotal) && (tab_received == tab_total) && !tab_wr_s1;
-  assign reads_drained = !tab_valid_q && !syn_valid_q && (tab_received == tab_issued) &&
-      (syn_received == syn_issued);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_state <= CtxIdle;
-      ld_error  <= 1'b0;
-      start_q   <= {HB_NUM_ENGINES{1'b0}};
-      abort_q   <= {HB_NUM_ENGINES{1'b0}};
-      halt_q    <= {HB_NUM_STREAMS{1'b0}};
-      err_q     <= 1'b0;
+      ctx_owner_valid_q <= {HB_NUM_STREAMS{1'b0}};
+      for (stream = 0; stream < HB_NUM_STREAMS; stream = stream + 1) begin
+        ctx_owner_epoch_q[stream] <= {HB_EPOCH_W{1'b0}};
+      end
     end else begin
-      start_q <= {HB_NUM_ENGINES{1'b0}};
-      abort_q <= {HB_NUM_ENGINES{1'b0}};
-      halt_q  <= {HB_NUM_STREAMS{1'b0}};
-      err_q   <= 1'b0;
-      case (ctx_state)
-        CtxIdle: begin
-          ld_error <= 1'b0;
-          if (ctx_accept) begin
-            ctx_state <= CtxLoad;
-          end
+      for (stream = 0; stream < HB_NUM_STREAMS; stream = stream + 1) begin
+        if (cfg_disable_pulse[stream] || cfg_enable_pulse[stream] ||
+            (ld_own_clr && (ld_own_stream == stream[HB_STREAM_W-1:0]))) begin
+          ctx_owner_valid_q[stream] <= 1'b0;
+        end else if (sv_own_set && (sv_own_stream == stream[HB_STREAM_W-1:0])) begin
+          ctx_owner_valid_q[stream] <= 1'b1;
+          ctx_owner_epoch_q[stream] <= sv_own_epoch;
         end
-        CtxLoad: begin
-          if ((syn_rsp_valid && syn_rsp_tag_err) || (tab_rsp_valid && tab_rsp_tag_err)) begin
-            ld_error  <= 1'b1;
-            ctx_state <= CtxDrain;
-          end else if (load_written) begin
-            start_q   <= ld_engine_hot;
-            ctx_state <= CtxIdle;
-          end
-        end
-        default: begin
-          if (reads_drained) begin
-            abort_q           <= ld_engine_hot;
-            halt_q[ld_stream] <= 1'b1;
-            err_q             <= 1'b1;
-            ctx_state         <= CtxIdle;
-          end
-        end
-      endcase
+      end
     end
   end
 
-  assign ld_engine_hot = {{(HB_NUM_ENGINES - 1) {1'b0}}, 1'b1} << ld_engine;
+  // Every context access is checked against the record before it reaches a
+  // bank: a read needs a valid record of its epoch, a write a free slot.
+  assign ldm_req_ok = ctx_owner_valid_q[ldm_req_stream] &&
+      (ctx_owner_epoch_q[ldm_req_stream] == ldm_req_epoch);
+  assign svm_req_ok = !ctx_owner_valid_q[svm_req_stream];
 
-  // Reads stop being issued once a tag error is seen, but a request that
-  // is already offered stays valid until it is taken.
-  assign tab_fire = tab_valid_q && tab_rd_ready;
+  hb_ctx_load u_load (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .disp_valid       (disp_valid),
+      .disp_ready       (disp_ready),
+      .disp_stream      (disp_stream),
+      .disp_engine      (disp_engine),
+      .disp_wseq        (disp_wseq),
+      .disp_erase       (disp_erase),
+      .disp_resume      (disp_resume),
+      .trunc_valid      (trunc_valid),
+      .trunc_ready      (trunc_ready),
+      .trunc_stream     (trunc_stream),
+      .trunc_wseq       (trunc_wseq),
+      .trunc_erase      (trunc_erase),
+      .trunc_saved      (trunc_saved),
+      .cfg_disable_pulse(cfg_disable_pulse),
+      .cfg_epoch        (cfg_epoch),
+      .cfg_class        (cfg_class),
+      .cfg_cap          (cfg_cap),
+      .cfg_solutions    (cfg_solutions),
+      .cfg_seed         (cfg_seed),
+      .ctab_active_index(ctab_active_index),
+      .ctab_copy_dirty  (ctab_copy_dirty),
+      .ref_set_valid    (ref_set_valid),
+      .ref_set_stream   (ref_set_stream),
+      .ref_set_copy     (ref_set_copy),
+      .tab_rd_valid     (tab_rd_valid),
+      .tab_rd_ready     (tab_rd_ready),
+      .tab_rd_stream    (tab_rd_stream),
+      .tab_rd_copy      (tab_rd_copy),
+      .tab_rd_word      (tab_rd_word),
+      .tab_rsp_valid    (tab_rsp_valid),
+      .tab_rsp_data     (tab_rsp_data),
+      .tab_rsp_tag_err  (tab_rsp_tag_err),
+      .ev_start         (ev_start),
+      .ev_short         (ev_short),
+      .ev_issue_en      (ev_issue_en),
+      .ev_stream        (ev_stream),
+      .ev_epoch         (ev_epoch),
+      .ev_wseq_low      (ev_wseq_low),
+      .ev_shift         (ev_shift),
+      .ev_fold          (ev_fold),
+      .ev_bits          (ev_bits),
+      .ev_complete      (ev_complete),
+      .ev_drained       (ev_drained),
+      .ev_tag_err       (ev_tag_err),
+      .ldm_req_valid    (ldm_req_valid),
+      .ldm_req_stream   (ldm_req_stream),
+      .ldm_req_epoch    (ldm_req_epoch),
+      .ldm_req_word     (ldm_req_word),
+      .ldm_req_ready    (ldm_req_ready),
+      .ldm_rsp_valid    (ldm_rsp_valid),
+      .ldm_rsp_data     (ldm_rsp_data),
+      .ldm_rsp_tag_err  (ldm_rsp_tag_err),
+      .ld_own_clr       (ld_own_clr),
+      .ld_own_stream    (ld_own_stream),
+      .eng_wr_valid     (eng_wr_valid),
+      .eng_wr_addr      (eng_wr_addr),
+      .eng_wr_data      (eng_wr_data),
+      .eng_start        (eng_start),
+      .eng_resume       (eng_resume),
+      .ctx_eng_leglen   (ctx_eng_leglen),
+      .ld_rec_win0      (ld_rec_win0),
+      .ld_rec_seed      (ld_rec_seed),
+      .ctxc_valid       (ctxc_valid),
+      .ctxc_ready       (ctxc_ready),
+      .ctxc_stream      (ctxc_stream),
+      .ctxc_epoch       (ctxc_epoch),
+      .ctxc_wseq        (ctxc_wseq),
+      .ctxc_erase       (ctxc_erase),
+      .ctxc_result      (ctxc_result),
+      .ctxc_carry_done  (ctxc_carry_done),
+      .ctxc_word_valid  (ctxc_word_valid),
+      .ctxc_word        (ctxc_word),
+      .ld_quiet         (ld_quiet),
+      .ld_tag_word_bad  (ld_tag_word_bad),
+      .ld_err_valid     (ld_err_valid),
+      .ld_err_stream    (ld_err_stream),
+      .ld_err_detail    (ld_err_detail),
+      .ld_halt_set      (ld_halt_set),
+      .ld_load_abort    (ctx_load_abort),
+      .ld_drop_valid    (ld_drop_valid),
+      .ld_drop_stream   (ld_drop_stream)
+  );
 
+  hb_ctx_events u_events (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ev_start        (ev_start),
+      .ev_short        (ev_short),
+      .ev_issue_en     (ev_issue_en),
+      .ev_stream       (ev_stream),
+      .ev_epoch        (ev_epoch),
+      .ev_wseq_low     (ev_wseq_low),
+      .ev_shift        (ev_shift),
+      .ev_fold         (ev_fold),
+      .ev_bits         (ev_bits),
+      .ev_complete     (ev_complete),
+      .ev_drained      (ev_drained),
+      .ev_tag_err      (ev_tag_err),
+      .syn_rd_valid    (syn_rd_valid),
+      .syn_rd_ready    (syn_rd_ready),
+      .syn_rd_stream   (syn_rd_stream),
+      .syn_rd_epoch    (syn_rd_epoch),
+      .syn_rd_slot     (syn_rd_slot),
+      .syn_rd_word     (syn_rd_word),
+      .syn_rsp_valid   (syn_rsp_valid),
+      .syn_rsp_data    (syn_rsp_data),
+      .syn_rsp_tag_err (syn_rsp_tag_err),
+      .cfg_enable_pulse(cfg_enable_pulse),
+      .cfg_epoch       (cfg_epoch),
+      .carry_wr_valid  (carry_wr_valid),
+      .carry_wr_stream (carry_wr_stream),
+      .carry_wr_epoch  (carry_wr_epoch),
+      .carry_wr_data   (carry_wr_data)
+  );
+
+  hb_ctx_save u_save (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_enabled      (cfg_enabled),
+      .cfg_disable_pulse(cfg_disable_pulse),
+      .cfg_epoch        (cfg_epoch),
+      .eng_state        (eng_state),
+      .eng_result       (eng_result),
+      .ld_rec_win0      (ld_rec_win0),
+      .ld_rec_seed      (ld_rec_seed),
+      .ctx_rd_valid     (ctx_rd_valid),
+      .ctx_rd_addr      (ctx_rd_addr),
+      .eng_rd_data_valid(eng_rd_data_valid),
+      .eng_rd_data      (eng_rd_data),
+      .ctx_eng_release  (ctx_eng_release),
+      .svm_req_valid    (svm_req_valid),
+      .svm_req_stream   (svm_req_stream),
+      .svm_req_word     (svm_req_word),
+      .svm_req_data     (svm_req_data),
+      .svm_req_ready    (svm_req_ready),
+      .svm_req_ok       (svm_req_ok),
+      .sv_own_set       (sv_own_set),
+      .sv_own_stream    (sv_own_stream),
+      .sv_own_epoch     (sv_own_epoch),
+      .save_done_valid  (save_done_valid),
+      .save_done_stream (save_done_stream),
+      .sv_drop_valid    (sv_drop_valid),
+      .sv_drop_stream   (sv_drop_stream),
+      .sv_err_valid     (sv_err_valid),
+      .sv_err_stream    (sv_err_stream),
+      .sv_err_detail    (sv_err_detail),
+      .sv_halt_set      (sv_halt_set),
+      .sv_fifo_overrun  (sv_fifo_overrun)
+  );
+
+  hb_ctx_mem u_mem (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mem_ld_valid      (ldm_req_valid),
+      .mem_ld_ok         (ldm_req_ok),
+      .mem_ld_stream     (ldm_req_stream),
+      .mem_ld_word       (ldm_req_word),
+      .mem_ld_ready      (ldm_req_ready),
+      .mem_ld_rsp_valid  (ldm_rsp_valid),
+      .mem_ld_rsp_data   (ldm_rsp_data),
+      .mem_ld_rsp_tag_err(ldm_rsp_tag_err),
+      .mem_sv_valid      (svm_req_valid),
+      .mem_sv_ok         (svm_req_ok),
+      .mem_sv_stream     (svm_req_stream),
+      .mem_sv_word       (svm_req_word),
+      .mem_sv_data       (svm_req_data),
+      .mem_sv_ready      (svm_req_ready),
+      .mem_bank_en       (mem_bank_en)
+  );
+
+  // Errors and drops of the two channels. Each channel reports at most once
+  // per window, so one held entry is enough when both report in one cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tab_valid_q  <= 1'b0;
-      tab_issued   <= {TabCountW{1'b0}};
-      tab_received <= {TabCountW{1'b0}};
-      tab_word_q   <= {TabWordW{1'b0}};
-    end else if (ctx_accept) begin
-      tab_valid_q  <= 1'b1;
-      tab_issued   <= {TabCountW{1'b0}};
-      tab_received <= {TabCountW{1'b0}};
-      tab_word_q   <= ClassWordFirst;
+      err_held         <= 1'b0;
+      err_held_stream  <= {HB_STREAM_W{1'b0}};
+      err_held_detail  <= {HB_ERR_DETAIL_W{1'b0}};
+      drop_held        <= 1'b0;
+      drop_held_stream <= {HB_STREAM_W{1'b0}};
     end else begin
-      if (tab_fire) begin
-        tab_issued  <= tab_issued + 1'b1;
-        tab_valid_q <= ((tab_issued + 1'b1) != tab_total) && (ctx_state == CtxLoad) && !ld_error;
-        if (tab_word_q == ClassWordLast) begin
-          tab_word_q <= {TabWordW{1'b0}};
-        end else begin
-          tab_word_q <= tab_word_q + 1'b1;
-        end
+      err_held  <= (err_held || ld_err_valid) && sv_err_valid;
+      drop_held <= (drop_held || ld_drop_valid) && sv_drop_valid;
+      if (err_held && ld_err_valid) begin
+        err_held_stream <= ld_err_stream;
+        err_held_detail <= ld_err_detail;
       end
-      if (tab_rsp_valid) begin
-        tab_received <= tab_received + 1'b1;
+      if ((err_held || ld_err_valid) && sv_err_valid) begin
+        err_held_stream <= sv_err_stream;
+        err_held_detail <= sv_err_detail;
       end
-    end
-  end
-
-  // syndrome reads, round by round, three words each
-  assign syn_fire = syn_valid_q && syn_rd_ready;
-  assign syn_complete = syn_received == SynTotal;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      syn_valid_q  <= 1'b0;
-      syn_issued   <= {SynCountW{1'b0}};
-      syn_round_q  <= {RoundW{1'b0}};
-      syn_word_q   <= 2'd0;
-      syn_received <= {SynCountW{1'b0}};
-      rsp_round    <= {RoundW{1'b0}};
-      rsp_word     <= 2'd0;
-    end else if (ctx_accept) begin
-      syn_valid_q  <= 1'b1;
-      syn_issued   <= {SynCountW{1'b0}};
-      syn_round_q  <= {RoundW{1'b0}};
-      syn_word_q   <= 2'd0;
-      syn_received <= {SynCountW{1'b0}};
-      rsp_round    <= {RoundW{1'b0}};
-      rsp_word     <= 2'd0;
-    end else begin
-      if (syn_fire) begin
-        syn_issued  <= syn_issued + 1'b1;
-        syn_valid_q <= ((syn_issued + 1'b1) != SynTotal) && (ctx_state == CtxLoad) && !ld_error;
-        if (syn_word_q == LastSynWord) begin
-          syn_word_q  <= 2'd0;
-          syn_round_q <= syn_round_q + 1'b1;
-        end else begin
-          syn_word_q <= syn_word_q + 1'b1;
-        end
-      end
-      if (syn_rsp_valid) begin
-        syn_received <= syn_received + 1'b1;
-        if (rsp_word == LastSynWord) begin
-          rsp_word  <= 2'd0;
-          rsp_round <= rsp_round + 1'b1;
-        end else begin
-          rsp_word <= rsp_word + 1'b1;
-        end
+      if ((drop_held || ld_drop_valid) && sv_drop_valid) begin
+        drop_held_stream <= sv_drop_stream;
       end
     end
   end
 
-  // Carry store. Enable clears the carry, and a carry of an older epoch is
-  // dropped. No reset is needed because every stream starts with an enable.
-  always @(posedge clk) begin
-    for (k = 0; k < HB_NUM_STREAMS; k = k + 1) begin
-      if (cfg_enable_pulse[k]) begin
-        carry_store[k*HB_MAX_CHECKS+:HB_MAX_CHECKS] <= {HB_MAX_CHECKS{1'b0}};
-      end else if (carry_wr_valid && (carry_wr_stream == k[HB_STREAM_W-1:0]) &&
-                   (carry_wr_epoch == cfg_epoch[k*HB_EPOCH_W+:HB_EPOCH_W])) begin
-        carry_store[k*HB_MAX_CHECKS+:HB_MAX_CHECKS] <= carry_wr_data;
-      end
-    end
-  end
-
-  assign ld_carry = carry_store[ld_stream*HB_MAX_CHECKS+:HB_MAX_CHECKS];
-
-  // Each event word is written into its round, with the carry folded into
-  // round 0. Once all words are in, every round shifts out six checks per
-  // engine word.
-  always @(posedge clk) begin
-    for (t = 0; t < HB_ROUNDS; t = t + 1) begin
-      if (syn_rsp_valid && (rsp_round == t[RoundW-1:0])) begin
-        case (rsp_word)
-          2'd0: begin
-            evt_round[t*HB_MAX_CHECKS+:HB_WORD_W] <= syn_rsp_data ^
-                ((t == 0) ? ld_carry[0+:HB_WORD_W] : {HB_WORD_W{1'b0}});
-          end
-          2'd1: begin
-            evt_round[t*HB_MAX_CHECKS+HB_WORD_W+:HB_WORD_W] <= syn_rsp_data ^
-                ((t == 0) ? ld_carry[HB_WORD_W+:HB_WORD_W] : {HB_WORD_W{1'b0}});
-          end
-          default: begin
-            evt_round[t*HB_MAX_CHECKS+2*HB_WORD_W+:LastWordBits] <= syn_rsp_data[0+:LastWordBits] ^
-                ((t == 0) ? ld_carry[2*HB_WORD_W+:LastWordBits] : {LastWordBits{1'b0}});
-          end
-        endcase
-      end else if (wr_local && local_syn) begin
-        evt_round[t*HB_MAX_CHECKS+:HB_MAX_CHECKS] <=
-            evt_round[t*HB_MAX_CHECKS+:HB_MAX_CHECKS] >> HB_CHECK_LANES;
-      end
-    end
-  end
-
-  generate
-    genvar lane;
-    genvar round;
-    for (lane = 0; lane < HB_CHECK_LANES; lane = lane + 1) begin : g_syn_lane
-      for (round = 0; round < HB_ROUNDS; round = round + 1) begin : g_syn_round
-        assign syn_word_bits[lane*HB_ROUNDS+round] = evt_round[round*HB_MAX_CHECKS+lane];
-      end
-    end
-  endgenerate
-
-  // Table responses are written in the cycle after they arrive and have
-  // priority. WIN0, WIN1 and the event words fill the free cycles.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_wr_s1 <= 1'b0;
-    end else begin
-      tab_wr_s1 <= tab_rsp_valid && (ctx_state == CtxLoad) && !tab_rsp_tag_err;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tab_rsp_valid) begin
-      tab_wr_data_s1 <= tab_rsp_data;
-      if (tab_received < TabTotalShort) begin
-        tab_wr_addr_s1 <= HB_EA_CLS0 + {{(HB_EACC_ADDR_W - TabCountW) {1'b0}}, tab_received};
-      end else begin
-        tab_wr_addr_s1 <= HB_EA_SCHED + {{(HB_EACC_ADDR_W - TabCountW) {1'b0}}, tab_received} -
-            ClassWordsAddr;
-      end
-    end
-  end
-
-  assign local_win = local_count < LocalSynFirst;
-  assign local_syn = (local_count != LocalTotal) && !local_win && syn_complete;
-  assign wr_local  = (ctx_state == CtxLoad) && !tab_wr_s1 && (local_win || local_syn);
-
-  // engine write select
-  always @(*) begin
-    wr_addr_next = tab_wr_addr_s1;
-    wr_data_next = tab_wr_data_s1;
-    if (!tab_wr_s1) begin
-      if (local_count == LocalWin0) begin
-        wr_addr_next = HB_EA_WIN0;
-        wr_data_next = {
-          ld_erase,
-          {WinPadCopy{1'b0}},
-          ld_copy,
-          {WinPadSol{1'b0}},
-          ld_solutions,
-          ld_cap,
-          ld_wseq,
-          ld_epoch,
-          {WinPadStream{1'b0}},
-          ld_stream
-        };
-      end else if (local_count == LocalWin1) begin
-        wr_addr_next = HB_EA_WIN1;
-        wr_data_next = {{(HB_WORD_W - HB_SEED_W) {1'b0}}, ld_seed};
-      end else begin
-        wr_addr_next = HB_EA_SYN + {{(HB_EACC_ADDR_W - LocalCountW) {1'b0}}, local_count} -
-            {{(HB_EACC_ADDR_W - LocalCountW) {1'b0}}, LocalSynFirst};
-        wr_data_next = {{(HB_WORD_W - HB_SYN_BITS_W) {1'b0}}, syn_word_bits};
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      local_count <= {LocalCountW{1'b0}};
-      wr_valid_q  <= {HB_NUM_ENGINES{1'b0}};
-    end else begin
-      if (ctx_accept) begin
-        local_count <= {LocalCountW{1'b0}};
-      end else if (wr_local) begin
-        local_count <= local_count + 1'b1;
-      end
-      if ((ctx_state == CtxLoad) && !ld_error && (tab_wr_s1 || wr_local)) begin
-        wr_valid_q <= ld_engine_hot;
-      end else begin
-        wr_valid_q <= {HB_NUM_ENGINES{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    wr_addr_q <= wr_addr_next;
-    wr_data_q <= wr_data_next;
-  end
-
-  // held copies hit by a host write or commit
-  always @(*) begin
-    for (engine = 0; engine < HB_NUM_ENGINES; engine = engine + 1) begin
-      held_dirty[engine] = ctab_copy_dirty[held_copy[engine*HB_COPY_W+:HB_COPY_W]];
-    end
-  end
-
-  // Held copies. A load that writes the schedule clears the engine's flag
-  // until it ends, and a copy written during the load is not trusted.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_valid <= {HB_NUM_ENGINES{1'b0}};
-      held_copy  <= {(HB_NUM_ENGINES * HB_COPY_W) {1'b0}};
-      ld_dirty   <= 1'b0;
-    end else begin
-      held_valid <= held_valid & ~held_dirty;
-      if (ctx_accept) begin
-        ld_dirty <= 1'b0;
-        if (!disp_held) begin
-          held_valid[disp_engine] <= 1'b0;
-        end
-      end else if ((ctx_state != CtxIdle) && ctab_copy_dirty[ld_copy]) begin
-        ld_dirty <= 1'b1;
-      end
-      if ((ctx_state == CtxLoad) && load_written && ld_sched && !ld_dirty &&
-          !ctab_copy_dirty[ld_copy] &&
-          !((syn_rsp_valid && syn_rsp_tag_err) || (tab_rsp_valid && tab_rsp_tag_err))) begin
-        held_valid[ld_engine] <= 1'b1;
-        held_copy[ld_engine*HB_COPY_W+:HB_COPY_W] <= ld_copy;
-      end
-    end
-  end
-
-  // outputs
-  assign disp_ready = ctx_state == CtxIdle;
-  assign ref_set_valid = ctx_accept;
-  assign ref_set_stream = disp_stream;
-  assign ref_set_copy = disp_copy;
-
-  assign tab_rd_valid = tab_valid_q;
-  assign tab_rd_stream = ld_stream;
-  assign tab_rd_copy = ld_copy;
-  assign tab_rd_word = tab_word_q;
-
-  assign syn_rd_valid = syn_valid_q;
-  assign syn_rd_stream = ld_stream;
-  assign syn_rd_epoch = ld_epoch;
-  assign syn_rd_slot = {ld_wseq[1:0], 2'b00} + {{(HB_RING_W - RoundW) {1'b0}}, syn_round_q};
-  assign syn_rd_word = syn_word_q;
-
-  assign eng_wr_valid = wr_valid_q;
-  assign eng_wr_addr = wr_addr_q;
-  assign eng_wr_data = wr_data_q;
-  assign eng_start = start_q;
-  assign eng_resume = {HB_NUM_ENGINES{1'b0}};
-
-  assign ctx_halt_set = halt_q;
-  assign ctx_load_abort = abort_q;
-  assign ctx_err_valid = err_q;
+  assign ctx_err_valid = err_held || ld_err_valid || sv_err_valid;
   assign ctx_err_code = HB_ERR_TAG_MISMATCH;
-  assign ctx_err_stream = ld_stream;
-  assign ctx_err_detail = ld_wseq;
+  assign ctx_err_stream = err_held ? err_held_stream : ld_err_valid ? ld_err_stream : sv_err_stream;
+  assign ctx_err_detail = err_held ? err_held_detail : ld_err_valid ? ld_err_detail : sv_err_detail;
+  assign ctx_halt_set = ld_halt_set | sv_halt_set;
+  assign ctx_drop_valid = drop_held || ld_drop_valid || sv_drop_valid;
+  assign ctx_drop_stream = drop_held ? drop_held_stream :
+      ld_drop_valid ? ld_drop_stream : sv_drop_stream;
 
 endmodule
