@@ -527,7 +527,8 @@ Every iteration that an engine completes for the stream's window takes 1 from
 D. Whenever no backlogged stream has D > 0, every backlogged stream adds
 Q x w to D, where Q is 8 iterations (``HB_SCHED_QUANTUM``, the shortest leg)
 and w is the stream's weight. A stream is backlogged while it has a window
-waiting, loading, running, saving or preempted. A stream that is not
+waiting, loading, running, saving or preempted, and a window queued behind a
+committing head counts as waiting. A stream that is not
 backlogged holds min(D, 0), so it never banks credit while idle and never
 loses a debt.
 
@@ -551,6 +552,9 @@ in cycles. The constant 5,500 (``HB_SCHED_FIXED_COST``) covers a load of 200
 cycles, a final scan and hand-over of 64, and the worst preemption wait: one
 64-iteration leg (4,608), its scan (24) and a save (600). The division by 8 is
 a shift. The window is urgent from the cycle in which the time reaches LS.
+The scheduler computes the cost term in two registered stages, so the LS it
+compares with the time in cycle t uses N as it was in cycle t - 3, and a
+stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
 
 A window is within its stream's share when its stream is eligible at its
 ready time and the window needs at most N iterations with LS at or after its
@@ -579,7 +583,12 @@ is not being truncated, of a stream whose overrun is more than Q when the
 waiting window is eligible, or of a stream that is over its share when the
 waiting window is urgent. Among them the scheduler picks the engine with the
 fewest iterations left in its current leg, and the lowest engine number on
-ties. At most one stop request is outstanding at a time.
+ties. At most one stop request is outstanding at a time. A request is
+outstanding until the engine stops or ends the window. The class of the
+waiting window is that of the best dispatch candidate. An engine that has
+stopped and is being saved will serve a waiting window, so while k engines
+are being saved a new request is made only when more than k windows of the
+first two classes can be dispatched.
 
 The engine completes the leg, scans its last pass and reports stopped. The
 context manager then saves the context and releases the engine, and the

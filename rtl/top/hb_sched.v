@@ -130,6 +130,7 @@ module hb_sched (
   wire [HB_NUM_ENGINES-1:0] eng_trunc_now;
   wire [HB_NUM_ENGINES-1:0] eng_stop_now;
   wire [HB_NUM_ENGINES-1:0] eng_stop_pending;
+  wire [HB_NUM_ENGINES-1:0] eng_saving;
   wire [HB_NUM_ENGINES-1:0] eng_truncating;
   wire [HB_NUM_ENGINES*HB_LEGLEN_W-1:0] eng_leg_left;
   reg [HB_NUM_ENGINES-1:0] stop_pick_q;
@@ -397,6 +398,7 @@ module hb_sched (
           .trunc_now     (eng_trunc_now[e]),
           .stop_now      (eng_stop_now[e]),
           .stop_pending  (eng_stop_pending[e]),
+          .saving        (eng_saving[e]),
           .truncating    (eng_truncating[e]),
           .leg_left      (eng_leg_left[e*HB_LEGLEN_W+:HB_LEGLEN_W])
       );
@@ -406,15 +408,47 @@ module hb_sched (
   // Preemption. With a window of the first two classes picked, no engine free
   // and no offer or stop request outstanding, one running engine is asked to
   // stop. An urgent window may stop a stream that is over its share, an
-  // eligible one only a stream more than a quantum over it.
+  // eligible one only a stream more than a quantum over it. A request is
+  // outstanding until the engine stops or ends the window. Engines already
+  // stopped and being saved will serve as many waiting windows, so a further
+  // stop is asked only when more windows of the first two classes wait.
+  localparam integer WaitCountW = 3;
+
+  reg [WaitCountW-1:0] high_waiting;
+  reg [WaitCountW-1:0] high_waiting_q;
+  reg [WaitCountW-1:0] engines_saving;
   reg [HB_NUM_ENGINES-1:0] stop_victim;
   reg [HB_NUM_ENGINES-1:0] stop_pick;
   reg [HB_LEGLEN_W-1:0] stop_left;
   reg stop_found;
+  integer high;
   integer victim;
 
+  always @(*) begin
+    high_waiting = {WaitCountW{1'b0}};
+    for (high = 0; high < HB_NUM_STREAMS; high = high + 1) begin
+      if (sched_cand[high] && (sched_class[high*ClassW+:ClassW] != ClassOther) &&
+          (high_waiting != {WaitCountW{1'b1}})) begin
+        high_waiting = high_waiting + 1'b1;
+      end
+    end
+    engines_saving = {WaitCountW{1'b0}};
+    for (high = 0; high < HB_NUM_ENGINES; high = high + 1) begin
+      engines_saving = engines_saving + {{(WaitCountW - 1) {1'b0}}, eng_saving[high]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_waiting_q <= {WaitCountW{1'b0}};
+    end else begin
+      high_waiting_q <= high_waiting;
+    end
+  end
+
   wire stop_wanted = sel_valid_s2 && (sel_class_s2 != ClassOther) && sched_cand[sel_stream_s2] &&
-      !(|eng_free) && !offer_valid && !(|eng_stop_pending) && !(|stop_pick_q);
+      !(|eng_free) && !offer_valid && !(|eng_stop_pending) && !(|stop_pick_q) &&
+      (high_waiting_q > engines_saving);
 
   always @(*) begin
     stop_pick  = {HB_NUM_ENGINES{1'b0}};

@@ -32,6 +32,7 @@ module hb_sched_engine (
     output wire       trunc_now,
     output wire       stop_now,
     output wire       stop_pending,
+    output wire       saving,
     output wire       truncating,
     output wire [6:0] leg_left
 );
@@ -114,9 +115,8 @@ module hb_sched_engine (
   assign owner = owner_q;
   assign free = !reserved_q && is_idle;
   assign running = reserved_q && is_running;
-  // The request is answered when the engine stops (then it stays outstanding
-  // until the save releases the engine) or lapses when the window ends first.
-  assign stop_pending = stop_sent && (is_running || (estate == HB_ESTATE_STOPPED));
+  assign stop_pending = stop_sent && is_running;
+  assign saving = reserved_q && (estate == HB_ESTATE_STOPPED);
   assign truncating = trunc_sent || owner_late;
   assign leg_left = (leglen > leg_iter) ? (leglen - leg_iter) : {HB_LEGLEN_W{1'b0}};
 
