@@ -34,6 +34,7 @@ rtl/top/hb_csr_errlog.v
 rtl/top/hb_csr_errq.v
 rtl/top/hb_ctx.v
 rtl/top/hb_ctx_events.v
+rtl/top/hb_ctx_fill.v
 rtl/top/hb_ctx_load.v
 rtl/top/hb_ctx_mem.v
 rtl/top/hb_ctx_save.v

@@ -129,6 +129,30 @@ module hb_ctx (
   wire                                   ev_drained;
   wire                                   ev_tag_err;
 
+  // engine side of the load
+  wire                                   fill_go;
+  wire                                   fill_go_sched;
+  wire    [             HB_ENGINE_W-1:0] fill_go_engine;
+  wire                                   fill_busy;
+  wire                                   fill_body;
+  wire                                   fill_load;
+  wire                                   fill_error;
+  wire                                   fill_error_now;
+  wire                                   fill_restore;
+  wire                                   fill_sched;
+  wire    [             HB_ENGINE_W-1:0] fill_engine;
+  wire    [             HB_STREAM_W-1:0] fill_stream;
+  wire    [               HB_WORD_W-1:0] fill_win0;
+  wire    [               HB_SEED_W-1:0] fill_seed;
+  wire                                   fill_body_valid;
+  wire    [          HB_EACC_ADDR_W-1:0] fill_body_addr;
+  wire    [               HB_WORD_W-1:0] fill_body_data;
+  wire                                   fill_written;
+  wire                                   fill_tab_err;
+  wire                                   fill_tab_drained;
+  wire    [          HB_NUM_ENGINES-1:0] fill_held_valid;
+  wire    [HB_NUM_ENGINES*HB_COPY_W-1:0] fill_held_copy;
+
   // load channel context reads
   wire                                   ldm_req_valid;
   wire    [             HB_STREAM_W-1:0] ldm_req_stream;
@@ -240,23 +264,35 @@ module hb_ctx (
       .ref_set_valid    (ref_set_valid),
       .ref_set_stream   (ref_set_stream),
       .ref_set_copy     (ref_set_copy),
-      .tab_rd_valid     (tab_rd_valid),
-      .tab_rd_ready     (tab_rd_ready),
-      .tab_rd_stream    (tab_rd_stream),
-      .tab_rd_copy      (tab_rd_copy),
-      .tab_rd_word      (tab_rd_word),
-      .tab_rsp_valid    (tab_rsp_valid),
-      .tab_rsp_data     (tab_rsp_data),
-      .tab_rsp_tag_err  (tab_rsp_tag_err),
+      .fill_go          (fill_go),
+      .fill_go_sched    (fill_go_sched),
+      .fill_go_engine   (fill_go_engine),
+      .fill_busy        (fill_busy),
+      .fill_body        (fill_body),
+      .fill_load        (fill_load),
+      .fill_error       (fill_error),
+      .fill_error_now   (fill_error_now),
+      .fill_restore     (fill_restore),
+      .fill_sched       (fill_sched),
+      .fill_engine      (fill_engine),
+      .fill_stream      (fill_stream),
+      .fill_win0        (fill_win0),
+      .fill_seed        (fill_seed),
+      .fill_body_valid  (fill_body_valid),
+      .fill_body_addr   (fill_body_addr),
+      .fill_body_data   (fill_body_data),
+      .fill_written     (fill_written),
+      .fill_tab_err     (fill_tab_err),
+      .fill_tab_drained (fill_tab_drained),
+      .fill_held_valid  (fill_held_valid),
+      .fill_held_copy   (fill_held_copy),
       .ev_start         (ev_start),
       .ev_short         (ev_short),
       .ev_issue_en      (ev_issue_en),
       .ev_stream        (ev_stream),
       .ev_epoch         (ev_epoch),
       .ev_wseq_low      (ev_wseq_low),
-      .ev_shift         (ev_shift),
       .ev_fold          (ev_fold),
-      .ev_bits          (ev_bits),
       .ev_complete      (ev_complete),
       .ev_drained       (ev_drained),
       .ev_tag_err       (ev_tag_err),
@@ -270,14 +306,6 @@ module hb_ctx (
       .ldm_rsp_tag_err  (ldm_rsp_tag_err),
       .ld_own_clr       (ld_own_clr),
       .ld_own_stream    (ld_own_stream),
-      .eng_wr_valid     (eng_wr_valid),
-      .eng_wr_addr      (eng_wr_addr),
-      .eng_wr_data      (eng_wr_data),
-      .eng_start        (eng_start),
-      .eng_resume       (eng_resume),
-      .ctx_eng_leglen   (ctx_eng_leglen),
-      .ld_rec_win0      (ld_rec_win0),
-      .ld_rec_seed      (ld_rec_seed),
       .ctxc_valid       (ctxc_valid),
       .ctxc_ready       (ctxc_ready),
       .ctxc_stream      (ctxc_stream),
@@ -297,6 +325,53 @@ module hb_ctx (
       .ld_load_abort    (ctx_load_abort),
       .ld_drop_valid    (ld_drop_valid),
       .ld_drop_stream   (ld_drop_stream)
+  );
+
+  hb_ctx_fill u_fill (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fill_go         (fill_go),
+      .fill_go_sched   (fill_go_sched),
+      .fill_go_engine  (fill_go_engine),
+      .fill_busy       (fill_busy),
+      .fill_body       (fill_body),
+      .fill_load       (fill_load),
+      .fill_error      (fill_error),
+      .fill_error_now  (fill_error_now),
+      .fill_restore    (fill_restore),
+      .fill_sched      (fill_sched),
+      .fill_engine     (fill_engine),
+      .fill_stream     (fill_stream),
+      .fill_win0       (fill_win0),
+      .fill_seed       (fill_seed),
+      .fill_body_valid (fill_body_valid),
+      .fill_body_addr  (fill_body_addr),
+      .fill_body_data  (fill_body_data),
+      .fill_written    (fill_written),
+      .fill_tab_err    (fill_tab_err),
+      .fill_tab_drained(fill_tab_drained),
+      .ctab_copy_dirty (ctab_copy_dirty),
+      .fill_held_valid (fill_held_valid),
+      .fill_held_copy  (fill_held_copy),
+      .tab_rd_valid    (tab_rd_valid),
+      .tab_rd_ready    (tab_rd_ready),
+      .tab_rd_stream   (tab_rd_stream),
+      .tab_rd_copy     (tab_rd_copy),
+      .tab_rd_word     (tab_rd_word),
+      .tab_rsp_valid   (tab_rsp_valid),
+      .tab_rsp_data    (tab_rsp_data),
+      .tab_rsp_tag_err (tab_rsp_tag_err),
+      .ev_bits         (ev_bits),
+      .ev_complete     (ev_complete),
+      .ev_shift        (ev_shift),
+      .eng_wr_valid    (eng_wr_valid),
+      .eng_wr_addr     (eng_wr_addr),
+      .eng_wr_data     (eng_wr_data),
+      .eng_start       (eng_start),
+      .eng_resume      (eng_resume),
+      .ctx_eng_leglen  (ctx_eng_leglen),
+      .ld_rec_win0     (ld_rec_win0),
+      .ld_rec_seed     (ld_rec_seed)
   );
 
   hb_ctx_events u_events (

@@ -33,33 +33,47 @@ module hb_ctx_load (
     input wire [511:0] cfg_seed,
 
     // class copies
-    input  wire [ 3:0] ctab_active_index,
-    input  wire [ 7:0] ctab_copy_dirty,
-    output wire        ref_set_valid,
-    output wire [ 3:0] ref_set_stream,
-    output wire [ 2:0] ref_set_copy,
-    output wire        tab_rd_valid,
-    input  wire        tab_rd_ready,
-    output wire [ 3:0] tab_rd_stream,
-    output wire [ 2:0] tab_rd_copy,
-    output wire [ 7:0] tab_rd_word,
-    input  wire        tab_rsp_valid,
-    input  wire [63:0] tab_rsp_data,
-    input  wire        tab_rsp_tag_err,
+    input  wire [3:0] ctab_active_index,
+    input  wire [7:0] ctab_copy_dirty,
+    output wire       ref_set_valid,
+    output wire [3:0] ref_set_stream,
+    output wire [2:0] ref_set_copy,
+
+    // engine side of the load
+    output wire        fill_go,
+    output wire        fill_go_sched,
+    output wire [ 1:0] fill_go_engine,
+    output wire        fill_busy,
+    output wire        fill_body,
+    output wire        fill_load,
+    output wire        fill_error,
+    output wire        fill_error_now,
+    output wire        fill_restore,
+    output wire        fill_sched,
+    output wire [ 1:0] fill_engine,
+    output wire [ 3:0] fill_stream,
+    output wire [63:0] fill_win0,
+    output wire [31:0] fill_seed,
+    output wire        fill_body_valid,
+    output wire [10:0] fill_body_addr,
+    output wire [63:0] fill_body_data,
+    input  wire        fill_written,
+    input  wire        fill_tab_err,
+    input  wire        fill_tab_drained,
+    input  wire [ 3:0] fill_held_valid,
+    input  wire [11:0] fill_held_copy,
 
     // window events
-    output wire        ev_start,
-    output wire        ev_short,
-    output wire        ev_issue_en,
-    output wire [ 3:0] ev_stream,
-    output wire [ 7:0] ev_epoch,
-    output wire [ 1:0] ev_wseq_low,
-    output wire        ev_shift,
-    output wire        ev_fold,
-    input  wire [47:0] ev_bits,
-    input  wire        ev_complete,
-    input  wire        ev_drained,
-    input  wire        ev_tag_err,
+    output wire       ev_start,
+    output wire       ev_short,
+    output wire       ev_issue_en,
+    output wire [3:0] ev_stream,
+    output wire [7:0] ev_epoch,
+    output wire [1:0] ev_wseq_low,
+    output wire       ev_fold,
+    input  wire       ev_complete,
+    input  wire       ev_drained,
+    input  wire       ev_tag_err,
 
     // context reads and owner record release
     output wire        ldm_req_valid,
@@ -72,16 +86,6 @@ module hb_ctx_load (
     input  wire        ldm_rsp_tag_err,
     output wire        ld_own_clr,
     output wire [ 3:0] ld_own_stream,
-
-    // engine loads and restores
-    output wire [  3:0] eng_wr_valid,
-    output wire [ 10:0] eng_wr_addr,
-    output wire [ 63:0] eng_wr_data,
-    output wire [  3:0] eng_start,
-    output wire [  3:0] eng_resume,
-    output wire [ 27:0] ctx_eng_leglen,
-    output wire [255:0] ld_rec_win0,
-    output wire [127:0] ld_rec_seed,
 
     // commits without an engine
     output wire        ctxc_valid,
@@ -108,18 +112,6 @@ module hb_ctx_load (
 );
   `include "hb_defs.vh"
 
-  localparam integer TabWordW = 8;
-  localparam integer TabCountW = 8;
-  localparam [TabCountW-1:0] TabTotalShort = 8'd3;
-  localparam [TabCountW-1:0] TabTotalFull = 8'd147;
-  localparam [TabWordW-1:0] ClassWordFirst = 8'd144;
-  localparam [TabWordW-1:0] ClassWordLast = 8'd146;
-  localparam [HB_EACC_ADDR_W-1:0] ClassWordsAddr = 11'd3;
-  localparam integer LocalCountW = 5;
-  localparam [LocalCountW-1:0] LocalWin0 = 0;
-  localparam [LocalCountW-1:0] LocalWin1 = 1;
-  localparam [LocalCountW-1:0] LocalSynFirst = 2;
-  localparam [LocalCountW-1:0] LocalTotal = 5'd26;
   localparam integer WinPadCopy = HB_WIN0_ERASE_LSB - HB_WIN0_COPY_LSB - HB_COPY_W;
   localparam integer WinPadSol = HB_WIN0_COPY_LSB - HB_WIN0_SOL_LSB - HB_SOL_W;
   localparam integer WinPadStream = HB_WIN0_EPOCH_LSB - HB_WIN0_STREAM_LSB - HB_STREAM_W;
@@ -216,30 +208,14 @@ module hb_ctx_load (
   reg [HB_WORD_W-1:0] ld_win0;
   reg [HB_SEED_W-1:0] ld_seed;
   reg [HB_RESULT_W-1:0] ld_result;
-  reg [HB_LEGLEN_W-1:0] ld_leglen;
   reg ld_sched;
-  reg ld_dirty;
   reg ld_error;
   reg ld_quiet_q;
-  wire [HB_COPY_W-1:0] ld_copy = ld_win0[HB_WIN0_COPY_LSB+:HB_COPY_W];
   wire [HB_CLASS_W-1:0] disp_class;
   wire [HB_COPY_W-1:0] disp_copy;
   wire disp_held;
   wire restore_held;
   wire [HB_NUM_ENGINES-1:0] ld_engine_hot;
-
-  // held schedule per engine
-  reg [HB_NUM_ENGINES-1:0] held_valid;
-  reg [HB_NUM_ENGINES*HB_COPY_W-1:0] held_copy;
-  reg [HB_NUM_ENGINES-1:0] held_dirty;
-
-  // table reads
-  reg tab_valid_q;
-  reg [TabCountW-1:0] tab_issued;
-  reg [TabCountW-1:0] tab_received;
-  reg [TabWordW-1:0] tab_word_q;
-  wire [TabCountW-1:0] tab_total;
-  wire tab_fire;
 
   // context reads
   reg cr_valid_q;
@@ -258,20 +234,7 @@ module hb_ctx_load (
   wire head_done;
   wire body_done;
 
-  // load sequence and engine write port
-  reg tab_wr_s1;
-  reg [HB_EACC_ADDR_W-1:0] tab_wr_addr_s1;
-  reg [HB_WORD_W-1:0] tab_wr_data_s1;
-  reg [LocalCountW-1:0] local_count;
-  wire local_win;
-  wire local_syn;
-  wire wr_local;
-  wire wr_body;
-  reg [HB_NUM_ENGINES-1:0] wr_valid_q;
-  reg [HB_EACC_ADDR_W-1:0] wr_addr_q;
-  reg [HB_WORD_W-1:0] wr_data_q;
-  reg [HB_EACC_ADDR_W-1:0] wr_addr_next;
-  reg [HB_WORD_W-1:0] wr_data_next;
+  // load sequence
   wire load_go;
   wire load_sched;
   wire [HB_ENGINE_W-1:0] load_engine;
@@ -286,14 +249,7 @@ module hb_ctx_load (
   reg [HB_PACKED_W-1:0] word_q;
   wire words_done;
 
-  // per-engine record of the loaded window
-  reg [HB_NUM_ENGINES*HB_WORD_W-1:0] rec_win0;
-  reg [HB_NUM_ENGINES*HB_SEED_W-1:0] rec_seed;
-  reg [HB_NUM_ENGINES*HB_LEGLEN_W-1:0] rec_leglen;
-
   // pulses
-  reg [HB_NUM_ENGINES-1:0] start_q;
-  reg [HB_NUM_ENGINES-1:0] resume_q;
   reg [HB_NUM_ENGINES-1:0] abort_q;
   reg [HB_NUM_STREAMS-1:0] halt_q;
   reg err_q;
@@ -303,18 +259,18 @@ module hb_ctx_load (
   wire report;
   wire words_err;
 
-  integer engine;
-
   // accept, with commits first
   assign trunc_take = trunc_valid && (ld_state == LdIdle);
   assign disp_take = disp_valid && (ld_state == LdIdle) && !trunc_valid;
 
   assign disp_class = cfg_class[disp_stream*HB_CLASS_W+:HB_CLASS_W];
   assign disp_copy = {disp_class, ctab_active_index[disp_class]};
-  assign disp_held = held_valid[disp_engine] &&
-      (held_copy[disp_engine*HB_COPY_W+:HB_COPY_W] == disp_copy) && !ctab_copy_dirty[disp_copy];
-  assign restore_held = held_valid[ld_engine] &&
-      (held_copy[ld_engine*HB_COPY_W+:HB_COPY_W] == ldm_rsp_data[HB_WIN0_COPY_LSB+:HB_COPY_W]) &&
+  assign disp_held = fill_held_valid[disp_engine] &&
+      (fill_held_copy[disp_engine*HB_COPY_W+:HB_COPY_W] == disp_copy) &&
+      !ctab_copy_dirty[disp_copy];
+  assign restore_held = fill_held_valid[ld_engine] &&
+      (fill_held_copy[ld_engine*HB_COPY_W+:HB_COPY_W] ==
+       ldm_rsp_data[HB_WIN0_COPY_LSB+:HB_COPY_W]) &&
       !ctab_copy_dirty[ldm_rsp_data[HB_WIN0_COPY_LSB+:HB_COPY_W]];
 
   always @(posedge clk or negedge rst_n) begin
@@ -457,13 +413,12 @@ module hb_ctx_load (
   end
 
   // channel sequence
-  assign tab_total = ld_sched ? TabTotalFull : TabTotalShort;
   assign load_go = (disp_take && !disp_resume) || body_done;
   assign load_sched = disp_take ? !disp_held : ld_sched;
   assign load_engine = disp_take ? disp_engine : ld_engine;
-  assign load_error = (ev_tag_err || (tab_rsp_valid && tab_rsp_tag_err));
-  assign load_written = (local_count == LocalTotal) && (tab_received == tab_total) && !tab_wr_s1;
-  assign reads_drained = !tab_valid_q && (tab_received == tab_issued) && ev_drained && cr_drained;
+  assign load_error = ev_tag_err || fill_tab_err;
+  assign load_written = fill_written;
+  assign reads_drained = fill_tab_drained && ev_drained && cr_drained;
   assign ring_done = (ld_state == LdRing) && ev_complete && !ld_error && !ev_tag_err;
   assign words_done = (ld_op == OpSaved) ? (cr_done && !word_valid_q) :
       (pack_count == PackLast) && word_valid_q;
@@ -540,16 +495,12 @@ module hb_ctx_load (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_q   <= {HB_NUM_ENGINES{1'b0}};
-      resume_q  <= {HB_NUM_ENGINES{1'b0}};
       abort_q   <= {HB_NUM_ENGINES{1'b0}};
       halt_q    <= {HB_NUM_STREAMS{1'b0}};
       err_q     <= 1'b0;
       drop_q    <= 1'b0;
       own_clr_q <= 1'b0;
     end else begin
-      start_q   <= {HB_NUM_ENGINES{1'b0}};
-      resume_q  <= {HB_NUM_ENGINES{1'b0}};
       abort_q   <= {HB_NUM_ENGINES{1'b0}};
       halt_q    <= {HB_NUM_STREAMS{1'b0}};
       err_q     <= report;
@@ -558,13 +509,6 @@ module hb_ctx_load (
       if (report) begin
         halt_q[ld_stream] <= 1'b1;
       end
-      if ((ld_state == LdLoad) && load_written && !load_error) begin
-        if (ld_op == OpRestore) begin
-          resume_q <= ld_engine_hot;
-        end else begin
-          start_q <= ld_engine_hot;
-        end
-      end
       if ((ld_state == LdDrain) && reads_drained) begin
         if ((ld_op == OpNew) || (ld_op == OpRestore)) begin
           abort_q <= ld_engine_hot;
@@ -572,162 +516,6 @@ module hb_ctx_load (
           drop_q <= 1'b1;
         end
       end
-    end
-  end
-
-  // table reads, class words first
-  assign tab_fire = tab_valid_q && tab_rd_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_valid_q  <= 1'b0;
-      tab_issued   <= {TabCountW{1'b0}};
-      tab_received <= {TabCountW{1'b0}};
-      tab_word_q   <= {TabWordW{1'b0}};
-    end else if (load_go) begin
-      tab_valid_q  <= 1'b1;
-      tab_issued   <= {TabCountW{1'b0}};
-      tab_received <= {TabCountW{1'b0}};
-      tab_word_q   <= ClassWordFirst;
-    end else begin
-      if (tab_fire) begin
-        tab_issued  <= tab_issued + 1'b1;
-        tab_valid_q <= ((tab_issued + 1'b1) != tab_total) && (ld_state == LdLoad) && !ld_error;
-        if (tab_word_q == ClassWordLast) begin
-          tab_word_q <= {TabWordW{1'b0}};
-        end else begin
-          tab_word_q <= tab_word_q + 1'b1;
-        end
-      end
-      if (tab_rsp_valid) begin
-        tab_received <= tab_received + 1'b1;
-      end
-    end
-  end
-
-  // leg length from CLS0, the first table word
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ld_leglen <= {HB_LEGLEN_W{1'b0}};
-    end else if (tab_rsp_valid && (tab_received == {TabCountW{1'b0}})) begin
-      ld_leglen <= tab_rsp_data[HB_CLS0_LEGLEN_LSB+:HB_LEGLEN_W];
-    end
-  end
-
-  // Table responses are written in the cycle after they arrive and have
-  // priority. WIN0, WIN1 and the event words fill the free cycles.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_wr_s1 <= 1'b0;
-    end else begin
-      tab_wr_s1 <= tab_rsp_valid && (ld_state == LdLoad) && !tab_rsp_tag_err;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tab_rsp_valid) begin
-      tab_wr_data_s1 <= tab_rsp_data;
-      if (tab_received < TabTotalShort) begin
-        tab_wr_addr_s1 <= HB_EA_CLS0 + {{(HB_EACC_ADDR_W - TabCountW) {1'b0}}, tab_received};
-      end else begin
-        tab_wr_addr_s1 <= HB_EA_SCHED + {{(HB_EACC_ADDR_W - TabCountW) {1'b0}}, tab_received} -
-            ClassWordsAddr;
-      end
-    end
-  end
-
-  assign local_win = local_count < LocalSynFirst;
-  assign local_syn = (local_count != LocalTotal) && !local_win && ev_complete;
-  assign wr_local  = (ld_state == LdLoad) && !tab_wr_s1 && (local_win || local_syn);
-  assign wr_body   = (ld_state == LdBody) && ldm_rsp_valid && !cr_bad && !ld_error;
-
-  // engine write select
-  always @(*) begin
-    wr_addr_next = tab_wr_addr_s1;
-    wr_data_next = tab_wr_data_s1;
-    if (ld_state == LdBody) begin
-      wr_addr_next = cr_eaddr;
-      wr_data_next = ldm_rsp_data;
-    end else if (!tab_wr_s1) begin
-      if (local_count == LocalWin0) begin
-        wr_addr_next = HB_EA_WIN0;
-        wr_data_next = ld_win0;
-      end else if (local_count == LocalWin1) begin
-        wr_addr_next = HB_EA_WIN1;
-        wr_data_next = {{(HB_WORD_W - HB_SEED_W) {1'b0}}, ld_seed};
-      end else begin
-        wr_addr_next = HB_EA_SYN + {{(HB_EACC_ADDR_W - LocalCountW) {1'b0}}, local_count} -
-            {{(HB_EACC_ADDR_W - LocalCountW) {1'b0}}, LocalSynFirst};
-        wr_data_next = {{(HB_WORD_W - HB_SYN_BITS_W) {1'b0}}, ev_bits};
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      local_count <= {LocalCountW{1'b0}};
-      wr_valid_q  <= {HB_NUM_ENGINES{1'b0}};
-    end else begin
-      if (load_go) begin
-        local_count <= {LocalCountW{1'b0}};
-      end else if (wr_local) begin
-        local_count <= local_count + 1'b1;
-      end
-      if (((ld_state == LdLoad) && !ld_error && (tab_wr_s1 || wr_local)) || wr_body) begin
-        wr_valid_q <= ld_engine_hot;
-      end else begin
-        wr_valid_q <= {HB_NUM_ENGINES{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    wr_addr_q <= wr_addr_next;
-    wr_data_q <= wr_data_next;
-  end
-
-  // held copies hit by a host write or commit
-  always @(*) begin
-    for (engine = 0; engine < HB_NUM_ENGINES; engine = engine + 1) begin
-      held_dirty[engine] = ctab_copy_dirty[held_copy[engine*HB_COPY_W+:HB_COPY_W]];
-    end
-  end
-
-  // Held copies. A load that writes the schedule clears the engine's flag
-  // until it ends, and a copy written during the load is not trusted.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_valid <= {HB_NUM_ENGINES{1'b0}};
-      held_copy  <= {(HB_NUM_ENGINES * HB_COPY_W) {1'b0}};
-      ld_dirty   <= 1'b0;
-    end else begin
-      held_valid <= held_valid & ~held_dirty;
-      if (load_go) begin
-        ld_dirty <= 1'b0;
-      end else if ((ld_state != LdIdle) && ctab_copy_dirty[ld_copy]) begin
-        ld_dirty <= 1'b1;
-      end
-      if (load_go && load_sched) begin
-        held_valid[load_engine] <= 1'b0;
-      end
-      if ((ld_state == LdLoad) && load_written && ld_sched && !ld_dirty &&
-          !ctab_copy_dirty[ld_copy] && !load_error) begin
-        held_valid[ld_engine] <= 1'b1;
-        held_copy[ld_engine*HB_COPY_W+:HB_COPY_W] <= ld_copy;
-      end
-    end
-  end
-
-  // record of the window in each engine, taken at start or resume
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_win0   <= {(HB_NUM_ENGINES * HB_WORD_W) {1'b0}};
-      rec_seed   <= {(HB_NUM_ENGINES * HB_SEED_W) {1'b0}};
-      rec_leglen <= {(HB_NUM_ENGINES * HB_LEGLEN_W) {1'b0}};
-    end else if ((ld_state == LdLoad) && load_written && !load_error) begin
-      rec_win0[ld_engine*HB_WORD_W+:HB_WORD_W] <= ld_win0;
-      rec_seed[ld_engine*HB_SEED_W+:HB_SEED_W] <= ld_seed;
-      rec_leglen[ld_engine*HB_LEGLEN_W+:HB_LEGLEN_W] <= ld_leglen;
     end
   end
 
@@ -770,10 +558,23 @@ module hb_ctx_load (
   assign ref_set_stream = disp_stream;
   assign ref_set_copy = disp_copy;
 
-  assign tab_rd_valid = tab_valid_q;
-  assign tab_rd_stream = ld_stream;
-  assign tab_rd_copy = ld_copy;
-  assign tab_rd_word = tab_word_q;
+  assign fill_go = load_go;
+  assign fill_go_sched = load_sched;
+  assign fill_go_engine = load_engine;
+  assign fill_busy = ld_state != LdIdle;
+  assign fill_body = ld_state == LdBody;
+  assign fill_load = ld_state == LdLoad;
+  assign fill_error = ld_error;
+  assign fill_error_now = load_error;
+  assign fill_restore = ld_op == OpRestore;
+  assign fill_sched = ld_sched;
+  assign fill_engine = ld_engine;
+  assign fill_stream = ld_stream;
+  assign fill_win0 = ld_win0;
+  assign fill_seed = ld_seed;
+  assign fill_body_valid = (ld_state == LdBody) && ldm_rsp_valid && !cr_bad && !ld_error;
+  assign fill_body_addr = cr_eaddr;
+  assign fill_body_data = ldm_rsp_data;
 
   assign ev_start = load_go || (trunc_take && !trunc_saved);
   assign ev_short = trunc_take;
@@ -781,7 +582,6 @@ module hb_ctx_load (
   assign ev_stream = ld_stream;
   assign ev_epoch = ld_epoch;
   assign ev_wseq_low = ld_wseq[1:0];
-  assign ev_shift = wr_local && local_syn;
   assign ev_fold = ring_done;
 
   assign ldm_req_valid = cr_valid_q;
@@ -791,14 +591,6 @@ module hb_ctx_load (
   assign ld_own_clr = own_clr_q;
   assign ld_own_stream = ld_stream;
 
-  assign eng_wr_valid = wr_valid_q;
-  assign eng_wr_addr = wr_addr_q;
-  assign eng_wr_data = wr_data_q;
-  assign eng_start = start_q;
-  assign eng_resume = resume_q;
-  assign ctx_eng_leglen = rec_leglen;
-  assign ld_rec_win0 = rec_win0;
-  assign ld_rec_seed = rec_seed;
 
   assign ctxc_valid = ld_state == LdOffer;
   assign ctxc_stream = ld_stream;
