@@ -73,7 +73,6 @@ module hb_sched (
 );
   `include "hb_defs.vh"
 
-
   localparam integer ClassW = 2;
   localparam [ClassW-1:0] ClassOther = 2'd0;
   localparam [ClassW-1:0] ClassEligible = 2'd1;
@@ -86,22 +85,18 @@ module hb_sched (
   wire [HB_NUM_ENGINES-1:0] sched_unused_done = eng_done;
 
   // read by the bound checker only
-  wire [HB_NUM_STREAMS-1:0] sched_stalled;
   wire [HB_NUM_STREAMS-1:0] sched_queue_full;
-  wire [HB_NUM_STREAMS-1:0] sched_backlogged;
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_deficit;
-  wire [HB_NUM_STREAMS*HB_ITER_W-1:0] sched_done;
-  wire [HB_NUM_STREAMS-1:0] sched_pop;
   wire [HB_NUM_STREAMS*HB_TIME_W-1:0] sched_head_deadline;
-  wire [HB_NUM_STREAMS-1:0] sched_engine_held;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  wire [HB_NUM_STREAMS-1:0] sched_running;
 
   reg [HB_TIME_W-1:0] sched_now;
   wire [HB_TIME_W-1:0] sched_now_next = sched_now + 1'b1;
 
   // per-stream view
+  wire [HB_NUM_STREAMS-1:0] sched_stalled;
+  wire [HB_NUM_STREAMS-1:0] sched_backlogged;
+  wire [HB_NUM_STREAMS-1:0] sched_running;
   wire [HB_NUM_STREAMS-1:0] sched_waiting;
   wire [HB_NUM_STREAMS-1:0] sched_preempted;
   wire [HB_NUM_STREAMS-1:0] sched_in_flight;
@@ -233,11 +228,9 @@ module hb_sched (
           .head_late        (sched_late[s]),
           .head_slack       (sched_head_slack[s*SlackW+:SlackW]),
           .head_urgent      (sched_urgent[s]),
-          .head_done        (sched_done[s*HB_ITER_W+:HB_ITER_W]),
           .retire           (sched_retire[s]),
           .stalled          (sched_stalled[s]),
           .queue_full       (sched_queue_full[s]),
-          .pop              (sched_pop[s]),
           .ref_clr          (sched_ref_clr_now[s]),
           .preempted        (sched_preempt_now[s]),
           .backlogged       (sched_backlogged[s]),
@@ -257,7 +250,6 @@ module hb_sched (
       wire stream_open = cfg_enabled[s] && !cfg_disable_pulse[s] && !sched_halt_set[s] &&
           !sched_retire[s];
 
-      assign sched_engine_held[s] = engine_held;
       assign sched_eligible[s] = sched_backlogged[s] && sched_positive[s];
       assign sched_cand[s] = (sched_waiting[s] || sched_preempted[s]) && stream_open &&
           !sched_late[s] && !engine_held;
@@ -412,7 +404,7 @@ module hb_sched (
   // outstanding until the engine stops or ends the window. Engines already
   // stopped and being saved will serve as many waiting windows, so a further
   // stop is asked only when more windows of the first two classes wait.
-  localparam integer WaitCountW = 3;
+  localparam integer WaitCountW = 5;
 
   reg [WaitCountW-1:0] high_waiting;
   reg [WaitCountW-1:0] high_waiting_q;
@@ -427,10 +419,8 @@ module hb_sched (
   always @(*) begin
     high_waiting = {WaitCountW{1'b0}};
     for (high = 0; high < HB_NUM_STREAMS; high = high + 1) begin
-      if (sched_cand[high] && (sched_class[high*ClassW+:ClassW] != ClassOther) &&
-          (high_waiting != {WaitCountW{1'b1}})) begin
-        high_waiting = high_waiting + 1'b1;
-      end
+      high_waiting = high_waiting + {{(WaitCountW - 1) {1'b0}},
+          sched_cand[high] && (sched_class[high*ClassW+:ClassW] != ClassOther)};
     end
     engines_saving = {WaitCountW{1'b0}};
     for (high = 0; high < HB_NUM_ENGINES; high = high + 1) begin

@@ -46,13 +46,11 @@ module hb_sched_stream (
     output wire        head_late,
     output wire [25:0] head_slack,
     output wire        head_urgent,
-    output wire [ 7:0] head_done,
 
     // queue
     output wire retire,
     output wire stalled,
     output wire queue_full,
-    output wire pop,
     output wire ref_clr,
     output wire preempted,
 
@@ -109,20 +107,22 @@ module hb_sched_stream (
   wire stop_stream = cfg_disable_pulse || halt;
 
   // retirement events
-  wire full = (count == CountFull) && !pop;
-  wire push = win_hit && cfg_enabled && !cfg_disable_pulse && !stalled_q && !full;
   wire load_abort = in_load && ctx_load_abort[engine];
   wire aborted = in_run && (estate == HB_ESTATE_IDLE);
   wire committed = cmt_done && (in_run || in_commit);
   wire dropped = ctx_drop && (in_save || in_preempt || in_commit);
   wire saved_retired = save_done && in_save && retire_q;
+  wire pop = load_abort || aborted || committed || dropped || saved_retired;
+
   // A save that ends in the cycle of a disable leaves a preempted head marked
   // for retirement, which is dropped in the next cycle.
   wire drop_preempted = (stop_stream || retire_q) && in_preempt;
+
+  // queue fill
+  wire full = (count == CountFull) && !pop;
+  wire push = win_hit && cfg_enabled && !cfg_disable_pulse && !stalled_q && !full;
   wire [CountW-1:0] slot = count - {{(CountW - 1) {1'b0}}, pop};
   wire [EntryW-1:0] win_entry = {win_deadline, win_erase, win_wseq};
-
-  assign pop = load_abort || aborted || committed || dropped || saved_retired;
 
   // head window state
   always @(posedge clk or negedge rst_n) begin
@@ -368,7 +368,6 @@ module hb_sched_stream (
   assign head_late = late_q;
   assign head_slack = slack_q;
   assign head_urgent = urgent_q && eligible_head;
-  assign head_done = done_q;
   assign retire = retire_q;
   assign stalled = stalled_q;
   assign queue_full = full;
