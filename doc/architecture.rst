@@ -679,14 +679,39 @@ start, and it re-reads the events from the ring, which keeps them until the
 window is committed. A save reads the 580 engine words through the engine's
 access port while the engine is stopped, then releases the engine.
 
+A restore first reads the tag, WIN0 and WIN1 words of the context. The tag
+word must name the window's stream and epoch like the record, or the restore
+is aborted as for a record mismatch. The 580 engine words follow in context
+order, and then the window is loaded like a new one, with WIN0 and WIN1 from
+the context and the class words of the copy that WIN0 names. A restore
+writes 609 engine words, or 753 when the engine does not hold the schedule,
+and the engine port takes one word per cycle. A save reads 580 words and
+writes 584. A save and a restore of two streams in the same bank share it
+round robin, so both then run at about half speed. When a commit without an
+engine and a dispatch are offered in the same cycle, the load channel takes
+the commit.
+
 A commit from a context reads the kept decision that the result names (the
 best solution when one is kept, else the best unconverged decision) and
-passes it to the commit unit in the packed commit format below. A commit of
-a never-dispatched window reads the window's rounds 0 to 3 from the ring,
-folds them into the carry, and passes an all-zero decision.
+passes it to the commit unit in the packed commit format below. The tag and
+the result are read before the window is handed to the commit unit, and the
+decision after. A commit of a never-dispatched window reads the window's
+rounds 0 to 3 from the ring, folds them into the carry, and passes an
+all-zero decision.
+
+The record is cleared after the last context read of a restore or a commit,
+also when the window was aborted. A save that finds the record of its stream
+still valid is a mismatch. Its writes are dropped, the engine is released and
+the window leaves with a drop to the scheduler.
 
 Disabling a stream discards a preempted context at once and clears its
-record. A window being saved is discarded when the save ends.
+record. A window being saved is discarded when the save ends. When the
+disable meets a restore or a commit from the context in the load channel,
+the remaining context reads return zero and log no error. The restore still
+resumes its engine, which the scheduler then aborts, and the commit unit
+drops the commit. A record that fails its check after the window was handed
+to the commit unit can no longer stop the frame. The error is logged and the
+stream halts, and the remaining words of that frame are zero.
 
 Commit
 ~~~~~~
