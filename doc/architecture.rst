@@ -705,13 +705,15 @@ still valid is a mismatch. Its writes are dropped, the engine is released and
 the window leaves with a drop to the scheduler.
 
 Disabling a stream discards a preempted context at once and clears its
-record. A window being saved is discarded when the save ends. When the
-disable meets a restore or a commit from the context in the load channel,
-the remaining context reads return zero and log no error. The restore still
-resumes its engine, which the scheduler then aborts, and the commit unit
-drops the commit. A record that fails its check after the window was handed
-to the commit unit can no longer stop the frame. The error is logged and the
-stream halts, and the remaining words of that frame are zero.
+record. A window being saved is discarded when the save ends. A restore or
+a commit from the context that is still reading the context when the disable
+comes leaves the load channel at once and logs no error, a restore with a
+load abort and a commit with a drop. A restore past that point is completed
+and the scheduler aborts its engine. A commit already handed to the commit
+unit passes zero words for the reads that follow, and the commit unit drops
+it. A record that fails its check after the hand-over for any other reason
+can no longer stop the frame. The error is logged and the stream halts, and
+the remaining words of that frame are zero.
 
 Commit
 ~~~~~~

@@ -312,14 +312,14 @@ module hb_ctx_chk (
 
   a_abort_after_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_load_abort != 4'b0 |-> op_busy && op_error && op_engine_bound &&
+      ctx_load_abort != 4'b0 |-> op_busy && (op_error || ld_quiet) && op_engine_bound &&
       ctx_load_abort == (4'b0001 << op_engine))
-  else $error("%m: load abort without a tag error");
+  else $error("%m: load abort without a tag error or a disable");
 
   a_drop_after_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ld_drop_valid |-> op_busy && op_error && !op_engine_bound)
-  else $error("%m: commit dropped without a tag error");
+      ld_drop_valid |-> op_busy && (op_error || ld_quiet) && !op_engine_bound)
+  else $error("%m: commit dropped without a tag error or a disable");
 
   // A tag error of the load channel is logged against the window's stream
   // and halts it.

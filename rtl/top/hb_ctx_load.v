@@ -211,6 +211,7 @@ module hb_ctx_load (
   reg ld_sched;
   reg ld_error;
   reg ld_quiet_q;
+  reg ld_quiet_exit;
   wire [HB_CLASS_W-1:0] disp_class;
   wire [HB_COPY_W-1:0] disp_copy;
   wire disp_held;
@@ -318,8 +319,9 @@ module hb_ctx_load (
       ld_seed <= cfg_seed[disp_stream*HB_SEED_W+:HB_SEED_W];
     end else begin
       // A disable while the window is in the channel clears its owner record,
-      // so later context reads fail their check. They read zero and raise no
-      // error, and the window is retired by the scheduler or the commit unit.
+      // so later context reads fail their check. They raise no error. A window
+      // still reading its context leaves at once without a report, and one
+      // past that point is retired by the scheduler or the commit unit.
       if ((ld_state != LdIdle) && cfg_disable_pulse[ld_stream]) begin
         ld_quiet_q <= 1'b1;
       end
@@ -353,8 +355,8 @@ module hb_ctx_load (
   assign cr_bad = ldm_rsp_valid && !ld_quiet_q &&
       (ldm_rsp_tag_err || ((ld_state == LdHead) && (cr_received == 10'd0) && cr_tag_bad));
   assign head_body = (ld_state == LdHead) || (ld_state == LdBody);
-  assign head_done = (ld_state == LdHead) && cr_done && !ld_error && !cr_bad;
-  assign body_done = (ld_state == LdBody) && cr_done && !ld_error && !cr_bad;
+  assign head_done = (ld_state == LdHead) && cr_done && !ld_error && !cr_bad && !ld_quiet_q;
+  assign body_done = (ld_state == LdBody) && cr_done && !ld_error && !cr_bad && !ld_quiet_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,10 +429,12 @@ module hb_ctx_load (
     if (!rst_n) begin
       ld_state <= LdIdle;
       ld_error <= 1'b0;
+      ld_quiet_exit <= 1'b0;
     end else begin
       case (ld_state)
         LdIdle: begin
           ld_error <= 1'b0;
+          ld_quiet_exit <= 1'b0;
           if (trunc_take) begin
             ld_state <= trunc_saved ? LdHead : LdRing;
           end else if (disp_take) begin
@@ -438,8 +442,9 @@ module hb_ctx_load (
           end
         end
         LdHead, LdBody: begin
-          if (cr_bad) begin
+          if (cr_bad || ld_quiet_q) begin
             ld_error <= 1'b1;
+            ld_quiet_exit <= ld_quiet_q;
             ld_state <= LdDrain;
           end else if (head_done) begin
             ld_state <= (ld_op == OpRestore) ? LdBody : LdOffer;
@@ -491,7 +496,7 @@ module hb_ctx_load (
   assign words_err = (ld_state == LdWords) && cr_bad && !ld_error;
   assign finish = ((ld_state == LdLoad) && load_written && !load_error) ||
       ((ld_state == LdWords) && words_done) || ((ld_state == LdDrain) && reads_drained);
-  assign report = ((ld_state == LdDrain) && reads_drained) || words_err;
+  assign report = ((ld_state == LdDrain) && reads_drained && !ld_quiet_exit) || words_err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
