@@ -216,6 +216,7 @@ module hb_ctx_load (
   wire [HB_COPY_W-1:0] disp_copy;
   wire disp_held;
   wire restore_held;
+  wire [HB_COPY_W-1:0] ld_copy = ld_win0[HB_WIN0_COPY_LSB+:HB_COPY_W];
   wire [HB_NUM_ENGINES-1:0] ld_engine_hot;
 
   // context reads
@@ -270,9 +271,7 @@ module hb_ctx_load (
       (fill_held_copy[disp_engine*HB_COPY_W+:HB_COPY_W] == disp_copy) &&
       !ctab_copy_dirty[disp_copy];
   assign restore_held = fill_held_valid[ld_engine] &&
-      (fill_held_copy[ld_engine*HB_COPY_W+:HB_COPY_W] ==
-       ldm_rsp_data[HB_WIN0_COPY_LSB+:HB_COPY_W]) &&
-      !ctab_copy_dirty[ldm_rsp_data[HB_WIN0_COPY_LSB+:HB_COPY_W]];
+      (fill_held_copy[ld_engine*HB_COPY_W+:HB_COPY_W] == ld_copy) && !ctab_copy_dirty[ld_copy];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,8 +329,7 @@ module hb_ctx_load (
       if ((ld_state == LdHead) && ldm_rsp_valid) begin
         if (cr_received == 10'd1) begin
           if (ld_op == OpRestore) begin
-            ld_win0  <= ldm_rsp_data;
-            ld_sched <= !restore_held;
+            ld_win0 <= ldm_rsp_data;
           end else begin
             ld_result <= ldm_rsp_data[HB_RESULT_W-1:0];
           end
@@ -339,6 +337,12 @@ module hb_ctx_load (
         if (cr_received == 10'd2) begin
           ld_seed <= ldm_rsp_data[HB_SEED_W-1:0];
         end
+      end
+
+      // A restore decides on the schedule as its load starts, so a copy that
+      // changed during the context words is not taken as held.
+      if (body_done) begin
+        ld_sched <= !restore_held;
       end
     end
   end
@@ -416,7 +420,7 @@ module hb_ctx_load (
 
   // channel sequence
   assign load_go = (disp_take && !disp_resume) || body_done;
-  assign load_sched = disp_take ? !disp_held : ld_sched;
+  assign load_sched = disp_take ? !disp_held : !restore_held;
   assign load_engine = disp_take ? disp_engine : ld_engine;
   assign load_error = ev_tag_err || fill_tab_err;
   assign load_written = fill_written;
