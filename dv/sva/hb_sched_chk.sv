@@ -297,12 +297,12 @@ module hb_sched_chk (
   else $error("%m: a waiting window of a higher class or earlier deadline was passed over");
 
   // Work conservation: a dispatchable window never waits beside a free engine
-  // for longer than the selection pipeline takes.
+  // and a ready context manager for longer than the selection pipeline takes.
   int idle_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) idle_cycles <= 0;
-    else if ((sched_cand != 16'b0) && (eng_free != 4'b0) && !offer_valid)
+    else if ((sched_cand != 16'b0) && (eng_free != 4'b0) && !offer_valid && disp_ready)
       idle_cycles <= idle_cycles + 1;
     else idle_cycles <= 0;
   end

@@ -307,10 +307,12 @@ module hb_sched (
   wire sel_current = !sel_rise && !sel_rise_q;
   wire [ClassW-1:0] sel_class_now = sched_class[sel_stream_s2*ClassW+:ClassW];
 
-  // Dispatch offer to the lowest free engine, held until it is taken.
+  // Dispatch offer to the lowest free engine. The offer is made only while the
+  // context manager is ready, so the pick is as fresh as the load it starts,
+  // and it is held until it is taken.
   assign offer_engine_next = eng_free[0] ? 2'd0 : eng_free[1] ? 2'd1 : eng_free[2] ? 2'd2 : 2'd3;
   assign offer_fire = sel_valid_s2 && sel_current && sched_cand[sel_stream_s2] &&
-      (sel_class_now >= sel_class_s2) && (|eng_free) && !offer_valid;
+      (sel_class_now >= sel_class_s2) && (|eng_free) && disp_ready && !offer_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
