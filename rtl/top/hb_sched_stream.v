@@ -85,6 +85,8 @@ module hb_sched_stream (
   localparam integer SumW = HB_DEFICIT_W + 2;
   localparam signed [SumW-1:0] DeficitMax = 14'sd2047;
   localparam signed [SumW-1:0] DeficitMin = -14'sd2048;
+  localparam signed [SumW-1:0] DeficitZero = 14'sd0;
+  localparam signed [SumW-1:0] DeficitCharge = 14'sd1;
   localparam integer QuantumW = HB_WEIGHT_CFG_W + 3;
 
   reg [HeadW-1:0] head_state;
@@ -295,9 +297,9 @@ module hb_sched_stream (
       deficit_sum = deficit_sum + $signed({{(SumW - QuantumW) {1'b0}}, quantum});
     end
     if (iter_tick) begin
-      deficit_sum = deficit_sum - 14'sd1;
+      deficit_sum = deficit_sum - DeficitCharge;
     end
-    if (!backlogged_now && (deficit_sum > 14'sd0)) begin
+    if (!backlogged_now && (deficit_sum > DeficitZero)) begin
       deficit_next = {HB_DEFICIT_W{1'b0}};
     end else if (deficit_sum > DeficitMax) begin
       deficit_next = DeficitMax[HB_DEFICIT_W-1:0];
