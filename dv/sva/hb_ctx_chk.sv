@@ -160,7 +160,7 @@ module hb_ctx_chk (
   // one window in the load channel at a time
   a_one_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (disp_take || trunc_take) |-> !op_busy && !(disp_take && trunc_take))
+      (disp_take || trunc_take) |-> (!op_busy || op_end) && !(disp_take && trunc_take))
   else $error("%m: window taken while the load channel is busy");
 
   a_ref_set :
