@@ -105,7 +105,8 @@ assertions, and a failing one fails the test.
      - ``hb_ing``
      - input port, ring read port, one SRAM access per cycle, ring occupancy
        and releases, windows in order from 0 after enable, every dropped
-       packet logged and never as a gap
+       packet logged and never as a gap, the announcement lag equal to the
+       cycles since the ready time
    * - ``hb_ctab_chk``
      - ``hb_ctab``
      - reference masks, no write into a referenced copy, commit busy until
@@ -121,7 +122,9 @@ assertions, and a failing one fails the test.
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
-       epoch in window order, frame length of the class
+       epoch in window order, frame length of the class, one commit per
+       cycle, hand-over within 64 cycles while a slot is free, 36 words
+       after each context commit
    * - ``hb_csr_chk``
      - ``hb_csr``
      - AXI4-Lite rules inside the slave, readiness, error queues and log
