@@ -92,7 +92,6 @@ module hb_cmt_out (
   reg [HB_QUBIT_W-1:0] out_fill_n;
   reg [HB_CHECK_W-1:0] out_fill_m;
   reg [HB_CMT_LANES*SLOT_W-1:0] out_rd_slot;
-
   reg out_fill_busy;
 
   assign order_pop = !out_fill_busy && !order_empty && !out_buf_full[out_fill_sel];
