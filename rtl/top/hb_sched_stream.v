@@ -87,7 +87,9 @@ module hb_sched_stream (
   localparam signed [SumW-1:0] DeficitMin = -14'sd2048;
   localparam signed [SumW-1:0] DeficitZero = 14'sd0;
   localparam signed [SumW-1:0] DeficitCharge = 14'sd1;
-  localparam integer QuantumW = HB_WEIGHT_CFG_W + 3;
+  // The quantum is a power of two, so Q x w is a shift of the weight.
+  localparam integer QuantumShift = $clog2(HB_SCHED_QUANTUM);
+  localparam integer QuantumW = HB_WEIGHT_CFG_W + QuantumShift;
 
   reg [HeadW-1:0] head_state;
   reg [CountW-1:0] count;
@@ -288,7 +290,7 @@ module hb_sched_stream (
   reg signed [HB_DEFICIT_W-1:0] deficit_next;
 
   wire [HB_WEIGHT_CFG_W-1:0] weight = weight_sampled ? weight_q : cfg_weight;
-  wire [QuantumW-1:0] quantum = weight * HB_SCHED_QUANTUM[QuantumW-1:0];
+  wire [QuantumW-1:0] quantum = {weight, {QuantumShift{1'b0}}};
   wire backlogged_now = !retire_q && ((count > 2'd1) || ((count == 2'd1) && !in_commit));
 
   always @(*) begin
