@@ -471,17 +471,21 @@ module hb_ctx (
       drop_held        <= 1'b0;
       drop_held_stream <= {HB_STREAM_W{1'b0}};
     end else begin
-      err_held  <= (err_held || ld_err_valid) && sv_err_valid;
-      drop_held <= (drop_held || ld_drop_valid) && sv_drop_valid;
+      // The entry is kept whenever two reports meet, and it takes the
+      // report that was not passed on.
+      err_held <= (err_held && (ld_err_valid || sv_err_valid)) || (ld_err_valid && sv_err_valid);
+      drop_held <= (drop_held && (ld_drop_valid || sv_drop_valid)) ||
+          (ld_drop_valid && sv_drop_valid);
       if (err_held && ld_err_valid) begin
         err_held_stream <= ld_err_stream;
         err_held_detail <= ld_err_detail;
-      end
-      if ((err_held || ld_err_valid) && sv_err_valid) begin
+      end else if (sv_err_valid) begin
         err_held_stream <= sv_err_stream;
         err_held_detail <= sv_err_detail;
       end
-      if ((drop_held || ld_drop_valid) && sv_drop_valid) begin
+      if (drop_held && ld_drop_valid) begin
+        drop_held_stream <= ld_drop_stream;
+      end else if (sv_drop_valid) begin
         drop_held_stream <= sv_drop_stream;
       end
     end
