@@ -522,14 +522,20 @@ its deadline.
 Deficit
 ^^^^^^^
 
-Each stream has a signed deficit D in iterations, held within -2048 to 2047.
-Every iteration that an engine completes for the stream's window takes 1 from
-D. Whenever no backlogged stream has D > 0, every backlogged stream adds
-Q x w to D, where Q is 8 iterations (``HB_SCHED_QUANTUM``, the shortest leg)
-and w is the stream's weight. A stream is backlogged while it has a window
-waiting, loading, running, saving or preempted, and a window queued behind a
-committing head counts as waiting. A stream that is not
-backlogged holds min(D, 0), so it never banks credit while idle and never
+Each stream has a signed deficit D in iterations, held within -2048 to 2047
+and set to 0 at enable. Every iteration that an engine completes for the
+stream's window takes 1 from D. Whenever no active stream has D > 0, every
+backlogged stream adds Q x w to D, where Q is 8 iterations
+(``HB_SCHED_QUANTUM``, the shortest leg) and w is the stream's weight.
+
+A stream is backlogged while it is enabled, not halted, and has a window
+waiting, loading, running, saving or preempted, where a window queued behind
+a committing head counts as waiting. It is active when, in addition, its
+head window can be dispatched or is loading, running or saving. Only active
+streams decide when the top-up happens, so a stream that cannot use its
+credit (its head committing behind a full output bank, for example) never
+holds the other streams back. A stream that is not backlogged, halted ones
+included, holds min(D, 0), so it never banks credit while idle and never
 loses a debt.
 
 A stream is eligible when it is backlogged and D > 0, and over its share
@@ -537,7 +543,10 @@ when D <= 0. Its overrun is -D. The weight register is sampled at each
 dispatch of the stream's window (a new window or a resume), and the sampled
 weight is used for the stream's replenishments until its next dispatch, so a
 weight write applies from the next dispatch. Before the first dispatch after
-enable the register value is used.
+enable the register value is used. Class, seed, S and cap, unlike the
+weight, apply from the next new window only: a resume keeps the copy and
+the parameters that its WIN0 and WIN1 words name, so it stays bit-identical
+to an uninterrupted run.
 
 Latest start
 ^^^^^^^^^^^^
@@ -546,12 +555,14 @@ For a waiting or preempted window of an eligible stream let N = min(cap -
 done, D), where done is the number of iterations the window has completed.
 Its latest start is
 
-    LS = deadline - (72 N + 42 (floor(N / 8) + 1) + 5,500)
+    LS = deadline - (72 N + 42 (floor(N / 8) + 1) + 7,000)
 
-in cycles. The constant 5,500 (``HB_SCHED_FIXED_COST``) covers a load of 200
-cycles, a final scan and hand-over of 64, and the worst preemption wait: one
-64-iteration leg (4,608), its scan (24) and a save (600). The division by 8 is
-a shift. The window is urgent from the cycle in which the time reaches LS.
+in cycles. The constant 7,000 (``HB_SCHED_FIXED_COST``) covers a load of 200
+cycles, a restore already running on the load channel (756), a final scan
+and hand-over of 88, and the worst preemption wait: the blocking leg's
+initial pass (42), one 64-iteration leg (4,608), its scan (24) and a save
+that runs at half speed beside a restore in the same bank (1,200). These
+add up to 6,918. The division by 8 is a shift. The window is urgent from the cycle in which the time reaches LS.
 The scheduler computes the cost term in two registered stages, so the LS it
 compares with the time in cycle t uses N as it was in cycle t - 3, and a
 stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
@@ -576,19 +587,19 @@ necessarily the one that ran it.
 Preemption
 ^^^^^^^^^^
 
-When a window of the first two classes can be dispatched, no engine is free
-and no stop request is outstanding, the scheduler asks one engine to stop at
-its next leg boundary. The candidates are the engines running a window that
-is not being truncated, of a stream whose overrun is more than Q when the
-waiting window is eligible, or of a stream that is over its share when the
-waiting window is urgent. Among them the scheduler picks the engine with the
-fewest iterations left in its current leg, and the lowest engine number on
-ties. At most one stop request is outstanding at a time. A request is
-outstanding until the engine stops or ends the window. The class of the
-waiting window is that of the best dispatch candidate. An engine that has
-stopped and is being saved will serve a waiting window, so while k engines
-are being saved a new request is made only when more than k windows of the
-first two classes can be dispatched.
+When more windows of the first two classes can be dispatched than there are
+engines free, stopping (a stop request outstanding) or being saved, the
+scheduler asks one more engine to stop at its next leg boundary, at most one
+new request per cycle and each on a different engine. The candidates are
+the engines running a window that is not being truncated and has no stop
+request, of a stream whose overrun is more than Q when the best waiting
+window is eligible, or, when it is urgent, of a stream whose D is no more
+than the iterations left in the engine's current leg (so that the stream is
+over its share by the boundary). Among them the scheduler picks the engine
+with the fewest iterations left in its current leg, and the lowest engine
+number on ties. A request is outstanding until the engine stops or ends the
+window. Several engines whose leg boundaries fall close together can so be
+stopped for several urgent windows, instead of one per save.
 
 The engine completes the leg, scans its last pass and reports stopped. The
 context manager then saves the context and releases the engine, and the
@@ -609,11 +620,17 @@ A window still unfinished when its deadline passes is truncated.
 * A window being saved completes its save and is then treated as preempted.
 * A preempted window is committed from its saved context without an
   engine, with the result it had when it stopped.
-* A waiting window that was never dispatched is committed without an
+* A waiting head window that was never dispatched is committed without an
   engine, with a zero correction, the unconverged flag, 0 iterations, 0 legs
   and 0 solutions. The events of its rounds 0 to 3 are folded into the carry
   per check (carry' = carry XOR e(c, 0) XOR e(c, 1) XOR e(c, 2) XOR e(c, 3)),
   so that the next window's round-0 syndrome still accounts for them.
+  Only the head window is truncated: a window queued behind a committing
+  head is truncated once it becomes the head, after its predecessor's carry
+  is written, so the fold never meets an older carry write and frames of
+  one stream stay in window order.
+* A halted or disabled stream's windows are dropped without frames, as
+  before, and are not truncated.
 
 A truncated window always carries the late and truncated flags, counts in
 ``MISSES``, logs ``DEADLINE`` and raises the ``DEADLINE`` interrupt cause.

@@ -103,7 +103,7 @@ localparam integer HB_WEIGHT_CFG_W = 4;
 localparam integer HB_DEFICIT_W = 12;
 localparam integer HB_SCHED_QUANTUM = 8;
 localparam integer HB_LEG_COST = 42;
-localparam integer HB_SCHED_FIXED_COST = 5500;
+localparam integer HB_SCHED_FIXED_COST = 7000;
 localparam integer HB_WIN_LAG_W = 3;
 
 // schedule row: one per variable cycle, 24 port fields then 12 position types
