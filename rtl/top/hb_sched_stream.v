@@ -238,13 +238,18 @@ module hb_sched_stream (
 
   // Slack of the head deadline for the next cycle. A deadline lies at most
   // 4 x (2^24 - 1) cycles ahead, so a slack that is not negative fits in 26
-  // bits, and the sign of the 32-bit difference tells a passed deadline.
-  wire [HB_TIME_W-1:0] slack_full = entry0_next[EntryDeadlineLsb+:HB_TIME_W] - now_next;
+  // bits, and the sign of the 32-bit difference tells a passed deadline. The
+  // slack is taken from the registered head, to keep the pop decode out of the
+  // subtract, so it is stale for one cycle after the head changes and the head
+  // is held back from dispatch, truncation and the late flag in that cycle.
+  wire [HB_TIME_W-1:0] slack_full = entry0[EntryDeadlineLsb+:HB_TIME_W] - now_next;
+  wire head_change = (push && (slot == 2'd0)) || pop;
   wire slack_negative = slack_full[HB_TIME_W-1];
   wire [CostW-1:0] slack_short = (slack_full[HB_TIME_W-1:CostW] != {(HB_TIME_W - CostW) {1'b0}}) ?
       CostSaturated : slack_full[CostW-1:0];
 
   reg late_q;
+  reg fresh_q;
   reg [SlackW-1:0] slack_q;
   reg urgent_q;
   reg [CostW-1:0] cost_q;
@@ -345,6 +350,7 @@ module hb_sched_stream (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_q <= 1'b0;
+      fresh_q <= 1'b0;
       slack_q <= {SlackW{1'b0}};
       urgent_q <= 1'b0;
       need_q <= {HB_ITER_W{1'b0}};
@@ -352,7 +358,8 @@ module hb_sched_stream (
       need_valid_q <= 1'b0;
       cost_valid_q <= 1'b0;
     end else begin
-      late_q <= (count_next != {CountW{1'b0}}) && slack_negative;
+      late_q <= slack_negative;
+      fresh_q <= !head_change;
       slack_q <= slack_full[SlackW-1:0];
       urgent_q <= cost_valid_q && !slack_negative && (slack_short <= cost_q);
       need_q <= need;
@@ -362,16 +369,16 @@ module hb_sched_stream (
     end
   end
 
-  assign head_waiting = in_wait && has_head;
+  assign head_waiting = in_wait && has_head && fresh_q;
   assign head_preempted = in_preempt;
   assign head_running = in_run;
   assign in_flight = !in_wait;
   assign head_deadline = entry0[EntryDeadlineLsb+:HB_TIME_W];
   assign head_wseq = entry0[EntryWseqLsb+:HB_WSEQ_W];
   assign head_erase = entry0[EntryEraseLsb+:HB_ROUNDS];
-  assign head_late = late_q;
+  assign head_late = has_head && fresh_q && late_q;
   assign head_slack = slack_q;
-  assign head_urgent = urgent_q && eligible_head;
+  assign head_urgent = urgent_q && fresh_q && eligible_head;
   assign retire = retire_q;
   assign stalled = stalled_q;
   assign queue_full = full;
