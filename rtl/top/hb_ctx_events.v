@@ -62,7 +62,7 @@ module hb_ctx_events (
   // events by round and the carry store
   reg     [     HB_ROUNDS*HB_MAX_CHECKS-1:0] evt_round;
   reg     [HB_NUM_STREAMS*HB_MAX_CHECKS-1:0] carry_store;
-  wire    [               HB_MAX_CHECKS-1:0] ev_carry;
+  reg     [               HB_MAX_CHECKS-1:0] ev_carry;
   wire    [               HB_MAX_CHECKS-1:0] ev_folded;
 
   integer                                    t;
@@ -140,7 +140,11 @@ module hb_ctx_events (
     end
   end
 
-  assign ev_carry = carry_store[ev_stream*HB_MAX_CHECKS+:HB_MAX_CHECKS];
+  // The stream is latched at accept and the first ring word returns three
+  // cycles later, so the carry select is registered.
+  always @(posedge clk) begin
+    ev_carry <= carry_store[ev_stream*HB_MAX_CHECKS+:HB_MAX_CHECKS];
+  end
 
   // Each event word is written into its round, with the carry folded into
   // round 0. Once all words are in, every round shifts out six checks per
