@@ -413,6 +413,10 @@ most 200 x 72 + 25 x 42 + 264 = 15,714 cycles on a free engine, inside the
 Engine access port
 ~~~~~~~~~~~~~~~~~~
 
+The engine's state output reads idle, running, done or stopped, and its done
+output pulses once in the cycle a window ends and the state turns to done. A
+stop or an abort gives no done pulse.
+
 The shared units reach an engine's state through one port of 64-bit words.
 Writes are taken while the engine is idle. Reads are taken while it is done
 or stopped and return ``HB_EACC_RD_LAT`` cycles later.

@@ -396,7 +396,7 @@ module hb_relay_seq (
       rly_swap_r        <= rly_pass_end;
       rly_iter_tick_r   <= rly_pass_end & rly_kind_var;
       rly_leg_tick_r    <= rly_launch_later;
-      rly_done_r        <= rly_finish;
+      rly_done_r        <= rly_to_done;
     end
   end
 
