@@ -538,9 +538,10 @@ a committing head counts as waiting. It is active when, in addition, its
 head window can be dispatched or is loading, running or saving. Only active
 streams decide when the top-up happens, so a stream that cannot use its
 credit (its head committing behind a full output bank, for example) never
-holds the other streams back. A stream that is not backlogged, halted ones
-included, holds min(D, 0), so it never banks credit while idle and never
-loses a debt.
+holds the other streams back. With no active stream at all there is no
+top-up, because no stream could use the credit. A stream that is not
+backlogged, halted ones included, holds min(D, 0), so it never banks credit
+while idle and never loses a debt.
 
 A stream is eligible when it is backlogged and D > 0, and over its share
 when D <= 0. Its overrun is -D. The weight register is sampled at each

@@ -60,8 +60,10 @@ module hb_sched_chk (
   localparam int DeficitW = 12;
   localparam logic [1:0] EngineIdle = 2'd0;
   localparam logic [1:0] EngineRunning = 2'd1;
-  // cycles a dispatchable window may wait beside a free engine
-  localparam int IdleLimit = 6;
+  // Cycles a dispatchable window may wait beside a free engine. The selection
+  // takes three, and every stream that becomes a candidate or moves to a higher
+  // class in that time adds two, which the limit allows for three of.
+  localparam int IdleLimit = 12;
 
   logic shared_stream;
   logic dispatch_stream_busy;
@@ -240,14 +242,21 @@ module hb_sched_chk (
   else $error("%m: stop request to an engine that is not running");
 
   a_stop_single :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      eng_stop_req
-  ) && ((eng_stop_req == 4'b0) || (eng_stop_pending == 4'b0)))
-  else $error("%m: a second stop request while one is outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eng_stop_req))
+  else $error("%m: more than one new stop request in a cycle");
 
-  a_stop_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eng_stop_pending))
-  else $error("%m: more than one stop request outstanding");
+  // A stop request goes once to an engine, which keeps it until the window
+  // stops or ends.
+  logic [3:0] stop_sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stop_sent <= 4'b0;
+    else stop_sent <= (stop_sent | eng_stop_req) & running;
+  end
+
+  a_stop_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_stop_req & stop_sent) == 4'b0)
+  else $error("%m: a second stop request to an engine that is still stopping");
 
   a_preempt_count :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_preempt_inc != 16'b0 |-> $past(

@@ -86,9 +86,10 @@ module hb_sched (
 
   // read by the bound checker only
   wire [HB_NUM_STREAMS-1:0] sched_queue_full;
-  wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_deficit;
   wire [HB_NUM_STREAMS*HB_TIME_W-1:0] sched_head_deadline;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_deficit;
 
   reg [HB_TIME_W-1:0] sched_now;
   wire [HB_TIME_W-1:0] sched_now_next = sched_now + 1'b1;
@@ -96,6 +97,7 @@ module hb_sched (
   // per-stream view
   wire [HB_NUM_STREAMS-1:0] sched_stalled;
   wire [HB_NUM_STREAMS-1:0] sched_backlogged;
+  wire [HB_NUM_STREAMS-1:0] sched_active;
   wire [HB_NUM_STREAMS-1:0] sched_running;
   wire [HB_NUM_STREAMS-1:0] sched_waiting;
   wire [HB_NUM_STREAMS-1:0] sched_preempted;
@@ -184,8 +186,9 @@ module hb_sched (
     end
   end
 
-  // Replenish every backlogged stream when none of them has credit left.
-  assign sched_replenish = (|sched_backlogged) && !(|(sched_backlogged & sched_positive));
+  // Replenish every backlogged stream when no active stream has credit left.
+  // Without an active stream nobody could use the credit, so none is given.
+  assign sched_replenish = (|sched_active) && !(|(sched_active & sched_positive));
 
   // streams
   genvar s;
@@ -234,6 +237,7 @@ module hb_sched (
           .ref_clr          (sched_ref_clr_now[s]),
           .preempted        (sched_preempt_now[s]),
           .backlogged       (sched_backlogged[s]),
+          .active           (sched_active[s]),
           .positive         (sched_positive[s]),
           .over_quantum     (sched_over_quantum[s]),
           .deficit          (sched_deficit[s*HB_DEFICIT_W+:HB_DEFICIT_W])
@@ -399,18 +403,15 @@ module hb_sched (
     end
   endgenerate
 
-  // Preemption. With a window of the first two classes picked, no engine free
-  // and no offer or stop request outstanding, one running engine is asked to
-  // stop. An urgent window may stop a stream that is over its share, an
-  // eligible one only a stream more than a quantum over it. A request is
-  // outstanding until the engine stops or ends the window. Engines already
-  // stopped and being saved will serve as many waiting windows, so a further
-  // stop is asked only when more windows of the first two classes wait.
+  // Preemption. While more windows of the first two classes can be
+  // dispatched than engines are free, stopping or being saved, one more
+  // running engine is asked to stop, at most one per cycle. An eligible window
+  // may stop a stream more than a quantum over its share, an urgent one a
+  // stream whose credit runs out within the engine's current leg.
   localparam integer WaitCountW = 5;
 
   reg [WaitCountW-1:0] high_waiting;
-  reg [WaitCountW-1:0] high_waiting_q;
-  reg [WaitCountW-1:0] engines_saving;
+  reg [WaitCountW-1:0] engines_serving;
   reg [HB_NUM_ENGINES-1:0] stop_victim;
   reg [HB_NUM_ENGINES-1:0] stop_pick;
   reg [HB_LEGLEN_W-1:0] stop_left;
@@ -424,23 +425,26 @@ module hb_sched (
       high_waiting = high_waiting + {{(WaitCountW - 1) {1'b0}},
           sched_cand[high] && (sched_class[high*ClassW+:ClassW] != ClassOther)};
     end
-    engines_saving = {WaitCountW{1'b0}};
+    engines_serving = {WaitCountW{1'b0}};
     for (high = 0; high < HB_NUM_ENGINES; high = high + 1) begin
-      engines_saving = engines_saving + {{(WaitCountW - 1) {1'b0}}, eng_saving[high]};
+      engines_serving = engines_serving + {{(WaitCountW - 1) {1'b0}},
+          eng_free[high] || eng_stop_pending[high] || eng_saving[high]};
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      high_waiting_q <= {WaitCountW{1'b0}};
-    end else begin
-      high_waiting_q <= high_waiting;
-    end
-  end
+  wire stop_wanted = sel_valid_s2 && (sel_class_s2 != ClassOther) && !offer_valid &&
+      (high_waiting > engines_serving);
 
-  wire stop_wanted = sel_valid_s2 && (sel_class_s2 != ClassOther) && sched_cand[sel_stream_s2] &&
-      !(|eng_free) && !offer_valid && !(|eng_stop_pending) && !(|stop_pick_q) &&
-      (high_waiting_q > engines_saving);
+  // An urgent window may stop a stream whose D is at most the iterations left
+  // in the leg, so the stream is over its share by the leg boundary.
+  function automatic runs_out;
+    input [HB_DEFICIT_W-1:0] deficit;
+    input [HB_LEGLEN_W-1:0] left;
+    begin
+      runs_out = deficit[HB_DEFICIT_W-1] ||
+          ({{(HB_DEFICIT_W - HB_LEGLEN_W) {1'b0}}, left} >= deficit);
+    end
+  endfunction
 
   always @(*) begin
     stop_pick  = {HB_NUM_ENGINES{1'b0}};
@@ -448,11 +452,13 @@ module hb_sched (
     stop_found = 1'b0;
     for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
       stop_victim[victim] = eng_running[victim] && !eng_truncating[victim] &&
-          sched_running[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]] &&
+          !eng_stop_pending[victim] && sched_running[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]] &&
           !sched_retire[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]] &&
           ((sel_class_s2 == ClassUrgent) ?
-              !sched_positive[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]] :
-              sched_over_quantum[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]]);
+              runs_out(
+        sched_deficit[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]*HB_DEFICIT_W+:HB_DEFICIT_W],
+        eng_leg_left[victim*HB_LEGLEN_W+:HB_LEGLEN_W]
+      ) : sched_over_quantum[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]]);
       if (stop_victim[victim] &&
           (!stop_found || (eng_leg_left[victim*HB_LEGLEN_W+:HB_LEGLEN_W] < stop_left))) begin
         stop_pick = {HB_NUM_ENGINES{1'b0}};

@@ -115,7 +115,7 @@ module hb_sched_engine (
   assign owner = owner_q;
   assign free = !reserved_q && is_idle;
   assign running = reserved_q && is_running;
-  assign stop_pending = stop_sent && is_running;
+  assign stop_pending = (stop_sent || stop_issue) && is_running;
   assign saving = reserved_q && (estate == HB_ESTATE_STOPPED);
   assign truncating = trunc_sent || owner_late;
   assign leg_left = (leglen > leg_iter) ? (leglen - leg_iter) : {HB_LEGLEN_W{1'b0}};

@@ -56,6 +56,7 @@ module hb_sched_stream (
 
     // deficit
     output wire        backlogged,
+    output wire        active,
     output wire        positive,
     output wire        over_quantum,
     output wire [11:0] deficit
@@ -296,7 +297,8 @@ module hb_sched_stream (
 
   wire [HB_WEIGHT_CFG_W-1:0] weight = weight_sampled ? weight_q : cfg_weight;
   wire [QuantumW-1:0] quantum = {weight, {QuantumShift{1'b0}}};
-  wire backlogged_now = !retire_q && ((count > 2'd1) || ((count == 2'd1) && !in_commit));
+  wire backlogged_now = cfg_enabled && !stalled_q && !retire_q &&
+      ((count > 2'd1) || ((count == 2'd1) && !in_commit));
 
   always @(*) begin
     deficit_sum = {{(SumW - HB_DEFICIT_W) {deficit_q[HB_DEFICIT_W-1]}}, deficit_q};
@@ -319,6 +321,8 @@ module hb_sched_stream (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      deficit_q <= {HB_DEFICIT_W{1'b0}};
+    end else if (cfg_enable_pulse) begin
       deficit_q <= {HB_DEFICIT_W{1'b0}};
     end else begin
       deficit_q <= deficit_next;
@@ -385,6 +389,8 @@ module hb_sched_stream (
   assign ref_clr = pop || drop_preempted;
   assign preempted = save_done && in_save;
   assign backlogged = backlogged_now;
+  assign active = backlogged_now &&
+      (((head_waiting || in_preempt) && !head_late) || in_load || in_run || in_save);
   assign positive = deficit_positive;
   assign over_quantum = deficit_q < -$signed(HB_SCHED_QUANTUM[HB_DEFICIT_W-1:0]);
   assign deficit = deficit_q;
