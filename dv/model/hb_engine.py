@@ -21,6 +21,12 @@ EA_SYN = 0x0A0
 EA_WIN0 = 0x0C0
 EA_WIN1 = 0x0C1
 EA_CLS0 = 0x0C2
+EA_MARG = 0x100
+EA_MARG_LANE_STRIDE = 64
+EA_DEC_SOL = 0x400
+EA_DEC_UNC = 0x480
+EA_STATE = 0x580
+EA_STATE_WORDS = 4
 
 
 class IntegrityError(RuntimeError):
@@ -107,10 +113,22 @@ class Result:
     truncated: bool = False
     snapshots: dict = field(default_factory=dict)
     trace: list = field(default_factory=list)
+    stop: object = None
 
     def committed_words(self):
         """Committed decision words, index 2b + h, 48 bits each."""
         return decision_words(self.committed)
+
+
+@dataclass
+class StopState:
+    """What an engine holds when it stops at a leg boundary for a context save."""
+    iterations: int
+    legs: int
+    solutions: int
+    marginals: np.ndarray        # [b, j, t], the read copy after the last pass
+    best_solution: object        # [b, j, t] bool, or None when no solution is kept
+    best_unconverged: object     # the same, or None
 
 
 def decision_words(decision):
@@ -297,12 +315,17 @@ class Engine:
         return unsatisfied, flipped, weight
 
 
-def decode(graph, cls, win, snapshot=None, stop_after=None, trace=False, engine_type=None):
+def decode(graph, cls, win, snapshot=None, stop_after=None, trace=False, engine_type=None,
+           stop_request=None):
     """Run one window to its end.
 
     snapshot: None, 'all' or a set of iteration numbers whose C2V, V2C and
     marginal state is kept. stop_after: truncate at this iteration boundary.
     engine_type replaces the bit-exact phases (the floating-point model).
+    stop_request: a stop asked for once this many iterations are complete.
+    The window still runs to its end, since a resume continues it exactly,
+    and the state at the first leg boundary after the request goes into
+    Result.stop (None when the window ends in that leg).
     """
     engine = (engine_type or Engine)(graph, cls, win)
     snaps = {}
@@ -321,6 +344,7 @@ def decode(graph, cls, win, snapshot=None, stop_after=None, trace=False, engine_
     best_weight = None
     best_unconverged = None
     best_unsatisfied = None
+    stopped = None
 
     gamma = engine.gammas(0)
     decision = engine.variable_phase("first", gamma)
@@ -333,7 +357,8 @@ def decode(graph, cls, win, snapshot=None, stop_after=None, trace=False, engine_
             log.append((iterations, leg, in_leg, unsatisfied, flipped, weight))
         if unsatisfied == 0 and not flipped:
             zeros = np.zeros_like(decision)
-            return Result(iterations, legs, solutions + 1, False, True, zeros, False, snaps, log)
+            return Result(iterations, legs, solutions + 1, False, True, zeros, False, snaps, log,
+                          stopped)
         leg_over = False
         if unsatisfied == 0:
             if best_solution is None or weight < best_weight:
@@ -341,7 +366,7 @@ def decode(graph, cls, win, snapshot=None, stop_after=None, trace=False, engine_
             solutions += 1
             if solutions == win.solutions:
                 return Result(iterations, legs, solutions, False, False, best_solution, False,
-                              snaps, log)
+                              snaps, log, stopped)
             leg_over = True
         elif best_unconverged is None or unsatisfied < best_unsatisfied:
             best_unconverged, best_unsatisfied = decision, unsatisfied
@@ -351,11 +376,15 @@ def decode(graph, cls, win, snapshot=None, stop_after=None, trace=False, engine_
         if capped or truncated:
             if best_solution is not None:
                 return Result(iterations, legs, solutions, False, False, best_solution, truncated,
-                              snaps, log)
+                              snaps, log, stopped)
             return Result(iterations, legs, solutions, True, False, best_unconverged, truncated,
-                          snaps, log)
+                          snaps, log, stopped)
 
         if leg_over or in_leg == cls.leglen:
+            if stop_request is not None and stopped is None and iterations >= stop_request:
+                stopped = StopState(iterations, legs, solutions, engine.marg.copy(),
+                                    None if best_solution is None else best_solution.copy(),
+                                    None if best_unconverged is None else best_unconverged.copy())
             leg += 1
             legs += 1
             in_leg = 0

@@ -38,6 +38,10 @@ DEFAULT_WINDOW = {
 }
 
 
+# a check phase of the full-size engine, from its first read to its last write
+CHECK_PHASE_CYCLES = 28
+
+
 class CaseError(RuntimeError):
     pass
 
@@ -139,7 +143,9 @@ def engine_case(case, defaults):
     snaps = case.get("snapshots")
     wanted = set(snaps) if snaps else None
     expect = case.get("expect")
-    result = he.decode(graph, cls, win, snapshot=wanted, trace=bool(expect))
+    stop_spec = case.get("stop")
+    result = he.decode(graph, cls, win, snapshot=wanted, trace=True,
+                       stop_request=stop_spec["request"] if stop_spec else None)
     if expect:
         # The rerun keeps the syndrome, so only the prior replacement differs.
         check_expectations(case["name"], dict(expect, cap=win.cap), result, cls,
@@ -150,6 +156,13 @@ def engine_case(case, defaults):
     for addr, data in he.access_writes(schedule, cls, win):
         lines.append(f"W {addr:03X} {data:016X}")
     lines.append("START")
+    if "truncate" in case or "abort" in case:
+        control_lines, control_summary = engine_control(case, graph, cls, win, result)
+        lines += control_lines + ["END"]
+        return lines, f"{case['name']}: {control_summary}"
+    if stop_spec:
+        stop_lines = stop_records(case, code, schedule, graph, cls, win, result, defaults)
+        lines += stop_lines
     lines.append(f"EXPECT_RESULT {result.iterations} {result.legs} {result.solutions} "
                  f"{int(result.unconverged)} {int(result.zero_exit)}")
     if case.get("cycle_budget"):
@@ -176,7 +189,133 @@ def engine_case(case, defaults):
                f"zero {int(result.zero_exit)}")
     if case.get("cycle_budget"):
         summary += f" max cycles {cycle_budget(result)}"
+    if stop_spec:
+        summary += (f" stop at iteration {result.stop.iterations}" if result.stop
+                    else " stop lapses")
     return lines, summary
+
+
+def ends_leg_or_window(entry, cls, win):
+    """Whether the scan of a trace entry ends its leg or the window."""
+    iterations, _, in_leg, unsatisfied, _, _ = entry
+    return unsatisfied == 0 or in_leg == cls.leglen or iterations >= win.cap
+
+
+def request_point_checks(name, result, cls, win, request, after_scan=False):
+    """A request raised just after iteration `request` completes must not meet
+    the scan of that same pass ending the leg or the window, because the
+    request then races the scan and the outcome is not defined by the text.
+    A request raised after that scan is over may meet a leg end."""
+    entry = next((e for e in result.trace if e[0] == request and (e[2] != 0 or request == 0)),
+                 None)
+    if entry is None or result.iterations <= request:
+        raise CaseError(f"{name}: the window ends by iteration {request}")
+    if after_scan:
+        return
+    if ends_leg_or_window(entry, cls, win):
+        raise CaseError(f"{name}: the scan of iteration {request} ends a leg or the window; "
+                        "move the request")
+
+
+def save_records(stop):
+    """Expected words of a context save read through the access port."""
+    lines = []
+    for lane in range(hc.POSITIONS):
+        for b in range(hc.VAR_CYCLES):
+            word = he.marg_word(stop.marginals[b, lane, :])
+            address = he.EA_MARG + he.EA_MARG_LANE_STRIDE * lane + b
+            lines.append(f"EXPECT_SAVE {address:03X} {word:016X} {fmt_mask(64)}")
+    for base, decision in ((he.EA_DEC_SOL, stop.best_solution),
+                           (he.EA_DEC_UNC, stop.best_unconverged)):
+        if decision is None:
+            continue
+        for index, word in enumerate(he.decision_words(decision)):
+            lines.append(f"EXPECT_SAVE {base + index:03X} {word:016X} {fmt_mask(48)}")
+    return lines
+
+
+def fmt_mask(bits):
+    return f"{(1 << bits) - 1:016X}"
+
+
+def stop_records(case, code, schedule, graph, cls, win, result, defaults):
+    """Stop request, the state at the stop, the scrub window and the restore."""
+    name = case["name"]
+    stop_spec = case["stop"]
+    request = stop_spec["request"]
+    request_point_checks(name, result, cls, win, request)
+    lines = [f"STOP_REQ {request}"]
+    lands = case.get("expect", {}).get("stop_lands")
+    stop = result.stop
+    if stop is None:
+        if lands not in (None, "lapses"):
+            raise CaseError(f"{name}: the window ends in the leg of the stop request")
+        lines.append("EXPECT_NO_STOP")
+        return lines
+    entry = next(e for e in result.trace if e[0] == stop.iterations and e[2] != 0)
+    if lands == "lapses":
+        raise CaseError(f"{name}: the stop does not lapse, it lands at {stop.iterations}")
+    if lands == "leg_end_solution" and not (entry[3] == 0 and entry[2] == cls.leglen):
+        raise CaseError(f"{name}: no solution on the last iteration of the stopped leg")
+    if lands == "unconverged_leg" and entry[3] == 0:
+        raise CaseError(f"{name}: the stopped leg ends with a solution")
+    lines.append(f"EXPECT_STOP {stop.iterations} {stop.legs} {stop.solutions}")
+    lines += save_records(stop)
+
+    # Another window runs on the engine between the save and the restore, so
+    # that nothing the restore leaves out can survive from the stopped run.
+    scrub = stop_spec.get("scrub")
+    if scrub:
+        scrub_case = dict(case, noise=dict(case["noise"], seed=scrub["noise_seed"]))
+        scrub_win = he.WindowParams(engine_syndrome(scrub_case, code), win.erase, win.stream,
+                                    win.epoch, (win.wseq + 1) & 0xFFFF, win.cap, win.solutions,
+                                    win.copy, win.seed ^ 0x5A5A5A5A)
+        for addr, data in he.access_writes(schedule, cls, scrub_win):
+            lines.append(f"SCRUB_W {addr:03X} {data:016X}")
+    if stop_spec.get("reset"):
+        lines.append("RESTORE_RESET")
+    return lines
+
+
+def engine_control(case, graph, cls, win, result):
+    """Records of a truncation or an abort request at an iteration tick."""
+    name = case["name"]
+    if "abort" in case:
+        spec = case["abort"]
+        request_point_checks(name, result, cls, win, spec["request"])
+        if result.iterations <= spec["request"] + 1:
+            raise CaseError(f"{name}: the window ends on its own next to the abort")
+        return ([f"ABORT_REQ {spec['request']} {spec['delay']}", "EXPECT_ABORT"],
+                f"abort after iteration {spec['request']} (the window runs "
+                f"{result.iterations} iterations)")
+
+    spec = case["truncate"]
+    request, delay = spec["request"], spec["delay"]
+    request_point_checks(name, result, cls, win, request, delay >= CHECK_PHASE_CYCLES)
+    # A request in the check phase that runs beside the scan of the last pass
+    # may end the window at that pass or at the next one; once the scan is
+    # over, only the next boundary is allowed.
+    ends = [(request, 0), (request + 1, 0)] if delay < CHECK_PHASE_CYCLES else [(request + 1, 0)]
+    # A request that lands in a later leg's initial pass may also end the
+    # window at the end of that pass, which is iteration 0 of the new leg:
+    # the iteration count stays, and the leg counts as started.
+    entry = next(e for e in result.trace if e[0] == request and (e[2] != 0 or request == 0))
+    if ends_leg_or_window(entry, cls, win) and delay < sm.INIT_PASS_CYCLES:
+        ends.insert(0, (request, 1))
+    lines = [f"TRUNC_REQ {request} {delay}"]
+    counts = []
+    for end, initial_pass in ends:
+        stopped = he.decode(graph, cls, win, stop_after=end)
+        if not stopped.truncated:
+            raise CaseError(f"{name}: the window ends on its own by iteration {end}")
+        lines.append(f"EXPECT_RESULT {stopped.iterations} {stopped.legs + initial_pass} "
+                     f"{stopped.solutions} {int(stopped.unconverged)} {int(stopped.zero_exit)} 1")
+        for index, word in enumerate(stopped.committed_words()):
+            lines.append(f"EXPECT_COMMIT {index // 2} {index % 2} {word:012X}")
+        where = " after the initial pass" if initial_pass else ""
+        counts.append(f"{end}{where} ({'unconverged' if stopped.unconverged else 'converged'})")
+    return lines, f"truncate after iteration {request} + {delay} cycles, ends at " + \
+        " or ".join(counts)
 
 
 def search_case(case, defaults, tries):

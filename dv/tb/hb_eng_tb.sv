@@ -9,6 +9,9 @@ module hb_eng_tb;
   localparam integer DEFAULT_WATCHDOG = 60000;
   localparam integer RELEASE_TIMEOUT = 16;
   localparam integer MAX_REPORTED = 10;
+  localparam integer SAVE_WORDS = HB_CTX_ENG_WORDS;
+  // one iteration, the scan beside the next phase and the final scan
+  localparam integer ABORT_LIMIT = 2 * HB_ITER_BUDGET + HB_HANDOVER_MAX;
 
   typedef struct {
     int          iteration;
@@ -18,6 +21,19 @@ module hb_eng_tb;
     logic [63:0] data;
   } snapshot_t;
 
+  // A truncated case may end at either of two iterations, so it lists one
+  // outcome per allowed end.
+  class outcome_t;
+    int          iterations;
+    int          legs;
+    int          solutions;
+    bit          unconverged;
+    bit          zero_exit;
+    bit          truncated;
+    logic [47:0] commit_data [COMMIT_WORDS];
+    bit          commit_given[COMMIT_WORDS];
+  endclass
+
   class engine_case_t;
     string            name;
     int               line;
@@ -25,18 +41,32 @@ module hb_eng_tb;
     logic      [10:0] write_addr  [           $];
     logic      [63:0] write_data  [           $];
     bit               has_start;
-    bit               has_result;
-    int               iterations;
-    int               legs;
-    int               solutions;
-    bit               unconverged;
-    bit               zero_exit;
+    outcome_t         outcomes    [           $];
     longint           max_cycles                  = -1;
-    logic      [47:0] commit_data [COMMIT_WORDS];
-    bit               commit_given[COMMIT_WORDS];
     snapshot_t        c2v_expect  [           $];
     snapshot_t        v2c_expect  [           $];
     snapshot_t        marg_expect [           $];
+
+    // stop, save and restore
+    int               stop_request                = -1;
+    bit               expect_stop;
+    bit               expect_no_stop;
+    int               stop_iterations;
+    int               stop_legs;
+    int               stop_solutions;
+    logic      [10:0] save_addr   [           $];
+    logic      [63:0] save_data   [           $];
+    logic      [63:0] save_mask   [           $];
+    logic      [10:0] scrub_addr  [           $];
+    logic      [63:0] scrub_data  [           $];
+    bit               restore_reset;
+
+    // truncation and abort requests
+    int               trunc_request               = -1;
+    int               trunc_delay;
+    int               abort_request               = -1;
+    int               abort_delay;
+    bit               expect_abort;
   endclass
 
   // clock and reset
@@ -205,15 +235,80 @@ module hb_eng_tb;
         end
 
         "EXPECT_RESULT": begin
-          if (tokens.size() != 6 || !dec_fields(tokens, 1, 5, values))
+          if (!(tokens.size() inside {6, 7}) || !dec_fields(tokens, 1, tokens.size() - 1, values))
             case_error(current, line_number, "bad EXPECT_RESULT record");
           else begin
-            current.has_result = 1;
-            current.iterations = int'(values[0]);
-            current.legs = int'(values[1]);
-            current.solutions = int'(values[2]);
-            current.unconverged = values[3] != 0;
-            current.zero_exit = values[4] != 0;
+            outcome_t outcome;
+            outcome = new();
+            outcome.iterations = int'(values[0]);
+            outcome.legs = int'(values[1]);
+            outcome.solutions = int'(values[2]);
+            outcome.unconverged = values[3] != 0;
+            outcome.zero_exit = values[4] != 0;
+            outcome.truncated = tokens.size() == 7 && values[5] != 0;
+            current.outcomes.push_back(outcome);
+          end
+        end
+
+        "STOP_REQ", "EXPECT_STOP": begin
+          int fields;
+          fields = (tokens[0] == "STOP_REQ") ? 1 : 3;
+          if (tokens.size() != fields + 1 || !dec_fields(tokens, 1, fields, values))
+            case_error(current, line_number, {"bad ", tokens[0], " record"});
+          else if (tokens[0] == "STOP_REQ") current.stop_request = int'(values[0]);
+          else begin
+            current.expect_stop = 1;
+            current.stop_iterations = int'(values[0]);
+            current.stop_legs = int'(values[1]);
+            current.stop_solutions = int'(values[2]);
+          end
+        end
+
+        "EXPECT_NO_STOP": current.expect_no_stop = 1;
+        "RESTORE_RESET": current.restore_reset = 1;
+        "EXPECT_ABORT": current.expect_abort = 1;
+
+        "TRUNC_REQ", "ABORT_REQ": begin
+          if (tokens.size() != 3 || !dec_fields(tokens, 1, 2, values))
+            case_error(current, line_number, {"bad ", tokens[0], " record"});
+          else if (tokens[0] == "TRUNC_REQ") begin
+            current.trunc_request = int'(values[0]);
+            current.trunc_delay = int'(values[1]);
+          end else begin
+            current.abort_request = int'(values[0]);
+            current.abort_delay = int'(values[1]);
+          end
+        end
+
+        "EXPECT_SAVE": begin
+          logic [63:0] address;
+          logic [63:0] mask;
+          if (tokens.size() != 4 || !parse_hex(
+                  tokens[1], address
+              ) || !parse_hex(
+                  tokens[2], hex_value
+              ) || !parse_hex(
+                  tokens[3], mask
+              ) || address > 64'h7FF)
+            case_error(current, line_number, "bad EXPECT_SAVE record");
+          else begin
+            current.save_addr.push_back(address[10:0]);
+            current.save_data.push_back(hex_value);
+            current.save_mask.push_back(mask);
+          end
+        end
+
+        "SCRUB_W": begin
+          logic [63:0] address;
+          if (tokens.size() != 3 || !parse_hex(
+                  tokens[1], address
+              ) || !parse_hex(
+                  tokens[2], hex_value
+              ) || address > 64'h7FF)
+            case_error(current, line_number, "bad SCRUB_W record");
+          else begin
+            current.scrub_addr.push_back(address[10:0]);
+            current.scrub_data.push_back(hex_value);
           end
         end
 
@@ -224,11 +319,13 @@ module hb_eng_tb;
                   tokens[3], hex_value
               ) || values[0] >= longint'(HB_VAR_CYCLES) || values[1] > 1 || hex_value[63:48] != 0)
             case_error(current, line_number, "bad EXPECT_COMMIT record");
+          else if (current.outcomes.size() == 0)
+            case_error(current, line_number, "EXPECT_COMMIT before EXPECT_RESULT");
           else begin
             int index;
             index = int'(2 * values[0] + values[1]);
-            current.commit_data[index] = hex_value[47:0];
-            current.commit_given[index] = 1;
+            current.outcomes[$].commit_data[index] = hex_value[47:0];
+            current.outcomes[$].commit_given[index] = 1;
           end
         end
 
@@ -274,9 +371,17 @@ module hb_eng_tb;
 
         "END": begin
           if (!current.has_start) case_error(current, line_number, "no START");
-          if (!current.has_result) case_error(current, line_number, "no EXPECT_RESULT");
+          if (current.outcomes.size() == 0 && !current.expect_abort)
+            case_error(current, line_number, "no EXPECT_RESULT");
+          if (current.outcomes.size() != 0 && current.expect_abort)
+            case_error(current, line_number, "EXPECT_RESULT in an abort case");
+          if (current.abort_request >= 0 && !current.expect_abort)
+            case_error(current, line_number, "ABORT_REQ without EXPECT_ABORT");
+          if (current.stop_request >= 0 && current.expect_stop == current.expect_no_stop)
+            case_error(current, line_number, "STOP_REQ needs one of EXPECT_STOP, EXPECT_NO_STOP");
+          foreach (current.outcomes[k])
           for (int i = 0; i < COMMIT_WORDS; i++)
-          if (!current.commit_given[i]) begin
+          if (!current.outcomes[k].commit_given[i]) begin
             case_error(current, line_number, $sformatf("no EXPECT_COMMIT for word %0d", i));
             break;
           end
@@ -305,6 +410,7 @@ module hb_eng_tb;
   bit trace = 1'b0;
 
   int done_pulses;
+  logic [1:0] done_state;
   int iter_ticks;
   int leg_ticks;
   longint last_tick_cycle;
@@ -439,7 +545,10 @@ module hb_eng_tb;
     cycle <= cycle + 1;
 
     if (rst_n && monitor_on) begin
-      if (eng_done) done_pulses++;
+      if (eng_done) begin
+        done_pulses++;
+        done_state = eng_state;
+      end
       if (eng_leg_tick) begin
         leg_ticks++;
         leg_since_tick = 1;
@@ -513,6 +622,10 @@ module hb_eng_tb;
   task automatic apply_reset();
     rst_n <= 1'b0;
     eng_start <= 1'b0;
+    eng_resume <= 1'b0;
+    eng_stop_req <= 1'b0;
+    eng_trunc_req <= 1'b0;
+    eng_abort_req <= 1'b0;
     eng_release <= 1'b0;
     eng_wr_valid <= 1'b0;
     eng_rd_valid <= 1'b0;
@@ -554,15 +667,247 @@ module hb_eng_tb;
     end
   endfunction
 
+  // access-port writes, one per cycle
+  task automatic write_words(input logic [10:0] addrs[$], input logic [63:0] data[$]);
+    foreach (addrs[i]) begin
+      @(posedge clk);
+      eng_wr_valid <= 1'b1;
+      eng_wr_addr  <= addrs[i];
+      eng_wr_data  <= data[i];
+    end
+    @(posedge clk);
+    eng_wr_valid <= 1'b0;
+  endtask
+
+  // access-port reads, one per cycle; the monitor collects the data
+  task automatic read_words(input logic [10:0] addrs[$]);
+    foreach (addrs[i]) begin
+      @(posedge clk);
+      eng_rd_valid <= 1'b1;
+      eng_rd_addr  <= addrs[i];
+    end
+    @(posedge clk);
+    eng_rd_valid <= 1'b0;
+    repeat (HB_EACC_RD_LAT + 4) @(posedge clk);
+  endtask
+
+  task automatic release_engine(output bit idle);
+    longint since;
+    @(posedge clk);
+    eng_release <= 1'b1;
+    @(posedge clk);
+    eng_release <= 1'b0;
+    since = cycle;
+    while (eng_state != HB_ESTATE_IDLE && cycle - since < longint'(RELEASE_TIMEOUT)) @(posedge clk);
+    idle = eng_state == HB_ESTATE_IDLE;
+  endtask
+
+  // requests raised by the case at an iteration tick
+  bit stop_sent;
+  bit trunc_sent;
+  bit abort_sent;
+  longint request_armed_cycle;
+  longint request_cycle;
+  int request_ticks;
+
+  // Runs the engine until it is done or stopped (or idle after an abort),
+  // raising the case's requests on the way. Requests are one-cycle pulses.
+  task automatic advance(input engine_case_t entry, input longint watchdog, output bit timed_out);
+    longint since;
+    since = cycle;
+    timed_out = 0;
+    forever begin
+      bit stop_now;
+      bit trunc_now;
+      bit abort_now;
+      @(posedge clk);
+      stop_now = entry.stop_request >= 0 && !stop_sent && iter_ticks >= entry.stop_request;
+      if (stop_now) stop_sent = 1;
+
+      if (request_armed_cycle < 0 &&
+          ((entry.trunc_request >= 0 && iter_ticks >= entry.trunc_request) ||
+           (entry.abort_request >= 0 && iter_ticks >= entry.abort_request)))
+        request_armed_cycle = cycle;
+      trunc_now = entry.trunc_request >= 0 && !trunc_sent && request_armed_cycle >= 0 &&
+          cycle >= request_armed_cycle + longint'(entry.trunc_delay);
+      abort_now = entry.abort_request >= 0 && !abort_sent && request_armed_cycle >= 0 &&
+          cycle >= request_armed_cycle + longint'(entry.abort_delay);
+      if (trunc_now || abort_now) begin
+        request_cycle = cycle;
+        request_ticks = iter_ticks;
+      end
+      if (trunc_now) trunc_sent = 1;
+      if (abort_now) abort_sent = 1;
+
+      // only a running engine takes a request
+      eng_stop_req  <= stop_now && eng_state == HB_ESTATE_RUNNING;
+      eng_trunc_req <= trunc_now && eng_state == HB_ESTATE_RUNNING;
+      eng_abort_req <= abort_now && eng_state == HB_ESTATE_RUNNING;
+
+      if (eng_state == HB_ESTATE_DONE || eng_state == HB_ESTATE_STOPPED) break;
+      if (abort_sent && !abort_now && eng_state == HB_ESTATE_IDLE) break;
+      if (abort_sent && cycle - request_cycle > longint'(ABORT_LIMIT)) break;
+      if (cycle - since > watchdog) begin
+        timed_out = 1;
+        break;
+      end
+    end
+    @(posedge clk);
+    eng_stop_req  <= 1'b0;
+    eng_trunc_req <= 1'b0;
+    eng_abort_req <= 1'b0;
+  endtask
+
+  // An abort ends the window at its next iteration boundary. What the engine
+  // shows afterwards is not specified, so it may go idle at once or through
+  // DONE and a release.
+  task automatic finish_abort(input engine_case_t entry, output bit passed);
+    string failures[$];
+    bit idle;
+    longint stopped_after;
+    int late_ticks;
+
+    stopped_after = cycle - request_cycle;
+    late_ticks = iter_ticks - request_ticks;
+    if (!abort_sent) failures.push_back("the window ended before the abort request");
+    else if (eng_state == HB_ESTATE_RUNNING)
+      failures.push_back($sformatf("still running %0d cycles after the abort", stopped_after));
+    if (late_ticks > 1)
+      failures.push_back($sformatf("%0d iterations completed after the abort", late_ticks));
+    if (eng_state == HB_ESTATE_STOPPED) failures.push_back("stopped after an abort");
+    if (eng_state == HB_ESTATE_DONE) begin
+      release_engine(idle);
+      if (!idle) failures.push_back("no IDLE after eng_release");
+    end
+    monitor_on = 1'b0;
+    if (eng_state != HB_ESTATE_IDLE) apply_reset();
+    if (monitor_errors != 0) failures.push_back(monitor_message);
+
+    passed = failures.size() == 0;
+    if (passed)
+      $display("PASS %s: abort after %0d iterations, engine left RUNNING within %0d cycles, %0d iteration%s after it",
+               entry.name, request_ticks, stopped_after, late_ticks, late_ticks == 1 ? "" : "s");
+    else begin
+      $display("FAIL %s: %s (%0d mismatches)", entry.name, failures[0], failures.size());
+      for (int i = 1; i < failures.size() && i < MAX_REPORTED; i++)
+      $display("  %s: %s", entry.name, failures[i]);
+    end
+  endtask
+
+  // Context save through the access port, another window on the engine, and
+  // the restore of the saved words before the resume pulse.
+  task automatic save_and_restore(input engine_case_t entry, input longint watchdog,
+                                  ref string failures[$], output bit resumed);
+    logic [10:0] addrs[$];
+    logic [63:0] saved[$];
+    int position[int];
+    logic [23:0] result;
+    bit idle;
+    bit timed_out;
+
+    resumed = 0;
+    result = eng_result;
+    if (int'(result[HB_RES_ITER_LSB+:HB_ITER_W]) != entry.stop_iterations ||
+        int'(result[HB_RES_LEGS_LSB+:HB_LEG_W]) != entry.stop_legs ||
+        int'(result[HB_RES_SOL_LSB+:HB_SOL_W]) != entry.stop_solutions)
+      failures.push_back($sformatf(
+                         "stopped at %0d iterations, %0d legs, %0d solutions, expected %0d, %0d, %0d",
+                         result[HB_RES_ITER_LSB+:HB_ITER_W],
+                         result[HB_RES_LEGS_LSB+:HB_LEG_W],
+                         result[HB_RES_SOL_LSB+:HB_SOL_W],
+                         entry.stop_iterations,
+                         entry.stop_legs,
+                         entry.stop_solutions
+                         ));
+    if (iter_ticks != entry.stop_iterations)
+      failures.push_back($sformatf("%0d eng_iter_tick pulses before the stop", iter_ticks));
+    if (done_pulses != 0)
+      failures.push_back($sformatf("eng_done pulsed in state %0d before the stop", done_state));
+
+    // save
+    for (int lane = 0; lane < HB_POSITIONS; lane++)
+    for (int b = 0; b < HB_VAR_CYCLES; b++)
+    addrs.push_back(HB_EA_MARG + 11'(HB_EA_MARG_LANE_STRIDE * lane + b));
+    for (int i = 0; i < COMMIT_WORDS; i++) addrs.push_back(HB_EA_DEC_SOL + 11'(i));
+    for (int i = 0; i < COMMIT_WORDS; i++) addrs.push_back(HB_EA_DEC_UNC + 11'(i));
+    for (int i = 0; i < HB_EA_STATE_WORDS; i++) addrs.push_back(HB_EA_STATE + 11'(i));
+    read_data.delete();
+    read_words(addrs);
+    if (read_data.size() != SAVE_WORDS) begin
+      failures.push_back($sformatf("%0d of %0d save words returned", read_data.size(), SAVE_WORDS));
+      return;
+    end
+    saved = read_data;
+    read_data.delete();
+    foreach (addrs[i]) position[int'(addrs[i])] = i;
+    foreach (entry.save_addr[i]) begin
+      logic [63:0] seen;
+      if (!position.exists(int'(entry.save_addr[i]))) begin
+        failures.push_back($sformatf("save word %03h is not read", entry.save_addr[i]));
+        continue;
+      end
+      seen = saved[position[int'(entry.save_addr[i])]];
+      if ((seen & entry.save_mask[i]) !== (entry.save_data[i] & entry.save_mask[i]))
+        failures.push_back($sformatf(
+                           "save word %03h: %016h, expected %016h",
+                           entry.save_addr[i],
+                           seen & entry.save_mask[i],
+                           entry.save_data[i] & entry.save_mask[i]
+                           ));
+    end
+    release_engine(idle);
+    if (!idle) begin
+      failures.push_back("no IDLE after eng_release in STOPPED");
+      return;
+    end
+
+    // another window between the save and the restore
+    monitor_on = 1'b0;
+    if (entry.scrub_addr.size() != 0) begin
+      write_words(entry.scrub_addr, entry.scrub_data);
+      @(posedge clk);
+      eng_start <= 1'b1;
+      @(posedge clk);
+      eng_start <= 1'b0;
+      advance(entry, watchdog, timed_out);
+      if (timed_out || eng_state != HB_ESTATE_DONE) begin
+        failures.push_back("the window between save and restore did not finish");
+        return;
+      end
+      release_engine(idle);
+      if (!idle) begin
+        failures.push_back("no IDLE after the window between save and restore");
+        return;
+      end
+    end
+    if (entry.restore_reset) apply_reset();
+
+    // restore in context order: the load, then the saved words
+    write_words(entry.write_addr, entry.write_data);
+    write_words(addrs, saved);
+    monitor_on = 1'b1;
+    leg_since_tick = 1;
+    @(posedge clk);
+    eng_resume <= 1'b1;
+    @(posedge clk);
+    eng_resume <= 1'b0;
+    resumed = 1;
+  endtask
+
   task automatic run_case(input engine_case_t entry, input longint watchdog, output bit passed);
     string failures[$];
     ordered_text_t snapshot_failures[$];
     longint window_cycles;
     longint start_cycle;
     logic [23:0] result;
+    outcome_t outcome;
+    bit timed_out;
+    bit idle;
+    string stop_note;
 
     active_case = entry;
     passed = 0;
+    stop_note = "";
     if (entry.parse_error.len() != 0) begin
       $display("FAIL %s: vector %s", entry.name, entry.parse_error);
       return;
@@ -571,32 +916,61 @@ module hb_eng_tb;
     if (eng_state != HB_ESTATE_IDLE) apply_reset();
 
     // load
-    foreach (entry.write_addr[i]) begin
-      @(posedge clk);
-      eng_wr_valid <= 1'b1;
-      eng_wr_addr  <= entry.write_addr[i];
-      eng_wr_data  <= entry.write_data[i];
-    end
-    @(posedge clk);
-    eng_wr_valid <= 1'b0;
+    write_words(entry.write_addr, entry.write_data);
 
     // run
     clear_monitors();
+    stop_sent = 0;
+    trunc_sent = 0;
+    abort_sent = 0;
+    request_armed_cycle = -1;
+    request_cycle = -1;
+    request_ticks = -1;
     monitor_on = 1'b1;
     @(posedge clk);
     eng_start <= 1'b1;
     @(posedge clk);
     eng_start <= 1'b0;
     start_cycle = cycle;
-    while (eng_state != HB_ESTATE_DONE) begin
-      @(posedge clk);
-      if (cycle - start_cycle > watchdog) begin
+    advance(entry, watchdog, timed_out);
+
+    if (!timed_out && entry.expect_abort) begin
+      finish_abort(entry, passed);
+      return;
+    end
+
+    if (!timed_out && eng_state == HB_ESTATE_STOPPED) begin
+      bit resumed;
+      if (!entry.expect_stop)
+        failures.push_back($sformatf("stopped after %0d iterations, expected the window to end",
+                                     iter_ticks));
+      save_and_restore(entry, watchdog, failures, resumed);
+      if (!resumed) begin
         monitor_on = 1'b0;
-        $display("FAIL %s: watchdog, no DONE after %0d cycles (state %0d, %0d iterations)",
-                 entry.name, watchdog, eng_state, iter_ticks);
+        $display("FAIL %s: %s (%0d mismatches)", entry.name, failures[0], failures.size());
+        for (int i = 1; i < failures.size() && i < MAX_REPORTED; i++)
+        $display("  %s: %s", entry.name, failures[i]);
         apply_reset();
         return;
       end
+      stop_note = $sformatf(", stopped at %0d and resumed", entry.stop_iterations);
+      start_cycle = cycle;
+      advance(entry, watchdog, timed_out);
+      if (!timed_out && eng_state == HB_ESTATE_STOPPED) begin
+        failures.push_back("stopped again after the resume");
+        timed_out = 1;
+      end
+    end else if (!timed_out && entry.expect_stop)
+      failures.push_back($sformatf("no stop, the window ended after %0d iterations", iter_ticks));
+
+    if (timed_out) begin
+      monitor_on = 1'b0;
+      $display("FAIL %s: %s (state %0d, %0d iterations)", entry.name,
+               failures.size() != 0 ? failures[0] :
+                   $sformatf("watchdog, no DONE after %0d cycles", watchdog), eng_state,
+               iter_ticks);
+      apply_reset();
+      return;
     end
     result = eng_result;
     window_cycles = cycle - start_cycle;
@@ -612,26 +986,40 @@ module hb_eng_tb;
     repeat (HB_EACC_RD_LAT + 4) @(posedge clk);
     monitor_on = 1'b0;
 
+    // A truncated case lists one outcome per allowed end, chosen by the
+    // iteration count the engine reports.
+    outcome = entry.outcomes[0];
+    foreach (entry.outcomes[k])
+    if (entry.outcomes[k].iterations == int'(result[HB_RES_ITER_LSB+:HB_ITER_W]))
+      outcome = entry.outcomes[k];
+    if (entry.trunc_request >= 0) begin
+      if (!trunc_sent) failures.push_back("the window ended before the truncation request");
+      stop_note = $sformatf(", truncation requested after %0d iterations", request_ticks);
+    end
+
     // result fields
-    if (int'(result[HB_RES_ITER_LSB+:HB_ITER_W]) != entry.iterations)
+    if (int'(result[HB_RES_ITER_LSB+:HB_ITER_W]) != outcome.iterations)
       failures.push_back(
           $sformatf(
-          "iterations %0d, expected %0d", result[HB_RES_ITER_LSB+:HB_ITER_W], entry.iterations));
-    if (int'(result[HB_RES_LEGS_LSB+:HB_LEG_W]) != entry.legs)
+          "iterations %0d, expected %0d", result[HB_RES_ITER_LSB+:HB_ITER_W], outcome.iterations));
+    if (int'(result[HB_RES_LEGS_LSB+:HB_LEG_W]) != outcome.legs)
       failures.push_back($sformatf(
-                         "legs %0d, expected %0d", result[HB_RES_LEGS_LSB+:HB_LEG_W], entry.legs));
-    if (int'(result[HB_RES_SOL_LSB+:HB_SOL_W]) != entry.solutions)
-      failures.push_back(
-          $sformatf("solutions %0d, expected %0d", result[HB_RES_SOL_LSB+:HB_SOL_W], entry.solutions
-          ));
-    if (result[HB_RES_UNCONV_BIT] != entry.unconverged)
-      failures.push_back(
-          $sformatf("unconverged %0d, expected %0d", result[HB_RES_UNCONV_BIT], entry.unconverged));
-    if (result[HB_RES_ZERO_BIT] != entry.zero_exit)
+                         "legs %0d, expected %0d", result[HB_RES_LEGS_LSB+:HB_LEG_W], outcome.legs));
+    if (int'(result[HB_RES_SOL_LSB+:HB_SOL_W]) != outcome.solutions)
       failures.push_back($sformatf(
-                         "zero exit %0d, expected %0d", result[HB_RES_ZERO_BIT], entry.zero_exit));
+                         "solutions %0d, expected %0d", result[HB_RES_SOL_LSB+:HB_SOL_W],
+                         outcome.solutions));
+    if (result[HB_RES_UNCONV_BIT] != outcome.unconverged)
+      failures.push_back($sformatf(
+                         "unconverged %0d, expected %0d", result[HB_RES_UNCONV_BIT],
+                         outcome.unconverged));
+    if (result[HB_RES_ZERO_BIT] != outcome.zero_exit)
+      failures.push_back($sformatf(
+                         "zero exit %0d, expected %0d", result[HB_RES_ZERO_BIT], outcome.zero_exit));
     if (result[HB_RES_INTEGRITY_BIT]) failures.push_back("integrity bit set");
-    if (result[HB_RES_TRUNC_BIT]) failures.push_back("truncated bit set");
+    if (result[HB_RES_TRUNC_BIT] != outcome.truncated)
+      failures.push_back($sformatf(
+                         "truncated %0d, expected %0d", result[HB_RES_TRUNC_BIT], outcome.truncated));
 
     // START to DONE within the window budget less the load
     if (entry.max_cycles >= 0 && window_cycles > entry.max_cycles)
@@ -641,13 +1029,17 @@ module hb_eng_tb;
     // control pulses against the result
     if (monitor_errors != 0) failures.push_back(monitor_message);
     if (done_pulses != 1) failures.push_back($sformatf("%0d eng_done pulses", done_pulses));
-    if (iter_ticks != entry.iterations)
+    if (iter_ticks != outcome.iterations)
       failures.push_back($sformatf(
-                         "%0d eng_iter_tick pulses, expected %0d", iter_ticks, entry.iterations));
+                         "%0d eng_iter_tick pulses, expected %0d", iter_ticks, outcome.iterations));
     // A later leg's initial pass that runs beside the scan ending the window
-    // has had its leg tick, but the leg does not count as started.
-    if (leg_ticks + 1 != entry.legs + int'(last_start_later_init))
-      failures.push_back($sformatf("%0d eng_leg_tick pulses for %0d legs", leg_ticks, entry.legs));
+    // has had its leg tick, but the leg does not count as started. A
+    // truncation may also end the window just after such a pass, which then
+    // counts.
+    if (leg_ticks + 1 != outcome.legs + int'(last_start_later_init) &&
+        !(outcome.truncated && leg_ticks + 1 == outcome.legs))
+      failures.push_back($sformatf("%0d eng_leg_tick pulses for %0d legs", leg_ticks, outcome.legs
+                         ));
 
     // Snapshot mismatches go first, in phase order, since the earliest one
     // locates the fault.
@@ -667,24 +1059,18 @@ module hb_eng_tb;
                          ));
     else
       for (int i = 0; i < COMMIT_WORDS; i++)
-        if (read_data[i][47:0] !== entry.commit_data[i])
+        if (read_data[i][47:0] !== outcome.commit_data[i])
           failures.push_back($sformatf(
                              "commit b=%0d h=%0d: %012h, expected %012h",
                              i / 2,
                              i % 2,
                              read_data[i][47:0],
-                             entry.commit_data[i]
+                             outcome.commit_data[i]
                              ));
 
     // back to idle
-    @(posedge clk);
-    eng_release <= 1'b1;
-    @(posedge clk);
-    eng_release <= 1'b0;
-    start_cycle = cycle;
-    while (eng_state != HB_ESTATE_IDLE && cycle - start_cycle < longint'(RELEASE_TIMEOUT))
-      @(posedge clk);
-    if (eng_state != HB_ESTATE_IDLE) begin
+    release_engine(idle);
+    if (!idle) begin
       failures.push_back("no IDLE after eng_release");
       apply_reset();
     end
@@ -693,9 +1079,9 @@ module hb_eng_tb;
     if (failures.size() == 0) begin
       passed = 1;
       $display(
-          "PASS %s: %0d iterations, %0d legs, %0d solutions, %0d cycles, max %0d per iteration",
-          entry.name, entry.iterations, entry.legs, entry.solutions, window_cycles,
-          max_iter_cycles);
+          "PASS %s: %0d iterations, %0d legs, %0d solutions, %0d cycles, max %0d per iteration%s",
+          entry.name, outcome.iterations, outcome.legs, outcome.solutions, window_cycles,
+          max_iter_cycles, stop_note);
     end else begin
       $display("FAIL %s: %s (%0d mismatches)", entry.name, failures[0], failures.size());
       for (int i = 1; i < failures.size() && i < MAX_REPORTED; i++)
