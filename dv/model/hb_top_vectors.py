@@ -397,6 +397,7 @@ def run_scenario(scenario):
     import hb_top_host  # noqa: F401  (registers the host-side scenarios)
     import hb_top_special  # noqa: F401  (registers the special scenarios)
     import hb_top_faults  # noqa: F401  (registers the directed fault scenarios)
+    import hb_top_preempt  # noqa: F401  (registers the preemption and truncation scenarios)
     kind = scenario.get("scenario", "streams")
     if kind not in SCENARIOS:
         raise ScenarioError(f"unknown scenario {kind}")
@@ -477,5 +478,10 @@ def check_received(scenario, path):
                     problems.append(f"stream {stream} window {wseq}: corrections do not "
                                     "reproduce the events")
                 checked += 1
-            carry = meas[:, hs.COMMIT_ROUNDS - 1].copy()
+            if getattr(model_frame, "folds_events", False):
+                # a window committed without an engine folds its events into the carry
+                carry = carry ^ np.bitwise_xor.reduce(
+                    model_frame.events[:, :hs.COMMIT_ROUNDS], axis=1).astype(np.uint8)
+            else:
+                carry = meas[:, hs.COMMIT_ROUNDS - 1].copy()
     return checked, problems

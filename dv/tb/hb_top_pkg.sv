@@ -11,6 +11,7 @@ package hb_top_pkg;
   localparam integer MAX_LOG_DRAIN = 64;
   localparam integer EVENT_TIMEOUT = 400000;
   localparam integer CORRUPT_MAX_CYCLES = 40000;
+  localparam integer PROBE_WAIT = 8;
 
   // xorshift32, so every thread draws its own repeatable sequence
   class hb_random;
@@ -64,7 +65,10 @@ package hb_top_pkg;
     HOST_WAIT,
     HOST_WAIT_BEATS,
     HOST_WAIT_ENGINE,
-    HOST_CORRUPT
+    HOST_CORRUPT,
+    HOST_WAIT_PREEMPTED,
+    HOST_CORRUPT_TAG,
+    HOST_READ_PREEMPTIONS
   } host_kind_t;
 
   class hb_host_op;
@@ -84,6 +88,25 @@ package hb_top_pkg;
     int          slot;
     int          word;
     int          round;
+    int          streams[$];
+  endclass
+
+  // a truncated window whose iteration count depends on where the deadline
+  // falls: the frame must report one of the allowed (iterations, legs) pairs
+  class hb_trunc_window;
+    int stream;
+    int wseq;
+    int iterations[$];
+    int legs[$];
+    int line;
+  endclass
+
+  // saves and resumes on another engine, summed over a group of streams
+  class hb_preempt_expect;
+    int streams[$];
+    int saves;
+    int moved;
+    int line;
   endclass
 
   class hb_err_entry;
@@ -111,6 +134,11 @@ package hb_top_pkg;
     longint      done_after;
     bit          has_done_after;
     bit          check_late;
+    bit          check_trunc;
+    bit          check_deadlines;
+    longint      handover_max = -1;
+    hb_trunc_window   trunc_windows[$];
+    hb_preempt_expect preempt_expects[$];
 
     function void problem(input int line, input string text);
       problems.push_back($sformatf("line %0d: %s", line, text));
@@ -271,6 +299,81 @@ package hb_top_pkg;
           "CHECK_LATE": begin
             good = tokens.size() == 1;
             check_late = 1;
+          end
+
+          "CHECK_TRUNC": begin
+            good = tokens.size() == 1;
+            check_trunc = 1;
+          end
+
+          "CHECK_DEADLINES": begin
+            good = tokens.size() == 1;
+            check_deadlines = 1;
+          end
+
+          "EXPECT_HANDOVER": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]);
+            if (good) handover_max = values[0];
+          end
+
+          "TRUNC_WINDOW": begin
+            hb_trunc_window window;
+            window = new();
+            good = tokens.size() >= 4 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535;
+            for (int i = 3; good && i < tokens.size(); i++) begin
+              int colon;
+              colon = -1;
+              for (int c = 0; c < tokens[i].len(); c++) if (tokens[i].getc(c) == ":") colon = c;
+              good = colon > 0 && parse_dec(tokens[i].substr(0, colon - 1), values[2]) &&
+                     parse_dec(tokens[i].substr(colon + 1, tokens[i].len() - 1), values[3]);
+              if (good) begin
+                window.iterations.push_back(int'(values[2]));
+                window.legs.push_back(int'(values[3]));
+              end
+            end
+            if (good) begin
+              window.stream = int'(values[0]);
+              window.wseq = int'(values[1]);
+              window.line = line_number;
+              trunc_windows.push_back(window);
+            end
+          end
+
+          "EXPECT_PREEMPT": begin
+            hb_preempt_expect expect_entry;
+            expect_entry = new();
+            good = tokens.size() >= 4 && parse_dec(tokens[1], values[0]) &&
+                   parse_dec(tokens[2], values[1]);
+            for (int i = 3; good && i < tokens.size(); i++) begin
+              good = parse_dec(tokens[i], values[2]) && values[2] < longint'(NUM_STREAMS);
+              if (good) expect_entry.streams.push_back(int'(values[2]));
+            end
+            if (good) begin
+              expect_entry.saves = int'(values[0]);
+              expect_entry.moved = int'(values[1]);
+              expect_entry.line = line_number;
+              preempt_expects.push_back(expect_entry);
+            end
+          end
+
+          "WAIT_PREEMPTED", "CORRUPT_CTX_TAG", "READ_PREEMPTIONS": begin
+            hb_host_op op;
+            op = new();
+            op.kind = (tokens[0] == "WAIT_PREEMPTED") ? HOST_WAIT_PREEMPTED :
+                (tokens[0] == "CORRUPT_CTX_TAG") ? HOST_CORRUPT_TAG : HOST_READ_PREEMPTIONS;
+            op.line = line_number;
+            // WAIT_PREEMPTED may name several streams and returns on the first
+            good = tokens.size() == 2 || (op.kind == HOST_WAIT_PREEMPTED && tokens.size() > 2);
+            for (int i = 1; good && i < tokens.size(); i++) begin
+              good = parse_dec(tokens[i], values[0]) && values[0] < longint'(NUM_STREAMS);
+              if (good) op.streams.push_back(int'(values[0]));
+            end
+            if (good) begin
+              op.stream = op.streams[0];
+              host_ops.push_back(op);
+            end
           end
 
           "WAIT": begin
@@ -612,6 +715,70 @@ package hb_top_pkg;
                engine, cycles, op.wseq);
     endtask
 
+    // Waits until the stream's window is saved and not yet resumed or
+    // committed, as the unit ports tell.
+    task wait_preempted(input hb_host_op op, output bit found);
+      int cycles;
+      found = 0;
+      cycles = 0;
+      forever begin
+        foreach (op.streams[i])
+        if (hb_trace_pkg::preempted[op.streams[i]]) begin
+          $display("line %0d: stream %0d preempted at cycle %0d", op.line, op.streams[i],
+                   hb_trace_pkg::now());
+          found = 1;
+        end
+        if (found) return;
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: no stream of the record preempted in %0d cycles",
+                                op.line, EVENT_TIMEOUT));
+          return;
+        end
+      end
+    endtask
+
+    task corrupt_tag(input hb_host_op op);
+      bit found;
+      int cycles;
+      wait_preempted(op, found);
+      if (!found) return;
+      hb_trace_pkg::flip_stream = op.stream;
+      hb_trace_pkg::flip_done = 0;
+      hb_trace_pkg::flip_request = 1;
+      cycles = 0;
+      while (!hb_trace_pkg::flip_done && cycles < PROBE_WAIT) begin
+        @(posedge vif.clk);
+        cycles++;
+      end
+      if (!hb_trace_pkg::flip_done)
+        state.error($sformatf("line %0d: the owner record was not flipped", op.line));
+      else if (!hb_trace_pkg::preempted[op.stream])
+        state.error($sformatf(
+                    "line %0d: the window left preemption before the flip landed", op.line));
+      else $display("line %0d: %s", op.line, hb_trace_pkg::flip_note);
+    endtask
+
+    // PREEMPTIONS must equal the saves seen at the scheduler's ports
+    task read_preemptions(input hb_host_op op);
+      logic [31:0] data;
+      logic [1:0] resp;
+      bit ok;
+      read(HB_REG_COUNT_BASE + 16'(HB_REG_COUNT_STRIDE * op.stream) + HB_CREG_PREEMPTIONS, data,
+           resp, ok);
+      if (!ok) return;
+      if (resp != 2'b00 || int'(data) != hb_trace_pkg::save_count[op.stream] ||
+          hb_trace_pkg::preempt_inc_count[op.stream] != hb_trace_pkg::save_count[op.stream])
+        state.error($sformatf(
+                    "line %0d: PREEMPTIONS of stream %0d reads %0d (resp %0d), %0d saves and %0d counter pulses seen",
+                    op.line, op.stream, data, resp, hb_trace_pkg::save_count[op.stream],
+                    hb_trace_pkg::preempt_inc_count[op.stream]));
+      else
+        $display("line %0d: PREEMPTIONS of stream %0d is %0d, trace%s", op.line, op.stream, data,
+                 hb_trace_pkg::engine_log[op.stream]);
+    endtask
+
     // host records in file order
     task run(input hb_scenario scenario);
       foreach (scenario.host_ops[i]) begin
@@ -652,6 +819,15 @@ package hb_top_pkg;
           HOST_CORRUPT: begin
             ok = 1;
             corrupt(op);
+          end
+          HOST_WAIT_PREEMPTED: wait_preempted(op, ok);
+          HOST_CORRUPT_TAG: begin
+            ok = 1;
+            corrupt_tag(op);
+          end
+          HOST_READ_PREEMPTIONS: begin
+            ok = 1;
+            read_preemptions(op);
           end
           default: begin
             ok = 1;
@@ -874,6 +1050,9 @@ package hb_top_pkg;
     string      errors[$];
     int         checked;
     int         file;
+    int         deadline_checked;
+    int         deadline_edges[int];
+    int         commits_seen[NUM_STREAMS];
 
     function new(input hb_scenario scenario, input int file);
       this.scenario = scenario;
@@ -918,7 +1097,14 @@ package hb_top_pkg;
       end
       foreach (frame.beats[i]) begin
         logic [63:0] mask;
-        mask = (i == 0 && !scenario.check_late) ? ~(64'd1 << HB_FRM_LATE_BIT) : '1;
+        mask = '1;
+        if (i == 0 && !scenario.check_late) mask[HB_FRM_LATE_BIT] = 1'b0;
+        // the truncated flag is a timing flag like the late flag
+        if (i == 0 && !scenario.check_trunc) mask[HB_FRM_TRUNC_BIT] = 1'b0;
+        if (i == 0 && truncated_window(frame, where)) begin
+          mask[HB_FRM_ITER_LSB+:HB_ITER_W] = '0;
+          mask[HB_FRM_LEGS_LSB+:HB_LEG_W] = '0;
+        end
         if ((frame.beats[i] & mask) != (expected.beats[i] & mask)) begin
           mismatched[stream]++;
           errors.push_back($sformatf("%s: beat %0d is %016h, expected %016h", where, i,
@@ -926,7 +1112,73 @@ package hb_top_pkg;
           return;
         end
       end
+      if (scenario.check_deadlines) check_deadline(frame, where);
       checked++;
+    endfunction
+
+    // A window truncated while running reports one of the iteration counts
+    // its deadline allows, with the legs the model gives for that count.
+    function bit truncated_window(input hb_frame frame, input string where);
+      int stream;
+      int wseq;
+      int iterations;
+      int legs;
+      stream = frame.stream;
+      wseq = int'(frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]);
+      iterations = int'(frame.beats[0][HB_FRM_ITER_LSB+:HB_ITER_W]);
+      legs = int'(frame.beats[0][HB_FRM_LEGS_LSB+:HB_LEG_W]);
+      foreach (scenario.trunc_windows[k]) begin
+        hb_trunc_window window;
+        window = scenario.trunc_windows[k];
+        if (window.stream != stream || window.wseq != wseq) continue;
+        foreach (window.iterations[j])
+        if (window.iterations[j] == iterations) begin
+          if (window.legs[j] != legs)
+            errors.push_back($sformatf("%s: %0d legs at %0d iterations, expected %0d", where,
+                                       legs, iterations, window.legs[j]));
+          else
+            $display("  %s: truncated at %0d iterations, %0d legs", where, iterations, legs);
+          return 1;
+        end
+        errors.push_back($sformatf("%s: %0d iterations, outside %0d..%0d (TRUNC_WINDOW line %0d)",
+                                   where, iterations, window.iterations[0], window.iterations[$],
+                                   window.line));
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // The late flag against the deadline traced at the scheduler's ports and
+    // the commit cycle traced at the commit unit's ports.
+    function void check_deadline(input hb_frame frame, input string where);
+      int stream;
+      int wseq;
+      longint commit;
+      longint delta;
+      bit late;
+      stream = frame.stream;
+      wseq = int'(frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]);
+      late = frame.beats[0][HB_FRM_LATE_BIT];
+      if (commits_seen[stream] >= hb_trace_pkg::commit_cycle[stream].size()) begin
+        errors.push_back($sformatf("%s: no commit traced for this frame", where));
+        return;
+      end
+      commit = hb_trace_pkg::commit_cycle[stream][commits_seen[stream]];
+      commits_seen[stream]++;
+      if (!hb_trace_pkg::deadline[stream].exists(wseq)) begin
+        errors.push_back($sformatf("%s: the window was never announced", where));
+        return;
+      end
+      delta = commit - hb_trace_pkg::deadline[stream][wseq];
+      if (late != (delta > 0))
+        errors.push_back($sformatf(
+                         "%s: late flag %0d, committed %0d cycles %s its deadline", where, late,
+                         delta < 0 ? -delta : delta, delta > 0 ? "after" : "before or at"));
+      if (delta >= -2 && delta <= 2) begin
+        if (!deadline_edges.exists(int'(delta))) deadline_edges[int'(delta)] = 0;
+        deadline_edges[int'(delta)]++;
+      end
+      deadline_checked++;
     endfunction
 
     function bit all_received();
@@ -936,6 +1188,13 @@ package hb_top_pkg;
     endfunction
 
     function void report(input string name);
+      if (scenario.check_deadlines) begin
+        string edges;
+        edges = "";
+        foreach (deadline_edges[delta]) edges = {edges, $sformatf(" %0d:%0d", delta, deadline_edges[delta])};
+        $display("  %s: late flag checked against the traced deadline on %0d frames, commits within two cycles of it (offset:frames):%s",
+                 name, deadline_checked, edges.len() != 0 ? edges : " none");
+      end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (scenario.frames[s].size() == 0 && received[s] == 0) continue;
         $display("  %s: stream %0d: %0d of %0d frames, %0d mismatched, %0d unexpected", name, s,

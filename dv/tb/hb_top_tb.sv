@@ -101,6 +101,27 @@ module hb_top_tb;
     end
   end
 
+  // engine stops, resumes and finishes for the unit-port traces
+  for (genvar e = 0; e < HB_NUM_ENGINES; e++) begin : g_trace
+    logic [HB_ESTATE_W-1:0] state_before = HB_ESTATE_IDLE;
+
+    always @(posedge clk) begin
+      if (!rst_n) state_before = HB_ESTATE_IDLE;
+      else begin
+        logic [HB_ESTATE_W-1:0] state_now;
+        int stream;
+        state_now = u_dut.g_eng[e].u_eng.eng_state;
+        stream = int'(u_dut.g_eng[e].u_eng.eng_win[HB_WIN0_STREAM_LSB+:HB_STREAM_W]);
+        if (state_now == HB_ESTATE_STOPPED && state_before != HB_ESTATE_STOPPED)
+          hb_trace_pkg::engine_stopped(stream, e);
+        if (state_now == HB_ESTATE_DONE && state_before != HB_ESTATE_DONE)
+          hb_trace_pkg::engine_finished(stream, e);
+        if (u_dut.g_eng[e].u_eng.eng_resume) hb_trace_pkg::engine_resumed(stream, e);
+        state_before = state_now;
+      end
+    end
+  end
+
   // outputs that must be low while rst_n is low
   function automatic string outputs_in_reset();
     string active;
@@ -161,6 +182,59 @@ module hb_top_tb;
     consumer.stop = 0;
     consumer.received.delete();
     consumer.beats.delete();
+    hb_trace_pkg::clear();
+  endtask
+
+  // hand-over and preemption expectations, from the unit-port traces
+  task automatic trace_checks();
+    if (scenario.handover_max >= 0) begin
+      longint worst;
+      int measured;
+      worst = 0;
+      measured = 0;
+      for (int s = 0; s < NUM_STREAMS; s++)
+      foreach (hb_trace_pkg::handover[s][i]) begin
+        measured++;
+        if (hb_trace_pkg::handover[s][i] > worst) worst = hb_trace_pkg::handover[s][i];
+        if (hb_trace_pkg::handover[s][i] > scenario.handover_max)
+          failures.push_back($sformatf(
+                             "stream %0d: committed %0d cycles after its engine reported done, limit %0d",
+                             s,
+                             hb_trace_pkg::handover[s][i],
+                             scenario.handover_max
+                             ));
+      end
+      if (measured == 0) failures.push_back("no hand-over from an engine to a commit was traced");
+      $display("%s: %0d hand-overs, longest %0d cycles from done to commit", test_name, measured,
+               worst);
+    end
+    foreach (scenario.preempt_expects[i]) begin
+      hb_preempt_expect expect_entry;
+      int saves;
+      int moved;
+      expect_entry = scenario.preempt_expects[i];
+      saves = 0;
+      moved = 0;
+      foreach (expect_entry.streams[k]) begin
+        int stream;
+        stream = expect_entry.streams[k];
+        saves += hb_trace_pkg::save_count[stream];
+        moved += hb_trace_pkg::moved_resume_count[stream];
+        $display("%s: stream %0d: %0d saves, %0d resumes, %0d on another engine, trace%s",
+                 test_name, stream, hb_trace_pkg::save_count[stream],
+                 hb_trace_pkg::resume_count[stream], hb_trace_pkg::moved_resume_count[stream],
+                 hb_trace_pkg::engine_log[stream]);
+      end
+      if (saves < expect_entry.saves || moved < expect_entry.moved)
+        failures.push_back($sformatf(
+                           "%0d saves and %0d resumes on another engine, expected at least %0d and %0d (EXPECT_PREEMPT line %0d)",
+                           saves,
+                           moved,
+                           expect_entry.saves,
+                           expect_entry.moved,
+                           expect_entry.line
+                           ));
+    end
   endtask
 
   function automatic int scenario_beats();
@@ -354,6 +428,7 @@ module hb_top_tb;
     while (consumer.received.size() != 0) scoreboard.check(consumer.received.pop_front());
 
     scoreboard.report(test_name);
+    trace_checks();
     foreach (scoreboard.errors[i]) failures.push_back(scoreboard.errors[i]);
     foreach (state.errors[i]) failures.push_back(state.errors[i]);
     if (timed_out)

@@ -1,0 +1,176 @@
+// Unit-port traces of the top-level testbench: deadlines, commits, saves,
+// resumes and the owner-record fault injection
+package hb_trace_pkg;
+
+  localparam int Streams = 16;
+  localparam int Engines = 4;
+  localparam int PeriodW = 24;
+  localparam int EpochW = 8;
+  localparam real ClockPeriodNs = 12.5;
+
+  // cycles since time zero, the same count in every bound module
+  function automatic longint now();
+    return longint'($floor($realtime / ClockPeriodNs));
+  endfunction
+
+  // deadline of every announced window, by stream and window sequence
+  longint deadline[Streams][int];
+  longint ready_time[Streams][int];
+
+  // commit cycles in commit order, and where each window came from
+  longint commit_cycle[Streams][$];
+  longint engine_done[Streams][$];
+  int context_commits[Streams];
+  longint handover[Streams][$];
+
+  // preemption trace
+  int save_count[Streams];
+  int preempt_inc_count[Streams];
+  bit preempted[Streams];
+  int stop_engine[Streams];
+  int resume_count[Streams];
+  int moved_resume_count[Streams];
+  string engine_log[Streams];
+
+  // owner-record fault injection, taken by the bound injector
+  bit flip_request;
+  int flip_stream;
+  bit flip_done;
+  string flip_note;
+
+  function automatic void clear();
+    for (int s = 0; s < Streams; s++) begin
+      deadline[s].delete();
+      ready_time[s].delete();
+      commit_cycle[s].delete();
+      engine_done[s].delete();
+      handover[s].delete();
+      context_commits[s] = 0;
+      save_count[s] = 0;
+      preempt_inc_count[s] = 0;
+      preempted[s] = 0;
+      stop_engine[s] = -1;
+      resume_count[s] = 0;
+      moved_resume_count[s] = 0;
+      engine_log[s] = "";
+    end
+    flip_request = 0;
+    flip_done = 0;
+    flip_note = "";
+  endfunction
+
+  // engine events, reported by the testbench from the engine ports
+  function automatic void engine_stopped(input int stream, input int engine);
+    stop_engine[stream] = engine;
+    engine_log[stream] = {engine_log[stream], $sformatf(" stop@%0d", engine)};
+  endfunction
+
+  function automatic void engine_resumed(input int stream, input int engine);
+    resume_count[stream]++;
+    if (stop_engine[stream] >= 0 && stop_engine[stream] != engine) moved_resume_count[stream]++;
+    preempted[stream] = 0;
+    engine_log[stream] = {engine_log[stream], $sformatf(" resume@%0d", engine)};
+  endfunction
+
+  function automatic void engine_finished(input int stream, input int engine);
+    engine_done[stream].push_back(now());
+    engine_log[stream] = {engine_log[stream], $sformatf(" done@%0d", engine)};
+  endfunction
+
+endpackage
+
+// ready times, deadlines and saves at the scheduler's ports
+module hb_sched_trace (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [383:0] cfg_period,
+    input logic         win_valid,
+    input logic [  3:0] win_stream,
+    input logic [ 15:0] win_wseq,
+    input logic [  2:0] win_lag,
+    input logic         save_done_valid,
+    input logic [  3:0] save_done_stream,
+    input logic [ 15:0] cnt_preempt_inc
+);
+  import hb_trace_pkg::*;
+
+  // The ready time is the announcing cycle less the lag, and the period is
+  // the one programmed when the window was announced.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (win_valid) begin
+        longint ready;
+        ready = now() - longint'(win_lag);
+        ready_time[win_stream][int'(win_wseq)] = ready;
+        deadline[win_stream][int'(win_wseq)] =
+            ready + 4 * longint'(cfg_period[PeriodW*win_stream+:PeriodW]);
+      end
+      if (save_done_valid) begin
+        save_count[save_done_stream]++;
+        preempted[save_done_stream] = 1;
+        engine_log[save_done_stream] = {engine_log[save_done_stream], " saved"};
+      end
+      for (int s = 0; s < Streams; s++) if (cnt_preempt_inc[s]) preempt_inc_count[s]++;
+    end
+  end
+endmodule
+
+// commit cycles and context commits at the commit unit's ports
+module hb_cmt_trace (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] cnt_window_inc,
+    input logic        ctxc_valid,
+    input logic        ctxc_ready,
+    input logic [ 3:0] ctxc_stream
+);
+  import hb_trace_pkg::*;
+
+  int pending_context[Streams];
+
+  always @(posedge clk) begin
+    if (!rst_n) foreach (pending_context[s]) pending_context[s] = 0;
+    else begin
+      if (ctxc_valid && ctxc_ready) pending_context[ctxc_stream]++;
+      for (int s = 0; s < Streams; s++) begin
+        if (!cnt_window_inc[s]) continue;
+        commit_cycle[s].push_back(now());
+        if (pending_context[s] > 0) begin
+          pending_context[s]--;
+          context_commits[s]++;
+          preempted[s] = 0;
+        end else if (engine_done[s].size() != 0) begin
+          handover[s].push_back(now() - engine_done[s][$]);
+          engine_done[s].delete();
+        end
+      end
+    end
+  end
+endmodule
+
+bind hb_sched hb_sched_trace u_hb_sched_trace (.*);
+bind hb_cmt hb_cmt_trace u_hb_cmt_trace (.*);
+
+// White-box fault injection: flips bit 0 of a stream's owner-record epoch in
+// the context manager while its window is preempted. The record is written
+// through an upward reference, so the simulator sees a second driver of it.
+module hb_ctx_owner_flip (
+    input logic clk,
+    input logic rst_n
+);
+  import hb_trace_pkg::*;
+
+  always @(posedge clk) begin
+    if (rst_n && flip_request && !flip_done) begin
+      logic [EpochW-1:0] previous;
+      previous = hb_ctx.ctx_owner_epoch_q[flip_stream];
+      hb_ctx.ctx_owner_epoch_q[flip_stream][0] <= ~previous[0];
+      flip_note = $sformatf("owner epoch of stream %0d flipped from %02h at cycle %0d",
+                            flip_stream, previous, now());
+      flip_done = 1;
+      flip_request = 0;
+    end
+  end
+endmodule
+
+bind hb_ctx hb_ctx_owner_flip u_hb_ctx_owner_flip (.*);
