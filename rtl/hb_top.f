@@ -22,14 +22,25 @@ rtl/ctab/hb_ctab.v
 rtl/ctab/hb_ctab_check.v
 rtl/ctab/hb_prior_conv.v
 rtl/top/hb_cmt.v
+rtl/top/hb_cmt_arb.v
+rtl/top/hb_cmt_ctxl.v
 rtl/top/hb_cmt_frame.v
+rtl/top/hb_cmt_lane.v
+rtl/top/hb_cmt_out.v
 rtl/top/hb_csr.v
 rtl/top/hb_csr_axil.v
 rtl/top/hb_csr_counters.v
 rtl/top/hb_csr_errlog.v
 rtl/top/hb_csr_errq.v
 rtl/top/hb_ctx.v
+rtl/top/hb_ctx_events.v
+rtl/top/hb_ctx_load.v
+rtl/top/hb_ctx_mem.v
+rtl/top/hb_ctx_save.v
 rtl/top/hb_ing.v
 rtl/top/hb_ing_parse.v
 rtl/top/hb_sched.v
+rtl/top/hb_sched_engine.v
+rtl/top/hb_sched_select.v
+rtl/top/hb_sched_stream.v
 rtl/top/hb_top.v
