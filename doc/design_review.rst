@@ -26,8 +26,10 @@ known issues in the README.
        alternate passes, each pass scanned during the next phase, a final
        scan at a window end and before a save, best regions changed by
        pointer.
-     - engine case ``eng_cap_solution`` (solution on the last iteration
-       before the cap); leg-boundary and save cases pending
+     - engine cases ``eng_cap_solution`` (solution on the last iteration
+       before the cap), ``eng_save_leg_end_solution`` (solution on the last
+       iteration of the leg where a stop lands, saved, restored and resumed)
+       and ``eng_save_unconverged_leg``
    * - 2
      - Five equal-weight streams, four never-converging windows at the start
        of 64-iteration legs: a within-share window needing 170 iterations
@@ -93,7 +95,8 @@ known issues in the README.
      - minor
      - Seed, S, cap and class copy latched at dispatch and saved in the
        context. The gamma table is part of the class copy.
-     - pending (preemption not built)
+     - ``top_preempt_resume`` (a new class copy committed and seed, S and cap
+       written while a window is preempted)
    * - 10
      - One unused data port leaves 863 writers for 864 words, so every code
        with a degree-2 qubit was refused.
@@ -117,7 +120,9 @@ known issues in the README.
        whole-frame comparison fails a correct design.
      - minor
      - The late flag is a timing flag, left out of bit-identical comparisons.
-     - the top-level scoreboard masks the late flag in every test
+     - the top-level scoreboard masks the late and truncated flags in every
+       test; the preemption and truncation tests compare both flags against
+       the model and the late flag against a traced deadline
    * - 14
      - An idle engine keeps a schedule of copy A while the host rewrites and
        commits copy A. A later window of that class is sent to the engine,
@@ -135,7 +140,8 @@ known issues in the README.
      - At the deadline such a window is committed without an engine: zero
        correction, late and unconverged flags, rounds released, events folded
        into the next carry.
-     - pending (truncation not built)
+     - ``top_truncate_waiting`` (frame, counters, log entry and the next
+       window's frame with the folded carry)
    * - 16
      - Earliest-deadline order can start an in-share window too late behind
        other in-share windows (weight 8 against fifteen weight-1 streams).

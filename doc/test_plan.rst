@@ -69,9 +69,9 @@ devices:
   occasional long stalls.
 
 The scoreboard compares each stream's frames in order against the
-scenario, with the late bit (header bit 50) masked. At the end the
-testbench drains ``ERRLOG`` and compares the entries with the expected ones
-as a multiset. The received frames are written to a file, and the model
+scenario, with the late and truncated bits (header bits 50 and 51) masked.
+At the end the testbench drains ``ERRLOG`` and compares the entries with the
+expected ones as a multiset. The received frames are written to a file, and the model
 checks every converged one over GF(2) against the scenario's own events,
 with the carry taken from the previous received frame of the stream.
 
@@ -79,6 +79,67 @@ Two scenarios run a second time with ``rst_n`` asserted in the middle of
 the traffic. That pass checks that every output named in the interface's
 reset section is low during reset, offers a transfer on every port from the
 first cycle after the reset ends, and then runs the whole scenario again.
+
+Stop, truncation and trace records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Engine vectors can raise the engine's requests at an iteration tick. A
+truncated case lists one ``EXPECT_RESULT`` (with a sixth field, the truncated
+bit) and its ``EXPECT_COMMIT`` words per allowed end, and the testbench takes
+the one whose iteration count the engine reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Meaning
+   * - ``STOP_REQ <k>``
+     - pulse ``eng_stop_req`` once k iterations are complete
+   * - ``EXPECT_STOP <iterations> <legs> <solutions>``
+     - the engine stops with these result fields; the 580 save words are read
+   * - ``EXPECT_NO_STOP``
+     - the window ends in the leg of the request and the engine never stops
+   * - ``EXPECT_SAVE <addr> <data> <mask>``
+     - expected save word at an access-port address, under a mask
+   * - ``SCRUB_W <addr> <data>``
+     - load of another window, run to done between the save and the restore
+   * - ``RESTORE_RESET``
+     - ``rst_n`` is pulsed before the restore
+   * - ``TRUNC_REQ <k> <delay>``, ``ABORT_REQ <k> <delay>``
+     - pulse the request the given cycles after k iterations are complete
+   * - ``EXPECT_ABORT``
+     - the engine leaves RUNNING within 208 cycles with at most one more
+       iteration, and goes idle at once or through DONE and a release
+
+The top-level testbench traces unit ports for these tests through
+``dv/tb/hb_top_trace.sv``, which binds monitors into ``hb_sched`` and
+``hb_cmt`` and the owner-record injector into ``hb_ctx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Meaning
+   * - ``CHECK_TRUNC``
+     - header bit 51 is compared too, for every frame
+   * - ``CHECK_DEADLINES``
+     - every late flag is compared with the traced deadline and commit cycle
+   * - ``TRUNC_WINDOW <stream> <wseq> <iterations>:<legs> ...``
+     - the window's header must give one of these pairs; the other bits are
+       compared as usual
+   * - ``EXPECT_PREEMPT <saves> <moved> <stream> ...``
+     - at least this many saves, and resumes on another engine, summed over
+       the streams
+   * - ``EXPECT_HANDOVER <cycles>``
+     - every window from an engine is committed at most this many cycles
+       after the engine enters DONE
+   * - ``WAIT_PREEMPTED <stream> ...``
+     - the host waits until one of the streams has a saved window
+   * - ``CORRUPT_CTX_TAG <stream>``
+     - the host waits as above, then bit 0 of the stream's owner-record
+       epoch (``ctx_owner_epoch_q``) is flipped once
+   * - ``READ_PREEMPTIONS <stream>``
+     - the host reads ``PREEMPTIONS`` and compares it with the traced saves
 
 Bound checkers
 ~~~~~~~~~~~~~~
@@ -323,6 +384,92 @@ Tests
        shared units busy.
      - M: Flooding iteration
      - runs in ``make test``
+   * - ``eng_save_leg_end_solution``, ``eng_save_unconverged_leg``
+     - A stop request in the middle of a leg stops the engine at the end of
+       that leg. The result at the stop, the marginals and both kept
+       decisions read through the access port match the model. The 580 words
+       are written back after another window has run on the engine (and,
+       for the second case, after a reset), and the resumed run gives the
+       result, committed words and snapshots of the uninterrupted run. The
+       first case finds a solution exactly on the last iteration of the
+       stopped leg (review entry 1).
+     - M: Engine access port, Legs, scans and stopping
+     - known issue
+   * - ``eng_save_stop_lapses``
+     - A stop requested in the leg where the window ends: the engine reports
+       done with the uninterrupted result and never stops.
+     - I: Requests that meet
+     - runs in ``make test``
+   * - ``eng_trunc_at_tick``, ``eng_trunc_variable_phase``,
+       ``eng_trunc_later_initial_pass``, ``eng_trunc_kept_solution``
+     - A truncation request ends the window at the next iteration boundary
+       with the truncated bit and the best decision so far, kept solution or
+       best unconverged decision, as the model truncated at the reported
+       count. A request in a later leg's initial pass may also end the window
+       right after that pass, which then counts as a leg.
+     - M: Truncation
+     - runs in ``make test``
+   * - ``eng_abort_running``, ``eng_after_abort``
+     - An abort takes the engine out of RUNNING within one iteration and a
+       scan, and the next window on the same engine is bit-exact.
+     - I: Streams
+     - runs in ``make test``
+   * - ``top_preempt_resume``
+     - Three over-share streams with long windows are preempted by two
+       weight-8 streams. Every frame equals the uninterrupted decode, at
+       least two saves happen and at least one window resumes on another
+       engine than the one it stopped on. Once a window is preempted, the
+       host commits a new copy of its class (other priors and gamma table)
+       and writes seed, S and cap of the three streams, which must change no
+       frame (review entry 9). ``PREEMPTIONS`` equals the saves seen at the
+       scheduler's ports.
+     - M: Preemption, Context memory
+     - see the known issues
+   * - ``top_context_tag``
+     - White-box: the testbench flips bit 0 of the owner-record epoch of a
+       preempted stream inside the context manager. The restore must log
+       ``TAG_MISMATCH`` with the window sequence, raise the interrupt, halt
+       the stream and give no frame for the window, while the other streams
+       stay bit-exact.
+     - M: Context memory, I: Errors
+     - see the known issues
+   * - ``top_truncate_running``
+     - A window still running at its deadline ends at the next iteration
+       boundary. Its frame carries the late and truncated flags, an
+       iteration count that the deadline allows and the legs and decision
+       the model gives for that count, and the next window is bit-exact with
+       the carry it leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
+       log and in ``IRQ_STATUS`` are checked.
+     - M: Truncation
+     - see the known issues
+   * - ``top_truncate_preempted``
+     - A window preempted by a weight-8 stream stays saved past its deadline
+       and is committed from its context with the result it had at the stop,
+       and the next window is bit-exact with its carry.
+     - M: Truncation
+     - see the known issues
+   * - ``top_truncate_waiting``
+     - Four long windows hold every engine while a window with a 400-cycle
+       deadline waits. It is committed without an engine with a zero
+       correction, 0 iterations, legs and solutions, and the unconverged, late
+       and truncated flags. Its rounds 0 to 3 events are folded into the
+       carry, so the next window's frame is bit-exact (review entry 15).
+     - M: Truncation
+     - see the known issues
+   * - ``top_four_finish``
+     - Four streams with identical pinned windows finish close together
+       while the consumer holds back. Every frame is bit-exact, and each is
+       committed at most 64 cycles after its engine reports done.
+     - I: Correction output
+     - see the known issues
+
+The tests of preemption and truncation above also check the late flag of
+every frame against a deadline that the testbench traces itself: the ready
+time is the cycle of the scheduler's ``win_valid`` less ``win_lag``, the
+period is the one programmed at that cycle, and the commit cycle is the
+commit unit's ``cnt_window_inc`` pulse for the stream. The log lists how many
+frames were committed within two cycles of their deadline, so the edges
+covered by a run can be read there.
 
 Cover points
 ------------
@@ -421,31 +568,6 @@ they run, each stands in the known-issues list.
    * - Test
      - What it will show
      - Specification
-   * - ``top_preempt_resume``
-     - A window preempted at a leg boundary and resumed later gives the same
-       frame, bit for bit with the late bit masked, as the uninterrupted run.
-       Host writes to seed, S, cap and the gamma table between the two
-       change nothing (review entry 9).
-     - M: Scheduler, Legs, scans and stopping
-   * - ``eng_save_restore``
-     - The relay state and marginals read at a context save and written back
-       reproduce the remaining iterations of the window exactly, for a save
-       after a solution and after an unconverged leg (review entry 1).
-     - M: Engine access port
-   * - ``top_truncate_running``
-     - A window still running at its deadline ends at its next iteration
-       boundary, is committed with the late flag and counts as a miss.
-     - M: Scheduler
-   * - ``top_truncate_preempted``
-     - A preempted window at its deadline is committed from its saved
-       context without returning to an engine.
-     - M: Scheduler
-   * - ``top_truncate_waiting``
-     - A window that never reached an engine is committed at its deadline
-       with a zero correction, the late and unconverged flags, and its
-       round-0 to round-3 events folded into the next carry, so the ring
-       keeps working (review entry 15).
-     - M: Scheduler
    * - ``top_latest_start``
      - A weight-8 stream against fifteen weight-1 streams: a window whose
        latest start has come is dispatched first, preempting an over-share
@@ -464,10 +586,12 @@ they run, each stands in the known-issues list.
      - The same with the old window's frame held behind a full output
        buffer by consumer backpressure.
      - M: Isolation
-   * - ``top_tag_mismatch``
-     - A forced tag mismatch suppresses the access, aborts the window
-       without a frame and logs ``TAG_MISMATCH``.
-     - I: Errors
+   * - ``top_deadline_edges``
+     - Windows committed one and two cycles either side of their deadline,
+       earliest-deadline order when a window becomes ready in the two cycles
+       before an engine frees, and both windows of a packet with a gap
+       checked at the edge of their own deadlines.
+     - M: Scheduler
 
 Long runs
 ---------

@@ -430,6 +430,64 @@ def scenario_context_tag(spec):
     return out, summary, frames
 
 
+def scenario_epoch_preempted(spec):
+    """Disable and enable while the window is preempted: the old window leaves nothing."""
+    host, _, _, streams, by_id = setup(spec)
+    target = by_id[spec["target"]]
+    restart = spec["restart_rounds"]
+    old_packets = target.packets[:hs.ROUNDS]
+    new_packets = target.packets[hs.ROUNDS:hs.ROUNDS + restart]
+    if len(new_packets) != restart:
+        raise ScenarioError("the target needs the rounds of its new sequence")
+    target.packets = old_packets
+
+    def special(stream, window, _):
+        if stream is not target:
+            return False
+        if window.wseq != 0:
+            raise ScenarioError("the old sequence must make exactly one window")
+        return True
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last = play(streams, start, special)
+
+    # The new sequence starts well after the windows that hold the engines,
+    # so the disable and the enable are over by then.
+    target.feed.model.enable()
+    epoch = target.feed.model.epoch
+    first = spec["restart_seq"]
+    cycle = start + spec["restart_after"]
+    for r, packet in enumerate(new_packets):
+        packet = hs.round_packet(target.stream, (first + r) % hs.SEQ_MOD, target.raws[hs.ROUNDS + r],
+                                 target.code_class.m)
+        lines.append(tv.packet_line(cycle, packet))
+        found, windows = target.feed.accept(packet, cycle)
+        if found:
+            raise ScenarioError(f"new sequence: unexpected log entries {found}")
+        cycle += target.spec["spacing"]
+    if not target.feed.frames:
+        raise ScenarioError("the new sequence must give a frame")
+
+    host.lines.append(f"WAIT_PREEMPTED {target.stream}")
+    host.write(tv.stream_reg(target.stream, tv.SREG_ENABLE), 0)
+    host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(0, 0, epoch - 1),
+              SSTATUS_MASK | 0x4)
+    host.write(tv.stream_reg(target.stream, tv.SREG_ENABLE), 1)
+    host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(1, 0, epoch), SSTATUS_MASK)
+
+    end = max(run_end(streams, last), cycle + 3 * SETTLE_CYCLES)
+    tail = Host()
+    tail.wait(end - start)
+    target.spec["count_iterations"] = False
+    final_reads(tail, streams)
+    extra = [f"EXPECT_PREEMPT 1 0 {target.stream}"]
+    out, frames = finish(spec.get("title", "epoch change while preempted"), host, lines, tail,
+                         streams, [], end, extra)
+    summary = [f"stream {target.stream}: old window discarded while saved, "
+               f"{len(target.feed.frames)} frames of epoch {epoch}, {len(frames)} frames in all"]
+    return out, summary, frames
+
+
 def scenario_four_finish(spec):
     """Four engines finishing together while the consumer holds back."""
     host, _, _, streams, _ = setup(spec)
@@ -452,5 +510,6 @@ tv.SCENARIOS.update({
     "truncate_preempted": scenario_truncate_preempted,
     "preempt_resume": scenario_preempt_resume,
     "context_tag": scenario_context_tag,
+    "epoch_preempted": scenario_epoch_preempted,
     "four_finish": scenario_four_finish,
 })
