@@ -72,8 +72,9 @@ known issues in the README.
      - Per-stream epoch in every tag, disable retires the window at once,
        enable refused until it is retired.
      - ``top_disable_midpacket``, ``top_disable_commit`` and
-       ``top_disable_commit_end`` (disable around a packet and a commit);
-       the preempted-window and full-buffer cases are pending
+       ``top_disable_commit_end`` (disable around a packet and a commit),
+       ``top_epoch_preempted`` (disable and enable while the window is
+       preempted); the full-buffer case is pending
    * - 7
      - A stream switched to a class of another graph decodes its overlapping
        window on the new graph. A commit that changes a graph does the same

@@ -419,23 +419,27 @@ Tests
      - runs in ``make test``
    * - ``top_preempt_resume``
      - Three over-share streams with long windows are preempted by two
-       weight-8 streams. Every frame equals the uninterrupted decode, at
-       least two saves happen and at least one window resumes on another
-       engine than the one it stopped on. Once a window is preempted, the
+       weight-8 streams, one with a long window that keeps the stopped
+       engine busy and one with short windows. Every frame equals the
+       uninterrupted decode, at least two saves happen and at least one
+       window resumes on another engine than the one it stopped on. Once a window is preempted, the
        host commits a new copy of its class (other priors and gamma table)
        and writes seed, S and cap of the three streams, which must change no
        frame (review entry 9). ``PREEMPTIONS`` equals the saves seen at the
        scheduler's ports.
      - M: Preemption, Context memory
-     - see the known issues
+     - runs in ``make test``
    * - ``top_context_tag``
      - White-box: the testbench flips bit 0 of the owner-record epoch of a
        preempted stream inside the context manager. The restore must log
        ``TAG_MISMATCH`` with the window sequence, raise the interrupt, halt
        the stream and give no frame for the window, while the other streams
-       stay bit-exact.
+       stay bit-exact. The context checker's owner-record invariant is
+       broken on purpose, so every assertion is off from the flip until the
+       record is cleared, because the simulator cannot switch off one
+       assertion alone.
      - M: Context memory, I: Errors
-     - see the known issues
+     - runs in ``make test``
    * - ``top_truncate_running``
      - A window still running at its deadline ends at the next iteration
        boundary. Its frame carries the late and truncated flags, an
@@ -444,13 +448,13 @@ Tests
        the carry it leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
        log and in ``IRQ_STATUS`` are checked.
      - M: Truncation
-     - see the known issues
+     - runs in ``make test``
    * - ``top_truncate_preempted``
      - A window preempted by a weight-8 stream stays saved past its deadline
        and is committed from its context with the result it had at the stop,
        and the next window is bit-exact with its carry.
      - M: Truncation
-     - see the known issues
+     - runs in ``make test``
    * - ``top_truncate_waiting``
      - Four long windows hold every engine while a window with a 400-cycle
        deadline waits. It is committed without an engine with a zero
@@ -458,13 +462,21 @@ Tests
        and truncated flags. Its rounds 0 to 3 events are folded into the
        carry, so the next window's frame is bit-exact (review entry 15).
      - M: Truncation
-     - see the known issues
+     - runs in ``make test``
+   * - ``top_epoch_preempted``
+     - A stream is disabled and enabled again while its window is preempted.
+       The old window gives no frame, ``SSTATUS`` shows it retired at once,
+       and the new sequence decodes from a zero carry, so the old window
+       wrote no carry for the new epoch (review entry 6).
+     - M: Isolation, Context memory
+     - runs in ``make test``
    * - ``top_four_finish``
-     - Four streams with identical pinned windows finish close together
+     - Four streams of pinned windows, with caps staggered against the load
+       order so that four engines reach DONE within 41 cycles of each other,
        while the consumer holds back. Every frame is bit-exact, and each is
        committed at most 64 cycles after its engine reports done.
      - I: Correction output
-     - see the known issues
+     - runs in ``make test``
 
 The tests of preemption and truncation above also check the late flag of
 every frame against a deadline that the testbench traces itself: the ready
@@ -580,11 +592,6 @@ they run, each stands in the known-issues list.
      - Saturated streams at weights 1, 2, 4 and 8 receive iterations in
        that ratio over a short run.
      - M: Scheduler
-   * - ``top_epoch_preempted``
-     - A stream disabled and enabled again while its window is preempted:
-       the old window never writes a carry, releases ring rounds or emits a
-       frame for the new epoch (review entry 6).
-     - M: Isolation
    * - ``top_epoch_full_buffer``
      - The same with the old window's frame held behind a full output
        buffer by consumer backpressure.

@@ -218,11 +218,22 @@ def setup(spec):
 
 
 def run_end(streams, last):
-    """A cycle by which every window has been committed, with the engines shared."""
-    ends = max(s.feed.end() for s in streams)
+    """A cycle by which every window has been committed, with the engines shared.
+
+    A stream's windows run one after another, since each needs the carry of
+    the one before, so each stream's chain is added up from its first ready
+    time, and the work of all streams spread over the engines comes on top.
+    """
+    chains = []
+    for stream in streams:
+        cycle = 0
+        for (_, ready), frame in zip(stream.windows, stream.feed.frames):
+            cycle = max(cycle, ready) + sm.window_cycles(frame.result.iterations,
+                                                         frame.result.legs)
+        chains.append(cycle)
     shared = sum(sm.window_cycles(f.result.iterations, f.result.legs)
                  for s in streams for f in s.feed.frames) // sm.ENGINES
-    return max(last, ends) + shared + 3 * SETTLE_CYCLES
+    return max([last] + chains) + shared + 3 * SETTLE_CYCLES
 
 
 def relax_period(host, stream, packets_before):

@@ -113,8 +113,14 @@ weakness that no committed test shows. No test is listed as failing
   usable figure, because enables with thousands of loads are still unbuffered,
   so the 80 MHz target has not been checked.
 - Coverage, formal and mutation runs are not built.
-- The engine's stop, truncate and resume paths are not driven by any
-  committed test. Abort is driven through a stream disable.
+- `eng_done` pulses when an engine enters STOPPED, although only a window
+  that ends reports done. The save, the restore and the resumed run are
+  bit-exact, and the top level qualifies the pulse by the engine state, but
+  `eng_save_leg_end_solution` and `eng_save_unconverged_leg` stay listed as
+  known issues until the engine or the specification changes.
+- Four engines finishing in exactly one cycle is not forced by any test.
+  `top_four_finish` staggers the caps against the load order and gets four
+  engines to DONE within 41 cycles of each other.
 - When one input packet with a gap makes two windows ready, the second is
   announced a cycle later, so its deadline is one cycle later than the ready
   time defines.
@@ -123,8 +129,11 @@ weakness that no committed test shows. No test is listed as failing
   cycles, longer than the 64 cycles the window budget allows for the hand-over.
 - Whether the late flag is right for a window committed within a cycle or two
   of its deadline was shown only by a scratch simulation, and no committed
-  test decides it. The same holds for earliest-deadline order when a window
-  becomes ready in the two cycles before an engine frees.
+  test decides it. The preemption and truncation tests check every late flag
+  against a deadline traced at the scheduler's ports, but none of their
+  commits lands within two cycles of a deadline. Earliest-deadline order
+  when a window becomes ready in the two cycles before an engine frees is
+  not tested either (`top_deadline_edges` is planned).
 - The AXI4-Lite checker's one-transaction-at-a-time properties never fire,
   because the testbench host never overlaps transactions.
 - `make test` takes about 6 minutes on 8 cores (the top-level testbench
