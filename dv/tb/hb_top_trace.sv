@@ -22,6 +22,7 @@ package hb_trace_pkg;
   longint engine_done[Streams][$];
   int context_commits[Streams];
   longint handover[Streams][$];
+  longint finish_cycles[$];
 
   // preemption trace
   int save_count[Streams];
@@ -37,6 +38,7 @@ package hb_trace_pkg;
   int flip_stream;
   bit flip_done;
   string flip_note;
+  longint flip_cleared;
 
   function automatic void clear();
     for (int s = 0; s < Streams; s++) begin
@@ -45,6 +47,7 @@ package hb_trace_pkg;
       commit_cycle[s].delete();
       engine_done[s].delete();
       handover[s].delete();
+      finish_cycles.delete();
       context_commits[s] = 0;
       save_count[s] = 0;
       preempt_inc_count[s] = 0;
@@ -57,6 +60,7 @@ package hb_trace_pkg;
     flip_request = 0;
     flip_done = 0;
     flip_note = "";
+    flip_cleared = 0;
   endfunction
 
   // engine events, reported by the testbench from the engine ports
@@ -74,7 +78,21 @@ package hb_trace_pkg;
 
   function automatic void engine_finished(input int stream, input int engine);
     engine_done[stream].push_back(now());
+    finish_cycles.push_back(now());
     engine_log[stream] = {engine_log[stream], $sformatf(" done@%0d", engine)};
+  endfunction
+
+  // the shortest span of cycles in which four engines entered DONE
+  function automatic longint closest_four();
+    longint sorted[$];
+    longint best;
+    sorted = finish_cycles;
+    sorted.sort();
+    best = -1;
+    for (int i = 0; i + Engines - 1 < sorted.size(); i++)
+      if (best < 0 || sorted[i+Engines-1] - sorted[i] < best)
+        best = sorted[i+Engines-1] - sorted[i];
+    return best;
   endfunction
 
 endpackage
@@ -154,21 +172,41 @@ bind hb_cmt hb_cmt_trace u_hb_cmt_trace (.*);
 // White-box fault injection: flips bit 0 of a stream's owner-record epoch in
 // the context manager while its window is preempted. The record is written
 // through an upward reference, so the simulator sees a second driver of it.
+// The context checker asserts that a valid record holds the stream's epoch,
+// which the flip breaks on purpose, so assertions are off from the flip until
+// the record is cleared. The simulator ignores a scope given to $assertoff,
+// so none is given.
 module hb_ctx_owner_flip (
     input logic clk,
     input logic rst_n
 );
   import hb_trace_pkg::*;
 
+  localparam int ClearTimeout = 200000;
+
+  bit  waiting_clear = 0;
+  int  waited = 0;
+
   always @(posedge clk) begin
     if (rst_n && flip_request && !flip_done) begin
       logic [EpochW-1:0] previous;
       previous = hb_ctx.ctx_owner_epoch_q[flip_stream];
       hb_ctx.ctx_owner_epoch_q[flip_stream][0] <= ~previous[0];
-      flip_note = $sformatf("owner epoch of stream %0d flipped from %02h at cycle %0d",
-                            flip_stream, previous, now());
+      $assertoff;
+      flip_note = $sformatf(
+          "owner epoch of stream %0d flipped from %02h at cycle %0d, assertions off until the record clears",
+          flip_stream, previous, now());
       flip_done = 1;
       flip_request = 0;
+      waiting_clear = 1;
+      waited = 0;
+    end else if (waiting_clear) begin
+      waited++;
+      if (!hb_ctx.ctx_owner_valid_q[flip_stream] || waited > ClearTimeout) begin
+        $asserton;
+        waiting_clear = 0;
+        flip_cleared = hb_ctx.ctx_owner_valid_q[flip_stream] ? -1 : now();
+      end
     end
   end
 endmodule
