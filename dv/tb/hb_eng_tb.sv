@@ -37,34 +37,34 @@ module hb_eng_tb;
   class engine_case_t;
     string            name;
     int               line;
-    string            parse_error                 = "";
-    logic      [10:0] write_addr  [           $];
-    logic      [63:0] write_data  [           $];
+    string            parse_error          = "";
+    logic      [10:0] write_addr      [$];
+    logic      [63:0] write_data      [$];
     bit               has_start;
-    outcome_t         outcomes    [           $];
-    longint           max_cycles                  = -1;
-    snapshot_t        c2v_expect  [           $];
-    snapshot_t        v2c_expect  [           $];
-    snapshot_t        marg_expect [           $];
+    outcome_t         outcomes        [$];
+    longint           max_cycles           = -1;
+    snapshot_t        c2v_expect      [$];
+    snapshot_t        v2c_expect      [$];
+    snapshot_t        marg_expect     [$];
 
     // stop, save and restore
-    int               stop_request                = -1;
+    int               stop_request         = -1;
     bit               expect_stop;
     bit               expect_no_stop;
     int               stop_iterations;
     int               stop_legs;
     int               stop_solutions;
-    logic      [10:0] save_addr   [           $];
-    logic      [63:0] save_data   [           $];
-    logic      [63:0] save_mask   [           $];
-    logic      [10:0] scrub_addr  [           $];
-    logic      [63:0] scrub_data  [           $];
+    logic      [10:0] save_addr       [$];
+    logic      [63:0] save_data       [$];
+    logic      [63:0] save_mask       [$];
+    logic      [10:0] scrub_addr      [$];
+    logic      [63:0] scrub_data      [$];
     bit               restore_reset;
 
     // truncation and abort requests
-    int               trunc_request               = -1;
+    int               trunc_request        = -1;
     int               trunc_delay;
-    int               abort_request               = -1;
+    int               abort_request        = -1;
     int               abort_delay;
     bit               expect_abort;
   endclass
@@ -265,18 +265,18 @@ module hb_eng_tb;
         end
 
         "EXPECT_NO_STOP": current.expect_no_stop = 1;
-        "RESTORE_RESET": current.restore_reset = 1;
-        "EXPECT_ABORT": current.expect_abort = 1;
+        "RESTORE_RESET":  current.restore_reset = 1;
+        "EXPECT_ABORT":   current.expect_abort = 1;
 
         "TRUNC_REQ", "ABORT_REQ": begin
           if (tokens.size() != 3 || !dec_fields(tokens, 1, 2, values))
             case_error(current, line_number, {"bad ", tokens[0], " record"});
           else if (tokens[0] == "TRUNC_REQ") begin
             current.trunc_request = int'(values[0]);
-            current.trunc_delay = int'(values[1]);
+            current.trunc_delay   = int'(values[1]);
           end else begin
             current.abort_request = int'(values[0]);
-            current.abort_delay = int'(values[1]);
+            current.abort_delay   = int'(values[1]);
           end
         end
 
@@ -785,8 +785,14 @@ module hb_eng_tb;
 
     passed = failures.size() == 0;
     if (passed)
-      $display("PASS %s: abort after %0d iterations, engine left RUNNING within %0d cycles, %0d iteration%s after it",
-               entry.name, request_ticks, stopped_after, late_ticks, late_ticks == 1 ? "" : "s");
+      $display(
+          "PASS %s: abort after %0d iterations, engine left RUNNING within %0d cycles, %0d iteration%s after it",
+          entry.name,
+          request_ticks,
+          stopped_after,
+          late_ticks,
+          late_ticks == 1 ? "" : "s"
+      );
     else begin
       $display("FAIL %s: %s (%0d mismatches)", entry.name, failures[0], failures.size());
       for (int i = 1; i < failures.size() && i < MAX_REPORTED; i++)
@@ -806,7 +812,7 @@ module hb_eng_tb;
     bit timed_out;
 
     resumed = 0;
-    result = eng_result;
+    result  = eng_result;
     if (int'(result[HB_RES_ITER_LSB+:HB_ITER_W]) != entry.stop_iterations ||
         int'(result[HB_RES_LEGS_LSB+:HB_LEG_W]) != entry.stop_legs ||
         int'(result[HB_RES_SOL_LSB+:HB_SOL_W]) != entry.stop_solutions)
@@ -826,8 +832,8 @@ module hb_eng_tb;
 
     // save
     for (int lane = 0; lane < HB_POSITIONS; lane++)
-    for (int b = 0; b < HB_VAR_CYCLES; b++)
-    addrs.push_back(HB_EA_MARG + 11'(HB_EA_MARG_LANE_STRIDE * lane + b));
+      for (int b = 0; b < HB_VAR_CYCLES; b++)
+        addrs.push_back(HB_EA_MARG + 11'(HB_EA_MARG_LANE_STRIDE * lane + b));
     for (int i = 0; i < COMMIT_WORDS; i++) addrs.push_back(HB_EA_DEC_SOL + 11'(i));
     for (int i = 0; i < COMMIT_WORDS; i++) addrs.push_back(HB_EA_DEC_UNC + 11'(i));
     for (int i = 0; i < HB_EA_STATE_WORDS; i++) addrs.push_back(HB_EA_STATE + 11'(i));
@@ -942,8 +948,8 @@ module hb_eng_tb;
     if (!timed_out && eng_state == HB_ESTATE_STOPPED) begin
       bit resumed;
       if (!entry.expect_stop)
-        failures.push_back($sformatf("stopped after %0d iterations, expected the window to end",
-                                     iter_ticks));
+        failures.push_back($sformatf(
+                           "stopped after %0d iterations, expected the window to end", iter_ticks));
       save_and_restore(entry, watchdog, failures, resumed);
       if (!resumed) begin
         monitor_on = 1'b0;
@@ -953,7 +959,7 @@ module hb_eng_tb;
         apply_reset();
         return;
       end
-      stop_note = $sformatf(", stopped at %0d and resumed", entry.stop_iterations);
+      stop_note   = $sformatf(", stopped at %0d and resumed", entry.stop_iterations);
       start_cycle = cycle;
       advance(entry, watchdog, timed_out);
       if (!timed_out && eng_state == HB_ESTATE_STOPPED) begin
@@ -966,9 +972,8 @@ module hb_eng_tb;
     if (timed_out) begin
       monitor_on = 1'b0;
       $display("FAIL %s: %s (state %0d, %0d iterations)", entry.name,
-               failures.size() != 0 ? failures[0] :
-                   $sformatf("watchdog, no DONE after %0d cycles", watchdog), eng_state,
-               iter_ticks);
+               failures.size() != 0 ? failures[0] : $sformatf("watchdog, no DONE after %0d cycles",
+                                                              watchdog), eng_state, iter_ticks);
       apply_reset();
       return;
     end
@@ -990,8 +995,8 @@ module hb_eng_tb;
     // iteration count the engine reports.
     outcome = entry.outcomes[0];
     foreach (entry.outcomes[k])
-    if (entry.outcomes[k].iterations == int'(result[HB_RES_ITER_LSB+:HB_ITER_W]))
-      outcome = entry.outcomes[k];
+      if (entry.outcomes[k].iterations == int'(result[HB_RES_ITER_LSB+:HB_ITER_W]))
+        outcome = entry.outcomes[k];
     if (entry.trunc_request >= 0) begin
       if (!trunc_sent) failures.push_back("the window ended before the truncation request");
       stop_note = $sformatf(", truncation requested after %0d iterations", request_ticks);
@@ -1003,23 +1008,23 @@ module hb_eng_tb;
           $sformatf(
           "iterations %0d, expected %0d", result[HB_RES_ITER_LSB+:HB_ITER_W], outcome.iterations));
     if (int'(result[HB_RES_LEGS_LSB+:HB_LEG_W]) != outcome.legs)
-      failures.push_back($sformatf(
-                         "legs %0d, expected %0d", result[HB_RES_LEGS_LSB+:HB_LEG_W], outcome.legs));
+      failures.push_back(
+          $sformatf("legs %0d, expected %0d", result[HB_RES_LEGS_LSB+:HB_LEG_W], outcome.legs));
     if (int'(result[HB_RES_SOL_LSB+:HB_SOL_W]) != outcome.solutions)
-      failures.push_back($sformatf(
-                         "solutions %0d, expected %0d", result[HB_RES_SOL_LSB+:HB_SOL_W],
-                         outcome.solutions));
+      failures.push_back(
+          $sformatf(
+          "solutions %0d, expected %0d", result[HB_RES_SOL_LSB+:HB_SOL_W], outcome.solutions));
     if (result[HB_RES_UNCONV_BIT] != outcome.unconverged)
-      failures.push_back($sformatf(
-                         "unconverged %0d, expected %0d", result[HB_RES_UNCONV_BIT],
-                         outcome.unconverged));
+      failures.push_back(
+          $sformatf("unconverged %0d, expected %0d", result[HB_RES_UNCONV_BIT], outcome.unconverged
+          ));
     if (result[HB_RES_ZERO_BIT] != outcome.zero_exit)
-      failures.push_back($sformatf(
-                         "zero exit %0d, expected %0d", result[HB_RES_ZERO_BIT], outcome.zero_exit));
+      failures.push_back(
+          $sformatf("zero exit %0d, expected %0d", result[HB_RES_ZERO_BIT], outcome.zero_exit));
     if (result[HB_RES_INTEGRITY_BIT]) failures.push_back("integrity bit set");
     if (result[HB_RES_TRUNC_BIT] != outcome.truncated)
-      failures.push_back($sformatf(
-                         "truncated %0d, expected %0d", result[HB_RES_TRUNC_BIT], outcome.truncated));
+      failures.push_back(
+          $sformatf("truncated %0d, expected %0d", result[HB_RES_TRUNC_BIT], outcome.truncated));
 
     // START to DONE within the window budget less the load
     if (entry.max_cycles >= 0 && window_cycles > entry.max_cycles)

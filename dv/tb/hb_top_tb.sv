@@ -205,13 +205,20 @@ module hb_top_tb;
                              ));
       end
       if (measured == 0) failures.push_back("no hand-over from an engine to a commit was traced");
-      $display("%s: %0d hand-overs, longest %0d cycles from done to commit, four engines done within %0d cycles at the closest",
-               test_name, measured, worst, hb_trace_pkg::closest_four());
+      $display(
+          "%s: %0d hand-overs, longest %0d cycles from done to commit, four engines done within %0d cycles at the closest",
+          test_name, measured, worst, hb_trace_pkg::closest_four());
     end
     if (hb_trace_pkg::flip_done)
-      $display("%s: %s; %s", test_name, hb_trace_pkg::flip_note,
-               hb_trace_pkg::flip_cleared < 0 ? "the record was not cleared, assertions on again after the time-out" :
-               $sformatf("the record cleared at cycle %0d", hb_trace_pkg::flip_cleared));
+      $display(
+          "%s: %s; %s",
+          test_name,
+          hb_trace_pkg::flip_note,
+          hb_trace_pkg::flip_cleared < 0 ? "the record was not cleared, assertions on again after the time-out" :
+               $sformatf(
+              "the record cleared at cycle %0d", hb_trace_pkg::flip_cleared
+          )
+      );
     foreach (scenario.preempt_expects[i]) begin
       hb_preempt_expect expect_entry;
       int saves;

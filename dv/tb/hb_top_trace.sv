@@ -66,13 +66,13 @@ package hb_trace_pkg;
   // engine events, reported by the testbench from the engine ports
   function automatic void engine_stopped(input int stream, input int engine);
     stop_engine[stream] = engine;
-    engine_log[stream] = {engine_log[stream], $sformatf(" stop@%0d", engine)};
+    engine_log[stream]  = {engine_log[stream], $sformatf(" stop@%0d", engine)};
   endfunction
 
   function automatic void engine_resumed(input int stream, input int engine);
     resume_count[stream]++;
     if (stop_engine[stream] >= 0 && stop_engine[stream] != engine) moved_resume_count[stream]++;
-    preempted[stream] = 0;
+    preempted[stream]  = 0;
     engine_log[stream] = {engine_log[stream], $sformatf(" resume@%0d", engine)};
   endfunction
 
@@ -90,8 +90,7 @@ package hb_trace_pkg;
     sorted.sort();
     best = -1;
     for (int i = 0; i + Engines - 1 < sorted.size(); i++)
-      if (best < 0 || sorted[i+Engines-1] - sorted[i] < best)
-        best = sorted[i+Engines-1] - sorted[i];
+    if (best < 0 || sorted[i+Engines-1] - sorted[i] < best) best = sorted[i+Engines-1] - sorted[i];
     return best;
   endfunction
 
@@ -125,7 +124,7 @@ module hb_sched_trace (
       end
       if (save_done_valid) begin
         save_count[save_done_stream]++;
-        preempted[save_done_stream] = 1;
+        preempted[save_done_stream]  = 1;
         engine_log[save_done_stream] = {engine_log[save_done_stream], " saved"};
       end
       for (int s = 0; s < Streams; s++) if (cnt_preempt_inc[s]) preempt_inc_count[s]++;
@@ -184,8 +183,8 @@ module hb_ctx_owner_flip (
 
   localparam int ClearTimeout = 200000;
 
-  bit  waiting_clear = 0;
-  int  waited = 0;
+  bit waiting_clear = 0;
+  int waited = 0;
 
   always @(posedge clk) begin
     if (rst_n && flip_request && !flip_done) begin
@@ -195,7 +194,10 @@ module hb_ctx_owner_flip (
       $assertoff;
       flip_note = $sformatf(
           "owner epoch of stream %0d flipped from %02h at cycle %0d, assertions off until the record clears",
-          flip_stream, previous, now());
+          flip_stream,
+          previous,
+          now()
+      );
       flip_done = 1;
       flip_request = 0;
       waiting_clear = 1;
@@ -205,7 +207,7 @@ module hb_ctx_owner_flip (
       if (!hb_ctx.ctx_owner_valid_q[flip_stream] || waited > ClearTimeout) begin
         $asserton;
         waiting_clear = 0;
-        flip_cleared = hb_ctx.ctx_owner_valid_q[flip_stream] ? -1 : now();
+        flip_cleared  = hb_ctx.ctx_owner_valid_q[flip_stream] ? -1 : now();
       end
     end
   end
