@@ -1,0 +1,402 @@
+"""Replay of an hb_sched port trace through the scheduler rules."""
+
+from collections import deque
+from dataclasses import dataclass, field
+
+import hb_sched_model as sm
+
+# The specification fixes the order of decisions but not their latency. We
+# accept a decision that the rules made in any of the last SELECT_LATENCY
+# cycles, and flag a decision that is still missing after that many cycles.
+SELECT_LATENCY = 8
+MAX_REPORTED = 30
+
+INPUT_ORDER = ("RESET", "CFG_EN", "CFG_WEIGHT", "CFG_CAP", "CFG_PERIOD", "ENABLE", "DISABLE",
+               "HALT", "WIN", "ESTATE", "LEGLEN", "ITER", "LEG", "EDONE", "SAVE_DONE", "DROP",
+               "CMT_DONE", "LOAD_ABORT")
+OUTPUT_TAGS = ("DISP_OFFER", "DISP", "STOP_REQ", "TRUNC_REQ", "ABORT_REQ", "TRUNC_OFFER",
+               "TRUNC")
+INFO_TAGS = ("CNT_ITER", "CNT_PREEMPT", "LATE", "END")
+
+
+class TraceError(RuntimeError):
+    pass
+
+
+def read_trace(path):
+    """Events grouped by cycle, in cycle order: [(cycle, [(tag, args)])]."""
+    groups = {}
+    known = set(INPUT_ORDER) | set(OUTPUT_TAGS) | set(INFO_TAGS)
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) < 2 or fields[1] not in known:
+                raise TraceError(f"{path}:{number}: unparsed trace line {line.strip()[:60]}")
+            try:
+                cycle = int(fields[0])
+                args = [int(x) for x in fields[2:]]
+            except ValueError as error:
+                raise TraceError(f"{path}:{number}: {error}") from None
+            groups.setdefault(cycle, []).append((fields[1], args))
+    if not groups:
+        raise TraceError(f"{path}: empty trace")
+    return sorted(groups.items())
+
+
+@dataclass
+class Snapshot:
+    choice: tuple
+    stop: int
+    truncations: list
+    ranked: list
+
+
+@dataclass
+class Replay:
+    violations: list = field(default_factory=list)
+    violation_count: int = 0
+    iterations: list = field(default_factory=list)        # (cycle, stream)
+    counter_iterations: list = field(default_factory=lambda: [0] * sm.STREAMS)
+    counter_preemptions: list = field(default_factory=lambda: [0] * sm.STREAMS)
+    preemptions: list = field(default_factory=lambda: [0] * sm.STREAMS)
+    windows: list = field(default_factory=list)           # every ShareWindow seen
+    dispatches: int = 0
+    resumes: int = 0
+    stops: int = 0
+    lapsed_stops: int = 0
+    truncations: dict = field(default_factory=lambda: {"engine": 0, "saved": 0, "waiting": 0})
+    classes: dict = field(default_factory=lambda: {1: 0, 2: 0, 3: 0})
+    engine_cycles: dict = field(default_factory=dict)     # state -> engine cycles
+    save_cycles: list = field(default_factory=lambda: [0] * 6)
+    restore_cycles: list = field(default_factory=lambda: [0] * 6)
+    ctx_busy_cycles: int = 0
+    first_cycle: int = 0
+    last_cycle: int = 0
+    win_cycles: dict = field(default_factory=dict)        # stream -> cycles of WIN
+
+    def violate(self, cycle, text):
+        self.violation_count += 1
+        if len(self.violations) < MAX_REPORTED:
+            self.violations.append(f"cycle {cycle}: {text}")
+
+
+def context_bank(stream):
+    return stream // 3
+
+
+def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
+    """Runs the rules beside the trace and checks every decision of the RTL."""
+    ref = sm.ShareScheduler(engines)
+    out = Replay()
+    spans = deque()             # (first, last, Snapshot)
+    offer = None                # (cycle, stream, engine, wseq, resume)
+    trunc_offer = None          # (cycle, stream, wseq, saved)
+    idle_since = None
+    stop_since = None
+    trunc_due = {}              # id(window) -> first cycle due
+    engine_since = [None] * engines
+    engine_kind = [None] * engines
+    save_since = {}             # engine -> (cycle, stream)
+    restore_since = {}          # engine -> (cycle, stream)
+    stop_window = {}            # engine -> window asked to stop
+    out.first_cycle = trace[0][0]
+
+    def snapshot(now):
+        ranked = ref.ranked(now)
+        return Snapshot(ref.choice(now), ref.stop_pick(now), ref.truncations(now), ranked)
+
+    def seen_in_window(now, test):
+        for first, last, snap in spans:
+            if last >= now - latency and first <= now and test(snap):
+                return True
+        return False
+
+    def describe(now):
+        text = []
+        for first, last, snap in spans:
+            if last >= now - latency:
+                text.append(f"[{first}..{last}] choice {snap.choice} stop {snap.stop} "
+                            f"ranked {snap.ranked[:4]}")
+        return "; ".join(text[-3:])
+
+    def engine_kind_of(e):
+        engine = ref.engines[e]
+        if engine.state == sm.ESTATE_IDLE:
+            return "loading" if engine.window is not None else "idle"
+        return {sm.ESTATE_RUNNING: "running", sm.ESTATE_DONE: "done",
+                sm.ESTATE_STOPPED: "stopped"}[engine.state]
+
+    def account(now):
+        for e in range(engines):
+            kind = engine_kind_of(e)
+            if engine_kind[e] != kind:
+                if engine_kind[e] is not None:
+                    out.engine_cycles[engine_kind[e]] = (out.engine_cycles.get(engine_kind[e], 0)
+                                                         + now - engine_since[e])
+                engine_kind[e] = kind
+                engine_since[e] = now
+
+    def hold(first, last, snap):
+        """Checks of decisions that must not stay missing, over cycles first..last."""
+        nonlocal idle_since, stop_since
+        if snap.choice is not None and offer is None:
+            idle_since = first if idle_since is None else idle_since
+            if last - idle_since > latency:
+                out.violate(idle_since, f"no dispatch offered while {snap.choice} could go "
+                            f"(for {last - idle_since} cycles)")
+                idle_since = None
+        else:
+            idle_since = None
+        if snap.stop is not None:
+            stop_since = first if stop_since is None else stop_since
+            if last - stop_since > latency:
+                out.violate(stop_since, f"no stop request while engine {snap.stop} qualifies "
+                            f"(ranked {snap.ranked[:3]})")
+                stop_since = None
+        else:
+            stop_since = None
+        for s, kind in snap.truncations:
+            window = ref.head(s)
+            key = id(window)
+            trunc_due.setdefault(key, first)
+            waited = last - trunc_due[key]
+            if waited <= latency:
+                continue
+            if kind == "engine":
+                out.violate(trunc_due[key], f"stream {s} window {window.wseq} past its deadline "
+                            f"{window.deadline} and not asked to truncate")
+                window.truncating = True
+            elif trunc_offer is None:
+                out.violate(trunc_due[key], f"stream {s} window {window.wseq} ({kind}) past its "
+                            f"deadline {window.deadline} and not offered for commit")
+                trunc_due[key] = last
+
+    def advance(until):
+        """Carries the rules from the current cycle up to, not including, until."""
+        nonlocal now
+        while now < until:
+            snap = snapshot(now)
+            nxt = until
+            threshold = ref.next_threshold(now)
+            if threshold is not None and now < threshold < nxt:
+                nxt = threshold
+            if ref.needs_replenish():
+                nxt = now + 1
+            spans.append((now, nxt - 1, snap))
+            while spans and spans[0][1] < nxt - 1 - 4 * latency:
+                spans.popleft()
+            hold(now, nxt - 1, snap)
+            now = nxt
+            ref.settle_deficits()
+
+    now = trace[0][0]
+    for cycle, events in trace:
+        advance(cycle)
+        account(cycle)
+        inputs = sorted((e for e in events if e[0] in INPUT_ORDER),
+                        key=lambda e: INPUT_ORDER.index(e[0]))
+        new_windows = []
+        for tag, args in inputs:
+            if tag == "RESET":
+                ref = sm.ShareScheduler(engines)
+            elif tag == "CFG_EN":
+                ref.configure(args[0], enabled=args[1])
+            elif tag == "CFG_WEIGHT":
+                ref.configure(args[0], weight=args[1])
+            elif tag == "CFG_CAP":
+                ref.configure(args[0], cap=args[1])
+            elif tag == "CFG_PERIOD":
+                ref.configure(args[0], period=args[1])
+            elif tag == "ENABLE":
+                ref.enable(args[0])
+            elif tag == "DISABLE":
+                ref.disable(args[0])
+            elif tag == "HALT":
+                ref.streams[args[0]].halted = True
+            elif tag == "WIN":
+                s, wseq, lag, erase = args
+                window = ref.window_ready(s, wseq, cycle - lag, erase)
+                out.windows.append(window)
+                new_windows.append(window)
+                out.win_cycles.setdefault(s, []).append(cycle)
+                if len(ref.streams[s].queue) > sm.QUEUE_DEPTH:
+                    out.violate(cycle, f"stream {s} holds {len(ref.streams[s].queue)} windows")
+            elif tag == "ESTATE":
+                e, state = args
+                old = ref.engines[e].state
+                window = ref.engines[e].window
+                if state == sm.ESTATE_STOPPED and window is not None:
+                    save_since[e] = (cycle, window.stream)
+                if old == sm.ESTATE_STOPPED and e in save_since:
+                    first, s = save_since.pop(e)
+                    out.save_cycles[context_bank(s)] += cycle - first
+                if state == sm.ESTATE_RUNNING and e in restore_since:
+                    first, s = restore_since.pop(e)
+                    out.restore_cycles[context_bank(s)] += cycle - first
+                if state == sm.ESTATE_DONE and stop_window.get(e) is window:
+                    out.lapsed_stops += 1
+                    stop_window.pop(e, None)
+                if state == sm.ESTATE_STOPPED:
+                    if stop_window.pop(e, None) is None:
+                        out.violate(cycle, f"engine {e} stopped without a stop request")
+                ref.engine_state(e, state)
+            elif tag == "LEGLEN":
+                ref.engines[args[0]].leglen = args[1]
+            elif tag == "ITER":
+                stream = ref.iteration(args[0])
+                if stream is None:
+                    out.violate(cycle, f"iteration tick on engine {args[0]} with no window")
+                else:
+                    out.iterations.append((cycle, stream))
+            elif tag == "LEG":
+                ref.leg(args[0])
+            elif tag == "SAVE_DONE":
+                window = ref.save_done(args[0])
+                if window is None or window.state != sm.PREEMPTED:
+                    if window is None or not window.retiring:
+                        out.violate(cycle, f"save done for stream {args[0]} with no window "
+                                    "being saved")
+                else:
+                    out.preemptions[args[0]] += 1
+            elif tag in ("DROP", "CMT_DONE"):
+                window = ref.head(args[0])
+                if window is None:
+                    out.violate(cycle, f"{tag} for stream {args[0]} with no window")
+                    continue
+                if tag == "CMT_DONE" and window.state != sm.COMMITTING and not window.retiring:
+                    out.violate(cycle, f"commit of stream {args[0]} window {window.wseq} in "
+                                f"state {window.state}")
+                ref.retire(args[0], cycle)
+                trunc_due.pop(id(window), None)
+            elif tag == "LOAD_ABORT":
+                ref.load_abort(args[0], cycle)
+        for tag, args in events:
+            if tag == "CNT_ITER":
+                out.counter_iterations[args[0]] += 1
+            elif tag == "CNT_PREEMPT":
+                out.counter_preemptions[args[0]] += 1
+        ref.settle_deficits()
+        for window in new_windows:
+            ref.note_ready(window)
+        snap = snapshot(cycle)
+        spans.append((cycle, cycle, snap))
+
+        for tag, args in events:
+            if tag == "DISP_OFFER":
+                s, e, wseq, resume = args
+                offer = (cycle, s, e, wseq, resume)
+                head = ref.head(s)
+                if head is None or head.wseq != wseq:
+                    out.violate(cycle, f"dispatch of stream {s} window {wseq}, head is "
+                                f"{head.wseq if head else None}")
+                elif not seen_in_window(cycle, lambda x: x.choice == (s, e, resume)):
+                    out.violate(cycle, f"dispatch of stream {s} to engine {e} resume {resume}; "
+                                f"the rules chose {describe(cycle)}")
+            elif tag == "DISP":
+                s, e, wseq, resume = args
+                if offer is None or offer[1:] != (s, e, wseq, resume):
+                    out.violate(cycle, "dispatch transfer without its offer")
+                offer = None
+                head = ref.head(s)
+                if head is None or not ref.dispatchable(s, cycle):
+                    out.violate(cycle, f"stream {s} dispatched with no dispatchable window")
+                    continue
+                if e not in ref.free_engines():
+                    out.violate(cycle, f"stream {s} dispatched to busy engine {e}")
+                for cls, _, stream in snap.ranked:
+                    if stream == s:
+                        out.classes[cls] += 1
+                if resume:
+                    out.resumes += 1
+                    restore_since[e] = (cycle, s)
+                if resume != int(head.dispatched):
+                    out.violate(cycle, f"stream {s} dispatched with resume {resume}, window "
+                                f"{'was' if head.dispatched else 'never'} dispatched before")
+                ref.dispatch(s, e, cycle)
+                out.dispatches += 1
+                # a stop decided in the cycle of a dispatch sees that dispatch
+                spans.append((cycle, cycle, snapshot(cycle)))
+            elif tag == "STOP_REQ":
+                e = args[0]
+                out.stops += 1
+                if not seen_in_window(cycle, lambda x, e=e: x.stop == e):
+                    out.violate(cycle, f"stop request to engine {e}; the rules chose "
+                                f"{describe(cycle)}")
+                ref.stop_request(e)
+                stop_window[e] = ref.engines[e].window
+            elif tag == "TRUNC_REQ":
+                e = args[0]
+                window = ref.engines[e].window
+                if window is None:
+                    out.violate(cycle, f"truncation request to engine {e} with no window")
+                    continue
+                if cycle <= window.deadline:
+                    out.violate(cycle, f"truncation request for stream {window.stream} window "
+                                f"{window.wseq} before its deadline {window.deadline}")
+                if ref.engines[e].state != sm.ESTATE_RUNNING:
+                    out.violate(cycle, f"truncation request to engine {e} while not running")
+                ref.truncate_request(e)
+                out.truncations["engine"] += 1
+            elif tag == "TRUNC_OFFER":
+                s, wseq, saved = args
+                trunc_offer = (cycle, s, wseq, saved)
+                window = ref.head(s)
+                if window is None or window.wseq != wseq:
+                    out.violate(cycle, f"commit without an engine for stream {s} window {wseq}, "
+                                "which is not its head")
+                    continue
+                if cycle <= window.deadline:
+                    out.violate(cycle, f"commit without an engine for stream {s} window {wseq} "
+                                f"before its deadline {window.deadline}")
+                expected = window.state == sm.PREEMPTED
+                if window.state not in (sm.PREEMPTED, sm.WAITING) or saved != int(expected):
+                    out.violate(cycle, f"commit without an engine for stream {s} window {wseq} "
+                                f"saved {saved} in state {window.state}")
+            elif tag == "TRUNC":
+                s, wseq, saved = args
+                trunc_offer = None
+                window = ref.truncate_commit(s)
+                if window is not None:
+                    out.truncations["saved" if saved else "waiting"] += 1
+        out.last_cycle = cycle
+        now = cycle + 1
+        ref.settle_deficits()
+
+    account(out.last_cycle)
+    for e in range(engines):
+        if stop_window.get(e) is not None:
+            out.violate(out.last_cycle, f"stop request to engine {e} still open at the end")
+    out.reference = ref
+    return out
+
+
+def iteration_counts(out):
+    counts = [0] * sm.STREAMS
+    for _, stream in out.iterations:
+        counts[stream] += 1
+    return counts
+
+
+def late_windows(out, margin=0):
+    """Windows committed after their deadline, and those within margin cycles of it."""
+    late, borderline = [], []
+    for window in out.windows:
+        if window.committed is None or window.retiring:
+            continue
+        if abs(window.committed - window.deadline) <= margin:
+            borderline.append(window)
+        elif window.committed > window.deadline:
+            late.append(window)
+    return late, borderline
+
+
+def interval_shares(out, start, length, count):
+    """Per interval: iterations of each stream within [start + k length, start + (k+1) length)."""
+    table = [[0] * sm.STREAMS for _ in range(count)]
+    for cycle, stream in out.iterations:
+        k = (cycle - start) // length
+        if 0 <= k < count:
+            table[k][stream] += 1
+    return table

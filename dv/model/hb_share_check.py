@@ -1,0 +1,371 @@
+#!/usr/bin/env python3
+"""Checks a sharing run: scheduler trace, timing-dependent frames, counters, shares and rings."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import hb_engine as he  # noqa: E402
+import hb_gf2  # noqa: E402
+import hb_sched_model as sm  # noqa: E402
+import hb_sched_trace as st  # noqa: E402
+import hb_stream as hs  # noqa: E402
+import hb_top_share as ts  # noqa: E402
+import hb_top_vectors as tv  # noqa: E402
+
+LATE_BIT = 50
+TRUNC_BIT = 51
+TIMING_MASK = ~((1 << LATE_BIT) | (1 << TRUNC_BIT)) & ((1 << 64) - 1)
+IRQ_DEADLINE = 1 << 2
+IRQ_UNCONV = 1 << 3
+# A window committed this close to its deadline may carry either late flag,
+# because the commit cycle is taken a cycle or two after cmt_done.
+LATE_MARGIN = 2
+
+
+class Verdicts:
+    def __init__(self, name):
+        self.name = name
+        self.failed = False
+
+    def say(self, suffix, passed, detail):
+        print(f"{'PASS' if passed else 'FAIL'} {self.name}_{suffix}: {detail}", flush=True)
+        self.failed |= not passed
+
+
+def header_fields(header):
+    return {
+        "stream": header & 0xF,
+        "wseq": (header >> 16) & 0xFFFF,
+        "iterations": (header >> 32) & 0xFF,
+        "legs": (header >> 40) & 0x1F,
+        "solutions": (header >> 45) & 0x7,
+        "unconverged": (header >> 48) & 1,
+        "late": (header >> LATE_BIT) & 1,
+        "truncated": (header >> TRUNC_BIT) & 1,
+    }
+
+
+def read_dumps(log_text):
+    dumps = {}
+    for match in re.finditer(r"^DUMP ([0-9a-fA-F]{4}) ([0-9a-fA-F]{8}) (\d)", log_text, re.M):
+        if match.group(3) != "0":
+            raise ValueError(f"DUMP read of {match.group(1)} answered {match.group(3)}")
+        dumps[int(match.group(1), 16)] = int(match.group(2), 16)
+    return dumps
+
+
+def feeds_of(spec):
+    host = tv.Host()
+    _, feeds = ts.build_feeds(spec, host, tv.ClassTables())
+    return feeds
+
+
+def never_dispatched(feed, window, carry):
+    """Frame of a window committed at its deadline without an engine."""
+    result = he.Result(0, 0, 0, True, False, None, True, {}, [])
+    beats = [hs.frame_header(window.stream, window.wseq, result, window.erase)]
+    zero_data = np.zeros(feed.code_class.n, dtype=np.uint8)
+    zero_meas = np.zeros(feed.code_class.m, dtype=np.uint8)
+    for _ in range(hs.COMMIT_ROUNDS):
+        beats += hs.pack_bits(zero_data)
+        beats += hs.pack_bits(zero_meas)
+    folded = carry.copy()
+    for t in range(hs.COMMIT_ROUNDS):
+        folded ^= window.events[:, t]
+    return beats, folded
+
+
+def check_loose_frames(feed, received):
+    """Each frame against the model decode cut where the header says the window ended."""
+    problems = []
+    model = hs.StreamModel(feed.stream, feed.code_class.m)
+    model.enable()
+    windows = []
+    for _, _, _, packet in feed.run.packets():
+        model.accept(packet)
+        windows += model.ready_windows()
+    sspec = feed.spec
+    cut = {"full": 0, "truncated": 0, "never": 0, "unconverged": 0}
+    for window, beats in zip(windows, received):
+        fields = header_fields(beats[0])
+        if fields["unconverged"]:
+            cut["unconverged"] += 1
+        if fields["truncated"] and not fields["late"]:
+            problems.append(f"stream {feed.stream} window {window.wseq}: truncated but not late")
+        if fields["truncated"] and fields["legs"] == 0:
+            cut["never"] += 1
+            expected, model.carry = never_dispatched(feed, window, model.carry)
+            model.released = max(model.released, hs.COMMIT_ROUNDS * (window.wseq + 1))
+        else:
+            stop = fields["iterations"] if fields["truncated"] else None
+            cut["truncated" if stop is not None else "full"] += 1
+
+            def decoder(graph, cls, win, stop=stop):
+                return he.decode(graph, cls, win, stop_after=stop)
+
+            frame = hs.decode_window(model, window, feed.code_class, sspec.get("seed", 0),
+                                     sspec.get("solutions", 1), sspec.get("cap", 200), 0,
+                                     decoder=decoder)
+            expected = frame.beats
+        if len(expected) != len(beats):
+            problems.append(f"stream {feed.stream} window {window.wseq}: {len(beats)} beats, "
+                            f"expected {len(expected)}")
+            continue
+        for i, (got, want) in enumerate(zip(beats, expected)):
+            mask = TIMING_MASK if i == 0 else (1 << 64) - 1
+            if (got & mask) != (want & mask):
+                problems.append(f"stream {feed.stream} window {window.wseq} "
+                                f"({'cut at ' + str(fields['iterations']) if fields['truncated'] else 'whole'}): "
+                                f"beat {i} is {got:016x}, model {want:016x}")
+                break
+    return problems, cut
+
+
+def check_exact_frames(feed, received):
+    """GF(2) check of converged frames, carry from the previous received frame."""
+    problems = []
+    checked = 0
+    carry = np.zeros(feed.code_class.m, dtype=np.uint8)
+    for frame, beats in zip(feed.frames, received):
+        data, meas = tv.unpack_frame(beats, feed.code_class.n, feed.code_class.m)
+        if not header_fields(beats[0])["unconverged"]:
+            if not hb_gf2.reproduces_events(feed.code_class.code.h(), data, meas, carry,
+                                            frame.events):
+                problems.append(f"stream {feed.stream} window {frame.wseq}: corrections do not "
+                                "reproduce the events")
+            checked += 1
+        carry = meas[:, hs.COMMIT_ROUNDS - 1].copy()
+    return problems, checked
+
+
+def share_table(out, spec, weights):
+    cfg = spec["fairness"]
+    length, count, tolerance = cfg["interval"], cfg["intervals"], cfg["tolerance"]
+    streams = sorted(weights)
+    start = max(out.win_cycles[s][0] for s in streams)
+    last = max(cycle for cycle, _ in out.iterations)
+    problems = []
+    if start + count * length > last:
+        problems.append(f"the run ends at cycle {last}, before {count} intervals of {length} "
+                        f"cycles from cycle {start}")
+    table = st.interval_shares(out, start, length, count)
+    total_weight = sum(weights[s] for s in streams)
+    worst = {}
+    print(f"shares per {length}-cycle interval from cycle {start} (saturated weights sum "
+          f"{total_weight}, limit {100 * tolerance:.0f}% of the stream's own weighted share)")
+    print("interval stream weight iterations share% weighted% deviation%own deviation_pp")
+    for k, row in enumerate(table):
+        total = sum(row)
+        if total == 0:
+            problems.append(f"interval {k}: no iterations")
+            continue
+        for s in streams:
+            weighted = weights[s] / total_weight
+            share = row[s] / total
+            relative = (share - weighted) / weighted
+            points = 100 * (share - weighted)
+            print(f"{k} {s} {weights[s]} {row[s]} {100 * share:.3f} {100 * weighted:.3f} "
+                  f"{100 * relative:+.2f} {points:+.3f}")
+            key = weights[s]
+            if key not in worst or abs(relative) > abs(worst[key][0]):
+                worst[key] = (relative, points, k, s)
+            if abs(relative) > tolerance:
+                problems.append(f"interval {k} stream {s} weight {weights[s]}: share "
+                                f"{100 * share:.2f}%, weighted {100 * weighted:.2f}%, "
+                                f"{100 * relative:+.1f}% of its own share")
+    for weight, (relative, points, k, s) in sorted(worst.items()):
+        print(f"worst at weight {weight}: {100 * relative:+.2f}% of its own share "
+              f"({points:+.3f} points), stream {s} interval {k}")
+    return problems, worst
+
+
+def load_report(out, first, last):
+    span = max(1, last - first)
+    engine_total = sum(out.engine_cycles.values()) or 1
+    parts = ", ".join(f"{kind} {100 * cycles / engine_total:.1f}%"
+                      for kind, cycles in sorted(out.engine_cycles.items()))
+    print(f"engine time: {parts}")
+    saves = ", ".join(f"{100 * c / span:.1f}%" for c in out.save_cycles)
+    restores = ", ".join(f"{100 * c / span:.1f}%" for c in out.restore_cycles)
+    print(f"context banks 0-5 busy saving: {saves}")
+    print(f"context banks 0-5 busy restoring: {restores}")
+    print(f"context port: {sum(out.save_cycles)} save cycles and {sum(out.restore_cycles)} "
+          f"restore cycles over {span} cycles, {out.resumes} resumes, {out.stops} stop requests "
+          f"({out.lapsed_stops} lapsed)")
+    return out.engine_cycles.get("idle", 0) / engine_total
+
+
+def ring_check(out, stream, period, ring_max):
+    """Window w must be committed before round 4 w + ring_max of its stream arrives."""
+    problems = []
+    worst = 0
+    for window in out.windows:
+        if window.stream != stream or window.committed is None:
+            continue
+        arrivals = (window.committed - window.ready) // period
+        occupancy = 8 + arrivals
+        worst = max(worst, occupancy)
+        if occupancy > ring_max:
+            problems.append(f"stream {stream} window {window.wseq} committed "
+                            f"{window.committed - window.ready} cycles after ready: ring holds "
+                            f"{occupancy} rounds")
+    return problems, worst
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--trace", required=True)
+    parser.add_argument("--frames", required=True)
+    parser.add_argument("--log", required=True)
+    args = parser.parse_args(argv)
+
+    spec = json.loads(Path(args.case).read_text())
+    verdicts = Verdicts(args.name)
+    feeds = feeds_of(spec)
+    received = tv.read_frames(Path(args.frames))
+    dumps = read_dumps(Path(args.log).read_text(errors="replace"))
+
+    # scheduler decisions
+    out = st.replay(st.read_trace(args.trace))
+    print(f"trace: {out.dispatches} dispatches ({out.resumes} resumes; classes urgent "
+          f"{out.classes[1]}, eligible {out.classes[2]}, other {out.classes[3]}), "
+          f"{out.stops} stop requests, truncations {out.truncations}")
+    for line in out.violations:
+        print(f"  {line}")
+    verdicts.say("sched", out.violation_count == 0,
+                 f"{out.violation_count} decisions differ from the rules" if out.violation_count
+                 else f"{out.dispatches} dispatches and {out.stops} stop requests as the rules "
+                 "decide")
+
+    # frames
+    problems = []
+    cuts = {}
+    checked = 0
+    for feed in feeds:
+        got = received.get(feed.stream, [])
+        if len(got) != feed.window_count:
+            problems.append(f"stream {feed.stream}: {len(got)} frames, {feed.window_count} due")
+        if feed.loose:
+            found, cut = check_loose_frames(feed, got)
+            cuts[feed.stream] = cut
+        else:
+            found, count = check_exact_frames(feed, got)
+            checked += count
+        problems += found
+    for stream, cut in sorted(cuts.items()):
+        print(f"stream {stream}: {cut['full']} whole, {cut['truncated']} truncated on an engine "
+              f"or from a context, {cut['never']} never dispatched, {cut['unconverged']} "
+              "unconverged")
+    for line in problems[:20]:
+        print(f"  {line}")
+    verdicts.say("frames", not problems,
+                 f"{len(problems)} frame problems" if problems else
+                 f"timing-dependent frames match the model cut where they ended, {checked} "
+                 "converged frames reproduce their events")
+
+    # counters
+    problems = []
+    late_trace, borderline = st.late_windows(out, LATE_MARGIN)
+    trace_iterations = st.iteration_counts(out)
+    any_late = False
+    any_unconverged = False
+    for feed in feeds:
+        s = feed.stream
+        got = received.get(s, [])
+        fields = [header_fields(beats[0]) for beats in got]
+        values = {}
+        for label, offset in ts.COUNTERS:
+            addr = tv.count_reg(s, offset)
+            if addr not in dumps:
+                problems.append(f"stream {s}: no read of {label}")
+            values[label] = dumps.get(addr)
+        late_flags = sum(f["late"] for f in fields)
+        unconverged = sum(f["unconverged"] for f in fields)
+        any_late |= late_flags > 0
+        any_unconverged |= unconverged > 0
+        header_iterations = sum(f["iterations"] for f in fields)
+        mine_late = sum(1 for w in late_trace if w.stream == s)
+        mine_border = sum(1 for w in borderline if w.stream == s)
+        expect = {
+            "WINDOWS": [len(got)],
+            "ITERATIONS": [trace_iterations[s]],
+            "PREEMPTIONS": [out.preemptions[s]],
+            "MISSES": list(range(mine_late, mine_late + mine_border + 1)),
+            "UNCONVERGED": [unconverged],
+        }
+        for label, allowed in expect.items():
+            if values[label] is not None and values[label] not in allowed:
+                problems.append(f"stream {s}: {label} reads {values[label]}, expected "
+                                f"{allowed[0] if len(allowed) == 1 else allowed}")
+        if header_iterations != trace_iterations[s]:
+            problems.append(f"stream {s}: frames report {header_iterations} iterations, the "
+                            f"engines ticked {trace_iterations[s]}")
+        if out.counter_iterations[s] != trace_iterations[s]:
+            problems.append(f"stream {s}: cnt_iter_inc pulsed {out.counter_iterations[s]} "
+                            f"times for {trace_iterations[s]} iterations")
+        if out.counter_preemptions[s] != out.preemptions[s]:
+            problems.append(f"stream {s}: cnt_preempt_inc pulsed {out.counter_preemptions[s]} "
+                            f"times for {out.preemptions[s]} saves")
+        if values["MISSES"] is not None and values["MISSES"] != late_flags:
+            problems.append(f"stream {s}: MISSES reads {values['MISSES']}, {late_flags} frames "
+                            "carry the late flag")
+        print(f"stream {s}: windows {values['WINDOWS']}, iterations {values['ITERATIONS']}, "
+              f"preemptions {values['PREEMPTIONS']}, misses {values['MISSES']}, unconverged "
+              f"{values['UNCONVERGED']}")
+    irq = dumps.get(tv.REG_IRQ_STATUS)
+    if irq is None:
+        problems.append("no read of IRQ_STATUS")
+    else:
+        if bool(irq & IRQ_DEADLINE) != any_late:
+            problems.append(f"IRQ_STATUS {irq:#x}: DEADLINE cause {bool(irq & IRQ_DEADLINE)}, "
+                            f"late frames {any_late}")
+        if bool(irq & IRQ_UNCONV) != any_unconverged:
+            problems.append(f"IRQ_STATUS {irq:#x}: UNCONV cause {bool(irq & IRQ_UNCONV)}, "
+                            f"unconverged frames {any_unconverged}")
+    for line in problems[:20]:
+        print(f"  {line}")
+    verdicts.say("counters", not problems,
+                 f"{len(problems)} counter problems" if problems else
+                 "counters and interrupt causes match the trace and the frames")
+
+    # shares, load and rings
+    if "fairness" in spec:
+        weights = {feed.stream: feed.spec.get("weight", 1) for feed in feeds}
+        problems, worst = share_table(out, spec, weights)
+        for line in problems[:20]:
+            print(f"  {line}")
+        worst_text = ", ".join(f"weight {w} {100 * r:+.1f}%" for w, (r, _, _, _) in
+                               sorted(worst.items()))
+        verdicts.say("share", not problems,
+                     f"worst deviation from the weighted share: {worst_text}")
+    idle = load_report(out, out.first_cycle, out.last_cycle)
+    print(f"engines idle {100 * idle:.1f}% of the run")
+    if "overload" in spec:
+        cfg = spec["overload"]
+        problems, worst = ring_check(out, cfg["stream"], spec.get("period", ts.ROUND_PERIOD),
+                                     cfg["ring_max"])
+        others = [w for w in late_trace if w.stream != cfg["stream"]]
+        problems += [f"stream {w.stream} window {w.wseq} committed "
+                     f"{w.committed - w.deadline} cycles after its deadline" for w in others]
+        for line in problems[:20]:
+            print(f"  {line}")
+        mine = sum(1 for w in late_trace if w.stream == cfg["stream"])
+        verdicts.say("overload", not problems,
+                     f"no other stream late, stream {cfg['stream']} late in {mine} of "
+                     f"{sum(1 for w in out.windows if w.stream == cfg['stream'])} windows, "
+                     f"its ring peaks at {worst} rounds")
+    return 1 if verdicts.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
