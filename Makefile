@@ -32,7 +32,8 @@ TOP_CHECKERS := $(call checkers_for,$(TOP_RTL))
 TB_COMMON := dv/tb/hb_tb_pkg.sv
 ENG_TB := $(TB_COMMON) $(ENG_CHECKERS) dv/tb/hb_eng_tb.sv
 TOP_TB := $(TB_COMMON) $(TOP_CHECKERS) dv/tb/hb_top_if.sv dv/tb/hb_top_pkg.sv \
-          dv/sva/hb_axis_chk.sv dv/sva/hb_axil_chk.sv dv/tb/hb_top_bind.sv dv/tb/hb_top_tb.sv
+          dv/sva/hb_axis_chk.sv dv/sva/hb_axil_chk.sv dv/tb/hb_top_bind.sv dv/tb/hb_sched_trace.sv \
+          dv/tb/hb_top_tb.sv
 
 # Simulation builds keep warnings visible in the build log without stopping,
 # because the lint target is where RTL warnings are judged.
@@ -42,7 +43,8 @@ SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1ps -
 ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
-.PHONY: all lint lint-verilator lint-slang elab test sim-build list-checkers clean
+.PHONY: all lint lint-verilator lint-slang elab test sim-build list-checkers clean \
+        perf perf-fairness perf-overload
 
 all: lint test elab
 
@@ -106,6 +108,14 @@ $(TOP_BIN): $(TOP_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST)
 test: sim-build
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN)
+
+# long runs of the deadline and fairness targets, outside CI
+
+perf: perf-fairness perf-overload perf-accuracy
+
+perf-fairness perf-overload: $(TOP_BIN)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN) \
+	  --perf $(subst perf-,,$@)
 
 $(BUILD)/lint $(BUILD)/elab:
 	mkdir -p $@

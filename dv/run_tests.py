@@ -19,6 +19,7 @@ DEFS = ROOT / "rtl" / "include" / "hb_defs.vh"
 VECTOR_TIMEOUT = 600
 SIM_TIMEOUT = 900
 CHECK_TIMEOUT = 300
+PERF_TIMEOUT = 6 * 3600
 
 # model runs must leave no bytecode in the source tree
 CHILD_ENV = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
@@ -160,7 +161,26 @@ def frames_check(case, frames, build):
     return Result(name, True, f"{match.group(1)} converged frames reproduce their events")
 
 
-def run_top(binary, case, vector, build, reset_test=False):
+def share_check(case, name, frames, trace, log, build):
+    """Scheduler trace, timing-dependent frames, counters, shares and rings of a sharing run."""
+    check_log = build / "logs" / f"{name}.share.log"
+    if not trace.exists():
+        return [Result(f"{name}_sched", False, "no scheduler trace", check_log)]
+    code, text = run([sys.executable, "dv/model/hb_share_check.py", str(case), "--name", name,
+                      "--trace", str(trace), "--frames", str(frames), "--log", str(log)],
+                     check_log, CHECK_TIMEOUT * 4)
+    results = []
+    for match in re.finditer(r"^(PASS|FAIL) (\S+?): (.*)$", text, re.M):
+        results.append(Result(match.group(2), match.group(1) == "PASS", match.group(3),
+                              check_log))
+    if code != 0 and all(r.passed for r in results):
+        results.append(Result(f"{name}_share", False, f"checker exit {code}", check_log))
+    if not results:
+        results.append(Result(f"{name}_sched", False, "checker gave no verdict", check_log))
+    return results
+
+
+def run_top(binary, case, vector, build, reset_test=False, timeout=SIM_TIMEOUT):
     name = vector.stem + ("_reset" if reset_test else "")
     seed = seed_of(name)
     log = build / "logs" / f"{name}.sim.log"
@@ -172,12 +192,23 @@ def run_top(binary, case, vector, build, reset_test=False):
                f"+seed={seed}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     if reset_test:
         command.append("+reset_test")
-    code, text = run(command, log, SIM_TIMEOUT)
+    sharing = not reset_test and json.loads(case.read_text()).get("share_check", False)
+    trace = build / "traces" / f"{name}.trace"
+    if sharing:
+        trace.parent.mkdir(parents=True, exist_ok=True)
+        if trace.exists():
+            trace.unlink()
+        command.append(f"+sched_trace={trace}")
+    code, text = run(command, log, timeout)
     result = parse_bench(text, [name], log)[0]
     if result.passed and code != 0:
         result = Result(name, False, f"simulator exit {code}", log)
     results = [result]
-    if result.passed and not reset_test:
+    if sharing:
+        # the trace tells why a run failed, so it is read whenever the run finished
+        if code is not None:
+            results += share_check(case, name, frames, trace, log, build)
+    elif result.passed and not reset_test:
         checked = frames_check(case, frames, build)
         if checked:
             results.append(checked)
@@ -200,10 +231,13 @@ def main():
     parser.add_argument("--eng-bin", required=True)
     parser.add_argument("--top-bin", required=True)
     parser.add_argument("--only", help="run the cases whose file name contains this text")
+    parser.add_argument("--perf", help="run the long case perf_<name> alone")
     options = parser.parse_args()
 
     build = (ROOT / options.build).resolve()
     known = load_known_issues()
+    if options.perf:
+        return perf_run(options.perf, build, Path(options.top_bin), known)
     results = [model_selftest(build)]
     print_result(results[0], known)
 
@@ -212,7 +246,7 @@ def main():
         cases = [case for case in cases if options.only in case.name]
     runnable = [case for case in cases if case.stem.startswith(("eng_", "top_"))]
     for case in cases:
-        if case not in runnable:
+        if case not in runnable and not case.stem.startswith("perf_"):
             print(f"note: {case.name} is neither an eng_ nor a top_ case and is not run")
     if not runnable:
         results.append(Result("cases", False, "no case in dv/tests/cases"))
@@ -270,6 +304,25 @@ def main():
     if known_failing:
         print(f"{known_failing} known issues, not counted as failures")
     print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def perf_run(name, build, binary, known):
+    """One long run of make perf, with its own verdicts."""
+    case = CASES / f"perf_{name}.json"
+    if not case.exists():
+        print(f"FAIL perf_{name}: {case.relative_to(ROOT)} is missing")
+        return 1
+    vector, failure = generate(case, build)
+    results = [failure] if failure else run_top(binary, case, vector, build,
+                                                timeout=PERF_TIMEOUT)[0]
+    for result in results:
+        print_result(result, known)
+    check_log = build / "logs" / f"perf_{name}.share.log"
+    if check_log.exists():
+        print(check_log.read_text(), end="")
+    failed = sum(1 for r in results if not r.passed and r.name not in known)
+    print(f"{sum(1 for r in results if r.passed)} passed, {failed} failed")
     return 1 if failed else 0
 
 

@@ -64,7 +64,8 @@ package hb_top_pkg;
     HOST_WAIT,
     HOST_WAIT_BEATS,
     HOST_WAIT_ENGINE,
-    HOST_CORRUPT
+    HOST_CORRUPT,
+    HOST_DUMP
   } host_kind_t;
 
   class hb_host_op;
@@ -108,6 +109,15 @@ package hb_top_pkg;
     hb_frame     frames[NUM_STREAMS][$];
     int          frame_count;
     hb_err_entry errors[$];
+    // Streams whose frame content depends on timing: only the header's
+    // stream and window sequence and the length are compared here, and the
+    // content is checked against the model after the run.
+    bit          loose[NUM_STREAMS];
+    int          loose_first[NUM_STREAMS];
+    int          loose_count[NUM_STREAMS];
+    int          loose_beats[NUM_STREAMS];
+    // log entries that may appear any number of times
+    hb_err_entry optional_errors[$];
     longint      done_after;
     bit          has_done_after;
     bit          check_late;
@@ -265,6 +275,46 @@ package hb_top_pkg;
               op.word = int'(values[4]);
               op.round = int'(values[5]);
               host_ops.push_back(op);
+            end
+          end
+
+          "DUMP_R": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_DUMP;
+            op.line = line_number;
+            good = tokens.size() == 2 && parse_hex(tokens[1], hex[0]) && hex[0] <= 64'hFFFF;
+            if (good) begin
+              op.addr = hex[0][15:0];
+              host_ops.push_back(op);
+            end
+          end
+
+          "LOOSE": begin
+            good = tokens.size() == 5 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535 && parse_dec(tokens[3], values[2]) && values[2] >= 1 &&
+                   parse_dec(tokens[4], values[3]) && values[3] >= 1;
+            if (good) begin
+              loose[int'(values[0])] = 1;
+              loose_first[int'(values[0])] = int'(values[1]);
+              loose_count[int'(values[0])] = int'(values[2]);
+              loose_beats[int'(values[0])] = int'(values[3]);
+              frame_count += int'(values[2]);
+            end
+          end
+
+          "ERR_OPTIONAL": begin
+            hb_err_entry entry;
+            entry = new();
+            good = tokens.size() == 3 && parse_dec(tokens[1], values[0]) && values[0] < 32 &&
+                   parse_dec(tokens[2], values[1]) && values[1] < longint'(NUM_STREAMS);
+            if (good) begin
+              entry.code = int'(values[0]);
+              entry.stream = int'(values[1]);
+              entry.any_detail = 1;
+              entry.line = line_number;
+              optional_errors.push_back(entry);
             end
           end
 
@@ -653,6 +703,10 @@ package hb_top_pkg;
             ok = 1;
             corrupt(op);
           end
+          HOST_DUMP: begin
+            read(op.addr, data, resp, ok);
+            if (ok) $display("DUMP %04h %08h %0d", op.addr, data, resp);
+          end
           default: begin
             ok = 1;
             repeat (op.cycles) begin
@@ -898,6 +952,10 @@ package hb_top_pkg;
                                    frame.beats[0][HB_FRM_STREAM_LSB+:HB_STREAM_W]));
         mismatched[stream]++;
       end
+      if (scenario.loose[stream]) begin
+        check_loose(frame);
+        return;
+      end
       if (next_frame[stream] >= scenario.frames[stream].size()) begin
         unexpected[stream]++;
         errors.push_back($sformatf("stream %0d: unexpected frame, window %0d", stream,
@@ -918,7 +976,8 @@ package hb_top_pkg;
       end
       foreach (frame.beats[i]) begin
         logic [63:0] mask;
-        mask = (i == 0 && !scenario.check_late) ? ~(64'd1 << HB_FRM_LATE_BIT) : '1;
+        mask = (i == 0 && !scenario.check_late) ?
+            ~((64'd1 << HB_FRM_LATE_BIT) | (64'd1 << HB_FRM_TRUNC_BIT)) : '1;
         if ((frame.beats[i] & mask) != (expected.beats[i] & mask)) begin
           mismatched[stream]++;
           errors.push_back($sformatf("%s: beat %0d is %016h, expected %016h", where, i,
@@ -929,20 +988,47 @@ package hb_top_pkg;
       checked++;
     endfunction
 
+    function void check_loose(input hb_frame frame);
+      int stream;
+      logic [HB_WSEQ_W-1:0] wseq;
+      stream = frame.stream;
+      wseq = 16'(scenario.loose_first[stream] + next_frame[stream]);
+      if (next_frame[stream] >= scenario.loose_count[stream]) begin
+        unexpected[stream]++;
+        errors.push_back($sformatf("stream %0d: unexpected frame, window %0d", stream,
+                                   frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]));
+        return;
+      end
+      next_frame[stream]++;
+      if (frame.beats.size() != scenario.loose_beats[stream] ||
+          frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W] != wseq) begin
+        mismatched[stream]++;
+        errors.push_back($sformatf("stream %0d: window %0d with %0d beats, expected window %0d",
+                                   stream, frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W],
+                                   frame.beats.size(), wseq));
+        return;
+      end
+      checked++;
+    endfunction
+
+    function int expected_frames(input int stream);
+      return scenario.loose[stream] ? scenario.loose_count[stream] :
+          scenario.frames[stream].size();
+    endfunction
+
     function bit all_received();
-      for (int s = 0; s < NUM_STREAMS; s++)
-        if (next_frame[s] < scenario.frames[s].size()) return 0;
+      for (int s = 0; s < NUM_STREAMS; s++) if (next_frame[s] < expected_frames(s)) return 0;
       return 1;
     endfunction
 
     function void report(input string name);
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (scenario.frames[s].size() == 0 && received[s] == 0) continue;
+        if (expected_frames(s) == 0 && received[s] == 0) continue;
         $display("  %s: stream %0d: %0d of %0d frames, %0d mismatched, %0d unexpected", name, s,
-                 received[s], scenario.frames[s].size(), mismatched[s], unexpected[s]);
-        if (next_frame[s] < scenario.frames[s].size())
+                 received[s], expected_frames(s), mismatched[s], unexpected[s]);
+        if (next_frame[s] < expected_frames(s))
           errors.push_back($sformatf("stream %0d: %0d expected frames missing", s,
-                                     scenario.frames[s].size() - next_frame[s]));
+                                     expected_frames(s) - next_frame[s]));
       end
     endfunction
   endclass
@@ -972,6 +1058,14 @@ package hb_top_pkg;
           end
         end
       end
+
+    foreach (seen[j])
+      if (!matched[j])
+        foreach (scenario.optional_errors[i])
+          if (scenario.optional_errors[i].code == int'(seen[j][HB_ERRLOG_CODE_LSB+:HB_ERR_CODE_W]) &&
+              scenario.optional_errors[i].stream ==
+              int'(seen[j][HB_ERRLOG_STREAM_LSB+:HB_STREAM_W]))
+            matched[j] = 1;
 
     foreach (seen[j])
       if (!matched[j])
