@@ -52,7 +52,8 @@ known issues in the README.
      - The review's percentage-point reading was later found to accept a
        starved stream (entry 18), so the target stays as written and the run
        reports both deviations.
-     - pending (``make perf`` not built)
+     - ``top_fairness`` (three intervals) and ``make perf-fairness``
+       (24 intervals), each printing both deviations per stream and interval
    * - 5
      - A low-weight stream's ring fills under saturation, rounds are dropped,
        and a silent restart of the stream corrupts the consumer's Pauli
@@ -61,7 +62,9 @@ known issues in the README.
      - Truncation at the deadline keeps rings within 12 rounds. A gap over 4
        or a stale sequence number halts the stream with an error until the
        host disables and re-enables it.
-     - ``top_packet_errors`` (halt, log entry, interrupt); truncation pending
+     - ``top_packet_errors`` (halt, log entry, interrupt); ``top_fairness``
+       and ``top_overload`` (rings within 12 rounds under saturation and at
+       the cap, no packet dropped), ``make perf-overload``
    * - 6
      - A window preempted or held behind a full output buffer survives a
        disable and re-enable, then writes a stale carry, releases the new
@@ -105,7 +108,8 @@ known issues in the README.
        time.
      - minor
      - Context SRAM banked by stream, preemption only past one quantum.
-     - pending (``make perf``)
+     - ``top_fairness`` and ``make perf-fairness`` print engine idle time
+       and the save and restore load of each context bank
    * - 12
      - The 1024x64 and 2048x64 macros give read data after 7.4 ns and
        9.1 ns at the slow corner.
@@ -142,7 +146,9 @@ known issues in the README.
      - serious
      - A window whose latest start has come is dispatched first, preempting
        an over-share engine at its leg boundary if needed.
-     - pending (not built)
+     - ``top_latest_start`` (every window within its share finishes by its
+       deadline); urgent dispatch and its preemptions are checked against
+       the rules in ``top_fairness``
    * - 17
      - An unused data port whose word belongs to a real check XORs its
        variable's decision into that check's parity, so a degree-2 code
@@ -157,4 +163,5 @@ known issues in the README.
      - serious
      - The target is 3% of each stream's own weighted share, as written. A
        weight that misses it is listed as a known issue.
-     - pending (``make perf``)
+     - ``top_fairness`` and ``make perf-fairness`` fail on 3% of the
+       stream's own weighted share

@@ -148,6 +148,28 @@ assertions, and a failing one fails the test.
      - ``hb_relay``
      - phase order, scans, decision region roles, counters
 
+Scheduler trace
+~~~~~~~~~~~~~~~
+
+The monitor ``hb_sched_trace`` is bound into ``hb_sched``. In a sharing
+case it writes every scheduler input (configuration, windows with their lag,
+engine states and ticks, saves, commits, drops) and every decision (dispatch
+offers and transfers, stop, truncation and abort requests, commits without
+an engine) with its cycle. After the run the model replays the inputs
+through the scheduler rules and compares each decision: the stream, engine
+and resume flag of a dispatch, the engine of a stop request, and the cycle
+of a truncation against the window's deadline. The specification fixes the
+order of the decisions but not their latency, so we accept a decision that
+the rules made in any of the 8 cycles before it, and we fail one that is
+still missing 8 cycles after the rules call for it.
+
+The frames of a stream whose outcome depends on timing (a window cut at its
+deadline or preempted) are compared in the testbench by window sequence and
+length only. After the run the model decodes each of those windows again,
+stopped after the iteration count in the header when the truncated flag is
+set, and compares the whole frame. The counters are read back and compared
+with the trace, the received frames and the replayed deadlines.
+
 Running the tests
 ~~~~~~~~~~~~~~~~~
 
@@ -323,6 +345,45 @@ Tests
        shared units busy.
      - M: Flooding iteration
      - runs in ``make test``
+   * - ``top_latest_start``
+     - One weight-8 stream (cap 64) against fifteen weight-1 streams (cap 8),
+       legs of 64, windows that run to their caps, all ready at once. Every
+       window is within the share of one replenishment, so every window must
+       finish by its deadline: late flag compared, ``MISSES`` 0, frames
+       bit-exact, dispatch order as the rules decide (review entries 2 and
+       16).
+     - M: Latest start, Dispatch
+     - runs in ``make test``
+   * - ``top_weights``
+     - Eight saturated streams of weight 1. The weight of stream 2 is written
+       to 8 just after its third window is ready, while the others run. The
+       replay uses the weight sampled at each dispatch, so a weight applied
+       earlier shows as a different dispatch or stop. ``ITERATIONS`` must
+       match the iteration ticks of the trace.
+     - M: Deficit, I: Requests that meet
+     - runs in ``make test``
+   * - ``top_fairness``
+     - Sixteen streams of never-converging windows at weights 1, 2, 4 and 8
+       (four streams each), cap 200, legs of 8, rounds every 4,000 cycles.
+       Each stream's share of the iterations in three 80,000-cycle intervals
+       must be within 3% of its own weighted share. Engine idle time and
+       context bank load are printed (review entries 4, 11 and 18).
+     - M: Verification reading of the targets
+     - runs in ``make test``
+   * - ``top_overload``
+     - Stream 0 fed never-converging windows at cap 200, streams 1 to 15 at
+       0.5% error with S of 4, six windows each at the minimum round period.
+       No window of streams 1 to 15 is late, the ring of stream 0 never holds
+       more than 12 rounds, no ``RING_FULL`` or ``SYNC_LOST`` is logged, and
+       ``MISSES``, ``UNCONVERGED`` and the ``DEADLINE`` and ``UNCONV`` causes
+       match the model (review entry 5).
+     - M: Truncation, I: Correction output
+     - runs in ``make test``
+   * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
+       ``top_fairness_share``, ``top_overload_overload``
+     - The checks after each sharing run described under Scheduler trace.
+     - M: Scheduler
+     - runs in ``make test``
 
 Cover points
 ------------
@@ -446,15 +507,6 @@ they run, each stands in the known-issues list.
        round-0 to round-3 events folded into the next carry, so the ring
        keeps working (review entry 15).
      - M: Scheduler
-   * - ``top_latest_start``
-     - A weight-8 stream against fifteen weight-1 streams: a window whose
-       latest start has come is dispatched first, preempting an over-share
-       engine at its leg boundary (review entries 2 and 16).
-     - M: Scheduler
-   * - ``top_dwrr_weights``
-     - Saturated streams at weights 1, 2, 4 and 8 receive iterations in
-       that ratio over a short run.
-     - M: Scheduler
    * - ``top_epoch_preempted``
      - A stream disabled and enabled again while its window is preempted:
        the old window never writes a carry, releases ring rounds or emits a
@@ -472,9 +524,12 @@ they run, each stands in the known-issues list.
 Long runs
 ---------
 
-``make perf`` will measure the deadline, fairness and accuracy targets on the
-RTL. It is not built yet, and each run stands in the known-issues list until
-it exists.
+``make perf`` measures the deadline, fairness and accuracy targets on the
+RTL, one target per run (``make perf-overload``, ``make perf-fairness`` and
+``make perf-accuracy``). A run that does not exist yet stands in the
+known-issues list. The deadline and fairness runs use the scenarios and
+checks of ``top_overload`` and ``top_fairness`` at full length
+(``dv/tests/cases/perf_*.json``).
 
 .. list-table::
    :header-rows: 1
@@ -485,11 +540,12 @@ it exists.
      - Pass criterion
    * - deadline run
      - One stream is fed never-converging windows that run to the cap while
-       the other 15 streams run at nominal load, for 2,000 windows.
+       the other 15 streams run at nominal load, for 2,000 windows
+       (125 per stream).
      - No window of the other 15 streams misses its deadline.
    * - fairness run
      - Saturated streams with weights 1, 2, 4 and 8, shares measured in
-       every 80,000-cycle interval.
+       every 80,000-cycle interval, 2,000 windows (24 intervals).
      - Each stream's share of executed iterations stays within 3% of its
        weighted share. The deviation in percentage points is printed as
        well (review entries 4 and 18).

@@ -350,6 +350,19 @@ def main(argv=None):
                      f"worst deviation from the weighted share: {worst_text}")
     idle = load_report(out, out.first_cycle, out.last_cycle)
     print(f"engines idle {100 * idle:.1f}% of the run")
+    if "ring_max" in spec:
+        problems = []
+        peaks = []
+        for feed in feeds:
+            found, worst = ring_check(out, feed.stream, spec.get("period", ts.ROUND_PERIOD),
+                                      spec["ring_max"])
+            problems += found
+            peaks.append(worst)
+        for line in problems[:20]:
+            print(f"  {line}")
+        verdicts.say("rings", not problems,
+                     f"every ring peaks at {max(peaks)} rounds or fewer (limit "
+                     f"{spec['ring_max']})")
     if "overload" in spec:
         cfg = spec["overload"]
         problems, worst = ring_check(out, cfg["stream"], spec.get("period", ts.ROUND_PERIOD),

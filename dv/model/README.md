@@ -4,8 +4,9 @@ The model is written from the architecture and interface specifications only.
 `hb_engine.py` is bit-exact for everything an engine writes (edge banks,
 marginals, decisions, result fields). The stream and top-level parts
 (`hb_stream.py`, `hb_top_vectors.py`, `hb_top_special.py`) predict frames and
-error-log entries at transaction level, and `hb_sched_model.py` only estimates
-timing so that scenarios keep every ring below 12 rounds.
+error-log entries at transaction level. `hb_sched_model.py` holds the
+scheduler's rules (deficit, latest start, dispatch classes, preemption and
+truncation) and a timing model around them that plans the sharing scenarios.
 
 | File | Contents |
 |---|---|
@@ -16,7 +17,10 @@ timing so that scenarios keep every ring below 12 rounds.
 | `hb_gf2.py` | galois checks: events reproduced, logical operators, logical failure |
 | `hb_noise.py` | phenomenological noise source |
 | `hb_stream.py` | ingest, windows, carry, frames |
-| `hb_sched_model.py` | earliest-deadline dispatch over four engines |
+| `hb_sched_model.py` | scheduler rules, their timing model, and the earliest-deadline estimate that picks round periods |
+| `hb_sched_trace.py` | replay of the `hb_sched` port trace through the rules |
+| `hb_top_share.py` | sharing scenarios: latest start, weight change, saturation, overload |
+| `hb_share_check.py` | checks after a sharing run: decisions, timing-dependent frames, counters, shares, rings |
 | `hb_top_special.py` | scripted top-level scenarios: packet errors, class rewrite, refused graphs, stale schedule |
 | `hb_top_host.py` | host-only scenarios: every register, a write into a busy copy |
 | `hb_top_faults.py` | directed scenarios: disables mid-packet and mid-commit, an integrity abort, late windows, refused strobes |
@@ -158,10 +162,43 @@ These scenarios use records on top of the ones the model always writes:
 | `CORRUPT_V2C <stream dec> <wseq dec> <lane dec> <slot dec> <addr dec> <round dec>` | the host waits as for `WAIT_ENGINE RUN`, then the testbench writes exn `2'b11` into byte `round` of that V2C word in every cycle while the engine still runs the window |
 | `CHECK_LATE` | header bit 50 is compared too, for every frame of the scenario |
 
+The sharing scenarios add three more:
+
+| Record | Meaning |
+|---|---|
+| `LOOSE <stream dec> <first wseq dec> <count dec> <beats dec>` | the stream's frames depend on timing, so the scoreboard compares only the window sequence and the length, and `hb_share_check.py` checks the content after the run |
+| `ERR_OPTIONAL <code dec> <stream dec>` | log entries of that code and stream may appear any number of times |
+| `DUMP_R <addr hex4>` | host read whose value the testbench prints as `DUMP <addr> <data> <resp>` for the checks after the run |
+
 The corruption is repeated because the variable phase rewrites every V2C
 word of a used edge in each iteration. It stops as soon as the engine leaves
 RUNNING, and the next window on that engine overwrites the word in its first
 initial pass.
+
+## Sharing runs
+
+A case with `"share_check": true` runs with `+sched_trace=<file>`, and the
+monitor `dv/tb/hb_sched_trace.sv`, bound into `hb_sched`, writes every
+scheduler input and decision with its cycle. `hb_sched_trace.py` replays
+the inputs through the rules and compares each dispatch (stream, engine,
+resume), each stop request (engine), each truncation request and each commit
+without an engine. The specification fixes the order but not the latency,
+so a decision is accepted when the rules made it in any of the 8 cycles
+before it (`SELECT_LATENCY`), and a decision still missing after 8 cycles
+fails.
+
+A frame of a loose stream is decoded again by the model, stopped after the
+iteration count in its header when its truncated bit is set. A truncated
+frame with 0 legs must be the zero frame of a window that never reached an
+engine, and the next window's carry then takes the fold of its round 0 to 3
+events. Counters are read with `DUMP_R` and compared with the trace
+(`ITERATIONS`, `PREEMPTIONS`), the received frames (`WINDOWS`,
+`UNCONVERGED`, the late flags) and the replayed deadlines (`MISSES`).
+
+The saturation scenario prints, for every 80,000-cycle interval from the
+cycle the last stream has its first window ready, each stream's share of
+the iterations, its weighted share and both deviations. It fails when a
+stream is more than 3% of its own weighted share away.
 
 ## Readings of the specification
 
@@ -185,3 +222,13 @@ Where the text allows more than one reading, the model takes the one below.
 - Every window committed late gives its own `DEADLINE` entry.
 - The halted bit of a disabled stream is left unchecked, because the
   interface only says that the next enable ends the halt.
+- A stream is backlogged while any of its queued windows is not committing,
+  so a window queued behind a committing head counts.
+- Replenishment adds Q x w once per cycle for as long as no backlogged
+  stream has credit.
+- A stop request is outstanding until its engine leaves RUNNING.
+- A stream that is not backlogged holds no credit, so of several windows
+  made ready a cycle apart only the first finds its stream eligible at its
+  ready time. `latest_start` scenarios therefore hold every window to the
+  share of one replenishment from zero, min(cap, 8 w) iterations, with its
+  latest start at or after its ready time.
