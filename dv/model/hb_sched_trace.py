@@ -68,6 +68,7 @@ class Replay:
     lapsed_stops: int = 0
     truncations: dict = field(default_factory=lambda: {"engine": 0, "saved": 0, "waiting": 0})
     classes: dict = field(default_factory=lambda: {1: 0, 2: 0, 3: 0})
+    dispatch_log: list = field(default_factory=list)      # (cycle, stream, engine, resume, class, D)
     engine_cycles: dict = field(default_factory=dict)     # state -> engine cycles
     save_cycles: list = field(default_factory=lambda: [0] * 6)
     restore_cycles: list = field(default_factory=lambda: [0] * 6)
@@ -308,6 +309,8 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 for cls, _, stream in snap.ranked:
                     if stream == s:
                         out.classes[cls] += 1
+                        out.dispatch_log.append((cycle, s, e, resume, cls,
+                                                 ref.streams[s].deficit))
                 if resume:
                     out.resumes += 1
                     restore_since[e] = (cycle, s)

@@ -88,45 +88,54 @@ def check_loose_frames(feed, received):
     problems = []
     model = hs.StreamModel(feed.stream, feed.code_class.m)
     model.enable()
-    windows = []
-    for _, _, _, packet in feed.run.packets():
-        model.accept(packet)
-        windows += model.ready_windows()
     sspec = feed.spec
     cut = {"full": 0, "truncated": 0, "never": 0, "unconverged": 0}
-    for window, beats in zip(windows, received):
-        fields = header_fields(beats[0])
-        if fields["unconverged"]:
-            cut["unconverged"] += 1
-        if fields["truncated"] and not fields["late"]:
-            problems.append(f"stream {feed.stream} window {window.wseq}: truncated but not late")
-        if fields["truncated"] and fields["legs"] == 0:
-            cut["never"] += 1
-            expected, model.carry = never_dispatched(feed, window, model.carry)
-            model.released = max(model.released, hs.COMMIT_ROUNDS * (window.wseq + 1))
-        else:
-            stop = fields["iterations"] if fields["truncated"] else None
-            cut["truncated" if stop is not None else "full"] += 1
-
-            def decoder(graph, cls, win, stop=stop):
-                return he.decode(graph, cls, win, stop_after=stop)
-
-            frame = hs.decode_window(model, window, feed.code_class, sspec.get("seed", 0),
-                                     sspec.get("solutions", 1), sspec.get("cap", 200), 0,
-                                     decoder=decoder)
-            expected = frame.beats
-        if len(expected) != len(beats):
-            problems.append(f"stream {feed.stream} window {window.wseq}: {len(beats)} beats, "
-                            f"expected {len(expected)}")
-            continue
-        for i, (got, want) in enumerate(zip(beats, expected)):
-            mask = TIMING_MASK if i == 0 else (1 << 64) - 1
-            if (got & mask) != (want & mask):
-                problems.append(f"stream {feed.stream} window {window.wseq} "
-                                f"({'cut at ' + str(fields['iterations']) if fields['truncated'] else 'whole'}): "
-                                f"beat {i} is {got:016x}, model {want:016x}")
-                break
+    pending = list(received)
+    for _, _, _, packet in feed.run.packets():
+        model.accept(packet)
+        for window in model.ready_windows():
+            if not pending:
+                return problems, cut
+            problems += check_one(feed, model, window, pending.pop(0), cut)
     return problems, cut
+
+
+def check_one(feed, model, window, beats, cut):
+    """One timing-dependent frame, with the stream model's carry moved on past it."""
+    problems = []
+    sspec = feed.spec
+    fields = header_fields(beats[0])
+    if fields["unconverged"]:
+        cut["unconverged"] += 1
+    if fields["truncated"] and not fields["late"]:
+        problems.append(f"stream {feed.stream} window {window.wseq}: truncated but not late")
+    if fields["truncated"] and fields["legs"] == 0:
+        cut["never"] += 1
+        expected, model.carry = never_dispatched(feed, window, model.carry)
+        model.released = max(model.released, hs.COMMIT_ROUNDS * (window.wseq + 1))
+    else:
+        stop = fields["iterations"] if fields["truncated"] else None
+        cut["truncated" if stop is not None else "full"] += 1
+
+        def decoder(graph, cls, win, stop=stop):
+            return he.decode(graph, cls, win, stop_after=stop)
+
+        frame = hs.decode_window(model, window, feed.code_class, sspec.get("seed", 0),
+                                 sspec.get("solutions", 1), sspec.get("cap", 200), 0,
+                                 decoder=decoder)
+        expected = frame.beats
+    if len(expected) != len(beats):
+        problems.append(f"stream {feed.stream} window {window.wseq}: {len(beats)} beats, "
+                        f"expected {len(expected)}")
+        return problems
+    for i, (got, want) in enumerate(zip(beats, expected)):
+        mask = TIMING_MASK if i == 0 else (1 << 64) - 1
+        if (got & mask) != (want & mask):
+            where = (f"cut at {fields['iterations']}" if fields["truncated"] else "whole")
+            problems.append(f"stream {feed.stream} window {window.wseq} ({where}): beat {i} "
+                            f"is {got:016x}, model {want:016x}")
+            break
+    return problems
 
 
 def check_exact_frames(feed, received):

@@ -13,6 +13,8 @@ SETTLE_CYCLES = 20000
 # Rounds of all streams leave the readout one packet after another, so a
 # round lands up to this many cycles after it was due.
 ROUND_SPREAD = 200
+# one round packet of the full-size code, header and four beats, with a gap
+PACKET_CYCLES = 6
 
 COUNTERS = (("WINDOWS", tv.CREG_WINDOWS), ("ITERATIONS", tv.CREG_ITERATIONS),
             ("PREEMPTIONS", tv.CREG_PREEMPTIONS), ("MISSES", tv.CREG_MISSES),
@@ -72,7 +74,7 @@ class ShareFeed:
         out = []
         leglen = self.code_class.params.leglen
         for w in range(self.window_count):
-            ready = start + (4 * w + 7) * period + ROUND_SPREAD
+            ready = start + (4 * w + 7) * period + ROUND_SPREAD + PACKET_CYCLES * self.stream
             iterations = (self.spec.get("cap", 200) if self.loose
                           else self.frames[w].result.iterations)
             out.append(sm.PlannedWindow(self.stream, w, ready, iterations, leglen))
