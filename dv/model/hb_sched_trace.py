@@ -69,6 +69,7 @@ class Replay:
     truncations: dict = field(default_factory=lambda: {"engine": 0, "saved": 0, "waiting": 0})
     classes: dict = field(default_factory=lambda: {1: 0, 2: 0, 3: 0})
     dispatch_log: list = field(default_factory=list)      # (cycle, stream, engine, resume, class, D)
+    weight_writes: list = field(default_factory=list)     # (cycle, stream, weight)
     engine_cycles: dict = field(default_factory=dict)     # state -> engine cycles
     save_cycles: list = field(default_factory=lambda: [0] * 6)
     restore_cycles: list = field(default_factory=lambda: [0] * 6)
@@ -206,6 +207,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 ref.configure(args[0], enabled=args[1])
             elif tag == "CFG_WEIGHT":
                 ref.configure(args[0], weight=args[1])
+                out.weight_writes.append((cycle, args[0], args[1]))
             elif tag == "CFG_CAP":
                 ref.configure(args[0], cap=args[1])
             elif tag == "CFG_PERIOD":

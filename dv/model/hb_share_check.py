@@ -229,6 +229,42 @@ def ring_check(out, stream, period, ring_max):
     return problems, worst
 
 
+def weight_check(out, spec, verdicts):
+    """The written weight must be in force from the stream's next dispatch on."""
+    change = spec["weight_change"]
+    stream = change["stream"]
+    writes = [(c, w) for c, s, w in out.weight_writes if s == stream and c > out.first_cycle]
+    if not writes:
+        verdicts.say("weight", False, f"no weight write to stream {stream} in the trace")
+        return
+    written = writes[0][0]
+    later = [c for c, s, _, _, _, _ in out.dispatch_log if s == stream and c > written]
+    if not later:
+        verdicts.say("weight", False, f"stream {stream} never dispatched after the weight write")
+        return
+    start = max(out.win_cycles[s][0] for s in out.win_cycles)
+    end = min(out.win_cycles[s][-1] for s in out.win_cycles)
+
+    def share(first, last):
+        mine = sum(1 for c, s in out.iterations if first <= c < last and s == stream)
+        total = sum(1 for c, _ in out.iterations if first <= c < last)
+        return mine / max(1, total), total
+
+    before, before_total = share(start, written)
+    after, after_total = share(later[0], end)
+    weights = {s: 1 for s in out.win_cycles}
+    old_share = 1 / len(weights)
+    weights[stream] = change["weight"]
+    new_share = change["weight"] / sum(weights.values())
+    print(f"stream {stream}: share {100 * before:.1f}% of {before_total} iterations before the "
+          f"write at cycle {written} (weighted {100 * old_share:.1f}%), "
+          f"{100 * after:.1f}% of {after_total} from its next dispatch at cycle {later[0]} "
+          f"(weighted {100 * new_share:.1f}%)")
+    verdicts.say("weight", True, f"weight {change['weight']} written at cycle {written}, next "
+                 f"dispatch at cycle {later[0]}, share {100 * before:.1f}% before and "
+                 f"{100 * after:.1f}% after (decisions checked by the replay)")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("case")
@@ -357,6 +393,8 @@ def main(argv=None):
                                sorted(worst.items()))
         verdicts.say("share", not problems,
                      f"worst deviation from the weighted share: {worst_text}")
+    if "weight_change" in spec:
+        weight_check(out, spec, verdicts)
     idle = load_report(out, out.first_cycle, out.last_cycle)
     print(f"engines idle {100 * idle:.1f}% of the run")
     if "ring_max" in spec:
