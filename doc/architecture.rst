@@ -527,7 +527,8 @@ Every iteration that an engine completes for the stream's window takes 1 from
 D. Whenever no backlogged stream has D > 0, every backlogged stream adds
 Q x w to D, where Q is 8 iterations (``HB_SCHED_QUANTUM``, the shortest leg)
 and w is the stream's weight. A stream is backlogged while it has a window
-waiting, loading, running, saving or preempted. A stream that is not
+waiting, loading, running, saving or preempted, and a window queued behind a
+committing head counts as waiting. A stream that is not
 backlogged holds min(D, 0), so it never banks credit while idle and never
 loses a debt.
 
@@ -551,6 +552,9 @@ in cycles. The constant 5,500 (``HB_SCHED_FIXED_COST``) covers a load of 200
 cycles, a final scan and hand-over of 64, and the worst preemption wait: one
 64-iteration leg (4,608), its scan (24) and a save (600). The division by 8 is
 a shift. The window is urgent from the cycle in which the time reaches LS.
+The scheduler computes the cost term in two registered stages, so the LS it
+compares with the time in cycle t uses N as it was in cycle t - 3, and a
+stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
 
 A window is within its stream's share when its stream is eligible at its
 ready time and the window needs at most N iterations with LS at or after its
@@ -579,7 +583,12 @@ is not being truncated, of a stream whose overrun is more than Q when the
 waiting window is eligible, or of a stream that is over its share when the
 waiting window is urgent. Among them the scheduler picks the engine with the
 fewest iterations left in its current leg, and the lowest engine number on
-ties. At most one stop request is outstanding at a time.
+ties. At most one stop request is outstanding at a time. A request is
+outstanding until the engine stops or ends the window. The class of the
+waiting window is that of the best dispatch candidate. An engine that has
+stopped and is being saved will serve a waiting window, so while k engines
+are being saved a new request is made only when more than k windows of the
+first two classes can be dispatched.
 
 The engine completes the leg, scans its last pass and reports stopped. The
 context manager then saves the context and releases the engine, and the
@@ -670,14 +679,41 @@ start, and it re-reads the events from the ring, which keeps them until the
 window is committed. A save reads the 580 engine words through the engine's
 access port while the engine is stopped, then releases the engine.
 
+A restore first reads the tag, WIN0 and WIN1 words of the context. The tag
+word must name the window's stream and epoch like the record, or the restore
+is aborted as for a record mismatch. The 580 engine words follow in context
+order, and then the window is loaded like a new one, with WIN0 and WIN1 from
+the context and the class words of the copy that WIN0 names. A restore
+writes 609 engine words, or 753 when the engine does not hold the schedule,
+and the engine port takes one word per cycle. A save reads 580 words and
+writes 584. A save and a restore of two streams in the same bank share it
+round robin, so both then run at about half speed. When a commit without an
+engine and a dispatch are offered in the same cycle, the load channel takes
+the commit.
+
 A commit from a context reads the kept decision that the result names (the
 best solution when one is kept, else the best unconverged decision) and
-passes it to the commit unit in the packed commit format below. A commit of
-a never-dispatched window reads the window's rounds 0 to 3 from the ring,
-folds them into the carry, and passes an all-zero decision.
+passes it to the commit unit in the packed commit format below. The tag and
+the result are read before the window is handed to the commit unit, and the
+decision after. A commit of a never-dispatched window reads the window's
+rounds 0 to 3 from the ring, folds them into the carry, and passes an
+all-zero decision.
+
+The record is cleared after the last context read of a restore or a commit,
+also when the window was aborted. A save that finds the record of its stream
+still valid is a mismatch. Its writes are dropped, the engine is released and
+the window leaves with a drop to the scheduler.
 
 Disabling a stream discards a preempted context at once and clears its
-record. A window being saved is discarded when the save ends.
+record. A window being saved is discarded when the save ends. A restore or
+a commit from the context that is still reading the context when the disable
+comes leaves the load channel at once and logs no error, a restore with a
+load abort and a commit with a drop. A restore past that point is completed
+and the scheduler aborts its engine. A commit already handed to the commit
+unit passes zero words for the reads that follow, and the commit unit drops
+it. A record that fails its check after the hand-over for any other reason
+can no longer stop the frame. The error is logged and the stream halts, and
+the remaining words of that frame are zero.
 
 Commit
 ~~~~~~
