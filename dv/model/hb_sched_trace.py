@@ -16,7 +16,7 @@ INPUT_ORDER = ("RESET", "CFG_EN", "CFG_WEIGHT", "CFG_CAP", "CFG_PERIOD", "ENABLE
                "CMT_DONE", "LOAD_ABORT")
 OUTPUT_TAGS = ("DISP_OFFER", "DISP", "STOP_REQ", "TRUNC_REQ", "ABORT_REQ", "TRUNC_OFFER",
                "TRUNC")
-INFO_TAGS = ("CNT_ITER", "CNT_PREEMPT", "LATE", "END")
+INFO_TAGS = ("CNT_ITER", "CNT_PREEMPT", "LATE", "END", "DISP_READY", "TRUNC_READY")
 
 
 class TraceError(RuntimeError):
@@ -95,6 +95,9 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
     spans = deque()             # (first, last, Snapshot)
     offer = None                # (cycle, stream, engine, wseq, resume)
     trunc_offer = None          # (cycle, stream, wseq, saved)
+    # The context manager may hold its ready low while a load runs, and the
+    # scheduler need not offer meanwhile.
+    ready = {"DISP_READY": 1, "TRUNC_READY": 1}
     idle_since = None
     stop_since = None
     trunc_due = {}              # id(window) -> first cycle due
@@ -143,7 +146,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
     def hold(first, last, snap):
         """Checks of decisions that must not stay missing, over cycles first..last."""
         nonlocal idle_since, stop_since
-        if snap.choice is not None and offer is None:
+        if snap.choice is not None and offer is None and ready["DISP_READY"]:
             idle_since = first if idle_since is None else idle_since
             if last - idle_since > latency:
                 out.violate(idle_since, f"no dispatch offered while {snap.choice} could go "
@@ -170,7 +173,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 out.violate(trunc_due[key], f"stream {s} window {window.wseq} past its deadline "
                             f"{window.deadline} and not asked to truncate")
                 window.truncating = True
-            elif trunc_offer is None:
+            elif trunc_offer is None and ready["TRUNC_READY"]:
                 out.violate(trunc_due[key], f"stream {s} window {window.wseq} ({kind}) past its "
                             f"deadline {window.deadline} and not offered for commit")
                 trunc_due[key] = last
@@ -276,6 +279,8 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
             elif tag == "LOAD_ABORT":
                 ref.load_abort(args[0], cycle)
         for tag, args in events:
+            if tag in ready:
+                ready[tag] = args[0]
             if tag == "CNT_ITER":
                 out.counter_iterations[args[0]] += 1
             elif tag == "CNT_PREEMPT":

@@ -72,6 +72,8 @@ module hb_sched_trace (
   bit              last_disp_offer;
   logic   [ 22:0]  last_disp_payload;
   bit              last_trunc_offer;
+  bit              last_disp_ready;
+  bit              last_trunc_ready;
 
   initial begin
     string path;
@@ -113,6 +115,10 @@ module hb_sched_trace (
       end
 
       // windows and handshakes
+      if (!started || disp_ready != last_disp_ready)
+        $fdisplay(file, "%0d DISP_READY %0d", cycle, disp_ready);
+      if (!started || trunc_ready != last_trunc_ready)
+        $fdisplay(file, "%0d TRUNC_READY %0d", cycle, trunc_ready);
       if (win_valid)
         $fdisplay(file, "%0d WIN %0d %0d %0d %0d", cycle, win_stream, win_wseq, win_lag, win_erase);
       if (disp_valid &&
@@ -148,6 +154,8 @@ module hb_sched_trace (
           $fdisplay(file, "%0d ABORT_REQ %0d", cycle, e);
       end
 
+      // keep the file current, so a run stopped by an assertion leaves its trace
+      if (cycle % 1024 == 0) $fflush(file);
       started <= 1'b1;
     end
     last_enabled <= cfg_enabled;
@@ -163,6 +171,8 @@ module hb_sched_trace (
     last_disp_offer <= disp_valid && !disp_ready;
     last_disp_payload <= {disp_stream, disp_engine, disp_wseq, disp_resume};
     last_trunc_offer <= trunc_valid && !trunc_ready;
+    last_disp_ready <= disp_ready;
+    last_trunc_ready <= trunc_ready;
   end
 
 endmodule
