@@ -89,7 +89,7 @@ def check_loose_frames(feed, received):
     model = hs.StreamModel(feed.stream, feed.code_class.m)
     model.enable()
     sspec = feed.spec
-    cut = {"full": 0, "truncated": 0, "never": 0, "unconverged": 0}
+    cut = {"full": 0, "truncated": 0, "never": 0, "unconverged": 0, "extra_leg": 0}
     pending = list(received)
     for _, _, _, packet in feed.run.packets():
         model.accept(packet)
@@ -128,6 +128,15 @@ def check_one(feed, model, window, beats, cut):
         problems.append(f"stream {feed.stream} window {window.wseq}: {len(beats)} beats, "
                         f"expected {len(expected)}")
         return problems
+    # A window cut at a leg boundary may have completed the next leg's initial
+    # pass before it ends. That pass writes no decision, so we take one more
+    # leg in the header as the same frame and count the case.
+    legs_field = 0x1F << 40
+    if (fields["truncated"] and fields["legs"] == ((expected[0] >> 40) & 0x1F) + 1
+            and (beats[0] & ~legs_field & TIMING_MASK)
+            == (expected[0] & ~legs_field & TIMING_MASK)):
+        cut["extra_leg"] += 1
+        expected = [beats[0]] + list(expected[1:])
     for i, (got, want) in enumerate(zip(beats, expected)):
         mask = TIMING_MASK if i == 0 else (1 << 64) - 1
         if (got & mask) != (want & mask):
@@ -310,7 +319,8 @@ def main(argv=None):
     for stream, cut in sorted(cuts.items()):
         print(f"stream {stream}: {cut['full']} whole, {cut['truncated']} truncated on an engine "
               f"or from a context, {cut['never']} never dispatched, {cut['unconverged']} "
-              "unconverged")
+              f"unconverged, {cut['extra_leg']} cut at a leg boundary after the next initial "
+              "pass")
     for line in problems[:20]:
         print(f"  {line}")
     verdicts.say("frames", not problems,

@@ -66,6 +66,9 @@ NumPy, and galois 0.4.11 (`pip install galois==0.4.11`).
 | `make lint` | Verilator `-Wall` and slang on `rtl/hb_top.f` and `rtl/hb_eng.f` |
 | `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
+| `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
+| `make perf` | `perf-overload`, `perf-fairness` and `perf-accuracy` |
 | `bash .ci/run` | installs what it needs and runs `make lint test elab` |
 
 CI runs `bash .ci/run`. Build output goes to `build/`.
