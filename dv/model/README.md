@@ -232,3 +232,6 @@ Where the text allows more than one reading, the model takes the one below.
   ready time. `latest_start` scenarios therefore hold every window to the
   share of one replenishment from zero, min(cap, 8 w) iterations, with its
   latest start at or after its ready time.
+- A window truncated at a leg boundary may count the next leg as started
+  when that leg's initial pass completed before the engine ended. The pass
+  writes no decision, so the frame check accepts either legs count.
