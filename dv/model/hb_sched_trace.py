@@ -98,6 +98,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
     # The context manager may hold its ready low while a load runs, and the
     # scheduler need not offer meanwhile.
     ready = {"DISP_READY": 1, "TRUNC_READY": 1}
+    reported = {"idle": False, "stop": False}
     idle_since = None
     stop_since = None
     trunc_due = {}              # id(window) -> first cycle due
@@ -146,22 +147,24 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
     def hold(first, last, snap):
         """Checks of decisions that must not stay missing, over cycles first..last."""
         nonlocal idle_since, stop_since
+        # one violation per episode, however long it lasts
         if snap.choice is not None and offer is None and ready["DISP_READY"]:
             idle_since = first if idle_since is None else idle_since
-            if last - idle_since > latency:
-                out.violate(idle_since, f"no dispatch offered while {snap.choice} could go "
-                            f"(for {last - idle_since} cycles)")
-                idle_since = None
+            if last - idle_since > latency and not reported["idle"]:
+                out.violate(idle_since, f"no dispatch offered while {snap.choice} could go")
+                reported["idle"] = True
         else:
             idle_since = None
+            reported["idle"] = False
         if snap.stop is not None:
             stop_since = first if stop_since is None else stop_since
-            if last - stop_since > latency:
+            if last - stop_since > latency and not reported["stop"]:
                 out.violate(stop_since, f"no stop request while engine {snap.stop} qualifies "
                             f"(ranked {snap.ranked[:3]})")
-                stop_since = None
+                reported["stop"] = True
         else:
             stop_since = None
+            reported["stop"] = False
         for s, kind in snap.truncations:
             window = ref.head(s)
             key = id(window)
