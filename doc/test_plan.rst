@@ -364,7 +364,7 @@ Tests
        earlier shows as a different dispatch or stop. ``ITERATIONS`` must
        match the iteration ticks of the trace.
      - M: Deficit, I: Requests that meet
-     - runs in ``make test``
+     - runs in ``make test``, ``top_weights_sched`` fails (known issue)
    * - ``top_fairness``
      - Sixteen streams of never-converging windows at weights 1, 2, 4 and 8
        (four streams each), cap 200, legs of 8, rounds every 4,000 cycles.
@@ -372,7 +372,8 @@ Tests
        must be within 3% of its own weighted share. Engine idle time and
        context bank load are printed (review entries 4, 11 and 18).
      - M: Verification reading of the targets
-     - runs in ``make test``
+     - runs in ``make test``, ``top_fairness_share`` and
+       ``top_fairness_sched`` fail (known issues)
    * - ``top_overload``
      - Stream 0 fed never-converging windows at cap 200, streams 1 to 15 at
        0.5% error with S of 4, six windows each at the minimum round period.

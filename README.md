@@ -84,15 +84,21 @@ All figures below were measured by `make test` on the scenarios in
 | cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,102 |
 | engine cases bit-exact against the model (results, committed words, edge and marginal snapshots) | all | 57 of 57 |
 | top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (18 scenario files, two of them run again with a reset in mid-traffic) | all | 20 of 20 |
+| windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
+| late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none of 90; stream 0 late in 6 of 6, its ring at most 12 rounds |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +210.6% (+3.51 points) at weight 1, +28.8% (+0.96 points) at weight 2, -12.9% (-0.86 points) at weight 4, -22.3% (-2.97 points) at weight 8 |
+| engine time under saturation (`top_fairness`) | reported | 65.7% running, 19.2% idle, 12.0% stopped for a context save, 2.8% loading |
 
-The deadline, fairness and accuracy targets need the long runs of `make perf`,
-which do not exist yet, so they have not been measured.
+The sharing runs also replay the scheduler's port trace through the
+dispatch and preemption rules. `top_latest_start` (48 dispatches) and
+`top_overload` (109 dispatches, 21 stop requests) agree with the rules,
+while `top_fairness` and `top_weights` do not (see the known issues).
 
 ## Known issues
 
 Each line is a feature not built yet, a target not measured or missed, or a
-weakness that no committed test shows. No test is listed as failing
-(`dv/tests/known_issues.txt` is empty).
+weakness that no committed test shows. The failing tests are listed with
+their reasons in `dv/tests/known_issues.txt`.
 
 - Deficit-weighted round robin is not built. The scheduler dispatches by
   earliest deadline only, so stream weights have no effect yet.
@@ -104,11 +110,25 @@ weakness that no committed test shows. No test is listed as failing
   and is committed with the late flag.
 - Latest-start dispatch, which keeps an in-share window from missing its
   deadline behind other in-share windows, is not built.
-- The deadline target (one stream at its cap, 15 at nominal load, 2,000
-  windows), the fairness target (each stream within 3% of its weighted share
-  over every 80,000 cycles at weights 1:2:4:8) and the accuracy target
-  (2,000 windows of the 144-qubit code against the floating-point model) have
-  not been measured, because `make perf` does not exist yet.
+- The fairness target (each stream within 3% of its own weighted share over
+  every 80,000 cycles at weights 1:2:4:8) is missed. The best figure so far
+  is from `top_fairness` (three intervals): weight 4 at -12.9% of its own
+  share, weight 1 at +210.6%. The timing model of the same rules misses it
+  too, because engines that no eligible window can take go to the other
+  windows in deadline order, whatever their stream's debt.
+- The scheduler differs from the dispatch and preemption rules under
+  saturation (`top_fairness_sched`, `top_weights_sched`). It holds back a
+  stop request while an engine is being saved, where the rules ask for one
+  as soon as no engine is free. It asks for a stop in the cycle after a saved
+  engine is released, although that engine then takes the waiting window,
+  so the stop is not needed. In `top_fairness` it also passes over an
+  eligible stream's waiting window with the earliest deadline.
+- The accuracy target (2,000 windows of the 144-qubit code against the
+  floating-point model) has not been measured.
+- The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
+  average about 12 iterations a window, so they load the engines less than
+  the 25 iterations the deadline target assumes. Now and then one of their
+  windows runs to the cap of 200.
 - `make synth` and `make pnr` are not built. `syn/run_syn.sh hb_eng DIR`
   runs the OpenROAD flow's synthesis of one engine and a timing report. On
   the current RTL it gave 563,443 cells and 12.6 mm2 (6.4 mm2 of it SRAM
