@@ -42,7 +42,7 @@ SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1ps -
 ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
-.PHONY: all lint lint-verilator lint-slang elab test sim-build list-checkers clean
+.PHONY: all lint lint-verilator lint-slang elab test sim-build list-checkers clean perf perf-accuracy
 
 all: lint test elab
 
@@ -106,6 +106,16 @@ $(TOP_BIN): $(TOP_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST)
 test: sim-build
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN)
+
+# long runs, not part of CI
+
+ACCURACY_WINDOWS ?= 2000
+
+perf: perf-accuracy
+
+perf-accuracy: $(ENG_BIN)
+	$(PYTHON) dv/model/hb_accuracy.py --eng-bin $(ENG_BIN) --build $(BUILD)/perf \
+	  --jobs $(JOBS) --windows $(ACCURACY_WINDOWS)
 
 $(BUILD)/lint $(BUILD)/elab:
 	mkdir -p $@

@@ -26,6 +26,9 @@ CHILD_ENV = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
 # top cases that also run with rst_n asserted in mid-traffic
 RESET_CASES = ("top_one_stream_288", "top_four_engines")
 
+# a short accuracy run on the engine testbench; make perf runs the full one
+ACCURACY_CI_WINDOWS = 100
+
 
 class Result:
     def __init__(self, name, passed, detail, log=None):
@@ -185,6 +188,19 @@ def run_top(binary, case, vector, build, reset_test=False):
     return results, iteration_max
 
 
+def accuracy_short(binary, build):
+    name = "accuracy_ci"
+    log = build / "logs" / f"{name}.log"
+    code, text = run([sys.executable, "dv/model/hb_accuracy.py", "--eng-bin", str(binary),
+                      "--build", str(build / "accuracy_ci"), "--jobs", "1",
+                      "--windows", str(ACCURACY_CI_WINDOWS), "--name", name],
+                     log, SIM_TIMEOUT)
+    result = parse_bench(text, [name], log)[0]
+    if result.passed and code != 0:
+        result = Result(name, False, f"exit {code}", log)
+    return [result], []
+
+
 def iteration_budget():
     """The iteration budget of the shared header, so it is stated in one place."""
     match = re.search(r"HB_ITER_BUDGET\s*=\s*(\d+)", DEFS.read_text())
@@ -235,6 +251,8 @@ def main():
                 if vector.stem in RESET_CASES:
                     jobs.append(("top", pool.submit(run_top, Path(options.top_bin), case, vector,
                                                     build, True)))
+        if not options.only or options.only in "accuracy_ci":
+            jobs.append(("acc", pool.submit(accuracy_short, Path(options.eng_bin), build)))
         if not any(case.stem in RESET_CASES for case in runnable) and not options.only:
             results.append(Result("top_reset_mid_traffic", False,
                                   f"none of {', '.join(RESET_CASES)} is in dv/tests/cases"))

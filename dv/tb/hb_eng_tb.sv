@@ -122,6 +122,7 @@ module hb_eng_tb;
   engine_case_t cases[$];
   string vector_path;
   int file_errors;
+  int commits_file = 0;
 
   function automatic void case_error(engine_case_t entry, input int line, input string text);
     if (entry.parse_error.len() == 0) entry.parse_error = $sformatf("line %0d: %s", line, text);
@@ -676,6 +677,13 @@ module hb_eng_tb;
                              entry.commit_data[i]
                              ));
 
+    // words as read from the engine, for runs that score the decisions
+    if (commits_file != 0 && read_data.size() == COMMIT_WORDS) begin
+      $fwrite(commits_file, "COMMITTED %s %06h", entry.name, result);
+      foreach (read_data[i]) $fwrite(commits_file, " %012h", read_data[i][47:0]);
+      $fwrite(commits_file, "\n");
+    end
+
     // back to idle
     @(posedge clk);
     eng_release <= 1'b1;
@@ -707,6 +715,7 @@ module hb_eng_tb;
     longint watchdog;
     int passed_count;
     int failed_count;
+    string commits_path;
 
     file_errors = 0;
     if (!$value$plusargs("vec=%s", vector_path)) begin
@@ -715,6 +724,13 @@ module hb_eng_tb;
     end
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = longint'(DEFAULT_WATCHDOG);
     trace = $test$plusargs("trace");
+    if ($value$plusargs("commits=%s", commits_path)) begin
+      commits_file = $fopen(commits_path, "w");
+      if (commits_file == 0) begin
+        $display("FAIL hb_eng_tb: cannot write %s", commits_path);
+        $fatal(1);
+      end
+    end
 
     load_vectors(vector_path);
 
@@ -731,6 +747,7 @@ module hb_eng_tb;
       else failed_count++;
     end
 
+    if (commits_file != 0) $fclose(commits_file);
     $display("DONE %0d passed, %0d failed", passed_count, failed_count + file_errors);
     if (failed_count + file_errors != 0) $fatal(1, "engine testbench failed");
     else $finish;
