@@ -123,4 +123,22 @@ module hb_axil_chk (
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && arready |-> ar_count == r_count)
   else $error("%m: second read taken before the first one's data");
 
+  // the one-at-a-time rules only bite while a second request is offered
+  c_aw_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) awvalid && aw_count != b_count);
+
+  c_w_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) wvalid && w_count != b_count);
+
+  c_ar_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) arvalid && ar_count != r_count);
+
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wvalid && wready && !(awvalid && awready) && w_count == aw_count && aw_count == b_count);
+
+  c_read_in_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      arvalid && arready && (aw_count != b_count || w_count != b_count));
+
 endmodule

@@ -11,6 +11,7 @@ package hb_top_pkg;
   localparam integer MAX_LOG_DRAIN = 64;
   localparam integer EVENT_TIMEOUT = 400000;
   localparam integer CORRUPT_MAX_CYCLES = 40000;
+  localparam integer GROUP_TIMEOUT = 20000;
 
   // xorshift32, so every thread draws its own repeatable sequence
   class hb_random;
@@ -64,8 +65,29 @@ package hb_top_pkg;
     HOST_WAIT,
     HOST_WAIT_BEATS,
     HOST_WAIT_ENGINE,
-    HOST_CORRUPT
+    HOST_CORRUPT,
+    HOST_GROUP
   } host_kind_t;
+
+  // requests that meet on the host port, counted by the concurrent host
+  typedef enum {
+    MEET_AW_WAITS,
+    MEET_W_WAITS,
+    MEET_AR_WAITS,
+    MEET_READ_IN_WRITE,
+    MEET_DATA_FIRST,
+    MEET_SAME_CYCLE,
+    MEET_ADDRESS_FIRST,
+    MEET_B_HELD,
+    MEET_R_HELD,
+    MEET_KINDS
+  } meet_kind_t;
+
+  function automatic string meet_name(input int kind);
+    meet_kind_t value;
+    value = meet_kind_t'(kind);
+    return value.name();
+  endfunction
 
   class hb_host_op;
     host_kind_t  kind;
@@ -84,6 +106,13 @@ package hb_top_pkg;
     int          slot;
     int          word;
     int          round;
+
+    // concurrent groups: channel order of a write, second accepted read value
+    byte         order;
+    logic [31:0] alt;
+    bit          pop;
+    hb_host_op   writes[$];
+    hb_host_op   reads[$];
   endclass
 
   class hb_err_entry;
@@ -111,6 +140,8 @@ package hb_top_pkg;
     longint      done_after;
     bit          has_done_after;
     bit          check_late;
+    bit          expect_overlap;
+    int          ready_percent = -1;
 
     function void problem(input int line, input string text);
       problems.push_back($sformatf("line %0d: %s", line, text));
@@ -152,7 +183,10 @@ package hb_top_pkg;
       string line;
       string tokens[$];
 
+      hb_host_op group;
+
       prefix_ops = -1;
+      group = null;
       fd = $fopen(path, "r");
       if (fd == 0) begin
         problems.push_back({"cannot open ", path});
@@ -162,12 +196,17 @@ package hb_top_pkg;
       line_number = 0;
       while ($fgets(line, fd) != 0) begin
         longint values[6];
-        logic [63:0] hex[3];
+        logic [63:0] hex[4];
         bit good;
         line_number++;
         if (is_blank_or_comment(line)) continue;
         split_tokens(line, tokens);
         good = 1;
+        if (group != null && tokens[0] != "AXIL_W" && tokens[0] != "AXIL_R" &&
+            tokens[0] != "AXIL_POP" && tokens[0] != "AXIL_END") begin
+          problem(line_number, {tokens[0], " inside an AXIL group"});
+          continue;
+        end
 
         case (tokens[0])
           "REG_W", "REG_R": begin
@@ -266,6 +305,81 @@ package hb_top_pkg;
               op.round = int'(values[5]);
               host_ops.push_back(op);
             end
+          end
+
+          "AXIL_GROUP": begin
+            good = tokens.size() == 1 && group == null;
+            if (good) begin
+              group = new();
+              group.kind = HOST_GROUP;
+              group.line = line_number;
+            end
+          end
+
+          "AXIL_END": begin
+            good = tokens.size() == 1 && group != null &&
+                   group.writes.size() + group.reads.size() != 0;
+            if (good) host_ops.push_back(group);
+            group = null;
+          end
+
+          "AXIL_W": begin
+            hb_host_op op;
+            op = new();
+            op.line = line_number;
+            good = group != null && tokens.size() == 6 && parse_hex(tokens[1], hex[0]) &&
+                   hex[0] <= 64'hFFFF && parse_hex(tokens[2], hex[1]) &&
+                   hex[1] <= 64'hFFFF_FFFF && parse_hex(tokens[3], hex[2]) && hex[2] <= 64'hF &&
+                   parse_dec(tokens[4], values[0]) && values[0] <= 3 &&
+                   (tokens[5] == "A" || tokens[5] == "D" || tokens[5] == "S" || tokens[5] == "R");
+            if (good) begin
+              op.kind = HOST_WRITE;
+              op.addr = hex[0][15:0];
+              op.data = hex[1][31:0];
+              op.strb = hex[2][3:0];
+              op.resp = values[0][1:0];
+              op.order = byte'(tokens[5].getc(0));
+              group.writes.push_back(op);
+            end
+          end
+
+          "AXIL_R", "AXIL_POP": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_READ;
+            op.line = line_number;
+            if (tokens[0] == "AXIL_POP") begin
+              good = group != null && tokens.size() == 1;
+              op.addr = 16'(HB_REG_ERRLOG);
+              op.mask = '0;
+              op.resp = 2'b00;
+              op.pop = 1;
+            end else begin
+              good = group != null && tokens.size() == 6 && parse_hex(tokens[1], hex[0]) &&
+                     hex[0] <= 64'hFFFF && parse_hex(tokens[2], hex[1]) &&
+                     hex[1] <= 64'hFFFF_FFFF && parse_hex(tokens[3], hex[2]) &&
+                     hex[2] <= 64'hFFFF_FFFF && parse_hex(tokens[4], hex[3]) &&
+                     hex[3] <= 64'hFFFF_FFFF && parse_dec(tokens[5], values[0]) && values[0] <= 3;
+              if (good) begin
+                op.addr = hex[0][15:0];
+                op.data = hex[1][31:0];
+                op.alt  = hex[2][31:0];
+                op.mask = hex[3][31:0];
+                op.resp = values[0][1:0];
+              end
+            end
+            if (good) group.reads.push_back(op);
+          end
+
+          "EXPECT_OVERLAP": begin
+            good = tokens.size() == 1;
+            expect_overlap = 1;
+          end
+
+          "CONSUMER": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) && values[0] >= 1 &&
+                   values[0] <= 100;
+            if (good) ready_percent = int'(values[0]);
           end
 
           "CHECK_LATE": begin
@@ -381,6 +495,7 @@ package hb_top_pkg;
       end
       $fclose(fd);
 
+      if (group != null) problem(group.line, "AXIL_GROUP without AXIL_END");
       if (prefix_ops < 0) prefix_ops = host_ops.size();
       if (frame_count == 0 && !host_ops.sum() with (int'(item.kind == HOST_READ)))
         problem(line_number, "no FRAME and no REG_R record, so the scenario checks nothing");
@@ -400,6 +515,7 @@ package hb_top_pkg;
     bit     host_done;
     bit     readout_done;
     string  errors[$];
+    logic [31:0] popped[$];
 
     function void error(input string text);
       errors.push_back(text);
@@ -412,6 +528,7 @@ package hb_top_pkg;
     virtual hb_probe_if probe;
     hb_random           random;
     hb_run_state        state;
+    int                 meets[MEET_KINDS];
 
     function new(virtual hb_axil_if vif, input int unsigned seed);
       this.vif = vif;
@@ -539,6 +656,174 @@ package hb_top_pkg;
       end
     endtask
 
+    // Overlapping writes and reads with independent channels. One loop drives
+    // all five channels so that an address and its data can be offered in the
+    // same cycle. Order A waits for the address handshake before the data, D
+    // the other way round, S offers both together and R leaves them free.
+    // Each channel offers its next request as soon as the previous one was
+    // taken, so the slave sees a second write or read while one is open.
+    function bit write_may_offer(input hb_host_op op, input bit address, input int index,
+                                 input int aw_next, input int w_next);
+      case (op.order)
+        "A": return address || aw_next > index;
+        "D": return !address || w_next > index;
+        "S": return aw_next == index && w_next == index;
+        default: return 1;
+      endcase
+    endfunction
+
+    function int gap();
+      return random.chance(50) ? 0 : random.range(1, 3);
+    endfunction
+
+    task group(input hb_host_op op);
+      int writes;
+      int reads;
+      int aw_next;
+      int w_next;
+      int b_next;
+      int ar_next;
+      int r_next;
+      int aw_gap;
+      int w_gap;
+      int ar_gap;
+      int b_wait;
+      int r_wait;
+      int cycles;
+      int aw_cycle[];
+      int w_cycle[];
+
+      writes = op.writes.size();
+      reads = op.reads.size();
+      aw_cycle = new[writes];
+      w_cycle = new[writes];
+      aw_next = 0;
+      w_next = 0;
+      b_next = 0;
+      ar_next = 0;
+      r_next = 0;
+      aw_gap = gap();
+      w_gap = gap();
+      ar_gap = random.range(0, 6);
+      b_wait = random.range(0, 4);
+      r_wait = random.range(0, 4);
+      cycles = 0;
+
+      while (b_next < writes || r_next < reads) begin
+        hb_host_op write_op;
+        hb_host_op read_op;
+
+        // offers for this cycle
+        if (!vif.awvalid && aw_next < writes) begin
+          write_op = op.writes[aw_next];
+          if (aw_gap > 0) aw_gap--;
+          else if (write_may_offer(write_op, 1, aw_next, aw_next, w_next)) begin
+            vif.awvalid <= 1'b1;
+            vif.awaddr <= write_op.addr;
+            vif.awprot <= 3'(random.range(0, 7));
+            if (write_op.order == "S" && !vif.wvalid) begin
+              vif.wvalid <= 1'b1;
+              vif.wdata <= write_op.data;
+              vif.wstrb <= write_op.strb;
+            end
+          end
+        end
+        if (!vif.wvalid && w_next < writes) begin
+          write_op = op.writes[w_next];
+          if (w_gap > 0) w_gap--;
+          else if (write_op.order != "S" &&
+                   write_may_offer(write_op, 0, w_next, aw_next, w_next)) begin
+            vif.wvalid <= 1'b1;
+            vif.wdata <= write_op.data;
+            vif.wstrb <= write_op.strb;
+          end
+        end
+        if (!vif.arvalid && ar_next < reads) begin
+          if (ar_gap > 0) ar_gap--;
+          else begin
+            vif.arvalid <= 1'b1;
+            vif.araddr <= op.reads[ar_next].addr;
+            vif.arprot <= 3'(random.range(0, 7));
+          end
+        end
+        vif.bready <= b_wait == 0;
+        vif.rready <= r_wait == 0;
+
+        @(posedge vif.clk);
+        if (state.abort) return;
+
+        // requests that meet, seen on the values of this edge
+        if (vif.awvalid && aw_next > b_next) meets[MEET_AW_WAITS]++;
+        if (vif.wvalid && w_next > b_next) meets[MEET_W_WAITS]++;
+        if (vif.arvalid && ar_next > r_next) meets[MEET_AR_WAITS]++;
+        if (vif.arvalid && vif.arready && (aw_next > b_next || w_next > b_next))
+          meets[MEET_READ_IN_WRITE]++;
+        if (vif.bvalid && !vif.bready) meets[MEET_B_HELD]++;
+        if (vif.rvalid && !vif.rready) meets[MEET_R_HELD]++;
+
+        // handshakes
+        if (vif.awvalid && vif.awready) begin
+          aw_cycle[aw_next] = cycles;
+          aw_next++;
+          vif.awvalid <= 1'b0;
+          aw_gap = gap();
+        end
+        if (vif.wvalid && vif.wready) begin
+          w_cycle[w_next] = cycles;
+          w_next++;
+          vif.wvalid <= 1'b0;
+          w_gap = gap();
+        end
+        if (vif.bvalid && vif.bready) begin
+          write_op = op.writes[b_next];
+          if (b_next >= aw_next || b_next >= w_next)
+            state.error($sformatf("line %0d: B before the address and data of its write",
+                                  write_op.line));
+          else if (w_cycle[b_next] < aw_cycle[b_next]) meets[MEET_DATA_FIRST]++;
+          else if (w_cycle[b_next] == aw_cycle[b_next]) meets[MEET_SAME_CYCLE]++;
+          else meets[MEET_ADDRESS_FIRST]++;
+          if (vif.bresp != write_op.resp)
+            state.error($sformatf("line %0d: AXIL_W %04h (%c, wstrb %h) got resp %0d, expected %0d",
+                                  write_op.line, write_op.addr, write_op.order, write_op.strb,
+                                  vif.bresp, write_op.resp));
+          b_next++;
+          b_wait = random.chance(40) ? 0 : random.range(1, 5);
+        end else if (vif.bvalid && b_wait > 0) b_wait--;
+        if (vif.arvalid && vif.arready) begin
+          ar_next++;
+          vif.arvalid <= 1'b0;
+          ar_gap = gap();
+        end
+        if (vif.rvalid && vif.rready) begin
+          read_op = op.reads[r_next];
+          if (r_next >= ar_next)
+            state.error($sformatf("line %0d: R before its address", read_op.line));
+          else if (read_op.pop) begin
+            if (vif.rresp != 2'b00)
+              state.error($sformatf("line %0d: AXIL_POP got resp %0d", read_op.line, vif.rresp));
+            else if (vif.rdata[HB_ERRLOG_VALID_BIT]) state.popped.push_back(vif.rdata);
+          end else if (((vif.rdata & read_op.mask) != (read_op.data & read_op.mask) &&
+                        (vif.rdata & read_op.mask) != (read_op.alt & read_op.mask)) ||
+                       vif.rresp != read_op.resp)
+            state.error($sformatf(
+                        "line %0d: AXIL_R %04h got %08h resp %0d, expected %08h or %08h/%08h resp %0d",
+                        read_op.line, read_op.addr, vif.rdata, vif.rresp, read_op.data,
+                        read_op.alt, read_op.mask, read_op.resp));
+          r_next++;
+          r_wait = random.chance(40) ? 0 : random.range(1, 5);
+        end else if (vif.rvalid && r_wait > 0) r_wait--;
+
+        if (++cycles > GROUP_TIMEOUT) begin
+          state.error($sformatf("line %0d: group not complete in %0d cycles: AW %0d W %0d B %0d of %0d, AR %0d R %0d of %0d",
+                                op.line, GROUP_TIMEOUT, aw_next, w_next, b_next, writes, ar_next,
+                                r_next, reads));
+          idle();
+          return;
+        end
+      end
+      idle();
+    endtask
+
     function bit engine_has(input int engine, input int stream, input int wseq);
       return probe.eng_win[engine][HB_WIN0_STREAM_LSB+:HB_STREAM_W] == 4'(stream) &&
              probe.eng_win[engine][HB_WIN0_WSEQ_LSB+:HB_WSEQ_W] == 16'(wseq);
@@ -652,6 +937,10 @@ package hb_top_pkg;
           HOST_CORRUPT: begin
             ok = 1;
             corrupt(op);
+          end
+          HOST_GROUP: begin
+            ok = 1;
+            group(op);
           end
           default: begin
             ok = 1;

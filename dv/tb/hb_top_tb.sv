@@ -320,6 +320,15 @@ module hb_top_tb;
     foreach (state.errors[i]) $display("  %s: interrupted pass: %s", test_name, state.errors[i]);
   endtask
 
+  function automatic string meet_summary();
+    string text;
+    text = "";
+    for (int kind = 0; kind < MEET_KINDS; kind++)
+      text = {text, $sformatf("%s%s %0d", kind == 0 ? "" : ", ", meet_name(kind),
+                              host.meets[kind])};
+    return text;
+  endfunction
+
   // the full pass, compared against the scenario
   task automatic checked_pass(input longint watchdog, input int frames_file);
     hb_run_state state;
@@ -384,7 +393,18 @@ module hb_top_tb;
         entries.push_back(data);
         if (i == MAX_LOG_DRAIN - 1) failures.push_back("ERRLOG does not run empty");
       end
+      // entries popped by AXIL_POP reads count with the drained ones
+      foreach (state.popped[i]) entries.push_back(state.popped[i]);
       compare_errlog(scenario, entries, failures);
+    end
+
+    if (scenario.expect_overlap) begin
+      string missing;
+      missing = "";
+      $display("%s: requests that meet: %s", test_name, meet_summary());
+      for (int kind = 0; kind < MEET_KINDS; kind++)
+        if (host.meets[kind] == 0) missing = {missing, " ", meet_name(kind)};
+      if (missing.len() != 0) failures.push_back({"requests that never met:", missing});
     end
 
     $display("%s: %0d frames checked, %0d error-log entries", test_name, scoreboard.checked,
@@ -407,7 +427,6 @@ module hb_top_tb;
     end
     if (!$value$plusargs("name=%s", test_name)) test_name = "hb_top_tb";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = DEFAULT_READY_PERCENT;
     reset_test = $test$plusargs("reset_test");
 
     scenario   = new();
@@ -415,6 +434,8 @@ module hb_top_tb;
       $display("FAIL %s: vector %s", test_name, scenario.problems[0]);
       $fatal(1);
     end
+    if (!$value$plusargs("ready=%d", ready_percent))
+      ready_percent = scenario.ready_percent > 0 ? scenario.ready_percent : DEFAULT_READY_PERCENT;
     if (!$value$plusargs("watchdog=%d", watchdog))
       watchdog = scenario.done_after + scenario.done_after / 2 + longint'(WATCHDOG_MARGIN);
 
