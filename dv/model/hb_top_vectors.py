@@ -398,6 +398,7 @@ def run_scenario(scenario):
     import hb_top_special  # noqa: F401  (registers the special scenarios)
     import hb_top_faults  # noqa: F401  (registers the directed fault scenarios)
     import hb_top_axil  # noqa: F401  (registers the overlapping host scenario)
+    import hb_top_random  # noqa: F401  (registers the random stream scenario)
     kind = scenario.get("scenario", "streams")
     if kind not in SCENARIOS:
         raise ScenarioError(f"unknown scenario {kind}")

@@ -141,6 +141,7 @@ package hb_top_pkg;
     bit          has_done_after;
     bit          check_late;
     bit          expect_overlap;
+    bit          expect_engines;
     int          ready_percent = -1;
 
     function void problem(input int line, input string text);
@@ -374,6 +375,11 @@ package hb_top_pkg;
           "EXPECT_OVERLAP": begin
             good = tokens.size() == 1;
             expect_overlap = 1;
+          end
+
+          "EXPECT_ENGINES": begin
+            good = tokens.size() == 1;
+            expect_engines = 1;
           end
 
           "CONSUMER": begin
@@ -806,7 +812,7 @@ package hb_top_pkg;
                         (vif.rdata & read_op.mask) != (read_op.alt & read_op.mask)) ||
                        vif.rresp != read_op.resp)
             state.error($sformatf(
-                        "line %0d: AXIL_R %04h got %08h resp %0d, expected %08h or %08h/%08h resp %0d",
+                        "line %0d: AXIL_R %04h got %08h resp %0d, expected %08h or %08h/%08h %0d",
                         read_op.line, read_op.addr, vif.rdata, vif.rresp, read_op.data,
                         read_op.alt, read_op.mask, read_op.resp));
           r_next++;
@@ -814,9 +820,8 @@ package hb_top_pkg;
         end else if (vif.rvalid && r_wait > 0) r_wait--;
 
         if (++cycles > GROUP_TIMEOUT) begin
-          state.error($sformatf("line %0d: group not complete in %0d cycles: AW %0d W %0d B %0d of %0d, AR %0d R %0d of %0d",
-                                op.line, GROUP_TIMEOUT, aw_next, w_next, b_next, writes, ar_next,
-                                r_next, reads));
+          state.error($sformatf("line %0d: group open after %0d cycles: B %0d of %0d, R %0d of %0d",
+                                op.line, GROUP_TIMEOUT, b_next, writes, r_next, reads));
           idle();
           return;
         end

@@ -101,6 +101,14 @@ module hb_top_tb;
     end
   end
 
+  // engines that ran a window in this pass
+  logic [HB_NUM_ENGINES-1:0] engines_used = '0;
+
+  always @(posedge clk) begin
+    for (int e = 0; e < HB_NUM_ENGINES; e++)
+    if (probe_if.eng_state[e] == HB_ESTATE_RUNNING) engines_used[e] <= 1'b1;
+  end
+
   // outputs that must be low while rst_n is low
   function automatic string outputs_in_reset();
     string active;
@@ -323,9 +331,11 @@ module hb_top_tb;
   function automatic string meet_summary();
     string text;
     text = "";
-    for (int kind = 0; kind < MEET_KINDS; kind++)
-      text = {text, $sformatf("%s%s %0d", kind == 0 ? "" : ", ", meet_name(kind),
-                              host.meets[kind])};
+    for (int kind = 0; kind < MEET_KINDS; kind++) begin
+      text = {
+        text, $sformatf("%s%s %0d", kind == 0 ? "" : ", ", meet_name(kind), host.meets[kind])
+      };
+    end
     return text;
   endfunction
 
@@ -338,6 +348,7 @@ module hb_top_tb;
     bit timed_out;
 
     new_pass(state);
+    engines_used = '0;
     scoreboard = new(scenario, frames_file);
     start = cycle;
     timed_out = 0;
@@ -398,12 +409,16 @@ module hb_top_tb;
       compare_errlog(scenario, entries, failures);
     end
 
+    if (scenario.expect_engines && engines_used != '1)
+      failures.push_back($sformatf("engines used %b, expected all", engines_used));
+
     if (scenario.expect_overlap) begin
       string missing;
       missing = "";
       $display("%s: requests that meet: %s", test_name, meet_summary());
-      for (int kind = 0; kind < MEET_KINDS; kind++)
+      for (int kind = 0; kind < MEET_KINDS; kind++) begin
         if (host.meets[kind] == 0) missing = {missing, " ", meet_name(kind)};
+      end
       if (missing.len() != 0) failures.push_back({"requests that never met:", missing});
     end
 
