@@ -61,12 +61,17 @@ devices:
 
 * An AXI4-Lite host issues the scenario's register writes, reads and waits
   in order, with address and data in random order and random ready delays
-  on the responses.
+  on the responses. A group of accesses can also go out on five
+  independent channels. The write data then comes before, with or after its
+  address, the next write or read is offered while one is still open, reads
+  are issued while a write is open, and B and R see seeded ready delays. A
+  read of a register that its own group writes may return the old or the
+  new value, because the interface leaves that order open.
 * A readout controller sends each stream's rounds at its period with seeded
   jitter (leaving out the rounds the scenario drops) and plays raw packets
   at fixed cycles.
-* A correction consumer takes frames with seeded backpressure and
-  occasional long stalls.
+* A correction consumer takes frames with seeded backpressure, at a ready
+  rate the scenario may set, and occasional long stalls.
 
 The scoreboard compares each stream's frames in order against the
 scenario, with the late bit (header bit 50) masked. At the end the
@@ -300,6 +305,33 @@ Tests
        refused writes to read-only registers, and the epoch over two enables.
      - I: Registers
      - runs in ``make test``
+   * - ``top_axil_overlap``
+     - 48 groups of overlapping writes and reads on independent channels,
+       with the write data before, with and after its address. Refused
+       values, partial strobes, read-only writes, unmapped reads and
+       error-log pops are mixed into the groups. Every response and read
+       value is checked, popped entries join the final error-log
+       comparison, and the test fails if any of nine kinds of meeting
+       requests never happened (a second AW, W or AR offered while one is
+       open, a read taken while a write is open, data before, with and
+       after its address, B and R held).
+     - I: Registers, Requests that meet
+     - runs in ``make test``
+   * - ``top_random_mix_a``, ``top_random_mix_b``
+     - All sixteen streams on four classes, on two fixed seeds. Each stream
+       has its own round period (about 1,700 to 5,100 cycles) and jitter
+       of up to 10%, a cap of 40 to 200 and S from 1 to 4. Six streams
+       drop one run of 1, 1, 2, 2, 3 and 4 rounds. The consumer is ready in
+       55% of cycles, with long stalls. Every frame is compared with the
+       model and every converged one over GF(2), all four engines must run
+       a window, and no window may be counted as a miss.
+     - I: Input processing, Correction output; M: Scheduler
+     - runs in ``make test``
+   * - ``accuracy_ci``
+     - The accuracy run below cut to 100 windows, with every window checked
+       bit-exact on the engine testbench.
+     - M: Legs, scans and stopping
+     - runs in ``make test``
    * - ``top_stale_schedule``
      - Engine 0 holds copy A of class 0 after a window. With the stream
        disabled, copy B and then copy A are written with other graphs and
@@ -378,7 +410,11 @@ point, and the run will tell whether they do.
      - ``top_packet_errors``
    * - ingest
      - gaps of 1, 2, 3 and 4 rounds
-     - ``top_gaps``, ``top_dropped_round``
+     - ``top_gaps``, ``top_dropped_round``, ``top_random_mix_a``,
+       ``top_random_mix_b``
+   * - scheduler
+     - sixteen streams of different periods and deadlines on four engines
+     - ``top_random_mix_a``, ``top_random_mix_b``
    * - ingest
      - ring full, and input held back by an engine load
      - ``top_packet_errors``, ``top_four_engines``
@@ -390,7 +426,12 @@ point, and the run will tell whether they do.
    * - host
      - every register read and written where it can be, with write and
        address in both orders
-     - ``top_registers``
+     - ``top_registers``, ``top_axil_overlap``
+   * - host
+     - a second write address, write data or read address offered while
+       one is open, a read taken while a write is open, write data in the
+       same cycle as its address, B and R held by the host
+     - ``top_axil_overlap``
    * - host
      - error log full, overflow flag, push and pop in one cycle
      - none yet
@@ -472,9 +513,10 @@ they run, each stands in the known-issues list.
 Long runs
 ---------
 
-``make perf`` will measure the deadline, fairness and accuracy targets on the
-RTL. It is not built yet, and each run stands in the known-issues list until
-it exists.
+``make perf`` measures the long-run targets on the RTL. Only the accuracy
+run is built so far (``make perf-accuracy``, which ``make perf`` runs). The
+deadline and fairness runs are not built yet, and each stands in the
+known-issues list until it exists.
 
 .. list-table::
    :header-rows: 1
@@ -496,6 +538,12 @@ it exists.
    * - accuracy run
      - 2,000 windows of the 144-qubit code at 0.5% data and measurement
        error, decoded by the design and by the floating-point sum-product
-       model on the same noise.
+       model on the same noise. The windows come as 200 streams of 10
+       windows, each stream closed by four noiseless rounds so that its
+       last window commits all 8 rounds. Every window runs on the engine
+       testbench and is checked bit-exact against the model. A stream is a
+       logical failure when its residual error, built from the committed
+       words read out of the engine, has a syndrome or flips one of the
+       logical operators that galois computes.
      - The design's logical failures are within 20% of the floating-point
        count, or within 5, whichever is larger.

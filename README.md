@@ -54,7 +54,7 @@ Built and tested:
 
 Specified but not built yet (see the known issues): deficit-weighted round
 robin, preemption with context save and resume, truncation at the deadline,
-latest-start dispatch, and the long performance runs.
+latest-start dispatch, and the deadline and fairness runs.
 
 ## Running the checks
 
@@ -66,6 +66,7 @@ NumPy, and galois 0.4.11 (`pip install galois==0.4.11`).
 | `make lint` | Verilator `-Wall` and slang on `rtl/hb_top.f` and `rtl/hb_eng.f` |
 | `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make perf` | the long runs on the RTL, so far only the accuracy run (`make perf-accuracy`); not part of CI |
 | `bash .ci/run` | installs what it needs and runs `make lint test elab` |
 
 CI runs `bash .ci/run`. Build output goes to `build/`.
@@ -80,10 +81,32 @@ All figures below were measured by `make test` on the scenarios in
 | cycles per full-size iteration (`engine_iteration_time`, `top_iteration_time`) | at most 72 | 70 |
 | cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,102 |
 | engine cases bit-exact against the model (results, committed words, edge and marginal snapshots) | all | 57 of 57 |
-| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (18 scenario files, two of them run again with a reset in mid-traffic) | all | 20 of 20 |
+| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (21 scenario files, two of them run again with a reset in mid-traffic) | all | 23 of 23 |
+| the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
 
-The deadline, fairness and accuracy targets need the long runs of `make perf`,
-which do not exist yet, so they have not been measured.
+The accuracy target was measured by `make perf` (`make perf-accuracy`) on
+2,000 windows of the 144-qubit code at 0.5% data and measurement error, as
+200 streams of 10 windows. Every window ran on the engine testbench and
+matched the model bit for bit. A stream counts as a logical failure when the
+residual error left by the committed words read from the engine has a
+syndrome or flips a logical operator.
+
+| Quantity | Target | Measured |
+|---|---|---|
+| logical failures of the design | within 20% of the floating-point count, or within 5, whichever is larger | 0 |
+| logical failures of the floating-point sum-product model on the same noise | | 0 |
+| windows bit-exact against the model | all | 2,000 of 2,000 |
+| unconverged windows of the design | | 3 |
+| unconverged windows of the floating-point model | | 0 |
+
+Iterations per window of the design in the same run:
+
+| Iterations | 0 | 1 to 4 | 5 to 8 | 9 to 16 | 17 to 32 | 33 to 64 | 65 to 128 | 129 to 200 |
+|---|---|---|---|---|---|---|---|---|
+| Windows | 3 | 1,970 | 15 | 6 | 2 | 1 | 0 | 3 |
+
+The deadline and fairness targets need runs of `make perf` that do not exist
+yet, so they have not been measured.
 
 ## Known issues
 
@@ -102,10 +125,13 @@ weakness that no committed test shows. No test is listed as failing
 - Latest-start dispatch, which keeps an in-share window from missing its
   deadline behind other in-share windows, is not built.
 - The deadline target (one stream at its cap, 15 at nominal load, 2,000
-  windows), the fairness target (each stream within 3% of its weighted share
-  over every 80,000 cycles at weights 1:2:4:8) and the accuracy target
-  (2,000 windows of the 144-qubit code against the floating-point model) have
-  not been measured, because `make perf` does not exist yet.
+  windows) and the fairness target (each stream within 3% of its weighted
+  share over every 80,000 cycles at weights 1:2:4:8) have not been measured,
+  because `make perf` has only the accuracy run so far.
+- The accuracy target is met with no logical failure on either side, so the
+  run cannot tell the design from the floating-point model at 0.5%. The three
+  unconverged windows of the design ran to the cap of 200 without causing a
+  logical failure of their streams.
 - `make synth` and `make pnr` are not built. `syn/run_syn.sh hb_eng DIR`
   runs the OpenROAD flow's synthesis of one engine and a timing report. On
   the current RTL it gave 563,443 cells and 12.6 mm2 (6.4 mm2 of it SRAM
@@ -125,8 +151,16 @@ weakness that no committed test shows. No test is listed as failing
   of its deadline was shown only by a scratch simulation, and no committed
   test decides it. The same holds for earliest-deadline order when a window
   becomes ready in the two cycles before an engine frees.
-- The AXI4-Lite checker's one-transaction-at-a-time properties never fire,
-  because the testbench host never overlaps transactions.
+- No test checks a counter read or a counter clear in the cycle the counter
+  increments, or two errors raised in one cycle. `top_axil_overlap` pops the
+  error log while refused writes push into it and checks that no entry is
+  lost, but it does not show that a push and a pop met in one cycle.
+- The interface does not say what a schedule word reads before its first
+  write after reset. The class registers reset to 0, but the schedule window
+  is SRAM and reads back other values, so `top_axil_overlap` reads schedule
+  words only after writing them.
 - `make test` takes about 6 minutes on 8 cores (the top-level testbench
   compile alone is about 10 CPU-minutes), so on a 2-core machine the CI run
-  exceeds its ten-minute aim.
+  exceeds its ten-minute aim. The two random top-level tests took about
+  2 minutes of simulation each, and with `JOBS=2` on a busy shared machine
+  the whole `make test` took 890 s with the testbenches already built.

@@ -20,8 +20,10 @@ timing so that scenarios keep every ring below 12 rounds.
 | `hb_top_special.py` | scripted top-level scenarios: packet errors, class rewrite, refused graphs, stale schedule |
 | `hb_top_host.py` | host-only scenarios: every register, a write into a busy copy |
 | `hb_top_faults.py` | directed scenarios: disables mid-packet and mid-commit, an integrity abort, late windows, refused strobes |
+| `hb_top_axil.py` | overlapping host writes and reads on independent channels |
+| `hb_top_random.py` | all sixteen streams with their own periods, jitter, dropped rounds and consumer backpressure |
 | `hb_vectors.py` | command line for `.evec` and `.tvec` files |
-| `hb_accuracy.py` | logical failures of the bit-exact and float decoders on the same noise |
+| `hb_accuracy.py` | logical failures of the engine (or the bit-exact model) and the float decoder on the same noise |
 
 ## Running it
 
@@ -162,6 +164,51 @@ The corruption is repeated because the variable phase rewrites every V2C
 word of a used edge in each iteration. It stops as soon as the engine leaves
 RUNNING, and the next window on that engine overwrites the word in its first
 initial pass.
+
+## Overlapping host accesses
+
+`axil_overlap` writes groups of host accesses that the testbench issues on
+independent AXI4-Lite channels. Within a group the writes keep their order
+among themselves and so do the reads, but a read may overtake a write. The
+model therefore gives a read of a register written in the same group two
+accepted values, the old and the new one. The schedule window is SRAM, so
+the model never reads a schedule word before its first write.
+
+| Record | Meaning |
+|---|---|
+| `AXIL_GROUP` | starts a group |
+| `AXIL_W <addr hex4> <data hex8> <wstrb hex1> <resp dec> <order>` | a write in the group; order `A` offers the data after the address handshake, `D` the address after the data handshake, `S` both in one cycle, `R` each channel at its own random time |
+| `AXIL_R <addr hex4> <data hex8> <alt hex8> <mask hex8> <resp dec>` | a read in the group; the masked data must equal data or alt |
+| `AXIL_POP` | an `ERRLOG` read in the group; a valid entry joins the final error-log comparison |
+| `AXIL_END` | ends the group; the host waits for every response of it |
+| `EXPECT_OVERLAP` | fail unless every kind of meeting request was seen at least once |
+
+## Random streams
+
+`random_streams` enables all sixteen streams over the four classes. The
+scenario seed draws each stream's rate, cap, S, seed, weight, first sequence
+number, round count, period and jitter, and places one run of dropped rounds
+on each stream named by the `gaps` list. The model widens the period of any
+stream whose ring would pass 12 rounds or whose window would end after its
+deadline, and programs `PERIOD` with the period it keeps.
+
+| Record | Meaning |
+|---|---|
+| `CONSUMER <percent dec>` | the correction consumer is ready in that share of cycles (the `+ready` plusarg overrides it) |
+| `EXPECT_ENGINES` | fail unless every engine entered RUNNING during the pass |
+
+## Accuracy run
+
+`hb_accuracy.py` without `--eng-bin` compares the bit-exact and float models
+alone. With it, every window is written as an engine case, run on the engine
+testbench in `--jobs` parts and checked bit-exact, and the logical failures
+are scored from the committed words that the testbench read from the engine
+(`+commits=<file>`, one `COMMITTED <case> <result hex6> <word hex12> x72`
+line per case).
+
+```sh
+python3 dv/model/hb_accuracy.py --eng-bin build/eng_tb/Vhb_eng_tb --build build/perf --windows 2000
+```
 
 ## Readings of the specification
 
