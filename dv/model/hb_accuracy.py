@@ -273,8 +273,8 @@ def rtl_run(options):
     limit = max(0.2 * float_failures, 5)
     met = abs(design_failures - float_failures) <= limit
     print(f"accuracy: code {code.name}, p = q = {options.p}, {runs} runs of "
-          f"{options.windows_per_run} windows ({windows} windows decoded), offset {options.offset}, "
-          f"gamma0 {options.gamma0}, legs of {options.leglen}")
+          f"{options.windows_per_run} windows ({windows} windows decoded), "
+          f"offset {options.offset}, gamma0 {options.gamma0}, legs of {options.leglen}")
     print(f"accuracy: logical failures, engine {design_failures}, floating-point model "
           f"{float_failures}, bit-exact model {model_failures}, allowed difference {limit:.1f}")
     print(f"accuracy: unconverged windows, engine {unconverged}, floating-point model "

@@ -131,7 +131,11 @@ weakness that no committed test shows. No test is listed as failing
 - The accuracy target is met with no logical failure on either side, so the
   run cannot tell the design from the floating-point model at 0.5%. The three
   unconverged windows of the design ran to the cap of 200 without causing a
-  logical failure of their streams.
+  logical failure of their streams. The same run at 1% on the engine
+  testbench (`hb_accuracy.py --p 0.01`) also gave 0 and 0, with 6 unconverged
+  windows of the design. Failures do show at higher rates: the models alone
+  at 3% on 200 windows (`hb_accuracy.py --p 0.03 --windows 200`) gave 15
+  bit-exact and 18 floating-point failures in 20 streams.
 - `make synth` and `make pnr` are not built. `syn/run_syn.sh hb_eng DIR`
   runs the OpenROAD flow's synthesis of one engine and a timing report. On
   the current RTL it gave 563,443 cells and 12.6 mm2 (6.4 mm2 of it SRAM
