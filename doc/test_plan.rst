@@ -179,7 +179,9 @@ Tests
        method, with hand-worked check-node and variable-node cases, and with
        a literal one-node-at-a-time decoder on whole windows. Code, schedule
        and commit-check rules, the gamma hash, ingest and the vector records
-       are checked too.
+       are checked too, and so are the accuracy scoring (a logical operator
+       as residual fails, a stabilizer does not) and the orders of the
+       overlapping host scenario.
      - M: Number formats, Flooding iteration
      - runs in ``make test``
    * - ``eng_zero``
