@@ -44,7 +44,7 @@ ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
 .PHONY: all lint lint-verilator lint-slang elab test sim-build list-checkers clean \
-        perf perf-fairness perf-overload
+        perf perf-fairness perf-overload perf-accuracy
 
 all: lint test elab
 
@@ -109,13 +109,19 @@ test: sim-build
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN)
 
-# long runs of the deadline and fairness targets, outside CI
+# long runs of the deadline, fairness and accuracy targets, outside CI
+
+ACCURACY_WINDOWS ?= 2000
 
 perf: perf-fairness perf-overload perf-accuracy
 
 perf-fairness perf-overload: $(TOP_BIN)
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN) \
 	  --perf $(subst perf-,,$@)
+
+perf-accuracy: $(ENG_BIN)
+	$(PYTHON) dv/model/hb_accuracy.py --eng-bin $(ENG_BIN) --build $(BUILD)/perf \
+	  --jobs $(JOBS) --windows $(ACCURACY_WINDOWS)
 
 $(BUILD)/lint $(BUILD)/elab:
 	mkdir -p $@

@@ -122,6 +122,14 @@ module hb_top_tb;
     end
   end
 
+  // engines that ran a window in this pass
+  logic [HB_NUM_ENGINES-1:0] engines_used = '0;
+
+  always @(posedge clk) begin
+    for (int e = 0; e < HB_NUM_ENGINES; e++)
+    if (probe_if.eng_state[e] == HB_ESTATE_RUNNING) engines_used[e] <= 1'b1;
+  end
+
   // outputs that must be low while rst_n is low
   function automatic string outputs_in_reset();
     string active;
@@ -405,6 +413,17 @@ module hb_top_tb;
     foreach (state.errors[i]) $display("  %s: interrupted pass: %s", test_name, state.errors[i]);
   endtask
 
+  function automatic string meet_summary();
+    string text;
+    text = "";
+    for (int kind = 0; kind < MEET_KINDS; kind++) begin
+      text = {
+        text, $sformatf("%s%s %0d", kind == 0 ? "" : ", ", meet_name(kind), host.meets[kind])
+      };
+    end
+    return text;
+  endfunction
+
   // the full pass, compared against the scenario
   task automatic checked_pass(input longint watchdog, input int frames_file);
     hb_run_state state;
@@ -414,6 +433,7 @@ module hb_top_tb;
     bit timed_out;
 
     new_pass(state);
+    engines_used = '0;
     scoreboard = new(scenario, frames_file);
     start = cycle;
     timed_out = 0;
@@ -470,7 +490,22 @@ module hb_top_tb;
         entries.push_back(data);
         if (i == MAX_LOG_DRAIN - 1) failures.push_back("ERRLOG does not run empty");
       end
+      // entries popped by AXIL_POP reads count with the drained ones
+      foreach (state.popped[i]) entries.push_back(state.popped[i]);
       compare_errlog(scenario, entries, failures);
+    end
+
+    if (scenario.expect_engines && engines_used != '1)
+      failures.push_back($sformatf("engines used %b, expected all", engines_used));
+
+    if (scenario.expect_overlap) begin
+      string missing;
+      missing = "";
+      $display("%s: requests that meet: %s", test_name, meet_summary());
+      for (int kind = 0; kind < MEET_KINDS; kind++) begin
+        if (host.meets[kind] == 0) missing = {missing, " ", meet_name(kind)};
+      end
+      if (missing.len() != 0) failures.push_back({"requests that never met:", missing});
     end
 
     $display("%s: %0d frames checked, %0d error-log entries", test_name, scoreboard.checked,
@@ -493,7 +528,6 @@ module hb_top_tb;
     end
     if (!$value$plusargs("name=%s", test_name)) test_name = "hb_top_tb";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = DEFAULT_READY_PERCENT;
     reset_test = $test$plusargs("reset_test");
 
     scenario   = new();
@@ -501,6 +535,8 @@ module hb_top_tb;
       $display("FAIL %s: vector %s", test_name, scenario.problems[0]);
       $fatal(1);
     end
+    if (!$value$plusargs("ready=%d", ready_percent))
+      ready_percent = scenario.ready_percent > 0 ? scenario.ready_percent : DEFAULT_READY_PERCENT;
     if (!$value$plusargs("watchdog=%d", watchdog))
       watchdog = scenario.done_after + scenario.done_after / 2 + longint'(WATCHDOG_MARGIN);
 

@@ -54,7 +54,7 @@ Built and tested:
 
 Specified but not built yet (see the known issues): deficit-weighted round
 robin, preemption with context save and resume, truncation at the deadline,
-latest-start dispatch, and the long performance runs.
+latest-start dispatch, and the deadline and fairness runs.
 
 ## Running the checks
 
@@ -68,6 +68,7 @@ NumPy, and galois 0.4.11 (`pip install galois==0.4.11`).
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
+| `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
 | `make perf` | `perf-overload`, `perf-fairness` and `perf-accuracy` |
 | `bash .ci/run` | installs what it needs and runs `make lint test elab` |
 
@@ -83,7 +84,8 @@ All figures below were measured by `make test` on the scenarios in
 | cycles per full-size iteration (`engine_iteration_time`, `top_iteration_time`) | at most 72 | 70 |
 | cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,102 |
 | engine cases bit-exact against the model (results, committed words, edge and marginal snapshots) | all | 57 of 57 |
-| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (18 scenario files, two of them run again with a reset in mid-traffic) | all | 20 of 20 |
+| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (21 scenario files, two of them run again with a reset in mid-traffic) | all | 23 of 23 |
+| the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none of 90; stream 0 late in 6 of 6, its ring at most 12 rounds |
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +210.6% (+3.51 points) at weight 1, +28.8% (+0.96 points) at weight 2, -12.9% (-0.86 points) at weight 4, -22.3% (-2.97 points) at weight 8 |
@@ -93,6 +95,28 @@ The sharing runs also replay the scheduler's port trace through the
 dispatch and preemption rules. `top_latest_start` (48 dispatches) and
 `top_overload` (109 dispatches, 21 stop requests) agree with the rules,
 while `top_fairness` and `top_weights` do not (see the known issues).
+
+
+The accuracy target was measured by `make perf` (`make perf-accuracy`) on
+2,000 windows of the 144-qubit code at 0.5% data and measurement error, as
+200 streams of 10 windows. Every window ran on the engine testbench and
+matched the model bit for bit. A stream counts as a logical failure when the
+residual error left by the committed words read from the engine has a
+syndrome or flips a logical operator.
+
+| Quantity | Target | Measured |
+|---|---|---|
+| logical failures of the design | within 20% of the floating-point count, or within 5, whichever is larger | 0 |
+| logical failures of the floating-point sum-product model on the same noise | | 0 |
+| windows bit-exact against the model | all | 2,000 of 2,000 |
+| unconverged windows of the design | | 3 |
+| unconverged windows of the floating-point model | | 0 |
+
+Iterations per window of the design in the same run:
+
+| Iterations | 0 | 1 to 4 | 5 to 8 | 9 to 16 | 17 to 32 | 33 to 64 | 65 to 128 | 129 to 200 |
+|---|---|---|---|---|---|---|---|---|
+| Windows | 3 | 1,970 | 15 | 6 | 2 | 1 | 0 | 3 |
 
 ## Known issues
 
@@ -123,12 +147,18 @@ their reasons in `dv/tests/known_issues.txt`.
   engine is released, although that engine then takes the waiting window,
   so the stop is not needed. In `top_fairness` it also passes over an
   eligible stream's waiting window with the earliest deadline.
-- The accuracy target (2,000 windows of the 144-qubit code against the
-  floating-point model) has not been measured.
 - The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
   average about 12 iterations a window, so they load the engines less than
   the 25 iterations the deadline target assumes. Now and then one of their
   windows runs to the cap of 200.
+- The accuracy target is met with no logical failure on either side, so the
+  run cannot tell the design from the floating-point model at 0.5%. The three
+  unconverged windows of the design ran to the cap of 200 without causing a
+  logical failure of their streams. The same run at 1% on the engine
+  testbench (`hb_accuracy.py --p 0.01`) also gave 0 and 0, with 6 unconverged
+  windows of the design. Failures do show at higher rates: the models alone
+  at 3% on 200 windows (`hb_accuracy.py --p 0.03 --windows 200`) gave 15
+  bit-exact and 18 floating-point failures in 20 streams.
 - `make synth` and `make pnr` are not built. `syn/run_syn.sh hb_eng DIR`
   runs the OpenROAD flow's synthesis of one engine and a timing report. On
   the current RTL it gave 563,443 cells and 12.6 mm2 (6.4 mm2 of it SRAM
@@ -157,8 +187,16 @@ their reasons in `dv/tests/known_issues.txt`.
   commits lands within two cycles of a deadline. Earliest-deadline order
   when a window becomes ready in the two cycles before an engine frees is
   not tested either (`top_deadline_edges` is planned).
-- The AXI4-Lite checker's one-transaction-at-a-time properties never fire,
-  because the testbench host never overlaps transactions.
+- No test checks a counter read or a counter clear in the cycle the counter
+  increments, or two errors raised in one cycle. `top_axil_overlap` pops the
+  error log while refused writes push into it and checks that no entry is
+  lost, but it does not show that a push and a pop met in one cycle.
+- The interface does not say what a schedule word reads before its first
+  write after reset. The class registers reset to 0, but the schedule window
+  is SRAM and reads back other values, so `top_axil_overlap` reads schedule
+  words only after writing them.
 - `make test` takes about 6 minutes on 8 cores (the top-level testbench
   compile alone is about 10 CPU-minutes), so on a 2-core machine the CI run
-  exceeds its ten-minute aim.
+  exceeds its ten-minute aim. The two random top-level tests took about
+  2 minutes of simulation each, and with `JOBS=2` on a busy shared machine
+  the whole `make test` took 890 s with the testbenches already built.
