@@ -36,13 +36,24 @@ TOP_TB := $(TB_COMMON) $(TOP_CHECKERS) dv/tb/hb_top_if.sv dv/tb/hb_top_pkg.sv \
 
 # Simulation builds keep warnings visible in the build log without stopping,
 # because the lint target is where RTL warnings are judged.
+# Every generated class keeps its own C++ file (no output groups), so that the
+# compiler cache serves all files that a one-line change leaves alone.
+SIM_VLT := dv/tb/hb_sim.vlt
 SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1ps -Wno-fatal \
-             -j $(JOBS) -I$(RTL_INCLUDE)
+             -j $(JOBS) --output-groups 0 -I$(RTL_INCLUDE) $(SIM_VLT)
+
+# Compiler cache for the testbench builds, used when ccache is installed. The
+# base directory keeps cached objects valid in the mutant copies of the tree.
+OBJCACHE ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR := $(CURDIR)
+CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 
 ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
-.PHONY: all lint lint-verilator lint-slang elab test sim-build list-checkers clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants sim-build list-checkers clean
 
 all: lint test elab
 
@@ -91,21 +102,32 @@ elab: | $(BUILD)/elab
 
 sim-build: $(ENG_BIN) $(TOP_BIN)
 
-$(ENG_BIN): $(ENG_TB) $(ENG_RTL) $(HEADERS) $(ENG_LIST)
+$(ENG_BIN): $(ENG_TB) $(ENG_RTL) $(HEADERS) $(ENG_LIST) $(SIM_VLT)
 	@test -f $(ENG_LIST) || { echo "test: build list $(ENG_LIST) is missing"; exit 1; }
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/eng_tb --top-module hb_eng_tb -o Vhb_eng_tb \
 	  -f $(ENG_LIST) $(ENG_TB) > $(BUILD)/eng_tb.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/eng_tb.build.log; exit 1; }
 
-$(TOP_BIN): $(TOP_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST)
+$(TOP_BIN): $(TOP_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST) $(SIM_VLT)
 	@test -f $(TOP_LIST) || { echo "test: build list $(TOP_LIST) is missing"; exit 1; }
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top_tb --top-module hb_top_tb -o Vhb_top_tb \
 	  -f $(TOP_LIST) $(TOP_TB) > $(BUILD)/top_tb.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/top_tb.build.log; exit 1; }
 
 test: sim-build
+	@rm -f $(BUILD)/test_results.json
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) \
-	  --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN)
+	  --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN) --results $(BUILD)/test_results.json
+
+# mutants
+
+# Each unit's share of dv/mutants/mutants.tsv runs once the unit's own tests
+# have passed in the last make test.
+MUTANT_SCRATCH ?= $(BUILD)/mutants
+
+mutants: sim-build
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD) --scratch $(MUTANT_SCRATCH) \
+	  --jobs $(JOBS)
 
 $(BUILD)/lint $(BUILD)/elab:
 	mkdir -p $@

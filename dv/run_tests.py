@@ -200,6 +200,7 @@ def main():
     parser.add_argument("--eng-bin", required=True)
     parser.add_argument("--top-bin", required=True)
     parser.add_argument("--only", help="run the cases whose file name contains this text")
+    parser.add_argument("--results", help="write every verdict to this JSON file")
     options = parser.parse_args()
 
     build = (ROOT / options.build).resolve()
@@ -263,6 +264,10 @@ def main():
             result = Result(name, worst <= budget, f"{worst} cycles, budget {budget}")
         results.append(result)
         print_result(result, known)
+
+    if options.results:
+        Path(options.results).write_text(json.dumps(
+            {r.name: {"passed": r.passed, "detail": r.detail} for r in results}, indent=1) + "\n")
 
     passed = sum(1 for r in results if r.passed)
     failed = sum(1 for r in results if not r.passed and r.name not in known)
