@@ -27,8 +27,7 @@ HEADING = """\
 # where that one exercises the line more directly or in less time.
 # A row leaves the table only when it does not build or its line is gone,
 # and later draws (draw.py --add N) only append rows. The resolution column
-# is "-", or "waived: <reason>" for at most two survivors, or
-# "eqy: <script>" for a survivor proved equivalent.
+# is "-", or "waived: <reason>" for at most two survivors.
 """
 
 # unit of each file, by path prefix

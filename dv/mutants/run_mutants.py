@@ -1,0 +1,262 @@
+#!/usr/bin/env python3
+"""Applies each mutant of the table to a copy of the tree and runs its test."""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(ROOT / "dv"))
+import draw  # noqa: E402
+import run_tests  # noqa: E402
+
+# what a copy needs to build a testbench
+COPIED = ("Makefile", "rtl", "dv/tb", "dv/sva", "dv/lint")
+WAIVER_LIMIT = 2
+BUILD_TIMEOUT = 3600
+
+# exit codes of a simulator that stopped on its own: a verdict or $fatal
+BENCH_EXITS = (0, 1)
+
+
+def now():
+    return time.monotonic()
+
+
+def test_passed(test, results, options):
+    """An engine scenario passes when every case it holds passed, a top-level
+    one when its run and its GF(2) check (if any) passed."""
+    if engine_bench(test):
+        vector = options.build / "vectors" / f"{test}.evec"
+        names = run_tests.engine_cases(vector) if vector.exists() else []
+    else:
+        names = [test] + ([f"{test}_gf2"] if f"{test}_gf2" in results else [])
+    return bool(names) and all(results.get(name, {}).get("passed") for name in names)
+
+
+def unit_tests_pass(rows, results, options):
+    """A unit's own tests are the tests its rows name. Its share runs once all of
+    them passed in the results of make test."""
+    tests = {}
+    for row in rows:
+        tests.setdefault(row["unit"], set()).add(row["test"])
+    return {unit: sorted(name for name in names if not test_passed(name, results, options))
+            for unit, names in tests.items()}
+
+
+def locate(row):
+    """Line number that holds the row's old text now, or None when the line is gone."""
+    path = ROOT / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    code = lambda text: text.split("//")[0].strip()
+    if 0 < number <= len(lines) and code(lines[number - 1]) == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if code(text) == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def make_copy(row, number, scratch):
+    copy = scratch / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    for part in COPIED:
+        source = ROOT / part
+        target = copy / part
+        target.parent.mkdir(parents=True, exist_ok=True)
+        if source.is_dir():
+            shutil.copytree(source, target)
+        else:
+            shutil.copy2(source, target)
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    before = lines[number - 1]
+    lines[number - 1] = before.replace(row["old"], row["new"], 1)
+    if lines[number - 1] == before:
+        raise RuntimeError(f"{row['id']}: old text not found on {row['file']}:{number}")
+    path.write_text("".join(lines))
+    return copy
+
+
+def engine_bench(test):
+    return test.startswith("eng_")
+
+
+def build(copy, test, options):
+    target = "build/eng_tb/Vhb_eng_tb" if engine_bench(test) else "build/top_tb/Vhb_top_tb"
+    env = dict(os.environ)
+    env["CCACHE_BASEDIR"] = str(copy)
+    command = ["make", "-C", str(copy), "BUILD=build", f"JOBS={options.build_jobs}",
+               f"CCACHE_DIR={options.ccache}", target]
+    log = copy / "build.log"
+    try:
+        completed = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   text=True, errors="replace", env=env, timeout=BUILD_TIMEOUT)
+        code, text = completed.returncode, completed.stdout
+    except subprocess.TimeoutExpired:
+        code, text = None, f"build time-out after {BUILD_TIMEOUT} s\n"
+    log.write_text(text)
+    return (copy / target) if code == 0 and (copy / target).exists() else None
+
+
+def vector_for(test, options):
+    stem = test[:-len("_reset")] if test.endswith("_reset") else test
+    case = ROOT / "dv" / "tests" / "cases" / f"{stem}.json"
+    if not case.exists():
+        return case, None, f"no scenario file for {test}"
+    suffix = ".evec" if engine_bench(stem) else ".tvec"
+    vector = options.build / "vectors" / f"{stem}{suffix}"
+    if vector.exists():
+        return case, vector, None
+    vector, failure = run_tests.generate(case, options.build)
+    return case, vector, (failure.detail if failure else None)
+
+
+def simulate(binary, copy, test, options):
+    """Runs the row's test on the mutant; returns (verdict, detail)."""
+    case, vector, problem = vector_for(test, options)
+    if problem:
+        return "error", problem
+    run_tests.SIM_TIMEOUT = options.timeout
+    run_tests.CHECK_TIMEOUT = options.timeout
+    bench_build = copy / "build"
+    if engine_bench(test):
+        results, _ = run_tests.run_engine(binary, vector, bench_build)
+        log = bench_build / "logs" / f"{vector.stem}.sim.log"
+    else:
+        reset = test.endswith("_reset")
+        results, _ = run_tests.run_top(binary, case, vector, bench_build, reset)
+        log = bench_build / "logs" / f"{test}.sim.log"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    failed = [result for result in results if not result.passed]
+    if not failed:
+        return "survived", f"{len(results)} verdicts passed"
+    if "\nTIMEOUT after" in text:
+        return "timeout", f"wall-clock time-out after {options.timeout} s"
+
+    # A kill is a verdict of the testbench, a failed assertion or the model's
+    # check of the received frames. A crash without a verdict is not.
+    verdict = re.search(r"^FAIL .*$", text, re.M)
+    assertion = re.search(r"Assertion failed in \S+", text)
+    if verdict or assertion:
+        return "killed", (verdict.group(0) if verdict else assertion.group(0))[:160]
+    frames = [result for result in failed if result.name.endswith("_gf2")]
+    if frames:
+        return "killed", f"{frames[0].name}: {frames[0].detail}"
+    return "error", f"{failed[0].name}: {failed[0].detail}"
+
+
+def run_one(row, options):
+    start = now()
+    number = locate(row)
+    if number is None:
+        return row, "line gone", "the old text is no longer in the file", 0.0
+    copy = make_copy(row, number, options.scratch)
+    binary = build(copy, row["test"], options)
+    if binary is None:
+        return row, "no build", f"see {copy / 'build.log'}", now() - start
+    built = now()
+    verdict, detail = simulate(binary, copy, row["test"], options)
+    detail = f"{detail} (build {built - start:.0f} s, run {now() - built:.0f} s)"
+    if verdict == "killed" and not options.keep:
+        shutil.rmtree(copy / "build" / ("eng_tb" if engine_bench(row["test"]) else "top_tb"),
+                      ignore_errors=True)
+    return row, verdict, detail, now() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build", help="build folder of make test")
+    parser.add_argument("--scratch", help="folder for the mutant copies (default BUILD/mutants)")
+    parser.add_argument("--jobs", type=int, default=2, help="mutants run at the same time")
+    parser.add_argument("--build-jobs", type=int, default=1, help="compile jobs of one mutant")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per run")
+    parser.add_argument("--all", action="store_true",
+                        help="run every row, also of units whose tests do not pass")
+    parser.add_argument("--only", help="comma-separated row ids")
+    parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    options = parser.parse_args()
+
+    options.build = (ROOT / options.build).resolve()
+    options.scratch = Path(options.scratch).resolve() if options.scratch else \
+        options.build / "mutants"
+    options.scratch.mkdir(parents=True, exist_ok=True)
+    options.ccache = os.environ.get("CCACHE_DIR") or str(options.build / "ccache")
+    rows = draw.read_table()
+    if not rows:
+        sys.exit("mutants: the table is empty")
+
+    # each unit's share runs once the unit's own tests pass
+    results_file = options.build / "test_results.json"
+    if not results_file.exists():
+        sys.exit(f"mutants: {results_file} is missing, run make test first")
+    binaries = [options.build / "eng_tb" / "Vhb_eng_tb", options.build / "top_tb" / "Vhb_top_tb"]
+    stale = [binary for binary in binaries
+             if binary.exists() and binary.stat().st_mtime > results_file.stat().st_mtime]
+    if stale:
+        sys.exit(f"mutants: {results_file.name} is older than {stale[0].name}, run make test first")
+    results = json.loads(results_file.read_text())
+    waiting = unit_tests_pass(rows, results, options)
+    selected = [row for row in rows if options.all or not waiting[row["unit"]]]
+    if options.only:
+        wanted = set(options.only.split(","))
+        selected = [row for row in selected if row["id"] in wanted]
+    for unit, failing in sorted(waiting.items()):
+        if failing and not options.all:
+            print(f"NOT RUN unit {unit}: its tests do not pass yet ({', '.join(failing)})")
+
+    waived = [row for row in rows if row["resolution"].startswith("waived:")]
+    problems = 0
+    if len(waived) > WAIVER_LIMIT:
+        print(f"FAIL more than {WAIVER_LIMIT} rows are waived: "
+              f"{', '.join(row['id'] for row in waived)}")
+        problems += 1
+
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        jobs = [pool.submit(run_one, row, options) for row in selected]
+        for job in concurrent.futures.as_completed(jobs):
+            row, verdict, detail, _ = job.result()
+            resolution = row["resolution"]
+            accepted = verdict == "killed"
+            if verdict == "survived" and resolution.startswith("waived:"):
+                accepted = True
+                detail += f" ({resolution})"
+            outcome[row["id"]] = (row, verdict, accepted)
+            label = "PASS" if accepted else "FAIL"
+            print(f"{label} {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                  f"{verdict} by {row['test']}: {detail}", flush=True)
+            if not accepted:
+                problems += 1
+
+    # kill count per unit
+    lines = ["unit\trows\trun\tkilled\tsurvived\tother"]
+    for unit in sorted({row["unit"] for row in rows}):
+        share = [row for row in rows if row["unit"] == unit]
+        ran = [outcome[row["id"]] for row in share if row["id"] in outcome]
+        killed = sum(1 for _, verdict, _ in ran if verdict == "killed")
+        survived = sum(1 for _, verdict, _ in ran if verdict == "survived")
+        lines.append(f"{unit}\t{len(share)}\t{len(ran)}\t{killed}\t{survived}\t"
+                     f"{len(ran) - killed - survived}")
+    summary = "\n".join(lines) + "\n"
+    (options.scratch / "summary.tsv").write_text(summary)
+    print(summary, end="")
+    total_killed = sum(1 for _, verdict, _ in outcome.values() if verdict == "killed")
+    print(f"make mutants: {total_killed} of {len(outcome)} run mutants killed, "
+          f"{len(rows) - len(outcome)} not run, {problems} problems")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
