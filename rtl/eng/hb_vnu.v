@@ -17,7 +17,10 @@ module hb_vnu (
     // pass control from the relay
     input wire [ 1:0] vnu_mode,
     input wire        vnu_leg_zero,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The gamma hash takes the low half of the leg key only.
     input wire [31:0] vnu_leg_key,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire        vnu_marg_swap,
 
     // issue cycle, same cycle as the C2V read issue
@@ -402,7 +405,5 @@ module hb_vnu (
   end
 
   assign acc_rdata = acc_rdata_s3;
-
-  wire vnu_unused = ^{vnu_leg_key[31:16], acc_offset[HB_EACC_ADDR_W-1:MARG_ADDR_W+ACC_LANE_W]};
 
 endmodule

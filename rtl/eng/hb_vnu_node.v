@@ -80,9 +80,11 @@ module hb_vnu_node #(
 
   // mixed prior
   wire signed [COMP_W:0] vnu_keep_signed_s3 = {1'b0, vnu_keep_s3};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low HB_GAMMA_FRAC bits are the remainder of the >>> 5 and are dropped.
   wire signed [MIX_W-1:0] vnu_mix_s3 = vnu_memory_s3 + vnu_keep_signed_s3 * prior_value_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] vnu_mixed_s3 = vnu_mix_s3[MIX_W-1:HB_GAMMA_FRAC];
-  wire vnu_unused_fraction = ^vnu_mix_s3[HB_GAMMA_FRAC-1:0];
   wire signed [SUM_W-1:0] vnu_lam_s3 = node_first_s3 ?
       {{(SUM_W - PRIOR_VALUE_W) {prior_value_s3[PRIOR_VALUE_W-1]}}, prior_value_s3} : vnu_mixed_s3;
 
