@@ -42,7 +42,7 @@ SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1ps -
 ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
-.PHONY: all lint lint-verilator lint-slang elab test sim-build list-checkers clean
+.PHONY: all lint lint-verilator lint-slang elab test sim-build list-checkers clean synth
 
 all: lint test elab
 
@@ -106,6 +106,13 @@ $(TOP_BIN): $(TOP_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST)
 test: sim-build
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN)
+
+# synthesis and timing with the OpenROAD flow, not part of CI
+
+SYN_WORK ?= $(BUILD)/syn
+
+synth:
+	bash syn/synth_all.sh $(SYN_WORK)
 
 $(BUILD)/lint $(BUILD)/elab:
 	mkdir -p $@

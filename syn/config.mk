@@ -6,8 +6,16 @@ HB_ROOT := $(abspath $(HB_SYN_DIR)/..)
 export DESIGN_NAME ?= hb_top
 export PLATFORM = ihp-sg13g2
 
+# Engine units can be run alone from the engine's build list, so that a unit
+# small enough to place gets a placed timing view.
+HB_ENGINE_UNITS := hb_cnu hb_vnu hb_emem hb_relay
+
 # sources from the shipped build list of the chosen top
-HB_LIST := $(HB_ROOT)/rtl/$(DESIGN_NAME).f
+ifneq ($(filter $(DESIGN_NAME),$(HB_ENGINE_UNITS)),)
+  HB_LIST := $(HB_ROOT)/rtl/hb_eng.f
+else
+  HB_LIST := $(HB_ROOT)/rtl/$(DESIGN_NAME).f
+endif
 HB_LIST_ITEMS := $(shell cat $(HB_LIST))
 
 HB_SOURCES = $(addprefix $(HB_ROOT)/,$(filter %.v %.sv,$(HB_LIST_ITEMS)))
@@ -48,3 +56,8 @@ export ADDITIONAL_FAST_LIBS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/
 # timing corners
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+
+# floorplan and placement of a unit, for a placed timing view only
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY ?= 0.55
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -1,15 +1,28 @@
-# Post-synthesis cell and timing summary at the slow and fast corners
+# Cell, area and timing summary of one flow run at the slow and fast corners
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+
+set stage [expr { [info exists ::env(HB_STAGE)] ? $::env(HB_STAGE) : "synth" }]
+if { $stage eq "synth" } {
+  load_design 1_synth.odb 1_synth.sdc
+} elseif { $stage eq "place" } {
+  load_design 3_place.odb 3_place.sdc
+} else {
+  error "HB_STAGE must be synth or place, not $stage"
+}
 set_dont_use $::env(DONT_USE_CELLS)
 
-set report_name $::env(REPORTS_DIR)/hb_timing.rpt
+set report_name $::env(REPORTS_DIR)/hb_timing_$stage.rpt
+set metrics_name $::env(REPORTS_DIR)/hb_metrics_$stage.txt
 set data_group clk
-set path_limit 5
+set path_limit 10
 set endpoint_limit 1000000
 set fanout_limit 10
 set fanout_floor 64
+
+# Cells of a stand-in module (the engine stub of the shared variant) are
+# counted apart, so the block figure holds only real logic.
+set exclude_pattern [expr { [info exists ::env(HB_EXCLUDE_PATTERN)] ? $::env(HB_EXCLUDE_PATTERN) : "" }]
 
 proc path_line { path_end } {
   set start [get_full_name [get_property $path_end startpoint]]
@@ -17,8 +30,15 @@ proc path_line { path_end } {
   return [format "%9.3f  %s -> %s" [get_property $path_end slack] $start $end]
 }
 
+proc metric { view key value } {
+  upvar #0 metrics_name metrics_name
+  set out [open $metrics_name a]
+  puts $out "$view $key $value"
+  close $out
+}
+
 # Endpoint slacks are summed here because report_tns has no corner option.
-proc corner_summary { out corner delay group } {
+proc corner_summary { out view corner delay group } {
   upvar #0 path_limit path_limit endpoint_limit endpoint_limit
   set failing [find_timing_paths -scenes $corner -path_delay $delay -path_group $group \
     -group_path_count $endpoint_limit -endpoint_path_count 1 -slack_max 0.0]
@@ -33,26 +53,41 @@ proc corner_summary { out corner delay group } {
   if { [llength $worst] == 0 } {
     puts $out "  no constrained path"
     puts $out ""
+    metric $view "slack_${corner}_${delay}_${group}" none
     return
   }
-  puts $out [format "  worst slack %.3f ns" [get_property [lindex $worst 0] slack]]
+  set worst_slack [get_property [lindex $worst 0] slack]
+  puts $out [format "  worst slack %.3f ns" $worst_slack]
   puts $out [format "  total negative slack %.3f ns over %d endpoints" $tns [llength $failing]]
   puts $out "  worst endpoints (slack ns, startpoint -> endpoint)"
   foreach path_end $worst {
     puts $out "  [path_line $path_end]"
   }
   puts $out ""
+  metric $view "slack_${corner}_${delay}_${group}" [format "%.3f" $worst_slack]
+  metric $view "failing_${corner}_${delay}_${group}" [llength $failing]
 }
 
-proc cell_table { out } {
+proc cell_table { out view } {
+  upvar #0 exclude_pattern exclude_pattern
   set block [ord::get_db_block]
   set dbu [$block getDbUnitsPerMicron]
-  set counts [dict create standard 0 buffer 0 macro 0]
-  set areas [dict create standard 0.0 buffer 0.0 macro 0.0]
+  set kinds {standard buffer macro excluded}
+  set counts [dict create]
+  set areas [dict create]
+  foreach kind $kinds {
+    dict set counts $kind 0
+    dict set areas $kind 0.0
+  }
   foreach inst [$block getInsts] {
     set master [$inst getMaster]
+    if { [lsearch -exact {CORE_WELLTAP CORE_SPACER CORE_ANTENNACELL ENDCAP} [$master getType]] >= 0 } {
+      continue
+    }
     set area [expr { double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
-    if { [$master isBlock] } {
+    if { $exclude_pattern ne "" && [string match $exclude_pattern [$inst getName]] } {
+      set kind excluded
+    } elseif { [$master isBlock] } {
       set kind macro
     } elseif { [string match sg13g2_buf_* [$master getName]] } {
       set kind buffer
@@ -72,7 +107,17 @@ proc cell_table { out } {
     set total_area [expr { $total_area + [dict get $areas $kind] }]
   }
   puts $out [format "  %-24s %9d %14.1f" "total" $total_count $total_area]
+  if { $exclude_pattern ne "" } {
+    puts $out [format "  %-24s %9d %14.1f" "stand-in cells, left out" \
+      [dict get $counts excluded] [dict get $areas excluded]]
+    metric $view excluded_cells [dict get $counts excluded]
+    metric $view excluded_area [format "%.1f" [dict get $areas excluded]]
+  }
   puts $out ""
+  foreach kind {standard buffer macro} {
+    metric $view ${kind}_cells [dict get $counts $kind]
+    metric $view ${kind}_area [format "%.1f" [dict get $areas $kind]]
+  }
 }
 
 proc net_driver { net } {
@@ -90,6 +135,9 @@ proc fanout_table { out } {
   set clock_net [[[$block findBTerm clk] getNet] getName]
   set wide_nets {}
   foreach net [$block getNets] {
+    if { [$net isSpecial] } {
+      continue
+    }
     set loads [expr { [$net getITermCount] - 1 }]
     if { $loads >= $fanout_floor && [$net getName] ne $clock_net } {
       lappend wide_nets [list $loads $net]
@@ -103,21 +151,19 @@ proc fanout_table { out } {
   puts $out ""
 }
 
-proc timing_view { title } {
+proc timing_view { view title } {
   upvar #0 report_name report_name data_group data_group
   set out [open $report_name a]
   puts $out "== $title"
   puts $out ""
-  cell_table $out
-  corner_summary $out slow max $data_group
-  corner_summary $out fast min $data_group
-  corner_summary $out fast max $data_group
-  corner_summary $out slow min $data_group
-
-  # Reset recovery is listed apart from the data paths.
+  cell_table $out $view
+  corner_summary $out $view slow max $data_group
+  corner_summary $out $view fast min $data_group
+  corner_summary $out $view fast max $data_group
+  corner_summary $out $view slow min $data_group
   if { [sta::is_path_group_name asynchronous] } {
-    corner_summary $out slow max asynchronous
-    corner_summary $out fast min asynchronous
+    corner_summary $out $view slow max asynchronous
+    corner_summary $out $view fast min asynchronous
   }
   close $out
 
@@ -128,22 +174,49 @@ proc timing_view { title } {
 }
 
 set out [open $report_name w]
-puts $out "design $::env(DESIGN_NAME) after synthesis, ideal clock, no wire parasitics"
-puts $out "clock clk period [get_property [get_clocks clk] period] ns"
+close $out
+set out [open $metrics_name w]
+close $out
+
+# Before placement the reset nets are not buffered, so recovery and removal
+# checks would only report the missing tree. We switch those checks off there
+# and time data pins only. The placed view has buffered resets and times them.
+set out [open $report_name a]
+puts $out "design $::env(DESIGN_NAME), clock clk period [get_property [get_clocks clk] period] ns"
+if { $stage eq "synth" } {
+  sta::set_recovery_removal_checks_enabled 0
+  puts $out "ideal clock, data pins only (reset recovery and removal are not timed)"
+} else {
+  puts $out "ideal clock, data pins and reset recovery and removal"
+}
 puts $out ""
 close $out
 
-timing_view "netlist as synthesized"
+if { $stage eq "synth" } {
+  # The mapper's own buffering is counted but not timed, because its buffers
+  # are removed below.
+  set out [open $report_name a]
+  puts $out "== netlist as synthesized"
+  puts $out ""
+  cell_table $out synth
+  close $out
 
-# The synthesized netlist leaves register outputs with thousands of loads
-# unbuffered, which swamps every other path. We strip the mapper's buffers and
-# let the resizer build fanout trees without placement, so the second view
-# shows the logic depth the RTL owns.
-remove_buffers
-set out [open $report_name a]
-fanout_table $out
-close $out
-repair_design -pre_placement
-timing_view "after buffer trees without placement"
+  # The synthesized netlist leaves register outputs with thousands of loads
+  # unbuffered, which swamps every other path. We strip the mapper's buffers
+  # and let the resizer build fanout trees without placement, so this view
+  # shows the logic depth the RTL owns.
+  remove_buffers
+  set out [open $report_name a]
+  puts $out "== netlist without the mapper's buffers"
+  puts $out ""
+  fanout_table $out
+  close $out
+  repair_design -pre_placement
+  timing_view buffered "after repair_design without placement, no wire parasitics"
+} else {
+  estimate_parasitics -placement
+  timing_view placed "after placement with the flow's buffering, placement parasitics"
+}
 
+metric all complete 1
 puts [exec cat $report_name]
