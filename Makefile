@@ -55,7 +55,7 @@ ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants sim-build list-checkers clean \
-        perf perf-fairness perf-overload perf-accuracy
+        synth perf perf-fairness perf-overload perf-accuracy
 
 all: lint test elab
 
@@ -144,6 +144,13 @@ perf-fairness perf-overload: $(TOP_BIN)
 perf-accuracy: $(ENG_BIN)
 	$(PYTHON) dv/model/hb_accuracy.py --eng-bin $(ENG_BIN) --build $(BUILD)/perf \
 	  --jobs $(JOBS) --windows $(ACCURACY_WINDOWS)
+
+# synthesis and timing with the OpenROAD flow, not part of CI
+
+SYN_WORK ?= $(BUILD)/syn
+
+synth:
+	bash syn/synth_all.sh $(SYN_WORK)
 
 $(BUILD)/lint $(BUILD)/elab:
 	mkdir -p $@
