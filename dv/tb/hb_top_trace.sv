@@ -97,7 +97,7 @@ package hb_trace_pkg;
 endpackage
 
 // ready times, deadlines and saves at the scheduler's ports
-module hb_sched_trace (
+module hb_sched_deadline_trace (
     input logic         clk,
     input logic         rst_n,
     input logic [383:0] cfg_period,
@@ -165,7 +165,7 @@ module hb_cmt_trace (
   end
 endmodule
 
-bind hb_sched hb_sched_trace u_hb_sched_trace (.*);
+bind hb_sched hb_sched_deadline_trace u_hb_sched_deadline_trace (.*);
 bind hb_cmt hb_cmt_trace u_hb_cmt_trace (.*);
 
 // White-box fault injection: flips bit 0 of a stream's owner-record epoch in
