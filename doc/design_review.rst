@@ -2,9 +2,11 @@ Design review
 =============
 
 The plan was reviewed before any RTL was written, by reviewers who had only
-the requirements and the plan. Each entry below is a case that broke the
-plan, the fix that went into the specification, and the test or run that
-shows it. A test marked *pending* does not exist yet and is listed with the
+the requirements and the plan. The sharing plan (deficit, latest start,
+preemption, context memory, truncation and the parallel commit) was
+reviewed the same way before its RTL, and gave entries 19 to 24. Each entry
+below is a case that broke the plan, the fix that went into the
+specification, and the test or run that shows it. A test marked *pending* does not exist yet and is listed with the
 known issues in the README.
 
 .. list-table::
@@ -172,3 +174,61 @@ known issues in the README.
        weight that misses it is listed as a known issue.
      - ``top_fairness`` and ``make perf-fairness`` fail on 3% of the
        stream's own weighted share
+   * - 19
+     - Only one stop request at a time. Two urgent windows wait while four
+       engines run over-share windows whose 64-iteration legs end within
+       three cycles of each other. The first request stops one engine, the
+       others pass their boundaries while it is outstanding, and the second
+       urgent window commits about 4,600 cycles after its deadline.
+     - serious
+     - The scheduler keeps as many stop requests outstanding as there are
+       dispatchable windows of the first two classes beyond the engines that
+       are free, stopping or being saved, each on a different engine.
+     - the scheduler trace replay in ``top_overload``, ``top_fairness`` and
+       ``top_weights`` checks every stop against the rule; the two-urgent
+       case itself has no directed test
+   * - 20
+     - An urgent window cannot stop an engine whose stream still has credit.
+       Four weight-8 windows with 64 credits start 64-iteration legs, their
+       credit runs out exactly at the boundary, and the urgent window waits a
+       whole second leg.
+     - serious
+     - For an urgent window, an engine is a stop candidate once its stream's
+       deficit is no more than the iterations left in its current leg.
+     - the scheduler trace replay (as entry 19); no directed test
+   * - 21
+     - The latest-start constant of 5,500 cycles leaves out the blocking
+       leg's initial pass, a restore already running on the load channel, a
+       save slowed by a restore in the same bank and a final scan before
+       done, so an urgent window with no competition is 31 cycles late.
+     - serious
+     - The constant is 7,000 cycles (6,918 summed).
+     - ``top_latest_start`` (every window within its share on time); the
+       tight case with no slack has no directed test
+   * - 22
+     - A never-dispatched window queued behind a head that waits for a full
+       output bank is truncated and committed first. Its carry fold is then
+       overwritten by the older window's carry, and the frames leave out of
+       order.
+     - serious
+     - Only the head window is truncated, after its predecessor's commit
+       cycle has written the carry.
+     - ``top_truncate_waiting`` (fold and next frame); the full-bank case
+       has no directed test
+   * - 23
+     - A halted stream with a waiting window and credit left keeps the
+       deficit top-up from ever happening, so every other stream stays over
+       its share and no stop is requested again.
+     - serious
+     - Only active streams (dispatchable, loading, running or saving)
+       decide the top-up, and a halted stream holds min(D, 0).
+     - pending (no test halts a stream under saturation)
+   * - 24
+     - Read as a dispatch, a resume would take a class change made while
+       its window was preempted, and would no longer match the
+       uninterrupted run.
+     - minor
+     - A resume keeps the copy and parameters named by its saved WIN0 and
+       WIN1. Class, seed, S and cap apply from the next new window.
+     - ``top_preempt_resume`` (class commit and seed, S and cap writes while
+       the window is preempted)
