@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan. The sharing plan (deficit, latest start,
 preemption, context memory, truncation and the parallel commit) was
-reviewed the same way before its RTL, and gave entries 19 to 24. Each entry
+reviewed the same way while its first RTL was being written, and gave
+entries 19 to 24, whose fixes went into the specification and then the
+RTL. Each entry
 below is a case that broke the plan, the fix that went into the
 specification, and the test or run that shows it. A test marked *pending* does not exist yet and is listed with the
 known issues in the README.
