@@ -61,7 +61,8 @@ module hb_top_tb;
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // iteration time of every engine, leg and window boundaries excluded
+  // iteration time of every engine, leg and window boundaries, stops and
+  // aborts excluded
   int iteration_max = 0;
 
   for (genvar e = 0; e < HB_NUM_ENGINES; e++) begin : g_iteration
@@ -69,7 +70,8 @@ module hb_top_tb;
     bit     tick_seen = 1'b0;
 
     always @(posedge clk) begin
-      if (!rst_n || u_dut.g_eng[e].u_eng.eng_leg_tick || u_dut.g_eng[e].u_eng.eng_done)
+      if (!rst_n || u_dut.g_eng[e].u_eng.eng_leg_tick ||
+          u_dut.g_eng[e].u_eng.eng_state != HB_ESTATE_RUNNING)
         tick_seen = 1'b0;
       else if (u_dut.g_eng[e].u_eng.eng_iter_tick) begin
         if (tick_seen && int'(cycle - last_tick) > iteration_max)
