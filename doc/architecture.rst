@@ -584,8 +584,11 @@ A window can be dispatched when it is the head of an enabled stream that is
 not halted, it is waiting or preempted, and its deadline has not passed. The
 scheduler dispatches in three classes: urgent windows first, then windows of
 eligible streams, then any other window, so that an engine never stays idle
-while a window can be dispatched. Within a class the earliest deadline wins,
-and the lowest stream number on ties. The window goes to the lowest free
+while a window can be dispatched. Within the first two classes the earliest
+deadline wins, and the lowest stream number on ties. Within the third class
+the stream with the largest D (the smallest debt) wins, then the earliest
+deadline and the lowest stream number, so that engines that no eligible
+window can take go first to the streams furthest below their share. The window goes to the lowest free
 engine. A preempted window is restored into whichever engine is free, not
 necessarily the one that ran it.
 
