@@ -281,21 +281,30 @@ module hb_sched_chk (
   )) == 16'b0)
   else $error("%m: a stream banks credit while not backlogged");
 
-  // highest class first, then earliest deadline, then lowest stream
+  // Highest class first. In the third class the smaller debt (-D) goes
+  // first. Then the earliest deadline, then the lowest stream.
   logic passed_over;
 
   always_comb begin
     logic [31:0] lead;
-    logic [ 1:0] class_pick;
-    logic [ 1:0] class_other;
+    logic [1:0] class_pick;
+    logic [1:0] class_other;
+    int debt_pick;
+    int debt_other;
     passed_over = 1'b0;
-    class_pick  = sched_class[sel_stream_s2*2+:2];
+    class_pick = sched_class[sel_stream_s2*2+:2];
+    debt_pick = (class_pick == 2'd0) ?
+        -int'($signed(sched_deficit[sel_stream_s2*DeficitW+:DeficitW])) : 0;
+    if (debt_pick < 0) debt_pick = 0;
     for (int s = 0; s < Streams; s++) begin
       lead = sched_head_deadline[sel_stream_s2*32+:32] - sched_head_deadline[s*32+:32];
       class_other = sched_class[s*2+:2];
+      debt_other = (class_other == 2'd0) ? -int'($signed(sched_deficit[s*DeficitW+:DeficitW])) : 0;
+      if (debt_other < 0) debt_other = 0;
       if (offer_fire && sched_cand[s] && (s != int'(sel_stream_s2)) &&
-          ((class_other > class_pick) || ((class_other == class_pick) &&
-          ((!lead[31] && (lead != 32'd0)) || ((lead == 32'd0) && (s < int'(sel_stream_s2))))))) begin
+          ((class_other > class_pick) || ((class_other == class_pick) && ((debt_other < debt_pick) ||
+          ((debt_other == debt_pick) && ((!lead[31] && (lead != 32'd0)) ||
+          ((lead == 32'd0) && (s < int'(sel_stream_s2))))))))) begin
         passed_over = 1'b1;
       end
     end
@@ -303,7 +312,7 @@ module hb_sched_chk (
 
   a_dispatch_order :
   assert property (@(posedge clk) disable iff (!rst_n) !passed_over)
-  else $error("%m: a waiting window of a higher class or earlier deadline was passed over");
+  else $error("%m: a waiting window that ranks higher was passed over");
 
   // Work conservation: a dispatchable window never waits beside a free engine
   // and a ready context manager for longer than the selection pipeline takes.

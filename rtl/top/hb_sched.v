@@ -115,6 +115,7 @@ module hb_sched (
   wire [HB_NUM_STREAMS*HB_ROUNDS-1:0] sched_head_erase;
   wire [HB_NUM_STREAMS-1:0] sched_cand;
   wire [HB_NUM_STREAMS*ClassW-1:0] sched_class;
+  wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_debt;
   wire [HB_NUM_STREAMS-1:0] sched_trunc_need;
   wire sched_replenish;
 
@@ -261,6 +262,12 @@ module hb_sched (
           !sched_stalled[s] && sched_late[s];
       assign sched_class[s*ClassW+:ClassW] = sched_urgent[s] ? ClassUrgent :
           sched_eligible[s] ? ClassEligible : ClassOther;
+
+      // The third class goes by the smallest debt first, so its debt is the
+      // first key after the class there, and zero in the other classes.
+      assign sched_debt[s*HB_DEFICIT_W+:HB_DEFICIT_W] =
+          (sched_eligible[s] || !sched_deficit[s*HB_DEFICIT_W+HB_DEFICIT_W-1]) ?
+          {HB_DEFICIT_W{1'b0}} : (~sched_deficit[s*HB_DEFICIT_W+:HB_DEFICIT_W] + 1'b1);
     end
   endgenerate
 
@@ -271,23 +278,26 @@ module hb_sched (
       .cand       (sched_cand),
       .cand_class (sched_class),
       .cand_slack (sched_head_slack),
+      .cand_debt  (sched_debt),
       .pick_valid (sel_valid_s2),
       .pick_stream(sel_stream_s2),
       .pick_class (sel_class_s2)
   );
 
   // The pick reflects the candidates of two cycles ago. A stream that became a
-  // candidate or moved to a higher class since then may beat it, so the offer
-  // waits until the tournament has seen the change. A pick that dropped out or
+  // candidate or moved to a higher class since then may beat it, and so may
+  // one whose debt a top-up has just cut, so the offer waits until the
+  // tournament has seen the change. A pick that dropped out or
   // fell to a lower class is caught by checking it against its current state.
   reg [HB_NUM_STREAMS-1:0] sel_cand_q;
   reg [HB_NUM_STREAMS*ClassW-1:0] sel_class_q;
   reg sel_rise_q;
   reg sel_rise;
+  reg sel_replenish_q;
   integer rise;
 
   always @(*) begin
-    sel_rise = 1'b0;
+    sel_rise = sel_replenish_q;
     for (rise = 0; rise < HB_NUM_STREAMS; rise = rise + 1) begin
       if (sched_cand[rise] && (!sel_cand_q[rise] ||
           (sched_class[rise*ClassW+:ClassW] > sel_class_q[rise*ClassW+:ClassW]))) begin
@@ -298,13 +308,15 @@ module hb_sched (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_cand_q  <= {HB_NUM_STREAMS{1'b0}};
+      sel_cand_q <= {HB_NUM_STREAMS{1'b0}};
       sel_class_q <= {(HB_NUM_STREAMS * ClassW) {1'b0}};
-      sel_rise_q  <= 1'b0;
+      sel_rise_q <= 1'b0;
+      sel_replenish_q <= 1'b0;
     end else begin
-      sel_cand_q  <= sched_cand;
+      sel_replenish_q <= sched_replenish;
+      sel_cand_q <= sched_cand;
       sel_class_q <= sched_class;
-      sel_rise_q  <= sel_rise;
+      sel_rise_q <= sel_rise;
     end
   end
 

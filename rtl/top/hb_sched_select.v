@@ -1,6 +1,6 @@
 // Dispatch selection over the sixteen stream heads, as a two-stage tournament.
-// A candidate of a higher class wins, then the smaller slack to the deadline,
-// then the lower stream. Stage 1 picks one of each group of four streams and
+// A candidate of a higher class wins, then the smaller debt (zero outside the
+// lowest class), then the smaller slack to the deadline, then the lower stream. Stage 1 picks one of each group of four streams and
 // stage 2 one of the four group winners, so the pick is two cycles old.
 module hb_sched_select (
     input wire clk,
@@ -9,6 +9,7 @@ module hb_sched_select (
     input wire [ 15:0] cand,
     input wire [ 31:0] cand_class,
     input wire [415:0] cand_slack,
+    input wire [191:0] cand_debt,
 
     output wire       pick_valid,
     output wire [3:0] pick_stream,
@@ -20,12 +21,14 @@ module hb_sched_select (
   localparam integer GroupSize = HB_NUM_STREAMS / Groups;
   localparam integer ClassW = 2;
   localparam integer SlackW = 26;
+  localparam integer DebtW = HB_DEFICIT_W;
+  localparam integer OrderW = DebtW + SlackW;
 
-  // pick record: valid, class, stream, slack
-  localparam integer PickW = 1 + ClassW + HB_STREAM_W + SlackW;
-  localparam integer PickStreamLsb = SlackW;
-  localparam integer PickClassLsb = SlackW + HB_STREAM_W;
-  localparam integer PickValidBit = SlackW + HB_STREAM_W + ClassW;
+  // pick record: valid, class, stream, debt and slack
+  localparam integer PickW = 1 + ClassW + HB_STREAM_W + OrderW;
+  localparam integer PickStreamLsb = OrderW;
+  localparam integer PickClassLsb = OrderW + HB_STREAM_W;
+  localparam integer PickValidBit = OrderW + HB_STREAM_W + ClassW;
 
   // Pick a is always the lower stream, so it wins a full tie.
   function automatic [PickW-1:0] pick_first;
@@ -38,7 +41,7 @@ module hb_sched_select (
       class_a = pick_a[PickClassLsb+:ClassW];
       class_b = pick_b[PickClassLsb+:ClassW];
       a_wins = pick_a[PickValidBit] && (!pick_b[PickValidBit] || (class_a > class_b) ||
-          ((class_a == class_b) && (pick_a[SlackW-1:0] <= pick_b[SlackW-1:0])));
+          ((class_a == class_b) && (pick_a[OrderW-1:0] <= pick_b[OrderW-1:0])));
       pick_first = a_wins ? pick_a : pick_b;
     end
   endfunction
@@ -54,7 +57,11 @@ module hb_sched_select (
   always @(*) begin
     for (s = 0; s < HB_NUM_STREAMS; s = s + 1) begin
       leaf[s*PickW+:PickW] = {
-        cand[s], cand_class[s*ClassW+:ClassW], s[HB_STREAM_W-1:0], cand_slack[s*SlackW+:SlackW]
+        cand[s],
+        cand_class[s*ClassW+:ClassW],
+        s[HB_STREAM_W-1:0],
+        cand_debt[s*DebtW+:DebtW],
+        cand_slack[s*SlackW+:SlackW]
       };
     end
     for (g = 0; g < Groups; g = g + 1) begin
