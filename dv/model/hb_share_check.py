@@ -431,7 +431,8 @@ def main(argv=None):
             print(f"  {line}")
         mine = sum(1 for w in late_trace if w.stream == cfg["stream"])
         verdicts.say("overload", not problems,
-                     f"no other stream late, stream {cfg['stream']} late in {mine} of "
+                     f"{len(others)} windows of the other streams late, stream "
+                     f"{cfg['stream']} late in {mine} of "
                      f"{sum(1 for w in out.windows if w.stream == cfg['stream'])} windows, "
                      f"its ring peaks at {worst} rounds")
     return 1 if verdicts.failed else 0

@@ -88,6 +88,7 @@ All figures below were measured by `make test` on the scenarios in
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none of 90; stream 0 late in 6 of 6, its ring at most 12 rounds |
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +210.6% (+3.51 points) at weight 1, +28.8% (+0.96 points) at weight 2, -12.9% (-0.86 points) at weight 4, -22.3% (-2.97 points) at weight 8 |
 | engine time under saturation (`top_fairness`) | reported | 65.7% running, 19.2% idle, 12.0% stopped for a context save, 2.8% loading |
+| late windows of the 15 nominal streams over 2,000 windows while stream 0 runs at cap 200 (`make perf-overload`) | none | 8 of 1,875, each a window that runs to the cap of 200; stream 0 late in 125 of 125, every ring of stream 0 at most 12 rounds, no packet dropped |
 
 The sharing runs also replay the scheduler's port trace through the
 dispatch and preemption rules. `top_latest_start` (48 dispatches) and
@@ -123,6 +124,12 @@ their reasons in `dv/tests/known_issues.txt`.
   engine is released, although that engine then takes the waiting window,
   so the stop is not needed. In `top_fairness` it also passes over an
   eligible stream's waiting window with the earliest deadline.
+- The deadline target is missed. In `make perf-overload` 8 of the 1,875
+  windows of the 15 nominal streams are late. Each of them runs to the cap of
+  200 in the model, so it is over its share, is preempted and is cut at its
+  deadline after 118 to 170 iterations. The timing model of the rules
+  predicts the same eight windows. No window that stays within its share is
+  late.
 - The accuracy target (2,000 windows of the 144-qubit code against the
   floating-point model) has not been measured.
 - The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
