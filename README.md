@@ -128,8 +128,8 @@ their reasons in `dv/tests/known_issues.txt`.
   windows of the 15 nominal streams are late. Each of them runs to the cap of
   200 in the model, so it is over its share, is preempted and is cut at its
   deadline after 118 to 170 iterations. The timing model of the rules
-  predicts the same eight windows. No window that stays within its share is
-  late.
+  predicts the same eight windows. The other 1,867 windows finish by their
+  deadlines.
 - The accuracy target (2,000 windows of the 144-qubit code against the
   floating-point model) has not been measured.
 - The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
