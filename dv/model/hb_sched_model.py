@@ -327,6 +327,10 @@ class ShareScheduler:
         ranked = self.ranked(now)
         if not ranked or ranked[0][0] == OTHER:
             return None
+        # an engine being saved will serve one of the waiting windows
+        saving = sum(1 for engine in self.engines if engine.state == ESTATE_STOPPED)
+        if sum(1 for entry in ranked if entry[0] != OTHER) <= saving:
+            return None
         urgent = ranked[0][0] == URGENT
         picks = []
         for e, engine in enumerate(self.engines):
