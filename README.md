@@ -118,12 +118,11 @@ their reasons in `dv/tests/known_issues.txt`.
   too, because engines that no eligible window can take go to the other
   windows in deadline order, whatever their stream's debt.
 - The scheduler differs from the dispatch and preemption rules under
-  saturation (`top_fairness_sched`, `top_weights_sched`). It holds back a
-  stop request while an engine is being saved, where the rules ask for one
-  as soon as no engine is free. It asks for a stop in the cycle after a saved
-  engine is released, although that engine then takes the waiting window,
-  so the stop is not needed. In `top_fairness` it also passes over an
-  eligible stream's waiting window with the earliest deadline.
+  saturation (`top_fairness_sched`, `top_weights_sched`). It asks for a stop
+  in the cycle after a saved engine is released, although that engine is
+  free and takes the waiting window a few cycles later, so the preemption is
+  not needed. In `top_fairness` it also passes over an eligible stream's
+  waiting window with the earliest deadline for about 10,000 cycles.
 - The deadline target is missed. In `make perf-overload` 8 of the 1,875
   windows of the 15 nominal streams are late. Each of them runs to the cap of
   200 in the model, so it is over its share, is preempted and is cut at its

@@ -222,11 +222,8 @@ Where the text allows more than one reading, the model takes the one below.
 - Every window committed late gives its own `DEADLINE` entry.
 - The halted bit of a disabled stream is left unchecked, because the
   interface only says that the next enable ends the halt.
-- A stream is backlogged while any of its queued windows is not committing,
-  so a window queued behind a committing head counts.
 - Replenishment adds Q x w once per cycle for as long as no backlogged
   stream has credit.
-- A stop request is outstanding until its engine leaves RUNNING.
 - A stream that is not backlogged holds no credit, so of several windows
   made ready a cycle apart only the first finds its stream eligible at its
   ready time. `latest_start` scenarios therefore hold every window to the
