@@ -115,8 +115,8 @@ their reasons in `dv/tests/known_issues.txt`.
   every 80,000 cycles at weights 1:2:4:8) is missed. The best figure so far
   is from `top_fairness` (three intervals): weight 4 at -12.9% of its own
   share, weight 1 at +210.6%. The timing model of the same rules misses it
-  too, because engines that no eligible window can take go to the other
-  windows in deadline order, whatever their stream's debt.
+  too (weight 1 at +87.6%), because engines that no eligible window can take
+  go to the other windows in deadline order, whatever their stream's debt.
 - The scheduler differs from the dispatch and preemption rules under
   saturation (`top_fairness_sched`, `top_weights_sched`). It asks for a stop
   in the cycle after a saved engine is released, although that engine is
