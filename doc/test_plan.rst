@@ -354,7 +354,10 @@ Tests
        window is within the share of one replenishment, so every window must
        finish by its deadline: late flag compared, ``MISSES`` 0, frames
        bit-exact, dispatch order as the rules decide (review entries 2 and
-       16).
+       16). No window becomes urgent here, because the fifteen short windows
+       clear the engines well before the weight-8 window's latest start, so
+       urgent dispatch and its preemptions are checked in ``top_fairness``
+       and ``top_weights``.
      - M: Latest start, Dispatch
      - runs in ``make test``
    * - ``top_weights``
