@@ -55,25 +55,25 @@ module hb_sched_trace (
   localparam integer STREAMS = 16;
   localparam integer ENGINES = 4;
 
-  integer          file = 0;
-  longint unsigned cycle = 0;
-  bit              started = 1'b0;
+  integer                  file = 0;
+  longint unsigned         cycle = 0;
+  bit                      started = 1'b0;
 
-  logic   [ 15:0]  last_enabled;
-  logic   [ 63:0]  last_weight;
-  logic   [127:0]  last_cap;
-  logic   [383:0]  last_period;
-  logic   [  7:0]  last_state;
-  logic   [ 27:0]  last_leglen;
-  logic   [  3:0]  last_stop;
-  logic   [  3:0]  last_trunc;
-  logic   [  3:0]  last_abort;
-  logic   [ 15:0]  last_late;
-  bit              last_disp_offer;
-  logic   [ 22:0]  last_disp_payload;
-  bit              last_trunc_offer;
-  bit              last_disp_ready;
-  bit              last_trunc_ready;
+  logic            [ 15:0] last_enabled;
+  logic            [ 63:0] last_weight;
+  logic            [127:0] last_cap;
+  logic            [383:0] last_period;
+  logic            [  7:0] last_state;
+  logic            [ 27:0] last_leglen;
+  logic            [  3:0] last_stop;
+  logic            [  3:0] last_trunc;
+  logic            [  3:0] last_abort;
+  logic            [ 15:0] last_late;
+  bit                      last_disp_offer;
+  logic            [ 22:0] last_disp_payload;
+  bit                      last_trunc_offer;
+  bit                      last_disp_ready;
+  bit                      last_trunc_ready;
 
   initial begin
     string path;
@@ -83,10 +83,11 @@ module hb_sched_trace (
     end
   end
 
-  final if (file != 0) begin
-    $fdisplay(file, "%0d END", cycle);
-    $fclose(file);
-  end
+  final
+    if (file != 0) begin
+      $fdisplay(file, "%0d END", cycle);
+      $fclose(file);
+    end
 
   // Configuration is written in full on the first cycle out of reset and
   // then on every change, so the trace alone gives every scheduler input.
@@ -123,13 +124,29 @@ module hb_sched_trace (
         $fdisplay(file, "%0d WIN %0d %0d %0d %0d", cycle, win_stream, win_wseq, win_lag, win_erase);
       if (disp_valid &&
           (!last_disp_offer || {disp_stream, disp_engine, disp_wseq, disp_resume} != last_disp_payload))
-        $fdisplay(file, "%0d DISP_OFFER %0d %0d %0d %0d", cycle, disp_stream, disp_engine, disp_wseq,
-                  disp_resume);
+        $fdisplay(
+            file,
+            "%0d DISP_OFFER %0d %0d %0d %0d",
+            cycle,
+            disp_stream,
+            disp_engine,
+            disp_wseq,
+            disp_resume
+        );
       if (disp_valid && disp_ready)
-        $fdisplay(file, "%0d DISP %0d %0d %0d %0d", cycle, disp_stream, disp_engine, disp_wseq,
-                  disp_resume);
+        $fdisplay(
+            file,
+            "%0d DISP %0d %0d %0d %0d",
+            cycle,
+            disp_stream,
+            disp_engine,
+            disp_wseq,
+            disp_resume
+        );
       if (trunc_valid && !last_trunc_offer)
-        $fdisplay(file, "%0d TRUNC_OFFER %0d %0d %0d", cycle, trunc_stream, trunc_wseq, trunc_saved);
+        $fdisplay(
+            file, "%0d TRUNC_OFFER %0d %0d %0d", cycle, trunc_stream, trunc_wseq, trunc_saved
+        );
       if (trunc_valid && trunc_ready)
         $fdisplay(file, "%0d TRUNC %0d %0d %0d", cycle, trunc_stream, trunc_wseq, trunc_saved);
       if (save_done_valid) $fdisplay(file, "%0d SAVE_DONE %0d", cycle, save_done_stream);
