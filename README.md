@@ -88,6 +88,8 @@ All figures below were measured by `make test` on the scenarios in
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none of 90; stream 0 late in 6 of 6, its ring at most 12 rounds |
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +210.6% (+3.51 points) at weight 1, +28.8% (+0.96 points) at weight 2, -12.9% (-0.86 points) at weight 4, -22.3% (-2.97 points) at weight 8 |
 | engine time under saturation (`top_fairness`) | reported | 65.7% running, 19.2% idle, 12.0% stopped for a context save, 2.8% loading |
+| share of the iterations at weights 1:2:4:8 over 2,000 windows, 24 intervals of 80,000 cycles (`make perf-fairness`) | within 3% of the stream's own weighted share | missed: worst +252.6% (+4.21 points) at weight 1, +44.6% (+1.49 points) at weight 2, -22.7% (-1.51 points) at weight 4, -19.1% (-2.54 points) at weight 8; within 3% in 9, 10, 16 and 25 of the 96 stream intervals of each weight |
+| engine time under saturation over 2,000 windows (`make perf-fairness`) | reported | 70.7% running, 12.1% idle, 13.6% stopped for a context save, 3.3% loading; the busiest context bank saves 13.6% of the time |
 | late windows of the 15 nominal streams over 2,000 windows while stream 0 runs at cap 200 (`make perf-overload`) | none | 8 of 1,875, each a window that runs to the cap of 200; stream 0 late in 125 of 125, every ring of stream 0 at most 12 rounds, no packet dropped |
 
 The sharing runs also replay the scheduler's port trace through the
@@ -112,9 +114,9 @@ their reasons in `dv/tests/known_issues.txt`.
 - Latest-start dispatch, which keeps an in-share window from missing its
   deadline behind other in-share windows, is not built.
 - The fairness target (each stream within 3% of its own weighted share over
-  every 80,000 cycles at weights 1:2:4:8) is missed. The best figure so far
-  is from `top_fairness` (three intervals): weight 4 at -12.9% of its own
-  share, weight 1 at +210.6%. The timing model of the same rules misses it
+  every 80,000 cycles at weights 1:2:4:8) is missed. The best figure is that
+  of weight 8 in `make perf-fairness`, at worst -19.1% of its own share, and
+  weight 1 reaches +252.6%. The timing model of the same rules misses it
   too (weight 1 at +87.6%), because engines that no eligible window can take
   go to the other windows in deadline order, whatever their stream's debt.
 - The scheduler differs from the dispatch and preemption rules under
