@@ -76,7 +76,7 @@ CI runs `bash .ci/run`. Build output goes to `build/`.
 ## Measured results
 
 All figures below were measured by `make test` on the scenarios in
-`dv/tests/cases`.
+`dv/tests/cases`, except the rows that name a `make perf-*` target.
 
 | Quantity | Target | Measured |
 |---|---|---|
@@ -144,8 +144,11 @@ their reasons in `dv/tests/known_issues.txt`.
   usable figure, because enables with thousands of loads are still unbuffered,
   so the 80 MHz target has not been checked.
 - Coverage, formal and mutation runs are not built.
-- The engine's stop, truncate and resume paths are not driven by any
-  committed test. Abort is driven through a stream disable.
+- The engine's stop, truncate and resume paths are driven only by the
+  sharing runs, and there a resumed window is checked against the model only
+  when it is later cut or run to its end. `top_preempt_resume` and
+  `eng_save_restore` do not exist yet. Abort is driven through a stream
+  disable.
 - When one input packet with a gap makes two windows ready, the second is
   announced a cycle later, so its deadline is one cycle later than the ready
   time defines.
