@@ -145,8 +145,9 @@ their reasons in `dv/tests/known_issues.txt`.
   so the 80 MHz target has not been checked.
 - Coverage, formal and mutation runs are not built.
 - The engine's stop, truncate and resume paths are driven only by the
-  sharing runs, and there a resumed window is checked against the model only
-  when it is later cut or run to its end. `top_preempt_resume` and
+  sharing runs. There every frame of a resumed window matches the model's
+  uninterrupted decode cut where the window ended (219 resumes in
+  `make perf-fairness`), but the directed tests `top_preempt_resume` and
   `eng_save_restore` do not exist yet. Abort is driven through a stream
   disable.
 - When one input packet with a gap makes two windows ready, the second is
