@@ -111,7 +111,8 @@ known issues in the README.
        9.1 ns at the slow corner.
      - minor
      - Every macro output is registered before further logic.
-     - pending (``make synth``)
+     - ``make synth``, 2.9 ns of setup slack from the 2048x64 macro output
+       before placement
    * - 13
      - A preempted run is often late where the uninterrupted one is not, so
        whole-frame comparison fails a correct design.

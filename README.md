@@ -66,6 +66,7 @@ NumPy, and galois 0.4.11 (`pip install galois==0.4.11`).
 | `make lint` | Verilator `-Wall` and slang on `rtl/hb_top.f` and `rtl/hb_eng.f` |
 | `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `bash .ci/run` | installs what it needs and runs `make lint test elab` |
 
 CI runs `bash .ci/run`. Build output goes to `build/`.
@@ -84,6 +85,35 @@ All figures below were measured by `make test` on the scenarios in
 
 The deadline, fairness and accuracy targets need the long runs of `make perf`,
 which do not exist yet, so they have not been measured.
+
+The figures below were measured by `make synth` and are reproduced with
+`make synth SYN_WORK=<folder>` (with `FLOW_HOME` and `PDK_ROOT` set). We do
+not synthesize `hb_top` flat. One engine is synthesized on its own, and the
+shared part is synthesized with a flop stub in place of each engine, whose
+cells are left out of its figure. The `hb_top` row is four engines plus the
+shared part. Blocks are timed with an ideal clock after `repair_design` has
+built the fanout trees and before placement, so there are no wire
+parasitics, and only data pins are timed because resets are not buffered
+yet. Both checks are made at the slow corner (1.08 V, 125 C) and at the fast
+corner (1.32 V, -55 C). Every port has its own minimum and maximum delay.
+
+| Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
+|---|---|---|---|---|---|---|
+| `hb_eng` (one engine) | 307,318 | 4.45 | 126 | 6.40 | +3.60 / +7.18 | -0.81 / -0.34 |
+| shared part of `hb_top` | 119,256 | 2.29 | 3 | 0.85 | +2.92 / +7.91 | -0.65 / -0.27 |
+| `hb_top` (4 engines and the shared part) | 1,348,528 | 20.09 | 507 | 26.46 | +2.92 / +7.18 | -0.81 / -0.34 |
+
+Cells and cell areas are counted after buffering. No path has negative setup
+slack in this view. The worst engine path is the weight sum of the
+variable-node array (`vnu_marg_s4` to `vnu_out_weight`), and the worst
+shared path is the read of the 2048x64 code-table macro.
+
+`hb_cnu` is also placed alone (global and detailed placement, the flow's
+buffering, placement parasitics), with the port budgets of
+`syn/constraint.sdc` on its ports. It has 65,133 cells in 0.78 mm2, +0.17 ns
+of setup slack at the slow corner and +0.01 ns of hold slack at the fast
+corner. Its worst setup paths start at the `cnu_offset` port, which inside
+the engine is a class parameter held in a flop.
 
 ## Known issues
 
@@ -106,12 +136,27 @@ weakness that no committed test shows. No test is listed as failing
   over every 80,000 cycles at weights 1:2:4:8) and the accuracy target
   (2,000 windows of the 144-qubit code against the floating-point model) have
   not been measured, because `make perf` does not exist yet.
-- `make synth` and `make pnr` are not built. `syn/run_syn.sh hb_eng DIR`
-  runs the OpenROAD flow's synthesis of one engine and a timing report. On
-  the current RTL it gave 563,443 cells and 12.6 mm2 (6.4 mm2 of it SRAM
-  macros) before buffering. Timing before buffering and placement is not a
-  usable figure, because enables with thousands of loads are still unbuffered,
-  so the 80 MHz target has not been checked.
+- `make pnr` is not built, and no block has been placed and routed whole.
+  Only `hb_cnu` is placed by `make synth`. `hb_vnu`, `hb_emem`, `hb_relay`
+  and the shared part hold SRAM macros, and the platform's power grid script
+  that the flow setup uses does not connect the macro supply pins (VDD!,
+  VDDARRAY!, VSS!). The whole engine (126 macros) has not been placed
+  either. These blocks are timed only before placement, so their margin once
+  wires are added is not known.
+- Hold fails before clock tree synthesis at the data inputs of the SRAM
+  macros (0.81 ns in the engine, from `u_emem.u_wrnet.emem_wr_data_s6`,
+  and 0.65 ns in the shared part, from `u_cmt.cmt_result` and
+  `u_ctab.host_wdata_q`), because the macros ask for a long hold time. The
+  flow's hold repair after clock tree synthesis is meant to fix this, and it
+  has not been run.
+- The engine and the shared part are timed apart. The shared part sees the
+  stub's flops at the engine ports and the engine sees 3.75 ns input and
+  output delays, so a path that crosses an engine port is not checked as a
+  whole.
+- `make synth` took about 87 minutes on a loaded 8-core machine, not the
+  hour we aim for. The engine sets the pace: its flat synthesis took 64
+  minutes and `repair_design` on its 567,000 mapped cells another 16, while
+  the shared part and `hb_cnu` ran beside it.
 - Coverage, formal and mutation runs are not built.
 - The engine's stop, truncate and resume paths are not driven by any
   committed test. Abort is driven through a stream disable.
