@@ -39,7 +39,7 @@ case $stage in
 esac
 metrics="$reports/hb_metrics_$stage.txt"
 
-# The buffered view of a whole engine takes about half an hour, so a report
+# The buffered view of a whole engine takes about 20 minutes, so a report
 # newer than its netlist and scripts is kept.
 if [ -s "$metrics" ] && grep -q "^all complete 1$" "$metrics" \
   && [ "$metrics" -nt "$odb" ] && [ "$metrics" -nt "$syn_dir/report_timing.tcl" ] \

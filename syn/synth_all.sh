@@ -16,7 +16,7 @@ for tool in yosys openroad python3; do
   command -v "$tool" > /dev/null || { echo "synth: $tool is not installed"; exit 1; }
 done
 
-# The engine takes about 50 minutes alone (synthesis, then repair_design on
+# The engine is by far the longest step (synthesis, then repair_design on
 # over 500,000 cells), so it runs beside the shared part and the units.
 echo "synth: engine in the background, log in $work/eng.log"
 "$syn_dir/run_syn.sh" hb_eng "$work/eng" synth > "$work/eng.log" 2>&1 &
