@@ -118,6 +118,35 @@ Iterations per window of the design in the same run:
 |---|---|---|---|---|---|---|---|---|
 | Windows | 3 | 1,970 | 15 | 6 | 2 | 1 | 0 | 3 |
 
+The figures below were measured by `make synth` and are reproduced with
+`make synth SYN_WORK=<folder>` (with `FLOW_HOME` and `PDK_ROOT` set). We do
+not synthesize `hb_top` flat. One engine is synthesized on its own, and the
+shared part is synthesized with a flop stub in place of each engine, whose
+cells are left out of its figure. The `hb_top` row is four engines plus the
+shared part. Blocks are timed with an ideal clock after `repair_design` has
+built the fanout trees and before placement, so there are no wire
+parasitics, and only data pins are timed because resets are not buffered
+yet. Both checks are made at the slow corner (1.08 V, 125 C) and at the fast
+corner (1.32 V, -55 C). Every port has its own minimum and maximum delay.
+
+| Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
+|---|---|---|---|---|---|---|
+| `hb_eng` (one engine) | 307,318 | 4.45 | 126 | 6.40 | +3.60 / +7.18 | -0.81 / -0.34 |
+| shared part of `hb_top` | 119,256 | 2.29 | 3 | 0.85 | +2.92 / +7.91 | -0.65 / -0.27 |
+| `hb_top` (4 engines and the shared part) | 1,348,528 | 20.09 | 507 | 26.46 | +2.92 / +7.18 | -0.81 / -0.34 |
+
+Cells and cell areas are counted after buffering. No path has negative setup
+slack in this view. The worst engine path is the weight sum of the
+variable-node array (`vnu_marg_s4` to `vnu_out_weight`), and the worst
+shared path is the read of the 2048x64 code-table macro.
+
+`hb_cnu` is also placed alone (global and detailed placement, the flow's
+buffering, placement parasitics), with the port budgets of
+`syn/constraint.sdc` on its ports. It has 65,133 cells in 0.78 mm2, +0.17 ns
+of setup slack at the slow corner and +0.01 ns of hold slack at the fast
+corner. Its worst setup paths start at the `cnu_offset` port, which inside
+the engine is a class parameter held in a flop.
+
 ## Known issues
 
 Each line is a feature not built yet, a target not measured or missed, or a
