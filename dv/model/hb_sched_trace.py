@@ -77,6 +77,9 @@ class Replay:
     first_cycle: int = 0
     last_cycle: int = 0
     win_cycles: dict = field(default_factory=dict)        # stream -> cycles of WIN
+    # (cycle, engine, cycle the engine went idle, stream dispatched, candidates as
+    # (class, deadline, stream, ready))
+    free_dispatches: list = field(default_factory=list)
 
     def violate(self, cycle, text):
         self.violation_count += 1
@@ -107,6 +110,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
     save_since = {}             # engine -> (cycle, stream)
     restore_since = {}          # engine -> (cycle, stream)
     stop_window = {}            # engine -> window asked to stop
+    freed_at = [None] * engines
     out.first_cycle = trace[0][0]
 
     def snapshot(now):
@@ -250,6 +254,8 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 if state == sm.ESTATE_STOPPED:
                     if stop_window.pop(e, None) is None:
                         out.violate(cycle, f"engine {e} stopped without a stop request")
+                if state == sm.ESTATE_IDLE and old != sm.ESTATE_IDLE:
+                    freed_at[e] = cycle
                 ref.engine_state(e, state)
             elif tag == "LEGLEN":
                 ref.engines[args[0]].leglen = args[1]
@@ -316,6 +322,11 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                     continue
                 if e not in ref.free_engines():
                     out.violate(cycle, f"stream {s} dispatched to busy engine {e}")
+                if freed_at[e] is not None:
+                    out.free_dispatches.append(
+                        (cycle, e, freed_at[e], s,
+                         [(c, d, x, ref.head(x).ready) for c, d, x in snap.ranked]))
+                    freed_at[e] = None
                 for cls, _, stream in snap.ranked:
                     if stream == s:
                         out.classes[cls] += 1

@@ -312,6 +312,14 @@ def main(argv=None):
         if feed.loose:
             found, cut = check_loose_frames(feed, got)
             cuts[feed.stream] = cut
+            if spec.get("all_truncated"):
+                # every deadline passes before the window can finish
+                for beats in got:
+                    fields = header_fields(beats[0])
+                    if not (fields["late"] and fields["truncated"]):
+                        found.append(f"stream {feed.stream} window {fields['wseq']}: late "
+                                     f"{fields['late']} truncated {fields['truncated']}, "
+                                     "both expected")
         else:
             found, count = check_exact_frames(feed, got)
             checked += count
@@ -327,6 +335,28 @@ def main(argv=None):
                  f"{len(problems)} frame problems" if problems else
                  f"timing-dependent frames match the model cut where they ended, {checked} "
                  "converged frames reproduce their events")
+
+    # a window ready in the two cycles before an engine frees, against an
+    # older one of its class with a later deadline
+    if spec.get("edf_edge"):
+        met = []
+        for cycle, engine, freed, chosen, candidates in out.free_dispatches:
+            for cls, deadline, stream, ready in candidates:
+                if not freed - 2 <= ready < freed:
+                    continue
+                older = [c for c in candidates if c[0] == cls and c[2] != stream
+                         and c[3] < ready and c[1] > deadline]
+                if older:
+                    met.append(f"engine {engine} idle at {freed}, stream {stream} ready at "
+                               f"{ready} (deadline {deadline}) against stream {older[0][2]} "
+                               f"(deadline {older[0][1]}), stream {chosen} dispatched at {cycle}")
+        for line in met:
+            print(f"  {line}")
+        verdicts.say("edf_edge", bool(met),
+                     f"{len(met)} dispatches with a window ready in the two cycles before its "
+                     "engine went idle, order checked by the replay" if met else
+                     "no window became ready in the two cycles before an engine went idle "
+                     "while an older window of its class waited")
 
     # counters
     problems = []

@@ -131,6 +131,24 @@ package hb_top_pkg;
     int line;
   endclass
 
+  // windows of which at least one must be committed within two cycles of
+  // its deadline
+  class hb_edge_group;
+    string label;
+    int    streams[$];
+    int    wseqs[$];
+    int    line;
+  endclass
+
+  // a disable placed at the commit of a window: the side of the edge that
+  // the run must reach, a frame committed before the disable or none
+  class hb_disable_edge;
+    int stream;
+    int wseq;
+    bit want_frame;
+    int line;
+  endclass
+
   // saves and resumes on another engine, summed over a group of streams
   class hb_preempt_expect;
     int streams[$];
@@ -178,6 +196,14 @@ package hb_top_pkg;
     longint      handover_max = -1;
     hb_trunc_window   trunc_windows[$];
     hb_preempt_expect preempt_expects[$];
+    bit          expect_edges_given;
+    int          expect_edges[$];
+    hb_edge_group edge_groups[$];
+    hb_disable_edge disable_edges[$];
+    // windows expected as never dispatched: their deadline passed before the
+    // stream's previous window was committed
+    int          never_streams[$];
+    int          never_wseqs[$];
     bit          expect_overlap;
     bit          expect_engines;
     int          ready_percent = -1;
@@ -479,6 +505,68 @@ package hb_top_pkg;
           "CHECK_DEADLINES": begin
             good = tokens.size() == 1;
             check_deadlines = 1;
+          end
+
+          "EXPECT_DEADLINE_EDGES": begin
+            good = tokens.size() >= 2;
+            for (int i = 1; good && i < tokens.size(); i++) begin
+              int sign;
+              string digits;
+              sign = tokens[i].getc(0) == "-" ? -1 : 1;
+              digits = sign < 0 ? tokens[i].substr(1, tokens[i].len() - 1) : tokens[i];
+              good = parse_dec(digits, values[0]) && values[0] <= 2;
+              if (good) expect_edges.push_back(sign * int'(values[0]));
+            end
+            expect_edges_given = good;
+          end
+
+          "EDGE_WINDOWS": begin
+            hb_edge_group group_entry;
+            group_entry = new();
+            good = tokens.size() >= 3;
+            for (int i = 2; good && i < tokens.size(); i++) begin
+              int colon;
+              colon = -1;
+              for (int c = 0; c < tokens[i].len(); c++) if (tokens[i].getc(c) == ":") colon = c;
+              good = colon > 0 && parse_dec(tokens[i].substr(0, colon - 1), values[0]) &&
+                     values[0] < longint'(NUM_STREAMS) &&
+                     parse_dec(tokens[i].substr(colon + 1, tokens[i].len() - 1), values[1]) &&
+                     values[1] <= 65535;
+              if (good) begin
+                group_entry.streams.push_back(int'(values[0]));
+                group_entry.wseqs.push_back(int'(values[1]));
+              end
+            end
+            if (good) begin
+              group_entry.label = tokens[1];
+              group_entry.line = line_number;
+              edge_groups.push_back(group_entry);
+            end
+          end
+
+          "NEVER_DISPATCHED": begin
+            good = tokens.size() == 3 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535;
+            if (good) begin
+              never_streams.push_back(int'(values[0]));
+              never_wseqs.push_back(int'(values[1]));
+            end
+          end
+
+          "DISABLE_EDGE": begin
+            hb_disable_edge edge_entry;
+            edge_entry = new();
+            good = tokens.size() == 4 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535 && (tokens[3] == "FRAME" || tokens[3] == "NONE");
+            if (good) begin
+              edge_entry.stream = int'(values[0]);
+              edge_entry.wseq = int'(values[1]);
+              edge_entry.want_frame = tokens[3] == "FRAME";
+              edge_entry.line = line_number;
+              disable_edges.push_back(edge_entry);
+            end
           end
 
           "EXPECT_HANDOVER": begin
@@ -1400,6 +1488,7 @@ package hb_top_pkg;
     int         file;
     int         deadline_checked;
     int         deadline_edges[int];
+    longint     window_delta[NUM_STREAMS][int];
     int         commits_seen[NUM_STREAMS];
 
     function new(input hb_scenario scenario, input int file);
@@ -1464,7 +1553,10 @@ package hb_top_pkg;
           return;
         end
       end
-      if (scenario.check_deadlines) check_deadline(frame, where);
+      if (scenario.check_deadlines) begin
+        check_deadline(frame, where);
+        never_dispatched_check(frame, where);
+      end
       checked++;
     endfunction
 
@@ -1522,6 +1614,10 @@ package hb_top_pkg;
         return;
       end
       delta = commit - hb_trace_pkg::deadline[stream][wseq];
+      window_delta[stream][wseq] = delta;
+      if (scenario.expect_edges_given)
+        $display("  stream %0d window %0d: committed at %0d, %0d cycles from its deadline, late %0d",
+                 stream, wseq, commit, delta, late);
       if (late != (delta > 0))
         errors.push_back($sformatf(
                          "%s: late flag %0d, committed %0d cycles %s its deadline", where, late,
@@ -1531,6 +1627,110 @@ package hb_top_pkg;
         deadline_edges[int'(delta)]++;
       end
       deadline_checked++;
+    endfunction
+
+    // A window expected as never dispatched must have become the head only
+    // after its deadline, so its predecessor's commit is at or after it.
+    function void never_dispatched_check(input hb_frame frame, input string where);
+      int stream;
+      int wseq;
+      int index;
+      stream = frame.stream;
+      wseq = int'(frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]);
+      foreach (scenario.never_streams[k]) begin
+        if (scenario.never_streams[k] != stream || scenario.never_wseqs[k] != wseq) continue;
+        index = commits_seen[stream] - 2;
+        if (index < 0 || !hb_trace_pkg::deadline[stream].exists(wseq))
+          errors.push_back($sformatf("%s: no earlier commit or deadline traced", where));
+        else if (hb_trace_pkg::commit_cycle[stream][index] < hb_trace_pkg::deadline[stream][wseq])
+          errors.push_back($sformatf(
+                           "%s: the previous window was committed at %0d, before this one's deadline %0d, so it could have been dispatched",
+                           where, hb_trace_pkg::commit_cycle[stream][index],
+                           hb_trace_pkg::deadline[stream][wseq]));
+      end
+    endfunction
+
+    // one DEADLINE entry for every window committed after its traced deadline
+    function void expect_deadline_entries();
+      for (int s = 0; s < NUM_STREAMS; s++)
+      foreach (window_delta[s][wseq])
+      if (window_delta[s][wseq] > 0) begin
+        hb_err_entry entry;
+        entry = new();
+        entry.code = int'(HB_ERR_DEADLINE);
+        entry.stream = s;
+        entry.detail = 16'(wseq);
+        entry.line = 0;
+        scenario.errors.push_back(entry);
+      end
+    endfunction
+
+    function void edge_group_check(input hb_edge_group group_entry);
+      string seen;
+      bit reached;
+      seen = "";
+      reached = 0;
+      foreach (group_entry.streams[k]) begin
+        int stream;
+        int wseq;
+        stream = group_entry.streams[k];
+        wseq = group_entry.wseqs[k];
+        if (!window_delta[stream].exists(wseq)) continue;
+        seen = {seen, $sformatf(" %0d:%0d@%0d", stream, wseq, window_delta[stream][wseq])};
+        if (window_delta[stream][wseq] >= -2 && window_delta[stream][wseq] <= 2) reached = 1;
+      end
+      $display("  %s: deadline offsets (stream:window@cycles):%s", group_entry.label,
+               seen.len() != 0 ? seen : " none");
+      if (!reached)
+        errors.push_back($sformatf("%s: no window committed within two cycles of its deadline (EDGE_WINDOWS line %0d)",
+                                   group_entry.label, group_entry.line));
+    endfunction
+
+    // A frame must be committed before the disable reaches the commit unit,
+    // and a window that leaves no frame must have met the disable within the
+    // hand-over limit after its engine finished.
+    function void disable_edge_check(input hb_disable_edge edge_entry);
+      int stream;
+      longint disabled;
+      longint finished;
+      longint committed;
+      stream = edge_entry.stream;
+      disabled = hb_trace_pkg::disable_cycle[stream];
+      if (disabled == 0) begin
+        errors.push_back($sformatf("stream %0d: no disable seen at the commit unit (DISABLE_EDGE line %0d)",
+                                   stream, edge_entry.line));
+        return;
+      end
+      if (hb_trace_pkg::commit_cycle[stream].size() != received[stream]) begin
+        errors.push_back($sformatf("stream %0d: %0d commits traced for %0d frames", stream,
+                                   hb_trace_pkg::commit_cycle[stream].size(), received[stream]));
+        return;
+      end
+      if (edge_entry.want_frame) begin
+        if (received[stream] == 0) begin
+          errors.push_back($sformatf("stream %0d window %0d: no frame, the disable side was reached (DISABLE_EDGE line %0d)",
+                                     stream, edge_entry.wseq, edge_entry.line));
+          return;
+        end
+        committed = hb_trace_pkg::commit_cycle[stream][$];
+        $display("  stream %0d window %0d: committed at %0d, disable at the commit unit at %0d",
+                 stream, edge_entry.wseq, committed, disabled);
+        if (committed >= disabled)
+          errors.push_back($sformatf("stream %0d window %0d: committed at %0d, not before the disable at %0d",
+                                     stream, edge_entry.wseq, committed, disabled));
+        return;
+      end
+      if (hb_trace_pkg::engine_done[stream].size() == 0) begin
+        errors.push_back($sformatf("stream %0d window %0d: its engine never reported done before the disable",
+                                   stream, edge_entry.wseq));
+        return;
+      end
+      finished = hb_trace_pkg::engine_done[stream][$];
+      $display("  stream %0d window %0d: engine done at %0d, disable at the commit unit at %0d, no frame",
+               stream, edge_entry.wseq, finished, disabled);
+      if (disabled > finished + HB_HANDOVER_MAX)
+        errors.push_back($sformatf("stream %0d window %0d: no frame, though the disable came %0d cycles after done",
+                                   stream, edge_entry.wseq, disabled - finished));
     endfunction
 
     function void check_loose(input hb_frame frame);
@@ -1574,6 +1774,12 @@ package hb_top_pkg;
         $display("  %s: late flag checked against the traced deadline on %0d frames, commits within two cycles of it (offset:frames):%s",
                  name, deadline_checked, edges.len() != 0 ? edges : " none");
       end
+      foreach (scenario.expect_edges[i])
+      if (!deadline_edges.exists(scenario.expect_edges[i]))
+        errors.push_back($sformatf("no window committed %0d cycles from its deadline",
+                                   scenario.expect_edges[i]));
+      foreach (scenario.edge_groups[i]) edge_group_check(scenario.edge_groups[i]);
+      foreach (scenario.disable_edges[i]) disable_edge_check(scenario.disable_edges[i]);
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (expected_frames(s) == 0 && received[s] == 0) continue;
         $display("  %s: stream %0d: %0d of %0d frames, %0d mismatched, %0d unexpected", name, s,

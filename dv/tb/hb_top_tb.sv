@@ -492,6 +492,7 @@ module hb_top_tb;
       end
       // entries popped by AXIL_POP reads count with the drained ones
       foreach (state.popped[i]) entries.push_back(state.popped[i]);
+      if (scenario.expect_edges_given) scoreboard.expect_deadline_entries();
       compare_errlog(scenario, entries, failures);
     end
 

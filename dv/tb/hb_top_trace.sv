@@ -24,6 +24,10 @@ package hb_trace_pkg;
   longint handover[Streams][$];
   longint finish_cycles[$];
 
+  // last cycle in which a stream read disabled at the commit unit after
+  // reading enabled, 0 when it never did
+  longint disable_cycle[Streams];
+
   // preemption trace
   int save_count[Streams];
   int preempt_inc_count[Streams];
@@ -48,6 +52,7 @@ package hb_trace_pkg;
       engine_done[s].delete();
       handover[s].delete();
       finish_cycles.delete();
+      disable_cycle[s] = 0;
       context_commits[s] = 0;
       save_count[s] = 0;
       preempt_inc_count[s] = 0;
@@ -137,6 +142,7 @@ module hb_cmt_trace (
     input logic        clk,
     input logic        rst_n,
     input logic [15:0] cnt_window_inc,
+    input logic [15:0] cfg_enabled,
     input logic        ctxc_valid,
     input logic        ctxc_ready,
     input logic [ 3:0] ctxc_stream
@@ -144,11 +150,17 @@ module hb_cmt_trace (
   import hb_trace_pkg::*;
 
   int pending_context[Streams];
+  logic [Streams-1:0] enabled_before;
 
   always @(posedge clk) begin
-    if (!rst_n) foreach (pending_context[s]) pending_context[s] = 0;
-    else begin
+    if (!rst_n) begin
+      foreach (pending_context[s]) pending_context[s] = 0;
+      enabled_before = '0;
+    end else begin
       if (ctxc_valid && ctxc_ready) pending_context[ctxc_stream]++;
+      for (int s = 0; s < Streams; s++)
+      if (enabled_before[s] && !cfg_enabled[s]) disable_cycle[s] = now();
+      enabled_before = cfg_enabled;
       for (int s = 0; s < Streams; s++) begin
         if (!cnt_window_inc[s]) continue;
         commit_cycle[s].push_back(now());
