@@ -4,6 +4,7 @@ import numpy as np
 
 import hb_sched_model as sm
 import hb_stream as hs
+import hb_top_share as ts
 import hb_top_vectors as tv
 from hb_top_vectors import Host, ScenarioError
 
@@ -14,6 +15,8 @@ SSTATUS_ENABLED = 0x1
 SSTATUS_HALTED = 0x2
 IRQ_DEADLINE = 1 << 2
 LATE_BIT = 50
+# the quickest load: events, window and class words at one word a cycle
+LOAD_MIN = 30
 
 
 def stalled_packet_line(cycle, packet, stalls):
@@ -168,114 +171,136 @@ def scenario_disable_commit(spec):
     host = Host()
     tables = tv.ClassTables()
     classes = _setup(spec, host, tables)
-    sspec = spec["stream"]
-    stream = sspec["stream"]
-    code_class = classes[sspec["class"]]
-    feed = StreamFeed(stream, sspec, code_class)
-    tv.configure_stream(host, stream, sspec, tv.MAX_PERIOD)
-    feed.model.enable()
-    tv.enable_stream(host, stream, feed.model)
-
-    target = sspec["disabled_window"]
-    rounds = hs.COMMIT_ROUNDS * target + hs.ROUNDS
-    late_rounds = sspec.get("rounds_after", 2)
-    spacing = sspec["spacing"]
-    raws = noise_raws(code_class, sspec, rounds + late_rounds)
-    first = sspec.get("first_seq", 0)
-    packets = [hs.round_packet(stream, (first + r) % hs.SEQ_MOD, raws[r], code_class.m)
-               for r in range(rounds + late_rounds)]
+    # one stream, or several with the side of the commit edge each must reach
+    sspecs = spec["streams"] if "streams" in spec else [spec["stream"]]
+    feeds = []
+    for sspec in sspecs:
+        feed = StreamFeed(sspec["stream"], sspec, classes[sspec["class"]])
+        tv.configure_stream(host, feed.stream, sspec, tv.MAX_PERIOD)
+        feeds.append(feed)
+    for feed in feeds:
+        feed.model.enable()
+        tv.enable_stream(host, feed.stream, feed.model)
 
     lines = []
+    extra = []
     cycle = host.latest() + SETTLE_CYCLES
-    target_ready = 0
-    for r in range(rounds):
-        lines.append(tv.packet_line(cycle, packets[r]))
-        target_ready = cycle
-        found, windows = feed.accept(packets[r], cycle, decode=False)
-        if found:
-            raise ScenarioError(f"round {r}: unexpected log entries {found}")
-        for window in windows:
-            frame = feed.decode(window, cycle + len(packets[r].beats))
-            if window.wseq == target:
-                # decoded only for its length; the disable takes its frame away
-                feed.frames.pop()
-                if frame.result.iterations == 0:
-                    raise ScenarioError("the disabled window must run iterations")
-        cycle += spacing
-    if len(feed.frames) != target:
-        raise ScenarioError("every window ahead of the disabled one must give a frame")
+    first_ready = None
+    dropped = 0
+    for feed in feeds:
+        sspec = feed.spec
+        stream = feed.stream
+        code_class = feed.code_class
+        target = sspec["disabled_window"]
+        side = sspec.get("side")
+        rounds = hs.COMMIT_ROUNDS * target + hs.ROUNDS
+        late_rounds = sspec.get("rounds_after", 2)
+        spacing = sspec["spacing"]
+        raws = noise_raws(code_class, sspec, rounds + late_rounds)
+        first = sspec.get("first_seq", 0)
+        packets = [hs.round_packet(stream, (first + r) % hs.SEQ_MOD, raws[r], code_class.m)
+                   for r in range(rounds + late_rounds)]
 
-    host.lines.append(f"WAIT_ENGINE DONE {stream} {target} {sspec['disable_delay']}")
-    host.write(tv.stream_reg(stream, tv.SREG_ENABLE), 0)
-    host.read(tv.stream_reg(stream, tv.SREG_STATUS), _status(0, 0, 1), SSTATUS_MASK)
+        for r in range(rounds):
+            lines.append(tv.packet_line(cycle, packets[r]))
+            if first_ready is None:
+                first_ready = cycle
+            found, windows = feed.accept(packets[r], cycle, decode=False)
+            if found:
+                raise ScenarioError(f"round {r}: unexpected log entries {found}")
+            for window in windows:
+                frame = feed.decode(window, cycle + len(packets[r].beats))
+                if window.wseq == target:
+                    if frame.result.iterations == 0:
+                        raise ScenarioError("the disabled window must run iterations")
+                    # the frame leaves only when the commit comes before the disable
+                    if side != "frame":
+                        feed.frames.pop()
+            cycle += spacing
+        if len(feed.frames) != target + int(side == "frame"):
+            raise ScenarioError("every window ahead of the disabled one must give a frame")
 
-    # rounds after the disable come once the window has surely ended
-    cycle = max(cycle, feed.end()) + SETTLE_CYCLES
-    for r in range(rounds, rounds + late_rounds):
-        lines.append(tv.packet_line(cycle, packets[r]))
-        feed.errors.append((hs.ERR_DISABLED, stream, None))
-        cycle += spacing
+        host.lines.append(f"WAIT_ENGINE DONE {stream} {target} {sspec['disable_delay']}")
+        host.write(tv.stream_reg(stream, tv.SREG_ENABLE), 0)
+        host.read(tv.stream_reg(stream, tv.SREG_STATUS), _status(0, 0, 1), SSTATUS_MASK)
+        if side is not None:
+            extra.append(f"DISABLE_EDGE {stream} {target} {side.upper()}")
+
+        # rounds after the disable come once the window has surely ended
+        cycle = max(cycle, feed.end()) + SETTLE_CYCLES
+        for r in range(rounds, rounds + late_rounds):
+            lines.append(tv.packet_line(cycle, packets[r]))
+            feed.errors.append((hs.ERR_DISABLED, stream, None))
+            cycle += spacing
+        dropped += late_rounds
+        cycle += SETTLE_CYCLES
 
     end = cycle + SETTLE_CYCLES
     tail = Host()
-    tail.wait(end - target_ready)
-    tail.read(tv.count_reg(stream, tv.CREG_WINDOWS), len(feed.frames))
-    tail.read(tv.REG_DROPPED, late_rounds)
-    tail.read(tv.stream_reg(stream, tv.SREG_STATUS), _status(0, 0, 1), SSTATUS_MASK | 0x4)
-    out, frames = _finish(spec.get("title", "disable during commit"), host, lines, tail, [feed],
-                          feed.errors, end)
-    summary = [f"{len(frames)} frames before window {target}, which is retired by the disable"]
+    tail.wait(end - first_ready)
+    for feed in feeds:
+        tail.read(tv.count_reg(feed.stream, tv.CREG_WINDOWS), len(feed.frames))
+    tail.read(tv.REG_DROPPED, dropped)
+    for feed in feeds:
+        tail.read(tv.stream_reg(feed.stream, tv.SREG_STATUS), _status(0, 0, 1),
+                  SSTATUS_MASK | 0x4)
+    errors = [entry for feed in feeds for entry in feed.errors]
+    out, frames = _finish(spec.get("title", "disable during commit"), host, lines, tail, feeds,
+                          errors, end)
+    out[1:1] = extra
+    summary = [f"stream {feed.stream}: {len(feed.frames)} frames, window "
+               f"{feed.spec['disabled_window']} disabled {feed.spec['disable_delay']} cycles "
+               f"after done{', side ' + feed.spec['side'] if 'side' in feed.spec else ''}"
+               for feed in feeds]
     return out, summary, frames
 
 
 def scenario_late(spec):
-    """A deadline period far below the decode time, so every window is committed late."""
+    """A deadline period far below the decode time, so every window is truncated late."""
     host = Host()
     tables = tv.ClassTables()
-    classes = _setup(spec, host, tables)
-    sspec = spec["stream"]
-    stream = sspec["stream"]
-    code_class = classes[sspec["class"]]
-    feed = StreamFeed(stream, sspec, code_class)
-    period_register = sspec["period_register"]
+    host.read(tv.REG_ID, tv.ID_VALUE)
+    _, feeds = ts.build_feeds(spec, host, tables)
+    if len(feeds) != 1 or not feeds[0].loose:
+        raise ScenarioError("the late scenario has one stream, checked after the run")
+    feed = feeds[0]
+    period = spec["period"]
+    period_register = spec["period_register"]
 
-    # A window is loaded for at least the schedule-less load and read out for
-    # about 110 cycles, so four periods must end well before that.
-    if 4 * period_register >= 100:
+    # No window can be committed within one initial pass and the quickest
+    # load of its ready time, so every deadline passes while the window is
+    # still unfinished.
+    if 4 * period_register >= sm.INIT_PASS_CYCLES + LOAD_MIN:
         raise ScenarioError("period register too long to make every window late")
-    tv.configure_stream(host, stream, sspec, period_register)
-    feed.model.enable()
-    tv.enable_stream(host, stream, feed.model)
 
-    rounds = sspec["rounds"]
-    spacing = sspec["spacing"]
-    raws = noise_raws(code_class, sspec, rounds)
-    lines = []
-    cycle = host.latest() + SETTLE_CYCLES
-    for r in range(rounds):
-        packet = hs.round_packet(stream, (sspec.get("first_seq", 0) + r) % hs.SEQ_MOD, raws[r],
-                                 code_class.m)
-        lines.append(tv.packet_line(cycle, packet))
-        found, _ = feed.accept(packet, cycle)
-        if found:
-            raise ScenarioError(f"round {r}: unexpected log entries {found}")
-        cycle += spacing
-    for frame in feed.frames:
-        frame.beats[0] |= 1 << LATE_BIT
-        feed.errors.append((hs.ERR_DEADLINE, stream, frame.wseq))
+    for stream_feed in feeds:
+        tv.configure_stream(host, stream_feed.stream, stream_feed.spec, period_register)
+    for stream_feed in feeds:
+        tv.enable_stream(host, stream_feed.stream, stream_feed.model)
+    lines = [f"# {spec.get('title', 'late windows')}"] + host.lines
+    lines.append(f"TIMING {feed.stream} {period} 0")
+    lines += [tv.round_line(feed.stream, seq, drop, packet)
+              for _, seq, drop, packet in feed.run.packets()]
 
-    end = max(feed.end(), cycle) + SETTLE_CYCLES
+    count = feed.window_count
     tail = Host()
-    tail.wait(end - host.earliest())
-    tail.read(tv.count_reg(stream, tv.CREG_WINDOWS), len(feed.frames))
-    tail.read(tv.count_reg(stream, tv.CREG_MISSES), len(feed.frames))
-    tail.read(tv.count_reg(stream, tv.CREG_ITERATIONS),
-              sum(frame.result.iterations for frame in feed.frames))
-    out, frames = _finish(spec.get("title", "late windows"), host, lines, tail, [feed],
-                          feed.errors, end, IRQ_DEADLINE, tv.IRQ_CHECKED | IRQ_DEADLINE)
-    out.insert(1, "CHECK_LATE")
-    summary = [f"{len(frames)} frames, all late, period register {period_register}"]
-    return out, summary, frames
+    tail.wait(ts.traffic_end(spec, feeds))
+    tail.read(tv.count_reg(feed.stream, tv.CREG_WINDOWS), count)
+    tail.read(tv.count_reg(feed.stream, tv.CREG_MISSES), count)
+    tail.read(tv.stream_reg(feed.stream, tv.SREG_STATUS), 1, 0x3)
+    tail.read(tv.REG_DROPPED, 0)
+    for _, offset in ts.COUNTERS:
+        ts.dump(tail, tv.count_reg(feed.stream, offset))
+    ts.dump(tail, tv.REG_IRQ_STATUS)
+    tail.read(tv.REG_IRQ_STATUS, IRQ_DEADLINE, IRQ_DEADLINE)
+    tail.read(tv.REG_ERRLOG_LEVEL, count, 0x11F)
+    lines += tail.lines
+    lines.append(f"LOOSE {feed.stream} 0 {count} {feed.frame_beats()}")
+    lines += [tv.err_line((hs.ERR_DEADLINE, feed.stream, w)) for w in range(count)]
+    lines.append(f"DONE_AFTER {host.cycles + tail.cycles + SETTLE_CYCLES}")
+    summary = [f"stream {feed.stream}: {count} windows, all due {4 * period_register} cycles "
+               f"after ready, rounds every {period} cycles"]
+    return lines, summary, []
 
 
 def scenario_integrity_abort(spec):

@@ -712,9 +712,22 @@ class FaultScenarios(unittest.TestCase):
 
     def test_late_flags(self):
         lines, frames = self.scenario("top_late")
-        self.assertIn("CHECK_LATE", lines)
-        self.assertTrue(all((frame.beats[0] >> 50) & 1 for frame in frames))
-        self.assertEqual(len(self.records(lines, "ERR")), len(frames))
+        self.assertFalse(frames)
+        loose = self.records(lines, "LOOSE")
+        self.assertEqual(len(loose), 1)
+        count = int(loose[0][3])
+        errors = self.records(lines, "ERR")
+        self.assertEqual(errors, [["ERR", str(hs.ERR_DEADLINE), loose[0][1], f"{w:04X}"]
+                                  for w in range(count)])
+        self.assertFalse(self.records(lines, "ERR_OPTIONAL"))
+
+    def test_disable_commit_sides(self):
+        lines, frames = self.scenario("top_disable_commit_end")
+        sides = {int(record[1]): record[3] for record in self.records(lines, "DISABLE_EDGE")}
+        self.assertEqual(sorted(sides.values()), ["FRAME", "NONE"])
+        for stream, side in sides.items():
+            mine = [frame.wseq for frame in frames if frame.stream == stream]
+            self.assertEqual(mine, [0, 1, 2] if side == "FRAME" else [0, 1])
 
     def test_disable_commit_and_strobes(self):
         lines, frames = self.scenario("top_disable_commit")
