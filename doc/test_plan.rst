@@ -533,6 +533,39 @@ Tests
        committed at most 64 cycles after its engine reports done.
      - I: Correction output
      - runs in ``make test``
+   * - ``top_deadline_edges``
+     - Windows on free engines commit at a fixed time after they are ready,
+       and the host writes ``PERIOD`` before each one so that its deadline
+       falls next to the commit. Every late flag is compared with the traced
+       deadline, every late window must log ``DEADLINE``, and the test fails
+       unless commits 2 and 1 cycles before, at, and 1 and 2 cycles after a
+       deadline were all seen. Packets with a gap of four make two windows
+       ready at once, and a first and a second window of such a pair each
+       meet their own deadline edge. When the first is committed at or after
+       the deadline they share, the second is committed as never dispatched.
+       Blockers then hold the engines while an older window with a later
+       deadline waits, and windows made ready just before a blocker's engine
+       goes idle must be dispatched in the order the replayed rules give.
+     - M: Scheduler, Truncation
+     - runs in ``make test``, ``top_deadline_edges_sched`` fails (known
+       issue)
+   * - ``top_late``
+     - ``PERIOD`` is 16, so every deadline passes 64 cycles after the window
+       is ready, before any window can finish. Every frame must carry the
+       late and truncated flags and equal the model decode cut at the
+       iteration count it reports. ``WINDOWS``, ``MISSES`` and the
+       ``DEADLINE`` entries equal the window count, and ``ITERATIONS`` and
+       ``UNCONVERGED`` match the trace and the frames.
+     - M: Truncation
+     - runs in ``make test``
+   * - ``top_disable_commit_end``
+     - Two streams are disabled next to the commit cycle of a finished
+       window, one just before it and one just after. The first window must
+       leave no frame although its engine finished less than 64 cycles
+       before the disable, and the second window's frame must have been
+       committed before the commit unit saw the stream disabled.
+     - I: Requests that meet, Streams
+     - runs in ``make test``
 
 The tests of preemption and truncation above also check the late flag of
 every frame against a deadline that the testbench traces itself: the ready
@@ -692,12 +725,6 @@ they run, each stands in the known-issues list.
      - A stream disabled and enabled again while its old window's frame is
        held behind a full output buffer by consumer backpressure.
      - M: Isolation
-   * - ``top_deadline_edges``
-     - Windows committed one and two cycles either side of their deadline,
-       earliest-deadline order when a window becomes ready in the two cycles
-       before an engine frees, and both windows of a packet with a gap
-       checked at the edge of their own deadlines.
-     - M: Scheduler
 
 Long runs
 ---------

@@ -180,13 +180,14 @@ their reasons in `dv/tests/known_issues.txt`.
 - The commit unit reads one engine at a time and holds it for about 111
   cycles, so when four engines finish together the last one waits about 447
   cycles, longer than the 64 cycles the window budget allows for the hand-over.
-- Whether the late flag is right for a window committed within a cycle or two
-  of its deadline was shown only by a scratch simulation, and no committed
-  test decides it. The preemption and truncation tests check every late flag
-  against a deadline traced at the scheduler's ports, but none of their
-  commits lands within two cycles of a deadline. Earliest-deadline order
-  when a window becomes ready in the two cycles before an engine frees is
-  not tested either (`top_deadline_edges` is planned).
+- Earliest-deadline order is not kept when a window becomes ready just
+  before an engine goes idle (`top_deadline_edges_sched`). In
+  `top_deadline_edges` a window announced in the cycle its engine went idle
+  lost that engine to a window of the same class with a later deadline. The
+  same run committed 13 windows within two cycles of their deadlines, at
+  every offset from 2 cycles before to 2 cycles after, among them a first
+  and a second window of packets with a gap, and every late flag agreed
+  with the deadline traced at the scheduler's ports.
 - No test checks a counter read or a counter clear in the cycle the counter
   increments, or two errors raised in one cycle. `top_axil_overlap` pops the
   error log while refused writes push into it and checks that no entry is

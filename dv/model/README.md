@@ -149,8 +149,8 @@ corruption lands at the same point of the traffic on every run.
 |---|---|---|
 | `disable_midpacket` | a round stalls 1,000 cycles after its header and first data beat, the host disables and enables the stream in the gap | that round is logged `DISABLED`, the next round starts a new sequence at epoch 2 |
 | `integrity_abort` | window 0 of a pinned class runs to its cap while windows 1 and 2 queue, then a V2C word of window 1 gets the invalid tag | no frame for windows 1 and 2, `INTEGRITY` with detail 1, the stream halted until it is enabled again, the other stream unchanged |
-| `disable_commit` | the host disables the stream 30 cycles (or 80, near the end of the read-out) after a window reaches DONE | no frame for that window or any later one, `WINDOWS` counts only the earlier frames |
-| `late` | `PERIOD` is 16, so every deadline falls inside the load | late bit set in every header, `MISSES` and the `DEADLINE` entries equal the frame count |
+| `disable_commit` | the host disables a stream 30 cycles after a window reaches DONE, or (with `side` given per stream) a few cycles before or after the commit cycle of that window | no frame for that window when the disable comes first, its frame when the commit comes first, no later frame, `WINDOWS` counting the frames that leave |
+| `late` | `PERIOD` is 16, so every deadline passes before the window can finish, and the stream is loose | every frame late and truncated and equal to the model cut where it ended, `WINDOWS`, `MISSES` and the `DEADLINE` entries equal to the window count |
 | `axil_strobes` | writes with every strobe other than `4'hF`, reads and writes of unmapped addresses | SLVERR, register unchanged, unmapped reads return 0, nothing logged |
 
 These scenarios use records on top of the ones the model always writes:
@@ -163,6 +163,7 @@ These scenarios use records on top of the ones the model always writes:
 | `WAIT_ENGINE <RUN or DONE> <stream dec> <wseq dec> <cycles dec>` | the host waits until an engine enters RUNNING (or DONE) with that window in its WIN0, then waits the given cycles |
 | `CORRUPT_V2C <stream dec> <wseq dec> <lane dec> <slot dec> <addr dec> <round dec>` | the host waits as for `WAIT_ENGINE RUN`, then the testbench writes exn `2'b11` into byte `round` of that V2C word in every cycle while the engine still runs the window |
 | `CHECK_LATE` | header bit 50 is compared too, for every frame of the scenario |
+| `DISABLE_EDGE <stream dec> <wseq dec> <FRAME or NONE>` | the side of the commit edge the disable must reach: with `FRAME` the window's commit comes before the cycle in which the commit unit sees the stream disabled, with `NONE` the window leaves no frame and the disable came at most 64 cycles after its engine reported done |
 
 The sharing scenarios add three more:
 
@@ -201,6 +202,32 @@ The saturation scenario prints, for every 80,000-cycle interval from the
 cycle the last stream has its first window ready, each stream's share of
 the iterations, its weighted share and both deviations. It fails when a
 stream is more than 3% of its own weighted share away.
+
+## Deadline edges
+
+`deadline_edges` (`hb_top_edges.py`) sends windows whose commit comes at a
+fixed time after they are ready: all-zero windows, low-noise windows and the
+two windows of packets with a gap of four, on free engines. Before the last
+round of each window the host writes the stream's `PERIOD`, so the deadline
+(ready time plus four periods) can be put a cycle or two either side of the
+commit. The periods in the case file were placed from the commit times of an
+earlier run, while every late flag is judged against the deadline that the
+testbench traces in the same run. A second phase holds the engines with
+blockers that run to their caps, lets an older window with a later deadline
+wait, and makes other windows ready just before a blocker's engine goes idle.
+The blocker with the highest cap comes first and keeps credit until the
+others have ended, so no top-up puts the waiting windows into different
+classes.
+
+| Record | Meaning |
+|---|---|
+| `EXPECT_DEADLINE_EDGES <offset dec> ...` | fail unless a window was committed at each of these offsets from its traced deadline; every late window also needs its own `DEADLINE` entry |
+| `EDGE_WINDOWS <label> <stream dec>:<wseq dec> ...` | fail unless one of these windows was committed within two cycles of its deadline |
+
+With `"edf_edge": true`, `hb_share_check.py` fails unless some dispatch
+found a window ready in the two cycles before its engine went idle, beside
+an older window of the same class with a later deadline. The replay decides
+which of them had to go first.
 
 ## Overlapping host accesses
 
