@@ -156,9 +156,11 @@ DEFICIT_MIN = -2048
 DEFICIT_MAX = 2047
 ITER_COST = 72
 LEG_COST = 42
-FIXED_COST = 5500
+FIXED_COST = 7000
 STREAMS = 16
 QUEUE_DEPTH = 3
+# cycles between a deficit change and the latest start that uses it
+URGENCY_LAG = 3
 
 # head window states
 WAITING = "waiting"
@@ -248,36 +250,70 @@ class ShareScheduler:
     def __init__(self, engines=ENGINES):
         self.streams = [ShareStream() for _ in range(STREAMS)]
         self.engines = [ShareEngine() for _ in range(engines)]
-        self.stop_engine = None
+        self.stop_engines = set()
         self.replenishments = 0
+        # The driver sets the cycle before each group of events, so that the
+        # latest start can use the deficit of URGENCY_LAG cycles before.
+        self.clock = 0
+        self.deficit_log = [[(0, 0)] for _ in range(STREAMS)]
 
     # stream status
 
+    def set_deficit(self, s, value):
+        stream = self.streams[s]
+        if value == stream.deficit:
+            return
+        stream.deficit = value
+        log = self.deficit_log[s]
+        if log[-1][0] == self.clock:
+            log[-1] = (self.clock, value)
+        else:
+            log.append((self.clock, value))
+        # keep what the lag can still reach
+        while len(log) > 1 and log[1][0] <= self.clock - URGENCY_LAG:
+            log.pop(0)
+
+    def deficit_at(self, s, cycle):
+        value = self.deficit_log[s][0][1]
+        for when, logged in self.deficit_log[s]:
+            if when > cycle:
+                break
+            value = logged
+        return value
+
     def backlogged(self, s):
-        return any(w.state != COMMITTING and not w.retiring for w in self.streams[s].queue)
+        stream = self.streams[s]
+        if not stream.enabled or stream.halted:
+            return False
+        return any(w.state != COMMITTING and not w.retiring for w in stream.queue)
+
+    def active(self, s):
+        if not self.backlogged(s):
+            return False
+        window = self.head(s)
+        if window.state in (LOADING, RUNNING, SAVING):
+            return True
+        return self.dispatchable(s, self.clock)
 
     def eligible(self, s):
         return self.backlogged(s) and self.streams[s].deficit > 0
 
     def settle_deficits(self):
         """Idle streams give up credit. Returns True when a replenishment was made."""
-        backlog = []
+        for s, stream in enumerate(self.streams):
+            if not self.backlogged(s):
+                self.set_deficit(s, min(stream.deficit, 0))
+        if not self.needs_replenish():
+            return False
         for s, stream in enumerate(self.streams):
             if self.backlogged(s):
-                backlog.append(s)
-            else:
-                stream.deficit = min(stream.deficit, 0)
-        if backlog and not any(self.streams[s].deficit > 0 for s in backlog):
-            for s in backlog:
-                stream = self.streams[s]
-                stream.deficit = clamp_deficit(stream.deficit + QUANTUM * stream.weight())
-            self.replenishments += 1
-            return True
-        return False
+                self.set_deficit(s, clamp_deficit(stream.deficit + QUANTUM * stream.weight()))
+        self.replenishments += 1
+        return True
 
     def needs_replenish(self):
-        backlog = [s for s in range(STREAMS) if self.backlogged(s)]
-        return bool(backlog) and not any(self.streams[s].deficit > 0 for s in backlog)
+        active = [s for s in range(STREAMS) if self.active(s)]
+        return bool(active) and not any(self.streams[s].deficit > 0 for s in active)
 
     def head(self, s):
         queue = self.streams[s].queue
@@ -286,9 +322,19 @@ class ShareScheduler:
     def window_cap(self, s, window):
         return window.cap if window.cap is not None else self.streams[s].cap_reg
 
-    def latest(self, s, window):
-        return latest_start(window.deadline, self.window_cap(s, window), window.done,
-                            self.streams[s].deficit)
+    def latest(self, s, window, cycle=None):
+        """LS of the window, with the deficit as it was URGENCY_LAG cycles before cycle."""
+        if cycle is None:
+            deficit = self.streams[s].deficit
+        else:
+            deficit = self.deficit_at(s, cycle - URGENCY_LAG)
+        return latest_start(window.deadline, self.window_cap(s, window), window.done, deficit)
+
+    def urgent(self, s, now):
+        # a stream that turned eligible less than URGENCY_LAG cycles ago is not urgent yet
+        if self.deficit_at(s, now - URGENCY_LAG) <= 0:
+            return False
+        return now >= self.latest(s, self.head(s), now)
 
     def dispatchable(self, s, now):
         stream = self.streams[s]
@@ -300,16 +346,27 @@ class ShareScheduler:
     def window_class(self, s, now):
         if not self.eligible(s):
             return OTHER
-        return URGENT if now >= self.latest(s, self.head(s)) else ELIGIBLE
+        return URGENT if self.urgent(s, now) else ELIGIBLE
 
     def free_engines(self):
         return [e for e, engine in enumerate(self.engines)
                 if engine.state == ESTATE_IDLE and engine.window is None]
 
     def ranked(self, now):
-        """Dispatchable heads, best first: (class, deadline, stream)."""
-        return sorted((self.window_class(s, now), self.head(s).deadline, s)
-                      for s in range(STREAMS) if self.dispatchable(s, now))
+        """Dispatchable heads, best first: (class, order, stream).
+
+        The order is the deadline in the first two classes, and (-D, deadline)
+        in the third, so the stream furthest below its share goes first there.
+        """
+        entries = []
+        for s in range(STREAMS):
+            if not self.dispatchable(s, now):
+                continue
+            cls = self.window_class(s, now)
+            deadline = self.head(s).deadline
+            order = (-self.streams[s].deficit, deadline) if cls == OTHER else deadline
+            entries.append((cls, order, s))
+        return sorted(entries)
 
     def choice(self, now):
         """(stream, engine, resume) of the next dispatch, or None."""
@@ -322,26 +379,29 @@ class ShareScheduler:
 
     def stop_pick(self, now):
         """The engine the rules ask to stop at this cycle, or None."""
-        if self.stop_engine is not None or self.free_engines():
-            return None
         ranked = self.ranked(now)
         if not ranked or ranked[0][0] == OTHER:
             return None
-        # an engine being saved will serve one of the waiting windows
-        saving = sum(1 for engine in self.engines if engine.state == ESTATE_STOPPED)
-        if sum(1 for entry in ranked if entry[0] != OTHER) <= saving:
+        # free engines, engines asked to stop and engines being saved will
+        # each serve one of the waiting windows
+        serving = len(self.free_engines()) + len(self.stop_engines)
+        serving += sum(1 for engine in self.engines if engine.state == ESTATE_STOPPED)
+        if sum(1 for entry in ranked if entry[0] != OTHER) <= serving:
             return None
         urgent = ranked[0][0] == URGENT
         picks = []
         for e, engine in enumerate(self.engines):
             window = engine.window
+            if e in self.stop_engines:
+                continue
             if engine.state != ESTATE_RUNNING or window is None or window.truncating:
                 continue
             if window.state != RUNNING or window.retiring:
                 continue
             deficit = self.streams[window.stream].deficit
-            if (urgent and deficit <= 0) or (not urgent and -deficit > QUANTUM):
-                picks.append((engine.leglen - engine.leg_done, e))
+            left = engine.leglen - engine.leg_done
+            if (urgent and deficit <= left) or (not urgent and -deficit > QUANTUM):
+                picks.append((left, e))
         return min(picks)[1] if picks else None
 
     def truncations(self, now):
@@ -350,6 +410,9 @@ class ShareScheduler:
         for s in range(STREAMS):
             window = self.head(s)
             if window is None or window.retiring or now <= window.deadline:
+                continue
+            # a halted or disabled stream's windows are dropped, not truncated
+            if not self.streams[s].enabled or self.streams[s].halted:
                 continue
             if window.state == RUNNING and not window.truncating:
                 due.append((s, "engine"))
@@ -369,9 +432,13 @@ class ShareScheduler:
             if window.deadline >= now:
                 times.append(window.deadline + 1)
             if window.state in (WAITING, PREEMPTED) and self.eligible(s):
-                ls = self.latest(s, window)
+                ls = self.latest(s, window, now)
                 if ls > now:
                     times.append(ls)
+            # a deficit change reaches the latest start URGENCY_LAG cycles later
+            for when, _ in self.deficit_log[s]:
+                if now < when + URGENCY_LAG:
+                    times.append(when + URGENCY_LAG)
         return min(times) if times else None
 
     # events
@@ -392,6 +459,7 @@ class ShareScheduler:
         stream.enabled = True
         stream.halted = False
         stream.weight_sampled = None
+        self.set_deficit(s, 0)
         stream.queue = [w for w in stream.queue if w.engine is not None]
 
     def disable(self, s):
@@ -438,8 +506,8 @@ class ShareScheduler:
         old = engine.state
         engine.state = state
         window = engine.window
-        if old == ESTATE_RUNNING and state != ESTATE_RUNNING and self.stop_engine == e:
-            self.stop_engine = None
+        if old == ESTATE_RUNNING and state != ESTATE_RUNNING:
+            self.stop_engines.discard(e)
         if window is None:
             return
         if state == ESTATE_RUNNING and window.state == LOADING:
@@ -462,7 +530,7 @@ class ShareScheduler:
         window.done += 1
         engine.leg_done += 1
         stream = self.streams[window.stream]
-        stream.deficit = clamp_deficit(stream.deficit - 1)
+        self.set_deficit(window.stream, clamp_deficit(stream.deficit - 1))
         return window.stream
 
     def leg(self, e):
@@ -478,7 +546,7 @@ class ShareScheduler:
         return window
 
     def stop_request(self, e):
-        self.stop_engine = e
+        self.stop_engines.add(e)
 
     def truncate_request(self, e):
         window = self.engines[e].window
@@ -592,12 +660,14 @@ class ShareSim:
             now = self.events[0][0]
             if until is not None and now > until:
                 break
+            ref.clock = now
             while self.events and self.events[0][0] == now:
                 _, _, kind, args = heapq.heappop(self.events)
                 getattr(self, "on_" + kind)(now, *args)
-            while ref.needs_replenish():
-                ref.settle_deficits()
-            ref.settle_deficits()
+            # several top-ups in one cycle, bounded in case every active weight is 0
+            for _ in range((DEFICIT_MAX - DEFICIT_MIN) // QUANTUM + 1):
+                if not ref.settle_deficits():
+                    break
             self.note_eligible(now)
             self.decide(now)
             wake = ref.next_threshold(now)
@@ -636,6 +706,8 @@ class ShareSim:
             self.emit(now, "STOP_REQ", pick)
             ref.stop_request(pick)
             self.log.append((now, "stop", pick))
+            # another engine may be asked in the next cycle
+            self.push(now + 1, "tick")
 
     def offer_pending(self, now):
         """Offers stand while the channel is busy, as disp_valid and trunc_valid do."""
@@ -728,7 +800,7 @@ class ShareSim:
         if window.done >= window.target or window.truncating:
             self.push(now + SCAN_CYCLES, "finish", e, window)
         elif engine.leg_done >= engine.leglen:
-            if ref.stop_engine == e:
+            if e in ref.stop_engines:
                 self.push(now + SCAN_CYCLES, "stopped", e, window)
             else:
                 ref.leg(e)

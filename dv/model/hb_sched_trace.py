@@ -185,6 +185,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
         """Carries the rules from the current cycle up to, not including, until."""
         nonlocal now
         while now < until:
+            ref.clock = now
             snap = snapshot(now)
             nxt = until
             threshold = ref.next_threshold(now)
@@ -197,11 +198,13 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 spans.popleft()
             hold(now, nxt - 1, snap)
             now = nxt
+            ref.clock = now
             ref.settle_deficits()
 
     now = trace[0][0]
     for cycle, events in trace:
         advance(cycle)
+        ref.clock = cycle
         account(cycle)
         inputs = sorted((e for e in events if e[0] in INPUT_ORDER),
                         key=lambda e: INPUT_ORDER.index(e[0]))
@@ -209,6 +212,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
         for tag, args in inputs:
             if tag == "RESET":
                 ref = sm.ShareScheduler(engines)
+                ref.clock = cycle
             elif tag == "CFG_EN":
                 ref.configure(args[0], enabled=args[1])
             elif tag == "CFG_WEIGHT":
@@ -294,6 +298,9 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
         snap = snapshot(cycle)
         spans.append((cycle, cycle, snap))
 
+        new_stops = sum(1 for tag, _ in events if tag == "STOP_REQ")
+        if new_stops > 1:
+            out.violate(cycle, f"{new_stops} new stop requests in one cycle")
         for tag, args in events:
             if tag == "DISP_OFFER":
                 s, e, wseq, resume = args
@@ -375,6 +382,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                     out.truncations["saved" if saved else "waiting"] += 1
         out.last_cycle = cycle
         now = cycle + 1
+        ref.clock = now
         ref.settle_deficits()
 
     account(out.last_cycle)

@@ -269,8 +269,16 @@ Where the text allows more than one reading, the model takes the one below.
 - Every window committed late gives its own `DEADLINE` entry.
 - The halted bit of a disabled stream is left unchecked, because the
   interface only says that the next enable ends the halt.
-- Replenishment adds Q x w once per cycle for as long as no backlogged
-  stream has credit.
+- Replenishment adds Q x w once per cycle for as long as streams are
+  active and none of them has credit.
+- The replay applies the events of a trace cycle at once, so a deficit it
+  holds in cycle t is the one the scheduler holds from cycle t + 1. The latest
+  start in cycle t takes the deficit of the replay's cycle t - 3, and a window
+  is urgent only when that deficit is positive, which gives a stream that
+  turns eligible in cycle t its first urgent cycle at t + 3.
+- "The best waiting window" of the stop rule is the best dispatch candidate,
+  so a stop is asked under the urgent candidate rule whenever any waiting
+  window is urgent.
 - A stream that is not backlogged holds no credit, so of several windows
   made ready a cycle apart only the first finds its stream eligible at its
   ready time. `latest_start` scenarios therefore hold every window to the
