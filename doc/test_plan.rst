@@ -230,7 +230,11 @@ and resume flag of a dispatch, the engine of a stop request, and the cycle
 of a truncation against the window's deadline. The specification fixes the
 order of the decisions but not their latency, so we accept a decision that
 the rules made in any of the 8 cycles before it, and we fail one that is
-still missing 8 cycles after the rules call for it.
+still missing 8 cycles after the rules call for it. Several stop requests
+may be outstanding, but two new ones in the same cycle fail. The deficit
+that the replay keeps is not in the trace, so when the scheduler's own
+deficit drifts from it the later decisions can only be compared, not
+explained.
 
 The frames of a stream whose outcome depends on timing (a window cut at its
 deadline or preempted) are compared in the testbench by window sequence and
