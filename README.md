@@ -88,13 +88,15 @@ All figures below were measured by `make test` on the scenarios in
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none of 90; stream 0 late in 6 of 6, its ring at most 12 rounds |
-| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +210.6% (+3.51 points) at weight 1, +28.8% (+0.96 points) at weight 2, -12.9% (-0.86 points) at weight 4, -22.3% (-2.97 points) at weight 8 |
-| engine time under saturation (`top_fairness`) | reported | 65.7% running, 19.2% idle, 12.0% stopped for a context save, 2.8% loading |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +54.3% (+0.91 points) at weight 1, +39.9% (+1.33 points) at weight 2, -20.1% (-1.34 points) at weight 4, -14.3% (-1.91 points) at weight 8 |
+| engine time under saturation (`top_fairness`) | reported | 65.0% running, 18.9% idle, 13.4% stopped for a context save, 2.4% loading, 0.3% done |
 
 The sharing runs also replay the scheduler's port trace through the
 dispatch and preemption rules. `top_latest_start` (48 dispatches) and
-`top_overload` (109 dispatches, 21 stop requests) agree with the rules,
-while `top_fairness` and `top_weights` do not (see the known issues).
+`top_overload` (108 dispatches, 18 stop requests) agree with the rules,
+while `top_fairness` (76 differences over 248 dispatches and 201 stop
+requests) and `top_weights` (15 differences over 82 dispatches and 38 stop
+requests) do not (see the known issues).
 
 
 The accuracy target was measured by `make perf` (`make perf-accuracy`) on
@@ -164,18 +166,18 @@ their reasons in `dv/tests/known_issues.txt`.
 - Latest-start dispatch, which keeps an in-share window from missing its
   deadline behind other in-share windows, is not built.
 - The fairness target (each stream within 3% of its own weighted share over
-  every 80,000 cycles at weights 1:2:4:8) is missed. The best figure so far
-  is from `top_fairness` (three intervals): weight 4 at -12.9% of its own
-  share, weight 1 at +210.6%. The timing model of the same rules misses it
-  too, because engines that no eligible window can take go to the other
-  windows in deadline order, whatever their stream's debt.
+  every 80,000 cycles at weights 1:2:4:8) is missed. The best figure per
+  weight is given under the measured results. The timing model of the same
+  rules misses it too (`top_fairness` set-up, worst +66.3% at weight 1,
+  -57.0% at weight 2, +30.1% at weight 4, -21.8% at weight 8).
 - The scheduler differs from the dispatch and preemption rules under
-  saturation (`top_fairness_sched`, `top_weights_sched`). It holds back a
-  stop request while an engine is being saved, where the rules ask for one
-  as soon as no engine is free. It asks for a stop in the cycle after a saved
-  engine is released, although that engine then takes the waiting window,
-  so the stop is not needed. In `top_fairness` it also passes over an
-  eligible stream's waiting window with the earliest deadline.
+  saturation (`top_fairness_sched`, `top_weights_sched`). It asks for a stop
+  in the cycle after a saved engine is released, although that engine then
+  takes the waiting window, so the stop is not needed. It leaves an urgent
+  window without a stop while another engine is done, and picks the third
+  dispatch class differently from the largest D now and then. Late in
+  `top_fairness` its decisions part from the replayed deficits, which the
+  trace cannot show.
 - The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
   average about 12 iterations a window, so they load the engines less than
   the 25 iterations the deadline target assumes. Now and then one of their
