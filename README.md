@@ -98,6 +98,25 @@ while `top_fairness` (76 differences over 248 dispatches and 201 stop
 requests) and `top_weights` (15 differences over 82 dispatches and 38 stop
 requests) do not (see the known issues).
 
+The long runs were measured by `make perf-overload` and `make perf-fairness`
+over 2,000 windows each. In the deadline run 8 of the 1,875 windows of the
+15 nominal streams are late, each a window that runs to the cap of 200 in
+the model, and stream 0 is late in 125 of 125 windows with its ring at most
+12 rounds. The replay finds 6 differences from the rules there, and 1,630 in
+the fairness run. The fairness target is missed in both fairness runs, and
+the best figure per weight comes from the three-interval run.
+
+| Weight | Worst deviation from the own weighted share | Measured by |
+|---|---|---|
+| 1 | +54.3% (+0.91 points) | `make test` (`top_fairness`, 3 intervals) |
+| 2 | +39.9% (+1.33 points) | `make test` (`top_fairness`, 3 intervals) |
+| 4 | -20.1% (-1.34 points) | `make test` (`top_fairness`, 3 intervals) |
+| 8 | -14.3% (-1.91 points) | `make test` (`top_fairness`, 3 intervals) |
+
+In the 24 intervals of `make perf-fairness` the worst deviation is +195.5%
+at weight 1, +77.5% at weight 2, -53.0% at weight 4 and +30.0% at weight 8,
+with the engines running 71.4% of the time and idle 12.0%.
+
 
 The accuracy target was measured by `make perf` (`make perf-accuracy`) on
 2,000 windows of the 144-qubit code at 0.5% data and measurement error, as
