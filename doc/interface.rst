@@ -486,6 +486,8 @@ comes after the commit) rather than refused, so a stream can never be
 enabled on a class in the cycle its graph changes. A commit request while a
 commit is busy is refused with SLVERR and is not logged. The class registers
 reset to 0, so a shadow copy must be written before it can be committed.
+The schedule window is SRAM and a reset does not clear it, so a schedule
+word reads an undefined value until it is first written after the reset.
 
 Errors
 ------
