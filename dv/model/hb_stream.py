@@ -74,14 +74,15 @@ class Packet:
         return (self.beats[0][1] >> 16) & 0xFFFF
 
 
-def round_packet(stream, seq, raw, m):
+def round_packet(stream, seq, raw, m, padding_ones=False):
+    """padding_ones sets the bits at or above m, which ingest must ignore."""
     header = (stream & 0xF) | ((seq & 0xFFFF) << 16)
     beats = [(stream, header)]
     for w in range(beats_for(m)):
         word = 0
         for i in range(64):
             c = 64 * w + i
-            if c < m and raw[c]:
+            if (c < m and raw[c]) or (c >= m and padding_ones):
                 word |= 1 << i
         beats.append((stream, word))
     return Packet(beats, len(beats) - 1)
@@ -286,6 +287,7 @@ class StreamRun:
     data_errors: list = field(default_factory=list)
     meas_errors: list = field(default_factory=list)
     raws: list = field(default_factory=list)
+    padding_ones: bool = False
 
     def generate(self):
         noise = PhenomenologicalNoise(self.cls.code.h(), self.p, self.q, self.noise_seed)
@@ -300,5 +302,6 @@ class StreamRun:
         out = []
         for r, raw in enumerate(self.raws):
             seq = (self.first_seq + r) % SEQ_MOD
-            out.append((r, seq, r in self.drops, round_packet(self.stream, seq, raw, self.cls.m)))
+            out.append((r, seq, r in self.drops,
+                        round_packet(self.stream, seq, raw, self.cls.m, self.padding_ones)))
         return out

@@ -255,7 +255,8 @@ class StreamPlan:
         self.model.enable()
         self.run = hs.StreamRun(stream, code_class, spec["rounds"], spec.get("p", 0.0),
                                 spec.get("q", spec.get("p", 0.0)), spec.get("noise_seed", stream),
-                                spec.get("first_seq", 0), set(spec.get("drops", []))).generate()
+                                spec.get("first_seq", 0), set(spec.get("drops", [])),
+                                padding_ones=spec.get("padding_ones", False)).generate()
         self.frames = []
         self.errors = []
         self.jobs = []
