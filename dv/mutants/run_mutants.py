@@ -162,6 +162,9 @@ def run_one(row, options):
     number = locate(row)
     if number is None:
         return row, "line gone", "the old text is no longer in the file", 0.0
+    if row["resolution"].startswith("eqy "):
+        proved, detail = prove_equivalent(row, number, options)
+        return row, "equivalent" if proved else "unproved", detail, now() - start
     copy = make_copy(row, number, options.scratch)
     binary = build(copy, row["test"], options)
     if binary is None:
@@ -173,6 +176,43 @@ def run_one(row, options):
         shutil.rmtree(copy / "build" / ("eng_tb" if engine_bench(row["test"]) else "top_tb"),
                       ignore_errors=True)
     return row, verdict, detail, now() - start
+
+
+def prove_equivalent(row, number, options):
+    """Runs eqy on the row's module, the tree against the mutant copy."""
+    match = re.match(r"^eqy (\w+): ", row["resolution"])
+    if not match:
+        return False, "the resolution names no module for eqy"
+    module = match.group(1)
+    copy = make_copy(dict(row, id=f"{row['id']}_eqy"), number, options.scratch)
+    files = [line.strip() for line in (ROOT / "rtl" / "hb_top.f").read_text().splitlines()
+             if line.strip().endswith(".v")]
+
+    def design(base):
+        paths = " ".join(str(base / path) for path in files)
+        return (f"read_slang -I {base}/rtl/include -I {base}/rtl/eng -I {base}/rtl/ctab "
+                f"{paths} --top {module}\nprep -top {module}\n")
+
+    config = copy / "equivalence.eqy"
+    # One partition per module: the default split per output bit gives more
+    # than a thousand solver runs for a single bus-wide module.
+    config.write_text(f"[gold]\n{design(ROOT)}\n[gate]\n{design(copy)}\n"
+                      "[partition *]\nmerge *\n\n"
+                      "[strategy sby]\nuse sby\ndepth 4\nengine smtbmc yices\n")
+    log = copy / "eqy.log"
+    try:
+        completed = subprocess.run(["eqy", "-f", "-d", str(copy / "eqy"), str(config)],
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                   errors="replace", timeout=options.timeout)
+        code, text = completed.returncode, completed.stdout
+    except subprocess.TimeoutExpired:
+        code, text = None, f"eqy time-out after {options.timeout} s\n"
+    except OSError as error:
+        code, text = None, f"cannot run eqy: {error}\n"
+    log.write_text(text)
+    if code == 0 and "Successfully proved designs equivalent" in text:
+        return True, f"eqy proved {module} equivalent"
+    return False, f"eqy did not prove {module} equivalent, see {log}"
 
 
 def main():
@@ -229,7 +269,7 @@ def main():
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, detail, _ = job.result()
             resolution = row["resolution"]
-            accepted = verdict == "killed"
+            accepted = verdict in ("killed", "equivalent")
             if verdict == "survived" and resolution.startswith("waived:"):
                 accepted = True
                 detail += f" ({resolution})"
