@@ -265,6 +265,11 @@ Tests
        flags of the frame header.
      - I: Input processing
      - runs in ``make test``
+   * - ``top_padding_bits``
+     - The 144-qubit stream of ``top_one_stream_144`` with every packet bit
+       at or above m set. Ingest ignores them, so the frames are unchanged.
+     - I: Syndrome input
+     - runs in ``make test``
    * - ``top_gaps``
      - Gaps of 1, 2, 3 and 4 rounds, one of them across the sequence wrap,
        each logged with its size and decoded with erased rounds.
@@ -468,6 +473,108 @@ they run, each stands in the known-issues list.
      - A forced tag mismatch suppresses the access, aborts the window
        without a frame and logs ``TAG_MISMATCH``.
      - I: Errors
+
+Mutants
+-------
+
+We check that the tests catch real faults by planting them.
+``dv/mutants/mutants.tsv`` holds 30 one-line faults in the RTL, each with
+the test that must catch it. Every row is a deliberate test bug, and it is
+only ever applied to a copy of the tree.
+
+``dv/mutants/draw.py`` drew the lines once with ``shuf`` over every RTL
+file of ``rtl/hb_top.f``, with a fixed random source so that the draw can
+be repeated. It takes at most three lines from a unit, half of them in
+control logic, and leaves reset branches out because they mostly clear
+registers that are written before use. A line counts as control logic when
+one of its names contains a word such as ``state``, ``valid``, ``ready``,
+``count``, ``stop`` or ``leg``. The fault of each line is picked from a
+fixed list of operators:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operator
+     - Change
+   * - ``invert_condition``
+     - ``if (c)`` becomes ``if (!(c))``
+   * - ``drop_negation``
+     - a unary ``!`` or ``~`` is removed
+   * - ``swap_operands``
+     - the operands of ``-``, ``<``, ``>``, ``<=``, ``>=``, ``<<`` or ``>>``
+       change places
+   * - ``off_by_one``
+     - a sized constant moves by one, or a named constant ``N`` becomes
+       ``(N + 1)``
+   * - ``drop_term``
+     - an operand of ``&&``, ``||``, ``&``, ``|``, ``^``, ``+`` or ``-`` is
+       removed with its operator
+   * - ``swap_and_or``
+     - ``&&`` and ``||``, or ``&`` and ``|``, are exchanged
+   * - ``relational``
+     - ``==`` and ``!=``, ``<`` and ``<=``, or ``>`` and ``>=`` are
+       exchanged
+   * - ``plus_minus``
+     - ``+`` and ``-`` are exchanged
+   * - ``stuck_enable``
+     - an enable, valid, start or similar signal is tied to ``1'b0`` or
+       ``1'b1``
+
+Constants inside bit selects and replication counts are never changed,
+so that a fault does not change a width.
+
+The table is kept as written. A row leaves it only when its mutant does
+not build or its line is gone from the RTL, and a later draw
+(``draw.py --add N``) appends rows without touching the existing ones. At
+most two surviving mutants may be waived, each with its reason in the
+``resolution`` column. Any other survivor needs a test that kills it or a
+proof that it is equivalent. Such a row names the module for eqy
+(``eqy hb_emem_rdnet: <reason>``), and ``make mutants`` then reruns the
+proof, the tree against the mutant copy with one partition per module,
+instead of the test.
+
+``make mutants`` copies ``rtl``, the testbench folders and the Makefile
+for each row, applies the row's change to its line and builds the
+testbench of its test. Rows in the engine units (``hb_cnu``, ``hb_vnu``,
+``hb_emem``, ``hb_relay``, ``hb_eng``) run on the engine testbench, so
+they do not wait for the top level. The test runs with the same seed as in
+``make test``. The verdicts are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - The testbench printed a failure (a mismatch or its cycle watchdog),
+       an assertion failed, or the GF(2) check of the received frames
+       failed.
+   * - survived
+     - Every verdict of the test passed.
+   * - equivalent
+     - eqy proved the mutant equivalent to the tree.
+   * - no build, line gone
+     - The row has to leave the table.
+   * - time-out, error
+     - The run hit its wall-clock limit or stopped without a verdict. This
+       is not a kill.
+
+Only a killed or equivalent mutant or a waived survivor passes. A unit's
+rows run once every test that its rows name has passed in the last
+``make test``, and the rows of a unit that is not there yet are listed as
+not run.
+
+A top-level mutant copy rebuilt in one to three minutes on a loaded
+machine because the testbench builds use ccache, and every unit that is instantiated once is kept out
+of line (``dv/tb/hb_sim.vlt``). A change in such a unit then alters only
+that unit's C++ files, unless it also changes the unit's set of
+variables, in which case the whole model recompiles. Verilator's
+hierarchical blocks would cut the rebuild further, but the top-level
+testbench reads engine signals and writes the V2C RAM through the
+hierarchy, and the unit checkers bind to internal signals with ``.*``.
+Neither works across a hierarchical block boundary.
 
 Long runs
 ---------
