@@ -59,14 +59,17 @@ latest-start dispatch, and the long performance runs.
 ## Running the checks
 
 The flow needs Verilator 5, Yosys with `read_slang`, slang, Python 3 with
-NumPy, and galois 0.4.11 (`pip install galois==0.4.11`).
+NumPy, and galois 0.4.11 (`pip install galois==0.4.11`). The testbench builds
+use ccache when it is installed, which `make mutants` needs to finish in
+reasonable time.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/hb_top.f` and `rtl/hb_eng.f` |
 | `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `bash .ci/run` | installs what it needs and runs `make lint test elab` |
+| `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, for every unit whose tests passed in the last `make test` |
+| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint test elab`, then `make mutants` |
 
 CI runs `bash .ci/run`. Build output goes to `build/`.
 
@@ -84,6 +87,48 @@ All figures below were measured by `make test` on the scenarios in
 
 The deadline, fairness and accuracy targets need the long runs of `make perf`,
 which do not exist yet, so they have not been measured.
+
+### Mutants
+
+The 30 rows of `dv/mutants/mutants.tsv` were run by `make mutants`, each on
+a copy of the tree against the test it names. Rows m08, m11, m18 and m23
+first survived their original tests and were run again against the tests
+the table names now (m18 against the new scenario `top_padding_bits`, which
+also passes on the unchanged design).
+
+| Unit | Rows | Killed | Equivalent (eqy) | Waived | Survived |
+|---|---|---|---|---|---|
+| `hb_cmt` | 3 | 3 | 0 | 0 | 0 |
+| `hb_csr` | 3 | 3 | 0 | 0 | 0 |
+| `hb_ctab` | 3 | 3 | 0 | 0 | 0 |
+| `hb_ctx` | 3 | 3 | 0 | 0 | 0 |
+| `hb_emem` | 3 | 1 | 1 | 1 | 0 |
+| `hb_ing` | 3 | 3 | 0 | 0 | 0 |
+| lib (`hb_fifo`) | 3 | 3 | 0 | 0 | 0 |
+| `hb_relay` | 3 | 2 | 0 | 1 | 0 |
+| `hb_sched` | 3 | 1 | 0 | 0 | 2 |
+| `hb_vnu` | 3 | 3 | 0 | 0 | 0 |
+
+No row was drawn in `hb_cnu`, `hb_eng` or `hb_top`.
+
+### CI time
+
+`bash .ci/run` was run on a fresh clone pinned to two cores
+(`taskset -c 0,1`) of the shared 8-core machine, with ccache already
+installed. Other jobs kept the load average between 14 and 26 during the
+run, so the wall-clock time is an upper bound, and half the CPU time is the
+least that two idle cores would need.
+
+| Part | Wall clock | CPU time |
+|---|---|---|
+| lint, both testbench builds, `make test` and `make elab` | 26 min | not measured apart |
+| `make mutants` (30 rows, 2 at a time) | 52 min | not measured apart |
+| whole `.ci/run` | 79 min | 91 min (45.7 min on two idle cores) |
+
+The last eight minutes of the run overlapped with a second run of four
+mutant rows on the same machine. Before the mutants were added, `.ci/run`
+took 15 minutes wall clock and 24 CPU-minutes on the same two cores at a
+lower load (1 to 5).
 
 ## Known issues
 
@@ -112,7 +157,22 @@ weakness that no committed test shows. No test is listed as failing
   macros) before buffering. Timing before buffering and placement is not a
   usable figure, because enables with thousands of loads are still unbuffered,
   so the 80 MHz target has not been checked.
-- Coverage, formal and mutation runs are not built.
+- Coverage and formal runs are not built.
+- Mutants m24 (the period of a pushed window tied to zero, so every deadline
+  is two cycles back) and m25 (a disabled stream's running window no longer
+  marked for retirement) survive their tests, and no committed test kills
+  them yet, so `make mutants` fails.
+- Two mutants are waived. m02 sets a default in `hb_emem` that the first
+  pass of the loop overwrites, so it is equivalent, but eqy crashed while
+  partitioning the flattened `hb_emem`. m19 changes the stop reason, which
+  is only reached after `eng_stop_req`, and no testbench drives that yet.
+- `bash .ci/run` takes longer than the 30 minutes allowed on two cores (see CI
+  time above). A top-level mutant costs about a minute of Verilator alone,
+  and one that changes its unit's set of variables recompiles the whole
+  model (up to 16 minutes under load). Verilator's hierarchical blocks would
+  confine the rebuild, but the top-level testbench reads engine signals and
+  writes the V2C RAM through the hierarchy, and the unit checkers bind to
+  internal signals, which a block boundary does not allow.
 - The engine's stop, truncate and resume paths are not driven by any
   committed test. Abort is driven through a stream disable.
 - When one input packet with a gap makes two windows ready, the second is
@@ -127,6 +187,3 @@ weakness that no committed test shows. No test is listed as failing
   becomes ready in the two cycles before an engine frees.
 - The AXI4-Lite checker's one-transaction-at-a-time properties never fire,
   because the testbench host never overlaps transactions.
-- `make test` takes about 6 minutes on 8 cores (the top-level testbench
-  compile alone is about 10 CPU-minutes), so on a 2-core machine the CI run
-  exceeds its ten-minute aim.
