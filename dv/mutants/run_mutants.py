@@ -281,14 +281,15 @@ def main():
                 problems += 1
 
     # kill count per unit
-    lines = ["unit\trows\trun\tkilled\tsurvived\tother"]
+    lines = ["unit\trows\trun\tkilled\tequivalent\tsurvived\tother"]
     for unit in sorted({row["unit"] for row in rows}):
         share = [row for row in rows if row["unit"] == unit]
         ran = [outcome[row["id"]] for row in share if row["id"] in outcome]
         killed = sum(1 for _, verdict, _ in ran if verdict == "killed")
+        equivalent = sum(1 for _, verdict, _ in ran if verdict == "equivalent")
         survived = sum(1 for _, verdict, _ in ran if verdict == "survived")
-        lines.append(f"{unit}\t{len(share)}\t{len(ran)}\t{killed}\t{survived}\t"
-                     f"{len(ran) - killed - survived}")
+        lines.append(f"{unit}\t{len(share)}\t{len(ran)}\t{killed}\t{equivalent}\t{survived}\t"
+                     f"{len(ran) - killed - equivalent - survived}")
     summary = "\n".join(lines) + "\n"
     (options.scratch / "summary.tsv").write_text(summary)
     print(summary, end="")
