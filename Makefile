@@ -31,8 +31,9 @@ TOP_CHECKERS := $(call checkers_for,$(TOP_RTL))
 
 TB_COMMON := dv/tb/hb_tb_pkg.sv
 ENG_TB := $(TB_COMMON) $(ENG_CHECKERS) dv/tb/hb_eng_tb.sv
-TOP_TB := $(TB_COMMON) $(TOP_CHECKERS) dv/tb/hb_top_if.sv dv/tb/hb_top_pkg.sv \
-          dv/sva/hb_axis_chk.sv dv/sva/hb_axil_chk.sv dv/tb/hb_top_bind.sv dv/tb/hb_top_tb.sv
+TOP_TB := $(TB_COMMON) $(TOP_CHECKERS) dv/tb/hb_top_if.sv dv/tb/hb_top_trace.sv dv/tb/hb_top_pkg.sv \
+          dv/sva/hb_axis_chk.sv dv/sva/hb_axil_chk.sv dv/tb/hb_top_bind.sv dv/tb/hb_sched_trace.sv \
+          dv/tb/hb_top_tb.sv
 
 # Simulation builds keep warnings visible in the build log without stopping,
 # because the lint target is where RTL warnings are judged.
@@ -53,7 +54,8 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants sim-build list-checkers clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants sim-build list-checkers clean \
+        synth perf perf-fairness perf-overload perf-accuracy
 
 all: lint test elab
 
@@ -128,6 +130,27 @@ MUTANT_SCRATCH ?= $(BUILD)/mutants
 mutants: sim-build
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD) --scratch $(MUTANT_SCRATCH) \
 	  --jobs $(JOBS)
+
+# long runs of the deadline, fairness and accuracy targets, outside CI
+
+ACCURACY_WINDOWS ?= 2000
+
+perf: perf-fairness perf-overload perf-accuracy
+
+perf-fairness perf-overload: $(TOP_BIN)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN) \
+	  --perf $(subst perf-,,$@)
+
+perf-accuracy: $(ENG_BIN)
+	$(PYTHON) dv/model/hb_accuracy.py --eng-bin $(ENG_BIN) --build $(BUILD)/perf \
+	  --jobs $(JOBS) --windows $(ACCURACY_WINDOWS)
+
+# synthesis and timing with the OpenROAD flow, not part of CI
+
+SYN_WORK ?= $(BUILD)/syn
+
+synth:
+	bash syn/synth_all.sh $(SYN_WORK)
 
 $(BUILD)/lint $(BUILD)/elab:
 	mkdir -p $@

@@ -2,9 +2,13 @@ Design review
 =============
 
 The plan was reviewed before any RTL was written, by reviewers who had only
-the requirements and the plan. Each entry below is a case that broke the
-plan, the fix that went into the specification, and the test or run that
-shows it. A test marked *pending* does not exist yet and is listed with the
+the requirements and the plan. The sharing plan (deficit, latest start,
+preemption, context memory, truncation and the parallel commit) was
+reviewed the same way while its first RTL was being written, and gave
+entries 19 to 24, whose fixes went into the specification and then the
+RTL. Each entry
+below is a case that broke the plan, the fix that went into the
+specification, and the test or run that shows it. A test marked *pending* does not exist yet and is listed with the
 known issues in the README.
 
 .. list-table::
@@ -26,8 +30,10 @@ known issues in the README.
        alternate passes, each pass scanned during the next phase, a final
        scan at a window end and before a save, best regions changed by
        pointer.
-     - engine case ``eng_cap_solution`` (solution on the last iteration
-       before the cap); leg-boundary and save cases pending
+     - engine cases ``eng_cap_solution`` (solution on the last iteration
+       before the cap), ``eng_save_leg_end_solution`` (solution on the last
+       iteration of the leg where a stop lands, saved, restored and resumed)
+       and ``eng_save_unconverged_leg``
    * - 2
      - Five equal-weight streams, four never-converging windows at the start
        of 64-iteration legs: a within-share window needing 170 iterations
@@ -52,7 +58,8 @@ known issues in the README.
      - The review's percentage-point reading was later found to accept a
        starved stream (entry 18), so the target stays as written and the run
        reports both deviations.
-     - pending (``make perf`` not built)
+     - ``top_fairness`` (three intervals) and ``make perf-fairness``
+       (24 intervals), each printing both deviations per stream and interval
    * - 5
      - A low-weight stream's ring fills under saturation, rounds are dropped,
        and a silent restart of the stream corrupts the consumer's Pauli
@@ -61,7 +68,9 @@ known issues in the README.
      - Truncation at the deadline keeps rings within 12 rounds. A gap over 4
        or a stale sequence number halts the stream with an error until the
        host disables and re-enables it.
-     - ``top_packet_errors`` (halt, log entry, interrupt); truncation pending
+     - ``top_packet_errors`` (halt, log entry, interrupt); ``top_fairness``
+       and ``top_overload`` (rings within 12 rounds under saturation and at
+       the cap, no packet dropped), ``make perf-overload``
    * - 6
      - A window preempted or held behind a full output buffer survives a
        disable and re-enable, then writes a stale carry, releases the new
@@ -70,8 +79,9 @@ known issues in the README.
      - Per-stream epoch in every tag, disable retires the window at once,
        enable refused until it is retired.
      - ``top_disable_midpacket``, ``top_disable_commit`` and
-       ``top_disable_commit_end`` (disable around a packet and a commit);
-       the preempted-window and full-buffer cases are pending
+       ``top_disable_commit_end`` (disable around a packet and a commit),
+       ``top_epoch_preempted`` (disable and enable while the window is
+       preempted); the full-buffer case is pending
    * - 7
      - A stream switched to a class of another graph decodes its overlapping
        window on the new graph. A commit that changes a graph does the same
@@ -93,7 +103,8 @@ known issues in the README.
      - minor
      - Seed, S, cap and class copy latched at dispatch and saved in the
        context. The gamma table is part of the class copy.
-     - pending (preemption not built)
+     - ``top_preempt_resume`` (a new class copy committed and seed, S and cap
+       written while a window is preempted)
    * - 10
      - One unused data port leaves 863 writers for 864 words, so every code
        with a degree-2 qubit was refused.
@@ -105,19 +116,23 @@ known issues in the README.
        time.
      - minor
      - Context SRAM banked by stream, preemption only past one quantum.
-     - pending (``make perf``)
+     - ``top_fairness`` and ``make perf-fairness`` print engine idle time
+       and the save and restore load of each context bank
    * - 12
      - The 1024x64 and 2048x64 macros give read data after 7.4 ns and
        9.1 ns at the slow corner.
      - minor
      - Every macro output is registered before further logic.
-     - pending (``make synth``)
+     - ``make synth``, 2.9 ns of setup slack from the 2048x64 macro output
+       before placement
    * - 13
      - A preempted run is often late where the uninterrupted one is not, so
        whole-frame comparison fails a correct design.
      - minor
      - The late flag is a timing flag, left out of bit-identical comparisons.
-     - the top-level scoreboard masks the late flag in every test
+     - the top-level scoreboard masks the late and truncated flags in every
+       test; the preemption and truncation tests compare both flags against
+       the model and the late flag against a traced deadline
    * - 14
      - An idle engine keeps a schedule of copy A while the host rewrites and
        commits copy A. A later window of that class is sent to the engine,
@@ -135,14 +150,17 @@ known issues in the README.
      - At the deadline such a window is committed without an engine: zero
        correction, late and unconverged flags, rounds released, events folded
        into the next carry.
-     - pending (truncation not built)
+     - ``top_truncate_waiting`` (frame, counters, log entry and the next
+       window's frame with the folded carry)
    * - 16
      - Earliest-deadline order can start an in-share window too late behind
        other in-share windows (weight 8 against fifteen weight-1 streams).
      - serious
      - A window whose latest start has come is dispatched first, preempting
        an over-share engine at its leg boundary if needed.
-     - pending (not built)
+     - ``top_latest_start`` (every window within its share finishes by its
+       deadline); urgent dispatch and its preemptions are checked against
+       the rules in ``top_fairness``
    * - 17
      - An unused data port whose word belongs to a real check XORs its
        variable's decision into that check's parity, so a degree-2 code
@@ -157,4 +175,63 @@ known issues in the README.
      - serious
      - The target is 3% of each stream's own weighted share, as written. A
        weight that misses it is listed as a known issue.
-     - pending (``make perf``)
+     - ``top_fairness`` and ``make perf-fairness`` fail on 3% of the
+       stream's own weighted share
+   * - 19
+     - Only one stop request at a time. Two urgent windows wait while four
+       engines run over-share windows whose 64-iteration legs end within
+       three cycles of each other. The first request stops one engine, the
+       others pass their boundaries while it is outstanding, and the second
+       urgent window commits about 4,600 cycles after its deadline.
+     - serious
+     - The scheduler keeps as many stop requests outstanding as there are
+       dispatchable windows of the first two classes beyond the engines that
+       are free, stopping or being saved, each on a different engine.
+     - the scheduler trace replay in ``top_overload``, ``top_fairness`` and
+       ``top_weights`` checks every stop against the rule; the two-urgent
+       case itself has no directed test
+   * - 20
+     - An urgent window cannot stop an engine whose stream still has credit.
+       Four weight-8 windows with 64 credits start 64-iteration legs, their
+       credit runs out exactly at the boundary, and the urgent window waits a
+       whole second leg.
+     - serious
+     - For an urgent window, an engine is a stop candidate once its stream's
+       deficit is no more than the iterations left in its current leg.
+     - the scheduler trace replay (as entry 19); no directed test
+   * - 21
+     - The latest-start constant of 5,500 cycles leaves out the blocking
+       leg's initial pass, a restore already running on the load channel, a
+       save slowed by a restore in the same bank and a final scan before
+       done, so an urgent window with no competition is 31 cycles late.
+     - serious
+     - The constant is 7,000 cycles (6,918 summed).
+     - ``top_latest_start`` (every window within its share on time); the
+       tight case with no slack has no directed test
+   * - 22
+     - A never-dispatched window queued behind a head that waits for a full
+       output bank is truncated and committed first. Its carry fold is then
+       overwritten by the older window's carry, and the frames leave out of
+       order.
+     - serious
+     - Only the head window is truncated, after its predecessor's commit
+       cycle has written the carry.
+     - ``top_truncate_waiting`` (fold and next frame); the full-bank case
+       has no directed test
+   * - 23
+     - A halted stream with a waiting window and credit left keeps the
+       deficit top-up from ever happening, so every other stream stays over
+       its share and no stop is requested again.
+     - serious
+     - Only active streams (dispatchable, loading, running or saving)
+       decide the top-up, and a halted stream holds min(D, 0).
+     - pending (no test halts a stream under saturation)
+   * - 24
+     - Read as a dispatch, a resume would take a class change made while
+       its window was preempted, and would no longer match the
+       uninterrupted run.
+     - minor
+     - A resume keeps the copy and parameters named by its saved WIN0 and
+       WIN1. Class, seed, S and cap apply from the next new window.
+     - ``top_preempt_resume`` (class commit and seed, S and cap writes while
+       the window is preempted)

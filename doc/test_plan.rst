@@ -61,17 +61,22 @@ devices:
 
 * An AXI4-Lite host issues the scenario's register writes, reads and waits
   in order, with address and data in random order and random ready delays
-  on the responses.
+  on the responses. A group of accesses can also go out on five
+  independent channels. The write data then comes before, with or after its
+  address, the next write or read is offered while one is still open, reads
+  are issued while a write is open, and B and R see seeded ready delays. A
+  read of a register that its own group writes may return the old or the
+  new value, because the interface leaves that order open.
 * A readout controller sends each stream's rounds at its period with seeded
   jitter (leaving out the rounds the scenario drops) and plays raw packets
   at fixed cycles.
-* A correction consumer takes frames with seeded backpressure and
-  occasional long stalls.
+* A correction consumer takes frames with seeded backpressure, at a ready
+  rate the scenario may set, and occasional long stalls.
 
 The scoreboard compares each stream's frames in order against the
-scenario, with the late bit (header bit 50) masked. At the end the
-testbench drains ``ERRLOG`` and compares the entries with the expected ones
-as a multiset. The received frames are written to a file, and the model
+scenario, with the late and truncated bits (header bits 50 and 51) masked.
+At the end the testbench drains ``ERRLOG`` and compares the entries with the
+expected ones as a multiset. The received frames are written to a file, and the model
 checks every converged one over GF(2) against the scenario's own events,
 with the carry taken from the previous received frame of the stream.
 
@@ -79,6 +84,67 @@ Two scenarios run a second time with ``rst_n`` asserted in the middle of
 the traffic. That pass checks that every output named in the interface's
 reset section is low during reset, offers a transfer on every port from the
 first cycle after the reset ends, and then runs the whole scenario again.
+
+Stop, truncation and trace records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Engine vectors can raise the engine's requests at an iteration tick. A
+truncated case lists one ``EXPECT_RESULT`` (with a sixth field, the truncated
+bit) and its ``EXPECT_COMMIT`` words per allowed end, and the testbench takes
+the one whose iteration count the engine reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Meaning
+   * - ``STOP_REQ <k>``
+     - pulse ``eng_stop_req`` once k iterations are complete
+   * - ``EXPECT_STOP <iterations> <legs> <solutions>``
+     - the engine stops with these result fields; the 580 save words are read
+   * - ``EXPECT_NO_STOP``
+     - the window ends in the leg of the request and the engine never stops
+   * - ``EXPECT_SAVE <addr> <data> <mask>``
+     - expected save word at an access-port address, under a mask
+   * - ``SCRUB_W <addr> <data>``
+     - load of another window, run to done between the save and the restore
+   * - ``RESTORE_RESET``
+     - ``rst_n`` is pulsed before the restore
+   * - ``TRUNC_REQ <k> <delay>``, ``ABORT_REQ <k> <delay>``
+     - pulse the request the given cycles after k iterations are complete
+   * - ``EXPECT_ABORT``
+     - the engine leaves RUNNING within 208 cycles with at most one more
+       iteration, and goes idle at once or through DONE and a release
+
+The top-level testbench traces unit ports for these tests through
+``dv/tb/hb_top_trace.sv``, which binds monitors into ``hb_sched`` and
+``hb_cmt`` and the owner-record injector into ``hb_ctx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Meaning
+   * - ``CHECK_TRUNC``
+     - header bit 51 is compared too, for every frame
+   * - ``CHECK_DEADLINES``
+     - every late flag is compared with the traced deadline and commit cycle
+   * - ``TRUNC_WINDOW <stream> <wseq> <iterations>:<legs> ...``
+     - the window's header must give one of these pairs; the other bits are
+       compared as usual
+   * - ``EXPECT_PREEMPT <saves> <moved> <stream> ...``
+     - at least this many saves, and resumes on another engine, summed over
+       the streams
+   * - ``EXPECT_HANDOVER <cycles>``
+     - every window from an engine is committed at most this many cycles
+       after the engine enters DONE
+   * - ``WAIT_PREEMPTED <stream> ...``
+     - the host waits until one of the streams has a saved window
+   * - ``CORRUPT_CTX_TAG <stream>``
+     - the host waits as above, then bit 0 of the stream's owner-record
+       epoch (``ctx_owner_epoch_q``) is flipped once
+   * - ``READ_PREEMPTIONS <stream>``
+     - the host reads ``PREEMPTIONS`` and compares it with the traced saves
 
 Bound checkers
 ~~~~~~~~~~~~~~
@@ -105,7 +171,8 @@ assertions, and a failing one fails the test.
      - ``hb_ing``
      - input port, ring read port, one SRAM access per cycle, ring occupancy
        and releases, windows in order from 0 after enable, every dropped
-       packet logged and never as a gap
+       packet logged and never as a gap, the announcement lag equal to the
+       cycles since the ready time
    * - ``hb_ctab_chk``
      - ``hb_ctab``
      - reference masks, no write into a referenced copy, commit busy until
@@ -121,7 +188,9 @@ assertions, and a failing one fails the test.
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
-       epoch in window order, frame length of the class
+       epoch in window order, frame length of the class, one commit per
+       cycle, hand-over within 64 cycles while a slot is free, 36 words
+       after each context commit
    * - ``hb_csr_chk``
      - ``hb_csr``
      - AXI4-Lite rules inside the slave, readiness, error queues and log
@@ -147,6 +216,28 @@ assertions, and a failing one fails the test.
    * - ``hb_relay_chk``
      - ``hb_relay``
      - phase order, scans, decision region roles, counters
+
+Scheduler trace
+~~~~~~~~~~~~~~~
+
+The monitor ``hb_sched_trace`` is bound into ``hb_sched``. In a sharing
+case it writes every scheduler input (configuration, windows with their lag,
+engine states and ticks, saves, commits, drops) and every decision (dispatch
+offers and transfers, stop, truncation and abort requests, commits without
+an engine) with its cycle. After the run the model replays the inputs
+through the scheduler rules and compares each decision: the stream, engine
+and resume flag of a dispatch, the engine of a stop request, and the cycle
+of a truncation against the window's deadline. The specification fixes the
+order of the decisions but not their latency, so we accept a decision that
+the rules made in any of the 8 cycles before it, and we fail one that is
+still missing 8 cycles after the rules call for it.
+
+The frames of a stream whose outcome depends on timing (a window cut at its
+deadline or preempted) are compared in the testbench by window sequence and
+length only. After the run the model decodes each of those windows again,
+stopped after the iteration count in the header when the truncated flag is
+set, and compares the whole frame. The counters are read back and compared
+with the trace, the received frames and the replayed deadlines.
 
 Running the tests
 ~~~~~~~~~~~~~~~~~
@@ -174,7 +265,9 @@ Tests
        method, with hand-worked check-node and variable-node cases, and with
        a literal one-node-at-a-time decoder on whole windows. Code, schedule
        and commit-check rules, the gamma hash, ingest and the vector records
-       are checked too.
+       are checked too, and so are the accuracy scoring (a logical operator
+       as residual fails, a stabilizer does not) and the orders of the
+       overlapping host scenario.
      - M: Number formats, Flooding iteration
      - runs in ``make test``
    * - ``eng_zero``
@@ -305,6 +398,33 @@ Tests
        refused writes to read-only registers, and the epoch over two enables.
      - I: Registers
      - runs in ``make test``
+   * - ``top_axil_overlap``
+     - 48 groups of overlapping writes and reads on independent channels,
+       with the write data before, with and after its address. Refused
+       values, partial strobes, read-only writes, unmapped reads and
+       error-log pops are mixed into the groups. Every response and read
+       value is checked, popped entries join the final error-log
+       comparison, and the test fails if any of nine kinds of meeting
+       requests never happened (a second AW, W or AR offered while one is
+       open, a read taken while a write is open, data before, with and
+       after its address, B and R held).
+     - I: Registers, Requests that meet
+     - runs in ``make test``
+   * - ``top_random_mix_a``, ``top_random_mix_b``
+     - All sixteen streams on four classes, on two fixed seeds. Each stream
+       has its own round period (about 1,700 to 5,100 cycles) and jitter
+       of up to 10%, a cap of 40 to 200 and S from 1 to 4. Six streams
+       drop one run of 1, 1, 2, 2, 3 and 4 rounds. The consumer is ready in
+       55% of cycles, with long stalls. Every frame is compared with the
+       model and every converged one over GF(2), all four engines must run
+       a window, and no window may be counted as a miss.
+     - I: Input processing, Correction output; M: Scheduler
+     - runs in ``make test``
+   * - ``accuracy_ci``
+     - The accuracy run below cut to 100 windows, with every window checked
+       bit-exact on the engine testbench.
+     - M: Legs, scans and stopping
+     - runs in ``make test``
    * - ``top_stale_schedule``
      - Engine 0 holds copy A of class 0 after a window. With the stream
        disabled, copy B and then copy A are written with other graphs and
@@ -327,6 +447,147 @@ Tests
      - The iteration budget of 72 cycles also holds with four engines and
        shared units busy.
      - M: Flooding iteration
+     - runs in ``make test``
+   * - ``eng_save_leg_end_solution``, ``eng_save_unconverged_leg``
+     - A stop request in the middle of a leg stops the engine at the end of
+       that leg. The result at the stop, the marginals and both kept
+       decisions read through the access port match the model. The 580 words
+       are written back after another window has run on the engine (and,
+       for the second case, after a reset), and the resumed run gives the
+       result, committed words and snapshots of the uninterrupted run. The
+       first case finds a solution exactly on the last iteration of the
+       stopped leg (review entry 1).
+     - M: Engine access port, Legs, scans and stopping
+     - known issue
+   * - ``eng_save_stop_lapses``
+     - A stop requested in the leg where the window ends: the engine reports
+       done with the uninterrupted result and never stops.
+     - I: Requests that meet
+     - runs in ``make test``
+   * - ``eng_trunc_at_tick``, ``eng_trunc_variable_phase``,
+       ``eng_trunc_later_initial_pass``, ``eng_trunc_kept_solution``
+     - A truncation request ends the window at the next iteration boundary
+       with the truncated bit and the best decision so far, kept solution or
+       best unconverged decision, as the model truncated at the reported
+       count. A request in a later leg's initial pass may also end the window
+       right after that pass, which then counts as a leg.
+     - M: Truncation
+     - runs in ``make test``
+   * - ``eng_abort_running``, ``eng_after_abort``
+     - An abort takes the engine out of RUNNING within one iteration and a
+       scan, and the next window on the same engine is bit-exact.
+     - I: Streams
+     - runs in ``make test``
+   * - ``top_preempt_resume``
+     - Three over-share streams with long windows are preempted by two
+       weight-8 streams, one with a long window that keeps the stopped
+       engine busy and one with short windows. Every frame equals the
+       uninterrupted decode, at least two saves happen and at least one
+       window resumes on another engine than the one it stopped on. Once a window is preempted, the
+       host commits a new copy of its class (other priors and gamma table)
+       and writes seed, S and cap of the three streams, which must change no
+       frame (review entry 9). ``PREEMPTIONS`` equals the saves seen at the
+       scheduler's ports.
+     - M: Preemption, Context memory
+     - runs in ``make test``
+   * - ``top_context_tag``
+     - White-box: the testbench flips bit 0 of the owner-record epoch of a
+       preempted stream inside the context manager. The restore must log
+       ``TAG_MISMATCH`` with the window sequence, raise the interrupt, halt
+       the stream and give no frame for the window, while the other streams
+       stay bit-exact. The context checker's owner-record invariant is
+       broken on purpose, so every assertion is off from the flip until the
+       record is cleared, because the simulator cannot switch off one
+       assertion alone.
+     - M: Context memory, I: Errors
+     - runs in ``make test``
+   * - ``top_truncate_running``
+     - A window still running at its deadline ends at the next iteration
+       boundary. Its frame carries the late and truncated flags, an
+       iteration count that the deadline allows and the legs and decision
+       the model gives for that count, and the next window is bit-exact with
+       the carry it leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
+       log and in ``IRQ_STATUS`` are checked.
+     - M: Truncation
+     - runs in ``make test``
+   * - ``top_truncate_preempted``
+     - A window preempted by a weight-8 stream stays saved past its deadline
+       and is committed from its context with the result it had at the stop,
+       and the next window is bit-exact with its carry.
+     - M: Truncation
+     - runs in ``make test``
+   * - ``top_truncate_waiting``
+     - Four long windows hold every engine while a window with a 400-cycle
+       deadline waits. It is committed without an engine with a zero
+       correction, 0 iterations, legs and solutions, and the unconverged, late
+       and truncated flags. Its rounds 0 to 3 events are folded into the
+       carry, so the next window's frame is bit-exact (review entry 15).
+     - M: Truncation
+     - runs in ``make test``
+   * - ``top_epoch_preempted``
+     - A stream is disabled and enabled again while its window is preempted.
+       The old window gives no frame, ``SSTATUS`` shows it retired at once,
+       and the new sequence decodes from a zero carry, so the old window
+       wrote no carry for the new epoch (review entry 6).
+     - M: Isolation, Context memory
+     - runs in ``make test``
+   * - ``top_four_finish``
+     - Four streams of pinned windows, with caps staggered against the load
+       order so that four engines reach DONE within 41 cycles of each other,
+       while the consumer holds back. Every frame is bit-exact, and each is
+       committed at most 64 cycles after its engine reports done.
+     - I: Correction output
+     - runs in ``make test``
+
+The tests of preemption and truncation above also check the late flag of
+every frame against a deadline that the testbench traces itself: the ready
+time is the cycle of the scheduler's ``win_valid`` less ``win_lag``, the
+period is the one programmed at that cycle, and the commit cycle is the
+commit unit's ``cnt_window_inc`` pulse for the stream. The log lists how many
+frames were committed within two cycles of their deadline, so the edges
+covered by a run can be read there.
+   * - ``top_latest_start``
+     - One weight-8 stream (cap 64) against fifteen weight-1 streams (cap 8),
+       legs of 64, windows that run to their caps, all ready at once. Every
+       window is within the share of one replenishment, so every window must
+       finish by its deadline: late flag compared, ``MISSES`` 0, frames
+       bit-exact, dispatch order as the rules decide (review entries 2 and
+       16). No window becomes urgent here, because the fifteen short windows
+       clear the engines well before the weight-8 window's latest start, so
+       urgent dispatch and its preemptions are checked in ``top_fairness``
+       and ``top_weights``.
+     - M: Latest start, Dispatch
+     - runs in ``make test``
+   * - ``top_weights``
+     - Eight saturated streams of weight 1. The weight of stream 2 is written
+       to 8 just after its third window is ready, while the others run. The
+       replay uses the weight sampled at each dispatch, so a weight applied
+       earlier shows as a different dispatch or stop. ``ITERATIONS`` must
+       match the iteration ticks of the trace.
+     - M: Deficit, I: Requests that meet
+     - runs in ``make test``, ``top_weights_sched`` fails (known issue)
+   * - ``top_fairness``
+     - Sixteen streams of never-converging windows at weights 1, 2, 4 and 8
+       (four streams each), cap 200, legs of 8, rounds every 4,000 cycles.
+       Each stream's share of the iterations in three 80,000-cycle intervals
+       must be within 3% of its own weighted share. Engine idle time and
+       context bank load are printed (review entries 4, 11 and 18).
+     - M: Verification reading of the targets
+     - runs in ``make test``, ``top_fairness_share`` and
+       ``top_fairness_sched`` fail (known issues)
+   * - ``top_overload``
+     - Stream 0 fed never-converging windows at cap 200, streams 1 to 15 at
+       0.5% error with S of 4, six windows each at the minimum round period.
+       No window of streams 1 to 15 is late, the ring of stream 0 never holds
+       more than 12 rounds, no ``RING_FULL`` or ``SYNC_LOST`` is logged, and
+       ``MISSES``, ``UNCONVERGED`` and the ``DEADLINE`` and ``UNCONV`` causes
+       match the model (review entry 5).
+     - M: Truncation, I: Correction output
+     - runs in ``make test``
+   * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
+       ``top_fairness_share``, ``top_overload_overload``
+     - The checks after each sharing run described under Scheduler trace.
+     - M: Scheduler
      - runs in ``make test``
 
 Cover points
@@ -383,7 +644,11 @@ point, and the run will tell whether they do.
      - ``top_packet_errors``
    * - ingest
      - gaps of 1, 2, 3 and 4 rounds
-     - ``top_gaps``, ``top_dropped_round``
+     - ``top_gaps``, ``top_dropped_round``, ``top_random_mix_a``,
+       ``top_random_mix_b``
+   * - scheduler
+     - sixteen streams of different periods and deadlines on four engines
+     - ``top_random_mix_a``, ``top_random_mix_b``
    * - ingest
      - ring full, and input held back by an engine load
      - ``top_packet_errors``, ``top_four_engines``
@@ -395,7 +660,12 @@ point, and the run will tell whether they do.
    * - host
      - every register read and written where it can be, with write and
        address in both orders
-     - ``top_registers``
+     - ``top_registers``, ``top_axil_overlap``
+   * - host
+     - a second write address, write data or read address offered while
+       one is open, a read taken while a write is open, write data in the
+       same cycle as its address, B and R held by the host
+     - ``top_axil_overlap``
    * - host
      - error log full, overflow flag, push and pop in one cycle
      - none yet
@@ -426,53 +696,16 @@ they run, each stands in the known-issues list.
    * - Test
      - What it will show
      - Specification
-   * - ``top_preempt_resume``
-     - A window preempted at a leg boundary and resumed later gives the same
-       frame, bit for bit with the late bit masked, as the uninterrupted run.
-       Host writes to seed, S, cap and the gamma table between the two
-       change nothing (review entry 9).
-     - M: Scheduler, Legs, scans and stopping
-   * - ``eng_save_restore``
-     - The relay state and marginals read at a context save and written back
-       reproduce the remaining iterations of the window exactly, for a save
-       after a solution and after an unconverged leg (review entry 1).
-     - M: Engine access port
-   * - ``top_truncate_running``
-     - A window still running at its deadline ends at its next iteration
-       boundary, is committed with the late flag and counts as a miss.
-     - M: Scheduler
-   * - ``top_truncate_preempted``
-     - A preempted window at its deadline is committed from its saved
-       context without returning to an engine.
-     - M: Scheduler
-   * - ``top_truncate_waiting``
-     - A window that never reached an engine is committed at its deadline
-       with a zero correction, the late and unconverged flags, and its
-       round-0 to round-3 events folded into the next carry, so the ring
-       keeps working (review entry 15).
-     - M: Scheduler
-   * - ``top_latest_start``
-     - A weight-8 stream against fifteen weight-1 streams: a window whose
-       latest start has come is dispatched first, preempting an over-share
-       engine at its leg boundary (review entries 2 and 16).
-     - M: Scheduler
-   * - ``top_dwrr_weights``
-     - Saturated streams at weights 1, 2, 4 and 8 receive iterations in
-       that ratio over a short run.
-     - M: Scheduler
-   * - ``top_epoch_preempted``
-     - A stream disabled and enabled again while its window is preempted:
-       the old window never writes a carry, releases ring rounds or emits a
-       frame for the new epoch (review entry 6).
-     - M: Isolation
    * - ``top_epoch_full_buffer``
-     - The same with the old window's frame held behind a full output
-       buffer by consumer backpressure.
+     - A stream disabled and enabled again while its old window's frame is
+       held behind a full output buffer by consumer backpressure.
      - M: Isolation
-   * - ``top_tag_mismatch``
-     - A forced tag mismatch suppresses the access, aborts the window
-       without a frame and logs ``TAG_MISMATCH``.
-     - I: Errors
+   * - ``top_deadline_edges``
+     - Windows committed one and two cycles either side of their deadline,
+       earliest-deadline order when a window becomes ready in the two cycles
+       before an engine frees, and both windows of a packet with a gap
+       checked at the edge of their own deadlines.
+     - M: Scheduler
 
 Mutants
 -------
@@ -579,9 +812,12 @@ Neither works across a hierarchical block boundary.
 Long runs
 ---------
 
-``make perf`` will measure the deadline, fairness and accuracy targets on the
-RTL. It is not built yet, and each run stands in the known-issues list until
-it exists.
+``make perf`` measures the deadline, fairness and accuracy targets on the
+RTL, one target per run (``make perf-overload``, ``make perf-fairness`` and
+``make perf-accuracy``). A run that does not exist yet stands in the
+known-issues list. The deadline and fairness runs use the scenarios and
+checks of ``top_overload`` and ``top_fairness`` at full length
+(``dv/tests/cases/perf_*.json``).
 
 .. list-table::
    :header-rows: 1
@@ -592,17 +828,24 @@ it exists.
      - Pass criterion
    * - deadline run
      - One stream is fed never-converging windows that run to the cap while
-       the other 15 streams run at nominal load, for 2,000 windows.
+       the other 15 streams run at nominal load, for 2,000 windows
+       (125 per stream).
      - No window of the other 15 streams misses its deadline.
    * - fairness run
      - Saturated streams with weights 1, 2, 4 and 8, shares measured in
-       every 80,000-cycle interval.
+       every 80,000-cycle interval, 2,000 windows (24 intervals).
      - Each stream's share of executed iterations stays within 3% of its
        weighted share. The deviation in percentage points is printed as
        well (review entries 4 and 18).
    * - accuracy run
      - 2,000 windows of the 144-qubit code at 0.5% data and measurement
        error, decoded by the design and by the floating-point sum-product
-       model on the same noise.
+       model on the same noise. The windows come as 200 streams of 10
+       windows, each stream closed by four noiseless rounds so that its
+       last window commits all 8 rounds. Every window runs on the engine
+       testbench and is checked bit-exact against the model. A stream is a
+       logical failure when its residual error, built from the committed
+       words read out of the engine, has a syndrome or flips one of the
+       logical operators that galois computes.
      - The design's logical failures are within 20% of the floating-point
        count, or within 5, whichever is larger.

@@ -11,6 +11,8 @@ package hb_top_pkg;
   localparam integer MAX_LOG_DRAIN = 64;
   localparam integer EVENT_TIMEOUT = 400000;
   localparam integer CORRUPT_MAX_CYCLES = 40000;
+  localparam integer PROBE_WAIT = 8;
+  localparam integer GROUP_TIMEOUT = 20000;
 
   // xorshift32, so every thread draws its own repeatable sequence
   class hb_random;
@@ -64,8 +66,33 @@ package hb_top_pkg;
     HOST_WAIT,
     HOST_WAIT_BEATS,
     HOST_WAIT_ENGINE,
-    HOST_CORRUPT
+    HOST_CORRUPT,
+    HOST_WAIT_PREEMPTED,
+    HOST_CORRUPT_TAG,
+    HOST_READ_PREEMPTIONS,
+    HOST_DUMP,
+    HOST_GROUP
   } host_kind_t;
+
+  // requests that meet on the host port, counted by the concurrent host
+  typedef enum {
+    MEET_AW_WAITS,
+    MEET_W_WAITS,
+    MEET_AR_WAITS,
+    MEET_READ_IN_WRITE,
+    MEET_DATA_FIRST,
+    MEET_SAME_CYCLE,
+    MEET_ADDRESS_FIRST,
+    MEET_B_HELD,
+    MEET_R_HELD,
+    MEET_KINDS
+  } meet_kind_t;
+
+  function automatic string meet_name(input int kind);
+    meet_kind_t value;
+    value = meet_kind_t'(kind);
+    return value.name();
+  endfunction
 
   class hb_host_op;
     host_kind_t  kind;
@@ -84,6 +111,32 @@ package hb_top_pkg;
     int          slot;
     int          word;
     int          round;
+    int          streams[$];
+
+    // concurrent groups: channel order of a write, second accepted read value
+    byte         order;
+    logic [31:0] alt;
+    bit          pop;
+    hb_host_op   writes[$];
+    hb_host_op   reads[$];
+  endclass
+
+  // a truncated window whose iteration count depends on where the deadline
+  // falls: the frame must report one of the allowed (iterations, legs) pairs
+  class hb_trunc_window;
+    int stream;
+    int wseq;
+    int iterations[$];
+    int legs[$];
+    int line;
+  endclass
+
+  // saves and resumes on another engine, summed over a group of streams
+  class hb_preempt_expect;
+    int streams[$];
+    int saves;
+    int moved;
+    int line;
   endclass
 
   class hb_err_entry;
@@ -108,9 +161,26 @@ package hb_top_pkg;
     hb_frame     frames[NUM_STREAMS][$];
     int          frame_count;
     hb_err_entry errors[$];
+    // Streams whose frame content depends on timing: only the header's
+    // stream and window sequence and the length are compared here, and the
+    // content is checked against the model after the run.
+    bit          loose[NUM_STREAMS];
+    int          loose_first[NUM_STREAMS];
+    int          loose_count[NUM_STREAMS];
+    int          loose_beats[NUM_STREAMS];
+    // log entries that may appear any number of times
+    hb_err_entry optional_errors[$];
     longint      done_after;
     bit          has_done_after;
     bit          check_late;
+    bit          check_trunc;
+    bit          check_deadlines;
+    longint      handover_max = -1;
+    hb_trunc_window   trunc_windows[$];
+    hb_preempt_expect preempt_expects[$];
+    bit          expect_overlap;
+    bit          expect_engines;
+    int          ready_percent = -1;
 
     function void problem(input int line, input string text);
       problems.push_back($sformatf("line %0d: %s", line, text));
@@ -152,7 +222,10 @@ package hb_top_pkg;
       string line;
       string tokens[$];
 
+      hb_host_op group;
+
       prefix_ops = -1;
+      group = null;
       fd = $fopen(path, "r");
       if (fd == 0) begin
         problems.push_back({"cannot open ", path});
@@ -162,12 +235,17 @@ package hb_top_pkg;
       line_number = 0;
       while ($fgets(line, fd) != 0) begin
         longint values[6];
-        logic [63:0] hex[3];
+        logic [63:0] hex[4];
         bit good;
         line_number++;
         if (is_blank_or_comment(line)) continue;
         split_tokens(line, tokens);
         good = 1;
+        if (group != null && tokens[0] != "AXIL_W" && tokens[0] != "AXIL_R" &&
+            tokens[0] != "AXIL_POP" && tokens[0] != "AXIL_END") begin
+          problem(line_number, {tokens[0], " inside an AXIL group"});
+          continue;
+        end
 
         case (tokens[0])
           "REG_W", "REG_R": begin
@@ -268,9 +346,204 @@ package hb_top_pkg;
             end
           end
 
+          "DUMP_R": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_DUMP;
+            op.line = line_number;
+            good = tokens.size() == 2 && parse_hex(tokens[1], hex[0]) && hex[0] <= 64'hFFFF;
+            if (good) begin
+              op.addr = hex[0][15:0];
+              host_ops.push_back(op);
+            end
+          end
+
+          "LOOSE": begin
+            good = tokens.size() == 5 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535 && parse_dec(tokens[3], values[2]) && values[2] >= 1 &&
+                   parse_dec(tokens[4], values[3]) && values[3] >= 1;
+            if (good) begin
+              loose[int'(values[0])] = 1;
+              loose_first[int'(values[0])] = int'(values[1]);
+              loose_count[int'(values[0])] = int'(values[2]);
+              loose_beats[int'(values[0])] = int'(values[3]);
+              frame_count += int'(values[2]);
+            end
+          end
+
+          "ERR_OPTIONAL": begin
+            hb_err_entry entry;
+            entry = new();
+            good = tokens.size() == 3 && parse_dec(tokens[1], values[0]) && values[0] < 32 &&
+                   parse_dec(tokens[2], values[1]) && values[1] < longint'(NUM_STREAMS);
+            if (good) begin
+              entry.code = int'(values[0]);
+              entry.stream = int'(values[1]);
+              entry.any_detail = 1;
+              entry.line = line_number;
+              optional_errors.push_back(entry);
+            end
+          end
+
+          "AXIL_GROUP": begin
+            good = tokens.size() == 1 && group == null;
+            if (good) begin
+              group = new();
+              group.kind = HOST_GROUP;
+              group.line = line_number;
+            end
+          end
+
+          "AXIL_END": begin
+            good = tokens.size() == 1 && group != null &&
+                   group.writes.size() + group.reads.size() != 0;
+            if (good) host_ops.push_back(group);
+            group = null;
+          end
+
+          "AXIL_W": begin
+            hb_host_op op;
+            op = new();
+            op.line = line_number;
+            good = group != null && tokens.size() == 6 && parse_hex(tokens[1], hex[0]) &&
+                   hex[0] <= 64'hFFFF && parse_hex(tokens[2], hex[1]) &&
+                   hex[1] <= 64'hFFFF_FFFF && parse_hex(tokens[3], hex[2]) && hex[2] <= 64'hF &&
+                   parse_dec(tokens[4], values[0]) && values[0] <= 3 &&
+                   (tokens[5] == "A" || tokens[5] == "D" || tokens[5] == "S" || tokens[5] == "R");
+            if (good) begin
+              op.kind = HOST_WRITE;
+              op.addr = hex[0][15:0];
+              op.data = hex[1][31:0];
+              op.strb = hex[2][3:0];
+              op.resp = values[0][1:0];
+              op.order = byte'(tokens[5].getc(0));
+              group.writes.push_back(op);
+            end
+          end
+
+          "AXIL_R", "AXIL_POP": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_READ;
+            op.line = line_number;
+            if (tokens[0] == "AXIL_POP") begin
+              good = group != null && tokens.size() == 1;
+              op.addr = 16'(HB_REG_ERRLOG);
+              op.mask = '0;
+              op.resp = 2'b00;
+              op.pop = 1;
+            end else begin
+              good = group != null && tokens.size() == 6 && parse_hex(tokens[1], hex[0]) &&
+                     hex[0] <= 64'hFFFF && parse_hex(tokens[2], hex[1]) &&
+                     hex[1] <= 64'hFFFF_FFFF && parse_hex(tokens[3], hex[2]) &&
+                     hex[2] <= 64'hFFFF_FFFF && parse_hex(tokens[4], hex[3]) &&
+                     hex[3] <= 64'hFFFF_FFFF && parse_dec(tokens[5], values[0]) && values[0] <= 3;
+              if (good) begin
+                op.addr = hex[0][15:0];
+                op.data = hex[1][31:0];
+                op.alt  = hex[2][31:0];
+                op.mask = hex[3][31:0];
+                op.resp = values[0][1:0];
+              end
+            end
+            if (good) group.reads.push_back(op);
+          end
+
+          "EXPECT_OVERLAP": begin
+            good = tokens.size() == 1;
+            expect_overlap = 1;
+          end
+
+          "EXPECT_ENGINES": begin
+            good = tokens.size() == 1;
+            expect_engines = 1;
+          end
+
+          "CONSUMER": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) && values[0] >= 1 &&
+                   values[0] <= 100;
+            if (good) ready_percent = int'(values[0]);
+          end
+
           "CHECK_LATE": begin
             good = tokens.size() == 1;
             check_late = 1;
+          end
+
+          "CHECK_TRUNC": begin
+            good = tokens.size() == 1;
+            check_trunc = 1;
+          end
+
+          "CHECK_DEADLINES": begin
+            good = tokens.size() == 1;
+            check_deadlines = 1;
+          end
+
+          "EXPECT_HANDOVER": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]);
+            if (good) handover_max = values[0];
+          end
+
+          "TRUNC_WINDOW": begin
+            hb_trunc_window window;
+            window = new();
+            good = tokens.size() >= 4 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535;
+            for (int i = 3; good && i < tokens.size(); i++) begin
+              int colon;
+              colon = -1;
+              for (int c = 0; c < tokens[i].len(); c++) if (tokens[i].getc(c) == ":") colon = c;
+              good = colon > 0 && parse_dec(tokens[i].substr(0, colon - 1), values[2]) &&
+                     parse_dec(tokens[i].substr(colon + 1, tokens[i].len() - 1), values[3]);
+              if (good) begin
+                window.iterations.push_back(int'(values[2]));
+                window.legs.push_back(int'(values[3]));
+              end
+            end
+            if (good) begin
+              window.stream = int'(values[0]);
+              window.wseq = int'(values[1]);
+              window.line = line_number;
+              trunc_windows.push_back(window);
+            end
+          end
+
+          "EXPECT_PREEMPT": begin
+            hb_preempt_expect expect_entry;
+            expect_entry = new();
+            good = tokens.size() >= 4 && parse_dec(tokens[1], values[0]) &&
+                   parse_dec(tokens[2], values[1]);
+            for (int i = 3; good && i < tokens.size(); i++) begin
+              good = parse_dec(tokens[i], values[2]) && values[2] < longint'(NUM_STREAMS);
+              if (good) expect_entry.streams.push_back(int'(values[2]));
+            end
+            if (good) begin
+              expect_entry.saves = int'(values[0]);
+              expect_entry.moved = int'(values[1]);
+              expect_entry.line = line_number;
+              preempt_expects.push_back(expect_entry);
+            end
+          end
+
+          "WAIT_PREEMPTED", "CORRUPT_CTX_TAG", "READ_PREEMPTIONS": begin
+            hb_host_op op;
+            op = new();
+            op.kind = (tokens[0] == "WAIT_PREEMPTED") ? HOST_WAIT_PREEMPTED :
+                (tokens[0] == "CORRUPT_CTX_TAG") ? HOST_CORRUPT_TAG : HOST_READ_PREEMPTIONS;
+            op.line = line_number;
+            // WAIT_PREEMPTED may name several streams and returns on the first
+            good = tokens.size() == 2 || (op.kind == HOST_WAIT_PREEMPTED && tokens.size() > 2);
+            for (int i = 1; good && i < tokens.size(); i++) begin
+              good = parse_dec(tokens[i], values[0]) && values[0] < longint'(NUM_STREAMS);
+              if (good) op.streams.push_back(int'(values[0]));
+            end
+            if (good) begin
+              op.stream = op.streams[0];
+              host_ops.push_back(op);
+            end
           end
 
           "WAIT": begin
@@ -381,6 +654,7 @@ package hb_top_pkg;
       end
       $fclose(fd);
 
+      if (group != null) problem(group.line, "AXIL_GROUP without AXIL_END");
       if (prefix_ops < 0) prefix_ops = host_ops.size();
       if (frame_count == 0 && !host_ops.sum() with (int'(item.kind == HOST_READ)))
         problem(line_number, "no FRAME and no REG_R record, so the scenario checks nothing");
@@ -400,6 +674,7 @@ package hb_top_pkg;
     bit     host_done;
     bit     readout_done;
     string  errors[$];
+    logic [31:0] popped[$];
 
     function void error(input string text);
       errors.push_back(text);
@@ -412,6 +687,7 @@ package hb_top_pkg;
     virtual hb_probe_if probe;
     hb_random           random;
     hb_run_state        state;
+    int                 meets[MEET_KINDS];
 
     function new(virtual hb_axil_if vif, input int unsigned seed);
       this.vif = vif;
@@ -539,6 +815,173 @@ package hb_top_pkg;
       end
     endtask
 
+    // Overlapping writes and reads with independent channels. One loop drives
+    // all five channels so that an address and its data can be offered in the
+    // same cycle. Order A waits for the address handshake before the data, D
+    // the other way round, S offers both together and R leaves them free.
+    // Each channel offers its next request as soon as the previous one was
+    // taken, so the slave sees a second write or read while one is open.
+    function bit write_may_offer(input hb_host_op op, input bit address, input int index,
+                                 input int aw_next, input int w_next);
+      case (op.order)
+        "A": return address || aw_next > index;
+        "D": return !address || w_next > index;
+        "S": return aw_next == index && w_next == index;
+        default: return 1;
+      endcase
+    endfunction
+
+    function int gap();
+      return random.chance(50) ? 0 : random.range(1, 3);
+    endfunction
+
+    task group(input hb_host_op op);
+      int writes;
+      int reads;
+      int aw_next;
+      int w_next;
+      int b_next;
+      int ar_next;
+      int r_next;
+      int aw_gap;
+      int w_gap;
+      int ar_gap;
+      int b_wait;
+      int r_wait;
+      int cycles;
+      int aw_cycle[];
+      int w_cycle[];
+
+      writes = op.writes.size();
+      reads = op.reads.size();
+      aw_cycle = new[writes];
+      w_cycle = new[writes];
+      aw_next = 0;
+      w_next = 0;
+      b_next = 0;
+      ar_next = 0;
+      r_next = 0;
+      aw_gap = gap();
+      w_gap = gap();
+      ar_gap = random.range(0, 6);
+      b_wait = random.range(0, 4);
+      r_wait = random.range(0, 4);
+      cycles = 0;
+
+      while (b_next < writes || r_next < reads) begin
+        hb_host_op write_op;
+        hb_host_op read_op;
+
+        // offers for this cycle
+        if (!vif.awvalid && aw_next < writes) begin
+          write_op = op.writes[aw_next];
+          if (aw_gap > 0) aw_gap--;
+          else if (write_may_offer(write_op, 1, aw_next, aw_next, w_next)) begin
+            vif.awvalid <= 1'b1;
+            vif.awaddr <= write_op.addr;
+            vif.awprot <= 3'(random.range(0, 7));
+            if (write_op.order == "S" && !vif.wvalid) begin
+              vif.wvalid <= 1'b1;
+              vif.wdata <= write_op.data;
+              vif.wstrb <= write_op.strb;
+            end
+          end
+        end
+        if (!vif.wvalid && w_next < writes) begin
+          write_op = op.writes[w_next];
+          if (w_gap > 0) w_gap--;
+          else if (write_op.order != "S" &&
+                   write_may_offer(write_op, 0, w_next, aw_next, w_next)) begin
+            vif.wvalid <= 1'b1;
+            vif.wdata <= write_op.data;
+            vif.wstrb <= write_op.strb;
+          end
+        end
+        if (!vif.arvalid && ar_next < reads) begin
+          if (ar_gap > 0) ar_gap--;
+          else begin
+            vif.arvalid <= 1'b1;
+            vif.araddr <= op.reads[ar_next].addr;
+            vif.arprot <= 3'(random.range(0, 7));
+          end
+        end
+        vif.bready <= b_wait == 0;
+        vif.rready <= r_wait == 0;
+
+        @(posedge vif.clk);
+        if (state.abort) return;
+
+        // requests that meet, seen on the values of this edge
+        if (vif.awvalid && aw_next > b_next) meets[MEET_AW_WAITS]++;
+        if (vif.wvalid && w_next > b_next) meets[MEET_W_WAITS]++;
+        if (vif.arvalid && ar_next > r_next) meets[MEET_AR_WAITS]++;
+        if (vif.arvalid && vif.arready && (aw_next > b_next || w_next > b_next))
+          meets[MEET_READ_IN_WRITE]++;
+        if (vif.bvalid && !vif.bready) meets[MEET_B_HELD]++;
+        if (vif.rvalid && !vif.rready) meets[MEET_R_HELD]++;
+
+        // handshakes
+        if (vif.awvalid && vif.awready) begin
+          aw_cycle[aw_next] = cycles;
+          aw_next++;
+          vif.awvalid <= 1'b0;
+          aw_gap = gap();
+        end
+        if (vif.wvalid && vif.wready) begin
+          w_cycle[w_next] = cycles;
+          w_next++;
+          vif.wvalid <= 1'b0;
+          w_gap = gap();
+        end
+        if (vif.bvalid && vif.bready) begin
+          write_op = op.writes[b_next];
+          if (b_next >= aw_next || b_next >= w_next)
+            state.error($sformatf("line %0d: B before the address and data of its write",
+                                  write_op.line));
+          else if (w_cycle[b_next] < aw_cycle[b_next]) meets[MEET_DATA_FIRST]++;
+          else if (w_cycle[b_next] == aw_cycle[b_next]) meets[MEET_SAME_CYCLE]++;
+          else meets[MEET_ADDRESS_FIRST]++;
+          if (vif.bresp != write_op.resp)
+            state.error($sformatf("line %0d: AXIL_W %04h (%c, wstrb %h) got resp %0d, expected %0d",
+                                  write_op.line, write_op.addr, write_op.order, write_op.strb,
+                                  vif.bresp, write_op.resp));
+          b_next++;
+          b_wait = random.chance(40) ? 0 : random.range(1, 5);
+        end else if (vif.bvalid && b_wait > 0) b_wait--;
+        if (vif.arvalid && vif.arready) begin
+          ar_next++;
+          vif.arvalid <= 1'b0;
+          ar_gap = gap();
+        end
+        if (vif.rvalid && vif.rready) begin
+          read_op = op.reads[r_next];
+          if (r_next >= ar_next)
+            state.error($sformatf("line %0d: R before its address", read_op.line));
+          else if (read_op.pop) begin
+            if (vif.rresp != 2'b00)
+              state.error($sformatf("line %0d: AXIL_POP got resp %0d", read_op.line, vif.rresp));
+            else if (vif.rdata[HB_ERRLOG_VALID_BIT]) state.popped.push_back(vif.rdata);
+          end else if (((vif.rdata & read_op.mask) != (read_op.data & read_op.mask) &&
+                        (vif.rdata & read_op.mask) != (read_op.alt & read_op.mask)) ||
+                       vif.rresp != read_op.resp)
+            state.error($sformatf(
+                        "line %0d: AXIL_R %04h got %08h resp %0d, expected %08h or %08h/%08h %0d",
+                        read_op.line, read_op.addr, vif.rdata, vif.rresp, read_op.data,
+                        read_op.alt, read_op.mask, read_op.resp));
+          r_next++;
+          r_wait = random.chance(40) ? 0 : random.range(1, 5);
+        end else if (vif.rvalid && r_wait > 0) r_wait--;
+
+        if (++cycles > GROUP_TIMEOUT) begin
+          state.error($sformatf("line %0d: group open after %0d cycles: B %0d of %0d, R %0d of %0d",
+                                op.line, GROUP_TIMEOUT, b_next, writes, r_next, reads));
+          idle();
+          return;
+        end
+      end
+      idle();
+    endtask
+
     function bit engine_has(input int engine, input int stream, input int wseq);
       return probe.eng_win[engine][HB_WIN0_STREAM_LSB+:HB_STREAM_W] == 4'(stream) &&
              probe.eng_win[engine][HB_WIN0_WSEQ_LSB+:HB_WSEQ_W] == 16'(wseq);
@@ -612,6 +1055,70 @@ package hb_top_pkg;
                engine, cycles, op.wseq);
     endtask
 
+    // Waits until the stream's window is saved and not yet resumed or
+    // committed, as the unit ports tell.
+    task wait_preempted(input hb_host_op op, output bit found);
+      int cycles;
+      found = 0;
+      cycles = 0;
+      forever begin
+        foreach (op.streams[i])
+        if (hb_trace_pkg::preempted[op.streams[i]]) begin
+          $display("line %0d: stream %0d preempted at cycle %0d", op.line, op.streams[i],
+                   hb_trace_pkg::now());
+          found = 1;
+        end
+        if (found) return;
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: no stream of the record preempted in %0d cycles",
+                                op.line, EVENT_TIMEOUT));
+          return;
+        end
+      end
+    endtask
+
+    task corrupt_tag(input hb_host_op op);
+      bit found;
+      int cycles;
+      wait_preempted(op, found);
+      if (!found) return;
+      hb_trace_pkg::flip_stream = op.stream;
+      hb_trace_pkg::flip_done = 0;
+      hb_trace_pkg::flip_request = 1;
+      cycles = 0;
+      while (!hb_trace_pkg::flip_done && cycles < PROBE_WAIT) begin
+        @(posedge vif.clk);
+        cycles++;
+      end
+      if (!hb_trace_pkg::flip_done)
+        state.error($sformatf("line %0d: the owner record was not flipped", op.line));
+      else if (!hb_trace_pkg::preempted[op.stream])
+        state.error($sformatf(
+                    "line %0d: the window left preemption before the flip landed", op.line));
+      else $display("line %0d: %s", op.line, hb_trace_pkg::flip_note);
+    endtask
+
+    // PREEMPTIONS must equal the saves seen at the scheduler's ports
+    task read_preemptions(input hb_host_op op);
+      logic [31:0] data;
+      logic [1:0] resp;
+      bit ok;
+      read(HB_REG_COUNT_BASE + 16'(HB_REG_COUNT_STRIDE * op.stream) + HB_CREG_PREEMPTIONS, data,
+           resp, ok);
+      if (!ok) return;
+      if (resp != 2'b00 || int'(data) != hb_trace_pkg::save_count[op.stream] ||
+          hb_trace_pkg::preempt_inc_count[op.stream] != hb_trace_pkg::save_count[op.stream])
+        state.error($sformatf(
+                    "line %0d: PREEMPTIONS of stream %0d reads %0d (resp %0d), %0d saves and %0d counter pulses seen",
+                    op.line, op.stream, data, resp, hb_trace_pkg::save_count[op.stream],
+                    hb_trace_pkg::preempt_inc_count[op.stream]));
+      else
+        $display("line %0d: PREEMPTIONS of stream %0d is %0d, trace%s", op.line, op.stream, data,
+                 hb_trace_pkg::engine_log[op.stream]);
+    endtask
+
     // host records in file order
     task run(input hb_scenario scenario);
       foreach (scenario.host_ops[i]) begin
@@ -652,6 +1159,23 @@ package hb_top_pkg;
           HOST_CORRUPT: begin
             ok = 1;
             corrupt(op);
+          end
+          HOST_WAIT_PREEMPTED: wait_preempted(op, ok);
+          HOST_CORRUPT_TAG: begin
+            ok = 1;
+            corrupt_tag(op);
+          end
+          HOST_READ_PREEMPTIONS: begin
+            ok = 1;
+            read_preemptions(op);
+            end
+          HOST_DUMP: begin
+            read(op.addr, data, resp, ok);
+            if (ok) $display("DUMP %04h %08h %0d", op.addr, data, resp);
+          end
+          HOST_GROUP: begin
+            ok = 1;
+            group(op);
           end
           default: begin
             ok = 1;
@@ -874,6 +1398,9 @@ package hb_top_pkg;
     string      errors[$];
     int         checked;
     int         file;
+    int         deadline_checked;
+    int         deadline_edges[int];
+    int         commits_seen[NUM_STREAMS];
 
     function new(input hb_scenario scenario, input int file);
       this.scenario = scenario;
@@ -898,6 +1425,10 @@ package hb_top_pkg;
                                    frame.beats[0][HB_FRM_STREAM_LSB+:HB_STREAM_W]));
         mismatched[stream]++;
       end
+      if (scenario.loose[stream]) begin
+        check_loose(frame);
+        return;
+      end
       if (next_frame[stream] >= scenario.frames[stream].size()) begin
         unexpected[stream]++;
         errors.push_back($sformatf("stream %0d: unexpected frame, window %0d", stream,
@@ -918,7 +1449,14 @@ package hb_top_pkg;
       end
       foreach (frame.beats[i]) begin
         logic [63:0] mask;
-        mask = (i == 0 && !scenario.check_late) ? ~(64'd1 << HB_FRM_LATE_BIT) : '1;
+        mask = '1;
+        if (i == 0 && !scenario.check_late) mask[HB_FRM_LATE_BIT] = 1'b0;
+        // the truncated flag is a timing flag like the late flag
+        if (i == 0 && !scenario.check_trunc) mask[HB_FRM_TRUNC_BIT] = 1'b0;
+        if (i == 0 && truncated_window(frame, where)) begin
+          mask[HB_FRM_ITER_LSB+:HB_ITER_W] = '0;
+          mask[HB_FRM_LEGS_LSB+:HB_LEG_W] = '0;
+        end
         if ((frame.beats[i] & mask) != (expected.beats[i] & mask)) begin
           mismatched[stream]++;
           errors.push_back($sformatf("%s: beat %0d is %016h, expected %016h", where, i,
@@ -926,23 +1464,123 @@ package hb_top_pkg;
           return;
         end
       end
+      if (scenario.check_deadlines) check_deadline(frame, where);
       checked++;
     endfunction
 
+    // A window truncated while running reports one of the iteration counts
+    // its deadline allows, with the legs the model gives for that count.
+    function bit truncated_window(input hb_frame frame, input string where);
+      int stream;
+      int wseq;
+      int iterations;
+      int legs;
+      stream = frame.stream;
+      wseq = int'(frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]);
+      iterations = int'(frame.beats[0][HB_FRM_ITER_LSB+:HB_ITER_W]);
+      legs = int'(frame.beats[0][HB_FRM_LEGS_LSB+:HB_LEG_W]);
+      foreach (scenario.trunc_windows[k]) begin
+        hb_trunc_window window;
+        window = scenario.trunc_windows[k];
+        if (window.stream != stream || window.wseq != wseq) continue;
+        foreach (window.iterations[j])
+        if (window.iterations[j] == iterations) begin
+          if (window.legs[j] != legs)
+            errors.push_back($sformatf("%s: %0d legs at %0d iterations, expected %0d", where,
+                                       legs, iterations, window.legs[j]));
+          else
+            $display("  %s: truncated at %0d iterations, %0d legs", where, iterations, legs);
+          return 1;
+        end
+        errors.push_back($sformatf("%s: %0d iterations, outside %0d..%0d (TRUNC_WINDOW line %0d)",
+                                   where, iterations, window.iterations[0], window.iterations[$],
+                                   window.line));
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // The late flag against the deadline traced at the scheduler's ports and
+    // the commit cycle traced at the commit unit's ports.
+    function void check_deadline(input hb_frame frame, input string where);
+      int stream;
+      int wseq;
+      longint commit;
+      longint delta;
+      bit late;
+      stream = frame.stream;
+      wseq = int'(frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]);
+      late = frame.beats[0][HB_FRM_LATE_BIT];
+      if (commits_seen[stream] >= hb_trace_pkg::commit_cycle[stream].size()) begin
+        errors.push_back($sformatf("%s: no commit traced for this frame", where));
+        return;
+      end
+      commit = hb_trace_pkg::commit_cycle[stream][commits_seen[stream]];
+      commits_seen[stream]++;
+      if (!hb_trace_pkg::deadline[stream].exists(wseq)) begin
+        errors.push_back($sformatf("%s: the window was never announced", where));
+        return;
+      end
+      delta = commit - hb_trace_pkg::deadline[stream][wseq];
+      if (late != (delta > 0))
+        errors.push_back($sformatf(
+                         "%s: late flag %0d, committed %0d cycles %s its deadline", where, late,
+                         delta < 0 ? -delta : delta, delta > 0 ? "after" : "before or at"));
+      if (delta >= -2 && delta <= 2) begin
+        if (!deadline_edges.exists(int'(delta))) deadline_edges[int'(delta)] = 0;
+        deadline_edges[int'(delta)]++;
+      end
+      deadline_checked++;
+    endfunction
+
+    function void check_loose(input hb_frame frame);
+      int stream;
+      logic [HB_WSEQ_W-1:0] wseq;
+      stream = frame.stream;
+      wseq = 16'(scenario.loose_first[stream] + next_frame[stream]);
+      if (next_frame[stream] >= scenario.loose_count[stream]) begin
+        unexpected[stream]++;
+        errors.push_back($sformatf("stream %0d: unexpected frame, window %0d", stream,
+                                   frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]));
+        return;
+      end
+      next_frame[stream]++;
+      if (frame.beats.size() != scenario.loose_beats[stream] ||
+          frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W] != wseq) begin
+        mismatched[stream]++;
+        errors.push_back($sformatf("stream %0d: window %0d with %0d beats, expected window %0d",
+                                   stream, frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W],
+                                   frame.beats.size(), wseq));
+        return;
+      end
+      checked++;
+    endfunction
+
+    function int expected_frames(input int stream);
+      return scenario.loose[stream] ? scenario.loose_count[stream] :
+          scenario.frames[stream].size();
+    endfunction
+
     function bit all_received();
-      for (int s = 0; s < NUM_STREAMS; s++)
-        if (next_frame[s] < scenario.frames[s].size()) return 0;
+      for (int s = 0; s < NUM_STREAMS; s++) if (next_frame[s] < expected_frames(s)) return 0;
       return 1;
     endfunction
 
     function void report(input string name);
+      if (scenario.check_deadlines) begin
+        string edges;
+        edges = "";
+        foreach (deadline_edges[delta]) edges = {edges, $sformatf(" %0d:%0d", delta, deadline_edges[delta])};
+        $display("  %s: late flag checked against the traced deadline on %0d frames, commits within two cycles of it (offset:frames):%s",
+                 name, deadline_checked, edges.len() != 0 ? edges : " none");
+      end
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (scenario.frames[s].size() == 0 && received[s] == 0) continue;
+        if (expected_frames(s) == 0 && received[s] == 0) continue;
         $display("  %s: stream %0d: %0d of %0d frames, %0d mismatched, %0d unexpected", name, s,
-                 received[s], scenario.frames[s].size(), mismatched[s], unexpected[s]);
-        if (next_frame[s] < scenario.frames[s].size())
+                 received[s], expected_frames(s), mismatched[s], unexpected[s]);
+        if (next_frame[s] < expected_frames(s))
           errors.push_back($sformatf("stream %0d: %0d expected frames missing", s,
-                                     scenario.frames[s].size() - next_frame[s]));
+                                     expected_frames(s) - next_frame[s]));
       end
     endfunction
   endclass
@@ -972,6 +1610,14 @@ package hb_top_pkg;
           end
         end
       end
+
+    foreach (seen[j])
+      if (!matched[j])
+        foreach (scenario.optional_errors[i])
+          if (scenario.optional_errors[i].code == int'(seen[j][HB_ERRLOG_CODE_LSB+:HB_ERR_CODE_W]) &&
+              scenario.optional_errors[i].stream ==
+              int'(seen[j][HB_ERRLOG_STREAM_LSB+:HB_STREAM_W]))
+            matched[j] = 1;
 
     foreach (seen[j])
       if (!matched[j])

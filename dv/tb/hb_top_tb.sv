@@ -61,7 +61,8 @@ module hb_top_tb;
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // iteration time of every engine, leg and window boundaries excluded
+  // iteration time of every engine, leg and window boundaries, stops and
+  // aborts excluded
   int iteration_max = 0;
 
   for (genvar e = 0; e < HB_NUM_ENGINES; e++) begin : g_iteration
@@ -69,7 +70,8 @@ module hb_top_tb;
     bit     tick_seen = 1'b0;
 
     always @(posedge clk) begin
-      if (!rst_n || u_dut.g_eng[e].u_eng.eng_leg_tick || u_dut.g_eng[e].u_eng.eng_done)
+      if (!rst_n || u_dut.g_eng[e].u_eng.eng_leg_tick ||
+          u_dut.g_eng[e].u_eng.eng_state != HB_ESTATE_RUNNING)
         tick_seen = 1'b0;
       else if (u_dut.g_eng[e].u_eng.eng_iter_tick) begin
         if (tick_seen && int'(cycle - last_tick) > iteration_max)
@@ -99,6 +101,35 @@ module hb_top_tb;
         end
       end
     end
+  end
+
+  // engine stops, resumes and finishes for the unit-port traces
+  for (genvar e = 0; e < HB_NUM_ENGINES; e++) begin : g_trace
+    logic [HB_ESTATE_W-1:0] state_before = HB_ESTATE_IDLE;
+
+    always @(posedge clk) begin
+      if (!rst_n) state_before = HB_ESTATE_IDLE;
+      else begin
+        logic [HB_ESTATE_W-1:0] state_now;
+        int stream;
+        state_now = u_dut.g_eng[e].u_eng.eng_state;
+        stream = int'(u_dut.g_eng[e].u_eng.eng_win[HB_WIN0_STREAM_LSB+:HB_STREAM_W]);
+        if (state_now == HB_ESTATE_STOPPED && state_before != HB_ESTATE_STOPPED)
+          hb_trace_pkg::engine_stopped(stream, e);
+        if (state_now == HB_ESTATE_DONE && state_before != HB_ESTATE_DONE)
+          hb_trace_pkg::engine_finished(stream, e);
+        if (u_dut.g_eng[e].u_eng.eng_resume) hb_trace_pkg::engine_resumed(stream, e);
+        state_before = state_now;
+      end
+    end
+  end
+
+  // engines that ran a window in this pass
+  logic [HB_NUM_ENGINES-1:0] engines_used = '0;
+
+  always @(posedge clk) begin
+    for (int e = 0; e < HB_NUM_ENGINES; e++)
+    if (probe_if.eng_state[e] == HB_ESTATE_RUNNING) engines_used[e] <= 1'b1;
   end
 
   // outputs that must be low while rst_n is low
@@ -161,6 +192,70 @@ module hb_top_tb;
     consumer.stop = 0;
     consumer.received.delete();
     consumer.beats.delete();
+    hb_trace_pkg::clear();
+  endtask
+
+  // hand-over and preemption expectations, from the unit-port traces
+  task automatic trace_checks();
+    if (scenario.handover_max >= 0) begin
+      longint worst;
+      int measured;
+      worst = 0;
+      measured = 0;
+      for (int s = 0; s < NUM_STREAMS; s++)
+      foreach (hb_trace_pkg::handover[s][i]) begin
+        measured++;
+        if (hb_trace_pkg::handover[s][i] > worst) worst = hb_trace_pkg::handover[s][i];
+        if (hb_trace_pkg::handover[s][i] > scenario.handover_max)
+          failures.push_back($sformatf(
+                             "stream %0d: committed %0d cycles after its engine reported done, limit %0d",
+                             s,
+                             hb_trace_pkg::handover[s][i],
+                             scenario.handover_max
+                             ));
+      end
+      if (measured == 0) failures.push_back("no hand-over from an engine to a commit was traced");
+      $display(
+          "%s: %0d hand-overs, longest %0d cycles from done to commit, four engines done within %0d cycles at the closest",
+          test_name, measured, worst, hb_trace_pkg::closest_four());
+    end
+    if (hb_trace_pkg::flip_done)
+      $display(
+          "%s: %s; %s",
+          test_name,
+          hb_trace_pkg::flip_note,
+          hb_trace_pkg::flip_cleared < 0 ? "the record was not cleared, assertions on again after the time-out" :
+               $sformatf(
+              "the record cleared at cycle %0d", hb_trace_pkg::flip_cleared
+          )
+      );
+    foreach (scenario.preempt_expects[i]) begin
+      hb_preempt_expect expect_entry;
+      int saves;
+      int moved;
+      expect_entry = scenario.preempt_expects[i];
+      saves = 0;
+      moved = 0;
+      foreach (expect_entry.streams[k]) begin
+        int stream;
+        stream = expect_entry.streams[k];
+        saves += hb_trace_pkg::save_count[stream];
+        moved += hb_trace_pkg::moved_resume_count[stream];
+        $display("%s: stream %0d: %0d saves, %0d resumes, %0d on another engine, trace%s",
+                 test_name, stream, hb_trace_pkg::save_count[stream],
+                 hb_trace_pkg::resume_count[stream], hb_trace_pkg::moved_resume_count[stream],
+                 hb_trace_pkg::engine_log[stream]);
+      end
+      if (saves < expect_entry.saves || moved < expect_entry.moved)
+        failures.push_back($sformatf(
+                           "%0d saves and %0d resumes on another engine, expected at least %0d and %0d (EXPECT_PREEMPT line %0d)",
+                           saves,
+                           moved,
+                           expect_entry.saves,
+                           expect_entry.moved,
+                           expect_entry.line
+                           ));
+    end
   endtask
 
   function automatic int scenario_beats();
@@ -320,6 +415,17 @@ module hb_top_tb;
     foreach (state.errors[i]) $display("  %s: interrupted pass: %s", test_name, state.errors[i]);
   endtask
 
+  function automatic string meet_summary();
+    string text;
+    text = "";
+    for (int kind = 0; kind < MEET_KINDS; kind++) begin
+      text = {
+        text, $sformatf("%s%s %0d", kind == 0 ? "" : ", ", meet_name(kind), host.meets[kind])
+      };
+    end
+    return text;
+  endfunction
+
   // the full pass, compared against the scenario
   task automatic checked_pass(input longint watchdog, input int frames_file);
     hb_run_state state;
@@ -329,6 +435,7 @@ module hb_top_tb;
     bit timed_out;
 
     new_pass(state);
+    engines_used = '0;
     scoreboard = new(scenario, frames_file);
     start = cycle;
     timed_out = 0;
@@ -354,6 +461,7 @@ module hb_top_tb;
     while (consumer.received.size() != 0) scoreboard.check(consumer.received.pop_front());
 
     scoreboard.report(test_name);
+    trace_checks();
     foreach (scoreboard.errors[i]) failures.push_back(scoreboard.errors[i]);
     foreach (state.errors[i]) failures.push_back(state.errors[i]);
     if (timed_out)
@@ -384,7 +492,22 @@ module hb_top_tb;
         entries.push_back(data);
         if (i == MAX_LOG_DRAIN - 1) failures.push_back("ERRLOG does not run empty");
       end
+      // entries popped by AXIL_POP reads count with the drained ones
+      foreach (state.popped[i]) entries.push_back(state.popped[i]);
       compare_errlog(scenario, entries, failures);
+    end
+
+    if (scenario.expect_engines && engines_used != '1)
+      failures.push_back($sformatf("engines used %b, expected all", engines_used));
+
+    if (scenario.expect_overlap) begin
+      string missing;
+      missing = "";
+      $display("%s: requests that meet: %s", test_name, meet_summary());
+      for (int kind = 0; kind < MEET_KINDS; kind++) begin
+        if (host.meets[kind] == 0) missing = {missing, " ", meet_name(kind)};
+      end
+      if (missing.len() != 0) failures.push_back({"requests that never met:", missing});
     end
 
     $display("%s: %0d frames checked, %0d error-log entries", test_name, scoreboard.checked,
@@ -407,7 +530,6 @@ module hb_top_tb;
     end
     if (!$value$plusargs("name=%s", test_name)) test_name = "hb_top_tb";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = DEFAULT_READY_PERCENT;
     reset_test = $test$plusargs("reset_test");
 
     scenario   = new();
@@ -415,6 +537,8 @@ module hb_top_tb;
       $display("FAIL %s: vector %s", test_name, scenario.problems[0]);
       $fatal(1);
     end
+    if (!$value$plusargs("ready=%d", ready_percent))
+      ready_percent = scenario.ready_percent > 0 ? scenario.ready_percent : DEFAULT_READY_PERCENT;
     if (!$value$plusargs("watchdog=%d", watchdog))
       watchdog = scenario.done_after + scenario.done_after / 2 + longint'(WATCHDOG_MARGIN);
 

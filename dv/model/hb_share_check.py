@@ -1,0 +1,442 @@
+#!/usr/bin/env python3
+"""Checks a sharing run: scheduler trace, timing-dependent frames, counters, shares and rings."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import hb_engine as he  # noqa: E402
+import hb_gf2  # noqa: E402
+import hb_sched_model as sm  # noqa: E402
+import hb_sched_trace as st  # noqa: E402
+import hb_stream as hs  # noqa: E402
+import hb_top_share as ts  # noqa: E402
+import hb_top_vectors as tv  # noqa: E402
+
+LATE_BIT = 50
+TRUNC_BIT = 51
+TIMING_MASK = ~((1 << LATE_BIT) | (1 << TRUNC_BIT)) & ((1 << 64) - 1)
+IRQ_DEADLINE = 1 << 2
+IRQ_UNCONV = 1 << 3
+# A window committed this close to its deadline may carry either late flag,
+# because the commit cycle is taken a cycle or two after cmt_done.
+LATE_MARGIN = 2
+
+
+class Verdicts:
+    def __init__(self, name):
+        self.name = name
+        self.failed = False
+
+    def say(self, suffix, passed, detail):
+        print(f"{'PASS' if passed else 'FAIL'} {self.name}_{suffix}: {detail}", flush=True)
+        self.failed |= not passed
+
+
+def header_fields(header):
+    return {
+        "stream": header & 0xF,
+        "wseq": (header >> 16) & 0xFFFF,
+        "iterations": (header >> 32) & 0xFF,
+        "legs": (header >> 40) & 0x1F,
+        "solutions": (header >> 45) & 0x7,
+        "unconverged": (header >> 48) & 1,
+        "late": (header >> LATE_BIT) & 1,
+        "truncated": (header >> TRUNC_BIT) & 1,
+    }
+
+
+def read_dumps(log_text):
+    dumps = {}
+    for match in re.finditer(r"^DUMP ([0-9a-fA-F]{4}) ([0-9a-fA-F]{8}) (\d)", log_text, re.M):
+        if match.group(3) != "0":
+            raise ValueError(f"DUMP read of {match.group(1)} answered {match.group(3)}")
+        dumps[int(match.group(1), 16)] = int(match.group(2), 16)
+    return dumps
+
+
+def feeds_of(spec):
+    host = tv.Host()
+    _, feeds = ts.build_feeds(spec, host, tv.ClassTables())
+    return feeds
+
+
+def never_dispatched(feed, window, carry):
+    """Frame of a window committed at its deadline without an engine."""
+    result = he.Result(0, 0, 0, True, False, None, True, {}, [])
+    beats = [hs.frame_header(window.stream, window.wseq, result, window.erase)]
+    zero_data = np.zeros(feed.code_class.n, dtype=np.uint8)
+    zero_meas = np.zeros(feed.code_class.m, dtype=np.uint8)
+    for _ in range(hs.COMMIT_ROUNDS):
+        beats += hs.pack_bits(zero_data)
+        beats += hs.pack_bits(zero_meas)
+    folded = carry.copy()
+    for t in range(hs.COMMIT_ROUNDS):
+        folded ^= window.events[:, t]
+    return beats, folded
+
+
+def check_loose_frames(feed, received):
+    """Each frame against the model decode cut where the header says the window ended."""
+    problems = []
+    model = hs.StreamModel(feed.stream, feed.code_class.m)
+    model.enable()
+    sspec = feed.spec
+    cut = {"full": 0, "truncated": 0, "never": 0, "unconverged": 0, "extra_leg": 0}
+    pending = list(received)
+    for _, _, _, packet in feed.run.packets():
+        model.accept(packet)
+        for window in model.ready_windows():
+            if not pending:
+                return problems, cut
+            problems += check_one(feed, model, window, pending.pop(0), cut)
+    return problems, cut
+
+
+def check_one(feed, model, window, beats, cut):
+    """One timing-dependent frame, with the stream model's carry moved on past it."""
+    problems = []
+    sspec = feed.spec
+    fields = header_fields(beats[0])
+    if fields["unconverged"]:
+        cut["unconverged"] += 1
+    if fields["truncated"] and not fields["late"]:
+        problems.append(f"stream {feed.stream} window {window.wseq}: truncated but not late")
+    if fields["truncated"] and fields["legs"] == 0:
+        cut["never"] += 1
+        expected, model.carry = never_dispatched(feed, window, model.carry)
+        model.released = max(model.released, hs.COMMIT_ROUNDS * (window.wseq + 1))
+    else:
+        stop = fields["iterations"] if fields["truncated"] else None
+        cut["truncated" if stop is not None else "full"] += 1
+
+        def decoder(graph, cls, win, stop=stop):
+            return he.decode(graph, cls, win, stop_after=stop)
+
+        frame = hs.decode_window(model, window, feed.code_class, sspec.get("seed", 0),
+                                 sspec.get("solutions", 1), sspec.get("cap", 200), 0,
+                                 decoder=decoder)
+        expected = frame.beats
+    if len(expected) != len(beats):
+        problems.append(f"stream {feed.stream} window {window.wseq}: {len(beats)} beats, "
+                        f"expected {len(expected)}")
+        return problems
+    # A window cut at a leg boundary may have completed the next leg's initial
+    # pass before it ends. That pass writes no decision, so we take one more
+    # leg in the header as the same frame and count the case.
+    legs_field = 0x1F << 40
+    if (fields["truncated"] and fields["legs"] == ((expected[0] >> 40) & 0x1F) + 1
+            and (beats[0] & ~legs_field & TIMING_MASK)
+            == (expected[0] & ~legs_field & TIMING_MASK)):
+        cut["extra_leg"] += 1
+        expected = [beats[0]] + list(expected[1:])
+    for i, (got, want) in enumerate(zip(beats, expected)):
+        mask = TIMING_MASK if i == 0 else (1 << 64) - 1
+        if (got & mask) != (want & mask):
+            where = (f"cut at {fields['iterations']}" if fields["truncated"] else "whole")
+            problems.append(f"stream {feed.stream} window {window.wseq} ({where}): beat {i} "
+                            f"is {got:016x}, model {want:016x}")
+            break
+    return problems
+
+
+def check_exact_frames(feed, received):
+    """GF(2) check of converged frames, carry from the previous received frame."""
+    problems = []
+    checked = 0
+    carry = np.zeros(feed.code_class.m, dtype=np.uint8)
+    for frame, beats in zip(feed.frames, received):
+        data, meas = tv.unpack_frame(beats, feed.code_class.n, feed.code_class.m)
+        if not header_fields(beats[0])["unconverged"]:
+            if not hb_gf2.reproduces_events(feed.code_class.code.h(), data, meas, carry,
+                                            frame.events):
+                problems.append(f"stream {feed.stream} window {frame.wseq}: corrections do not "
+                                "reproduce the events")
+            checked += 1
+        carry = meas[:, hs.COMMIT_ROUNDS - 1].copy()
+    return problems, checked
+
+
+def share_table(out, spec, weights):
+    cfg = spec["fairness"]
+    length, count, tolerance = cfg["interval"], cfg["intervals"], cfg["tolerance"]
+    streams = sorted(weights)
+    start = max(out.win_cycles[s][0] for s in streams)
+    last = max(cycle for cycle, _ in out.iterations)
+    problems = []
+    if start + count * length > last:
+        problems.append(f"the run ends at cycle {last}, before {count} intervals of {length} "
+                        f"cycles from cycle {start}")
+    table = st.interval_shares(out, start, length, count)
+    total_weight = sum(weights[s] for s in streams)
+    worst = {}
+    print(f"shares per {length}-cycle interval from cycle {start} (saturated weights sum "
+          f"{total_weight}, limit {100 * tolerance:.0f}% of the stream's own weighted share)")
+    print("interval stream weight iterations share% weighted% deviation%own deviation_pp")
+    for k, row in enumerate(table):
+        total = sum(row)
+        if total == 0:
+            problems.append(f"interval {k}: no iterations")
+            continue
+        for s in streams:
+            weighted = weights[s] / total_weight
+            share = row[s] / total
+            relative = (share - weighted) / weighted
+            points = 100 * (share - weighted)
+            print(f"{k} {s} {weights[s]} {row[s]} {100 * share:.3f} {100 * weighted:.3f} "
+                  f"{100 * relative:+.2f} {points:+.3f}")
+            key = weights[s]
+            if key not in worst or abs(relative) > abs(worst[key][0]):
+                worst[key] = (relative, points, k, s)
+            if abs(relative) > tolerance:
+                problems.append(f"interval {k} stream {s} weight {weights[s]}: share "
+                                f"{100 * share:.2f}%, weighted {100 * weighted:.2f}%, "
+                                f"{100 * relative:+.1f}% of its own share")
+    for weight, (relative, points, k, s) in sorted(worst.items()):
+        print(f"worst at weight {weight}: {100 * relative:+.2f}% of its own share "
+              f"({points:+.3f} points), stream {s} interval {k}")
+    return problems, worst
+
+
+def load_report(out, first, last):
+    span = max(1, last - first)
+    engine_total = sum(out.engine_cycles.values()) or 1
+    parts = ", ".join(f"{kind} {100 * cycles / engine_total:.1f}%"
+                      for kind, cycles in sorted(out.engine_cycles.items()))
+    print(f"engine time: {parts}")
+    saves = ", ".join(f"{100 * c / span:.1f}%" for c in out.save_cycles)
+    restores = ", ".join(f"{100 * c / span:.1f}%" for c in out.restore_cycles)
+    print(f"context banks 0-5 busy saving: {saves}")
+    print(f"context banks 0-5 busy restoring: {restores}")
+    print(f"context port: {sum(out.save_cycles)} save cycles and {sum(out.restore_cycles)} "
+          f"restore cycles over {span} cycles, {out.resumes} resumes, {out.stops} stop requests "
+          f"({out.lapsed_stops} lapsed)")
+    return out.engine_cycles.get("idle", 0) / engine_total
+
+
+def ring_check(out, stream, period, ring_max):
+    """Window w must be committed before round 4 w + ring_max of its stream arrives."""
+    problems = []
+    worst = 0
+    for window in out.windows:
+        if window.stream != stream or window.committed is None:
+            continue
+        arrivals = (window.committed - window.ready) // period
+        occupancy = 8 + arrivals
+        worst = max(worst, occupancy)
+        if occupancy > ring_max:
+            problems.append(f"stream {stream} window {window.wseq} committed "
+                            f"{window.committed - window.ready} cycles after ready: ring holds "
+                            f"{occupancy} rounds")
+    return problems, worst
+
+
+def weight_check(out, spec, verdicts):
+    """The written weight must be in force from the stream's next dispatch on."""
+    change = spec["weight_change"]
+    stream = change["stream"]
+    writes = [(c, w) for c, s, w in out.weight_writes if s == stream and c > out.first_cycle]
+    if not writes:
+        verdicts.say("weight", False, f"no weight write to stream {stream} in the trace")
+        return
+    written = writes[0][0]
+    later = [c for c, s, _, _, _, _ in out.dispatch_log if s == stream and c > written]
+    if not later:
+        verdicts.say("weight", False, f"stream {stream} never dispatched after the weight write")
+        return
+    start = max(out.win_cycles[s][0] for s in out.win_cycles)
+    end = min(out.win_cycles[s][-1] for s in out.win_cycles)
+
+    def share(first, last):
+        mine = sum(1 for c, s in out.iterations if first <= c < last and s == stream)
+        total = sum(1 for c, _ in out.iterations if first <= c < last)
+        return mine / max(1, total), total
+
+    before, before_total = share(start, written)
+    after, after_total = share(later[0], end)
+    weights = {s: 1 for s in out.win_cycles}
+    old_share = 1 / len(weights)
+    weights[stream] = change["weight"]
+    new_share = change["weight"] / sum(weights.values())
+    print(f"stream {stream}: share {100 * before:.1f}% of {before_total} iterations before the "
+          f"write at cycle {written} (weighted {100 * old_share:.1f}%), "
+          f"{100 * after:.1f}% of {after_total} from its next dispatch at cycle {later[0]} "
+          f"(weighted {100 * new_share:.1f}%)")
+    verdicts.say("weight", True, f"weight {change['weight']} written at cycle {written}, next "
+                 f"dispatch at cycle {later[0]}, share {100 * before:.1f}% before and "
+                 f"{100 * after:.1f}% after (decisions checked by the replay)")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--trace", required=True)
+    parser.add_argument("--frames", required=True)
+    parser.add_argument("--log", required=True)
+    args = parser.parse_args(argv)
+
+    spec = json.loads(Path(args.case).read_text())
+    verdicts = Verdicts(args.name)
+    feeds = feeds_of(spec)
+    received = tv.read_frames(Path(args.frames))
+    dumps = read_dumps(Path(args.log).read_text(errors="replace"))
+
+    # scheduler decisions
+    out = st.replay(st.read_trace(args.trace))
+    print(f"trace: {out.dispatches} dispatches ({out.resumes} resumes; classes urgent "
+          f"{out.classes[1]}, eligible {out.classes[2]}, other {out.classes[3]}), "
+          f"{out.stops} stop requests, truncations {out.truncations}")
+    for line in out.violations:
+        print(f"  {line}")
+    verdicts.say("sched", out.violation_count == 0,
+                 f"{out.violation_count} decisions differ from the rules" if out.violation_count
+                 else f"{out.dispatches} dispatches and {out.stops} stop requests as the rules "
+                 "decide")
+
+    # frames
+    problems = []
+    cuts = {}
+    checked = 0
+    for feed in feeds:
+        got = received.get(feed.stream, [])
+        if len(got) != feed.window_count:
+            problems.append(f"stream {feed.stream}: {len(got)} frames, {feed.window_count} due")
+        if feed.loose:
+            found, cut = check_loose_frames(feed, got)
+            cuts[feed.stream] = cut
+        else:
+            found, count = check_exact_frames(feed, got)
+            checked += count
+        problems += found
+    for stream, cut in sorted(cuts.items()):
+        print(f"stream {stream}: {cut['full']} whole, {cut['truncated']} truncated on an engine "
+              f"or from a context, {cut['never']} never dispatched, {cut['unconverged']} "
+              f"unconverged, {cut['extra_leg']} cut at a leg boundary after the next initial "
+              "pass")
+    for line in problems[:20]:
+        print(f"  {line}")
+    verdicts.say("frames", not problems,
+                 f"{len(problems)} frame problems" if problems else
+                 f"timing-dependent frames match the model cut where they ended, {checked} "
+                 "converged frames reproduce their events")
+
+    # counters
+    problems = []
+    late_trace, borderline = st.late_windows(out, LATE_MARGIN)
+    trace_iterations = st.iteration_counts(out)
+    any_late = False
+    any_unconverged = False
+    for feed in feeds:
+        s = feed.stream
+        got = received.get(s, [])
+        fields = [header_fields(beats[0]) for beats in got]
+        values = {}
+        for label, offset in ts.COUNTERS:
+            addr = tv.count_reg(s, offset)
+            if addr not in dumps:
+                problems.append(f"stream {s}: no read of {label}")
+            values[label] = dumps.get(addr)
+        late_flags = sum(f["late"] for f in fields)
+        unconverged = sum(f["unconverged"] for f in fields)
+        any_late |= late_flags > 0
+        any_unconverged |= unconverged > 0
+        header_iterations = sum(f["iterations"] for f in fields)
+        mine_late = sum(1 for w in late_trace if w.stream == s)
+        mine_border = sum(1 for w in borderline if w.stream == s)
+        expect = {
+            "WINDOWS": [len(got)],
+            "ITERATIONS": [trace_iterations[s]],
+            "PREEMPTIONS": [out.preemptions[s]],
+            "MISSES": list(range(mine_late, mine_late + mine_border + 1)),
+            "UNCONVERGED": [unconverged],
+        }
+        for label, allowed in expect.items():
+            if values[label] is not None and values[label] not in allowed:
+                problems.append(f"stream {s}: {label} reads {values[label]}, expected "
+                                f"{allowed[0] if len(allowed) == 1 else allowed}")
+        if header_iterations != trace_iterations[s]:
+            problems.append(f"stream {s}: frames report {header_iterations} iterations, the "
+                            f"engines ticked {trace_iterations[s]}")
+        if out.counter_iterations[s] != trace_iterations[s]:
+            problems.append(f"stream {s}: cnt_iter_inc pulsed {out.counter_iterations[s]} "
+                            f"times for {trace_iterations[s]} iterations")
+        if out.counter_preemptions[s] != out.preemptions[s]:
+            problems.append(f"stream {s}: cnt_preempt_inc pulsed {out.counter_preemptions[s]} "
+                            f"times for {out.preemptions[s]} saves")
+        if values["MISSES"] is not None and values["MISSES"] != late_flags:
+            problems.append(f"stream {s}: MISSES reads {values['MISSES']}, {late_flags} frames "
+                            "carry the late flag")
+        print(f"stream {s}: windows {values['WINDOWS']}, iterations {values['ITERATIONS']}, "
+              f"preemptions {values['PREEMPTIONS']}, misses {values['MISSES']}, unconverged "
+              f"{values['UNCONVERGED']}")
+    irq = dumps.get(tv.REG_IRQ_STATUS)
+    if irq is None:
+        problems.append("no read of IRQ_STATUS")
+    else:
+        if bool(irq & IRQ_DEADLINE) != any_late:
+            problems.append(f"IRQ_STATUS {irq:#x}: DEADLINE cause {bool(irq & IRQ_DEADLINE)}, "
+                            f"late frames {any_late}")
+        if bool(irq & IRQ_UNCONV) != any_unconverged:
+            problems.append(f"IRQ_STATUS {irq:#x}: UNCONV cause {bool(irq & IRQ_UNCONV)}, "
+                            f"unconverged frames {any_unconverged}")
+    for line in problems[:20]:
+        print(f"  {line}")
+    verdicts.say("counters", not problems,
+                 f"{len(problems)} counter problems" if problems else
+                 "counters and interrupt causes match the trace and the frames")
+
+    # shares, load and rings
+    if "fairness" in spec:
+        weights = {feed.stream: feed.spec.get("weight", 1) for feed in feeds}
+        problems, worst = share_table(out, spec, weights)
+        for line in problems[:20]:
+            print(f"  {line}")
+        worst_text = ", ".join(f"weight {w} {100 * r:+.1f}%" for w, (r, _, _, _) in
+                               sorted(worst.items()))
+        verdicts.say("share", not problems,
+                     f"worst deviation from the weighted share: {worst_text}")
+    if "weight_change" in spec:
+        weight_check(out, spec, verdicts)
+    idle = load_report(out, out.first_cycle, out.last_cycle)
+    print(f"engines idle {100 * idle:.1f}% of the run")
+    if "ring_max" in spec:
+        problems = []
+        peaks = []
+        for feed in feeds:
+            found, worst = ring_check(out, feed.stream, spec.get("period", ts.ROUND_PERIOD),
+                                      spec["ring_max"])
+            problems += found
+            peaks.append(worst)
+        for line in problems[:20]:
+            print(f"  {line}")
+        verdicts.say("rings", not problems,
+                     f"every ring peaks at {max(peaks)} rounds or fewer (limit "
+                     f"{spec['ring_max']})")
+    if "overload" in spec:
+        cfg = spec["overload"]
+        problems, worst = ring_check(out, cfg["stream"], spec.get("period", ts.ROUND_PERIOD),
+                                     cfg["ring_max"])
+        others = [w for w in late_trace if w.stream != cfg["stream"]]
+        problems += [f"stream {w.stream} window {w.wseq} committed "
+                     f"{w.committed - w.deadline} cycles after its deadline" for w in others]
+        for line in problems[:20]:
+            print(f"  {line}")
+        mine = sum(1 for w in late_trace if w.stream == cfg["stream"])
+        verdicts.say("overload", not problems,
+                     f"{len(others)} windows of the other streams late, stream "
+                     f"{cfg['stream']} late in {mine} of "
+                     f"{sum(1 for w in out.windows if w.stream == cfg['stream'])} windows, "
+                     f"its ring peaks at {worst} rounds")
+    return 1 if verdicts.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
