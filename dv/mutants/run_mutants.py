@@ -252,12 +252,26 @@ def main():
     if options.only:
         wanted = set(options.only.split(","))
         selected = [row for row in selected if row["id"] in wanted]
+    if options.only:
+        unknown = wanted - {row["id"] for row in rows}
+        if unknown:
+            sys.exit(f"mutants: no row {', '.join(sorted(unknown))} in the table")
+
+    # A row that cannot run because its unit's tests fail is a check that
+    # did not run, so it counts as a problem.
+    problems = 0
     for unit, failing in sorted(waiting.items()):
         if failing and not options.all:
-            print(f"NOT RUN unit {unit}: its tests do not pass yet ({', '.join(failing)})")
+            share = [row["id"] for row in rows if row["unit"] == unit and
+                     (not options.only or row["id"] in wanted)]
+            if share:
+                print(f"FAIL unit {unit} not run ({', '.join(share)}): its tests do not pass "
+                      f"({', '.join(failing)})")
+                problems += len(share)
 
+    # a survivor listed as mutant_<id> is reported as KNOWN, as make test does
+    known = run_tests.load_known_issues()
     waived = [row for row in rows if row["resolution"].startswith("waived:")]
-    problems = 0
     if len(waived) > WAIVER_LIMIT:
         print(f"FAIL more than {WAIVER_LIMIT} rows are waived: "
               f"{', '.join(row['id'] for row in waived)}")
@@ -270,11 +284,19 @@ def main():
             row, verdict, detail, _ = job.result()
             resolution = row["resolution"]
             accepted = verdict in ("killed", "equivalent")
+            listed = known.get(f"mutant_{row['id']}")
+            label = "PASS" if accepted else "FAIL"
             if verdict == "survived" and resolution.startswith("waived:"):
                 accepted = True
+                label = "PASS"
                 detail += f" ({resolution})"
+            elif verdict == "survived" and listed:
+                accepted = True
+                label = "KNOWN"
+                detail += f" ({listed})"
+            elif listed and accepted:
+                detail += " (listed as a known issue, but no longer survives)"
             outcome[row["id"]] = (row, verdict, accepted)
-            label = "PASS" if accepted else "FAIL"
             print(f"{label} {row['id']} {row['unit']} {row['file']}:{row['line']} "
                   f"{verdict} by {row['test']}: {detail}", flush=True)
             if not accepted:
@@ -294,8 +316,12 @@ def main():
     (options.scratch / "summary.tsv").write_text(summary)
     print(summary, end="")
     total_killed = sum(1 for _, verdict, _ in outcome.values() if verdict == "killed")
+    total_known = sum(1 for row, verdict, _ in outcome.values()
+                      if verdict == "survived" and f"mutant_{row['id']}" in known and
+                      not row["resolution"].startswith("waived:"))
     print(f"make mutants: {total_killed} of {len(outcome)} run mutants killed, "
-          f"{len(rows) - len(outcome)} not run, {problems} problems")
+          f"{total_known} known survivors, {len(rows) - len(outcome)} not run, "
+          f"{problems} problems")
     return 1 if problems else 0
 
 
