@@ -715,9 +715,12 @@ We check that the tests catch real faults by planting them.
 the test that must catch it. Every row is a deliberate test bug, and it is
 only ever applied to a copy of the tree.
 
-``dv/mutants/draw.py`` drew the lines once with ``shuf`` over every RTL
-file of ``rtl/hb_top.f``, with a fixed random source so that the draw can
-be repeated. It takes at most three lines from a unit, half of them in
+``dv/mutants/draw.py`` draws the lines with ``shuf`` over every RTL file
+of ``rtl/hb_top.f``, with a fixed random source so that a draw can be
+repeated. The first draw took 30 lines. When the scheduler, context
+manager and commit unit were rewritten, eight rows lost their line and left
+the table, and a second draw (``draw.py --add 8``, column ``draw`` = 2)
+brought it back to 30. A draw takes at most three lines from a unit, half of them in
 control logic, and leaves reset branches out because they mostly clear
 registers that are written before use. A line counts as control logic when
 one of its names contains a word such as ``state``, ``valid``, ``ready``,
@@ -794,10 +797,14 @@ they do not wait for the top level. The test runs with the same seed as in
      - The run hit its wall-clock limit or stopped without a verdict. This
        is not a kill.
 
-Only a killed or equivalent mutant or a waived survivor passes. A unit's
-rows run once every test that its rows name has passed in the last
-``make test``, and the rows of a unit that is not there yet are listed as
-not run.
+A killed or equivalent mutant or a waived survivor passes. A survivor
+that no test kills yet is listed in ``dv/tests/known_issues.txt`` under
+the test name ``mutant_<id>`` (for example ``mutant_m31``) with its
+reason, and ``make mutants`` reports it as KNOWN without failing, as
+``make test`` does for its own known issues. A survivor that is not listed
+fails. A unit's rows run once every test that its rows name has passed in
+the last ``make test``. Until then they fail as not run, because a check
+that cannot run is never a pass.
 
 A top-level mutant copy rebuilt in one to three minutes on a loaded
 machine because the testbench builds use ccache, and every unit that is instantiated once is kept out
