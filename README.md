@@ -289,5 +289,3 @@ their reasons in `dv/tests/known_issues.txt`.
   exceeds its ten-minute aim. The two random top-level tests took about
   2 minutes of simulation each, and with `JOBS=2` on a busy shared machine
   the whole `make test` took 890 s with the testbenches already built.
-- The AXI4-Lite checker's one-transaction-at-a-time properties never fire,
-  because the testbench host never overlaps transactions.
