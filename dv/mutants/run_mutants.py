@@ -162,6 +162,9 @@ def run_one(row, options):
     number = locate(row)
     if number is None:
         return row, "line gone", "the old text is no longer in the file", 0.0
+    if row["resolution"].startswith("eqy "):
+        proved, detail = prove_equivalent(row, number, options)
+        return row, "equivalent" if proved else "unproved", detail, now() - start
     copy = make_copy(row, number, options.scratch)
     binary = build(copy, row["test"], options)
     if binary is None:
@@ -173,6 +176,43 @@ def run_one(row, options):
         shutil.rmtree(copy / "build" / ("eng_tb" if engine_bench(row["test"]) else "top_tb"),
                       ignore_errors=True)
     return row, verdict, detail, now() - start
+
+
+def prove_equivalent(row, number, options):
+    """Runs eqy on the row's module, the tree against the mutant copy."""
+    match = re.match(r"^eqy (\w+): ", row["resolution"])
+    if not match:
+        return False, "the resolution names no module for eqy"
+    module = match.group(1)
+    copy = make_copy(dict(row, id=f"{row['id']}_eqy"), number, options.scratch)
+    files = [line.strip() for line in (ROOT / "rtl" / "hb_top.f").read_text().splitlines()
+             if line.strip().endswith(".v")]
+
+    def design(base):
+        paths = " ".join(str(base / path) for path in files)
+        return (f"read_slang -I {base}/rtl/include -I {base}/rtl/eng -I {base}/rtl/ctab "
+                f"{paths} --top {module}\nprep -top {module}\n")
+
+    config = copy / "equivalence.eqy"
+    # One partition per module: the default split per output bit gives more
+    # than a thousand solver runs for a single bus-wide module.
+    config.write_text(f"[gold]\n{design(ROOT)}\n[gate]\n{design(copy)}\n"
+                      "[partition *]\nmerge *\n\n"
+                      "[strategy sby]\nuse sby\ndepth 4\nengine smtbmc yices\n")
+    log = copy / "eqy.log"
+    try:
+        completed = subprocess.run(["eqy", "-f", "-d", str(copy / "eqy"), str(config)],
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                   errors="replace", timeout=options.timeout)
+        code, text = completed.returncode, completed.stdout
+    except subprocess.TimeoutExpired:
+        code, text = None, f"eqy time-out after {options.timeout} s\n"
+    except OSError as error:
+        code, text = None, f"cannot run eqy: {error}\n"
+    log.write_text(text)
+    if code == 0 and "Successfully proved designs equivalent" in text:
+        return True, f"eqy proved {module} equivalent"
+    return False, f"eqy did not prove {module} equivalent, see {log}"
 
 
 def main():
@@ -212,12 +252,26 @@ def main():
     if options.only:
         wanted = set(options.only.split(","))
         selected = [row for row in selected if row["id"] in wanted]
+    if options.only:
+        unknown = wanted - {row["id"] for row in rows}
+        if unknown:
+            sys.exit(f"mutants: no row {', '.join(sorted(unknown))} in the table")
+
+    # A row that cannot run because its unit's tests fail is a check that
+    # did not run, so it counts as a problem.
+    problems = 0
     for unit, failing in sorted(waiting.items()):
         if failing and not options.all:
-            print(f"NOT RUN unit {unit}: its tests do not pass yet ({', '.join(failing)})")
+            share = [row["id"] for row in rows if row["unit"] == unit and
+                     (not options.only or row["id"] in wanted)]
+            if share:
+                print(f"FAIL unit {unit} not run ({', '.join(share)}): its tests do not pass "
+                      f"({', '.join(failing)})")
+                problems += len(share)
 
+    # a survivor listed as mutant_<id> is reported as KNOWN, as make test does
+    known = run_tests.load_known_issues()
     waived = [row for row in rows if row["resolution"].startswith("waived:")]
-    problems = 0
     if len(waived) > WAIVER_LIMIT:
         print(f"FAIL more than {WAIVER_LIMIT} rows are waived: "
               f"{', '.join(row['id'] for row in waived)}")
@@ -229,32 +283,45 @@ def main():
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, detail, _ = job.result()
             resolution = row["resolution"]
-            accepted = verdict == "killed"
+            accepted = verdict in ("killed", "equivalent")
+            listed = known.get(f"mutant_{row['id']}")
+            label = "PASS" if accepted else "FAIL"
             if verdict == "survived" and resolution.startswith("waived:"):
                 accepted = True
+                label = "PASS"
                 detail += f" ({resolution})"
+            elif verdict == "survived" and listed:
+                accepted = True
+                label = "KNOWN"
+                detail += f" ({listed})"
+            elif listed and accepted:
+                detail += " (listed as a known issue, but no longer survives)"
             outcome[row["id"]] = (row, verdict, accepted)
-            label = "PASS" if accepted else "FAIL"
             print(f"{label} {row['id']} {row['unit']} {row['file']}:{row['line']} "
                   f"{verdict} by {row['test']}: {detail}", flush=True)
             if not accepted:
                 problems += 1
 
     # kill count per unit
-    lines = ["unit\trows\trun\tkilled\tsurvived\tother"]
+    lines = ["unit\trows\trun\tkilled\tequivalent\tsurvived\tother"]
     for unit in sorted({row["unit"] for row in rows}):
         share = [row for row in rows if row["unit"] == unit]
         ran = [outcome[row["id"]] for row in share if row["id"] in outcome]
         killed = sum(1 for _, verdict, _ in ran if verdict == "killed")
+        equivalent = sum(1 for _, verdict, _ in ran if verdict == "equivalent")
         survived = sum(1 for _, verdict, _ in ran if verdict == "survived")
-        lines.append(f"{unit}\t{len(share)}\t{len(ran)}\t{killed}\t{survived}\t"
-                     f"{len(ran) - killed - survived}")
+        lines.append(f"{unit}\t{len(share)}\t{len(ran)}\t{killed}\t{equivalent}\t{survived}\t"
+                     f"{len(ran) - killed - equivalent - survived}")
     summary = "\n".join(lines) + "\n"
     (options.scratch / "summary.tsv").write_text(summary)
     print(summary, end="")
     total_killed = sum(1 for _, verdict, _ in outcome.values() if verdict == "killed")
+    total_known = sum(1 for row, verdict, _ in outcome.values()
+                      if verdict == "survived" and f"mutant_{row['id']}" in known and
+                      not row["resolution"].startswith("waived:"))
     print(f"make mutants: {total_killed} of {len(outcome)} run mutants killed, "
-          f"{len(rows) - len(outcome)} not run, {problems} problems")
+          f"{total_known} known survivors, {len(rows) - len(outcome)} not run, "
+          f"{problems} problems")
     return 1 if problems else 0
 
 
