@@ -36,11 +36,14 @@ module hb_sched_chk (
     input logic [  3:0] eng_reserved,
     input logic [ 15:0] eng_owner,
     input logic [  3:0] eng_free,
+    input logic [  1:0] offer_engine_next,
     input logic [  3:0] eng_stop_pending,
     input logic [ 15:0] sched_in_flight,
     input logic [ 15:0] sched_stalled,
     input logic [ 15:0] sched_queue_full,
     input logic [ 15:0] sched_cand,
+    input logic [ 15:0] sched_arriving,
+    input logic         sched_replenish,
     input logic [ 31:0] sched_class,
     input logic [ 15:0] sched_late,
     input logic [ 15:0] sched_waiting,
@@ -313,6 +316,51 @@ module hb_sched_chk (
   a_dispatch_order :
   assert property (@(posedge clk) disable iff (!rst_n) !passed_over)
   else $error("%m: a waiting window that ranks higher was passed over");
+
+  // A window on its way into the selection, or a class change from a top-up,
+  // is not passed over for an engine that went free after it.
+  logic [3:0] free_q;
+  logic [3:0] free_q2;
+  logic [3:0] free_two_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q  <= 4'b0;
+      free_q2 <= 4'b0;
+    end else begin
+      free_q  <= eng_free;
+      free_q2 <= free_q;
+    end
+  end
+
+  assign free_two_cycles = eng_free & free_q & free_q2;
+
+  a_dispatch_sees_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_fire && ((sched_arriving != 16'b0) || sched_replenish) |->
+      free_two_cycles[offer_engine_next])
+  else $error("%m: a just-freed engine offered while a new head window enters the selection");
+
+  // An engine that has just gone idle is free in that cycle, both for dispatch
+  // and for the count of engines that stop requests are weighed against.
+  logic [7:0] eng_state_q;
+  logic [3:0] engine_went_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) eng_state_q <= 8'b0;
+    else eng_state_q <= eng_state;
+  end
+
+  always_comb begin
+    for (int e = 0; e < Engines; e++) begin
+      engine_went_idle[e] = (eng_state[e*2+:2] == EngineIdle) &&
+          (eng_state_q[e*2+:2] != EngineIdle);
+    end
+  end
+
+  a_idle_engine_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (engine_went_idle & ~eng_free) == 4'b0)
+  else $error("%m: an engine that went idle is not counted as free");
 
   // Work conservation: a dispatchable window never waits beside a free engine
   // and a ready context manager for longer than the selection pipeline takes.

@@ -107,6 +107,7 @@ module hb_sched (
   wire [HB_NUM_STREAMS-1:0] sched_preempt_now;
   wire [HB_NUM_STREAMS-1:0] sched_late;
   wire [HB_NUM_STREAMS-1:0] sched_urgent;
+  wire [HB_NUM_STREAMS-1:0] sched_arriving;
   wire [HB_NUM_STREAMS-1:0] sched_positive;
   wire [HB_NUM_STREAMS-1:0] sched_eligible;
   wire [HB_NUM_STREAMS-1:0] sched_over_quantum;
@@ -121,8 +122,10 @@ module hb_sched (
 
   // per-engine view
   wire [HB_NUM_ENGINES-1:0] eng_reserved;
+  wire [HB_NUM_ENGINES-1:0] eng_held;
   wire [HB_NUM_ENGINES*HB_STREAM_W-1:0] eng_owner;
   wire [HB_NUM_ENGINES-1:0] eng_free;
+  wire [HB_NUM_ENGINES-1:0] eng_settled;
   wire [HB_NUM_ENGINES-1:0] eng_running;
   wire [HB_NUM_ENGINES-1:0] eng_abort_now;
   wire [HB_NUM_ENGINES-1:0] eng_trunc_now;
@@ -232,6 +235,7 @@ module hb_sched (
           .head_late        (sched_late[s]),
           .head_slack       (sched_head_slack[s*SlackW+:SlackW]),
           .head_urgent      (sched_urgent[s]),
+          .head_arriving    (sched_arriving[s]),
           .retire           (sched_retire[s]),
           .stalled          (sched_stalled[s]),
           .queue_full       (sched_queue_full[s]),
@@ -247,10 +251,10 @@ module hb_sched (
       // A stream whose previous window still holds an engine waits for the
       // engine's release, so two engines never hold one stream.
       assign engine_held =
-          (eng_reserved[0] && (eng_owner[0*HB_STREAM_W+:HB_STREAM_W] == s)) ||
-          (eng_reserved[1] && (eng_owner[1*HB_STREAM_W+:HB_STREAM_W] == s)) ||
-          (eng_reserved[2] && (eng_owner[2*HB_STREAM_W+:HB_STREAM_W] == s)) ||
-          (eng_reserved[3] && (eng_owner[3*HB_STREAM_W+:HB_STREAM_W] == s));
+          (eng_held[0] && (eng_owner[0*HB_STREAM_W+:HB_STREAM_W] == s)) ||
+          (eng_held[1] && (eng_owner[1*HB_STREAM_W+:HB_STREAM_W] == s)) ||
+          (eng_held[2] && (eng_owner[2*HB_STREAM_W+:HB_STREAM_W] == s)) ||
+          (eng_held[3] && (eng_owner[3*HB_STREAM_W+:HB_STREAM_W] == s));
 
       wire stream_open = cfg_enabled[s] && !cfg_disable_pulse[s] && !sched_halt_set[s] &&
           !sched_retire[s];
@@ -289,6 +293,12 @@ module hb_sched (
   // one whose debt a top-up has just cut, so the offer waits until the
   // tournament has seen the change. A pick that dropped out or
   // fell to a lower class is caught by checking it against its current state.
+  // A new head window, a finished save or a top-up reaches the candidates only
+  // one or two cycles later. Until then we give no engine that went free in the
+  // last two cycles to the pick, which predates the change. An engine free for
+  // longer may take the pick, because the pick was the right choice while the
+  // engine was already free, and holding it too would let a run of arrivals
+  // keep every engine idle.
   reg [HB_NUM_STREAMS-1:0] sel_cand_q;
   reg [HB_NUM_STREAMS*ClassW-1:0] sel_class_q;
   reg sel_rise_q;
@@ -327,8 +337,11 @@ module hb_sched (
   // context manager is ready, so the pick is as fresh as the load it starts,
   // and it is held until it is taken.
   assign offer_engine_next = eng_free[0] ? 2'd0 : eng_free[1] ? 2'd1 : eng_free[2] ? 2'd2 : 2'd3;
-  assign offer_fire = sel_valid_s2 && sel_current && sched_cand[sel_stream_s2] &&
-      (sel_class_now >= sel_class_s2) && (|eng_free) && disp_ready && !offer_valid;
+  wire sel_arrival_hold = ((|sched_arriving) || sched_replenish) && !eng_settled[offer_engine_next];
+
+  assign offer_fire = sel_valid_s2 && sel_current && !sel_arrival_hold &&
+      sched_cand[sel_stream_s2] && (sel_class_now >= sel_class_s2) && (|eng_free) && disp_ready &&
+      !offer_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,8 +414,10 @@ module hb_sched (
           .stream_late   (sched_late),
           .stop_issue    (stop_pick_q[e]),
           .reserved      (eng_reserved[e]),
+          .held          (eng_held[e]),
           .owner         (eng_owner[e*HB_STREAM_W+:HB_STREAM_W]),
           .free          (eng_free[e]),
+          .settled       (eng_settled[e]),
           .running       (eng_running[e]),
           .abort_now     (eng_abort_now[e]),
           .trunc_now     (eng_trunc_now[e]),

@@ -25,8 +25,10 @@ module hb_sched_engine (
     input wire stop_issue,
 
     output wire       reserved,
+    output wire       held,
     output wire [3:0] owner,
     output wire       free,
+    output wire       settled,
     output wire       running,
     output wire       abort_now,
     output wire       trunc_now,
@@ -44,6 +46,7 @@ module hb_sched_engine (
   reg trunc_sent;
   reg stop_sent;
   reg running_q;
+  reg [1:0] free_history;
   reg [HB_STREAM_W-1:0] owner_q;
   reg [HB_LEGLEN_W-1:0] leg_iter;
 
@@ -111,9 +114,23 @@ module hb_sched_engine (
     end
   end
 
+  // An engine that has gone idle after its window counts as free in that same
+  // cycle, although its reservation clears only at the next edge. Otherwise the
+  // stop count sees one engine too few for a cycle.
   assign reserved = reserved_q;
+  assign held = reserved_q && !release_engine;
   assign owner = owner_q;
-  assign free = !reserved_q && is_idle;
+  assign free = is_idle && (!reserved_q || release_engine);
+  assign settled = free && (&free_history);
+
+  // free in each of the last two cycles
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_history <= 2'b00;
+    end else begin
+      free_history <= {free_history[0], free};
+    end
+  end
   assign running = reserved_q && is_running;
   assign stop_pending = (stop_sent || stop_issue) && is_running;
   assign saving = reserved_q && (estate == HB_ESTATE_STOPPED);

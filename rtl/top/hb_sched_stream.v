@@ -46,6 +46,7 @@ module hb_sched_stream (
     output wire        head_late,
     output wire [25:0] head_slack,
     output wire        head_urgent,
+    output wire        head_arriving,
 
     // queue
     output wire retire,
@@ -245,12 +246,14 @@ module hb_sched_stream (
   // is held back from dispatch, truncation and the late flag in that cycle.
   wire [HB_TIME_W-1:0] slack_full = entry0[EntryDeadlineLsb+:HB_TIME_W] - now_next;
   wire head_change = (push && (slot == 2'd0)) || pop;
+  wire head_arrive = (push && (slot == 2'd0)) || (pop && (count > 2'd1));
   wire slack_negative = slack_full[HB_TIME_W-1];
   wire [CostW-1:0] slack_short = (slack_full[HB_TIME_W-1:CostW] != {(HB_TIME_W - CostW) {1'b0}}) ?
       CostSaturated : slack_full[CostW-1:0];
 
   reg late_q;
   reg fresh_q;
+  reg arrive_q;
   reg [SlackW-1:0] slack_q;
   reg urgent_q;
   reg [CostW-1:0] cost_q;
@@ -355,6 +358,7 @@ module hb_sched_stream (
     if (!rst_n) begin
       late_q <= 1'b0;
       fresh_q <= 1'b0;
+      arrive_q <= 1'b0;
       slack_q <= {SlackW{1'b0}};
       urgent_q <= 1'b0;
       need_q <= {HB_ITER_W{1'b0}};
@@ -364,6 +368,7 @@ module hb_sched_stream (
     end else begin
       late_q <= slack_negative;
       fresh_q <= !head_change;
+      arrive_q <= head_arrive;
       slack_q <= slack_full[SlackW-1:0];
       urgent_q <= cost_valid_q && !slack_negative && (slack_short <= cost_q);
       need_q <= need;
@@ -383,6 +388,7 @@ module hb_sched_stream (
   assign head_late = has_head && fresh_q && late_q;
   assign head_slack = slack_q;
   assign head_urgent = urgent_q && fresh_q && eligible_head;
+  assign head_arriving = head_arrive || arrive_q || (save_done && in_save);
   assign retire = retire_q;
   assign stalled = stalled_q;
   assign queue_full = full;
