@@ -793,4 +793,5 @@ A stream's share is its fraction of all engine iterations executed in an
 weights of the saturated streams. The target is read as the customer wrote
 it: each stream's share stays within 3% of its own weighted share. The
 fairness run also prints the deviation in percentage points. Both are
-measured by ``make perf``, which is not built yet.
+measured over 2,000 windows by ``make perf-fairness`` and over three
+intervals by ``top_fairness`` in ``make test``.

@@ -42,7 +42,8 @@ known issues in the README.
      - Preempt the over-share engine whose leg boundary comes first. Leg
        length 8 to 64. "Within share" is defined with the worst preemption
        wait.
-     - pending (preemption not built)
+     - ``top_latest_start`` (every window within its share on time) and
+       the stop-rule replay of ``top_overload`` and ``top_fairness``
    * - 3
      - Leg initial passes were not counted: with legs of 6 a 200-iteration
        window needs about 16,044 cycles on a free engine.

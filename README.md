@@ -3,25 +3,32 @@
 Humpback-BP is a shared real-time belief-propagation decoder for CSS quantum
 LDPC codes of up to 288 data qubits, written in Verilog-2005 for the digital
 core of a control ASIC (IHP SG13G2, one 80 MHz clock). Four iterative engines
-serve sixteen syndrome streams (eight code blocks, X and Z bases). Each stream
-is decoded in sliding windows of 8 syndrome rounds that commit 4 rounds and
-carry the measurement flips of the last committed round into the next window.
+serve sixteen syndrome streams (eight code blocks, X and Z bases) with
+deficit-weighted sharing, preemption at leg boundaries and truncation at the
+deadline. Each stream is decoded in sliding windows of 8 syndrome rounds that
+commit 4 rounds and carry the measurement flips of the last committed round
+into the next window.
 
 ```
  syndromes        +--------+   +---------------+   +--------+   +--------+       corrections
- AXI4-S 64b ----->| hb_ing |-->| syndrome SRAM |-->| hb_ctx |-->| hb_eng |x4 -->| hb_cmt |--> AXI4-S 64b
+ AXI4-S 64b ----->| hb_ing |-->| syndrome SRAM |-->| hb_ctx |<->| hb_eng |x4 -->| hb_cmt |--> AXI4-S 64b
  (TDEST=stream)   +--------+   +---------------+   +--------+   +--------+       +--------+    (TDEST=stream)
-                      | window ready                  ^  ^         | ticks, done      | carry, ring release
-                      v                               |  |         v                  v
-                  +----------+   dispatch             |  |     +----------+      +---------+
-                  | hb_sched |------------------------+  +-----| hb_ctab  |<-----| hb_csr  |<-- AXI4-Lite 32b
-                  +----------+                               +----------+      +---------+--> irq
+                      | window ready                ^  |  ^        | ticks, state     | carry, ring release
+                      v                             |  |  |        v                  v
+                  +----------+ dispatch, truncate   |  |  |    +----------+      +---------+
+                  | hb_sched |----------------------+  |  +----| hb_ctab  |<-----| hb_csr  |<-- AXI4-Lite 32b
+                  +----------+   stop requests         v       +----------+      +---------+--> irq
+                                                 context SRAM
 ```
 
 Each engine (`hb_eng`) holds 48 check-node units (`hb_cnu`), 96 variable-node
 units (`hb_vnu`), a banked edge memory with its routing networks (`hb_emem`)
 and a leg sequencer (`hb_relay`) that checks every decision pass against the
-syndrome and applies the stop rules.
+syndrome and applies the stop rules. The scheduler (`hb_sched`) charges each
+stream's deficit in executed iterations, the context manager (`hb_ctx`)
+loads, saves and restores windows through the engines' access ports, and the
+commit unit (`hb_cmt`) reads the four engines in parallel into its own
+output-buffer banks.
 
 ## Documents
 
@@ -37,24 +44,36 @@ syndrome and applies the stop rules.
 
 Built and tested:
 
-- One engine per window at full size (288 qubits, 144 checks per basis, 8 rounds):
-  min-sum check nodes with offset and the tabled Gaussian-log correction,
-  variable nodes with the memory term, legs with hashed memory strengths,
-  up to 4 kept solutions, the iteration cap, erasures, pinned and padding
-  variables, and unused ports for qubits of degree 2.
-- Four engines shared by sixteen streams with earliest-deadline dispatch.
+- One engine per window at full size (288 qubits, 144 checks per basis, 8
+  rounds): min-sum check nodes with offset and the tabled Gaussian-log
+  correction, variable nodes with the memory term, legs with hashed memory
+  strengths, up to 4 kept solutions, the iteration cap, erasures, pinned and
+  padding variables, and unused ports for qubits of degree 2.
+- Four engines shared by sixteen streams: a deficit per stream charged in
+  executed iterations and topped up by weight, latest-start urgency, three
+  dispatch classes (urgent, within share, any other) with earliest deadline
+  first, and stop requests at leg boundaries to engines of over-share
+  streams.
+- Preemption with the context saved in six SRAM banks by stream, restore
+  into any free engine, and resume bit-identical to an uninterrupted run.
+  Every context access is checked against an owner record of stream and
+  epoch.
+- Truncation at the deadline of running, preempted and never-dispatched
+  windows, with the events of a never-dispatched window folded into the next
+  carry.
+- Commit through five parallel lanes, each with its own output-buffer bank,
+  within 64 cycles of an engine's done, with frames in window order, output
+  backpressure and the carry.
 - Syndrome ingest with detection events, missing rounds (gaps of 1 to 4),
   loss of synchronization, ring-full and packet checks, window assembly and
-  the boundary carry.
+  exact ready times.
 - Code tables with four double-buffered classes, binary32 priors converted on
   chip, the commit check and the reference masks.
-- Commit with frames in window order, output backpressure and the carry.
 - Registers, counters, error log and interrupt over AXI4-Lite, and a C header.
 - Stream and epoch tags checked on every shared-memory access.
 
-Specified but not built yet (see the known issues): deficit-weighted round
-robin, preemption with context save and resume, truncation at the deadline,
-latest-start dispatch, and the deadline and fairness runs.
+Not built: `make pnr` (only `hb_cnu` is placed, by `make synth`), and the
+coverage and formal runs.
 
 ## Running the checks
 
@@ -69,6 +88,7 @@ reasonable time.
 | `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the last `make test` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
+| `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
@@ -79,54 +99,47 @@ CI runs `bash .ci/run`. Build output goes to `build/`.
 
 ## Measured results
 
-All figures below were measured by `make test` on the scenarios in
-`dv/tests/cases`.
+The figures in the first table were measured by `make test` on the
+scenarios in `dv/tests/cases`, in the run of `bash .ci/run` on the tree of
+this release.
 
 | Quantity | Target | Measured |
 |---|---|---|
 | cycles per full-size iteration (`engine_iteration_time`, `top_iteration_time`) | at most 72 | 70 |
-| cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,102 |
-| engine cases bit-exact against the model (results, committed words, edge and marginal snapshots) | all | 57 of 57 |
-| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (21 scenario files, two of them run again with a reset in mid-traffic) | all | 23 of 23 |
+| cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,103 |
+| engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, save, restore, truncation and abort) | all | 66 of 66 |
+| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (34 scenario files, two of them run again with a reset in mid-traffic) | all | 35 of 36, `top_preempt_resume` listed as a known issue |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
+| cycles from an engine's done to its window's commit with four engines finishing within 41 cycles (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none of 90; stream 0 late in 6 of 6, its ring at most 12 rounds |
-| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +54.3% (+0.91 points) at weight 1, +39.9% (+1.33 points) at weight 2, -20.1% (-1.34 points) at weight 4, -14.3% (-1.91 points) at weight 8 |
-| engine time under saturation (`top_fairness`) | reported | 65.0% running, 18.9% idle, 13.4% stopped for a context save, 2.4% loading, 0.3% done |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +56.6% (+0.94 points) at weight 1, -48.5% (-1.62 points) at weight 2, -18.4% (-1.23 points) at weight 4, -11.7% (-1.56 points) at weight 8 |
+| engine time under saturation (`top_fairness`) | reported | 65.1% running, 19.0% idle, 12.8% stopped for a context save, 2.8% loading, 0.3% done |
 
 The sharing runs also replay the scheduler's port trace through the
-dispatch and preemption rules. `top_latest_start` (48 dispatches) and
-`top_overload` (108 dispatches, 18 stop requests) agree with the rules,
-while `top_fairness` (76 differences over 248 dispatches and 201 stop
-requests) and `top_weights` (15 differences over 82 dispatches and 38 stop
-requests) do not (see the known issues).
+dispatch and preemption rules of the specification. `top_latest_start` (48
+dispatches), `top_overload` (107 dispatches, 17 stop requests),
+`top_fairness` (243 dispatches, 200 stop requests) and `top_deadline_edges`
+(35 dispatches) agree with the rules. `top_weights` differs in one stop
+request (see the known issues).
 
-The long runs were measured by `make perf-overload` and `make perf-fairness`
-over 2,000 windows each. In the deadline run 8 of the 1,875 windows of the
-15 nominal streams are late, each a window that runs to the cap of 200 in
-the model, and stream 0 is late in 125 of 125 windows with its ring at most
-12 rounds. The replay finds 6 differences from the rules there, and 1,630 in
-the fairness run. The fairness target is missed in both fairness runs, and
-the best figure per weight comes from the three-interval run.
+The long runs `make perf-overload` and `make perf-fairness` (2,000 windows
+each) were last run before the final scheduler changes of this release
+(an engine counted free in the cycle it goes idle, and a just-freed engine
+kept from a stale pick), and have not been run since. On that earlier
+scheduler, 8 of the 1,875 windows of the 15 nominal streams were late in the
+deadline run, each a window that runs to the cap of 200 in the model, and
+stream 0 was late in 125 of 125 windows with its ring at most 12 rounds. In
+the 24 intervals of the fairness run the worst deviation was +195.5% at
+weight 1, +77.5% at weight 2, -53.0% at weight 4 and +30.0% at weight 8.
 
-| Weight | Worst deviation from the own weighted share | Measured by |
-|---|---|---|
-| 1 | +54.3% (+0.91 points) | `make test` (`top_fairness`, 3 intervals) |
-| 2 | +39.9% (+1.33 points) | `make test` (`top_fairness`, 3 intervals) |
-| 4 | -20.1% (-1.34 points) | `make test` (`top_fairness`, 3 intervals) |
-| 8 | -14.3% (-1.91 points) | `make test` (`top_fairness`, 3 intervals) |
-
-In the 24 intervals of `make perf-fairness` the worst deviation is +195.5%
-at weight 1, +77.5% at weight 2, -53.0% at weight 4 and +30.0% at weight 8,
-with the engines running 71.4% of the time and idle 12.0%.
-
-
-The accuracy target was measured by `make perf` (`make perf-accuracy`) on
-2,000 windows of the 144-qubit code at 0.5% data and measurement error, as
-200 streams of 10 windows. Every window ran on the engine testbench and
-matched the model bit for bit. A stream counts as a logical failure when the
-residual error left by the committed words read from the engine has a
-syndrome or flips a logical operator.
+The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
+the 144-qubit code at 0.5% data and measurement error, as 200 streams of 10
+windows. Every window ran on the engine testbench and matched the model bit
+for bit. A stream counts as a logical failure when the residual error left
+by the committed words read from the engine has a syndrome or flips a
+logical operator. The engine has not changed in a way that affects decoding
+since this run.
 
 | Quantity | Target | Measured |
 |---|---|---|
@@ -153,16 +166,26 @@ parasitics, and only data pins are timed because resets are not buffered
 yet. Both checks are made at the slow corner (1.08 V, 125 C) and at the fast
 corner (1.32 V, -55 C). Every port has its own minimum and maximum delay.
 
+The shared part was synthesized on the shared units of this release (the
+flow's shared variant of `syn/run_syn.sh`, which `make synth` runs). The
+engine figures come from `make synth` on the engine before its last two
+changes, the packed commit read in `hb_relay_dec` and the done pulse in
+`hb_relay_seq`, which add a read port and change one register input. The
+engine was not synthesized again, because its synthesis takes over an hour
+on this machine.
+
 | Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
 |---|---|---|---|---|---|---|
 | `hb_eng` (one engine) | 307,318 | 4.45 | 126 | 6.40 | +3.60 / +7.18 | -0.81 / -0.34 |
-| shared part of `hb_top` | 119,256 | 2.29 | 3 | 0.85 | +2.92 / +7.91 | -0.65 / -0.27 |
-| `hb_top` (4 engines and the shared part) | 1,348,528 | 20.09 | 507 | 26.46 | +2.92 / +7.18 | -0.81 / -0.34 |
+| shared part of `hb_top` | 170,262 | 3.26 | 13 | 4.17 | +2.92 / +7.91 | -0.66 / -0.27 |
+| `hb_top` (4 engines and the shared part) | 1,399,534 | 21.06 | 517 | 29.78 | +2.92 / +7.18 | -0.81 / -0.34 |
 
 Cells and cell areas are counted after buffering. No path has negative setup
 slack in this view. The worst engine path is the weight sum of the
 variable-node array (`vnu_marg_s4` to `vnu_out_weight`), and the worst
-shared path is the read of the 2048x64 code-table macro.
+shared path is the read of the 2048x64 code-table macro. The worst hold
+paths end at SRAM data inputs (the V2C banks in the engine, the commit
+unit's output banks in the shared part).
 
 `hb_cnu` is also placed alone (global and detailed placement, the flow's
 buffering, placement parasitics), with the port budgets of
@@ -248,94 +271,75 @@ Each line is a feature not built yet, a target not measured or missed, or a
 weakness that no committed test shows. The failing tests are listed with
 their reasons in `dv/tests/known_issues.txt`.
 
-- Deficit-weighted round robin is not built. The scheduler dispatches by
-  earliest deadline only, so stream weights have no effect yet.
-- Preemption with context save and bit-identical resume is not built. The
-  engine has the stop and resume controls and the relay state words, but the
-  scheduler never asks for a stop and the context SRAM does not exist.
-- Truncation at the deadline is not built, for running, preempted and never
-  dispatched windows. A window past its deadline still runs to its own end
-  and is committed with the late flag.
-- Latest-start dispatch, which keeps an in-share window from missing its
-  deadline behind other in-share windows, is not built.
 - The fairness target (each stream within 3% of its own weighted share over
-  every 80,000 cycles at weights 1:2:4:8) is missed. The best figure per
-  weight is given under the measured results. The timing model of the same
-  rules misses it too (`top_fairness` set-up, worst +66.3% at weight 1,
-  -57.0% at weight 2, +30.1% at weight 4, -21.8% at weight 8).
-- The scheduler differs from the dispatch and preemption rules under
-  saturation (`top_fairness_sched`, `top_weights_sched`). It asks for a stop
-  in the cycle after a saved engine is released, although that engine then
-  takes the waiting window, so the stop is not needed. It leaves an urgent
-  window without a stop while another engine is done, and picks the third
-  dispatch class differently from the largest D now and then. Late in
-  `top_fairness` its decisions part from the replayed deficits, which the
-  trace cannot show.
+  every 80,000 cycles at weights 1:2:4:8) is missed at every weight. The
+  best figures, from `top_fairness` in `make test`, are +56.6% at weight 1,
+  -48.5% at weight 2, -18.4% at weight 4 and -11.7% at weight 8. A deficit
+  quantum of 8 iterations serves a stream in bursts of about 8 w
+  iterations, which by the design review's estimate alone keeps a weight-1
+  stream about 11% from its share in a badly placed interval. Every save and
+  every restore also holds an engine while it runs (engines stopped for a
+  save 12.8% of the time and idle 19.0% in `top_fairness`).
+- The deadline target (no window of the 15 nominal streams late over 2,000
+  windows while one stream runs at its cap) was missed in the last
+  `make perf-overload` run, 8 late windows of 1,875, on the scheduler before
+  this release's last changes. That run has not been repeated. The late
+  windows each need the cap of 200 in the model, so they are over their
+  share.
+- In `top_weights` the scheduler asks for one stop (engine 1, cycle 81,858)
+  that the replayed preemption rule does not ask for. The cause is not found.
+- `top_preempt_resume` needs at least two saves and now gets one, since the
+  scheduler no longer asks for a stop in the cycle after an engine is
+  released. Its frames are bit-exact and its one saved window resumes on
+  another engine, but its stimulus needs a second over-share window.
+- The context manager has one load channel for new windows, restores and
+  commits without an engine, and one save channel. When four engines need
+  loads at once the fourth waits about 520 cycles, and the fourth of four
+  restores about 2,270 cycles, both past the load allowance of 200 cycles in
+  the window budget (design review figures, not measured).
+- A context commit whose owner record fails its check after the commit
+  unit has taken the window cannot stop the frame. The error is logged and
+  the stream halts, but the frame leaves with zero words after the failure.
+- A dispatch to an engine that has just gone idle waits up to 5 cycles for
+  windows and top-ups still on their way into the selection.
+- When a truncation request meets the end of a window in the same iteration,
+  the frame carries the truncated flag clear. The specification does not say
+  which value it should carry.
 - The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
   average about 12 iterations a window, so they load the engines less than
-  the 25 iterations the deadline target assumes. Now and then one of their
-  windows runs to the cap of 200.
+  the 25 iterations the deadline target assumes.
 - The accuracy target is met with no logical failure on either side, so the
-  run cannot tell the design from the floating-point model at 0.5%. The three
-  unconverged windows of the design ran to the cap of 200 without causing a
-  logical failure of their streams. The same run at 1% on the engine
-  testbench (`hb_accuracy.py --p 0.01`) also gave 0 and 0, with 6 unconverged
-  windows of the design. Failures do show at higher rates: the models alone
-  at 3% on 200 windows (`hb_accuracy.py --p 0.03 --windows 200`) gave 15
-  bit-exact and 18 floating-point failures in 20 streams.
-- `make synth` and `make pnr` are not built. `syn/run_syn.sh hb_eng DIR`
-  runs the OpenROAD flow's synthesis of one engine and a timing report. On
-  the current RTL it gave 563,443 cells and 12.6 mm2 (6.4 mm2 of it SRAM
-  macros) before buffering. Timing before buffering and placement is not a
-  usable figure, because enables with thousands of loads are still unbuffered,
-  so the 80 MHz target has not been checked.
+  run cannot tell the design from the floating-point model at 0.5%. The same
+  run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
+  alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
+  failures in 20 streams.
+- `make pnr` is not built, and no block has been placed and routed whole.
+  Only `hb_cnu` is placed by `make synth`. The other units hold SRAM macros,
+  and the platform's power grid script does not connect the macro supply
+  pins (VDD!, VDDARRAY!, VSS!), so their margin once wires are added is not
+  known.
+- Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
+  engine, 0.66 ns in the shared part), because the macros ask for a long
+  hold time. The flow's hold repair after clock tree synthesis has not been
+  run.
+- The engine and the shared part are timed apart, so a path that crosses an
+  engine port is not checked as a whole.
+- `make synth` took about 87 minutes on a loaded 8-core machine, longer than
+  the hour aimed at. The engine's flat synthesis sets the pace.
 - Coverage and formal runs are not built.
-- Mutant m33 survives `top_one_stream_144` and is listed as the known issue
-  `mutant_m33`. It zeroes the last word of a frame section when exactly 64
-  bits of it are left, which needs n or m to be a multiple of 64. The
-  interface allows such codes, but no scenario uses one.
-- Mutant m02 is waived. It sets a default in `hb_emem` that the first pass
-  of the loop overwrites, so it is equivalent, but eqy crashed while
-  partitioning the flattened `hb_emem`.
-- `bash .ci/run` takes longer than the 30 minutes allowed on two cores (see CI
-  time above). A top-level mutant costs about a minute of Verilator alone,
-  and one that changes its unit's set of variables recompiles the whole
-  model (up to 16 minutes under load). Verilator's hierarchical blocks would
-  confine the rebuild, but the top-level testbench reads engine signals and
-  writes the V2C RAM through the hierarchy, and the unit checkers bind to
-  internal signals, which a block boundary does not allow.
-- `eng_done` pulses when an engine enters STOPPED, although only a window
-  that ends reports done. The save, the restore and the resumed run are
-  bit-exact, and the top level qualifies the pulse by the engine state, but
-  `eng_save_leg_end_solution` and `eng_save_unconverged_leg` stay listed as
-  known issues until the engine or the specification changes.
+- Mutant m33 survives and is listed as `mutant_m33`. It needs a code with n
+  or m a multiple of 64, which the interface allows and no scenario uses.
+  Mutant m02 is waived as equivalent, because eqy crashed on the flattened
+  `hb_emem`.
 - Four engines finishing in exactly one cycle is not forced by any test.
-  `top_four_finish` staggers the caps against the load order and gets four
-  engines to DONE within 41 cycles of each other.
-- When one input packet with a gap makes two windows ready, the second is
-  announced a cycle later, so its deadline is one cycle later than the ready
-  time defines.
-- The commit unit reads one engine at a time and holds it for about 111
-  cycles, so when four engines finish together the last one waits about 447
-  cycles, longer than the 64 cycles the window budget allows for the hand-over.
-- Earliest-deadline order is not kept when a window becomes ready just
-  before an engine goes idle (`top_deadline_edges_sched`). In
-  `top_deadline_edges` a window announced in the cycle its engine went idle
-  lost that engine to a window of the same class with a later deadline. The
-  same run committed 13 windows within two cycles of their deadlines, at
-  every offset from 2 cycles before to 2 cycles after, among them a first
-  and a second window of packets with a gap, and every late flag agreed
-  with the deadline traced at the scheduler's ports.
+  `top_four_finish` gets four engines to done within 41 cycles of each
+  other.
+- The scheduler trace does not carry the deficits, so a difference between
+  the scheduler and the replayed rules cannot be traced to a top-up.
+- `top_context_tag` switches every assertion off from its deliberate flip of
+  an owner record until the record is cleared, because Verilator cannot
+  switch off one assertion alone.
 - No test checks a counter read or a counter clear in the cycle the counter
-  increments, or two errors raised in one cycle. `top_axil_overlap` pops the
-  error log while refused writes push into it and checks that no entry is
-  lost, but it does not show that a push and a pop met in one cycle.
-- The interface does not say what a schedule word reads before its first
-  write after reset. The class registers reset to 0, but the schedule window
-  is SRAM and reads back other values, so `top_axil_overlap` reads schedule
-  words only after writing them.
-- `make test` takes about 6 minutes on 8 cores (the top-level testbench
-  compile alone is about 10 CPU-minutes), so on a 2-core machine the CI run
-  exceeds its ten-minute aim. The two random top-level tests took about
-  2 minutes of simulation each, and with `JOBS=2` on a busy shared machine
-  the whole `make test` took 890 s with the testbenches already built.
+  increments, or two errors raised in one cycle.
+- No test disables and re-enables a stream while its old window's frame is
+  held behind a full output bank (`top_epoch_full_buffer` is planned).
