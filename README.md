@@ -196,74 +196,45 @@ the engine is a class parameter held in a flop.
 
 ### Mutants
 
-After the scheduler, context manager and commit unit were rewritten, eight
-rows of `dv/mutants/mutants.tsv` lost their line and left the table (m08,
-m09, m15, m21, m23, m24, m25 and m28). Five rows whose text moved now point
-to its new place (m04, m13, m14, m16 and m17), and a second draw added m31
-to m38. m19 runs against `eng_save_restore` now that the stop path has
-tests, and its waiver was lifted. Rows were run on the merged tree by
-`dv/mutants/run_mutants.py --only`, the script behind `make mutants`, each on
-a copy of the tree against the test it names.
+`make mutants` applies each of the 30 rows of `dv/mutants/mutants.tsv` to a
+copy of the tree and runs the test the row names. Every row is a deliberate
+test bug. The first draw took 30 lines. After the scheduler, context manager
+and commit unit were rewritten, eight rows lost their line and left the
+table (m08, m09, m15, m21, m23, m24, m25 and m28), and a second draw added
+m31 to m38. The figures below are from the `make mutants` step of the
+`bash .ci/run` run on the tree of this release.
 
-| Unit | Rows | Run on the merged tree | Killed | Equivalent (eqy) | Waived survivor | Known survivor | Not run |
-|---|---|---|---|---|---|---|---|
-| `hb_cmt` | 2 | 2 | 1 | 0 | 0 | 1 | 0 |
-| `hb_cnu` | 3 | 3 | 3 | 0 | 0 | 0 | 0 |
-| `hb_csr` | 3 | 0 | 0 | 0 | 0 | 0 | 3 |
-| `hb_ctab` | 3 | 1 | 1 | 0 | 0 | 0 | 2 |
-| `hb_ctx` | 2 | 2 | 2 | 0 | 0 | 0 | 0 |
-| `hb_emem` | 3 | 2 | 1 | 0 | 1 | 0 | 1 |
-| `hb_ing` | 3 | 1 | 1 | 0 | 0 | 0 | 2 |
-| lib (`hb_fifo`) | 3 | 0 | 0 | 0 | 0 | 0 | 3 |
-| `hb_relay` | 3 | 2 | 2 | 0 | 0 | 0 | 1 |
-| `hb_sched` | 1 | 1 | 1 | 0 | 0 | 0 | 0 |
-| `hb_top` | 1 | 1 | 1 | 0 | 0 | 0 | 0 |
-| `hb_vnu` | 3 | 3 | 3 | 0 | 0 | 0 | 0 |
-| all | 30 | 18 | 16 | 0 | 1 | 1 | 12 |
-
-Rows m05, m07, m10, m11, m12, m18, m20, m22, m26, m27, m29 and m30 were not
-run on the merged tree. On the tree before the merge every one of them was
-killed, except m07, which eqy proved equivalent.
+| Unit | Rows | Killed | Equivalent (eqy) | Waived | Known survivor |
+|---|---|---|---|---|---|
+| `hb_cmt` | 2 | 1 | 0 | 0 | 1 (m33) |
+| `hb_cnu` | 3 | 3 | 0 | 0 | 0 |
+| `hb_csr` | 3 | 3 | 0 | 0 | 0 |
+| `hb_ctab` | 3 | 3 | 0 | 0 | 0 |
+| `hb_ctx` | 2 | 2 | 0 | 0 | 0 |
+| `hb_emem` | 3 | 1 | 1 (m07) | 1 (m02) | 0 |
+| `hb_ing` | 3 | 3 | 0 | 0 | 0 |
+| lib (`hb_fifo`) | 3 | 3 | 0 | 0 | 0 |
+| `hb_relay` | 3 | 3 | 0 | 0 | 0 |
+| `hb_sched` | 1 | 1 | 0 | 0 | 0 |
+| `hb_top` | 1 | 1 | 0 | 0 | 0 |
+| `hb_vnu` | 3 | 3 | 0 | 0 | 0 |
+| all | 30 | 27 | 1 | 1 | 1 |
 
 ### CI time
 
-On the merged tree we timed `make -k JOBS=2 lint test elab` with
-`/usr/bin/time` in a build folder whose ccache held the objects of the
-previous build, while other jobs kept the load average of the 8-core
-machine between 5 and 10. The mutant runs were timed the same way, two rows
-at a time with one compile job each. The figures are upper bounds because
-the machine was shared. In that run `make test` gave 137 passes, 3 known
-issues and 3 failures (`top_disable_commit_end`, `top_late` and
-`top_overload_sched`).
+`bash .ci/run` on a fresh clone of this release took 1,734 s (29 minutes)
+with `JOBS=8` on the 8-core machine, while a single-threaded long run used
+one more core. Lint, the two testbench builds and `make test` had ended
+about 12 minutes after the start, and `make elab` and `make mutants` took
+the rest. A mutant whose fault changes its unit's set of variables recompiles the whole
+top-level model (712 s for m05 in that run).
 
-| Part | Wall clock | CPU time |
-|---|---|---|
-| lint, both testbench builds, `make test` and `make elab` | 24.0 min | 41.9 min |
-| the nine new or re-pointed mutant rows | 16.2 min | 23.4 min |
-
-The slowest row was m37, whose fault in `hb_sched` changes the set of
-variables and so recompiled the whole top-level model (575 s). A complete
-`make mutants` of 30 rows was not timed on the merged tree. The 30-minute
-aim for the CI run on two cores is missed, because lint, test and
-elaboration alone took 24 minutes with two jobs.
-
-The figures below were measured before the merge. `bash .ci/run` was run on
-a fresh clone pinned to two cores
-(`taskset -c 0,1`) of the shared 8-core machine, with ccache already
-installed. Other jobs kept the load average between 14 and 26 during the
-run, so the wall-clock time is an upper bound, and half the CPU time is the
-least that two idle cores would need.
-
-| Part | Wall clock | CPU time |
-|---|---|---|
-| lint, both testbench builds, `make test` and `make elab` | 26 min | not measured apart |
-| `make mutants` (30 rows, 2 at a time) | 52 min | not measured apart |
-| whole `.ci/run` | 79 min | 91 min (45.7 min on two idle cores) |
-
-The last eight minutes of the run overlapped with a second run of four
-mutant rows on the same machine. Before the mutants were added, `.ci/run`
-took 15 minutes wall clock and 24 CPU-minutes on the same two cores at a
-lower load (1 to 5).
+On two cores the run is longer than the 30 minutes aimed at. On the tree
+before the scheduler, context manager and commit unit were merged,
+`bash .ci/run` pinned to two cores (`taskset -c 0,1`) of the shared machine
+took 79 minutes wall clock and 91 CPU-minutes, and on the merged tree
+`make -k JOBS=2 lint test elab` alone took 24 minutes, both at load
+averages of 5 to 26, so the wall-clock figures are upper bounds.
 
 ## Known issues
 
@@ -326,6 +297,10 @@ their reasons in `dv/tests/known_issues.txt`.
   engine port is not checked as a whole.
 - `make synth` took about 87 minutes on a loaded 8-core machine, longer than
   the hour aimed at. The engine's flat synthesis sets the pace.
+- `bash .ci/run` takes longer than 30 minutes on two cores (see CI time).
+  Verilator's hierarchical blocks would confine a mutant's rebuild, but the
+  top-level testbench reads engine signals and writes the V2C RAM through the
+  hierarchy, and the unit checkers bind to internal signals.
 - Coverage and formal runs are not built.
 - Mutant m33 survives and is listed as `mutant_m33`. It needs a code with n
   or m a multiple of 64, which the interface allows and no scenario uses.
