@@ -123,14 +123,16 @@ dispatches), `top_overload` (107 dispatches, 17 stop requests),
 (35 dispatches) agree with the rules. `top_weights` differs in one stop
 request (see the known issues).
 
-The long runs `make perf-overload` and `make perf-fairness` (2,000 windows
-each) were last run before the final scheduler changes of this release
-(an engine counted free in the cycle it goes idle, and a just-freed engine
-kept from a stale pick), and have not been run since. On that earlier
-scheduler, 8 of the 1,875 windows of the 15 nominal streams were late in the
-deadline run, each a window that runs to the cap of 200 in the model, and
-stream 0 was late in 125 of 125 windows with its ring at most 12 rounds. In
-the 24 intervals of the fairness run the worst deviation was +195.5% at
+The deadline run `make perf-overload` (2,000 windows) was repeated on the
+tree of this release. 8 of the 1,875 windows of the 15 nominal streams were
+committed 72 to 135 cycles after their deadline, each a nominal window that
+does not converge and needs the cap of 200 in the model, and stream 0 was
+late in 125 of 125 windows with its ring at most 12 rounds. The replay found
+its 2,211 dispatches and 334 stop requests as the rules decide. The
+fairness run `make perf-fairness` (2,000 windows) was last run before the
+final scheduler changes of this release (an engine counted free in the cycle
+it goes idle, and a just-freed engine kept from a stale pick) and has not
+been run since. In its 24 intervals the worst deviation was then +195.5% at
 weight 1, +77.5% at weight 2, -53.0% at weight 4 and +30.0% at weight 8.
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
@@ -252,11 +254,11 @@ their reasons in `dv/tests/known_issues.txt`.
   every restore also holds an engine while it runs (engines stopped for a
   save 12.8% of the time and idle 19.0% in `top_fairness`).
 - The deadline target (no window of the 15 nominal streams late over 2,000
-  windows while one stream runs at its cap) was missed in the last
-  `make perf-overload` run, 8 late windows of 1,875, on the scheduler before
-  this release's last changes. That run has not been repeated. The late
-  windows each need the cap of 200 in the model, so they are over their
-  share.
+  windows while one stream runs at its cap) is missed: `make perf-overload`
+  gave 8 late windows of 1,875 on this release, and the same count on the
+  scheduler before its last changes. Each late window is a nominal window
+  that does not converge and would run to the cap of 200, so it is over its
+  share and is truncated at its deadline.
 - In `top_weights` the scheduler asks for one stop (engine 1, cycle 81,858)
   that the replayed preemption rule does not ask for. The cause is not found.
 - `top_preempt_resume` needs at least two saves and now gets one, since the
