@@ -118,11 +118,18 @@ def code_toric(basis="X"):
     return Code("toric288", 12, 12, [(0, 0), (1, 0)], [(0, 0), (0, 1)], basis)
 
 
+def code_128(basis="X"):
+    # n = 128 and m = 64 fill whole output words. The 16 x 4 torus keeps four
+    # consecutive qubits on four lanes, which an 8 x 8 torus does not.
+    return Code("toric128", 16, 4, [(0, 0), (1, 0)], [(0, 0), (0, 1)], basis)
+
+
 CODES = {
     "288": code_288,
     "144": code_144,
     "small": code_small,
     "deg2": code_toric,
+    "128": code_128,
 }
 
 
