@@ -352,6 +352,14 @@ Tests
        sequence 65,530 and wraps.
      - I: Syndrome input, Correction output
      - runs in ``make test``
+   * - ``top_code_128``
+     - Two streams, X and Z basis, of a 128-qubit toric code (16 by 4, m of
+       64). A syndrome packet then has one full data beat, and each round of
+       a frame ends its data and its measurement section on a full word, so
+       the last word of each section must not be masked. It kills mutant
+       m33.
+     - I: Syndrome input, Correction output
+     - runs in ``make test``
    * - ``top_four_engines``
      - Eight streams of three codes in four classes share the four engines,
        with S up to 4 and caps of 64 and 120.

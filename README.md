@@ -204,11 +204,14 @@ test bug. The first draw took 30 lines. After the scheduler, context manager
 and commit unit were rewritten, eight rows lost their line and left the
 table (m08, m09, m15, m21, m23, m24, m25 and m28), and a second draw added
 m31 to m38. The figures below are from the `make mutants` step of the
-`bash .ci/run` run on the tree of this release.
+`bash .ci/run` run on the tree of this release, except m33. It survived
+there, because no scenario had a code with n or m a multiple of 64, and it
+was run again alone (`dv/mutants/run_mutants.py --only m33`) once
+`top_code_128` was added, which kills it.
 
 | Unit | Rows | Killed | Equivalent (eqy) | Waived | Known survivor |
 |---|---|---|---|---|---|
-| `hb_cmt` | 2 | 1 | 0 | 0 | 1 (m33) |
+| `hb_cmt` | 2 | 2 | 0 | 0 | 0 |
 | `hb_cnu` | 3 | 3 | 0 | 0 | 0 |
 | `hb_csr` | 3 | 3 | 0 | 0 | 0 |
 | `hb_ctab` | 3 | 3 | 0 | 0 | 0 |
@@ -220,7 +223,7 @@ m31 to m38. The figures below are from the `make mutants` step of the
 | `hb_sched` | 1 | 1 | 0 | 0 | 0 |
 | `hb_top` | 1 | 1 | 0 | 0 | 0 |
 | `hb_vnu` | 3 | 3 | 0 | 0 | 0 |
-| all | 30 | 27 | 1 | 1 | 1 |
+| all | 30 | 28 | 1 | 1 | 0 |
 
 ### CI time
 
@@ -304,9 +307,7 @@ their reasons in `dv/tests/known_issues.txt`.
   top-level testbench reads engine signals and writes the V2C RAM through the
   hierarchy, and the unit checkers bind to internal signals.
 - Coverage and formal runs are not built.
-- Mutant m33 survives and is listed as `mutant_m33`. It needs a code with n
-  or m a multiple of 64, which the interface allows and no scenario uses.
-  Mutant m02 is waived as equivalent, because eqy crashed on the flattened
+- Mutant m02 is waived as equivalent, because eqy crashed on the flattened
   `hb_emem`.
 - Four engines finishing in exactly one cycle is not forced by any test.
   `top_four_finish` gets four engines to done within 41 cycles of each
