@@ -55,7 +55,7 @@ ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants sim-build list-checkers clean \
-        synth perf perf-fairness perf-overload perf-accuracy
+        synth perf perf-fairness perf-overload perf-accuracy coverage
 
 all: lint test elab
 
@@ -121,6 +121,50 @@ test: sim-build
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN) --results $(BUILD)/test_results.json
 
+# coverage
+
+# Cover points bind to the unit of their name, as the checkers do, and a bind
+# file that reaches inside the unit goes with them.
+COV_BUILD := $(BUILD)/cov
+COV_FLAGS := --coverage-line --coverage-toggle --coverage-user
+# own simulation loop, which writes the coverage of a failing run too
+COV_MAIN := dv/cov/hb_cov_main.cpp
+COV_SIM_FLAGS := $(filter-out --binary,$(SIM_FLAGS)) --cc --exe --build $(COV_FLAGS)
+COV_EXCLUSIONS := dv/cov/exclusions.txt
+COVER_POINTS := $(wildcard dv/cov/hb_*_cov.sv)
+covers_for = $(foreach cover,$(COVER_POINTS), \
+  $(if $(filter %/$(patsubst dv/cov/%_cov.sv,%,$(cover)).v,$(1)),$(cover) $(wildcard $(cover:.sv=_bind.sv))))
+ENG_COV_TB := $(filter-out dv/tb/hb_eng_tb.sv,$(ENG_TB)) $(call covers_for,$(ENG_RTL)) dv/tb/hb_eng_tb.sv
+TOP_COV_TB := $(filter-out dv/tb/hb_top_tb.sv,$(TOP_TB)) $(call covers_for,$(TOP_RTL)) dv/tb/hb_top_tb.sv
+COV_ENG_BIN := $(BUILD)/cov_eng_tb/Vhb_eng_tb
+COV_TOP_BIN := $(BUILD)/cov_top_tb/Vhb_top_tb
+
+$(COV_ENG_BIN): $(ENG_COV_TB) $(ENG_RTL) $(HEADERS) $(ENG_LIST) $(SIM_VLT) $(COV_MAIN)
+	@test -f $(ENG_LIST) || { echo "coverage: build list $(ENG_LIST) is missing"; exit 1; }
+	$(VERILATOR) $(COV_SIM_FLAGS) -Mdir $(BUILD)/cov_eng_tb --top-module hb_eng_tb \
+	  -o Vhb_eng_tb -CFLAGS -DHB_TOP_CLASS=Vhb_eng_tb $(COV_MAIN) \
+	  -f $(ENG_LIST) $(ENG_COV_TB) > $(BUILD)/cov_eng_tb.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/cov_eng_tb.build.log; exit 1; }
+
+$(COV_TOP_BIN): $(TOP_COV_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST) $(SIM_VLT) $(COV_MAIN)
+	@test -f $(TOP_LIST) || { echo "coverage: build list $(TOP_LIST) is missing"; exit 1; }
+	$(VERILATOR) $(COV_SIM_FLAGS) -Mdir $(BUILD)/cov_top_tb --top-module hb_top_tb \
+	  -o Vhb_top_tb -CFLAGS -DHB_TOP_CLASS=Vhb_top_tb $(COV_MAIN) \
+	  -f $(TOP_LIST) $(TOP_COV_TB) > $(BUILD)/cov_top_tb.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/cov_top_tb.build.log; exit 1; }
+
+# The scenarios of make test run on the coverage builds with their verdicts
+# checked, and the report runs even when a test fails.
+coverage: $(COV_ENG_BIN) $(COV_TOP_BIN)
+	@rm -rf $(COV_BUILD)/data
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --build $(COV_BUILD) --jobs $(JOBS) --eng-bin $(COV_ENG_BIN) \
+	  --top-bin $(COV_TOP_BIN) --coverage $(COV_BUILD)/data \
+	  --results $(COV_BUILD)/test_results.json || status=1; \
+	$(PYTHON) dv/cov/cov_report.py --data $(COV_BUILD)/data --exclusions $(COV_EXCLUSIONS) \
+	  --out $(COV_BUILD) || status=1; \
+	exit $$status
+
 # mutants
 
 # Each unit's share of dv/mutants/mutants.tsv runs once the unit's own tests
@@ -155,7 +199,7 @@ synth:
 $(BUILD)/lint $(BUILD)/elab:
 	mkdir -p $@
 
-$(ENG_BIN) $(TOP_BIN): | $(BUILD)/.dir
+$(ENG_BIN) $(TOP_BIN) $(COV_ENG_BIN) $(COV_TOP_BIN): | $(BUILD)/.dir
 
 $(BUILD)/.dir:
 	mkdir -p $(BUILD) && touch $@
@@ -163,6 +207,8 @@ $(BUILD)/.dir:
 list-checkers:
 	@echo "engine testbench: $(strip $(ENG_CHECKERS))"
 	@echo "top testbench: $(strip $(TOP_CHECKERS))"
+	@echo "engine cover points: $(strip $(call covers_for,$(ENG_RTL)))"
+	@echo "top cover points: $(strip $(call covers_for,$(TOP_RTL)))"
 
 clean:
 	rm -rf $(BUILD)

@@ -30,6 +30,13 @@ RESET_CASES = ("top_one_stream_288", "top_four_engines")
 # a short accuracy run on the engine testbench; make perf runs the full one
 ACCURACY_CI_WINDOWS = 100
 
+# make coverage: the folder that takes one coverage file per simulator run, and
+# the files the runs are expected to write
+COVERAGE_DIR = None
+coverage_files = []
+# coverage builds simulate more slowly, so their runs get longer time-outs
+COVERAGE_TIMEOUT_FACTOR = 3
+
 
 class Result:
     def __init__(self, name, passed, detail, log=None):
@@ -44,10 +51,12 @@ def seed_of(name):
     return zlib.crc32(name.encode()) % 100000 + 1
 
 
-def run(command, log_path, timeout):
+def run(command, log_path, timeout, cwd=ROOT):
     """Runs a command with its output in a log file; returns (exit code, text)."""
+    if COVERAGE_DIR is not None:
+        timeout *= COVERAGE_TIMEOUT_FACTOR
     try:
-        completed = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
+        completed = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, timeout=timeout, text=True,
                                    errors="replace", env=CHILD_ENV)
         code, text = completed.returncode, completed.stdout
@@ -108,6 +117,17 @@ def generate(case, build):
     return vector, None
 
 
+def coverage_args(name):
+    """Plusarg that names the run's coverage file, when coverage is collected."""
+    if COVERAGE_DIR is None:
+        return []
+    path = COVERAGE_DIR / f"{name}.dat"
+    if path.exists():
+        path.unlink()
+    coverage_files.append(path)
+    return [f"+verilator+coverage+file+{path}"]
+
+
 def parse_bench(text, expected_names, log):
     """Maps each expected case name to a Result from PASS/FAIL lines of a testbench."""
     verdicts = {}
@@ -138,7 +158,7 @@ def run_engine(binary, vector, build):
     seed = seed_of(vector.stem)
     log = build / "logs" / f"{vector.stem}.sim.log"
     code, text = run([str(binary), f"+vec={vector}", "+verilator+rand+reset+2",
-                      f"+verilator+seed+{seed}"], log, SIM_TIMEOUT)
+                      f"+verilator+seed+{seed}"] + coverage_args(vector.stem), log, SIM_TIMEOUT)
     results = parse_bench(text, names, log)
     if code not in (0, 1):
         results = [r if not r.passed else Result(r.name, False, f"simulator exit {code}", log)
@@ -195,6 +215,7 @@ def run_top(binary, case, vector, build, reset_test=False, timeout=SIM_TIMEOUT):
                f"+seed={seed}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     if reset_test:
         command.append("+reset_test")
+    command += coverage_args(name)
     sharing = not reset_test and json.loads(case.read_text()).get("share_check", False)
     trace = build / "traces" / f"{name}.trace"
     if sharing:
@@ -222,10 +243,18 @@ def run_top(binary, case, vector, build, reset_test=False, timeout=SIM_TIMEOUT):
 def accuracy_short(binary, build):
     name = "accuracy_ci"
     log = build / "logs" / f"{name}.log"
-    code, text = run([sys.executable, "dv/model/hb_accuracy.py", "--eng-bin", str(binary),
-                      "--build", str(build / "accuracy_ci"), "--jobs", "1",
-                      "--windows", str(ACCURACY_CI_WINDOWS), "--name", name],
-                     log, SIM_TIMEOUT)
+    # The accuracy script starts the simulator itself, so under coverage it runs
+    # in a folder of its own, where the simulator writes coverage.dat.
+    cwd = ROOT
+    if COVERAGE_DIR is not None:
+        cwd = COVERAGE_DIR / name
+        cwd.mkdir(parents=True, exist_ok=True)
+        (cwd / "coverage.dat").unlink(missing_ok=True)
+        coverage_files.append(cwd / "coverage.dat")
+    code, text = run([sys.executable, str(MODEL / "hb_accuracy.py"), "--eng-bin",
+                      str(Path(binary).resolve()), "--build", str(build / "accuracy_ci"),
+                      "--jobs", "1", "--windows", str(ACCURACY_CI_WINDOWS), "--name", name],
+                     log, SIM_TIMEOUT, cwd)
     result = parse_bench(text, [name], log)[0]
     if result.passed and code != 0:
         result = Result(name, False, f"exit {code}", log)
@@ -249,9 +278,15 @@ def main():
     parser.add_argument("--only", help="run the cases whose file name contains this text")
     parser.add_argument("--perf", help="run the long case perf_<name> alone")
     parser.add_argument("--results", help="write every verdict to this JSON file")
+    parser.add_argument("--coverage", help="write one coverage file per simulator run into "
+                        "this folder, and their list into its runs.txt")
     options = parser.parse_args()
 
     build = (ROOT / options.build).resolve()
+    if options.coverage:
+        global COVERAGE_DIR
+        COVERAGE_DIR = (ROOT / options.coverage).resolve()
+        COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
     known = load_known_issues()
     if options.perf:
         return perf_run(options.perf, build, Path(options.top_bin), known)
@@ -316,6 +351,10 @@ def main():
             result = Result(name, worst <= budget, f"{worst} cycles, budget {budget}")
         results.append(result)
         print_result(result, known)
+
+    if COVERAGE_DIR is not None:
+        (COVERAGE_DIR / "runs.txt").write_text(
+            "".join(f"{path.relative_to(COVERAGE_DIR)}\n" for path in sorted(coverage_files)))
 
     if options.results:
         Path(options.results).write_text(json.dumps(

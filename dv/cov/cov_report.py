@@ -1,0 +1,279 @@
+#!/usr/bin/env python3
+"""Coverage report behind `make coverage`."""
+
+import argparse
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+# requirement floor for lines and branches, and the goal for lines, in percent
+FLOOR = 90.0
+GOAL = 95.0
+
+# units in report order: the first matching file pattern names a file's unit
+UNITS = [
+    ("hb_ing", r"rtl/top/hb_ing\w*\.v"), ("hb_ctab", r"rtl/ctab/\w+\.v"),
+    ("hb_sched", r"rtl/top/hb_sched\w*\.v"), ("hb_ctx", r"rtl/top/hb_ctx\w*\.v"),
+    ("hb_cmt", r"rtl/top/hb_cmt\w*\.v"), ("hb_csr", r"rtl/top/hb_csr\w*\.v"),
+    ("hb_cnu", r"rtl/eng/hb_cnu\w*\.v"), ("hb_vnu", r"rtl/eng/hb_(vnu|gamma_hash)\w*\.v"),
+    ("hb_emem", r"rtl/eng/hb_emem\w*\.v"), ("hb_relay", r"rtl/eng/hb_relay\w*\.v"),
+    ("lib", r"rtl/lib/\w+\.v"), ("hb_eng", r"rtl/eng/hb_eng\.v"), ("hb_top", r"rtl/top/hb_top\.v"),
+]
+PORT_MODULES = {"hb_top": ROOT / "rtl/top/hb_top.v", "hb_eng": ROOT / "rtl/eng/hb_eng.v"}
+ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def fail(message):
+    print(f"FAIL coverage: {message}")
+    sys.exit(1)
+
+
+def read_dat(path):
+    """Coverage points of one data file as (fields, count)."""
+    points = []
+    lines = path.read_text(errors="replace").splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        fail(f"{path} is not a coverage data file")
+    for number, line in enumerate(lines[1:], 2):
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            fail(f"{path}:{number}: unparsed line")
+        fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if part)
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def line_set(text):
+    lines = set()
+    for part in filter(None, (text or "").split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_exclusions(path):
+    """Excluded RTL lines by file, excluded branch arms, and excluded port toggles."""
+    lines, arms, toggles = defaultdict(set), set(), set()
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = re.fullmatch(r"(rtl/\S+\.v):(\d+(?:-\d+)?)(?:/(\w+))?\s+(\S.*)", text) or \
+            re.fullmatch(r"toggle\s+(hb_\w+)\.(\w+)(?:\[(\d+):(\d+)\])?\s+(\S.*)", text)
+        if not match:
+            fail(f"{path.name}:{number}: expected <file>:<lines>[/<arm>] or "
+                 "toggle <module>.<port>[<msb>:<lsb>], then a reason")
+        if text.startswith("toggle"):
+            msb, lsb = match.group(3), match.group(4)
+            bits = [None] if msb is None else range(int(lsb), int(msb) + 1)
+            toggles.update((match.group(1), match.group(2), bit) for bit in bits)
+        else:
+            if not (ROOT / match.group(1)).exists():
+                fail(f"{path.name}:{number}: {match.group(1)} does not exist")
+            if match.group(3) and match.group(3) not in ARMS:
+                fail(f"{path.name}:{number}: {match.group(3)} is not a branch arm")
+            for line in line_set(match.group(2)):
+                if match.group(3):
+                    arms.add((match.group(1), line, match.group(3)))
+                else:
+                    lines[match.group(1)].add(line)
+    return lines, arms, toggles
+
+
+def unit_of(file):
+    for unit, pattern in UNITS:
+        if re.fullmatch(pattern, file):
+            return unit
+    fail(f"{file} belongs to no unit of the report")
+
+
+def ports_of(path):
+    header = re.search(r"\bmodule\s+\w+\s*(?:#\s*\(.*?\)\s*)?\((.*?)\);", path.read_text(), re.S)
+    if not header:
+        fail(f"no port list in {path.relative_to(ROOT)}")
+    body = re.sub(r"//[^\n]*|/\*.*?\*/", "", header.group(1), flags=re.S)
+    return re.findall(r"\b(?:input|output|inout)\b[^,]*?(\w+)\s*(?:,|$)", body)
+
+
+def ranges(numbers):
+    numbers, out = sorted(numbers), []
+    for n in numbers:
+        if out and n == out[-1][1] + 1:
+            out[-1][1] = n
+        else:
+            out.append([n, n])
+    return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in out)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", type=Path, required=True, help="folder of make coverage runs")
+    parser.add_argument("--exclusions", type=Path, required=True)
+    parser.add_argument("--out", type=Path, required=True)
+    options = parser.parse_args()
+
+    # every run listed must have left a readable data file
+    runs = options.data / "runs.txt"
+    if not runs.exists():
+        fail(f"{runs} is missing, so the runs did not finish")
+    files = [options.data / name for name in runs.read_text().split()]
+    missing = [str(f.relative_to(options.data)) for f in files if not f.exists()]
+    if not files or missing:
+        fail("no coverage file listed" if not files else "missing coverage files: "
+             + ", ".join(missing))
+    for path in files:
+        read_dat(path)
+    merged = options.out / "merged.dat"
+    for command in (["--write", str(merged)] + [str(f) for f in files],
+                    ["--annotate", str(options.out / "annotated"), str(merged)]):
+        try:
+            subprocess.run(["verilator_coverage"] + command, check=True, cwd=ROOT,
+                           stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+        except (OSError, subprocess.CalledProcessError) as error:
+            fail(f"verilator_coverage {command[0]} failed: {error}")
+    excluded, arms_excluded, toggle_excluded = read_exclusions(options.exclusions)
+
+    # points of the RTL, merged over instances and builds
+    lines = defaultdict(lambda: defaultdict(int))
+    arms = defaultdict(int)
+    toggles = defaultdict(int)
+    bins = defaultdict(int)
+    for fields, count in read_dat(merged):
+        kind, file = fields.get("t"), fields.get("f", "")
+        if kind == "covergroup":
+            bins[(fields["page"].split("/", 1)[1], fields["h"].split(".", 1)[1])] += count
+        elif kind in ("line", "branch") and file.startswith("rtl/"):
+            for number in line_set(fields.get("S")):
+                lines[file][number] += count
+            if fields.get("o") in ARMS:
+                arms[(file, int(fields["l"]), fields["n"], fields["o"])] += count
+        elif kind == "toggle" and fields["page"].split("/", 1)[1] in PORT_MODULES:
+            module = fields["page"].split("/", 1)[1]
+            toggles[(module, fields["o"])] += count
+
+    # An excluded line or arm that a run reached was excluded for a wrong reason.
+    reached = [f"{file}:{number}" for file in excluded for number in sorted(excluded[file])
+               if lines[file].get(number)]
+    reached += [f"{file}:{number}/{arm}" for (file, number, _, arm), count in arms.items()
+                if count and (file, number, arm) in arms_excluded]
+    if reached:
+        fail("excluded but reached: " + ", ".join(reached))
+
+    # lines and branch arms per unit
+    table, uncovered, cold_arms = [], defaultdict(list), defaultdict(list)
+    known = run_tests.load_known_issues()
+    status = 0
+    for unit, _ in UNITS:
+        line_hit = line_total = arm_hit = arm_total = 0
+        for file in sorted(f for f in lines if unit_of(f) == unit):
+            cold = set()
+            for number, count in lines[file].items():
+                if number in excluded[file]:
+                    continue
+                line_total += 1
+                line_hit += count > 0
+                if not count:
+                    cold.add(number)
+            if cold:
+                uncovered[unit].append(f"{file}:{ranges(cold)}")
+        for (file, number, column, arm), count in sorted(arms.items()):
+            if unit_of(file) == unit and number not in excluded[file] and \
+                    (file, number, arm) not in arms_excluded:
+                arm_total += 1
+                arm_hit += count > 0
+                if not count:
+                    cold_arms[unit].append(f"{file}:{number}:{column} {arm}")
+        if not line_total:
+            fail(f"no line of {unit} was instrumented")
+        line_pct, arm_pct = percent(line_hit, line_total), percent(arm_hit, arm_total)
+        table.append((unit, line_hit, line_total, line_pct, arm_hit, arm_total, arm_pct))
+
+    out = [f"{len(files)} runs merged, {sum(map(len, excluded.values()))} lines, "
+           f"{len(arms_excluded)} branch arms and {len(toggle_excluded)} port bits excluded "
+           f"by {options.exclusions.name}", "",
+           "Line and branch coverage after exclusions (lines: source lines of the RTL "
+           "holding a statement; branches: if, else, else-if and case arms and both arms "
+           "of every ?:)", "",
+           f"{'unit':10} {'lines':>15} {'':>7} {'branches':>15} {'':>7}  floor {FLOOR:.0f}%, "
+           f"goal {GOAL:.0f}% lines"]
+    verdicts = []
+    for unit, lh, lt, lp, ah, at, ap in table:
+        goal = "goal met" if lp >= GOAL else "goal missed"
+        out.append(f"{unit:10} {lh:>7}/{lt:<7} {lp:6.1f}% {ah:>7}/{at:<7} {ap:6.1f}%  {goal}")
+        name = f"coverage_{unit}"
+        passed = lp >= FLOOR and ap >= FLOOR
+        detail = f"lines {lp:.1f}%, branches {ap:.1f}%, floor {FLOOR:.0f}%"
+        verdicts.append(run_tests.Result(name, passed, detail))
+        if not passed and name not in known:
+            status = 1
+
+    # port toggles of hb_top and hb_eng
+    out += ["", "Port toggle coverage (every bit 0->1 and 1->0, summed over instances)"]
+    for module, path in PORT_MODULES.items():
+        ports = ports_of(path)
+        hit = total = 0
+        cold = defaultdict(list)
+        for (name, point), count in toggles.items():
+            if name != module:
+                continue
+            signal, bit = re.match(r"(\w+)(?:\[(\d+)\])?", point).groups()
+            if signal not in ports or {(module, signal, None), (module, signal, int(bit or 0))} \
+                    & toggle_excluded:
+                continue
+            total += 1
+            hit += count > 0
+            if not count:
+                cold[signal].append(point[len(signal):])
+        seen = {re.match(r"(\w+)", point).group(1) for name, point in toggles if name == module}
+        absent = [p for p in ports if p not in seen and (module, p, None) not in toggle_excluded]
+        if absent:
+            fail(f"no toggle data for {module} ports {', '.join(absent)}")
+        out.append(f"{module}: {hit}/{total} {percent(hit, total):.1f}%")
+        for signal, points in sorted(cold.items()):
+            out.append(f"  never toggled: {signal} {' '.join(sorted(points))}")
+
+    # covergroup bins, every one listed
+    declared = set()
+    for source in sorted((ROOT / "dv/cov").glob("*.sv")):
+        declared |= set(re.findall(r"^\s*covergroup\s+(\w+)", source.read_text(), re.M))
+    absent = sorted(declared - {group for group, _ in bins})
+    if absent:
+        fail(f"no data for covergroups {', '.join(absent)}")
+    out += ["", "Covergroup bins (hits)"]
+    never = []
+    for (group, name), count in sorted(bins.items()):
+        out.append(f"{group}.{name} {count}")
+        if not count:
+            never.append(f"{group}.{name}")
+    out += ["", f"Bins never hit: {len(never)} of {len(bins)}"] + never
+
+    out += ["", "Uncovered lines after exclusions"]
+    for unit, _ in UNITS:
+        out += [f"{unit}: {entry}" for entry in uncovered[unit]]
+    out += ["", "Branch arms never taken after exclusions (file:line:column arm)"]
+    for unit, _ in UNITS:
+        out += [f"{unit}: {entry}" for entry in cold_arms[unit]]
+
+    report = options.out / "coverage_report.txt"
+    report.write_text("\n".join(out) + "\n")
+    cut = out.index("Covergroup bins (hits)")
+    print("\n".join(out[:cut] + out[out.index(f"Bins never hit: {len(never)} of {len(bins)}"):
+                                   out.index("Uncovered lines after exclusions")]))
+    for result in verdicts:
+        run_tests.print_result(result, known)
+    print(f"coverage: full report in {report}, annotated sources in {options.out / 'annotated'}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
