@@ -186,6 +186,9 @@ def scenario_copy_busy(spec):
     tv.commit(after, tables, 0, hc.COMMIT_OK, shadow_referenced=True)
     after.write(tv.class_reg(0, tv.KREG_OFFSET), new_params.offset, tv.RESP_SLVERR)
     errors = [(hs.ERR_COPY_BUSY, 0, None)]
+    if spec.get("busy_schedule_write"):
+        after.write(tv.sched_reg(0, 0, 0), old.schedule.rows[0] & 0xFFFFFFFF, tv.RESP_SLVERR)
+        errors.append((hs.ERR_COPY_BUSY, 0, None))
     refused_by = after.latest()
     if refused_by + SETTLE_CYCLES >= end_min:
         raise ScenarioError("the refused write may come after the holding window ends")

@@ -403,6 +403,7 @@ def run_scenario(scenario):
     import hb_top_axil  # noqa: F401  (registers the overlapping host scenario)
     import hb_top_edges  # noqa: F401  (registers the deadline edge scenario)
     import hb_top_random  # noqa: F401  (registers the random stream scenario)
+    import hb_top_limits  # noqa: F401  (registers the host and input limit scenario)
     kind = scenario.get("scenario", "streams")
     if kind not in SCENARIOS:
         raise ScenarioError(f"unknown scenario {kind}")
