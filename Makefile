@@ -128,7 +128,7 @@ test: sim-build
 COV_BUILD := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-toggle --coverage-user
 # own simulation loop, which writes the coverage of a failing run too
-COV_MAIN := dv/cov/hb_cov_main.cpp
+COV_MAIN := dv/cov/hb_cov_main.h
 COV_SIM_FLAGS := $(filter-out --binary,$(SIM_FLAGS)) --cc --exe --build $(COV_FLAGS)
 COV_EXCLUSIONS := dv/cov/exclusions.txt
 COVER_POINTS := $(wildcard dv/cov/hb_*_cov.sv)
@@ -139,17 +139,17 @@ TOP_COV_TB := $(filter-out dv/tb/hb_top_tb.sv,$(TOP_TB)) $(call covers_for,$(TOP
 COV_ENG_BIN := $(BUILD)/cov_eng_tb/Vhb_eng_tb
 COV_TOP_BIN := $(BUILD)/cov_top_tb/Vhb_top_tb
 
-$(COV_ENG_BIN): $(ENG_COV_TB) $(ENG_RTL) $(HEADERS) $(ENG_LIST) $(SIM_VLT) $(COV_MAIN)
+$(COV_ENG_BIN): $(ENG_COV_TB) $(ENG_RTL) $(HEADERS) $(ENG_LIST) $(SIM_VLT) $(COV_MAIN) dv/cov/hb_eng_cov_main.cpp
 	@test -f $(ENG_LIST) || { echo "coverage: build list $(ENG_LIST) is missing"; exit 1; }
 	$(VERILATOR) $(COV_SIM_FLAGS) -Mdir $(BUILD)/cov_eng_tb --top-module hb_eng_tb \
-	  -o Vhb_eng_tb -CFLAGS -DHB_TOP_CLASS=Vhb_eng_tb $(COV_MAIN) \
+	  -o Vhb_eng_tb dv/cov/hb_eng_cov_main.cpp \
 	  -f $(ENG_LIST) $(ENG_COV_TB) > $(BUILD)/cov_eng_tb.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cov_eng_tb.build.log; exit 1; }
 
-$(COV_TOP_BIN): $(TOP_COV_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST) $(SIM_VLT) $(COV_MAIN)
+$(COV_TOP_BIN): $(TOP_COV_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST) $(SIM_VLT) $(COV_MAIN) dv/cov/hb_top_cov_main.cpp
 	@test -f $(TOP_LIST) || { echo "coverage: build list $(TOP_LIST) is missing"; exit 1; }
 	$(VERILATOR) $(COV_SIM_FLAGS) -Mdir $(BUILD)/cov_top_tb --top-module hb_top_tb \
-	  -o Vhb_top_tb -CFLAGS -DHB_TOP_CLASS=Vhb_top_tb $(COV_MAIN) \
+	  -o Vhb_top_tb dv/cov/hb_top_cov_main.cpp \
 	  -f $(TOP_LIST) $(TOP_COV_TB) > $(BUILD)/cov_top_tb.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cov_top_tb.build.log; exit 1; }
 

@@ -1,15 +1,13 @@
 // Simulation loop of the coverage builds
+#pragma once
 
 #include <memory>
 
 #include "verilated.h"
 #include "verilated_cov.h"
 
-#define HB_STRING_OF(text) #text
-#define HB_STRING(text) HB_STRING_OF(text)
-#include HB_STRING(HB_TOP_CLASS.h)
-
-int main(int argc, char** argv) {
+template <class Top>
+int run_with_coverage(int argc, char** argv) {
     const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
     context->threads(1);
     context->commandArgs(argc, argv);
@@ -20,7 +18,7 @@ int main(int argc, char** argv) {
     // run after a failure too.
     context->fatalOnError(false);
 
-    const std::unique_ptr<HB_TOP_CLASS> top{new HB_TOP_CLASS{context.get(), ""}};
+    const std::unique_ptr<Top> top{new Top{context.get(), ""}};
     while (!context->gotFinish()) {
         top->eval();
         if (!top->eventsPending()) break;
