@@ -398,6 +398,24 @@ Tests
        window is committed.
      - I: Per-class registers
      - runs in ``make test``
+   * - ``top_copy_busy_schedule``
+     - As ``top_copy_busy``, with a schedule word written into the
+       referenced copy as well, which is refused with ``COPY_BUSY`` too.
+     - I: Per-class registers
+     - runs in ``make test``
+   * - ``top_host_limits``
+     - Register reads and writes at the limits of the host interface. A
+       second ``CLASS_COMMIT`` during a commit is refused without a log
+       entry, while a class register read and a ``CLASS`` write made during
+       the commit are held and then answered. A commit of class 4 and leg
+       lengths of 7 and 65 are refused with ``BAD_VALUE``, and write-only
+       registers read 0. Refused writes then fill the error log to 16
+       entries, two more are dropped with the overflow flag and
+       ``IRQ_STATUS.LOG_OVERFLOW``, and clearing that cause clears the flag.
+       A 300-beat packet for a disabled stream is dropped as ``BAD_LENGTH``
+       with a detail of 255.
+     - I: Registers, Errors, Input processing
+     - runs in ``make test``
    * - ``top_refused_graph``
      - Commit results 1 to 5, class switches to another graph or an invalid
        class, an enable before any commit, out-of-range stream values, an
@@ -638,9 +656,9 @@ covered by a run can be read there.
 Cover points
 ------------
 
-The coverage run will collect these points in addition to line and branch
-coverage. The last column names the tests that are written to reach each
-point, and the run will tell whether they do.
+These points were planned with the tests that are written to reach them.
+The covergroups of ``make coverage`` (see Coverage below) count most of them,
+and its report tells which are reached.
 
 .. list-table::
    :header-rows: 1
@@ -701,7 +719,8 @@ point, and the run will tell whether they do.
      - every SLVERR case: unmapped read and write, read-only write, partial
        ``wstrb``, out-of-range value, refused class, refused enable, busy
        copy, invalid prior, commit while a commit is busy
-     - ``top_refused_graph``, ``top_registers``, ``top_copy_busy``
+     - ``top_refused_graph``, ``top_registers``, ``top_copy_busy``,
+       ``top_host_limits``
    * - host
      - every register read and written where it can be, with write and
        address in both orders
@@ -713,7 +732,8 @@ point, and the run will tell whether they do.
      - ``top_axil_overlap``
    * - host
      - error log full, overflow flag, push and pop in one cycle
-     - none yet
+     - ``top_host_limits`` (full and overflow), none yet for a push and a
+       pop in one cycle
    * - commit
      - frame held by backpressure while the output buffer is full
      - ``top_four_engines``
@@ -725,8 +745,202 @@ point, and the run will tell whether they do.
      - ``top_four_engines_reset``
 
 The vector format has no field for ``wstrb``, so the partial-write case needs
-a directed check in the top-level testbench. A commit while a commit is busy
-and a full error log are not reached by any scenario yet.
+a directed check in the top-level testbench. A push and a pop of the error
+log in one cycle are not reached by any scenario yet.
+
+Coverage
+--------
+
+``make coverage`` builds the engine and top-level testbenches again with
+Verilator's line, toggle and user coverage (``--coverage-line
+--coverage-toggle --coverage-user``) into ``build/cov_eng_tb`` and
+``build/cov_top_tb``, with the covergroups of ``dv/cov`` bound into the
+units. It runs every scenario of ``make test`` on these builds through
+``dv/run_tests.py --coverage``, so every verdict is checked as in ``make
+test`` and every simulator run writes its own data file into
+``build/cov/data``. ``dv/cov/cov_report.py`` merges the files with
+``verilator_coverage``, prints the figures per unit and writes the full
+report, with every bin and every line not reached, to
+``build/cov/coverage_report.txt`` and annotated sources to
+``build/cov/annotated``.
+
+The coverage builds have their own simulation loop
+(``dv/cov/hb_cov_main.h``). It lets ``$fatal`` end a failing run instead of
+exiting at once, so a failing test still writes its data, and a test listed
+as a known issue keeps its share. Coverage runs are slower, so they get
+three times the time-outs of ``make test``.
+
+The target fails when a test fails, when a run leaves no data file or one
+that does not parse, when a covergroup or a port of ``hb_top`` or
+``hb_eng`` has no data, when an excluded line or arm is reached, or when a
+unit is below the floor of 90% of lines or of branches and is not listed
+in the known issues as ``coverage_<unit>``. The goal of 95% of lines per
+unit is reported, and a unit that misses it is a known issue of the
+README.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Measure
+     - What counts
+   * - lines
+     - Every source line of the RTL that Verilator's line coverage names in
+       a statement block or a branch arm. A line is covered once a point
+       that names it is reached in any run. Points are summed over
+       instances, parameter variants and both testbenches.
+   * - branches
+     - Every arm that Verilator's line coverage counts: both arms of every
+       ``if``, including an ``else`` that is not written, every ``else
+       if``, every ``case`` item including ``default``, and both arms of
+       every ``?:``. An arm is covered once it is taken.
+   * - port toggles
+     - Every bit of every port of ``hb_top`` and ``hb_eng``, rising and
+       falling. The engines of both testbenches are summed, so an engine
+       port bit counts once any engine has toggled it.
+   * - covergroup bins
+     - The hit count of every bin, read from the data file, because
+       ``get_coverage()`` returns 0 in this Verilator. A bin that is never
+       hit is listed by name.
+
+Toggle coverage is built for every signal, because Verilator cannot limit
+it to ports, and the report reads only the port bits.
+
+A unit is a group of RTL files: ``hb_ing`` (``hb_ing*.v``), ``hb_ctab``
+(``rtl/ctab``), ``hb_sched`` (``hb_sched*.v``), ``hb_ctx`` (``hb_ctx*.v``),
+``hb_cmt`` (``hb_cmt*.v``), ``hb_csr`` (``hb_csr*.v``), ``hb_cnu``
+(``hb_cnu*.v``), ``hb_vnu`` (``hb_vnu*.v`` and ``hb_gamma_hash.v``),
+``hb_emem`` (``hb_emem*.v``), ``hb_relay`` (``hb_relay*.v``) and lib
+(``rtl/lib``). ``hb_eng.v`` and ``hb_top.v`` are reported as units of their
+own. The report fails on an RTL file that belongs to none.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/cov/exclusions.txt``, one a line with its
+reason, and are taken out of both the count and the total. Only code that
+no input can reach is excluded. An exclusion names lines, one branch arm on
+a line, or bits of a port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Excluded
+     - Reason
+   * - ``hb_ctab.v``, the ``else`` of the gamma table word in the
+       parameter write
+     - Only gamma table words reach that ``default`` arm. Size, offset,
+       gamma and leg length have their own arms, priors go to the
+       converter, and unmapped words are refused before.
+   * - ``hb_ctab.v`` and ``hb_csr.v``, ``default`` of the host access state
+     - The state register only ever holds one of its named states.
+   * - ``hb_relay_seq.v``, the move to ``SeqHold``
+     - A check phase ends one cycle after the scan beside it, so the
+       sequencer never waits for a scan. The state guards against a phase
+       that ends earlier than the pipeline allows.
+   * - ``hb_eng`` port ``eng_result[23:20]``
+     - Reserved bits of the engine result, tied to zero.
+
+Covergroups
+~~~~~~~~~~~
+
+The covergroups sample unit ports wherever they can, so a rewrite of a
+unit that keeps its ports keeps them working. Three of them also need a
+few internal signals, each connected in a bind file of its own
+(``dv/cov/hb_*_cov_bind.sv``): the class of the scheduler's pick and its
+offer, the free slot of each commit lane, and the scan rules and pass ends
+of the relay. Verilator ignores ``binsof``, so a combination that some
+cases cannot reach is a named bin of its own rather than a cross with
+ignored bins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 54
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_sched_dispatch``
+     - each dispatch taken by the context manager
+     - class of the pick (urgent, within share, other), each crossed with
+       new window or resume, with the idle engines (1 to 4), with stopped
+       engines (none, some) and with stop requests outstanding (none, some)
+   * - ``cg_sched_stop``
+     - each stop request, once its engine leaves RUNNING
+     - class that asked (urgent, within share) crossed with the outcome
+       (stopped, window ended, aborted), and the running engines at the
+       request (1 to 4)
+   * - ``cg_sched_trunc``
+     - each truncation and abort
+     - running, never dispatched, preempted, abort of a running window
+   * - ``cg_ctx_overlap``
+     - each cycle with a context access
+     - loads of new windows, restores, saves and context commits, alone and
+       in each combination
+   * - ``cg_ctx_trunc``
+     - each commit without an engine
+     - never dispatched or preempted, crossed with alone or during a save
+   * - ``cg_ing_error``
+     - each ingest error
+     - ``BAD_TDEST``, ``BAD_LENGTH`` short and long, ``RING_FULL``,
+       ``GAP``, ``SYNC_LOST`` by a long gap, a stale and a duplicate
+       number, ``DISABLED``, ``HALTED``
+   * - ``cg_ing_gap``
+     - each ``GAP``
+     - 1, 2, 3 and 4 missing rounds
+   * - ``cg_ing_packet``
+     - each packet end
+     - one, two or three syndrome words, the last one full (m a multiple of
+       64) or partial
+   * - ``cg_ing_ready``
+     - each beat that waited for ``s_axis_tready``
+     - 1, 2, 3 and 4 cycles
+   * - ``cg_cmt_lanes``
+     - each cycle with a lane reading
+     - lanes reading at once (1 to 5) crossed with the output held or
+       flowing
+   * - ``cg_cmt_banks``
+     - each cycle with a full output bank
+     - full banks (one, two or more) crossed with the output held or
+       flowing, and an engine in DONE behind its full bank
+   * - ``cg_cmt_finish``
+     - each cycle in which engines enter DONE
+     - 1, 2, 3 and 4 engines
+   * - ``cg_relay_scan``
+     - each scan of a decision pass
+     - zero exit, S reached, a solution that ends the leg, fewer
+       unsatisfied checks than the best, no better
+   * - ``cg_relay_pass``
+     - each decision pass that ends
+     - cap reached, leg length reached, next iteration
+   * - ``cg_relay_end``
+     - each window that leaves RUNNING
+     - zero exit, S reached, cap with and without a solution, truncated with
+       and without a solution, integrity error, stopped, aborted, and the
+       request seen in the window (none, stop, truncation, abort)
+   * - ``cg_relay_request_met``
+     - each stop request that the window's own end overtakes
+     - zero exit, S reached, cap with and without a solution
+   * - ``cg_csr_write``
+     - each write response
+     - 13 cases of register kind and response (read-only, unmapped and
+       partial writes refused, the interrupt registers, write-only,
+       stream, class and schedule registers taken or refused), the order
+       of address and data crossed with the response, and B held
+   * - ``cg_csr_read``
+     - each read response
+     - 12 cases of register kind and response, including an error log
+       entry, an empty log, a full log and the overflow flag, a read while
+       a write is open, and R held
+   * - ``cg_csr_errors``
+     - each cycle with an error
+     - one source, two or more sources
+
+@@RESULTS@@
 
 Planned tests
 -------------

@@ -73,7 +73,7 @@ Built and tested:
 - Stream and epoch tags checked on every shared-memory access.
 
 Not built: `make pnr` (only `hb_cnu` is placed, by `make synth`), and the
-coverage and formal runs.
+formal runs.
 
 ## Running the checks
 
@@ -87,6 +87,7 @@ reasonable time.
 | `make lint` | Verilator `-Wall` and slang on `rtl/hb_top.f` and `rtl/hb_eng.f` |
 | `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | builds both testbenches again with line, toggle and user coverage into `build/cov_eng_tb` and `build/cov_top_tb`, runs the scenarios of `make test` on them with their verdicts checked, and reports line, branch and port toggle coverage per unit and every covergroup bin (full report in `build/cov/coverage_report.txt`) |
 | `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the last `make test` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
@@ -306,7 +307,7 @@ their reasons in `dv/tests/known_issues.txt`.
   Verilator's hierarchical blocks would confine a mutant's rebuild, but the
   top-level testbench reads engine signals and writes the V2C RAM through the
   hierarchy, and the unit checkers bind to internal signals.
-- Coverage and formal runs are not built.
+- Formal runs are not built.
 - Mutant m02 is waived as equivalent, because eqy crashed on the flattened
   `hb_emem`.
 - Four engines finishing in exactly one cycle is not forced by any test.
