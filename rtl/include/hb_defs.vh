@@ -179,6 +179,20 @@ localparam integer HB_CTAB_CLS_WORD = 144;
 localparam [10:0] HB_EA_PACKED = 11'h5C0;
 localparam integer HB_PACKED_W = 48;
 
+// wide context port of an engine: one row per cycle, reads while done or
+// stopped, writes while idle
+localparam integer HB_ECX_ROW_W = 8;
+localparam integer HB_ECX_DATA_W = 768;
+localparam integer HB_ECX_RD_LAT = 3;
+localparam [7:0] HB_ECX_MARG = 8'h00;
+localparam [7:0] HB_ECX_DEC_SOL = 8'h40;
+localparam [7:0] HB_ECX_DEC_UNC = 8'h80;
+
+// schedule cache of an engine: one slot per class copy, written by the code
+// tables' broadcast
+localparam integer HB_SC_SLOTS = HB_NUM_COPIES;
+localparam integer HB_SC_WORD_W = 2;
+
 // context memory: six banks, three stream slots each
 localparam integer HB_CTX_BANKS = 6;
 localparam integer HB_CTX_BANK_W = 3;
