@@ -69,6 +69,19 @@ module hb_ing_chk (
       s_axis_tdest
   ));
 
+  // an input beat waits at most three cycles for the syndrome SRAM
+  logic [2:0] beat_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_wait <= '0;
+    else if (s_axis_tvalid && ing_ready_en && !s_axis_tready) beat_wait <= beat_wait + 3'd1;
+    else beat_wait <= '0;
+  end
+
+  a_beat_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_wait <= 3'd3)
+  else $error("%m: input beat waited more than three cycles for the syndrome SRAM");
+
   // ring read port
   a_rd_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,7 +151,7 @@ module hb_ing_chk (
   // last packet accepted at least two cycles earlier. That holds only while no
   // window of an older packet is still waiting, which is checked below.
   logic [31:0] now;
-  logic [31:0] accept_time[16];
+  logic [31:0] accept_time  [16];
   logic [31:0] accept_before[16];
   logic [31:0] lag_seen;
 

@@ -78,24 +78,30 @@ module hb_ing (
   localparam [HB_WIN_LAG_W-1:0] LAG_BASE = 3'd2;
   localparam [HB_WIN_LAG_W-1:0] AGE_MAX = 3'd5;
 
-  // SRAM arbitration. When a beat and a ring read both wait, they take turns,
-  // so neither waits more than one cycle.
-  reg  ing_read_prio;
+  // SRAM arbitration. Ring reads of the loads may take up to three port
+  // cycles in a row while a beat waits, then the beat goes, so four loads
+  // started together finish their reads within the load allowance even under
+  // a saturated input, and a beat never waits more than three cycles.
+  localparam integer ReadRunW = 2;
+  localparam [ReadRunW-1:0] ReadRunMax = 2'd3;
+
+  reg [ReadRunW-1:0] ing_read_run;
 
   wire ing_input_req = s_axis_tvalid && ing_ready_en;
   wire ing_beat_fire = s_axis_tvalid && s_axis_tready;
   wire ing_rd_fire = syn_rd_valid && syn_rd_ready;
+  wire ing_read_turn = ing_read_run != ReadRunMax;
 
-  assign s_axis_tready = ing_ready_en && !(syn_rd_valid && ing_read_prio);
-  assign syn_rd_ready  = ing_read_prio || !ing_input_req;
+  assign s_axis_tready = ing_ready_en && !(syn_rd_valid && ing_read_turn);
+  assign syn_rd_ready  = ing_read_turn || !ing_input_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_read_prio <= 1'b0;
+      ing_read_run <= {ReadRunW{1'b0}};
+    end else if (ing_beat_fire || !ing_input_req) begin
+      ing_read_run <= {ReadRunW{1'b0}};
     end else if (ing_rd_fire) begin
-      ing_read_prio <= 1'b0;
-    end else if (ing_beat_fire && syn_rd_valid) begin
-      ing_read_prio <= 1'b1;
+      ing_read_run <= ing_read_run + 1'b1;
     end
   end
 
