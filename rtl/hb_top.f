@@ -33,11 +33,14 @@ rtl/top/hb_csr_counters.v
 rtl/top/hb_csr_errlog.v
 rtl/top/hb_csr_errq.v
 rtl/top/hb_ctx.v
+rtl/top/hb_ctx_bankarb.v
+rtl/top/hb_ctx_carry.v
 rtl/top/hb_ctx_events.v
-rtl/top/hb_ctx_fill.v
-rtl/top/hb_ctx_load.v
 rtl/top/hb_ctx_mem.v
+rtl/top/hb_ctx_portarb.v
 rtl/top/hb_ctx_save.v
+rtl/top/hb_ctx_seq.v
+rtl/top/hb_ctx_trunc.v
 rtl/top/hb_ing.v
 rtl/top/hb_ing_parse.v
 rtl/top/hb_sched.v

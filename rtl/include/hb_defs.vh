@@ -193,22 +193,31 @@ localparam [7:0] HB_ECX_DEC_UNC = 8'h80;
 localparam integer HB_SC_SLOTS = HB_NUM_COPIES;
 localparam integer HB_SC_WORD_W = 2;
 
-// context memory: six banks, three stream slots each
-localparam integer HB_CTX_BANKS = 6;
-localparam integer HB_CTX_BANK_W = 3;
-localparam integer HB_CTX_BANK_WORDS = 2048;
-localparam integer HB_CTX_ADDR_W = 11;
-localparam integer HB_CTX_SLOT_STRIDE = 640;
-localparam integer HB_CTX_WORDS = 584;
-localparam integer HB_CTX_ENG_WORDS = 580;
+// context memory: twelve banks interleaved by marginal lane, each stream
+// owning words 64 s to 64 s + 63 of every bank
+localparam integer HB_CTX_BANKS = 12;
+localparam integer HB_CTX_BANK_WORDS = 1024;
+localparam integer HB_CTX_ADDR_W = 10;
+localparam integer HB_CTX_OFFSET_W = 6;
 localparam integer HB_CTX_MARG = 0;
-localparam integer HB_CTX_SOL = 432;
-localparam integer HB_CTX_UNC = 504;
-localparam integer HB_CTX_STATE = 576;
-localparam integer HB_CTX_WIN0 = 580;
-localparam integer HB_CTX_WIN1 = 581;
-localparam integer HB_CTX_RESULT = 582;
-localparam integer HB_CTX_TAG = 583;
+localparam integer HB_CTX_DEC = 36;
+localparam integer HB_CTX_DEC_GROUPS = 6;
+localparam integer HB_CTX_GROUP_ROWS = 6;
+localparam integer HB_CTX_REC = 42;
+localparam integer HB_CTX_REC_BANKS = 8;
+localparam integer HB_CTX_REC_WIN0 = 4;
+localparam integer HB_CTX_REC_WIN1 = 5;
+localparam integer HB_CTX_REC_RESULT = 6;
+localparam integer HB_CTX_REC_TAG = 7;
+localparam integer HB_CTX_TAG_EPOCH_LSB = 8;
+
+// context bank accesses: one marginal row, one decision row, a group of six
+// decision rows or the record
+localparam integer HB_CTX_KIND_W = 2;
+localparam [1:0] HB_CTX_KIND_MARG = 2'd0;
+localparam [1:0] HB_CTX_KIND_DROW = 2'd1;
+localparam [1:0] HB_CTX_KIND_DGRP = 2'd2;
+localparam [1:0] HB_CTX_KIND_REC = 2'd3;
 
 // WIN0 fields
 localparam integer HB_WIN0_STREAM_LSB = 0;

@@ -1,8 +1,9 @@
-// Context manager. The load channel loads new windows, restores preempted
-// ones and commits windows without an engine, while the save channel copies
-// stopped engines into the context banks. Every context access is checked
-// against the owner record of its stream slot, and a mismatch aborts the
-// window, logs TAG_MISMATCH and halts the stream.
+// Context manager. Each engine has its own load sequencer and its own save,
+// and one more unit commits windows truncated without an engine. They share
+// the twelve lane-interleaved context banks, the syndrome ring and the code
+// tables through arbiters. Every context access is checked against the owner
+// record of its stream, and a mismatch aborts the window, logs TAG_MISMATCH
+// and halts the stream.
 module hb_ctx (
     input wire clk,
     input wire rst_n,
@@ -36,7 +37,6 @@ module hb_ctx (
 
     // class copies
     input  wire [ 3:0] ctab_active_index,
-    input  wire [ 7:0] ctab_copy_dirty,
     output wire        ref_set_valid,
     output wire [ 3:0] ref_set_stream,
     output wire [ 2:0] ref_set_copy,
@@ -67,25 +67,32 @@ module hb_ctx (
     input wire [143:0] carry_wr_data,
 
     // engine loads and restores
-    output wire [ 3:0] eng_wr_valid,
-    output wire [10:0] eng_wr_addr,
-    output wire [63:0] eng_wr_data,
-    output wire [ 3:0] eng_start,
-    output wire [ 3:0] eng_resume,
-    output wire [27:0] ctx_eng_leglen,
+    output wire [   3:0] eng_wr_valid,
+    output wire [  43:0] eng_wr_addr,
+    output wire [ 255:0] eng_wr_data,
+    output wire [   3:0] eng_cx_wr_valid,
+    output wire [  31:0] eng_cx_wr_row,
+    output wire [3071:0] eng_cx_wr_data,
+    output wire [   3:0] eng_start,
+    output wire [   3:0] eng_resume,
+    output wire [  27:0] ctx_eng_leglen,
 
     // engine saves
-    input  wire [  7:0] eng_state,
-    output wire [  3:0] ctx_rd_valid,
-    output wire [ 10:0] ctx_rd_addr,
-    input  wire [  3:0] eng_rd_data_valid,
-    input  wire [255:0] eng_rd_data,
-    input  wire [ 95:0] eng_result,
-    output wire [  3:0] ctx_eng_release,
-    output wire         save_done_valid,
-    output wire [  3:0] save_done_stream,
-    output wire         ctx_drop_valid,
-    output wire [  3:0] ctx_drop_stream,
+    input  wire [   7:0] eng_state,
+    input  wire [  95:0] eng_result,
+    output wire [   3:0] ctx_rd_valid,
+    output wire [  43:0] ctx_rd_addr,
+    input  wire [   3:0] eng_rd_data_valid,
+    input  wire [ 255:0] eng_rd_data,
+    output wire [   3:0] eng_cx_rd_valid,
+    output wire [  31:0] eng_cx_rd_row,
+    input  wire [   3:0] eng_cx_rd_data_valid,
+    input  wire [3071:0] eng_cx_rd_data,
+    output wire [   3:0] ctx_eng_release,
+    output wire          save_done_valid,
+    output wire [   3:0] save_done_stream,
+    output wire          ctx_drop_valid,
+    output wire [   3:0] ctx_drop_stream,
 
     // commits from a context or without an engine
     output wire        ctxc_valid,
@@ -98,8 +105,9 @@ module hb_ctx (
     output wire        ctxc_carry_done,
     output wire        ctxc_word_valid,
     output wire [47:0] ctxc_word,
+    output wire        ctxc_drop,
 
-    // a load aborted by a tag mismatch
+    // a load aborted by a tag mismatch or a disable
     output wire [15:0] ctx_halt_set,
     output wire [ 3:0] ctx_load_abort,
 
@@ -110,143 +118,294 @@ module hb_ctx (
 );
   `include "hb_defs.vh"
 
-  // owner record of every stream slot
-  reg     [          HB_NUM_STREAMS-1:0] ctx_owner_valid_q;
-  reg     [              HB_EPOCH_W-1:0] ctx_owner_epoch_q [0:HB_NUM_STREAMS-1];
-  integer                                stream;
+  localparam integer Engines = HB_NUM_ENGINES;
+  localparam integer BankClients = 2 * HB_NUM_ENGINES + 1;
+  localparam integer TruncClient = 2 * HB_NUM_ENGINES;
+  localparam integer BankDataW = HB_CTX_BANKS * HB_WORD_W;
+  localparam integer SynPayloadW = HB_STREAM_W + HB_EPOCH_W + HB_RING_W + 2;
+  localparam integer TabPayloadW = HB_STREAM_W + HB_COPY_W + 8;
+  localparam integer Reporters = 2 * HB_NUM_ENGINES + 1;
+  localparam integer ReporterW = 4;
+  localparam integer WinPadCopy = HB_WIN0_ERASE_LSB - HB_WIN0_COPY_LSB - HB_COPY_W;
+  localparam integer WinPadSol = HB_WIN0_COPY_LSB - HB_WIN0_SOL_LSB - HB_SOL_W;
+  localparam integer WinPadStream = HB_WIN0_EPOCH_LSB - HB_WIN0_STREAM_LSB - HB_STREAM_W;
 
-  // window events
-  wire                                   ev_start;
-  wire                                   ev_short;
-  wire                                   ev_issue_en;
-  wire    [             HB_STREAM_W-1:0] ev_stream;
-  wire    [              HB_EPOCH_W-1:0] ev_epoch;
-  wire    [                         1:0] ev_wseq_low;
-  wire                                   ev_shift;
-  wire                                   ev_fold;
-  wire    [           HB_SYN_BITS_W-1:0] ev_bits;
-  wire                                   ev_complete;
-  wire                                   ev_drained;
-  wire                                   ev_tag_err;
+  // owner record of every stream
+  reg [HB_NUM_STREAMS-1:0] ctx_owner_valid_q;
+  reg [HB_EPOCH_W-1:0] ctx_owner_epoch_q[0:HB_NUM_STREAMS-1];
+  reg [HB_NUM_STREAMS-1:0] own_clr;
+  integer stream;
+  integer unit;
 
-  // engine side of the load
-  wire                                   fill_go;
-  wire                                   fill_go_sched;
-  wire    [             HB_ENGINE_W-1:0] fill_go_engine;
-  wire                                   fill_busy;
-  wire                                   fill_body;
-  wire                                   fill_load;
-  wire                                   fill_error;
-  wire                                   fill_error_now;
-  wire                                   fill_restore;
-  wire                                   fill_sched;
-  wire    [             HB_ENGINE_W-1:0] fill_engine;
-  wire    [             HB_STREAM_W-1:0] fill_stream;
-  wire    [               HB_WORD_W-1:0] fill_win0;
-  wire    [               HB_SEED_W-1:0] fill_seed;
-  wire                                   fill_body_valid;
-  wire    [          HB_EACC_ADDR_W-1:0] fill_body_addr;
-  wire    [               HB_WORD_W-1:0] fill_body_data;
-  wire                                   fill_written;
-  wire                                   fill_tab_err;
-  wire                                   fill_tab_drained;
-  wire    [          HB_NUM_ENGINES-1:0] fill_held_valid;
-  wire    [HB_NUM_ENGINES*HB_COPY_W-1:0] fill_held_copy;
+  // window of a dispatch, built once for the engine that takes it
+  wire [HB_CLASS_W-1:0] disp_class = cfg_class[disp_stream*HB_CLASS_W+:HB_CLASS_W];
+  wire [HB_COPY_W-1:0] disp_copy = {disp_class, ctab_active_index[disp_class]};
+  wire [HB_EPOCH_W-1:0] disp_epoch = cfg_epoch[disp_stream*HB_EPOCH_W+:HB_EPOCH_W];
+  wire [HB_WORD_W-1:0] disp_win0;
+  wire [HB_NUM_ENGINES-1:0] seq_busy;
+  wire [HB_NUM_ENGINES-1:0] seq_take;
+  wire disp_take = disp_valid && disp_ready;
 
-  // load channel context reads
-  wire                                   ldm_req_valid;
-  wire    [             HB_STREAM_W-1:0] ldm_req_stream;
-  wire    [              HB_EPOCH_W-1:0] ldm_req_epoch;
-  wire    [                         9:0] ldm_req_word;
-  wire                                   ldm_req_ready;
-  wire                                   ldm_req_ok;
-  wire                                   ldm_rsp_valid;
-  wire    [               HB_WORD_W-1:0] ldm_rsp_data;
-  wire                                   ldm_rsp_tag_err;
-  wire                                   ld_own_clr;
-  wire    [             HB_STREAM_W-1:0] ld_own_stream;
+  assign disp_win0 = {
+    disp_erase,
+    {WinPadCopy{1'b0}},
+    disp_copy,
+    {WinPadSol{1'b0}},
+    cfg_solutions[disp_stream*HB_SOL_W+:HB_SOL_W],
+    cfg_cap[disp_stream*HB_ITER_W+:HB_ITER_W],
+    disp_wseq,
+    disp_epoch,
+    {WinPadStream{1'b0}},
+    disp_stream
+  };
 
-  // save channel context writes
-  wire                                   svm_req_valid;
-  wire    [             HB_STREAM_W-1:0] svm_req_stream;
-  wire    [                         9:0] svm_req_word;
-  wire    [               HB_WORD_W-1:0] svm_req_data;
-  wire                                   svm_req_ready;
-  wire                                   svm_req_ok;
-  wire                                   sv_own_set;
-  wire    [             HB_STREAM_W-1:0] sv_own_stream;
-  wire    [              HB_EPOCH_W-1:0] sv_own_epoch;
+  // per-engine wiring of the sequencers and saves
+  wire [             HB_NUM_ENGINES-1:0] eng_idle;
+  wire [             HB_NUM_ENGINES-1:0] eng_stopped;
+  wire [             HB_NUM_ENGINES-1:0] sv_port_open;
+  wire [        Engines*HB_STREAM_W-1:0] seq_stream;
+  wire [         Engines*HB_EPOCH_W-1:0] seq_epoch;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             HB_NUM_ENGINES-1:0] seq_restore;
+  wire [             HB_NUM_ENGINES-1:0] seq_quiet;
+  wire [             HB_NUM_ENGINES-1:0] seq_error;
+  wire [             HB_NUM_ENGINES-1:0] sv_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          Engines*HB_WORD_W-1:0] seq_rec_win0;
+  wire [          Engines*HB_SEED_W-1:0] seq_rec_seed;
+  wire [             HB_NUM_ENGINES-1:0] seq_own_clr;
+  wire [             HB_NUM_ENGINES-1:0] seq_rep_valid;
+  wire [             HB_NUM_ENGINES-1:0] seq_rep_err;
+  wire [    Engines*HB_ERR_DETAIL_W-1:0] seq_rep_detail;
+  wire [             HB_NUM_ENGINES-1:0] sv_rep_valid;
+  wire [             HB_NUM_ENGINES-1:0] sv_rep_done;
+  wire [             HB_NUM_ENGINES-1:0] sv_rep_drop;
+  wire [             HB_NUM_ENGINES-1:0] sv_rep_err;
+  wire [        Engines*HB_STREAM_W-1:0] sv_rep_stream;
+  wire [         Engines*HB_EPOCH_W-1:0] sv_rep_epoch;
+  wire [    Engines*HB_ERR_DETAIL_W-1:0] sv_rep_detail;
+
+  // ring and code-table clients
+  wire [             HB_NUM_ENGINES-1:0] seq_rd_valid;
+  wire [          Engines*HB_RING_W-1:0] seq_rd_slot;
+  wire [                  Engines*2-1:0] seq_rd_word;
+  wire [             HB_NUM_ENGINES-1:0] seq_rd_ready;
+  wire [             HB_NUM_ENGINES-1:0] seq_tab_valid;
+  wire [          Engines*HB_COPY_W-1:0] seq_tab_copy;
+  wire [                  Engines*8-1:0] seq_tab_word;
+  wire [             HB_NUM_ENGINES-1:0] seq_tab_ready;
+  wire                                   tr_rd_valid;
+  wire [                  HB_RING_W-1:0] tr_rd_slot;
+  wire [                            1:0] tr_rd_word;
+  wire [                HB_STREAM_W-1:0] tr_stream;
+  wire [                 HB_EPOCH_W-1:0] tr_epoch;
+  wire [               HB_NUM_ENGINES:0] syn_req_valid;
+  wire [    (Engines+1)*SynPayloadW-1:0] syn_req_payload;
+  wire [               HB_NUM_ENGINES:0] syn_req_ready;
+  wire [               HB_NUM_ENGINES:0] syn_rsp_client;
+  wire [        Engines*TabPayloadW-1:0] tab_req_payload;
+  wire [             HB_NUM_ENGINES-1:0] tab_rsp_client;
+
+  // carry reads: one per sequencer and one for the engine-less commits
+  wire [    (Engines+1)*HB_STREAM_W-1:0] carry_rd_stream;
+  wire [  (Engines+1)*HB_MAX_CHECKS-1:0] carry_rd_data;
+  wire                                   tr_fold_valid;
+  wire [              HB_MAX_CHECKS-1:0] tr_fold_data;
+
+  // context banks
+  wire [                BankClients-1:0] bank_bid_valid;
+  wire [   BankClients*HB_CTX_BANKS-1:0] bank_bid_mask;
+  wire [                BankClients-1:0] bank_bid_write;
+  wire [    BankClients*HB_STREAM_W-1:0] bank_bid_stream;
+  wire [     BankClients*HB_EPOCH_W-1:0] bank_bid_epoch;
+  reg  [                BankClients-1:0] bank_bid_ok;
+  wire [                BankClients-1:0] bank_grant;
+  wire [                BankClients-1:0] mem_exe_valid;
+  wire [   BankClients*HB_CTX_BANKS-1:0] mem_exe_mask;
+  wire [BankClients*HB_CTX_OFFSET_W-1:0] mem_exe_offset;
+  wire [    BankClients*HB_STREAM_W-1:0] mem_exe_stream;
+  wire [          Engines*BankDataW-1:0] mem_exe_wdata;
+  wire [                  BankDataW-1:0] mem_rdata;
+
+  // engine-less commits
+  wire                                   tr_own_clr;
+  wire                                   tr_rep_valid;
+  wire                                   tr_rep_drop;
+  wire                                   tr_rep_err;
+  wire [                HB_STREAM_W-1:0] tr_rep_stream;
+  wire [            HB_ERR_DETAIL_W-1:0] tr_rep_detail;
 
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [            HB_CTX_BANKS-1:0] mem_bank_en;
-  wire                                   sv_fifo_overrun;
-  wire                                   ld_quiet;
-  wire                                   ld_tag_word_bad;
+  wire [               HB_CTX_BANKS-1:0] mem_bank_en;
+  wire                                   syn_overrun;
+  wire                                   tab_overrun;
+  wire                                   tr_busy;
+  wire                                   tr_quiet;
+  wire [           Engines*HB_SOL_W-1:0] seq_dec_count;
+  wire [             HB_NUM_ENGINES-1:0] seq_dec_arrive;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // per-engine record of the loaded window
-  wire    [HB_NUM_ENGINES*HB_WORD_W-1:0] ld_rec_win0;
-  wire    [HB_NUM_ENGINES*HB_SEED_W-1:0] ld_rec_seed;
+  // outcome reports, one a cycle
+  reg  [                  Reporters-1:0] rep_valid;
+  reg  [                  Reporters-1:0] rep_ack;
+  reg                                    rep_found;
+  reg  [                  ReporterW-1:0] rep_pick;
 
-  // outcomes of both channels
-  wire                                   ld_err_valid;
-  wire    [             HB_STREAM_W-1:0] ld_err_stream;
-  wire    [         HB_ERR_DETAIL_W-1:0] ld_err_detail;
-  wire    [          HB_NUM_STREAMS-1:0] ld_halt_set;
-  wire                                   ld_drop_valid;
-  wire    [             HB_STREAM_W-1:0] ld_drop_stream;
-  wire                                   sv_err_valid;
-  wire    [             HB_STREAM_W-1:0] sv_err_stream;
-  wire    [         HB_ERR_DETAIL_W-1:0] sv_err_detail;
-  wire    [          HB_NUM_STREAMS-1:0] sv_halt_set;
-  wire                                   sv_drop_valid;
-  wire    [             HB_STREAM_W-1:0] sv_drop_stream;
+  assign disp_ready = !seq_busy[disp_engine];
+  assign ref_set_valid = disp_take && !disp_resume;
+  assign ref_set_stream = disp_stream;
+  assign ref_set_copy = disp_copy;
 
-  // second of two reports in one cycle
-  reg                                    err_held;
-  reg     [             HB_STREAM_W-1:0] err_held_stream;
-  reg     [         HB_ERR_DETAIL_W-1:0] err_held_detail;
-  reg                                    drop_held;
-  reg     [             HB_STREAM_W-1:0] drop_held_stream;
+  // sequencers and saves, one of each per engine
+  genvar e;
+  generate
+    for (e = 0; e < Engines; e = e + 1) begin : g_engine
+      wire [HB_ESTATE_W-1:0] estate = eng_state[e*HB_ESTATE_W+:HB_ESTATE_W];
+      wire [HB_LEGLEN_W-1:0] rec_leglen;
+      wire [HB_CTX_BANKS-1:0] sv_exe_mask;
+      wire [HB_CTX_OFFSET_W-1:0] sv_exe_offset;
+      wire [HB_STREAM_W-1:0] sv_exe_stream;
 
-  // Owner records. Disable and enable clear a record at once, a finished save
-  // sets it and the end of a restore or a commit from the context clears it.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_owner_valid_q <= {HB_NUM_STREAMS{1'b0}};
-      for (stream = 0; stream < HB_NUM_STREAMS; stream = stream + 1) begin
-        ctx_owner_epoch_q[stream] <= {HB_EPOCH_W{1'b0}};
-      end
-    end else begin
-      for (stream = 0; stream < HB_NUM_STREAMS; stream = stream + 1) begin
-        if (cfg_disable_pulse[stream] || cfg_enable_pulse[stream] ||
-            (ld_own_clr && (ld_own_stream == stream[HB_STREAM_W-1:0]))) begin
-          ctx_owner_valid_q[stream] <= 1'b0;
-        end else if (sv_own_set && (sv_own_stream == stream[HB_STREAM_W-1:0])) begin
-          ctx_owner_valid_q[stream] <= 1'b1;
-          ctx_owner_epoch_q[stream] <= sv_own_epoch;
-        end
-      end
+      assign eng_idle[e] = estate == HB_ESTATE_IDLE;
+      assign eng_stopped[e] = estate == HB_ESTATE_STOPPED;
+      assign seq_take[e] = disp_take && (disp_engine == e);
+
+      hb_ctx_seq u_seq (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .seq_take           (seq_take[e]),
+          .seq_take_resume    (disp_resume),
+          .seq_take_stream    (disp_stream),
+          .seq_take_epoch     (disp_epoch),
+          .seq_take_wseq      (disp_wseq),
+          .seq_take_win0      (disp_win0),
+          .seq_take_seed      (cfg_seed[disp_stream*HB_SEED_W+:HB_SEED_W]),
+          .seq_busy           (seq_busy[e]),
+          .cfg_disable_pulse  (cfg_disable_pulse),
+          .seq_eng_idle       (eng_idle[e]),
+          .seq_port_open      (eng_idle[e] || (eng_stopped[e] && sv_port_open[e])),
+          .seq_rd_valid       (seq_rd_valid[e]),
+          .seq_rd_slot        (seq_rd_slot[e*HB_RING_W+:HB_RING_W]),
+          .seq_rd_word        (seq_rd_word[e*2+:2]),
+          .seq_rd_ready       (seq_rd_ready[e]),
+          .seq_rsp_valid      (syn_rsp_client[e]),
+          .seq_rsp_data       (syn_rsp_data),
+          .seq_rsp_tag_err    (syn_rsp_tag_err),
+          .seq_carry          (carry_rd_data[e*HB_MAX_CHECKS+:HB_MAX_CHECKS]),
+          .seq_tab_valid      (seq_tab_valid[e]),
+          .seq_tab_copy       (seq_tab_copy[e*HB_COPY_W+:HB_COPY_W]),
+          .seq_tab_word       (seq_tab_word[e*8+:8]),
+          .seq_tab_ready      (seq_tab_ready[e]),
+          .seq_tab_rsp_valid  (tab_rsp_client[e]),
+          .seq_tab_rsp_data   (tab_rsp_data),
+          .seq_tab_rsp_tag_err(tab_rsp_tag_err),
+          .seq_bid_valid      (bank_bid_valid[Engines+e]),
+          .seq_bid_mask       (bank_bid_mask[(Engines+e)*HB_CTX_BANKS+:HB_CTX_BANKS]),
+          .seq_grant          (bank_grant[Engines+e]),
+          .seq_grant_ok       (bank_bid_ok[Engines+e]),
+          .seq_exe_valid      (mem_exe_valid[Engines+e]),
+          .seq_exe_mask       (mem_exe_mask[(Engines+e)*HB_CTX_BANKS+:HB_CTX_BANKS]),
+          .seq_exe_offset     (mem_exe_offset[(Engines+e)*HB_CTX_OFFSET_W+:HB_CTX_OFFSET_W]),
+          .mem_rdata          (mem_rdata),
+          .seq_wr_valid       (eng_wr_valid[e]),
+          .seq_wr_addr        (eng_wr_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W]),
+          .seq_wr_data        (eng_wr_data[e*HB_WORD_W+:HB_WORD_W]),
+          .seq_cx_wr_valid    (eng_cx_wr_valid[e]),
+          .seq_cx_wr_row      (eng_cx_wr_row[e*HB_ECX_ROW_W+:HB_ECX_ROW_W]),
+          .seq_cx_wr_data     (eng_cx_wr_data[e*HB_ECX_DATA_W+:HB_ECX_DATA_W]),
+          .seq_start          (eng_start[e]),
+          .seq_resume         (eng_resume[e]),
+          .seq_rec_win0       (seq_rec_win0[e*HB_WORD_W+:HB_WORD_W]),
+          .seq_rec_seed       (seq_rec_seed[e*HB_SEED_W+:HB_SEED_W]),
+          .seq_rec_leglen     (rec_leglen),
+          .seq_own_clr        (seq_own_clr[e]),
+          .seq_rep_valid      (seq_rep_valid[e]),
+          .seq_rep_err        (seq_rep_err[e]),
+          .seq_rep_detail     (seq_rep_detail[e*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W]),
+          .seq_rep_ack        (rep_ack[e]),
+          .seq_stream         (seq_stream[e*HB_STREAM_W+:HB_STREAM_W]),
+          .seq_epoch          (seq_epoch[e*HB_EPOCH_W+:HB_EPOCH_W]),
+          .seq_restore        (seq_restore[e]),
+          .seq_quiet          (seq_quiet[e]),
+          .seq_error          (seq_error[e]),
+          .seq_dec_count      (seq_dec_count[e*HB_SOL_W+:HB_SOL_W]),
+          .seq_dec_arrive     (seq_dec_arrive[e])
+      );
+
+      assign ctx_eng_leglen[e*HB_LEGLEN_W+:HB_LEGLEN_W] = rec_leglen;
+      assign bank_bid_write[Engines+e] = 1'b0;
+      assign bank_bid_stream[(Engines+e)*HB_STREAM_W+:HB_STREAM_W] =
+          seq_stream[e*HB_STREAM_W+:HB_STREAM_W];
+      assign bank_bid_epoch[(Engines+e)*HB_EPOCH_W+:HB_EPOCH_W] =
+          seq_epoch[e*HB_EPOCH_W+:HB_EPOCH_W];
+      assign mem_exe_stream[(Engines+e)*HB_STREAM_W+:HB_STREAM_W] =
+          seq_stream[e*HB_STREAM_W+:HB_STREAM_W];
+      assign syn_req_payload[e*SynPayloadW+:SynPayloadW] = {
+        seq_stream[e*HB_STREAM_W+:HB_STREAM_W],
+        seq_epoch[e*HB_EPOCH_W+:HB_EPOCH_W],
+        seq_rd_slot[e*HB_RING_W+:HB_RING_W],
+        seq_rd_word[e*2+:2]
+      };
+      assign tab_req_payload[e*TabPayloadW+:TabPayloadW] = {
+        seq_stream[e*HB_STREAM_W+:HB_STREAM_W],
+        seq_tab_copy[e*HB_COPY_W+:HB_COPY_W],
+        seq_tab_word[e*8+:8]
+      };
+      assign carry_rd_stream[e*HB_STREAM_W+:HB_STREAM_W] = seq_stream[e*HB_STREAM_W+:HB_STREAM_W];
+
+      hb_ctx_save u_save (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .cfg_enabled        (cfg_enabled),
+          .cfg_disable_pulse  (cfg_disable_pulse),
+          .cfg_epoch          (cfg_epoch),
+          .sv_stopped         (eng_stopped[e]),
+          .sv_rec_win0        (seq_rec_win0[e*HB_WORD_W+:HB_WORD_W]),
+          .sv_rec_seed        (seq_rec_seed[e*HB_SEED_W+:HB_SEED_W]),
+          .sv_eng_result      (eng_result[e*HB_RESULT_W+:HB_RESULT_W]),
+          .sv_port_open       (sv_port_open[e]),
+          .sv_rd_valid        (ctx_rd_valid[e]),
+          .sv_rd_addr         (ctx_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W]),
+          .sv_rd_data_valid   (eng_rd_data_valid[e]),
+          .sv_rd_data         (eng_rd_data[e*HB_WORD_W+:HB_WORD_W]),
+          .sv_cx_rd_valid     (eng_cx_rd_valid[e]),
+          .sv_cx_rd_row       (eng_cx_rd_row[e*HB_ECX_ROW_W+:HB_ECX_ROW_W]),
+          .sv_cx_rd_data_valid(eng_cx_rd_data_valid[e]),
+          .sv_cx_rd_data      (eng_cx_rd_data[e*HB_ECX_DATA_W+:HB_ECX_DATA_W]),
+          .sv_bid_valid       (bank_bid_valid[e]),
+          .sv_bid_mask        (bank_bid_mask[e*HB_CTX_BANKS+:HB_CTX_BANKS]),
+          .sv_bid_stream      (bank_bid_stream[e*HB_STREAM_W+:HB_STREAM_W]),
+          .sv_grant           (bank_grant[e]),
+          .sv_grant_ok        (bank_bid_ok[e]),
+          .sv_exe_valid       (mem_exe_valid[e]),
+          .sv_exe_mask        (sv_exe_mask),
+          .sv_exe_offset      (sv_exe_offset),
+          .sv_exe_stream      (sv_exe_stream),
+          .sv_exe_wdata       (mem_exe_wdata[e*BankDataW+:BankDataW]),
+          .sv_rep_valid       (sv_rep_valid[e]),
+          .sv_rep_done        (sv_rep_done[e]),
+          .sv_rep_drop        (sv_rep_drop[e]),
+          .sv_rep_err         (sv_rep_err[e]),
+          .sv_rep_stream      (sv_rep_stream[e*HB_STREAM_W+:HB_STREAM_W]),
+          .sv_rep_epoch       (sv_rep_epoch[e*HB_EPOCH_W+:HB_EPOCH_W]),
+          .sv_rep_detail      (sv_rep_detail[e*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W]),
+          .sv_rep_ack         (rep_ack[Engines+e]),
+          .sv_busy            (sv_busy[e])
+      );
+
+      assign mem_exe_mask[e*HB_CTX_BANKS+:HB_CTX_BANKS] = sv_exe_mask;
+      assign mem_exe_offset[e*HB_CTX_OFFSET_W+:HB_CTX_OFFSET_W] = sv_exe_offset;
+      assign mem_exe_stream[e*HB_STREAM_W+:HB_STREAM_W] = sv_exe_stream;
+      assign bank_bid_write[e] = 1'b1;
+      assign bank_bid_epoch[e*HB_EPOCH_W+:HB_EPOCH_W] = sv_rep_epoch[e*HB_EPOCH_W+:HB_EPOCH_W];
     end
-  end
+  endgenerate
 
-  // Every context access is checked against the record before it reaches a
-  // bank: a read needs a valid record of its epoch, a write a free slot.
-  assign ldm_req_ok = ctx_owner_valid_q[ldm_req_stream] &&
-      (ctx_owner_epoch_q[ldm_req_stream] == ldm_req_epoch);
-  assign svm_req_ok = !ctx_owner_valid_q[svm_req_stream];
-
-  hb_ctx_load u_load (
+  // engine-less commits
+  hb_ctx_trunc u_trunc (
       .clk              (clk),
       .rst_n            (rst_n),
-      .disp_valid       (disp_valid),
-      .disp_ready       (disp_ready),
-      .disp_stream      (disp_stream),
-      .disp_engine      (disp_engine),
-      .disp_wseq        (disp_wseq),
-      .disp_erase       (disp_erase),
-      .disp_resume      (disp_resume),
       .trunc_valid      (trunc_valid),
       .trunc_ready      (trunc_ready),
       .trunc_stream     (trunc_stream),
@@ -255,57 +414,28 @@ module hb_ctx (
       .trunc_saved      (trunc_saved),
       .cfg_disable_pulse(cfg_disable_pulse),
       .cfg_epoch        (cfg_epoch),
-      .cfg_class        (cfg_class),
-      .cfg_cap          (cfg_cap),
-      .cfg_solutions    (cfg_solutions),
-      .cfg_seed         (cfg_seed),
-      .ctab_active_index(ctab_active_index),
-      .ctab_copy_dirty  (ctab_copy_dirty),
-      .ref_set_valid    (ref_set_valid),
-      .ref_set_stream   (ref_set_stream),
-      .ref_set_copy     (ref_set_copy),
-      .fill_go          (fill_go),
-      .fill_go_sched    (fill_go_sched),
-      .fill_go_engine   (fill_go_engine),
-      .fill_busy        (fill_busy),
-      .fill_body        (fill_body),
-      .fill_load        (fill_load),
-      .fill_error       (fill_error),
-      .fill_error_now   (fill_error_now),
-      .fill_restore     (fill_restore),
-      .fill_sched       (fill_sched),
-      .fill_engine      (fill_engine),
-      .fill_stream      (fill_stream),
-      .fill_win0        (fill_win0),
-      .fill_seed        (fill_seed),
-      .fill_body_valid  (fill_body_valid),
-      .fill_body_addr   (fill_body_addr),
-      .fill_body_data   (fill_body_data),
-      .fill_written     (fill_written),
-      .fill_tab_err     (fill_tab_err),
-      .fill_tab_drained (fill_tab_drained),
-      .fill_held_valid  (fill_held_valid),
-      .fill_held_copy   (fill_held_copy),
-      .ev_start         (ev_start),
-      .ev_short         (ev_short),
-      .ev_issue_en      (ev_issue_en),
-      .ev_stream        (ev_stream),
-      .ev_epoch         (ev_epoch),
-      .ev_wseq_low      (ev_wseq_low),
-      .ev_fold          (ev_fold),
-      .ev_complete      (ev_complete),
-      .ev_drained       (ev_drained),
-      .ev_tag_err       (ev_tag_err),
-      .ldm_req_valid    (ldm_req_valid),
-      .ldm_req_stream   (ldm_req_stream),
-      .ldm_req_epoch    (ldm_req_epoch),
-      .ldm_req_word     (ldm_req_word),
-      .ldm_req_ready    (ldm_req_ready),
-      .ldm_rsp_valid    (ldm_rsp_valid),
-      .ldm_rsp_data     (ldm_rsp_data),
-      .ldm_rsp_tag_err  (ldm_rsp_tag_err),
-      .ld_own_clr       (ld_own_clr),
-      .ld_own_stream    (ld_own_stream),
+      .tr_bid_valid     (bank_bid_valid[TruncClient]),
+      .tr_bid_mask      (bank_bid_mask[TruncClient*HB_CTX_BANKS+:HB_CTX_BANKS]),
+      .tr_bid_stream    (tr_stream),
+      .tr_bid_epoch     (tr_epoch),
+      .tr_grant         (bank_grant[TruncClient]),
+      .tr_grant_ok      (bank_bid_ok[TruncClient]),
+      .tr_exe_valid     (mem_exe_valid[TruncClient]),
+      .tr_exe_mask      (mem_exe_mask[TruncClient*HB_CTX_BANKS+:HB_CTX_BANKS]),
+      .tr_exe_offset    (mem_exe_offset[TruncClient*HB_CTX_OFFSET_W+:HB_CTX_OFFSET_W]),
+      .tr_exe_stream    (mem_exe_stream[TruncClient*HB_STREAM_W+:HB_STREAM_W]),
+      .mem_rdata        (mem_rdata),
+      .tr_rd_valid      (tr_rd_valid),
+      .tr_rd_slot       (tr_rd_slot),
+      .tr_rd_word       (tr_rd_word),
+      .tr_rd_ready      (syn_req_ready[Engines]),
+      .tr_rsp_valid     (syn_rsp_client[Engines]),
+      .tr_rsp_data      (syn_rsp_data),
+      .tr_rsp_tag_err   (syn_rsp_tag_err),
+      .tr_carry         (carry_rd_data[Engines*HB_MAX_CHECKS+:HB_MAX_CHECKS]),
+      .tr_fold_valid    (tr_fold_valid),
+      .tr_fold_data     (tr_fold_data),
+      .tr_own_clr       (tr_own_clr),
       .ctxc_valid       (ctxc_valid),
       .ctxc_ready       (ctxc_ready),
       .ctxc_stream      (ctxc_stream),
@@ -316,188 +446,269 @@ module hb_ctx (
       .ctxc_carry_done  (ctxc_carry_done),
       .ctxc_word_valid  (ctxc_word_valid),
       .ctxc_word        (ctxc_word),
-      .ld_quiet         (ld_quiet),
-      .ld_tag_word_bad  (ld_tag_word_bad),
-      .ld_err_valid     (ld_err_valid),
-      .ld_err_stream    (ld_err_stream),
-      .ld_err_detail    (ld_err_detail),
-      .ld_halt_set      (ld_halt_set),
-      .ld_load_abort    (ctx_load_abort),
-      .ld_drop_valid    (ld_drop_valid),
-      .ld_drop_stream   (ld_drop_stream)
+      .ctxc_drop        (ctxc_drop),
+      .tr_rep_valid     (tr_rep_valid),
+      .tr_rep_drop      (tr_rep_drop),
+      .tr_rep_err       (tr_rep_err),
+      .tr_rep_stream    (tr_rep_stream),
+      .tr_rep_detail    (tr_rep_detail),
+      .tr_rep_ack       (rep_ack[TruncClient]),
+      .tr_busy          (tr_busy),
+      .tr_quiet         (tr_quiet)
   );
 
-  hb_ctx_fill u_fill (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .fill_go         (fill_go),
-      .fill_go_sched   (fill_go_sched),
-      .fill_go_engine  (fill_go_engine),
-      .fill_busy       (fill_busy),
-      .fill_body       (fill_body),
-      .fill_load       (fill_load),
-      .fill_error      (fill_error),
-      .fill_error_now  (fill_error_now),
-      .fill_restore    (fill_restore),
-      .fill_sched      (fill_sched),
-      .fill_engine     (fill_engine),
-      .fill_stream     (fill_stream),
-      .fill_win0       (fill_win0),
-      .fill_seed       (fill_seed),
-      .fill_body_valid (fill_body_valid),
-      .fill_body_addr  (fill_body_addr),
-      .fill_body_data  (fill_body_data),
-      .fill_written    (fill_written),
-      .fill_tab_err    (fill_tab_err),
-      .fill_tab_drained(fill_tab_drained),
-      .ctab_copy_dirty (ctab_copy_dirty),
-      .fill_held_valid (fill_held_valid),
-      .fill_held_copy  (fill_held_copy),
-      .tab_rd_valid    (tab_rd_valid),
-      .tab_rd_ready    (tab_rd_ready),
-      .tab_rd_stream   (tab_rd_stream),
-      .tab_rd_copy     (tab_rd_copy),
-      .tab_rd_word     (tab_rd_word),
-      .tab_rsp_valid   (tab_rsp_valid),
-      .tab_rsp_data    (tab_rsp_data),
-      .tab_rsp_tag_err (tab_rsp_tag_err),
-      .ev_bits         (ev_bits),
-      .ev_complete     (ev_complete),
-      .ev_shift        (ev_shift),
-      .eng_wr_valid    (eng_wr_valid),
-      .eng_wr_addr     (eng_wr_addr),
-      .eng_wr_data     (eng_wr_data),
-      .eng_start       (eng_start),
-      .eng_resume      (eng_resume),
-      .ctx_eng_leglen  (ctx_eng_leglen),
-      .ld_rec_win0     (ld_rec_win0),
-      .ld_rec_seed     (ld_rec_seed)
-  );
+  assign bank_bid_write[TruncClient] = 1'b0;
+  assign bank_bid_stream[TruncClient*HB_STREAM_W+:HB_STREAM_W] = tr_stream;
+  assign bank_bid_epoch[TruncClient*HB_EPOCH_W+:HB_EPOCH_W] = tr_epoch;
+  assign carry_rd_stream[Engines*HB_STREAM_W+:HB_STREAM_W] = trunc_stream;
 
-  hb_ctx_events u_events (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ev_start        (ev_start),
-      .ev_short        (ev_short),
-      .ev_issue_en     (ev_issue_en),
-      .ev_stream       (ev_stream),
-      .ev_epoch        (ev_epoch),
-      .ev_wseq_low     (ev_wseq_low),
-      .ev_shift        (ev_shift),
-      .ev_fold         (ev_fold),
-      .ev_bits         (ev_bits),
-      .ev_complete     (ev_complete),
-      .ev_drained      (ev_drained),
-      .ev_tag_err      (ev_tag_err),
-      .syn_rd_valid    (syn_rd_valid),
-      .syn_rd_ready    (syn_rd_ready),
-      .syn_rd_stream   (syn_rd_stream),
-      .syn_rd_epoch    (syn_rd_epoch),
-      .syn_rd_slot     (syn_rd_slot),
-      .syn_rd_word     (syn_rd_word),
-      .syn_rsp_valid   (syn_rsp_valid),
-      .syn_rsp_data    (syn_rsp_data),
-      .syn_rsp_tag_err (syn_rsp_tag_err),
-      .cfg_enable_pulse(cfg_enable_pulse),
-      .cfg_epoch       (cfg_epoch),
-      .carry_wr_valid  (carry_wr_valid),
-      .carry_wr_stream (carry_wr_stream),
-      .carry_wr_epoch  (carry_wr_epoch),
-      .carry_wr_data   (carry_wr_data)
-  );
-
-  hb_ctx_save u_save (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_enabled      (cfg_enabled),
-      .cfg_disable_pulse(cfg_disable_pulse),
-      .cfg_epoch        (cfg_epoch),
-      .eng_state        (eng_state),
-      .eng_result       (eng_result),
-      .ld_rec_win0      (ld_rec_win0),
-      .ld_rec_seed      (ld_rec_seed),
-      .ctx_rd_valid     (ctx_rd_valid),
-      .ctx_rd_addr      (ctx_rd_addr),
-      .eng_rd_data_valid(eng_rd_data_valid),
-      .eng_rd_data      (eng_rd_data),
-      .ctx_eng_release  (ctx_eng_release),
-      .svm_req_valid    (svm_req_valid),
-      .svm_req_stream   (svm_req_stream),
-      .svm_req_word     (svm_req_word),
-      .svm_req_data     (svm_req_data),
-      .svm_req_ready    (svm_req_ready),
-      .svm_req_ok       (svm_req_ok),
-      .sv_own_set       (sv_own_set),
-      .sv_own_stream    (sv_own_stream),
-      .sv_own_epoch     (sv_own_epoch),
-      .save_done_valid  (save_done_valid),
-      .save_done_stream (save_done_stream),
-      .sv_drop_valid    (sv_drop_valid),
-      .sv_drop_stream   (sv_drop_stream),
-      .sv_err_valid     (sv_err_valid),
-      .sv_err_stream    (sv_err_stream),
-      .sv_err_detail    (sv_err_detail),
-      .sv_halt_set      (sv_halt_set),
-      .sv_fifo_overrun  (sv_fifo_overrun)
-  );
-
-  hb_ctx_mem u_mem (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .mem_ld_valid      (ldm_req_valid),
-      .mem_ld_ok         (ldm_req_ok),
-      .mem_ld_stream     (ldm_req_stream),
-      .mem_ld_word       (ldm_req_word),
-      .mem_ld_ready      (ldm_req_ready),
-      .mem_ld_rsp_valid  (ldm_rsp_valid),
-      .mem_ld_rsp_data   (ldm_rsp_data),
-      .mem_ld_rsp_tag_err(ldm_rsp_tag_err),
-      .mem_sv_valid      (svm_req_valid),
-      .mem_sv_ok         (svm_req_ok),
-      .mem_sv_stream     (svm_req_stream),
-      .mem_sv_word       (svm_req_word),
-      .mem_sv_data       (svm_req_data),
-      .mem_sv_ready      (svm_req_ready),
-      .mem_bank_en       (mem_bank_en)
-  );
-
-  // Errors and drops of the two channels. Each channel reports at most once
-  // per window, so one held entry is enough when both report in one cycle.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_held         <= 1'b0;
-      err_held_stream  <= {HB_STREAM_W{1'b0}};
-      err_held_detail  <= {HB_ERR_DETAIL_W{1'b0}};
-      drop_held        <= 1'b0;
-      drop_held_stream <= {HB_STREAM_W{1'b0}};
-    end else begin
-      // The entry is kept whenever two reports meet, and it takes the
-      // report that was not passed on.
-      err_held <= (err_held && (ld_err_valid || sv_err_valid)) || (ld_err_valid && sv_err_valid);
-      drop_held <= (drop_held && (ld_drop_valid || sv_drop_valid)) ||
-          (ld_drop_valid && sv_drop_valid);
-      if (err_held && ld_err_valid) begin
-        err_held_stream <= ld_err_stream;
-        err_held_detail <= ld_err_detail;
-      end else if (sv_err_valid) begin
-        err_held_stream <= sv_err_stream;
-        err_held_detail <= sv_err_detail;
-      end
-      if (drop_held && ld_drop_valid) begin
-        drop_held_stream <= ld_drop_stream;
-      end else if (sv_drop_valid) begin
-        drop_held_stream <= sv_drop_stream;
+  // Owner checks. A read needs a valid record of its window's epoch, and a
+  // save's write needs a free record.
+  always @(*) begin
+    for (unit = 0; unit < BankClients; unit = unit + 1) begin
+      if (bank_bid_write[unit]) begin
+        bank_bid_ok[unit] = !ctx_owner_valid_q[bank_bid_stream[unit*HB_STREAM_W+:HB_STREAM_W]];
+      end else begin
+        bank_bid_ok[unit] = ctx_owner_valid_q[bank_bid_stream[unit*HB_STREAM_W+:HB_STREAM_W]] &&
+            (ctx_owner_epoch_q[bank_bid_stream[unit*HB_STREAM_W+:HB_STREAM_W]] ==
+             bank_bid_epoch[unit*HB_EPOCH_W+:HB_EPOCH_W]);
       end
     end
   end
 
-  assign ctx_err_valid = err_held || ld_err_valid || sv_err_valid;
+  hb_ctx_bankarb u_bankarb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bank_bid_valid(bank_bid_valid),
+      .bank_bid_mask (bank_bid_mask),
+      .bank_bid_ok   (bank_bid_ok),
+      .bank_grant    (bank_grant)
+  );
+
+  hb_ctx_mem u_mem (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mem_exe_valid (mem_exe_valid),
+      .mem_exe_mask  (mem_exe_mask),
+      .mem_exe_offset(mem_exe_offset),
+      .mem_exe_stream(mem_exe_stream),
+      .mem_exe_wdata (mem_exe_wdata),
+      .mem_rdata     (mem_rdata),
+      .mem_bank_en   (mem_bank_en)
+  );
+
+  // syndrome ring, engine-less commits below every load
+  assign syn_req_valid = {tr_rd_valid, seq_rd_valid};
+  assign syn_req_payload[Engines*SynPayloadW+:SynPayloadW] = {
+    tr_stream, tr_epoch, tr_rd_slot, tr_rd_word
+  };
+  assign seq_rd_ready = syn_req_ready[Engines-1:0];
+
+  hb_ctx_portarb #(
+      .CLIENTS  (Engines + 1),
+      .CLIENT_W (3),
+      .PAYLOAD_W(SynPayloadW),
+      .LOW_LAST (1),
+      .DEPTH    (4),
+      .DEPTH_W  (2)
+  ) u_synarb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arb_req_valid  (syn_req_valid),
+      .arb_req_payload(syn_req_payload),
+      .arb_req_ready  (syn_req_ready),
+      .arb_out_valid  (syn_rd_valid),
+      .arb_out_payload({syn_rd_stream, syn_rd_epoch, syn_rd_slot, syn_rd_word}),
+      .arb_out_ready  (syn_rd_ready),
+      .arb_rsp_valid  (syn_rsp_valid),
+      .arb_rsp_client (syn_rsp_client),
+      .arb_overrun    (syn_overrun)
+  );
+
+  // class words of the code tables
+  wire [TabPayloadW-1:0] tab_payload;
+
+  hb_ctx_portarb #(
+      .CLIENTS  (Engines),
+      .CLIENT_W (2),
+      .PAYLOAD_W(TabPayloadW),
+      .LOW_LAST (0),
+      .DEPTH    (8),
+      .DEPTH_W  (3)
+  ) u_tabarb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arb_req_valid  (seq_tab_valid),
+      .arb_req_payload(tab_req_payload),
+      .arb_req_ready  (seq_tab_ready),
+      .arb_out_valid  (tab_rd_valid),
+      .arb_out_payload(tab_payload),
+      .arb_out_ready  (tab_rd_ready),
+      .arb_rsp_valid  (tab_rsp_valid),
+      .arb_rsp_client (tab_rsp_client),
+      .arb_overrun    (tab_overrun)
+  );
+
+  assign {tab_rd_stream, tab_rd_copy, tab_rd_word} = tab_payload;
+
+  // carry store
+  hb_ctx_carry u_carry (
+      .clk              (clk),
+      .cfg_enable_pulse (cfg_enable_pulse),
+      .cfg_epoch        (cfg_epoch),
+      .carry_wr_valid   (carry_wr_valid),
+      .carry_wr_stream  (carry_wr_stream),
+      .carry_wr_epoch   (carry_wr_epoch),
+      .carry_wr_data    (carry_wr_data),
+      .carry_fold_valid (tr_fold_valid),
+      .carry_fold_stream(tr_stream),
+      .carry_fold_epoch (tr_epoch),
+      .carry_fold_data  (tr_fold_data),
+      .carry_rd_stream  (carry_rd_stream),
+      .carry_rd_data    (carry_rd_data)
+  );
+
+  // Outcome reports. Each unit holds its report until it is taken, and the
+  // lowest-numbered unit goes first. No unit reports twice per window, so none
+  // waits more than eight cycles.
+  always @(*) begin
+    rep_valid = {tr_rep_valid, sv_rep_valid, seq_rep_valid};
+    rep_found = 1'b0;
+    rep_pick  = {ReporterW{1'b0}};
+    rep_ack   = {Reporters{1'b0}};
+    for (unit = Reporters - 1; unit >= 0; unit = unit - 1) begin
+      if (rep_valid[unit]) begin
+        rep_found = 1'b1;
+        rep_pick  = unit[ReporterW-1:0];
+      end
+    end
+    if (rep_found) begin
+      rep_ack[rep_pick] = 1'b1;
+    end
+  end
+
+  reg [HB_NUM_ENGINES-1:0] abort_q;
+  reg [HB_NUM_ENGINES-1:0] release_q;
+  reg [HB_NUM_STREAMS-1:0] halt_q;
+  reg err_q;
+  reg done_q;
+  reg drop_q;
+  reg [HB_STREAM_W-1:0] rep_stream_q;
+  reg [HB_EPOCH_W-1:0] rep_epoch_q;
+  reg [HB_ERR_DETAIL_W-1:0] rep_detail_q;
+  reg [HB_STREAM_W-1:0] pick_stream;
+  reg [HB_EPOCH_W-1:0] pick_epoch;
+  reg [HB_ERR_DETAIL_W-1:0] pick_detail;
+  reg pick_err;
+  wire [Engines*ReporterW-1:0] save_index;
+
+  generate
+    for (e = 0; e < Engines; e = e + 1) begin : g_save_index
+      localparam integer SaveReporter = Engines + e;
+      assign save_index[e*ReporterW+:ReporterW] = SaveReporter[ReporterW-1:0];
+    end
+  endgenerate
+
+  reg pick_done;
+  reg pick_drop;
+
+  always @(*) begin
+    pick_stream = tr_rep_stream;
+    pick_epoch  = tr_epoch;
+    pick_detail = tr_rep_detail;
+    pick_err    = tr_rep_err;
+    pick_done   = 1'b0;
+    pick_drop   = tr_rep_drop;
+    for (unit = 0; unit < Engines; unit = unit + 1) begin
+      if (rep_pick == unit[ReporterW-1:0]) begin
+        pick_stream = seq_stream[unit*HB_STREAM_W+:HB_STREAM_W];
+        pick_epoch  = seq_epoch[unit*HB_EPOCH_W+:HB_EPOCH_W];
+        pick_detail = seq_rep_detail[unit*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W];
+        pick_err    = seq_rep_err[unit];
+        pick_drop   = 1'b0;
+      end
+      if (rep_pick == save_index[unit*ReporterW+:ReporterW]) begin
+        pick_stream = sv_rep_stream[unit*HB_STREAM_W+:HB_STREAM_W];
+        pick_epoch  = sv_rep_epoch[unit*HB_EPOCH_W+:HB_EPOCH_W];
+        pick_detail = sv_rep_detail[unit*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W];
+        pick_err    = sv_rep_err[unit];
+        pick_done   = sv_rep_done[unit];
+        pick_drop   = sv_rep_drop[unit];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q      <= {HB_NUM_ENGINES{1'b0}};
+      release_q    <= {HB_NUM_ENGINES{1'b0}};
+      halt_q       <= {HB_NUM_STREAMS{1'b0}};
+      err_q        <= 1'b0;
+      done_q       <= 1'b0;
+      drop_q       <= 1'b0;
+      rep_stream_q <= {HB_STREAM_W{1'b0}};
+      rep_epoch_q  <= {HB_EPOCH_W{1'b0}};
+      rep_detail_q <= {HB_ERR_DETAIL_W{1'b0}};
+    end else begin
+      abort_q <= rep_ack[Engines-1:0];
+      release_q <= rep_ack[2*Engines-1:Engines];
+      err_q <= rep_found && pick_err;
+      done_q <= rep_found && pick_done;
+      drop_q <= rep_found && pick_drop;
+      halt_q    <= (rep_found && pick_err) ? ({{(HB_NUM_STREAMS - 1) {1'b0}}, 1'b1} << pick_stream) :
+          {HB_NUM_STREAMS{1'b0}};
+      if (rep_found) begin
+        rep_stream_q <= pick_stream;
+        rep_epoch_q  <= pick_epoch;
+        rep_detail_q <= pick_detail;
+      end
+    end
+  end
+
+  // Owner records. Disable and enable clear a record at once, a finished
+  // save sets it and the end of a restore or a commit from the context
+  // clears it.
+  always @(*) begin
+    own_clr = cfg_disable_pulse | cfg_enable_pulse;
+    for (unit = 0; unit < Engines; unit = unit + 1) begin
+      if (seq_own_clr[unit]) begin
+        own_clr[seq_stream[unit*HB_STREAM_W+:HB_STREAM_W]] = 1'b1;
+      end
+    end
+    if (tr_own_clr) begin
+      own_clr[tr_stream] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_owner_valid_q <= {HB_NUM_STREAMS{1'b0}};
+      for (stream = 0; stream < HB_NUM_STREAMS; stream = stream + 1) begin
+        ctx_owner_epoch_q[stream] <= {HB_EPOCH_W{1'b0}};
+      end
+    end else begin
+      for (stream = 0; stream < HB_NUM_STREAMS; stream = stream + 1) begin
+        if (own_clr[stream]) begin
+          ctx_owner_valid_q[stream] <= 1'b0;
+        end else if (done_q && (rep_stream_q == stream[HB_STREAM_W-1:0])) begin
+          ctx_owner_valid_q[stream] <= 1'b1;
+          ctx_owner_epoch_q[stream] <= rep_epoch_q;
+        end
+      end
+    end
+  end
+
+  // outputs
+  assign ctx_load_abort = abort_q;
+  assign ctx_eng_release = release_q;
+  assign ctx_halt_set = halt_q;
+  assign save_done_valid = done_q;
+  assign save_done_stream = rep_stream_q;
+  assign ctx_drop_valid = drop_q;
+  assign ctx_drop_stream = rep_stream_q;
+  assign ctx_err_valid = err_q;
   assign ctx_err_code = HB_ERR_TAG_MISMATCH;
-  assign ctx_err_stream = err_held ? err_held_stream : ld_err_valid ? ld_err_stream : sv_err_stream;
-  assign ctx_err_detail = err_held ? err_held_detail : ld_err_valid ? ld_err_detail : sv_err_detail;
-  assign ctx_halt_set = ld_halt_set | sv_halt_set;
-  assign ctx_drop_valid = drop_held || ld_drop_valid || sv_drop_valid;
-  assign ctx_drop_stream = drop_held ? drop_held_stream :
-      ld_drop_valid ? ld_drop_stream : sv_drop_stream;
+  assign ctx_err_stream = rep_stream_q;
+  assign ctx_err_detail = rep_detail_q;
 
 endmodule

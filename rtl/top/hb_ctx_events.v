@@ -1,192 +1,133 @@
-// Window events for the load channel. It reads a window's rounds from the
-// syndrome ring, three words a round, and keeps them by round with the carry
-// folded into round 0. A load then shifts them out six checks per engine word,
-// and a commit without an engine folds rounds 0 to 3 back into the carry.
+// Window events of one load sequencer. The ring is read word by word across
+// the 8 rounds (word 0 of rounds 0 to 7 first), with the carry folded into
+// round 0, and each engine syndrome word (six checks of all rounds) is offered
+// as soon as every ring word it needs has arrived.
 module hb_ctx_events (
     input wire clk,
     input wire rst_n,
 
-    // window and control from the load channel
-    input  wire        ev_start,
-    input  wire        ev_short,
-    input  wire        ev_issue_en,
-    input  wire [ 3:0] ev_stream,
-    input  wire [ 7:0] ev_epoch,
-    input  wire [ 1:0] ev_wseq_low,
-    input  wire        ev_shift,
-    input  wire        ev_fold,
-    output wire [47:0] ev_bits,
-    output wire        ev_complete,
-    output wire        ev_drained,
-    output wire        ev_tag_err,
+    // window from the sequencer
+    input wire       ev_start,
+    input wire       ev_halt,
+    input wire [1:0] ev_wseq_low,
 
-    // syndrome ring
-    output wire        syn_rd_valid,
-    input  wire        syn_rd_ready,
-    output wire [ 3:0] syn_rd_stream,
-    output wire [ 7:0] syn_rd_epoch,
-    output wire [ 3:0] syn_rd_slot,
-    output wire [ 1:0] syn_rd_word,
-    input  wire        syn_rsp_valid,
-    input  wire [63:0] syn_rsp_data,
-    input  wire        syn_rsp_tag_err,
+    // ring reads
+    output wire        ev_rd_valid,
+    output wire [ 3:0] ev_rd_slot,
+    output wire [ 1:0] ev_rd_word,
+    input  wire        ev_rd_ready,
+    input  wire        ev_rsp_valid,
+    input  wire [63:0] ev_rsp_data,
+    input  wire        ev_rsp_tag_err,
 
-    // carry of every stream
-    input wire [ 15:0] cfg_enable_pulse,
-    input wire [127:0] cfg_epoch,
-    input wire         carry_wr_valid,
-    input wire [  3:0] carry_wr_stream,
-    input wire [  7:0] carry_wr_epoch,
-    input wire [143:0] carry_wr_data
+    // carry of the window's stream
+    input wire [143:0] ev_carry,
+
+    // engine syndrome words
+    input  wire [ 4:0] ev_syn_index,
+    output wire        ev_syn_ready,
+    output wire [47:0] ev_syn_bits,
+
+    // status
+    output wire ev_drained,
+    output wire ev_tag_err
 );
   `include "hb_defs.vh"
 
-  localparam integer SynCountW = 5;
-  localparam [SynCountW-1:0] SynTotalFull = 5'd24;
-  localparam [SynCountW-1:0] SynTotalShort = 5'd12;
+  localparam integer CountW = 5;
   localparam integer RoundW = 3;
-  localparam [1:0] LastSynWord = 2'd2;
+  localparam integer SynWords = HB_SYN_WORDS * HB_ROUNDS;
+  localparam [CountW-1:0] ReadsTotal = SynWords[CountW-1:0];
   localparam integer LastWordBits = HB_MAX_CHECKS - 2 * HB_WORD_W;
 
-  // ring reads
-  reg                                        syn_valid_q;
-  reg     [                   SynCountW-1:0] syn_issued;
-  reg     [                      RoundW-1:0] syn_round_q;
-  reg     [                             1:0] syn_word_q;
-  reg     [                   SynCountW-1:0] syn_received;
-  reg     [                      RoundW-1:0] rsp_round;
-  reg     [                             1:0] rsp_word;
-  reg     [                   SynCountW-1:0] syn_total;
-  wire                                       syn_fire;
+  // last engine word whose checks lie in the first one or two ring words
+  localparam integer ReadyOneIndex = (HB_WORD_W - HB_CHECK_LANES) / HB_CHECK_LANES;
+  localparam integer ReadyTwoIndex = (2 * HB_WORD_W - HB_CHECK_LANES) / HB_CHECK_LANES;
+  localparam [4:0] ReadyOne = ReadyOneIndex[4:0];
+  localparam [4:0] ReadyTwo = ReadyTwoIndex[4:0];
 
-  // events by round and the carry store
-  reg     [     HB_ROUNDS*HB_MAX_CHECKS-1:0] evt_round;
-  reg     [HB_NUM_STREAMS*HB_MAX_CHECKS-1:0] carry_store;
-  reg     [               HB_MAX_CHECKS-1:0] ev_carry;
-  wire    [               HB_MAX_CHECKS-1:0] ev_folded;
+  reg                                   syn_valid_q;
+  reg     [                 CountW-1:0] syn_issued;
+  reg     [                 CountW-1:0] syn_received;
+  reg     [HB_ROUNDS*HB_MAX_CHECKS-1:0] evt_round;
+  wire                                  syn_fire;
+  wire    [                 RoundW-1:0] rsp_round;
+  wire    [                        1:0] rsp_word;
+  wire    [                        1:0] words_in;
+  integer                               t;
 
-  integer                                    t;
-  integer                                    k;
-
-  // ring reads, round by round, three words each
-  assign syn_fire = syn_valid_q && syn_rd_ready;
+  // reads in ring-word order: request k is word k / 8 of round k mod 8
+  assign syn_fire = syn_valid_q && ev_rd_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       syn_valid_q  <= 1'b0;
-      syn_issued   <= {SynCountW{1'b0}};
-      syn_round_q  <= {RoundW{1'b0}};
-      syn_word_q   <= 2'd0;
-      syn_received <= {SynCountW{1'b0}};
-      rsp_round    <= {RoundW{1'b0}};
-      rsp_word     <= 2'd0;
-      syn_total    <= SynTotalFull;
+      syn_issued   <= {CountW{1'b0}};
+      syn_received <= {CountW{1'b0}};
     end else if (ev_start) begin
       syn_valid_q  <= 1'b1;
-      syn_issued   <= {SynCountW{1'b0}};
-      syn_round_q  <= {RoundW{1'b0}};
-      syn_word_q   <= 2'd0;
-      syn_received <= {SynCountW{1'b0}};
-      rsp_round    <= {RoundW{1'b0}};
-      rsp_word     <= 2'd0;
-      syn_total    <= ev_short ? SynTotalShort : SynTotalFull;
+      syn_issued   <= {CountW{1'b0}};
+      syn_received <= {CountW{1'b0}};
     end else begin
-      // Reads stop being issued once the load channel sees a tag error, but a
-      // request that is already offered stays valid until it is taken.
+      // A request already offered stays valid until it is taken.
       if (syn_fire) begin
         syn_issued  <= syn_issued + 1'b1;
-        syn_valid_q <= ((syn_issued + 1'b1) != syn_total) && ev_issue_en;
-        if (syn_word_q == LastSynWord) begin
-          syn_word_q  <= 2'd0;
-          syn_round_q <= syn_round_q + 1'b1;
-        end else begin
-          syn_word_q <= syn_word_q + 1'b1;
-        end
+        syn_valid_q <= ((syn_issued + 1'b1) != ReadsTotal) && !ev_halt;
       end
-      if (syn_rsp_valid) begin
+      if (ev_rsp_valid) begin
         syn_received <= syn_received + 1'b1;
-        if (rsp_word == LastSynWord) begin
-          rsp_word  <= 2'd0;
-          rsp_round <= rsp_round + 1'b1;
-        end else begin
-          rsp_word <= rsp_word + 1'b1;
-        end
       end
     end
   end
 
-  assign ev_complete = syn_received == syn_total;
-  assign ev_drained = !syn_valid_q && (syn_received == syn_issued);
-  assign ev_tag_err = syn_rsp_valid && syn_rsp_tag_err;
+  assign rsp_round = syn_received[RoundW-1:0];
+  assign rsp_word  = syn_received[CountW-1:RoundW];
+  assign words_in  = syn_received[CountW-1:RoundW];
 
-  // Carry store. Enable clears the carry, and a carry of an older epoch is
-  // dropped. No reset is needed because every stream starts with an enable.
-  // A commit without an engine replaces the carry with rounds 0 to 3 folded
-  // in, and never meets a commit-unit write of the same stream.
-  assign ev_folded = evt_round[0+:HB_MAX_CHECKS] ^ evt_round[HB_MAX_CHECKS+:HB_MAX_CHECKS] ^
-      evt_round[2*HB_MAX_CHECKS+:HB_MAX_CHECKS] ^ evt_round[3*HB_MAX_CHECKS+:HB_MAX_CHECKS];
-
-  always @(posedge clk) begin
-    for (k = 0; k < HB_NUM_STREAMS; k = k + 1) begin
-      if (cfg_enable_pulse[k]) begin
-        carry_store[k*HB_MAX_CHECKS+:HB_MAX_CHECKS] <= {HB_MAX_CHECKS{1'b0}};
-      end else if (carry_wr_valid && (carry_wr_stream == k[HB_STREAM_W-1:0]) &&
-                   (carry_wr_epoch == cfg_epoch[k*HB_EPOCH_W+:HB_EPOCH_W])) begin
-        carry_store[k*HB_MAX_CHECKS+:HB_MAX_CHECKS] <= carry_wr_data;
-      end else if (ev_fold && (ev_stream == k[HB_STREAM_W-1:0]) &&
-                   (ev_epoch == cfg_epoch[k*HB_EPOCH_W+:HB_EPOCH_W])) begin
-        carry_store[k*HB_MAX_CHECKS+:HB_MAX_CHECKS] <= ev_folded;
-      end
-    end
-  end
-
-  // The stream is latched at accept and the first ring word returns three
-  // cycles later, so the carry select is registered.
-  always @(posedge clk) begin
-    ev_carry <= carry_store[ev_stream*HB_MAX_CHECKS+:HB_MAX_CHECKS];
-  end
-
-  // Each event word is written into its round, with the carry folded into
-  // round 0. Once all words are in, every round shifts out six checks per
-  // engine word.
+  // Each ring word lands in its round, round 0 with the carry folded in. The
+  // buffer is data only and every word is written before it is offered.
   always @(posedge clk) begin
     for (t = 0; t < HB_ROUNDS; t = t + 1) begin
-      if (syn_rsp_valid && (rsp_round == t[RoundW-1:0])) begin
+      if (ev_rsp_valid && (rsp_round == t[RoundW-1:0])) begin
         case (rsp_word)
           2'd0: begin
-            evt_round[t*HB_MAX_CHECKS+:HB_WORD_W] <= syn_rsp_data ^
+            evt_round[t*HB_MAX_CHECKS+:HB_WORD_W] <= ev_rsp_data ^
                 ((t == 0) ? ev_carry[0+:HB_WORD_W] : {HB_WORD_W{1'b0}});
           end
           2'd1: begin
-            evt_round[t*HB_MAX_CHECKS+HB_WORD_W+:HB_WORD_W] <= syn_rsp_data ^
+            evt_round[t*HB_MAX_CHECKS+HB_WORD_W+:HB_WORD_W] <= ev_rsp_data ^
                 ((t == 0) ? ev_carry[HB_WORD_W+:HB_WORD_W] : {HB_WORD_W{1'b0}});
           end
           default: begin
-            evt_round[t*HB_MAX_CHECKS+2*HB_WORD_W+:LastWordBits] <= syn_rsp_data[0+:LastWordBits] ^
+            evt_round[t*HB_MAX_CHECKS+2*HB_WORD_W+:LastWordBits] <=
+                ev_rsp_data[0+:LastWordBits] ^
                 ((t == 0) ? ev_carry[2*HB_WORD_W+:LastWordBits] : {LastWordBits{1'b0}});
           end
         endcase
-      end else if (ev_shift) begin
-        evt_round[t*HB_MAX_CHECKS+:HB_MAX_CHECKS] <=
-            evt_round[t*HB_MAX_CHECKS+:HB_MAX_CHECKS] >> HB_CHECK_LANES;
       end
     end
   end
 
+  // engine word a holds checks 6a to 6a + 5, bit 8k + t for check 6a + k
   generate
     genvar lane;
     genvar round;
-    for (lane = 0; lane < HB_CHECK_LANES; lane = lane + 1) begin : g_syn_lane
-      for (round = 0; round < HB_ROUNDS; round = round + 1) begin : g_syn_round
-        assign ev_bits[lane*HB_ROUNDS+round] = evt_round[round*HB_MAX_CHECKS+lane];
+    for (round = 0; round < HB_ROUNDS; round = round + 1) begin : g_syn_round
+      wire [HB_MAX_CHECKS-1:0] round_bits = evt_round[round*HB_MAX_CHECKS+:HB_MAX_CHECKS];
+      wire [HB_CHECK_LANES-1:0] round_lanes = round_bits[ev_syn_index*HB_CHECK_LANES+:HB_CHECK_LANES];
+      for (lane = 0; lane < HB_CHECK_LANES; lane = lane + 1) begin : g_syn_lane
+        assign ev_syn_bits[lane*HB_ROUNDS+round] = round_lanes[lane];
       end
     end
   endgenerate
 
-  assign syn_rd_valid  = syn_valid_q;
-  assign syn_rd_stream = ev_stream;
-  assign syn_rd_epoch  = ev_epoch;
-  assign syn_rd_slot   = {ev_wseq_low, 2'b00} + {{(HB_RING_W - RoundW) {1'b0}}, syn_round_q};
-  assign syn_rd_word   = syn_word_q;
+  assign ev_syn_ready = ((words_in != 2'd0) && (ev_syn_index <= ReadyOne)) ||
+      ((words_in[1]) && (ev_syn_index <= ReadyTwo)) || (syn_received == ReadsTotal);
+
+  assign ev_rd_valid = syn_valid_q;
+  assign ev_rd_slot = {ev_wseq_low, 2'b00} + {{(HB_RING_W - RoundW) {1'b0}}, syn_issued[RoundW-1:0]};
+  assign ev_rd_word = syn_issued[CountW-1:RoundW];
+  assign ev_drained = !syn_valid_q && (syn_received == syn_issued);
+  assign ev_tag_err = ev_rsp_valid && ev_rsp_tag_err;
 
 endmodule

@@ -1,0 +1,587 @@
+// Load sequencer of one engine. A new window gets its events (read from the
+// ring and transposed, carry folded into round 0), WIN0, WIN1 and the three
+// class words through the engine's 64-bit port, then a start pulse. A restore
+// also reads the context from the banks, writes the marginal and decision rows
+// through the wide port and the relay state words through the 64-bit port, and
+// ends with a resume pulse. Every step runs as soon as its data is in, so the
+// ring, the code tables and the banks are all busy at once.
+module hb_ctx_seq (
+    input wire clk,
+    input wire rst_n,
+
+    // dispatch to this engine
+    input  wire        seq_take,
+    input  wire        seq_take_resume,
+    input  wire [ 3:0] seq_take_stream,
+    input  wire [ 7:0] seq_take_epoch,
+    input  wire [15:0] seq_take_wseq,
+    input  wire [63:0] seq_take_win0,
+    input  wire [31:0] seq_take_seed,
+    output wire        seq_busy,
+
+    // stream configuration and engine status
+    input wire [15:0] cfg_disable_pulse,
+    input wire        seq_eng_idle,
+    input wire        seq_port_open,
+
+    // ring reads
+    output wire         seq_rd_valid,
+    output wire [  3:0] seq_rd_slot,
+    output wire [  1:0] seq_rd_word,
+    input  wire         seq_rd_ready,
+    input  wire         seq_rsp_valid,
+    input  wire [ 63:0] seq_rsp_data,
+    input  wire         seq_rsp_tag_err,
+    input  wire [143:0] seq_carry,
+
+    // class words from the code tables
+    output wire        seq_tab_valid,
+    output wire [ 2:0] seq_tab_copy,
+    output wire [ 7:0] seq_tab_word,
+    input  wire        seq_tab_ready,
+    input  wire        seq_tab_rsp_valid,
+    input  wire [63:0] seq_tab_rsp_data,
+    input  wire        seq_tab_rsp_tag_err,
+
+    // context banks
+    output wire         seq_bid_valid,
+    output wire [ 11:0] seq_bid_mask,
+    input  wire         seq_grant,
+    input  wire         seq_grant_ok,
+    output wire         seq_exe_valid,
+    output wire [ 11:0] seq_exe_mask,
+    output wire [  5:0] seq_exe_offset,
+    input  wire [767:0] mem_rdata,
+
+    // engine ports
+    output wire         seq_wr_valid,
+    output wire [ 10:0] seq_wr_addr,
+    output wire [ 63:0] seq_wr_data,
+    output wire         seq_cx_wr_valid,
+    output wire [  7:0] seq_cx_wr_row,
+    output wire [767:0] seq_cx_wr_data,
+    output wire         seq_start,
+    output wire         seq_resume,
+
+    // window in the engine, for its save and the scheduler
+    output wire [63:0] seq_rec_win0,
+    output wire [31:0] seq_rec_seed,
+    output wire [ 6:0] seq_rec_leglen,
+
+    // owner record release and outcome
+    output wire        seq_own_clr,
+    output wire        seq_rep_valid,
+    output wire        seq_rep_err,
+    output wire [15:0] seq_rep_detail,
+    input  wire        seq_rep_ack,
+
+    // window and state, for routing and the checker
+    output wire [3:0] seq_stream,
+    output wire [7:0] seq_epoch,
+    output wire       seq_restore,
+    output wire       seq_quiet,
+    output wire       seq_error,
+    output wire [2:0] seq_dec_count,
+    output wire       seq_dec_arrive
+);
+  `include "hb_defs.vh"
+
+  localparam integer ExePipe = HB_ECX_RD_LAT + 1;
+  localparam integer DataPipe = ExePipe + 3;
+  localparam integer BankDataW = HB_CTX_BANKS * HB_WORD_W;
+  localparam integer HalfBits = HB_DEC_W - HB_WORD_W;
+  localparam integer RowW = 6;
+  localparam integer GroupW = 3;
+  localparam integer SlotCountW = 4;
+  localparam integer MiscW = 4;
+  localparam integer SynW = 5;
+  localparam integer TabW = 2;
+  localparam integer SynWords = HB_SYN_WORDS * HB_ROUNDS;
+  localparam integer ClassWords = 3;
+  localparam [RowW:0] RowsTotal = HB_VAR_CYCLES[RowW:0];
+  localparam [GroupW-1:0] GroupsTotal = HB_CTX_DEC_GROUPS[GroupW-1:0];
+  localparam [GroupW-1:0] GroupFull = HB_CTX_GROUP_ROWS[GroupW-1:0];
+  localparam [SynW-1:0] SynTotal = SynWords[SynW-1:0];
+  localparam [TabW-1:0] TabTotal = ClassWords[TabW-1:0];
+  localparam [HB_CTX_OFFSET_W-1:0] OffsetDec = HB_CTX_DEC[HB_CTX_OFFSET_W-1:0];
+  localparam [HB_CTX_OFFSET_W-1:0] OffsetRec = HB_CTX_REC[HB_CTX_OFFSET_W-1:0];
+  localparam [HB_CTX_BANKS-1:0] MaskAll = {HB_CTX_BANKS{1'b1}};
+  localparam [HB_CTX_BANKS-1:0] MaskRecord = {
+    {(HB_CTX_BANKS - HB_CTX_REC_BANKS) {1'b0}}, {HB_CTX_REC_BANKS{1'b1}}
+  };
+  localparam [7:0] ClassWordFirst = HB_CTAB_CLS_WORD[7:0];
+  localparam integer DrainCycles = DataPipe + 1;
+  localparam [SlotCountW-1:0] DrainSlots = DrainCycles[SlotCountW-1:0];
+
+  // 64-bit writes in order: WIN0, WIN1, CLS0 to CLS2, and for a restore the
+  // four relay state words; the syndrome words fill the other cycles
+  localparam [MiscW-1:0] MiscWin0 = 4'd0;
+  localparam [MiscW-1:0] MiscWin1 = 4'd1;
+  localparam [MiscW-1:0] MiscClsLast = 4'd4;
+  localparam [MiscW-1:0] MiscNew = 4'd5;
+  localparam [MiscW-1:0] MiscRestore = 4'd9;
+
+  // sequencer states
+  localparam integer StateW = 2;
+  localparam [StateW-1:0] SqIdle = 2'd0;
+  localparam [StateW-1:0] SqRun = 2'd1;
+  localparam [StateW-1:0] SqDrain = 2'd2;
+  localparam [StateW-1:0] SqReport = 2'd3;
+
+  reg [StateW-1:0] sq_state;
+  reg sq_restore;
+  reg [HB_STREAM_W-1:0] sq_stream;
+  reg [HB_EPOCH_W-1:0] sq_epoch;
+  reg [HB_WSEQ_W-1:0] sq_wseq;
+  reg [HB_WORD_W-1:0] sq_win0;
+  reg [HB_SEED_W-1:0] sq_seed;
+  reg sq_win_valid;
+  reg sq_error;
+  reg sq_quiet;
+  wire sq_stop;
+  wire [HB_COPY_W-1:0] sq_copy = sq_win0[HB_WIN0_COPY_LSB+:HB_COPY_W];
+
+  // context record of a restore
+  reg [HB_RESULT_W-1:0] rec_result;
+  reg [HB_WORD_W-1:0] rec_state[0:HB_EA_STATE_WORDS-1];
+  wire [HB_ECX_ROW_W-1:0] dec_base = rec_result[HB_RES_UNCONV_BIT] ? HB_ECX_DEC_UNC : HB_ECX_DEC_SOL;
+
+  assign sq_stop = sq_error || sq_quiet;
+
+  // events
+  wire ev_drained;
+  wire ev_tag_err;
+  wire ev_syn_ready;
+  wire [HB_SYN_BITS_W-1:0] ev_syn_bits;
+  reg [SynW-1:0] syn_ptr;
+
+  hb_ctx_events u_events (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ev_start      (seq_take),
+      .ev_halt       (sq_stop),
+      .ev_wseq_low   (sq_wseq[1:0]),
+      .ev_rd_valid   (seq_rd_valid),
+      .ev_rd_slot    (seq_rd_slot),
+      .ev_rd_word    (seq_rd_word),
+      .ev_rd_ready   (seq_rd_ready),
+      .ev_rsp_valid  (seq_rsp_valid),
+      .ev_rsp_data   (seq_rsp_data),
+      .ev_rsp_tag_err(seq_rsp_tag_err),
+      .ev_carry      (seq_carry),
+      .ev_syn_index  (syn_ptr),
+      .ev_syn_ready  (ev_syn_ready),
+      .ev_syn_bits   (ev_syn_bits),
+      .ev_drained    (ev_drained),
+      .ev_tag_err    (ev_tag_err)
+  );
+
+  // class words, read once the copy is known
+  reg tab_valid_q;
+  reg [TabW-1:0] tab_issued;
+  reg [TabW-1:0] tab_received;
+  reg [HB_WORD_W-1:0] cls_word[0:ClassWords-1];
+  wire tab_fire = tab_valid_q && seq_tab_ready;
+  wire tab_drained = !tab_valid_q && (tab_received == tab_issued);
+  wire tab_go = (sq_state == SqRun) && sq_win_valid && !sq_stop && !tab_valid_q &&
+      (tab_issued == {TabW{1'b0}});
+  integer cls;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tab_valid_q  <= 1'b0;
+      tab_issued   <= {TabW{1'b0}};
+      tab_received <= {TabW{1'b0}};
+    end else if (seq_take) begin
+      tab_valid_q  <= 1'b0;
+      tab_issued   <= {TabW{1'b0}};
+      tab_received <= {TabW{1'b0}};
+    end else begin
+      // A request already offered stays valid until it is taken.
+      if (tab_go) begin
+        tab_valid_q <= 1'b1;
+      end else if (tab_fire) begin
+        tab_valid_q <= ((tab_issued + 1'b1) != TabTotal) && !sq_stop;
+      end
+      if (tab_fire) begin
+        tab_issued <= tab_issued + 1'b1;
+      end
+      if (seq_tab_rsp_valid) begin
+        tab_received <= tab_received + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (cls = 0; cls < ClassWords; cls = cls + 1) begin
+      if (seq_tab_rsp_valid && (tab_received == cls[TabW-1:0])) begin
+        cls_word[cls] <= seq_tab_rsp_data;
+      end
+    end
+  end
+
+  // context bank bids of a restore: the record, then decision groups whenever
+  // the row buffer will have room, and marginal rows in every other cycle
+  reg rec_granted;
+  reg rec_in;
+  reg [GroupW-1:0] groups_granted;
+  reg [RowW:0] rows_granted;
+  reg [RowW:0] marg_written;
+  reg [RowW:0] dec_written;
+  reg [GroupW-1:0] dec_count;
+  reg [HB_CTX_GROUP_ROWS*HB_DEC_W-1:0] dec_rows;
+  reg [DataPipe:1] pipe_valid;
+  reg [DataPipe:1] pipe_err;
+  reg [HB_CTX_KIND_W-1:0] pipe_kind[1:DataPipe];
+  reg [RowW-1:0] pipe_index[1:DataPipe];
+  integer stage;
+
+  wire bank_phase = (sq_state == SqRun) && sq_restore && seq_eng_idle && !sq_stop;
+  wire bank_reads_done = rec_granted && (groups_granted == GroupsTotal) &&
+      (rows_granted == RowsTotal);
+  wire pipe_empty = pipe_valid == {DataPipe{1'b0}};
+  reg dgrp_inflight;
+  reg [SlotCountW-1:0] marg_slots;
+
+  always @(*) begin
+    dgrp_inflight = 1'b0;
+    marg_slots = {SlotCountW{1'b0}};
+    for (stage = 1; stage <= DataPipe; stage = stage + 1) begin
+      if (pipe_valid[stage] && (pipe_kind[stage] == HB_CTX_KIND_DGRP)) begin
+        dgrp_inflight = 1'b1;
+      end
+      if (pipe_valid[stage] && (pipe_kind[stage] == HB_CTX_KIND_MARG)) begin
+        marg_slots = marg_slots + 1'b1;
+      end
+    end
+  end
+
+  // A group granted now lands in the row buffer at the end of the last stage,
+  // and the buffer drains one row in every cycle without a marginal row.
+  wire dgrp_room = !dgrp_inflight &&
+      ({{(SlotCountW - GroupW) {1'b0}}, dec_count} + marg_slots <= DrainSlots);
+  wire [HB_CTX_KIND_W-1:0] bid_kind = !rec_granted ? HB_CTX_KIND_REC :
+      ((groups_granted != GroupsTotal) && dgrp_room) ? HB_CTX_KIND_DGRP : HB_CTX_KIND_MARG;
+  wire bid = bank_phase && !bank_reads_done &&
+      ((bid_kind != HB_CTX_KIND_MARG) || (rows_granted != RowsTotal));
+  wire granted = bid && seq_grant;
+  wire [RowW-1:0] bid_index = (bid_kind == HB_CTX_KIND_DGRP) ?
+      {{(RowW - GroupW) {1'b0}}, groups_granted} : rows_granted[RowW-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_granted    <= 1'b0;
+      groups_granted <= {GroupW{1'b0}};
+      rows_granted   <= {(RowW + 1) {1'b0}};
+      pipe_valid     <= {DataPipe{1'b0}};
+      pipe_err       <= {DataPipe{1'b0}};
+    end else begin
+      pipe_valid <= {pipe_valid[DataPipe-1:1], granted};
+      pipe_err   <= {pipe_err[DataPipe-1:1], !seq_grant_ok};
+      if (seq_take) begin
+        rec_granted    <= 1'b0;
+        groups_granted <= {GroupW{1'b0}};
+        rows_granted   <= {(RowW + 1) {1'b0}};
+      end else if (granted) begin
+        case (bid_kind)
+          HB_CTX_KIND_REC:  rec_granted <= 1'b1;
+          HB_CTX_KIND_DGRP: groups_granted <= groups_granted + 1'b1;
+          default:          rows_granted <= rows_granted + 1'b1;
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    pipe_kind[1]  <= bid_kind;
+    pipe_index[1] <= bid_index;
+    for (stage = 2; stage <= DataPipe; stage = stage + 1) begin
+      pipe_kind[stage]  <= pipe_kind[stage-1];
+      pipe_index[stage] <= pipe_index[stage-1];
+    end
+  end
+
+  // context data, DataPipe cycles after the grant
+  wire arrive = pipe_valid[DataPipe] && !pipe_err[DataPipe];
+  wire arrive_rec = arrive && (pipe_kind[DataPipe] == HB_CTX_KIND_REC);
+  wire arrive_marg = arrive && (pipe_kind[DataPipe] == HB_CTX_KIND_MARG);
+  wire arrive_dgrp = arrive && (pipe_kind[DataPipe] == HB_CTX_KIND_DGRP);
+  wire tag_bad = (mem_rdata[HB_CTX_REC_TAG*HB_WORD_W+HB_WIN0_STREAM_LSB+:HB_STREAM_W] != sq_stream) ||
+      (mem_rdata[HB_CTX_REC_TAG*HB_WORD_W+HB_CTX_TAG_EPOCH_LSB+:HB_EPOCH_W] != sq_epoch);
+  wire ctx_bad = (pipe_valid[DataPipe] && pipe_err[DataPipe]) || (arrive_rec && tag_bad);
+  wire dec_write = !arrive_marg && (dec_count != {GroupW{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_in       <= 1'b0;
+      rec_result   <= {HB_RESULT_W{1'b0}};
+      marg_written <= {(RowW + 1) {1'b0}};
+      dec_written  <= {(RowW + 1) {1'b0}};
+      dec_count    <= {GroupW{1'b0}};
+    end else if (seq_take) begin
+      rec_in       <= 1'b0;
+      marg_written <= {(RowW + 1) {1'b0}};
+      dec_written  <= {(RowW + 1) {1'b0}};
+      dec_count    <= {GroupW{1'b0}};
+    end else begin
+      if (arrive_rec && !tag_bad) begin
+        rec_in     <= 1'b1;
+        rec_result <= mem_rdata[HB_CTX_REC_RESULT*HB_WORD_W+:HB_RESULT_W];
+      end
+      if (arrive_marg) begin
+        marg_written <= marg_written + 1'b1;
+      end
+      if (dec_write) begin
+        dec_written <= dec_written + 1'b1;
+      end
+      if (arrive_dgrp) begin
+        dec_count <= GroupFull;
+      end else if (dec_write) begin
+        dec_count <= dec_count - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arrive_rec) begin
+      for (stage = 0; stage < HB_EA_STATE_WORDS; stage = stage + 1) begin
+        rec_state[stage] <= mem_rdata[stage*HB_WORD_W+:HB_WORD_W];
+      end
+    end
+    if (arrive_dgrp) begin
+      for (stage = 0; stage < HB_CTX_GROUP_ROWS; stage = stage + 1) begin
+        dec_rows[stage*HB_DEC_W+:HB_DEC_W] <= {
+          mem_rdata[(2*stage+1)*HB_WORD_W+:HalfBits], mem_rdata[2*stage*HB_WORD_W+:HB_WORD_W]
+        };
+      end
+    end else if (dec_write) begin
+      dec_rows <= dec_rows >> HB_DEC_W;
+    end
+  end
+
+  // window words: taken at dispatch, or from the record of a restore
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_restore   <= 1'b0;
+      sq_stream    <= {HB_STREAM_W{1'b0}};
+      sq_epoch     <= {HB_EPOCH_W{1'b0}};
+      sq_wseq      <= {HB_WSEQ_W{1'b0}};
+      sq_win0      <= {HB_WORD_W{1'b0}};
+      sq_seed      <= {HB_SEED_W{1'b0}};
+      sq_win_valid <= 1'b0;
+    end else if (seq_take) begin
+      sq_restore   <= seq_take_resume;
+      sq_stream    <= seq_take_stream;
+      sq_epoch     <= seq_take_epoch;
+      sq_wseq      <= seq_take_wseq;
+      sq_win0      <= seq_take_win0;
+      sq_seed      <= seq_take_seed;
+      sq_win_valid <= !seq_take_resume;
+    end else if (arrive_rec && !tag_bad) begin
+      sq_win0      <= mem_rdata[HB_CTX_REC_WIN0*HB_WORD_W+:HB_WORD_W];
+      sq_seed      <= mem_rdata[HB_CTX_REC_WIN1*HB_WORD_W+:HB_SEED_W];
+      sq_win_valid <= 1'b1;
+    end
+  end
+
+  // 64-bit engine writes
+  reg [MiscW-1:0] misc_ptr;
+  reg wr_valid_q;
+  reg [HB_EACC_ADDR_W-1:0] wr_addr_q;
+  reg [HB_WORD_W-1:0] wr_data_q;
+  reg misc_ready;
+  reg [HB_EACC_ADDR_W-1:0] misc_addr;
+  reg [HB_WORD_W-1:0] misc_data;
+  wire [MiscW-1:0] misc_total = sq_restore ? MiscRestore : MiscNew;
+  // state word misc_ptr - 5, with misc_ptr from 5 to 8
+  wire [1:0] state_index = misc_ptr[1:0] - 2'd1;
+  wire write_open = (sq_state == SqRun) && !sq_stop && seq_port_open;
+  wire misc_write = write_open && (misc_ptr != misc_total) && misc_ready;
+  wire syn_write = write_open && !misc_write && (syn_ptr != SynTotal) && ev_syn_ready;
+
+  always @(*) begin
+    misc_addr  = HB_EA_WIN0;
+    misc_data  = sq_win0;
+    misc_ready = sq_win_valid;
+    case (misc_ptr)
+      MiscWin0: ;
+      MiscWin1: begin
+        misc_addr = HB_EA_WIN1;
+        misc_data = {{(HB_WORD_W - HB_SEED_W) {1'b0}}, sq_seed};
+      end
+      4'd2: begin
+        misc_addr  = HB_EA_CLS0;
+        misc_data  = cls_word[0];
+        misc_ready = tab_received > 2'd0;
+      end
+      4'd3: begin
+        misc_addr  = HB_EA_CLS1;
+        misc_data  = cls_word[1];
+        misc_ready = tab_received > 2'd1;
+      end
+      MiscClsLast: begin
+        misc_addr  = HB_EA_CLS2;
+        misc_data  = cls_word[2];
+        misc_ready = tab_received > 2'd2;
+      end
+      default: begin
+        misc_addr  = HB_EA_STATE + {{(HB_EACC_ADDR_W - MiscW) {1'b0}}, misc_ptr - MiscNew};
+        misc_data  = rec_state[state_index];
+        misc_ready = rec_in && seq_eng_idle;
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      misc_ptr   <= {MiscW{1'b0}};
+      syn_ptr    <= {SynW{1'b0}};
+      wr_valid_q <= 1'b0;
+      wr_addr_q  <= {HB_EACC_ADDR_W{1'b0}};
+      wr_data_q  <= {HB_WORD_W{1'b0}};
+    end else begin
+      if (seq_take) begin
+        misc_ptr <= {MiscW{1'b0}};
+        syn_ptr  <= {SynW{1'b0}};
+      end else if (misc_write) begin
+        misc_ptr <= misc_ptr + 1'b1;
+      end else if (syn_write) begin
+        syn_ptr <= syn_ptr + 1'b1;
+      end
+      wr_valid_q <= misc_write || syn_write;
+      if (misc_write) begin
+        wr_addr_q <= misc_addr;
+        wr_data_q <= misc_data;
+      end else begin
+        wr_addr_q <= HB_EA_SYN + {{(HB_EACC_ADDR_W - SynW) {1'b0}}, syn_ptr};
+        wr_data_q <= {{(HB_WORD_W - HB_SYN_BITS_W) {1'b0}}, ev_syn_bits};
+      end
+    end
+  end
+
+  // sequence
+  wire writes_done = (misc_ptr == misc_total) && (syn_ptr == SynTotal);
+  wire rows_done = !sq_restore ||
+      (rec_in && (marg_written == RowsTotal) && (dec_written == RowsTotal));
+  wire finish = (sq_state == SqRun) && !sq_stop && writes_done && rows_done && seq_eng_idle;
+  wire load_err = ev_tag_err || (seq_tab_rsp_valid && seq_tab_rsp_tag_err) || ctx_bad;
+  wire drained = ev_drained && tab_drained && pipe_empty;
+  reg start_q;
+  reg resume_q;
+  reg own_clr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_state <= SqIdle;
+      sq_error <= 1'b0;
+      sq_quiet <= 1'b0;
+    end else begin
+      case (sq_state)
+        SqIdle: begin
+          sq_error <= 1'b0;
+          sq_quiet <= 1'b0;
+          if (seq_take) begin
+            sq_state <= SqRun;
+          end
+        end
+        SqRun: begin
+          // A disable clears the owner record, so a restore still reading its
+          // context leaves at once without an error. Past that point, and for
+          // a new window, the load completes and the scheduler retires it.
+          if (load_err && !sq_quiet) begin
+            sq_error <= 1'b1;
+            sq_state <= SqDrain;
+          end else if (sq_restore && !bank_reads_done && cfg_disable_pulse[sq_stream]) begin
+            sq_quiet <= 1'b1;
+            sq_state <= SqDrain;
+          end else if (finish) begin
+            sq_state <= SqIdle;
+          end
+        end
+        SqDrain: begin
+          if (drained) begin
+            sq_state <= SqReport;
+          end
+        end
+        default: begin
+          if (seq_rep_ack) begin
+            sq_state <= SqIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // start or resume once every word and row is written
+  reg [HB_LEGLEN_W-1:0] rec_leglen;
+  reg [  HB_WORD_W-1:0] rec_win0;
+  reg [  HB_SEED_W-1:0] rec_seed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q    <= 1'b0;
+      resume_q   <= 1'b0;
+      own_clr_q  <= 1'b0;
+      rec_leglen <= {HB_LEGLEN_W{1'b0}};
+      rec_win0   <= {HB_WORD_W{1'b0}};
+      rec_seed   <= {HB_SEED_W{1'b0}};
+    end else begin
+      start_q   <= finish && !sq_restore;
+      resume_q  <= finish && sq_restore;
+      own_clr_q <= sq_restore && (finish || ((sq_state == SqDrain) && drained));
+      if (finish) begin
+        rec_leglen <= cls_word[0][HB_CLS0_LEGLEN_LSB+:HB_LEGLEN_W];
+        rec_win0   <= sq_win0;
+        rec_seed   <= sq_seed;
+      end
+    end
+  end
+
+  // outputs
+  assign seq_busy = sq_state != SqIdle;
+
+  assign seq_tab_valid = tab_valid_q;
+  assign seq_tab_copy = sq_copy;
+  assign seq_tab_word = ClassWordFirst + {{(8 - TabW) {1'b0}}, tab_issued};
+
+  assign seq_bid_valid = bid;
+  assign seq_bid_mask = (bid_kind == HB_CTX_KIND_REC) ? MaskRecord : MaskAll;
+  assign seq_exe_valid = pipe_valid[ExePipe] && !pipe_err[ExePipe];
+  assign seq_exe_mask = (pipe_kind[ExePipe] == HB_CTX_KIND_REC) ? MaskRecord : MaskAll;
+  assign seq_exe_offset = (pipe_kind[ExePipe] == HB_CTX_KIND_REC) ? OffsetRec :
+      (pipe_kind[ExePipe] == HB_CTX_KIND_DGRP) ?
+      (OffsetDec + pipe_index[ExePipe]) : pipe_index[ExePipe];
+
+  assign seq_wr_valid = wr_valid_q;
+  assign seq_wr_addr = wr_addr_q;
+  assign seq_wr_data = wr_data_q;
+
+  // Marginal rows go to the engine straight from the registered bank outputs,
+  // and decision rows from the row buffer in the cycles between them.
+  assign seq_cx_wr_valid = arrive_marg || dec_write;
+  assign seq_cx_wr_row = arrive_marg ?
+      (HB_ECX_MARG + {{(HB_ECX_ROW_W - RowW) {1'b0}}, pipe_index[DataPipe]}) :
+      (dec_base + {{(HB_ECX_ROW_W - RowW - 1) {1'b0}}, dec_written});
+  assign seq_cx_wr_data = arrive_marg ? mem_rdata :
+      {{(BankDataW - HB_DEC_W) {1'b0}}, dec_rows[0+:HB_DEC_W]};
+  assign seq_start = start_q;
+  assign seq_resume = resume_q;
+
+  assign seq_rec_win0 = rec_win0;
+  assign seq_rec_seed = rec_seed;
+  assign seq_rec_leglen = rec_leglen;
+
+  assign seq_own_clr = own_clr_q;
+  assign seq_rep_valid = sq_state == SqReport;
+  assign seq_rep_err = sq_error && !sq_quiet;
+  assign seq_rep_detail = sq_wseq;
+
+  assign seq_stream = sq_stream;
+  assign seq_epoch = sq_epoch;
+  assign seq_restore = sq_restore;
+  assign seq_quiet = sq_quiet;
+  assign seq_error = sq_error;
+  assign seq_dec_count = dec_count;
+  assign seq_dec_arrive = arrive_dgrp;
+
+endmodule
