@@ -154,7 +154,7 @@ module hb_top (
 
   // context saves
   wire [                HB_NUM_ENGINES-1:0] ctx_rd_valid;
-  wire [                HB_EACC_ADDR_W-1:0] ctx_rd_addr;
+  wire [ HB_NUM_ENGINES*HB_EACC_ADDR_W-1:0] ctx_rd_addr;
   wire [                HB_NUM_ENGINES-1:0] ctx_eng_release;
   wire [    HB_NUM_ENGINES*HB_LEGLEN_W-1:0] ctx_eng_leglen;
   wire                                      save_done_valid;
@@ -173,6 +173,7 @@ module hb_top (
   wire                                      ctxc_carry_done;
   wire                                      ctxc_word_valid;
   wire [                   HB_PACKED_W-1:0] ctxc_word;
+  wire                                      ctxc_drop;
 
   // stream status
   wire [                HB_NUM_STREAMS-1:0] stream_late;
@@ -225,8 +226,15 @@ module hb_top (
   wire [                HB_NUM_ENGINES-1:0] eng_abort_req;
   wire [                HB_NUM_ENGINES-1:0] eng_release;
   wire [                HB_NUM_ENGINES-1:0] eng_wr_valid;
-  wire [                HB_EACC_ADDR_W-1:0] eng_wr_addr;
-  wire [                     HB_WORD_W-1:0] eng_wr_data;
+  wire [ HB_NUM_ENGINES*HB_EACC_ADDR_W-1:0] eng_wr_addr;
+  wire [      HB_NUM_ENGINES*HB_WORD_W-1:0] eng_wr_data;
+  wire [                HB_NUM_ENGINES-1:0] eng_cx_wr_valid;
+  wire [   HB_NUM_ENGINES*HB_ECX_ROW_W-1:0] eng_cx_wr_row;
+  wire [  HB_NUM_ENGINES*HB_ECX_DATA_W-1:0] eng_cx_wr_data;
+  wire [                HB_NUM_ENGINES-1:0] eng_cx_rd_valid;
+  wire [   HB_NUM_ENGINES*HB_ECX_ROW_W-1:0] eng_cx_rd_row;
+  wire [                HB_NUM_ENGINES-1:0] eng_cx_rd_data_valid;
+  wire [  HB_NUM_ENGINES*HB_ECX_DATA_W-1:0] eng_cx_rd_data;
   wire [                HB_NUM_ENGINES-1:0] eng_rd_valid;
   wire [ HB_NUM_ENGINES*HB_EACC_ADDR_W-1:0] eng_rd_addr;
   wire [                HB_NUM_ENGINES-1:0] cmt_rd_valid;
@@ -511,88 +519,95 @@ module hb_top (
 
   // context manager
   hb_ctx u_ctx (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .disp_valid       (disp_valid),
-      .disp_ready       (disp_ready),
-      .disp_stream      (disp_stream),
-      .disp_engine      (disp_engine),
-      .disp_wseq        (disp_wseq),
-      .disp_erase       (disp_erase),
-      .disp_resume      (disp_resume),
-      .trunc_valid      (trunc_valid),
-      .trunc_ready      (trunc_ready),
-      .trunc_stream     (trunc_stream),
-      .trunc_wseq       (trunc_wseq),
-      .trunc_erase      (trunc_erase),
-      .trunc_saved      (trunc_saved),
-      .cfg_enabled      (cfg_enabled),
-      .cfg_enable_pulse (cfg_enable_pulse),
-      .cfg_disable_pulse(cfg_disable_pulse),
-      .cfg_epoch        (cfg_epoch),
-      .cfg_class        (cfg_class),
-      .cfg_cap          (cfg_cap),
-      .cfg_solutions    (cfg_solutions),
-      .cfg_seed         (cfg_seed),
-      .ctab_active_index(ctab_active_index),
-      .ctab_copy_dirty  (ctab_copy_dirty),
-      .ref_set_valid    (ref_set_valid),
-      .ref_set_stream   (ref_set_stream),
-      .ref_set_copy     (ref_set_copy),
-      .tab_rd_valid     (tab_rd_valid),
-      .tab_rd_ready     (tab_rd_ready),
-      .tab_rd_stream    (tab_rd_stream),
-      .tab_rd_copy      (tab_rd_copy),
-      .tab_rd_word      (tab_rd_word),
-      .tab_rsp_valid    (tab_rsp_valid),
-      .tab_rsp_data     (tab_rsp_data),
-      .tab_rsp_tag_err  (tab_rsp_tag_err),
-      .syn_rd_valid     (syn_rd_valid),
-      .syn_rd_ready     (syn_rd_ready),
-      .syn_rd_stream    (syn_rd_stream),
-      .syn_rd_epoch     (syn_rd_epoch),
-      .syn_rd_slot      (syn_rd_slot),
-      .syn_rd_word      (syn_rd_word),
-      .syn_rsp_valid    (syn_rsp_valid),
-      .syn_rsp_data     (syn_rsp_data),
-      .syn_rsp_tag_err  (syn_rsp_tag_err),
-      .carry_wr_valid   (carry_wr_valid),
-      .carry_wr_stream  (carry_wr_stream),
-      .carry_wr_epoch   (carry_wr_epoch),
-      .carry_wr_data    (carry_wr_data),
-      .eng_wr_valid     (eng_wr_valid),
-      .eng_wr_addr      (eng_wr_addr),
-      .eng_wr_data      (eng_wr_data),
-      .eng_start        (eng_start),
-      .eng_resume       (eng_resume),
-      .ctx_eng_leglen   (ctx_eng_leglen),
-      .eng_state        (eng_state),
-      .ctx_rd_valid     (ctx_rd_valid),
-      .ctx_rd_addr      (ctx_rd_addr),
-      .eng_rd_data_valid(eng_rd_data_valid),
-      .eng_rd_data      (eng_rd_data),
-      .eng_result       (eng_result),
-      .ctx_eng_release  (ctx_eng_release),
-      .save_done_valid  (save_done_valid),
-      .save_done_stream (save_done_stream),
-      .ctx_drop_valid   (ctx_drop_valid),
-      .ctx_drop_stream  (ctx_drop_stream),
-      .ctxc_valid       (ctxc_valid),
-      .ctxc_ready       (ctxc_ready),
-      .ctxc_stream      (ctxc_stream),
-      .ctxc_epoch       (ctxc_epoch),
-      .ctxc_wseq        (ctxc_wseq),
-      .ctxc_erase       (ctxc_erase),
-      .ctxc_result      (ctxc_result),
-      .ctxc_carry_done  (ctxc_carry_done),
-      .ctxc_word_valid  (ctxc_word_valid),
-      .ctxc_word        (ctxc_word),
-      .ctx_halt_set     (ctx_halt_set),
-      .ctx_load_abort   (ctx_load_abort),
-      .ctx_err_valid    (ctx_err_valid),
-      .ctx_err_code     (ctx_err_code),
-      .ctx_err_stream   (ctx_err_stream),
-      .ctx_err_detail   (ctx_err_detail)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .disp_valid          (disp_valid),
+      .disp_ready          (disp_ready),
+      .disp_stream         (disp_stream),
+      .disp_engine         (disp_engine),
+      .disp_wseq           (disp_wseq),
+      .disp_erase          (disp_erase),
+      .disp_resume         (disp_resume),
+      .trunc_valid         (trunc_valid),
+      .trunc_ready         (trunc_ready),
+      .trunc_stream        (trunc_stream),
+      .trunc_wseq          (trunc_wseq),
+      .trunc_erase         (trunc_erase),
+      .trunc_saved         (trunc_saved),
+      .cfg_enabled         (cfg_enabled),
+      .cfg_enable_pulse    (cfg_enable_pulse),
+      .cfg_disable_pulse   (cfg_disable_pulse),
+      .cfg_epoch           (cfg_epoch),
+      .cfg_class           (cfg_class),
+      .cfg_cap             (cfg_cap),
+      .cfg_solutions       (cfg_solutions),
+      .cfg_seed            (cfg_seed),
+      .ctab_active_index   (ctab_active_index),
+      .ref_set_valid       (ref_set_valid),
+      .ref_set_stream      (ref_set_stream),
+      .ref_set_copy        (ref_set_copy),
+      .tab_rd_valid        (tab_rd_valid),
+      .tab_rd_ready        (tab_rd_ready),
+      .tab_rd_stream       (tab_rd_stream),
+      .tab_rd_copy         (tab_rd_copy),
+      .tab_rd_word         (tab_rd_word),
+      .tab_rsp_valid       (tab_rsp_valid),
+      .tab_rsp_data        (tab_rsp_data),
+      .tab_rsp_tag_err     (tab_rsp_tag_err),
+      .syn_rd_valid        (syn_rd_valid),
+      .syn_rd_ready        (syn_rd_ready),
+      .syn_rd_stream       (syn_rd_stream),
+      .syn_rd_epoch        (syn_rd_epoch),
+      .syn_rd_slot         (syn_rd_slot),
+      .syn_rd_word         (syn_rd_word),
+      .syn_rsp_valid       (syn_rsp_valid),
+      .syn_rsp_data        (syn_rsp_data),
+      .syn_rsp_tag_err     (syn_rsp_tag_err),
+      .carry_wr_valid      (carry_wr_valid),
+      .carry_wr_stream     (carry_wr_stream),
+      .carry_wr_epoch      (carry_wr_epoch),
+      .carry_wr_data       (carry_wr_data),
+      .eng_wr_valid        (eng_wr_valid),
+      .eng_wr_addr         (eng_wr_addr),
+      .eng_wr_data         (eng_wr_data),
+      .eng_cx_wr_valid     (eng_cx_wr_valid),
+      .eng_cx_wr_row       (eng_cx_wr_row),
+      .eng_cx_wr_data      (eng_cx_wr_data),
+      .eng_start           (eng_start),
+      .eng_resume          (eng_resume),
+      .ctx_eng_leglen      (ctx_eng_leglen),
+      .eng_state           (eng_state),
+      .ctx_rd_valid        (ctx_rd_valid),
+      .ctx_rd_addr         (ctx_rd_addr),
+      .eng_rd_data_valid   (eng_rd_data_valid),
+      .eng_rd_data         (eng_rd_data),
+      .eng_cx_rd_valid     (eng_cx_rd_valid),
+      .eng_cx_rd_row       (eng_cx_rd_row),
+      .eng_cx_rd_data_valid(eng_cx_rd_data_valid),
+      .eng_cx_rd_data      (eng_cx_rd_data),
+      .eng_result          (eng_result),
+      .ctx_eng_release     (ctx_eng_release),
+      .save_done_valid     (save_done_valid),
+      .save_done_stream    (save_done_stream),
+      .ctx_drop_valid      (ctx_drop_valid),
+      .ctx_drop_stream     (ctx_drop_stream),
+      .ctxc_valid          (ctxc_valid),
+      .ctxc_ready          (ctxc_ready),
+      .ctxc_stream         (ctxc_stream),
+      .ctxc_epoch          (ctxc_epoch),
+      .ctxc_wseq           (ctxc_wseq),
+      .ctxc_erase          (ctxc_erase),
+      .ctxc_result         (ctxc_result),
+      .ctxc_carry_done     (ctxc_carry_done),
+      .ctxc_word_valid     (ctxc_word_valid),
+      .ctxc_word           (ctxc_word),
+      .ctxc_drop           (ctxc_drop),
+      .ctx_halt_set        (ctx_halt_set),
+      .ctx_load_abort      (ctx_load_abort),
+      .ctx_err_valid       (ctx_err_valid),
+      .ctx_err_code        (ctx_err_code),
+      .ctx_err_stream      (ctx_err_stream),
+      .ctx_err_detail      (ctx_err_detail)
   );
 
   // window commit and correction output
@@ -655,30 +670,43 @@ module hb_top (
     for (e = 0; e < HB_NUM_ENGINES; e = e + 1) begin : g_eng
       assign engine_busy[e] = |eng_state[e*HB_ESTATE_W+:HB_ESTATE_W];
       assign eng_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W] =
-          ctx_rd_valid[e] ? ctx_rd_addr : cmt_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W];
+          ctx_rd_valid[e] ? ctx_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W] :
+          cmt_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W];
 
       hb_eng u_eng (
-          .clk              (clk),
-          .rst_n            (rst_sync_n),
-          .eng_start        (eng_start[e]),
-          .eng_resume       (eng_resume[e]),
-          .eng_stop_req     (eng_stop_req[e]),
-          .eng_trunc_req    (eng_trunc_req[e]),
-          .eng_abort_req    (eng_abort_req[e]),
-          .eng_release      (eng_release[e]),
-          .eng_wr_valid     (eng_wr_valid[e]),
-          .eng_wr_addr      (eng_wr_addr),
-          .eng_wr_data      (eng_wr_data),
-          .eng_rd_valid     (eng_rd_valid[e]),
-          .eng_rd_addr      (eng_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W]),
-          .eng_rd_data_valid(eng_rd_data_valid[e]),
-          .eng_rd_data      (eng_rd_data[e*HB_WORD_W+:HB_WORD_W]),
-          .eng_state        (eng_state[e*HB_ESTATE_W+:HB_ESTATE_W]),
-          .eng_win          (eng_win[e*HB_WORD_W+:HB_WORD_W]),
-          .eng_iter_tick    (eng_iter_tick[e]),
-          .eng_leg_tick     (eng_leg_tick[e]),
-          .eng_done         (eng_done[e]),
-          .eng_result       (eng_result[e*HB_RESULT_W+:HB_RESULT_W])
+          .clk                 (clk),
+          .rst_n               (rst_sync_n),
+          .eng_start           (eng_start[e]),
+          .eng_resume          (eng_resume[e]),
+          .eng_stop_req        (eng_stop_req[e]),
+          .eng_trunc_req       (eng_trunc_req[e]),
+          .eng_abort_req       (eng_abort_req[e]),
+          .eng_release         (eng_release[e]),
+          .eng_wr_valid        (eng_wr_valid[e]),
+          .eng_wr_addr         (eng_wr_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W]),
+          .eng_wr_data         (eng_wr_data[e*HB_WORD_W+:HB_WORD_W]),
+          .eng_rd_valid        (eng_rd_valid[e]),
+          .eng_rd_addr         (eng_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W]),
+          .eng_rd_data_valid   (eng_rd_data_valid[e]),
+          .eng_rd_data         (eng_rd_data[e*HB_WORD_W+:HB_WORD_W]),
+          .eng_cx_wr_valid     (eng_cx_wr_valid[e]),
+          .eng_cx_wr_row       (eng_cx_wr_row[e*HB_ECX_ROW_W+:HB_ECX_ROW_W]),
+          .eng_cx_wr_data      (eng_cx_wr_data[e*HB_ECX_DATA_W+:HB_ECX_DATA_W]),
+          .eng_cx_rd_valid     (eng_cx_rd_valid[e]),
+          .eng_cx_rd_row       (eng_cx_rd_row[e*HB_ECX_ROW_W+:HB_ECX_ROW_W]),
+          .eng_cx_rd_data_valid(eng_cx_rd_data_valid[e]),
+          .eng_cx_rd_data      (eng_cx_rd_data[e*HB_ECX_DATA_W+:HB_ECX_DATA_W]),
+          .eng_sc_wr_valid     (ctab_sc_wr_valid),
+          .eng_sc_wr_copy      (ctab_sc_wr_copy),
+          .eng_sc_wr_row       (ctab_sc_wr_row),
+          .eng_sc_wr_word      (ctab_sc_wr_word),
+          .eng_sc_wr_data      (ctab_sc_wr_data),
+          .eng_state           (eng_state[e*HB_ESTATE_W+:HB_ESTATE_W]),
+          .eng_win             (eng_win[e*HB_WORD_W+:HB_WORD_W]),
+          .eng_iter_tick       (eng_iter_tick[e]),
+          .eng_leg_tick        (eng_leg_tick[e]),
+          .eng_done            (eng_done[e]),
+          .eng_result          (eng_result[e*HB_RESULT_W+:HB_RESULT_W])
       );
     end
   endgenerate
