@@ -92,7 +92,7 @@ module hb_ctx_seq (
   localparam integer HalfBits = HB_DEC_W - HB_WORD_W;
   localparam integer RowW = 6;
   localparam integer GroupW = 3;
-  localparam integer SlotCountW = 4;
+  localparam integer HorizonW = 4;
   localparam integer MiscW = 4;
   localparam integer SynW = 5;
   localparam integer TabW = 2;
@@ -110,8 +110,11 @@ module hb_ctx_seq (
     {(HB_CTX_BANKS - HB_CTX_REC_BANKS) {1'b0}}, {HB_CTX_REC_BANKS{1'b1}}
   };
   localparam [7:0] ClassWordFirst = HB_CTAB_CLS_WORD[7:0];
-  localparam integer DrainCycles = DataPipe + 1;
-  localparam [SlotCountW-1:0] DrainSlots = DrainCycles[SlotCountW-1:0];
+  localparam integer CaptureCycles = DataPipe + 1;
+  localparam integer GroupCycles = CaptureCycles + HB_CTX_GROUP_ROWS - 1;
+  localparam [HorizonW-1:0] HorizonCapture = CaptureCycles[HorizonW-1:0];
+  localparam [HorizonW-1:0] HorizonGroup = GroupCycles[HorizonW-1:0];
+  localparam [HorizonW-1:0] HorizonMarg = DataPipe[HorizonW-1:0];
 
   // 64-bit writes in order: WIN0, WIN1, CLS0 to CLS2, and for a restore the
   // four relay state words; the syndrome words fill the other cycles
@@ -240,26 +243,14 @@ module hb_ctx_seq (
   wire bank_reads_done = rec_granted && (groups_granted == GroupsTotal) &&
       (rows_granted == RowsTotal);
   wire pipe_empty = pipe_valid == {DataPipe{1'b0}};
-  reg dgrp_inflight;
-  reg [SlotCountW-1:0] marg_slots;
+  // Drain horizon of the row buffer: the cycles, counted from this one, until
+  // every decision row granted so far is written, with the marginal rows that
+  // take the wide port in between. A group granted now lands in the buffer at
+  // the end of the last pipeline stage, so it may go once the horizon ends by
+  // then, and the next group can follow six cycles later without a bubble.
+  reg [HorizonW-1:0] dec_horizon;
+  wire dgrp_room = dec_horizon <= HorizonCapture;
 
-  always @(*) begin
-    dgrp_inflight = 1'b0;
-    marg_slots = {SlotCountW{1'b0}};
-    for (stage = 1; stage <= DataPipe; stage = stage + 1) begin
-      if (pipe_valid[stage] && (pipe_kind[stage] == HB_CTX_KIND_DGRP)) begin
-        dgrp_inflight = 1'b1;
-      end
-      if (pipe_valid[stage] && (pipe_kind[stage] == HB_CTX_KIND_MARG)) begin
-        marg_slots = marg_slots + 1'b1;
-      end
-    end
-  end
-
-  // A group granted now lands in the row buffer at the end of the last stage,
-  // and the buffer drains one row in every cycle without a marginal row.
-  wire dgrp_room = !dgrp_inflight &&
-      ({{(SlotCountW - GroupW) {1'b0}}, dec_count} + marg_slots <= DrainSlots);
   wire [HB_CTX_KIND_W-1:0] bid_kind = !rec_granted ? HB_CTX_KIND_REC :
       ((groups_granted != GroupsTotal) && dgrp_room) ? HB_CTX_KIND_DGRP : HB_CTX_KIND_MARG;
   wire bid = bank_phase && !bank_reads_done &&
@@ -273,11 +264,20 @@ module hb_ctx_seq (
       rec_granted    <= 1'b0;
       groups_granted <= {GroupW{1'b0}};
       rows_granted   <= {(RowW + 1) {1'b0}};
+      dec_horizon    <= {HorizonW{1'b0}};
       pipe_valid     <= {DataPipe{1'b0}};
       pipe_err       <= {DataPipe{1'b0}};
     end else begin
       pipe_valid <= {pipe_valid[DataPipe-1:1], granted};
       pipe_err   <= {pipe_err[DataPipe-1:1], !seq_grant_ok};
+      if (seq_take) begin
+        dec_horizon <= {HorizonW{1'b0}};
+      end else if (granted && (bid_kind == HB_CTX_KIND_DGRP)) begin
+        dec_horizon <= HorizonGroup;
+      end else if (!(granted && (bid_kind == HB_CTX_KIND_MARG) && (dec_horizon > HorizonMarg)) &&
+                   (dec_horizon != {HorizonW{1'b0}})) begin
+        dec_horizon <= dec_horizon - 1'b1;
+      end
       if (seq_take) begin
         rec_granted    <= 1'b0;
         groups_granted <= {GroupW{1'b0}};
