@@ -1,4 +1,5 @@
-// Bound checker of the edge memory: phase order, pipeline timing, bank use
+// Bound checker of the edge memory: phase order, pipeline timing, bank and
+// schedule cache use
 module hb_emem_chk (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,10 @@ module hb_emem_chk (
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         prefetch_valid,
     input logic         sched_fetch,
-    input logic         sched_write,
+    input logic [  2:0] sched_slot,
+    input logic         sc_wr_valid,
+    input logic [  2:0] sc_wr_copy,
+    input logic [  5:0] sc_wr_row,
 
     input logic [47:0] v2c_rd,
     input logic [47:0] v2c_wr,
@@ -177,8 +181,22 @@ module hb_emem_chk (
   a_one_memory_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(|v2c_rd && |c2v_rd));
 
+  // A broadcast never writes the slot that a phase is reading, and a phase
+  // never changes its slot.
   a_sched_write_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sched_write && sched_fetch));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_wr_valid && sched_fetch |-> sc_wr_copy != sched_slot);
+
+  a_sched_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_fetch && $past(
+      sched_fetch
+  ) |-> $stable(
+      sched_slot
+  ));
+
+  a_sched_write_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_wr_valid |-> int'(sc_wr_row) < HB_VAR_CYCLES);
 
 endmodule
 
@@ -203,7 +221,10 @@ bind hb_emem hb_emem_chk u_emem_chk (
     .issue_meas     (emem_meas_s0),
     .prefetch_valid (u_sched.emem_prefetch_valid),
     .sched_fetch    (u_sched.emem_fetch_rd),
-    .sched_write    (u_sched.emem_sched_wr),
+    .sched_slot     (sched_slot),
+    .sc_wr_valid    (sc_wr_valid),
+    .sc_wr_copy     (sc_wr_copy),
+    .sc_wr_row      (sc_wr_row),
     .v2c_rd         (emem_v2c_rd),
     .v2c_wr         (emem_v2c_wr),
     .c2v_rd         (emem_c2v_rd),

@@ -1,18 +1,37 @@
-// Bound checker of one engine: access port use, edge words written before
-// they are read, and iteration spacing
+// Bound checker of one engine: access port, wide context port and schedule
+// cache use, a stopped context left alone, edge words written before they are
+// read, and iteration spacing
 module hb_eng_chk (
     input logic clk,
     input logic rst_n,
 
-    input logic       eng_start,
-    input logic       eng_resume,
-    input logic       eng_wr_valid,
-    input logic       eng_rd_valid,
-    input logic       eng_rd_data_valid,
-    input logic [1:0] eng_state,
-    input logic       eng_iter_tick,
-    input logic       eng_leg_tick,
-    input logic       eng_done,
+    input logic        eng_start,
+    input logic        eng_resume,
+    input logic        eng_wr_valid,
+    input logic [10:0] eng_wr_addr,
+    input logic        eng_rd_valid,
+    input logic        eng_rd_data_valid,
+    input logic [ 1:0] eng_state,
+    input logic [63:0] eng_win,
+    input logic        eng_iter_tick,
+    input logic        eng_leg_tick,
+    input logic        eng_done,
+    input logic [23:0] eng_result,
+
+    input logic       eng_cx_wr_valid,
+    input logic [7:0] eng_cx_wr_row,
+    input logic       eng_cx_rd_valid,
+    input logic [7:0] eng_cx_rd_row,
+    input logic       eng_cx_rd_data_valid,
+
+    input logic       eng_sc_wr_valid,
+    input logic [2:0] eng_sc_wr_copy,
+
+    input logic dec_cx_rd,
+    input logic dec_acc_rd,
+    input logic dec_ram_we,
+    input logic marg_cx_wr,
+    input logic marg_phase_wr,
 
     input logic [ 47:0] v2c_rd,
     input logic [  4:0] v2c_rd_addr,
@@ -27,10 +46,29 @@ module hb_eng_chk (
   `include "hb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // access port use
+  localparam int RowKindLsb = HB_VCYC_W;
+
+  function automatic logic load_word(input logic [HB_EACC_ADDR_W-1:0] addr);
+    return (int'(addr) >= int'(HB_EA_SYN) && int'(addr) < int'(HB_EA_SYN) + HB_CHECK_CYCLES) ||
+        (int'(addr) >= int'(HB_EA_WIN0) && int'(addr) <= int'(HB_EA_CLS2));
+  endfunction
+
+  function automatic logic row_legal(input logic [HB_ECX_ROW_W-1:0] row);
+    logic [HB_ECX_ROW_W-1:0] kind = row & ~((1 << RowKindLsb) - 1);
+    return int'(row[RowKindLsb-1:0]) < HB_VAR_CYCLES &&
+        (kind == HB_ECX_MARG || kind == HB_ECX_DEC_SOL || kind == HB_ECX_DEC_UNC);
+  endfunction
+
+  wire finished = eng_state inside {HB_ESTATE_DONE, HB_ESTATE_STOPPED};
+
+  // access port use: the next window's events and parameters may be written
+  // while a stopped window is saved
   a_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eng_wr_valid |-> eng_state == HB_ESTATE_IDLE);
+      eng_wr_valid |-> eng_state == HB_ESTATE_IDLE ||
+      (eng_state == HB_ESTATE_STOPPED && load_word(
+      eng_wr_addr
+  )));
 
   a_read_finished :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -44,6 +82,61 @@ module hb_eng_chk (
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_start || eng_resume |-> eng_state == HB_ESTATE_IDLE);
+
+  // wide context port use
+  a_cx_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_cx_wr_valid |-> eng_state == HB_ESTATE_IDLE && row_legal(
+      eng_cx_wr_row
+  ));
+
+  a_cx_read_finished :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_cx_rd_valid |-> finished && row_legal(
+      eng_cx_rd_row
+  ));
+
+  a_cx_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_cx_rd_data_valid == $past(
+      eng_cx_rd_valid, HB_ECX_RD_LAT
+  ));
+
+  // the decision memory has one port for both context ports
+  a_dec_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_cx_rd && dec_acc_rd));
+
+  // Nothing that a save reads changes while the engine is done or stopped,
+  // whatever the overlapped load writes.
+  a_context_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finished |-> !dec_ram_we && !marg_cx_wr && !marg_phase_wr);
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n) finished && $past(
+      finished
+  ) |-> $stable(
+      eng_result
+  ));
+
+  // The code tables never broadcast into the slot of the window that the
+  // engine holds, from its start or resume until it is released. An
+  // overlapped load may change WIN0 while the window is stopped, so the slot
+  // is taken at the start.
+  logic [HB_COPY_W-1:0] hold_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_slot <= '0;
+    else if (eng_state == HB_ESTATE_IDLE && (eng_start || eng_resume))
+      hold_slot <= eng_win[HB_WIN0_COPY_LSB+:HB_COPY_W];
+  end
+
+  a_sc_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_sc_wr_valid && eng_state != HB_ESTATE_IDLE |-> eng_sc_wr_copy != hold_slot);
+
+  a_sc_not_starting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_sc_wr_valid && (eng_start || eng_resume) |->
+      eng_sc_wr_copy != eng_win[HB_WIN0_COPY_LSB+:HB_COPY_W]);
 
   a_tick_running :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -123,23 +216,38 @@ module hb_eng_chk (
 endmodule
 
 bind hb_eng hb_eng_chk u_eng_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .eng_start        (eng_start),
-    .eng_resume       (eng_resume),
-    .eng_wr_valid     (eng_wr_valid),
-    .eng_rd_valid     (eng_rd_valid),
-    .eng_rd_data_valid(eng_rd_data_valid),
-    .eng_state        (eng_state),
-    .eng_iter_tick    (eng_iter_tick),
-    .eng_leg_tick     (eng_leg_tick),
-    .eng_done         (eng_done),
-    .v2c_rd           (u_emem.emem_v2c_rd),
-    .v2c_rd_addr      (u_emem.emem_chk_addr_s0),
-    .v2c_wr           (u_emem.emem_v2c_wr),
-    .v2c_wr_addr      (u_emem.emem_wr_addr_s6),
-    .c2v_rd           (u_emem.emem_c2v_rd),
-    .c2v_rd_addr      (u_emem.emem_c2v_rd_addr),
-    .c2v_wr           (u_emem.emem_c2v_wr),
-    .c2v_wr_addr      (u_emem.cnu_out_addr)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .eng_start           (eng_start),
+    .eng_resume          (eng_resume),
+    .eng_wr_valid        (eng_wr_valid),
+    .eng_wr_addr         (eng_wr_addr),
+    .eng_rd_valid        (eng_rd_valid),
+    .eng_rd_data_valid   (eng_rd_data_valid),
+    .eng_state           (eng_state),
+    .eng_win             (eng_win),
+    .eng_iter_tick       (eng_iter_tick),
+    .eng_leg_tick        (eng_leg_tick),
+    .eng_done            (eng_done),
+    .eng_result          (eng_result),
+    .eng_cx_wr_valid     (eng_cx_wr_valid),
+    .eng_cx_wr_row       (eng_cx_wr_row),
+    .eng_cx_rd_valid     (eng_cx_rd_valid),
+    .eng_cx_rd_row       (eng_cx_rd_row),
+    .eng_cx_rd_data_valid(eng_cx_rd_data_valid),
+    .eng_sc_wr_valid     (eng_sc_wr_valid),
+    .eng_sc_wr_copy      (eng_sc_wr_copy),
+    .dec_cx_rd           (u_relay.u_dec.rly_cx_rd),
+    .dec_acc_rd          (u_relay.u_dec.rly_acc_rd),
+    .dec_ram_we          (u_relay.u_dec.rly_ram_we),
+    .marg_cx_wr          (u_vnu.cx_wr_valid),
+    .marg_phase_wr       (u_vnu.vnu_marg_write_s5),
+    .v2c_rd              (u_emem.emem_v2c_rd),
+    .v2c_rd_addr         (u_emem.emem_chk_addr_s0),
+    .v2c_wr              (u_emem.emem_v2c_wr),
+    .v2c_wr_addr         (u_emem.emem_wr_addr_s6),
+    .c2v_rd              (u_emem.emem_c2v_rd),
+    .c2v_rd_addr         (u_emem.emem_c2v_rd_addr),
+    .c2v_wr              (u_emem.emem_c2v_wr),
+    .c2v_wr_addr         (u_emem.cnu_out_addr)
 );

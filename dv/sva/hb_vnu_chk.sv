@@ -18,10 +18,10 @@ module hb_vnu_chk (
     input logic [  12:0] vnu_out_weight,
     input logic          vnu_out_any,
     input logic          vnu_integrity_err,
-    input logic          acc_rd_valid,
-    input logic          acc_wr_valid,
-    input logic [  10:0] acc_addr,
-    input logic [  63:0] acc_rdata,
+    input logic          cx_rd_valid,
+    input logic          cx_wr_valid,
+    input logic [   5:0] cx_b,
+    input logic [ 767:0] cx_rdata,
     // internal
     input logic          vnu_read_copy,
     input logic          vnu_marg_write_s5,
@@ -59,9 +59,7 @@ module hb_vnu_chk (
     return ok;
   endfunction
 
-  wire acc_marg_hit = int'(acc_addr) >= int'(HB_EA_MARG) &&
-      int'(acc_addr) < int'(HB_EA_MARG) + HB_POSITIONS * HB_EA_MARG_LANE_STRIDE;
-  wire acc_marg_access = acc_marg_hit && (acc_rd_valid || acc_wr_valid);
+  wire cx_access = cx_rd_valid || cx_wr_valid;
 
   // A variable cycle is in flight from its issue to its output. Mode and key
   // may still change in the cycle after an issue that starts a pass, so they
@@ -113,10 +111,14 @@ module hb_vnu_chk (
 
   // marginal copies
   a_copies_distinct :
-  assert property (vnu_marg_write_s5 && (var_issue_valid || acc_marg_access) |->
+  assert property (vnu_marg_write_s5 && (var_issue_valid || cx_access) |->
       vnu_write_copy_s5 != vnu_read_copy);
   a_access_idle :
-  assert property (acc_marg_access |-> !pass_busy);
+  assert property (cx_access |-> !pass_busy);
+  a_access_range :
+  assert property (cx_access |-> int'(cx_b) < HB_VAR_CYCLES);
+  a_access_one_way :
+  assert property (!(cx_rd_valid && cx_wr_valid));
 
   // outputs
   a_canonical_out :
@@ -127,11 +129,11 @@ module hb_vnu_chk (
   assert property (vnu_out_valid |-> int'(vnu_out_weight) <= flip_weight_max);
   a_integrity_with_output :
   assert property (vnu_integrity_err |-> vnu_out_valid);
-  a_acc_rdata_zero :
-  assert property (!$past(acc_rd_valid && acc_marg_hit, HB_EACC_RD_LAT) |-> acc_rdata == '0);
+  a_cx_rdata_zero :
+  assert property (!$past(cx_rd_valid, HB_ECX_RD_LAT) |-> cx_rdata == '0);
 
   a_control_known :
-  assert property (!$isunknown({vnu_out_valid, vnu_integrity_err, acc_rdata}));
+  assert property (!$isunknown({vnu_out_valid, vnu_integrity_err, cx_rdata}));
   a_outputs_known :
   assert property (vnu_out_valid |-> !$isunknown(
       {vnu_out_b, vnu_out_dec, vnu_out_weight, vnu_out_any}
@@ -158,10 +160,10 @@ bind hb_vnu hb_vnu_chk u_vnu_chk (
     .vnu_out_weight   (vnu_out_weight),
     .vnu_out_any      (vnu_out_any),
     .vnu_integrity_err(vnu_integrity_err),
-    .acc_rd_valid     (acc_rd_valid),
-    .acc_wr_valid     (acc_wr_valid),
-    .acc_addr         (acc_addr),
-    .acc_rdata        (acc_rdata),
+    .cx_rd_valid      (cx_rd_valid),
+    .cx_wr_valid      (cx_wr_valid),
+    .cx_b             (cx_b),
+    .cx_rdata         (cx_rdata),
     .vnu_read_copy    (vnu_read_copy),
     .vnu_marg_write_s5(vnu_marg_write_s5),
     .vnu_write_copy_s5(vnu_write_copy_s5)

@@ -9,7 +9,18 @@ module hb_eng_tb;
   localparam integer DEFAULT_WATCHDOG = 60000;
   localparam integer RELEASE_TIMEOUT = 16;
   localparam integer MAX_REPORTED = 10;
-  localparam integer SAVE_WORDS = HB_CTX_ENG_WORDS;
+  // Engine vectors give the schedule rows as W records at their code-table
+  // word number, and the saved words of EXPECT_SAVE at the word addresses of
+  // a 64-bit view: lane l of marginal row b at 0x100 + 64 l + b, half h of
+  // decision row b at 0x400 + 2b + h (best solution) or 0x480 + 2b + h (best
+  // unconverged), and the relay state words at their access address.
+  localparam integer SCHED_WORDS = HB_VAR_CYCLES * HB_SCHED_WORDS;
+  localparam integer VEC_MARG = 'h100;
+  localparam integer VEC_MARG_STRIDE = 64;
+  localparam integer VEC_DEC_SOL = 'h400;
+  localparam integer VEC_DEC_UNC = 'h480;
+  localparam integer DEC_HALF_W = HB_DEC_W / 2;
+  localparam integer CX_ROWS = 2 * HB_VAR_CYCLES;
   // one iteration, the scan beside the next phase and the final scan
   localparam integer ABORT_LIMIT = 2 * HB_ITER_BUDGET + HB_HANDOVER_MAX;
 
@@ -75,48 +86,72 @@ module hb_eng_tb;
   always #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
 
   // engine ports
-  logic        eng_start = 1'b0;
-  logic        eng_resume = 1'b0;
-  logic        eng_stop_req = 1'b0;
-  logic        eng_trunc_req = 1'b0;
-  logic        eng_abort_req = 1'b0;
-  logic        eng_release = 1'b0;
-  logic        eng_wr_valid = 1'b0;
-  logic [10:0] eng_wr_addr = '0;
-  logic [63:0] eng_wr_data = '0;
-  logic        eng_rd_valid = 1'b0;
-  logic [10:0] eng_rd_addr = '0;
-  wire         eng_rd_data_valid;
-  wire  [63:0] eng_rd_data;
-  wire  [ 1:0] eng_state;
-  wire  [63:0] eng_win;
-  wire         eng_iter_tick;
-  wire         eng_leg_tick;
-  wire         eng_done;
-  wire  [23:0] eng_result;
+  logic         eng_start = 1'b0;
+  logic         eng_resume = 1'b0;
+  logic         eng_stop_req = 1'b0;
+  logic         eng_trunc_req = 1'b0;
+  logic         eng_abort_req = 1'b0;
+  logic         eng_release = 1'b0;
+  logic         eng_wr_valid = 1'b0;
+  logic [ 10:0] eng_wr_addr = '0;
+  logic [ 63:0] eng_wr_data = '0;
+  logic         eng_rd_valid = 1'b0;
+  logic [ 10:0] eng_rd_addr = '0;
+  wire          eng_rd_data_valid;
+  wire  [ 63:0] eng_rd_data;
+  logic         eng_cx_wr_valid = 1'b0;
+  logic [  7:0] eng_cx_wr_row = '0;
+  logic [767:0] eng_cx_wr_data = '0;
+  logic         eng_cx_rd_valid = 1'b0;
+  logic [  7:0] eng_cx_rd_row = '0;
+  wire          eng_cx_rd_data_valid;
+  wire  [767:0] eng_cx_rd_data;
+  logic         eng_sc_wr_valid = 1'b0;
+  logic [  2:0] eng_sc_wr_copy = '0;
+  logic [  5:0] eng_sc_wr_row = '0;
+  logic [  1:0] eng_sc_wr_word = '0;
+  logic [ 63:0] eng_sc_wr_data = '0;
+  wire  [  1:0] eng_state;
+  wire  [ 63:0] eng_win;
+  wire          eng_iter_tick;
+  wire          eng_leg_tick;
+  wire          eng_done;
+  wire  [ 23:0] eng_result;
 
   hb_eng u_eng (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .eng_start        (eng_start),
-      .eng_resume       (eng_resume),
-      .eng_stop_req     (eng_stop_req),
-      .eng_trunc_req    (eng_trunc_req),
-      .eng_abort_req    (eng_abort_req),
-      .eng_release      (eng_release),
-      .eng_wr_valid     (eng_wr_valid),
-      .eng_wr_addr      (eng_wr_addr),
-      .eng_wr_data      (eng_wr_data),
-      .eng_rd_valid     (eng_rd_valid),
-      .eng_rd_addr      (eng_rd_addr),
-      .eng_rd_data_valid(eng_rd_data_valid),
-      .eng_rd_data      (eng_rd_data),
-      .eng_state        (eng_state),
-      .eng_win          (eng_win),
-      .eng_iter_tick    (eng_iter_tick),
-      .eng_leg_tick     (eng_leg_tick),
-      .eng_done         (eng_done),
-      .eng_result       (eng_result)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .eng_start           (eng_start),
+      .eng_resume          (eng_resume),
+      .eng_stop_req        (eng_stop_req),
+      .eng_trunc_req       (eng_trunc_req),
+      .eng_abort_req       (eng_abort_req),
+      .eng_release         (eng_release),
+      .eng_wr_valid        (eng_wr_valid),
+      .eng_wr_addr         (eng_wr_addr),
+      .eng_wr_data         (eng_wr_data),
+      .eng_rd_valid        (eng_rd_valid),
+      .eng_rd_addr         (eng_rd_addr),
+      .eng_rd_data_valid   (eng_rd_data_valid),
+      .eng_rd_data         (eng_rd_data),
+      .eng_cx_wr_valid     (eng_cx_wr_valid),
+      .eng_cx_wr_row       (eng_cx_wr_row),
+      .eng_cx_wr_data      (eng_cx_wr_data),
+      .eng_cx_rd_valid     (eng_cx_rd_valid),
+      .eng_cx_rd_row       (eng_cx_rd_row),
+      .eng_cx_rd_data_valid(eng_cx_rd_data_valid),
+      .eng_cx_rd_data      (eng_cx_rd_data),
+      .eng_sc_wr_valid     (eng_sc_wr_valid),
+      .eng_sc_wr_copy      (eng_sc_wr_copy),
+      .eng_sc_wr_row       (eng_sc_wr_row),
+      .eng_sc_wr_word      (eng_sc_wr_word),
+      .eng_sc_wr_data      (eng_sc_wr_data),
+      .eng_state           (eng_state),
+      .eng_win             (eng_win),
+      .eng_iter_tick       (eng_iter_tick),
+      .eng_leg_tick        (eng_leg_tick),
+      .eng_done            (eng_done),
+      .eng_result          (eng_result)
   );
 
   // edge and marginal memory views
@@ -422,6 +457,10 @@ module hb_eng_tb;
   longint read_issue_cycle[$];
   logic [63:0] read_data[$];
   int read_latency_errors;
+  longint cx_issue_cycle[$];
+  logic [767:0] cx_data[$];
+  int cx_latency_errors;
+  longint cx_last_cycle;
 
   logic [1:0] phase_kind_now;
   logic [1:0] phase_mode_now;
@@ -452,6 +491,9 @@ module hb_eng_tb;
     read_issue_cycle.delete();
     read_data.delete();
     read_latency_errors = 0;
+    cx_issue_cycle.delete();
+    cx_data.delete();
+    cx_latency_errors = 0;
     phase_iteration = -1;
     last_start_later_init = 0;
     capture_countdown = 0;
@@ -572,6 +614,16 @@ module hb_eng_tb;
         read_data.push_back(eng_rd_data);
       end
 
+      // wide-port read latency
+      if (eng_cx_rd_valid) cx_issue_cycle.push_back(cycle);
+      if (eng_cx_rd_data_valid) begin
+        if (cx_issue_cycle.size() == 0 ||
+            cycle - cx_issue_cycle.pop_front() != longint'(HB_ECX_RD_LAT))
+          cx_latency_errors++;
+        cx_data.push_back(eng_cx_rd_data);
+        cx_last_cycle = cycle;
+      end
+
       // Snapshots are taken two cycles after phase_done: the last bank write
       // lands on the edge that samples phase_done, and no following phase
       // writes the same memory that early.
@@ -619,6 +671,12 @@ module hb_eng_tb;
     end
   end
 
+  // What the testbench last broadcast into each schedule slot. Like the code
+  // tables, it broadcasts a copy again only when the rows differ, and a reset
+  // forgets every slot.
+  bit [HB_SC_SLOTS-1:0] slot_cached;
+  logic [63:0] slot_words[HB_SC_SLOTS][SCHED_WORDS];
+
   // stimulus
   task automatic apply_reset();
     rst_n <= 1'b0;
@@ -630,6 +688,10 @@ module hb_eng_tb;
     eng_release <= 1'b0;
     eng_wr_valid <= 1'b0;
     eng_rd_valid <= 1'b0;
+    eng_cx_wr_valid <= 1'b0;
+    eng_cx_rd_valid <= 1'b0;
+    eng_sc_wr_valid <= 1'b0;
+    slot_cached = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n <= 1'b1;
@@ -678,6 +740,63 @@ module hb_eng_tb;
     end
     @(posedge clk);
     eng_wr_valid <= 1'b0;
+  endtask
+
+  // A window's load words, split into the schedule rows (with the copy id
+  // that WIN0 names) and the words of the access port
+  typedef struct {
+    int          copy;
+    bit          has_schedule;
+    logic [63:0] schedule[SCHED_WORDS];
+    logic [10:0] addrs[$];
+    logic [63:0] data[$];
+  } window_load_t;
+
+  function automatic window_load_t split_load(input logic [10:0] addrs[$],
+                                              input logic [63:0] data[$]);
+    window_load_t load;
+    load.copy = 0;
+    load.has_schedule = 0;
+    foreach (addrs[i]) begin
+      if (addrs[i] == HB_EA_WIN0) load.copy = int'(data[i][HB_WIN0_COPY_LSB+:HB_COPY_W]);
+      if (int'(addrs[i]) < SCHED_WORDS) begin
+        load.schedule[int'(addrs[i])] = data[i];
+        load.has_schedule = 1;
+      end else begin
+        load.addrs.push_back(addrs[i]);
+        load.data.push_back(data[i]);
+      end
+    end
+    return load;
+  endfunction
+
+  // schedule broadcast, one word per cycle, skipped when the slot holds the rows
+  task automatic broadcast_schedule(input window_load_t load);
+    bit same;
+    if (!load.has_schedule) return;
+    same = slot_cached[load.copy];
+    for (int i = 0; i < SCHED_WORDS; i++)
+      if (slot_words[load.copy][i] !== load.schedule[i]) same = 0;
+    if (same) return;
+    for (int i = 0; i < SCHED_WORDS; i++) begin
+      @(posedge clk);
+      eng_sc_wr_valid <= 1'b1;
+      eng_sc_wr_copy  <= 3'(load.copy);
+      eng_sc_wr_row   <= 6'(i / HB_SCHED_WORDS);
+      eng_sc_wr_word  <= 2'(i % HB_SCHED_WORDS);
+      eng_sc_wr_data  <= load.schedule[i];
+      slot_words[load.copy][i] = load.schedule[i];
+    end
+    @(posedge clk);
+    eng_sc_wr_valid <= 1'b0;
+    slot_cached[load.copy] = 1'b1;
+  endtask
+
+  task automatic load_window(input logic [10:0] addrs[$], input logic [63:0] data[$]);
+    window_load_t load;
+    load = split_load(addrs, data);
+    broadcast_schedule(load);
+    write_words(load.addrs, load.data);
   endtask
 
   // access-port reads, one per cycle; the monitor collects the data
@@ -801,19 +920,177 @@ module hb_eng_tb;
     end
   endtask
 
-  // Context save through the access port, another window on the engine, and
-  // the restore of the saved words before the resume pulse.
+  // A context as the save reads it: the marginal rows, the rows of the one
+  // kept decision that can still be committed, which region that is, and the
+  // relay state words
+  typedef struct {
+    logic [HB_ECX_DATA_W-1:0] marg[HB_VAR_CYCLES];
+    logic [HB_DEC_W-1:0]      dec[HB_VAR_CYCLES];
+    bit                       dec_unc;
+    logic [63:0]              state[HB_EA_STATE_WORDS];
+  } context_t;
+
+  // Save through the wide port in the documented order: marginal rows 0 to
+  // 35, then rows 0 to 35 of the committable decision region, one row per
+  // cycle, with the relay state words read on the access port beside the
+  // first rows. The region is the best solution unless the result says
+  // unconverged. Gives the cycles from the first request to the last data.
+  task automatic save_wide(output context_t saved, output int cycles, output bit complete,
+                           ref string failures[$]);
+    longint first;
+    saved.dec_unc = eng_result[HB_RES_UNCONV_BIT];
+    cx_data.delete();
+    read_data.delete();
+    // first is taken one cycle before the first request reaches the engine
+    for (int i = 0; i < CX_ROWS; i++) begin
+      @(posedge clk);
+      if (i == 0) first = cycle;
+      eng_cx_rd_valid <= 1'b1;
+      eng_cx_rd_row   <= (i < HB_VAR_CYCLES) ? HB_ECX_MARG + 8'(i) :
+          (saved.dec_unc ? HB_ECX_DEC_UNC : HB_ECX_DEC_SOL) + 8'(i - HB_VAR_CYCLES);
+      eng_rd_valid <= i < HB_EA_STATE_WORDS;
+      eng_rd_addr <= HB_EA_STATE + 11'(i);
+    end
+    @(posedge clk);
+    eng_cx_rd_valid <= 1'b0;
+    eng_rd_valid    <= 1'b0;
+    while (cx_data.size() < CX_ROWS && cycle - first < longint'(CX_ROWS) + longint'(4 * HB_ECX_RD_LAT))
+      @(posedge clk);
+    cycles   = int'(cx_last_cycle - first);
+    complete = cx_data.size() == CX_ROWS && read_data.size() == HB_EA_STATE_WORDS;
+    if (!complete) begin
+      failures.push_back($sformatf(
+                         "%0d of %0d wide rows and %0d of %0d state words returned",
+                         cx_data.size(),
+                         CX_ROWS,
+                         read_data.size(),
+                         HB_EA_STATE_WORDS
+                         ));
+      return;
+    end
+    for (int b = 0; b < HB_VAR_CYCLES; b++) begin
+      saved.marg[b] = cx_data[b];
+      saved.dec[b]  = cx_data[HB_VAR_CYCLES+b][HB_DEC_W-1:0];
+      if (cx_data[HB_VAR_CYCLES+b][HB_ECX_DATA_W-1:HB_DEC_W] != '0)
+        failures.push_back($sformatf("decision row %0d reads nonzero above bit %0d", b, HB_DEC_W));
+    end
+    foreach (saved.state[i]) saved.state[i] = read_data[i];
+    cx_data.delete();
+    read_data.delete();
+  endtask
+
+  // Restore of the context rows through the wide port, in the order of the
+  // save. Gives the cycles of the row writes.
+  task automatic restore_wide(input context_t saved, output int cycles);
+    longint first;
+    for (int i = 0; i < CX_ROWS; i++) begin
+      @(posedge clk);
+      if (i == 0) first = cycle;
+      eng_cx_wr_valid <= 1'b1;
+      if (i < HB_VAR_CYCLES) begin
+        eng_cx_wr_row  <= HB_ECX_MARG + 8'(i);
+        eng_cx_wr_data <= saved.marg[i];
+      end else begin
+        eng_cx_wr_row  <= (saved.dec_unc ? HB_ECX_DEC_UNC : HB_ECX_DEC_SOL) + 8'(i - HB_VAR_CYCLES);
+        eng_cx_wr_data <= {{(HB_ECX_DATA_W - HB_DEC_W) {1'b0}}, saved.dec[i-HB_VAR_CYCLES]};
+      end
+    end
+    @(posedge clk);
+    eng_cx_wr_valid <= 1'b0;
+    cycles = int'(cycle - first);
+  endtask
+
+  // Reads decision rows of one region through the wide port, for a check only
+  task automatic read_region(input bit unc, output logic [HB_DEC_W-1:0] rows[HB_VAR_CYCLES],
+                             ref string failures[$]);
+    cx_data.delete();
+    for (int b = 0; b < HB_VAR_CYCLES; b++) begin
+      @(posedge clk);
+      eng_cx_rd_valid <= 1'b1;
+      eng_cx_rd_row   <= (unc ? HB_ECX_DEC_UNC : HB_ECX_DEC_SOL) + 8'(b);
+    end
+    @(posedge clk);
+    eng_cx_rd_valid <= 1'b0;
+    repeat (HB_ECX_RD_LAT + 4) @(posedge clk);
+    if (cx_data.size() != HB_VAR_CYCLES) begin
+      failures.push_back($sformatf(
+                         "%0d of %0d decision rows returned", cx_data.size(), HB_VAR_CYCLES));
+      rows = '{default: '0};
+    end else foreach (rows[b]) rows[b] = cx_data[b][HB_DEC_W-1:0];
+    cx_data.delete();
+  endtask
+
+  // EXPECT_SAVE words against the saved context. A word of the decision
+  // region that the save leaves out is read from the engine apart from the
+  // save, so the model's expectation of it is still checked.
+  task automatic compare_save(input engine_case_t entry, input context_t saved,
+                              ref string failures[$]);
+    logic [HB_DEC_W-1:0] other[HB_VAR_CYCLES];
+    bit other_read;
+    other_read = 0;
+    foreach (entry.save_addr[i]) begin
+      int address;
+      logic [63:0] seen;
+      address = int'(entry.save_addr[i]);
+      if (address >= VEC_MARG && address < VEC_MARG + HB_POSITIONS * VEC_MARG_STRIDE) begin
+        int lane;
+        int b;
+        lane = (address - VEC_MARG) / VEC_MARG_STRIDE;
+        b = (address - VEC_MARG) % VEC_MARG_STRIDE;
+        if (b >= HB_VAR_CYCLES) begin
+          failures.push_back($sformatf("save word %03h is not a marginal", address));
+          continue;
+        end
+        seen = saved.marg[b][HB_WORD_W*lane+:HB_WORD_W];
+      end else if (address >= VEC_DEC_SOL && address < VEC_DEC_UNC + CX_ROWS &&
+                   (address < VEC_DEC_SOL + CX_ROWS || address >= VEC_DEC_UNC)) begin
+        bit unc;
+        int b;
+        int half;
+        logic [HB_DEC_W-1:0] row;
+        unc = address >= VEC_DEC_UNC;
+        b = (address - (unc ? VEC_DEC_UNC : VEC_DEC_SOL)) / 2;
+        half = (address - (unc ? VEC_DEC_UNC : VEC_DEC_SOL)) % 2;
+        if (unc != saved.dec_unc && !other_read) begin
+          read_region(unc, other, failures);
+          other_read = 1;
+        end
+        row  = (unc == saved.dec_unc) ? saved.dec[b] : other[b];
+        seen = {{(HB_WORD_W - DEC_HALF_W) {1'b0}}, row[DEC_HALF_W*half+:DEC_HALF_W]};
+      end else if (address >= int'(HB_EA_STATE) && address < int'(HB_EA_STATE) + HB_EA_STATE_WORDS)
+        seen = saved.state[address-int'(HB_EA_STATE)];
+      else begin
+        failures.push_back($sformatf("save word %03h is not part of a context", address));
+        continue;
+      end
+      if ((seen & entry.save_mask[i]) !== (entry.save_data[i] & entry.save_mask[i]))
+        failures.push_back($sformatf(
+                           "save word %03h: %016h, expected %016h",
+                           address,
+                           seen & entry.save_mask[i],
+                           entry.save_data[i] & entry.save_mask[i]
+                           ));
+    end
+  endtask
+
+  // Context save through the wide port, with the next window's load written
+  // beside it while the engine is stopped, that window run on the engine, and
+  // the restore of the saved context before the resume pulse.
   task automatic save_and_restore(input engine_case_t entry, input longint watchdog,
-                                  ref string failures[$], output bit resumed);
-    logic [10:0] addrs[$];
-    logic [63:0] saved[$];
-    int position[int];
+                                  ref string failures[$], output bit resumed, output string note);
+    context_t saved;
+    window_load_t scrub;
+    window_load_t load;
     logic [23:0] result;
+    int save_cycles;
+    int restore_cycles;
+    bit complete;
     bit idle;
     bit timed_out;
 
     resumed = 0;
-    result  = eng_result;
+    note = "";
+    result = eng_result;
     if (int'(result[HB_RES_ITER_LSB+:HB_ITER_W]) != entry.stop_iterations ||
         int'(result[HB_RES_LEGS_LSB+:HB_LEG_W]) != entry.stop_legs ||
         int'(result[HB_RES_SOL_LSB+:HB_SOL_W]) != entry.stop_solutions)
@@ -831,47 +1108,31 @@ module hb_eng_tb;
     if (done_pulses != 0)
       failures.push_back($sformatf("eng_done pulsed in state %0d before the stop", done_state));
 
-    // save
-    for (int lane = 0; lane < HB_POSITIONS; lane++)
-      for (int b = 0; b < HB_VAR_CYCLES; b++)
-        addrs.push_back(HB_EA_MARG + 11'(HB_EA_MARG_LANE_STRIDE * lane + b));
-    for (int i = 0; i < COMMIT_WORDS; i++) addrs.push_back(HB_EA_DEC_SOL + 11'(i));
-    for (int i = 0; i < COMMIT_WORDS; i++) addrs.push_back(HB_EA_DEC_UNC + 11'(i));
-    for (int i = 0; i < HB_EA_STATE_WORDS; i++) addrs.push_back(HB_EA_STATE + 11'(i));
-    read_data.delete();
-    read_words(addrs);
-    if (read_data.size() != SAVE_WORDS) begin
-      failures.push_back($sformatf("%0d of %0d save words returned", read_data.size(), SAVE_WORDS));
-      return;
-    end
-    saved = read_data;
-    read_data.delete();
-    foreach (addrs[i]) position[int'(addrs[i])] = i;
-    foreach (entry.save_addr[i]) begin
-      logic [63:0] seen;
-      if (!position.exists(int'(entry.save_addr[i]))) begin
-        failures.push_back($sformatf("save word %03h is not read", entry.save_addr[i]));
-        continue;
-      end
-      seen = saved[position[int'(entry.save_addr[i])]];
-      if ((seen & entry.save_mask[i]) !== (entry.save_data[i] & entry.save_mask[i]))
-        failures.push_back($sformatf(
-                           "save word %03h: %016h, expected %016h",
-                           entry.save_addr[i],
-                           seen & entry.save_mask[i],
-                           entry.save_data[i] & entry.save_mask[i]
-                           ));
-    end
+    // save, with the events and parameters of the next window written beside it
+    scrub = split_load(entry.scrub_addr, entry.scrub_data);
+    fork
+      save_wide(saved, save_cycles, complete, failures);
+      write_words(scrub.addrs, scrub.data);
+    join
+    if (!complete) return;
+    if (eng_result !== result) failures.push_back("eng_result changed during the save");
+    compare_save(entry, saved, failures);
+    if (read_latency_errors != 0 || cx_latency_errors != 0)
+      failures.push_back($sformatf(
+                         "%0d access-port and %0d wide reads not returned after their latency",
+                         read_latency_errors,
+                         cx_latency_errors
+                         ));
     release_engine(idle);
     if (!idle) begin
       failures.push_back("no IDLE after eng_release in STOPPED");
       return;
     end
 
-    // another window between the save and the restore
+    // the window loaded during the save runs between the save and the restore
     monitor_on = 1'b0;
     if (entry.scrub_addr.size() != 0) begin
-      write_words(entry.scrub_addr, entry.scrub_data);
+      broadcast_schedule(scrub);
       @(posedge clk);
       eng_start <= 1'b1;
       @(posedge clk);
@@ -889,9 +1150,18 @@ module hb_eng_tb;
     end
     if (entry.restore_reset) apply_reset();
 
-    // restore in context order: the load, then the saved words
-    write_words(entry.write_addr, entry.write_data);
-    write_words(addrs, saved);
+    // restore: the load and the relay state words on the access port beside
+    // the context rows on the wide port
+    load = split_load(entry.write_addr, entry.write_data);
+    broadcast_schedule(load);
+    for (int i = 0; i < HB_EA_STATE_WORDS; i++) begin
+      load.addrs.push_back(HB_EA_STATE + 11'(i));
+      load.data.push_back(saved.state[i]);
+    end
+    fork
+      write_words(load.addrs, load.data);
+      restore_wide(saved, restore_cycles);
+    join
     monitor_on = 1'b1;
     leg_since_tick = 1;
     @(posedge clk);
@@ -899,6 +1169,14 @@ module hb_eng_tb;
     @(posedge clk);
     eng_resume <= 1'b0;
     resumed = 1;
+    note = $sformatf(
+        ", saved %0d rows of the %0s region in %0d cycles, restored %0d rows in %0d cycles",
+        CX_ROWS,
+        saved.dec_unc ? "unconverged" : "solution",
+        save_cycles,
+        CX_ROWS,
+        restore_cycles
+    );
   endtask
 
   task automatic run_case(input engine_case_t entry, input longint watchdog, output bit passed);
@@ -923,7 +1201,7 @@ module hb_eng_tb;
     if (eng_state != HB_ESTATE_IDLE) apply_reset();
 
     // load
-    write_words(entry.write_addr, entry.write_data);
+    load_window(entry.write_addr, entry.write_data);
 
     // run
     clear_monitors();
@@ -948,10 +1226,11 @@ module hb_eng_tb;
 
     if (!timed_out && eng_state == HB_ESTATE_STOPPED) begin
       bit resumed;
+      string save_note;
       if (!entry.expect_stop)
         failures.push_back($sformatf(
                            "stopped after %0d iterations, expected the window to end", iter_ticks));
-      save_and_restore(entry, watchdog, failures, resumed);
+      save_and_restore(entry, watchdog, failures, resumed, save_note);
       if (!resumed) begin
         monitor_on = 1'b0;
         $display("FAIL %s: %s (%0d mismatches)", entry.name, failures[0], failures.size());
@@ -960,7 +1239,7 @@ module hb_eng_tb;
         apply_reset();
         return;
       end
-      stop_note   = $sformatf(", stopped at %0d and resumed", entry.stop_iterations);
+      stop_note   = $sformatf(", stopped at %0d and resumed%s", entry.stop_iterations, save_note);
       start_cycle = cycle;
       advance(entry, watchdog, timed_out);
       if (!timed_out && eng_state == HB_ESTATE_STOPPED) begin

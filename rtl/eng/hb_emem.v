@@ -1,5 +1,5 @@
 // Edge memory of one engine: 48 V2C and 48 C2V banks (6 check lanes by 8
-// slots), the schedule copy and the networks between the banks and the node
+// slots), the schedule cache and the networks between the banks and the node
 // arrays. A check phase streams addresses 0 to 23 of every V2C bank to the
 // check-node array and writes its results straight back into the C2V banks. A
 // variable phase issues one schedule row per cycle, reads the C2V words that
@@ -46,15 +46,13 @@ module hb_emem (
     output wire [239:0] par_addr,
     output wire [383:0] par_bits,
 
-    // access port: schedule copy
-    input  wire        acc_wr_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The schedule copy is write-only, so reads get zero data.
-    input  wire        acc_rd_valid,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [10:0] acc_addr,
-    input  wire [63:0] acc_wdata,
-    output wire [63:0] acc_rdata
+    // schedule cache: slot of the window and broadcast writes
+    input wire [ 2:0] sched_slot,
+    input wire        sc_wr_valid,
+    input wire [ 2:0] sc_wr_copy,
+    input wire [ 5:0] sc_wr_row,
+    input wire [ 1:0] sc_wr_word,
+    input wire [63:0] sc_wr_data
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "hb_defs.vh"
@@ -123,7 +121,7 @@ module hb_emem (
     end
   end
 
-  // schedule copy and variable phase issue
+  // schedule cache and variable phase issue
   wire emem_var_valid_s0;
   wire [HB_VCYC_W-1:0] emem_var_b_s0;
   wire emem_var_init_s0;
@@ -136,9 +134,12 @@ module hb_emem (
       .rst_n           (rst_n),
       .phase_start     (phase_start),
       .phase_kind      (phase_kind),
-      .acc_wr_valid    (acc_wr_valid),
-      .acc_addr        (acc_addr),
-      .acc_wdata       (acc_wdata),
+      .sched_slot      (sched_slot),
+      .sc_wr_valid     (sc_wr_valid),
+      .sc_wr_copy      (sc_wr_copy),
+      .sc_wr_row       (sc_wr_row),
+      .sc_wr_word      (sc_wr_word),
+      .sc_wr_data      (sc_wr_data),
       .emem_issue_valid(emem_var_valid_s0),
       .emem_issue_b    (emem_var_b_s0),
       .emem_issue_init (emem_var_init_s0),
@@ -149,7 +150,6 @@ module hb_emem (
 
   assign var_issue_valid = emem_var_valid_s0;
   assign var_issue_b = emem_var_b_s0;
-  assign acc_rdata = {HB_WORD_W{1'b0}};
 
   // C2V read address per bank from the issued row
   wire [RowPortsW-1:0] emem_ports_s0 = emem_row_s0[RowPortsW-1:0];

@@ -1,8 +1,11 @@
 // One belief-propagation engine: check-node array, variable-node array, edge
-// memory and leg sequencer. The shared units load a window through the access
-// port, start it, and read the committed decision (or a context) back through
-// the same port once the engine reports DONE or STOPPED. Window and class
-// parameters written at load are held here and fanned out to the units.
+// memory and leg sequencer. The shared units load a window's events and
+// parameters through the access port, start it, and read the committed
+// decision back once the engine reports DONE. A context save and a restore
+// move the marginals and the kept decision through the wide context port, one
+// variable cycle per clock, and the schedule rows come from the engine's own
+// cache, which the code tables fill by broadcast. Window and class parameters
+// are held here and fanned out to the units.
 module hb_eng (
     input wire clk,
     input wire rst_n,
@@ -24,6 +27,22 @@ module hb_eng (
     output wire        eng_rd_data_valid,
     output wire [63:0] eng_rd_data,
 
+    // wide context port
+    input  wire         eng_cx_wr_valid,
+    input  wire [  7:0] eng_cx_wr_row,
+    input  wire [767:0] eng_cx_wr_data,
+    input  wire         eng_cx_rd_valid,
+    input  wire [  7:0] eng_cx_rd_row,
+    output wire         eng_cx_rd_data_valid,
+    output wire [767:0] eng_cx_rd_data,
+
+    // schedule cache broadcast
+    input wire        eng_sc_wr_valid,
+    input wire [ 2:0] eng_sc_wr_copy,
+    input wire [ 5:0] eng_sc_wr_row,
+    input wire [ 1:0] eng_sc_wr_word,
+    input wire [63:0] eng_sc_wr_data,
+
     // status
     output wire [ 1:0] eng_state,
     output wire [63:0] eng_win,
@@ -40,13 +59,33 @@ module hb_eng (
   localparam integer GammaByteW = 8;
   localparam integer PriorsW = HB_NUM_TYPES * HB_PRIOR_W;
 
-  // access port gating: writes only while idle, reads only once finished
+  localparam integer RowKindW = HB_ECX_ROW_W - HB_VCYC_W;
+  localparam [RowKindW-1:0] RowMarg = HB_ECX_MARG[HB_ECX_ROW_W-1:HB_VCYC_W];
+  localparam [RowKindW-1:0] RowSol = HB_ECX_DEC_SOL[HB_ECX_ROW_W-1:HB_VCYC_W];
+  localparam [RowKindW-1:0] RowUnc = HB_ECX_DEC_UNC[HB_ECX_ROW_W-1:HB_VCYC_W];
+
+  // Port gating: writes while idle, reads once finished. The next window's
+  // events and parameters may also be written while a stopped window is
+  // being saved, because none of them is part of a context.
   wire [HB_ESTATE_W-1:0] rly_state;
-  wire eng_readable = (rly_state == HB_ESTATE_DONE) || (rly_state == HB_ESTATE_STOPPED);
-  wire acc_wr_valid = eng_wr_valid && (rly_state == HB_ESTATE_IDLE);
+  wire eng_idle = rly_state == HB_ESTATE_IDLE;
+  wire eng_stopped = rly_state == HB_ESTATE_STOPPED;
+  wire eng_readable = (rly_state == HB_ESTATE_DONE) || eng_stopped;
+  wire acc_wr_valid = eng_wr_valid && eng_idle;
+  wire load_wr_valid = eng_wr_valid && (eng_idle || eng_stopped);
   wire acc_rd_valid = eng_rd_valid && eng_readable;
-  wire [HB_EACC_ADDR_W-1:0] acc_addr = eng_wr_valid ? eng_wr_addr : eng_rd_addr;
   wire [HB_WORD_W-1:0] acc_wdata = eng_wr_data;
+
+  // wide context rows: marginals, best solution, best unconverged
+  wire cx_wr_valid = eng_cx_wr_valid && eng_idle;
+  wire cx_rd_valid = eng_cx_rd_valid && eng_readable;
+  wire [HB_ECX_ROW_W-1:0] cx_row = cx_wr_valid ? eng_cx_wr_row : eng_cx_rd_row;
+  wire [RowKindW-1:0] cx_kind = cx_row[HB_ECX_ROW_W-1:HB_VCYC_W];
+  wire [HB_VCYC_W-1:0] cx_b = cx_row[HB_VCYC_W-1:0];
+  wire cx_in_range = cx_b < HB_VAR_CYCLES[HB_VCYC_W-1:0];
+  wire cx_marg = cx_in_range && (cx_kind == RowMarg);
+  wire cx_dec = cx_in_range && (cx_kind == RowSol || cx_kind == RowUnc);
+  wire cx_unc = cx_kind == RowUnc;
 
   // window and class parameter registers
   reg [HB_WORD_W-1:0] eng_win0;
@@ -67,8 +106,8 @@ module hb_eng (
       vnu_gamma0 <= {HB_GAMMA_W{1'b0}};
       rly_leg_length <= {HB_LEGLEN_W{1'b0}};
       vnu_gamma_table <= {HB_GAMMA_ENTRIES * HB_GAMMA_W{1'b0}};
-    end else if (acc_wr_valid) begin
-      case (acc_addr)
+    end else if (load_wr_valid) begin
+      case (eng_wr_addr)
         HB_EA_WIN0: eng_win0 <= acc_wdata;
         HB_EA_WIN1: rly_seed <= acc_wdata[HB_SEED_W-1:0];
         HB_EA_CLS0: begin
@@ -100,23 +139,33 @@ module hb_eng (
   wire [HB_WSEQ_W-1:0] rly_wseq = eng_win0[HB_WIN0_WSEQ_LSB+:HB_WSEQ_W];
   wire [HB_ROUNDS-1:0] vnu_erase = eng_win0[HB_WIN0_ERASE_LSB+:HB_ROUNDS];
 
-  // read data returns HB_EACC_RD_LAT cycles after every request
+  // WIN0 never changes while a window runs, so its copy id names the
+  // schedule slot of the running window. Before a start it already names the
+  // next window's slot, which the prefetch of rows 0 and 1 then serves.
+  wire [HB_COPY_W-1:0] sched_slot = eng_win0[HB_WIN0_COPY_LSB+:HB_COPY_W];
+
+  // read data returns a fixed latency after every request on either port
   reg [HB_EACC_RD_LAT-1:0] eng_rd_pipe;
+  reg [HB_ECX_RD_LAT-1:0] eng_cx_rd_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_rd_pipe <= {HB_EACC_RD_LAT{1'b0}};
+      eng_cx_rd_pipe <= {HB_ECX_RD_LAT{1'b0}};
     end else begin
       eng_rd_pipe <= {eng_rd_pipe[HB_EACC_RD_LAT-2:0], eng_rd_valid};
+      eng_cx_rd_pipe <= {eng_cx_rd_pipe[HB_ECX_RD_LAT-2:0], eng_cx_rd_valid};
     end
   end
 
-  wire [HB_WORD_W-1:0] emem_acc_rdata;
-  wire [HB_WORD_W-1:0] vnu_acc_rdata;
   wire [HB_WORD_W-1:0] relay_acc_rdata;
+  wire [HB_ECX_DATA_W-1:0] vnu_cx_rdata;
+  wire [HB_DEC_W-1:0] relay_cx_rdata;
 
   assign eng_rd_data_valid = eng_rd_pipe[HB_EACC_RD_LAT-1];
-  assign eng_rd_data = emem_acc_rdata | vnu_acc_rdata | relay_acc_rdata;
+  assign eng_rd_data = relay_acc_rdata;
+  assign eng_cx_rd_data_valid = eng_cx_rd_pipe[HB_ECX_RD_LAT-1];
+  assign eng_cx_rd_data = vnu_cx_rdata | {{(HB_ECX_DATA_W - HB_DEC_W) {1'b0}}, relay_cx_rdata};
 
   // unit interconnect
   wire phase_start;
@@ -198,11 +247,11 @@ module hb_eng (
       .vnu_out_weight   (vnu_out_weight),
       .vnu_out_any      (vnu_out_any),
       .vnu_integrity_err(vnu_integrity_err),
-      .acc_wr_valid     (acc_wr_valid),
-      .acc_rd_valid     (acc_rd_valid),
-      .acc_addr         (acc_addr),
-      .acc_wdata        (acc_wdata),
-      .acc_rdata        (vnu_acc_rdata)
+      .cx_wr_valid      (cx_wr_valid && cx_marg),
+      .cx_rd_valid      (cx_rd_valid && cx_marg),
+      .cx_b             (cx_b),
+      .cx_wdata         (eng_cx_wr_data),
+      .cx_rdata         (vnu_cx_rdata)
   );
 
   hb_emem u_emem (
@@ -233,11 +282,12 @@ module hb_eng (
       .par_en          (par_en),
       .par_addr        (par_addr),
       .par_bits        (par_bits),
-      .acc_wr_valid    (acc_wr_valid),
-      .acc_rd_valid    (acc_rd_valid),
-      .acc_addr        (acc_addr),
-      .acc_wdata       (acc_wdata),
-      .acc_rdata       (emem_acc_rdata)
+      .sched_slot      (sched_slot),
+      .sc_wr_valid     (eng_sc_wr_valid),
+      .sc_wr_copy      (eng_sc_wr_copy),
+      .sc_wr_row       (eng_sc_wr_row),
+      .sc_wr_word      (eng_sc_wr_word),
+      .sc_wr_data      (eng_sc_wr_data)
   );
 
   hb_relay u_relay (
@@ -280,10 +330,18 @@ module hb_eng (
       .par_bits      (par_bits),
       .integrity_err (integrity_err),
       .acc_wr_valid  (acc_wr_valid),
-      .acc_rd_valid  (acc_rd_valid),
-      .acc_addr      (acc_addr),
+      .load_wr_valid (load_wr_valid),
+      .acc_wr_addr   (eng_wr_addr),
       .acc_wdata     (acc_wdata),
-      .acc_rdata     (relay_acc_rdata)
+      .acc_rd_valid  (acc_rd_valid),
+      .acc_rd_addr   (eng_rd_addr),
+      .acc_rdata     (relay_acc_rdata),
+      .cx_rd_valid   (cx_rd_valid && cx_dec),
+      .cx_wr_valid   (cx_wr_valid && cx_dec),
+      .cx_unc        (cx_unc),
+      .cx_b          (cx_b),
+      .cx_wdata      (eng_cx_wr_data[HB_DEC_W-1:0]),
+      .cx_rdata      (relay_cx_rdata)
   );
 
   assign eng_state = rly_state;

@@ -49,12 +49,22 @@ module hb_relay (
     input wire [383:0] par_bits,
     input wire         integrity_err,
 
-    // access port: syndrome, decision regions, relay state
+    // access port: syndrome, relay state, committed decision
     input  wire        acc_wr_valid,
-    input  wire        acc_rd_valid,
-    input  wire [10:0] acc_addr,
+    input  wire        load_wr_valid,
+    input  wire [10:0] acc_wr_addr,
     input  wire [63:0] acc_wdata,
-    output wire [63:0] acc_rdata
+    input  wire        acc_rd_valid,
+    input  wire [10:0] acc_rd_addr,
+    output wire [63:0] acc_rdata,
+
+    // wide context port: kept decision rows
+    input  wire        cx_rd_valid,
+    input  wire        cx_wr_valid,
+    input  wire        cx_unc,
+    input  wire [ 5:0] cx_b,
+    input  wire [95:0] cx_wdata,
+    output wire [95:0] cx_rdata
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "hb_defs.vh"
@@ -76,10 +86,10 @@ module hb_relay (
   wire [63:0] rly_state_rdata;
   wire [63:0] rly_dec_rdata;
 
-  // syndrome words 0x0A0 to 0x0B7
-  wire rly_syn_hit = acc_addr[HB_EACC_ADDR_W-1:SynSelW] == HB_EA_SYN[HB_EACC_ADDR_W-1:SynSelW]
-                     && acc_addr[SynSelW-1:0] < HB_CHECK_CYCLES[SynSelW-1:0];
-  wire rly_syn_wr = acc_wr_valid & rly_acc_wr_open & rly_syn_hit;
+  // syndrome words 0x0A0 to 0x0B7, also taken while stopped for the next window
+  wire rly_syn_hit = acc_wr_addr[HB_EACC_ADDR_W-1:SynSelW] == HB_EA_SYN[HB_EACC_ADDR_W-1:SynSelW]
+                     && acc_wr_addr[SynSelW-1:0] < HB_CHECK_CYCLES[SynSelW-1:0];
+  wire rly_syn_wr = load_wr_valid & rly_syn_hit;
 
   hb_relay_seq u_seq (
       .clk            (clk),
@@ -123,9 +133,10 @@ module hb_relay (
       .rly_acc_rd_open(rly_acc_rd_open),
       .rly_acc_wr_open(rly_acc_wr_open),
       .acc_wr_valid   (acc_wr_valid),
-      .acc_rd_valid   (acc_rd_valid),
-      .acc_addr       (acc_addr),
+      .acc_wr_addr    (acc_wr_addr),
       .acc_wdata      (acc_wdata),
+      .acc_rd_valid   (acc_rd_valid),
+      .acc_rd_addr    (acc_rd_addr),
       .rly_state_rdata(rly_state_rdata)
   );
 
@@ -133,7 +144,7 @@ module hb_relay (
       .clk            (clk),
       .rst_n          (rst_n),
       .rly_syn_wr     (rly_syn_wr),
-      .rly_syn_addr   (acc_addr[SynSelW-1:0]),
+      .rly_syn_addr   (acc_wr_addr[SynSelW-1:0]),
       .rly_syn_data   (acc_wdata[HB_SYN_BITS_W-1:0]),
       .cnu_in_valid   (cnu_in_valid),
       .cnu_in_addr    (cnu_in_addr),
@@ -164,11 +175,15 @@ module hb_relay (
       .rly_have_sol   (rly_have_sol),
       .rly_acc_rd_open(rly_acc_rd_open),
       .rly_acc_wr_open(rly_acc_wr_open),
-      .acc_wr_valid   (acc_wr_valid),
       .acc_rd_valid   (acc_rd_valid),
-      .acc_addr       (acc_addr),
-      .rly_acc_wdata  (acc_wdata[HB_SYN_BITS_W-1:0]),
-      .rly_dec_rdata  (rly_dec_rdata)
+      .acc_rd_addr    (acc_rd_addr),
+      .rly_dec_rdata  (rly_dec_rdata),
+      .cx_rd_valid    (cx_rd_valid),
+      .cx_wr_valid    (cx_wr_valid),
+      .cx_unc         (cx_unc),
+      .cx_b           (cx_b),
+      .cx_wdata       (cx_wdata),
+      .cx_rdata       (cx_rdata)
   );
 
   assign acc_rdata = rly_state_rdata | rly_dec_rdata;

@@ -2,7 +2,8 @@
 // in u_dec0 and 6-11 in u_dec1, region r word b at address 64r+b. Each region
 // plays one role (scratch of even passes, scratch of odd passes, best solution,
 // best unconverged) and a promotion swaps two roles without moving data. The
-// packed commit read takes both RAMs in one access and keeps rounds 0 to 3.
+// packed commit read and the wide context port take both RAMs in one access,
+// and the packed read keeps rounds 0 to 3 only.
 module hb_relay_dec (
     input wire clk,
     input wire rst_n,
@@ -19,14 +20,22 @@ module hb_relay_dec (
     input wire rly_promote_unc,
     input wire rly_have_sol,
 
-    // access port, open only while the engine is not running
-    input  wire        rly_acc_rd_open,
-    input  wire        rly_acc_wr_open,
-    input  wire        acc_wr_valid,
+    // port gates: reads once the engine is done or stopped, writes while idle
+    input wire rly_acc_rd_open,
+    input wire rly_acc_wr_open,
+
+    // access port reads of the committed decision
     input  wire        acc_rd_valid,
-    input  wire [10:0] acc_addr,
-    input  wire [47:0] rly_acc_wdata,
-    output wire [63:0] rly_dec_rdata
+    input  wire [10:0] acc_rd_addr,
+    output wire [63:0] rly_dec_rdata,
+
+    // wide context port: one row of a kept region
+    input  wire        cx_rd_valid,
+    input  wire        cx_wr_valid,
+    input  wire        cx_unc,
+    input  wire [ 5:0] cx_b,
+    input  wire [95:0] cx_wdata,
+    output wire [95:0] cx_rdata
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "hb_defs.vh"
@@ -70,40 +79,40 @@ module hb_relay_dec (
     end
   end
 
-  // access decode: best solution, best unconverged, committed
-  wire [WindowW-1:0] rly_acc_offset = acc_addr[WindowW-1:0];
+  // access decode: committed decision, split or packed
+  wire [WindowW-1:0] rly_acc_offset = acc_rd_addr[WindowW-1:0];
   wire rly_acc_in_window = rly_acc_offset < WindowWords[WindowW-1:0];
-  wire rly_acc_sol = acc_addr[HB_EACC_ADDR_W-1:WindowW] == HB_EA_DEC_SOL[HB_EACC_ADDR_W-1:WindowW];
-  wire rly_acc_unc = acc_addr[HB_EACC_ADDR_W-1:WindowW] == HB_EA_DEC_UNC[HB_EACC_ADDR_W-1:WindowW];
-  wire rly_acc_commit = acc_addr[HB_EACC_ADDR_W-1:WindowW]
+  wire rly_acc_commit = acc_rd_addr[HB_EACC_ADDR_W-1:WindowW]
                         == HB_EA_COMMIT[HB_EACC_ADDR_W-1:WindowW];
-  wire rly_acc_packed = (acc_addr[HB_EACC_ADDR_W-1:HB_VCYC_W]
+  wire rly_acc_packed = (acc_rd_addr[HB_EACC_ADDR_W-1:HB_VCYC_W]
                          == HB_EA_PACKED[HB_EACC_ADDR_W-1:HB_VCYC_W])
-                        & (acc_addr[HB_VCYC_W-1:0] < HB_VAR_CYCLES[HB_VCYC_W-1:0]);
-  wire rly_acc_use_unc = rly_acc_unc | ((rly_acc_commit | rly_acc_packed) & ~rly_have_sol);
-  wire [RegionW-1:0] rly_acc_region = rly_acc_use_unc ? rly_region_unc : rly_region_sol;
+                        & (acc_rd_addr[HB_VCYC_W-1:0] < HB_VAR_CYCLES[HB_VCYC_W-1:0]);
+  wire [RegionW-1:0] rly_acc_region = rly_have_sol ? rly_region_sol : rly_region_unc;
   wire rly_acc_half = rly_acc_offset[0];
-  wire [HB_VCYC_W-1:0] rly_acc_word = rly_acc_packed ? acc_addr[HB_VCYC_W-1:0]
+  wire [HB_VCYC_W-1:0] rly_acc_word = rly_acc_packed ? acc_rd_addr[HB_VCYC_W-1:0]
                                                      : rly_acc_offset[WindowW-1:1];
 
-  wire rly_acc_rd_split = acc_rd_valid & rly_acc_rd_open & rly_acc_in_window
-                          & (rly_acc_sol | rly_acc_unc | rly_acc_commit);
+  wire rly_acc_rd_split = acc_rd_valid & rly_acc_rd_open & rly_acc_in_window & rly_acc_commit;
   wire rly_acc_rd_packed = acc_rd_valid & rly_acc_rd_open & rly_acc_packed;
-  wire rly_acc_rd = rly_acc_rd_split | rly_acc_rd_packed;
-  wire rly_acc_wr = acc_wr_valid & rly_acc_wr_open & rly_acc_in_window
-                    & (rly_acc_sol | rly_acc_unc);
 
-  // RAM port: the pass writes while running, the access port otherwise
+  // wide rows of the best solution or the best unconverged region
+  wire rly_cx_rd = cx_rd_valid & rly_acc_rd_open;
+  wire rly_cx_wr = cx_wr_valid & rly_acc_wr_open;
+  wire rly_cx = rly_cx_rd | rly_cx_wr;
+  wire [RegionW-1:0] rly_cx_region = cx_unc ? rly_region_unc : rly_region_sol;
+
+  wire rly_acc_rd = rly_acc_rd_split | rly_acc_rd_packed;
+
+  // RAM port: the pass writes while running, the two context ports otherwise
   wire rly_pass_wr = vnu_out_valid & rly_pass_active;
-  wire [RamAddrW-1:0] rly_ram_addr = rly_pass_wr ? {rly_region_pass, vnu_out_b}
-                                                 : {rly_acc_region, rly_acc_word};
-  wire rly_ram_en0 = rly_pass_wr | rly_acc_rd_packed
-                     | ((rly_acc_rd_split | rly_acc_wr) & ~rly_acc_half);
-  wire rly_ram_en1 = rly_pass_wr | rly_acc_rd_packed
-                     | ((rly_acc_rd_split | rly_acc_wr) & rly_acc_half);
-  wire rly_ram_we = rly_pass_wr | rly_acc_wr;
-  wire [HalfW-1:0] rly_ram_wdata0 = rly_pass_wr ? vnu_out_dec[HalfW-1:0] : rly_acc_wdata;
-  wire [HalfW-1:0] rly_ram_wdata1 = rly_pass_wr ? vnu_out_dec[HB_DEC_W-1:HalfW] : rly_acc_wdata;
+  wire [RamAddrW-1:0] rly_ram_addr = rly_pass_wr ? {rly_region_pass, vnu_out_b} :
+      rly_cx ? {rly_cx_region, cx_b} : {rly_acc_region, rly_acc_word};
+  wire rly_ram_en0 = rly_pass_wr | rly_cx | rly_acc_rd_packed | (rly_acc_rd_split & ~rly_acc_half);
+  wire rly_ram_en1 = rly_pass_wr | rly_cx | rly_acc_rd_packed | (rly_acc_rd_split & rly_acc_half);
+  wire rly_ram_we = rly_pass_wr | rly_cx_wr;
+  wire [HB_DEC_W-1:0] rly_ram_wdata = rly_pass_wr ? vnu_out_dec : cx_wdata;
+  wire [HalfW-1:0] rly_ram_wdata0 = rly_ram_wdata[HalfW-1:0];
+  wire [HalfW-1:0] rly_ram_wdata1 = rly_ram_wdata[HB_DEC_W-1:HalfW];
   wire [HalfW-1:0] rly_ram_rdata0;
   wire [HalfW-1:0] rly_ram_rdata1;
 
@@ -145,6 +154,9 @@ module hb_relay_dec (
   reg     [      HalfW-1:0] rly_rd_data0_s2;
   reg     [      HalfW-1:0] rly_rd_data1_s2;
   reg     [  HB_WORD_W-1:0] rly_rd_data_s3;
+  reg                       rly_cx_rd_s1;
+  reg                       rly_cx_rd_s2;
+  reg     [   HB_DEC_W-1:0] rly_cx_data_s3;
 
   // packed layout: position j round t in bit 4j + t, rounds 0 to 3 only
   wire    [   HB_DEC_W-1:0] rly_rd_both_s2 = {rly_rd_data1_s2, rly_rd_data0_s2};
@@ -169,6 +181,9 @@ module hb_relay_dec (
       rly_rd_half_s2   <= 1'b0;
       rly_rd_packed_s2 <= 1'b0;
       rly_rd_data_s3   <= {HB_WORD_W{1'b0}};
+      rly_cx_rd_s1     <= 1'b0;
+      rly_cx_rd_s2     <= 1'b0;
+      rly_cx_data_s3   <= {HB_DEC_W{1'b0}};
     end else begin
       rly_rd_valid_s1  <= rly_acc_rd;
       rly_rd_half_s1   <= rly_acc_half;
@@ -185,16 +200,20 @@ module hb_relay_dec (
       end else begin
         rly_rd_data_s3 <= {HB_WORD_W{1'b0}};
       end
+      rly_cx_rd_s1   <= rly_cx_rd;
+      rly_cx_rd_s2   <= rly_cx_rd_s1;
+      rly_cx_data_s3 <= rly_cx_rd_s2 ? rly_rd_both_s2 : {HB_DEC_W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    if (rly_rd_valid_s1) begin
+    if (rly_rd_valid_s1 || rly_cx_rd_s1) begin
       rly_rd_data0_s2 <= rly_ram_rdata0;
       rly_rd_data1_s2 <= rly_ram_rdata1;
     end
   end
 
   assign rly_dec_rdata = rly_rd_data_s3;
+  assign cx_rdata = rly_cx_data_s3;
 
 endmodule

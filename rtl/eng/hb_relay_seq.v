@@ -57,9 +57,10 @@ module hb_relay_seq (
 
     // access port: relay state words
     input  wire        acc_wr_valid,
-    input  wire        acc_rd_valid,
-    input  wire [10:0] acc_addr,
+    input  wire [10:0] acc_wr_addr,
     input  wire [63:0] acc_wdata,
+    input  wire        acc_rd_valid,
+    input  wire [10:0] acc_rd_addr,
     output wire [63:0] rly_state_rdata
 );
   /* verilator lint_off UNUSEDPARAM */
@@ -416,13 +417,17 @@ module hb_relay_seq (
   end
 
   // access to the relay state words
-  wire rly_st_hit = acc_addr[HB_EACC_ADDR_W-1:StateSelW] == HB_EA_STATE[HB_EACC_ADDR_W-1:StateSelW];
-  wire [StateSelW-1:0] rly_st_sel = acc_addr[StateSelW-1:0];
-  wire rly_st_wr = acc_wr_valid & rly_idle & rly_st_hit & ~rly_go_start;
-  wire rly_st_wr_counts = rly_st_wr && rly_st_sel == StWordCounts;
-  wire rly_st_wr_sol = rly_st_wr && rly_st_sel == StWordSol;
-  wire rly_st_wr_unc = rly_st_wr && rly_st_sel == StWordUnc;
-  wire rly_st_rd = acc_rd_valid & ~rly_running & rly_st_hit;
+  wire rly_st_wr_hit = acc_wr_addr[HB_EACC_ADDR_W-1:StateSelW]
+                       == HB_EA_STATE[HB_EACC_ADDR_W-1:StateSelW];
+  wire rly_st_rd_hit = acc_rd_addr[HB_EACC_ADDR_W-1:StateSelW]
+                       == HB_EA_STATE[HB_EACC_ADDR_W-1:StateSelW];
+  wire [StateSelW-1:0] rly_st_wr_sel = acc_wr_addr[StateSelW-1:0];
+  wire [StateSelW-1:0] rly_st_rd_sel = acc_rd_addr[StateSelW-1:0];
+  wire rly_st_wr = acc_wr_valid & rly_idle & rly_st_wr_hit & ~rly_go_start;
+  wire rly_st_wr_counts = rly_st_wr && rly_st_wr_sel == StWordCounts;
+  wire rly_st_wr_sol = rly_st_wr && rly_st_wr_sel == StWordSol;
+  wire rly_st_wr_unc = rly_st_wr && rly_st_wr_sel == StWordUnc;
+  wire rly_st_rd = acc_rd_valid & ~rly_running & rly_st_rd_hit;
 
   // window counters
   always @(posedge clk or negedge rst_n) begin
@@ -555,7 +560,7 @@ module hb_relay_seq (
     end else begin
       rly_st_rd_s1   <= rly_st_rd;
       rly_st_rd_s2   <= rly_st_rd_s1;
-      rly_st_sel_s1  <= rly_st_sel;
+      rly_st_sel_s1  <= rly_st_rd_sel;
       rly_st_sel_s2  <= rly_st_sel_s1;
       rly_st_data_s3 <= rly_st_rd_s2 ? rly_st_word : {HB_WORD_W{1'b0}};
     end

@@ -45,12 +45,12 @@ module hb_vnu (
 
     output wire vnu_integrity_err,
 
-    // access port: marginal read copy
-    input  wire        acc_wr_valid,
-    input  wire        acc_rd_valid,
-    input  wire [10:0] acc_addr,
-    input  wire [63:0] acc_wdata,
-    output wire [63:0] acc_rdata
+    // wide context port: one variable cycle of all lanes, read copy
+    input  wire         cx_wr_valid,
+    input  wire         cx_rd_valid,
+    input  wire [  5:0] cx_b,
+    input  wire [767:0] cx_wdata,
+    output wire [767:0] cx_rdata
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "hb_defs.vh"
@@ -60,19 +60,8 @@ module hb_vnu (
   localparam integer DATA_EDGES = HB_PORTS;
   localparam integer MEAS_EDGES = 2;
   localparam integer MARG_ADDR_W = 6;
-  localparam integer ACC_LANE_W = 4;
   localparam integer WEIGHT_TERM_W = 7;
   localparam integer PASS_LAT = HB_VAR_RD_LAT + HB_VNU_LAT;
-  localparam integer ACC_MARG_SPAN = HB_POSITIONS * HB_EA_MARG_LANE_STRIDE;
-  localparam [HB_EACC_ADDR_W-1:0] ACC_MARG_WORDS = ACC_MARG_SPAN[HB_EACC_ADDR_W-1:0];
-
-  // access decode, lanes 0 to 11 sit at 0x100 to 0x3FF
-  wire [HB_EACC_ADDR_W-1:0] acc_offset = acc_addr - HB_EA_MARG;
-  wire acc_marg_hit = (acc_addr >= HB_EA_MARG) & (acc_offset < ACC_MARG_WORDS);
-  wire [ACC_LANE_W-1:0] acc_lane = acc_offset[MARG_ADDR_W+:ACC_LANE_W];
-  wire [MARG_ADDR_W-1:0] acc_b = acc_offset[MARG_ADDR_W-1:0];
-  wire acc_rd_hit = acc_rd_valid & acc_marg_hit;
-  wire acc_wr_hit = acc_wr_valid & acc_marg_hit;
 
   // copy roles
   reg vnu_read_copy;
@@ -92,10 +81,8 @@ module hb_vnu (
   reg vnu_issue_s2;
   reg [HB_VCYC_W-1:0] vnu_issue_b_s1;
   reg [PASS_LAT-1:0] vnu_copy_pipe;
-  reg acc_rd_s1;
-  reg acc_rd_s2;
-  reg [ACC_LANE_W-1:0] acc_lane_s1;
-  reg [ACC_LANE_W-1:0] acc_lane_s2;
+  reg cx_rd_s1;
+  reg cx_rd_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,10 +90,8 @@ module hb_vnu (
       vnu_issue_s2 <= 1'b0;
       vnu_issue_b_s1 <= {HB_VCYC_W{1'b0}};
       vnu_copy_pipe <= {PASS_LAT{1'b0}};
-      acc_rd_s1 <= 1'b0;
-      acc_rd_s2 <= 1'b0;
-      acc_lane_s1 <= {ACC_LANE_W{1'b0}};
-      acc_lane_s2 <= {ACC_LANE_W{1'b0}};
+      cx_rd_s1 <= 1'b0;
+      cx_rd_s2 <= 1'b0;
     end else begin
       vnu_issue_s1 <= var_issue_valid;
       vnu_issue_s2 <= vnu_issue_s1;
@@ -114,14 +99,8 @@ module hb_vnu (
         vnu_issue_b_s1 <= var_issue_b;
       end
       vnu_copy_pipe <= {vnu_copy_pipe[PASS_LAT-2:0], ~vnu_read_copy};
-      acc_rd_s1 <= acc_rd_hit;
-      acc_rd_s2 <= acc_rd_s1;
-      if (acc_rd_hit) begin
-        acc_lane_s1 <= acc_lane;
-      end
-      if (acc_rd_s1) begin
-        acc_lane_s2 <= acc_lane_s1;
-      end
+      cx_rd_s1 <= cx_rd_valid;
+      cx_rd_s2 <= cx_rd_s1;
     end
   end
 
@@ -188,19 +167,16 @@ module hb_vnu (
   genvar round;
   generate
     for (lane = 0; lane < HB_POSITIONS; lane = lane + 1) begin : g_lane
-      localparam [ACC_LANE_W-1:0] LANE = lane;
       localparam integer EDGES = (lane >= HB_DATA_LANES) ? MEAS_EDGES : DATA_EDGES;
 
       // marginal copies
-      wire lane_acc_rd = acc_rd_hit & (acc_lane == LANE);
-      wire lane_acc_wr = acc_wr_hit & (acc_lane == LANE);
-      wire lane_acc = lane_acc_rd | lane_acc_wr;
       // The first initial pass reads too. Its stale words are never used
       // because lam is L0 there.
-      wire lane_read = var_issue_valid | lane_acc_rd;
-      wire [MARG_ADDR_W-1:0] lane_read_addr = lane_acc ? acc_b : var_issue_b;
+      wire lane_read = var_issue_valid | cx_rd_valid;
+      wire [MARG_ADDR_W-1:0] lane_read_addr = (cx_rd_valid | cx_wr_valid) ? cx_b : var_issue_b;
       wire [MARG_ADDR_W-1:0] lane_write_addr = vnu_b_s5;
       wire [HB_WORD_W-1:0] lane_marg_s5 = node_marg_s5[HB_WORD_W*lane+:HB_WORD_W];
+      wire [HB_WORD_W-1:0] lane_cx_wdata = cx_wdata[HB_WORD_W*lane+:HB_WORD_W];
       wire [1:0] copy_write;
       wire [1:0] copy_read;
       wire [1:0] copy_en;
@@ -215,15 +191,15 @@ module hb_vnu (
       assign copy_write = {
         vnu_marg_write_s5 & vnu_write_copy_s5, vnu_marg_write_s5 & ~vnu_write_copy_s5
       };
-      assign copy_read = {vnu_read_copy, ~vnu_read_copy} & {2{lane_read | lane_acc_wr}};
+      assign copy_read = {vnu_read_copy, ~vnu_read_copy} & {2{lane_read | cx_wr_valid}};
       assign copy_en = copy_write | copy_read;
-      assign copy_we = copy_write | (copy_read & {2{lane_acc_wr}});
+      assign copy_we = copy_write | (copy_read & {2{cx_wr_valid}});
       assign copy_addr = {
         copy_write[1] ? lane_write_addr : lane_read_addr,
         copy_write[0] ? lane_write_addr : lane_read_addr
       };
       assign copy_wdata = {
-        copy_write[1] ? lane_marg_s5 : acc_wdata, copy_write[0] ? lane_marg_s5 : acc_wdata
+        copy_write[1] ? lane_marg_s5 : lane_cx_wdata, copy_write[0] ? lane_marg_s5 : lane_cx_wdata
       };
 
       hb_ram_1p #(
@@ -391,19 +367,19 @@ module hb_vnu (
   assign vnu_out_any = vnu_any_s5;
   assign vnu_integrity_err = vnu_invalid_s5;
 
-  // access read data, zero outside its cycle
-  reg [HB_WORD_W-1:0] acc_rdata_s3;
+  // context read data, zero outside its cycle
+  reg [HB_ECX_DATA_W-1:0] cx_rdata_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_rdata_s3 <= {HB_WORD_W{1'b0}};
-    end else if (acc_rd_s2) begin
-      acc_rdata_s3 <= lane_mprev_bus_s2[HB_WORD_W*acc_lane_s2+:HB_WORD_W];
+      cx_rdata_s3 <= {HB_ECX_DATA_W{1'b0}};
+    end else if (cx_rd_s2) begin
+      cx_rdata_s3 <= lane_mprev_bus_s2;
     end else begin
-      acc_rdata_s3 <= {HB_WORD_W{1'b0}};
+      cx_rdata_s3 <= {HB_ECX_DATA_W{1'b0}};
     end
   end
 
-  assign acc_rdata = acc_rdata_s3;
+  assign cx_rdata = cx_rdata_s3;
 
 endmodule
