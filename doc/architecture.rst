@@ -217,9 +217,9 @@ Memories
    * - marginal memory (``hb_vnu``)
      - 12 lanes x 36 words x 64 bits, a read copy and a write copy
      - 24 x 1P 64x64
-   * - schedule copy (``hb_emem``)
-     - 36 rows of 256 bits
-     - 4 x 1P 64x64
+   * - schedule cache (``hb_emem``)
+     - 8 slots (one per class copy) of 36 rows of 256 bits
+     - 32 x 1P 64x64, four per slot
    * - decision memory (``hb_relay``)
      - four regions of 36 words of 96 bits
      - 2 x 1P 256x48
@@ -229,8 +229,9 @@ Memories
 
 Every macro output is registered before any network, select or arithmetic,
 because the 64x64 macro gives read data 5.2 ns after the clock at the slow
-corner. Each phase reads one edge memory and writes the other, so no bank is
-read and written in one cycle.
+corner. The schedule cache therefore registers the output of every slot and
+picks the window's slot after those flops. Each phase reads one edge memory
+and writes the other, so no bank is read and written in one cycle.
 
 Check-node update
 ~~~~~~~~~~~~~~~~~
@@ -403,12 +404,12 @@ is all zero and satisfies the syndrome ends with an iteration count of 0.
 Window budget
 ~~~~~~~~~~~~~
 
-Load takes at most 200 cycles (events, parameters and the schedule when the
-engine does not hold the current version of that class copy), an initial
-pass at most 42 cycles per leg, and the final scan and hand-over to commit at
-most 64 cycles. At the 200-iteration cap with legs of 8 a window takes at
-most 200 x 72 + 25 x 42 + 264 = 15,714 cycles on a free engine, inside the
-16,000-cycle deadline at the minimum round period.
+Load takes at most 200 cycles (events and parameters, since the schedule is
+already in the engine's cache), an initial pass at most 42 cycles per leg,
+and the final scan and hand-over to commit at most 64 cycles. At the
+200-iteration cap with legs of 8 a window takes at most 200 x 72 + 25 x 42 +
+264 = 15,714 cycles on a free engine, inside the 16,000-cycle deadline at
+the minimum round period.
 
 Engine access port
 ~~~~~~~~~~~~~~~~~~
@@ -417,9 +418,14 @@ The engine's state output reads idle, running, done or stopped, and its done
 output pulses once in the cycle a window ends and the state turns to done. A
 stop or an abort gives no done pulse.
 
-The shared units reach an engine's state through one port of 64-bit words.
-Writes are taken while the engine is idle. Reads are taken while it is done
-or stopped and return ``HB_EACC_RD_LAT`` cycles later.
+The shared units reach an engine through three ports. The 64-bit access
+port carries a window's events and parameters, the relay state words and
+the reads of the committed decision. The wide context port moves a context
+in and out, one variable cycle per clock. The schedule cache port takes the
+code tables' broadcast of schedule rows. A read on the access port or the
+wide port is taken while the engine is done or stopped and returns a fixed
+number of cycles later (``HB_EACC_RD_LAT`` and ``HB_ECX_RD_LAT``, both 3). In
+any other state it returns zero. A write is taken while the engine is idle.
 
 .. list-table::
    :header-rows: 1
@@ -427,9 +433,6 @@ or stopped and return ``HB_EACC_RD_LAT`` cycles later.
    * - Address
      - Access
      - Content
-   * - 0x000 + 4b + j
-     - write
-     - word j (bits ``[64j+63:64j]``) of schedule row b
    * - 0x0A0 + a
      - write
      - syndrome of address a: bit 8k + t is check (6a + k, t)
@@ -449,17 +452,10 @@ or stopped and return ``HB_EACC_RD_LAT`` cycles later.
      - write
      - CLS1 and CLS2: gamma table entries 0 to 7 and 8 to 15, entry e in bits
        ``[8(e mod 8)+5:8(e mod 8)]``
-   * - 0x100 + 64l + b
-     - read, write
-     - marginals of lane l (0 to 11) in variable cycle b, read copy, round t in
-       bits ``[8t+7:8t]``
-   * - 0x400 + 2b + h, 0x480 + 2b + h
-     - read, write
-     - best solution and best unconverged decision, word b, half h
-       (positions 6h to 6h+5, position j round t in bit 8(j - 6h) + t)
    * - 0x500 + 2b + h
      - read
-     - the committed decision, in the same layout
+     - the committed decision, word b, half h (positions 6h to 6h+5,
+       position j round t in bit 8(j - 6h) + t)
    * - 0x580 + i
      - read, write
      - relay state for a context save, four words
@@ -468,9 +464,141 @@ or stopped and return ``HB_EACC_RD_LAT`` cycles later.
      - the committed decision of rounds 0 to 3, packed: position j in round t
        in bit 4 j + t
 
-The code tables present a class copy to the context manager in the same
-formats: table words 0 to 143 are the schedule rows (row b word j at 4b + j)
-and words 144 to 146 are CLS0 to CLS2.
+The committed decision is the best solution when one is kept, else the best
+unconverged decision. The access port takes a read and a write in the same
+cycle, since the two have their own address.
+
+The syndrome, WIN0, WIN1 and CLS0 to CLS2 words are also taken while the
+engine is stopped, so that the next window's load can run beside the save of
+the stopped one. None of them is part of a context: the marginals, the kept
+decisions, the relay state words and the result do not change while the
+engine is done or stopped. ``eng_win`` shows the new WIN0 once it is
+written, so the context manager keeps its own copy of the saved window's
+WIN0, WIN1 and result. A start of the new window is taken only after the
+release of the stopped one.
+
+Wide context port
+~~~~~~~~~~~~~~~~~
+
+The wide port takes one request per cycle, with no stall. A row is 768
+bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Content
+   * - ``eng_cx_wr_valid``
+     - 1
+     - a row is written in this cycle
+   * - ``eng_cx_wr_row``
+     - 8
+     - row number, from the table below
+   * - ``eng_cx_wr_data``
+     - 768
+     - the row
+   * - ``eng_cx_rd_valid``
+     - 1
+     - a row is read in this cycle
+   * - ``eng_cx_rd_row``
+     - 8
+     - row number
+   * - ``eng_cx_rd_data_valid``
+     - 1
+     - read data of the request ``HB_ECX_RD_LAT`` cycles earlier
+   * - ``eng_cx_rd_data``
+     - 768
+     - the row read, zero in every other cycle
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Content
+   * - 0x00 + b
+     - marginals of variable cycle b (0 to 35), read copy: lane l in bits
+       ``[64l+63:64l]``, round t of the lane in bits ``[8t+7:8t]`` of its word
+   * - 0x40 + b
+     - row b of the best solution: position j round t in bit 8j + t of
+       ``[95:0]``
+   * - 0x80 + b
+     - row b of the best unconverged decision, in the same layout
+
+Bits above 95 of a decision row read as zero and are ignored on a write.
+A read and a write of the marginals reach all twelve lanes of the marginal
+memory in one cycle, and a decision row reaches both halves of the decision
+memory. The two context ports share the decision memory's single port, so
+they must not read it in the same cycle. The context manager reads only
+stopped engines through the wide port and the commit unit only done ones
+through the access port, so they never meet.
+
+A save reads, in this order, marginal rows 0 to 35 and rows 0 to 35 of the
+kept decision that can still be committed, one row per cycle, and the four
+relay state words through the access port beside the first rows. That
+decision is the best solution when the result's unconverged bit is clear,
+else the best unconverged decision. Once a solution is kept, the best
+unconverged decision can never be committed, so it is left out. A save
+issues 72 row requests in 72 cycles and its last row returns 3 cycles after
+its request, so it holds the engine's ports for 75 cycles.
+
+A restore writes the same 72 rows in the same order into an idle engine,
+beside the load of the window's events and parameters and the four relay
+state words on the access port, and then pulses resume. The engine does not
+care in which order these writes come, so the 33 access-port words fit
+beside the 72 rows and a restore takes 72 cycles of writes. The kept decision
+that is not restored holds stale words, which is harmless because the relay
+state words say it is not kept or can no longer be committed.
+
+Schedule cache
+~~~~~~~~~~~~~~
+
+Every engine holds the schedules of all eight class copies, one slot per
+copy, and reads the slot of the window's copy (WIN0 ``[50:48]``). The code
+tables write a copy's 144 words into the slot of that copy in every engine
+at once, word j of row b being bits ``[64j+63:64j]`` of the row (table word
+4b + j).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Content
+   * - ``eng_sc_wr_valid``
+     - 1
+     - a schedule word is written in this cycle
+   * - ``eng_sc_wr_copy``
+     - 3
+     - copy id, which selects the slot
+   * - ``eng_sc_wr_row``
+     - 6
+     - row b, 0 to 35
+   * - ``eng_sc_wr_word``
+     - 2
+     - word j of the row, 0 to 3
+   * - ``eng_sc_wr_data``
+     - 64
+     - the word
+
+The engine reads the slot that WIN0 names, and WIN0 cannot change while the
+window runs, so a window reads the slot chosen at its start or resume until
+it ends. A broadcast must never write the slot of the window that an engine
+holds (running, done or stopped), which the code tables guarantee because
+they broadcast only a copy that no window references. Each slot has its own
+macros, so a broadcast into one slot never delays a read of another.
+
+While no phase runs, the engine prefetches rows 0 and 1 of the slot that
+WIN0 names, so every variable phase issues row 0 in its first cycle. A WIN0
+write that changes the copy id, or a broadcast into the prefetched slot,
+drops the prefetch, and it is ready again for a start pulsed 5 or more
+cycles after that WIN0 write. The context manager writes WIN0 early enough
+for this. A window started sooner issues its first initial pass 2 cycles
+late.
+
+The code tables keep their copies in the same formats: table words 0 to 143
+are the schedule rows (row b word j at 4b + j) and words 144 to 146 are CLS0
+to CLS2. A load reads only the class words.
 
 Shared units
 ------------
