@@ -671,8 +671,9 @@ module hb_eng_tb;
     end
   end
 
-  // What the testbench last broadcast into each schedule slot. Like the code
-  // tables, it broadcasts a copy again only when the rows differ, and a reset
+  // What the testbench last broadcast into each schedule slot. A copy is
+  // broadcast only when its slot does not hold those rows yet, as the code
+  // tables broadcast a copy only after the host has rewritten it, and a reset
   // forgets every slot.
   bit [HB_SC_SLOTS-1:0] slot_cached;
   logic [63:0] slot_words[HB_SC_SLOTS][SCHED_WORDS];
