@@ -27,6 +27,7 @@ rtl/top/hb_cmt_ctxl.v
 rtl/top/hb_cmt_frame.v
 rtl/top/hb_cmt_lane.v
 rtl/top/hb_cmt_out.v
+rtl/top/hb_cmt_slot.v
 rtl/top/hb_csr.v
 rtl/top/hb_csr_axil.v
 rtl/top/hb_csr_counters.v

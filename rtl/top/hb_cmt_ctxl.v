@@ -47,14 +47,6 @@ module hb_cmt_ctxl (
 );
   `include "hb_defs.vh"
 
-  localparam integer WORD_W = 6;
-  localparam integer SLOT_W = 2;
-  localparam integer LEVEL_W = 3;
-  localparam integer QUAD = 4;
-  localparam integer MEAS_POS = 8;
-  localparam integer CARRY_ROUND = HB_COMMIT_ROUNDS - 1;
-  localparam [WORD_W-1:0] LAST_WORD = 6'd36;
-
   localparam integer STATE_W = 2;
   localparam [STATE_W-1:0] ST_IDLE = 2'd0;
   localparam [STATE_W-1:0] ST_TAKE = 2'd1;
@@ -70,33 +62,31 @@ module hb_cmt_ctxl (
   reg [HB_QUBIT_W-1:0] ctxl_n_q;
   reg [HB_CHECK_W-1:0] ctxl_m_q;
 
-  // slots of the bank
-  reg [SLOT_W-1:0] ctxl_wr_slot;
-  reg [LEVEL_W-1:0] ctxl_slots_used;
-  wire slot_free = (ctxl_slots_used != HB_CMT_SLOTS[LEVEL_W-1:0]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctxl_wr_slot    <= {SLOT_W{1'b0}};
-      ctxl_slots_used <= {LEVEL_W{1'b0}};
-    end else begin
-      if (lane_framed) begin
-        ctxl_wr_slot <= ctxl_wr_slot + 1'b1;
-      end
-      ctxl_slots_used <= ctxl_slots_used + {2'd0, lane_framed} - {2'd0, lane_frame_read};
-    end
-  end
-
   // window hand-over
   wire take = ctxc_valid && ctxc_ready;
   wire [HB_CLASS_W-1:0] take_class = cfg_class[ctxc_stream*HB_CLASS_W+:HB_CLASS_W];
-
-  reg ctxl_cap_valid_s1;
-  reg [WORD_W-1:0] ctxl_cap_word_s1;
-  reg [HB_PACKED_W-1:0] ctxl_cap_data_s1;
-  reg [WORD_W-1:0] ctxl_arrive_word;
-  wire captured_all = ctxl_cap_valid_s1 && (ctxl_cap_word_s1 == LAST_WORD);
   wire arrive = ctxc_word_valid && (ctxl_state == ST_TAKE);
+
+  // frame slots and carry
+  wire slot_free;
+  wire captured_all;
+
+  hb_cmt_slot u_slot (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slot_restart     (take),
+      .slot_arrive      (arrive),
+      .slot_data        (ctxc_word),
+      .slot_wr_valid    (lane_wr_valid),
+      .slot_wr_addr     (lane_wr_addr),
+      .slot_wr_data     (lane_wr_data),
+      .slot_captured_all(captured_all),
+      .lane_framed      (lane_framed),
+      .lane_frame_read  (lane_frame_read),
+      .slot_free        (slot_free),
+      .slot_index       (lane_slot),
+      .slot_carry       (lane_carry)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,54 +132,7 @@ module hb_cmt_ctxl (
     end
   end
 
-  // captured word, written into the bank at word 1 + b
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctxl_arrive_word  <= {WORD_W{1'b0}};
-      ctxl_cap_valid_s1 <= 1'b0;
-      ctxl_cap_word_s1  <= {WORD_W{1'b0}};
-    end else begin
-      ctxl_cap_valid_s1 <= arrive;
-      if (take) begin
-        ctxl_arrive_word <= 6'd1;
-      end else if (arrive) begin
-        ctxl_arrive_word <= ctxl_arrive_word + 1'b1;
-      end
-      if (arrive) begin
-        ctxl_cap_word_s1 <= ctxl_arrive_word;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (arrive) begin
-      ctxl_cap_data_s1 <= ctxc_word;
-    end
-  end
-
-  // carry from round 3 of the measurement positions
-  reg [HB_MAX_CHECKS-1:0] ctxl_carry_q;
-  wire [WORD_W-1:0] cap_b = ctxl_cap_word_s1 - 1'b1;
-
-  genvar q;
-  genvar k;
-  generate
-    for (q = 0; q < HB_VAR_CYCLES; q = q + 1) begin : g_carry
-      for (k = 0; k < QUAD; k = k + 1) begin : g_check
-        always @(posedge clk) begin
-          if (ctxl_cap_valid_s1 && (cap_b == q)) begin
-            ctxl_carry_q[QUAD*q+k] <= ctxl_cap_data_s1[HB_COMMIT_ROUNDS*(MEAS_POS+k)+CARRY_ROUND];
-          end
-        end
-      end
-    end
-  endgenerate
-
   assign ctxc_ready      = (ctxl_state == ST_IDLE) && slot_free;
-
-  assign lane_wr_valid   = ctxl_cap_valid_s1;
-  assign lane_wr_addr    = {ctxl_wr_slot, ctxl_cap_word_s1};
-  assign lane_wr_data    = ctxl_cap_data_s1;
   assign lane_slot_free  = slot_free;
 
   assign lane_req        = (ctxl_state == ST_REQ);
@@ -199,9 +142,7 @@ module hb_cmt_ctxl (
   assign lane_wseq       = ctxl_wseq_q;
   assign lane_erase      = ctxl_erase_q;
   assign lane_result     = ctxl_result_q;
-  assign lane_carry      = ctxl_carry_q;
   assign lane_n          = ctxl_n_q;
   assign lane_m          = ctxl_m_q;
-  assign lane_slot       = ctxl_wr_slot;
 
 endmodule

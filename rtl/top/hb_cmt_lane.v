@@ -53,12 +53,6 @@ module hb_cmt_lane (
   `include "hb_defs.vh"
 
   localparam integer WORD_W = 6;
-  localparam integer SLOT_W = 2;
-  localparam integer LEVEL_W = 3;
-  localparam integer QUAD = 4;
-  localparam integer MEAS_POS = 8;
-  localparam integer CARRY_ROUND = HB_COMMIT_ROUNDS - 1;
-  localparam [WORD_W-1:0] LAST_WORD = 6'd36;
 
   localparam integer STATE_W = 2;
   localparam [STATE_W-1:0] ST_IDLE = 2'd0;
@@ -77,23 +71,6 @@ module hb_cmt_lane (
   reg [HB_QUBIT_W-1:0] lane_n_q;
   reg [HB_CHECK_W-1:0] lane_m_q;
 
-  // slots of the bank
-  reg [SLOT_W-1:0] lane_wr_slot;
-  reg [LEVEL_W-1:0] lane_slots_used;
-  wire slot_free = (lane_slots_used != HB_CMT_SLOTS[LEVEL_W-1:0]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_wr_slot    <= {SLOT_W{1'b0}};
-      lane_slots_used <= {LEVEL_W{1'b0}};
-    end else begin
-      if (lane_framed) begin
-        lane_wr_slot <= lane_wr_slot + 1'b1;
-      end
-      lane_slots_used <= lane_slots_used + {2'd0, lane_framed} - {2'd0, lane_frame_read};
-    end
-  end
-
   // stream check
   wire stream_ok = cfg_enabled[lane_stream_q] &&
       (cfg_epoch[lane_stream_q*HB_EPOCH_W+:HB_EPOCH_W] == lane_epoch_q);
@@ -103,18 +80,32 @@ module hb_cmt_lane (
 
   // read issue and the engine's fixed latency
   reg [WORD_W-1:0] lane_issue_b;
-  reg [WORD_W-1:0] lane_arrive_word;
   reg [HB_EACC_RD_LAT-1:0] lane_rd_pipe;
   wire issue = (lane_state == ST_READ) && (lane_issue_b != HB_VAR_CYCLES[WORD_W-1:0]);
   // The read-data valid is shared with the context manager's reads of stopped
   // engines, so it counts only when this lane has a read due.
   wire arrive = lane_rd_pipe[HB_EACC_RD_LAT-1] && eng_rd_data_valid;
 
-  // captured word, written into the bank at word 1 + b
-  reg lane_cap_valid_s1;
-  reg [WORD_W-1:0] lane_cap_word_s1;
-  reg [HB_PACKED_W-1:0] lane_cap_data_s1;
-  wire captured_all = lane_cap_valid_s1 && (lane_cap_word_s1 == LAST_WORD);
+  // frame slots and carry
+  wire slot_free;
+  wire captured_all;
+
+  hb_cmt_slot u_slot (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slot_restart     (lane_state == ST_CHECK),
+      .slot_arrive      (arrive),
+      .slot_data        (eng_rd_data[HB_PACKED_W-1:0]),
+      .slot_wr_valid    (lane_wr_valid),
+      .slot_wr_addr     (lane_wr_addr),
+      .slot_wr_data     (lane_wr_data),
+      .slot_captured_all(captured_all),
+      .lane_framed      (lane_framed),
+      .lane_frame_read  (lane_frame_read),
+      .slot_free        (slot_free),
+      .slot_index       (lane_slot),
+      .slot_carry       (lane_carry)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,55 +170,14 @@ module hb_cmt_lane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_rd_pipe      <= {HB_EACC_RD_LAT{1'b0}};
-      lane_arrive_word  <= {WORD_W{1'b0}};
-      lane_cap_valid_s1 <= 1'b0;
-      lane_cap_word_s1  <= {WORD_W{1'b0}};
+      lane_rd_pipe <= {HB_EACC_RD_LAT{1'b0}};
     end else begin
-      lane_rd_pipe      <= {lane_rd_pipe[HB_EACC_RD_LAT-2:0], issue};
-      lane_cap_valid_s1 <= arrive;
-      if (lane_state == ST_CHECK) begin
-        lane_arrive_word <= 6'd1;
-      end else if (arrive) begin
-        lane_arrive_word <= lane_arrive_word + 1'b1;
-      end
-      if (arrive) begin
-        lane_cap_word_s1 <= lane_arrive_word;
-      end
+      lane_rd_pipe <= {lane_rd_pipe[HB_EACC_RD_LAT-2:0], issue};
     end
   end
-
-  always @(posedge clk) begin
-    if (arrive) begin
-      lane_cap_data_s1 <= eng_rd_data[HB_PACKED_W-1:0];
-    end
-  end
-
-  // Carry from round 3 of the measurement positions. Quad b holds checks
-  // 4b to 4b+3, and every quad is written once per window.
-  reg [HB_MAX_CHECKS-1:0] lane_carry_q;
-  wire [WORD_W-1:0] cap_b = lane_cap_word_s1 - 1'b1;
-
-  genvar q;
-  genvar k;
-  generate
-    for (q = 0; q < HB_VAR_CYCLES; q = q + 1) begin : g_carry
-      for (k = 0; k < QUAD; k = k + 1) begin : g_check
-        always @(posedge clk) begin
-          if (lane_cap_valid_s1 && (cap_b == q)) begin
-            lane_carry_q[QUAD*q+k] <= lane_cap_data_s1[HB_COMMIT_ROUNDS*(MEAS_POS+k)+CARRY_ROUND];
-          end
-        end
-      end
-    end
-  endgenerate
 
   assign lane_rd_valid  = issue;
   assign lane_rd_addr   = HB_EA_PACKED + {{(HB_EACC_ADDR_W - WORD_W) {1'b0}}, lane_issue_b};
-
-  assign lane_wr_valid  = lane_cap_valid_s1;
-  assign lane_wr_addr   = {lane_wr_slot, lane_cap_word_s1};
-  assign lane_wr_data   = lane_cap_data_s1;
   assign lane_slot_free = slot_free;
 
   assign lane_req       = (lane_state == ST_REQ);
@@ -237,9 +187,7 @@ module hb_cmt_lane (
   assign lane_wseq      = lane_wseq_q;
   assign lane_erase     = lane_erase_q;
   assign lane_result    = lane_result_q;
-  assign lane_carry     = lane_carry_q;
   assign lane_n         = lane_n_q;
   assign lane_m         = lane_m_q;
-  assign lane_slot      = lane_wr_slot;
 
 endmodule
