@@ -12,12 +12,17 @@ module hb_cmt_chk (
     input logic [  7:0] ctxc_epoch,
     input logic [ 15:0] ctxc_wseq,
     input logic         ctxc_word_valid,
+    input logic         ctxc_drop,
     input logic [ 15:0] cfg_enabled,
     input logic [127:0] cfg_epoch,
     input logic [ 31:0] cfg_class,
     input logic [ 31:0] ctab_active_m,
     input logic [ 35:0] ctab_active_n,
     input logic         release_valid,
+    input logic         carry_wr_valid,
+    input logic [ 15:0] cmt_halt_set,
+    input logic [ 15:0] cnt_window_inc,
+    input logic         cmt_err_valid,
     input logic [  3:0] release_stream,
     input logic [  7:0] release_epoch,
     input logic         cmt_done_valid,
@@ -29,6 +34,7 @@ module hb_cmt_chk (
     input logic [  3:0] m_axis_tdest,
     input logic [  4:0] lane_req,
     input logic [  4:0] lane_done,
+    input logic [  4:0] lane_framed,
     input logic [  4:0] lane_slot_free,
     input logic [  4:0] lane_wr_valid,
     input logic         hdr_wr_valid,
@@ -45,6 +51,8 @@ module hb_cmt_chk (
   localparam int EACC_RD_LAT = 3;
   localparam int HANDOVER_MAX = 64;
   localparam int PACKED_WORDS = 36;
+  localparam int CTX_LANE = 4;
+  localparam int DROP_RETIRE_MAX = 8;
 
   // Flops see no reset edge at power-up when the reset starts low, so they
   // clear on its first clock edge, and the reset checks start from the second.
@@ -177,9 +185,53 @@ module hb_cmt_chk (
   a_ctxc_word_due :
   assert property (@(posedge clk) disable iff (!rst_n) ctxc_word_valid |-> ctxc_words_due != 6'd0);
 
+  // Drops: only for a window the context lane holds, up to its commit cycle.
+  // A dropped window leaves the lane within a few cycles and never as a
+  // frame, so its slot is written again and never reaches the output, and
+  // its commit cycle has no effect besides the reference release.
+  logic       ctxc_held;
+  logic       ctxc_drop_seen;
+  logic [3:0] drop_wait;
+  logic       dropped_now;
+
+  assign dropped_now = ctxc_drop_seen || ctxc_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctxc_held      <= 1'b0;
+      ctxc_drop_seen <= 1'b0;
+      drop_wait      <= 4'd0;
+    end else begin
+      if (ctxc_valid && ctxc_ready) begin
+        ctxc_held      <= 1'b1;
+        ctxc_drop_seen <= 1'b0;
+      end else begin
+        if (lane_done[CTX_LANE]) ctxc_held <= 1'b0;
+        if (ctxc_drop) ctxc_drop_seen <= 1'b1;
+      end
+      if (lane_done[CTX_LANE]) drop_wait <= 4'd0;
+      else if (dropped_now && ctxc_held && (drop_wait != 4'hF)) drop_wait <= drop_wait + 4'd1;
+    end
+  end
+
+  a_drop_held_window :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxc_drop |-> ctxc_held);
+
+  a_drop_never_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_framed[CTX_LANE] |-> !dropped_now);
+
+  a_drop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_done[CTX_LANE] && dropped_now |-> !release_valid && !carry_wr_valid &&
+      (cnt_window_inc == 16'd0) && (cmt_halt_set == 16'd0) && !cmt_err_valid);
+
+  a_drop_retired :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_wait <= 4'(DROP_RETIRE_MAX));
+
+  // after a drop the context manager may cut the words short
   a_ctxc_words_before_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctxc_valid && ctxc_ready |-> ctxc_words_due == 6'd0);
+      ctxc_valid && ctxc_ready |-> (ctxc_words_due == 6'd0) || ctxc_drop_seen);
 
   // a commit is for an enabled stream in the window's own epoch
   a_commit_stream_live :

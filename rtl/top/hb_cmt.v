@@ -28,6 +28,7 @@ module hb_cmt (
     input  wire        ctxc_carry_done,
     input  wire        ctxc_word_valid,
     input  wire [47:0] ctxc_word,
+    input  wire        ctxc_drop,
 
     // stream state
     input wire [ 15:0] cfg_enabled,
@@ -78,6 +79,7 @@ module hb_cmt (
   // lane buses, lane l in field l
   wire [HB_CMT_LANES-1:0] lane_req;
   wire [HB_CMT_LANES-1:0] lane_discard;
+  wire [HB_CMT_LANES-1:0] lane_dropped;
   wire [HB_CMT_LANES-1:0] lane_carry_done;
   wire [HB_CMT_LANES*HB_STREAM_W-1:0] lane_stream;
   wire [HB_CMT_LANES*HB_EPOCH_W-1:0] lane_epoch;
@@ -138,6 +140,7 @@ module hb_cmt (
           .lane_framed      (lane_framed[e])
       );
 
+      assign lane_dropped[e] = 1'b0;
       assign lane_carry_done[e] = 1'b0;
       assign cmt_eng_release[e] = lane_done[e];
     end
@@ -157,6 +160,7 @@ module hb_cmt (
       .ctxc_carry_done(ctxc_carry_done),
       .ctxc_word_valid(ctxc_word_valid),
       .ctxc_word      (ctxc_word),
+      .ctxc_drop      (ctxc_drop),
       .cfg_class      (cfg_class),
       .ctab_active_m  (ctab_active_m),
       .ctab_active_n  (ctab_active_n),
@@ -166,6 +170,7 @@ module hb_cmt (
       .lane_frame_read(lane_frame_read[CTX_LANE]),
       .lane_slot_free (lane_slot_free[CTX_LANE]),
       .lane_req       (lane_req[CTX_LANE]),
+      .lane_dropped   (lane_dropped[CTX_LANE]),
       .lane_carry_done(lane_carry_done[CTX_LANE]),
       .lane_stream    (lane_stream[CTX_LANE*HB_STREAM_W+:HB_STREAM_W]),
       .lane_epoch     (lane_epoch[CTX_LANE*HB_EPOCH_W+:HB_EPOCH_W]),
@@ -197,6 +202,7 @@ module hb_cmt (
       .rst_n            (rst_n),
       .lane_req         (lane_req),
       .lane_discard     (lane_discard),
+      .lane_dropped     (lane_dropped),
       .lane_carry_done  (lane_carry_done),
       .lane_stream      (lane_stream),
       .lane_epoch       (lane_epoch),

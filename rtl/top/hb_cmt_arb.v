@@ -2,7 +2,9 @@
 // cycle, into a register stage, and the cycle after that is the window's
 // commit cycle. There the stream is checked again, the late flag is sampled,
 // the header is written into the lane's slot and every commit effect is
-// driven, so a disable before the commit cycle still retires the window.
+// driven, so a disable before the commit cycle still retires the window. A
+// lane's drop is looked at live in the commit cycle, so a drop up to that
+// cycle retires the window quietly, without a frame, a log entry or a halt.
 module hb_cmt_arb (
     input wire clk,
     input wire rst_n,
@@ -10,6 +12,7 @@ module hb_cmt_arb (
     // lane requests, lane l in field l
     input  wire [  4:0] lane_req,
     input  wire [  4:0] lane_discard,
+    input  wire [  4:0] lane_dropped,
     input  wire [  4:0] lane_carry_done,
     input  wire [ 19:0] lane_stream,
     input  wire [ 39:0] lane_epoch,
@@ -154,10 +157,11 @@ module hb_cmt_arb (
   wire stream_enabled = cfg_enabled[arb_stream_s2];
   wire epoch_ok = (cfg_epoch[arb_stream_s2*HB_EPOCH_W+:HB_EPOCH_W] == arb_epoch_s2);
   wire integrity = arb_result_s2[HB_RES_INTEGRITY_BIT];
-  wire drop = arb_discard_s2 || integrity || !stream_enabled || !epoch_ok;
+  wire dropped = lane_dropped[arb_lane_s2];
+  wire drop = arb_discard_s2 || dropped || integrity || !stream_enabled || !epoch_ok;
   wire commit = arb_valid_s2 && !drop;
   wire discarding = arb_valid_s2 && drop;
-  wire disc_logged = discarding && stream_enabled && (integrity || !epoch_ok);
+  wire disc_logged = discarding && !dropped && stream_enabled && (integrity || !epoch_ok);
   wire [HB_ERR_CODE_W-1:0] disc_code = epoch_ok ? HB_ERR_INTEGRITY : HB_ERR_TAG_MISMATCH;
   wire late = stream_late[arb_stream_s2];
 

@@ -1,7 +1,9 @@
 // Commit lane of the context manager, for windows committed without an
 // engine. A window is taken only while the bank has a free slot, because its
 // 36 packed words follow without backpressure. The words go into the slot and
-// the carry as they arrive, and the stream is checked in the commit cycle.
+// the carry as they arrive, and the stream is checked in the commit cycle. A
+// drop from the context manager turns the window into a discard that leaves
+// no frame, up to and including its commit cycle.
 module hb_cmt_ctxl (
     input wire clk,
     input wire rst_n,
@@ -17,6 +19,7 @@ module hb_cmt_ctxl (
     input  wire        ctxc_carry_done,
     input  wire        ctxc_word_valid,
     input  wire [47:0] ctxc_word,
+    input  wire        ctxc_drop,
 
     // class sizes
     input wire [31:0] cfg_class,
@@ -32,6 +35,7 @@ module hb_cmt_ctxl (
 
     // commit request
     output wire         lane_req,
+    output wire         lane_dropped,
     output wire         lane_carry_done,
     output wire [  3:0] lane_stream,
     output wire [  7:0] lane_epoch,
@@ -53,6 +57,7 @@ module hb_cmt_ctxl (
   localparam [STATE_W-1:0] ST_REQ = 2'd2;
 
   reg [STATE_W-1:0] ctxl_state;
+  reg ctxl_dropped_q;
   reg ctxl_carry_done_q;
   reg [HB_STREAM_W-1:0] ctxl_stream_q;
   reg [HB_EPOCH_W-1:0] ctxl_epoch_q;
@@ -66,6 +71,7 @@ module hb_cmt_ctxl (
   wire take = ctxc_valid && ctxc_ready;
   wire [HB_CLASS_W-1:0] take_class = cfg_class[ctxc_stream*HB_CLASS_W+:HB_CLASS_W];
   wire arrive = ctxc_word_valid && (ctxl_state == ST_TAKE);
+  wire holding = (ctxl_state != ST_IDLE);
 
   // frame slots and carry
   wire slot_free;
@@ -91,6 +97,7 @@ module hb_cmt_ctxl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctxl_state        <= ST_IDLE;
+      ctxl_dropped_q    <= 1'b0;
       ctxl_carry_done_q <= 1'b0;
       ctxl_stream_q     <= {HB_STREAM_W{1'b0}};
       ctxl_epoch_q      <= {HB_EPOCH_W{1'b0}};
@@ -103,6 +110,7 @@ module hb_cmt_ctxl (
       case (ctxl_state)
         ST_IDLE: begin
           if (take) begin
+            ctxl_dropped_q    <= 1'b0;
             ctxl_carry_done_q <= ctxc_carry_done;
             ctxl_stream_q     <= ctxc_stream;
             ctxl_epoch_q      <= ctxc_epoch;
@@ -115,13 +123,21 @@ module hb_cmt_ctxl (
           end
         end
 
+        // A dropped window asks for its commit cycle at once, and the words
+        // still on their way are not written.
         ST_TAKE: begin
-          if (captured_all) begin
+          if (ctxc_drop) begin
+            ctxl_dropped_q <= 1'b1;
+          end
+          if (captured_all || ctxc_drop) begin
             ctxl_state <= ST_REQ;
           end
         end
 
         ST_REQ: begin
+          if (ctxc_drop) begin
+            ctxl_dropped_q <= 1'b1;
+          end
           if (lane_done) begin
             ctxl_state <= ST_IDLE;
           end
@@ -135,7 +151,9 @@ module hb_cmt_ctxl (
   assign ctxc_ready      = (ctxl_state == ST_IDLE) && slot_free;
   assign lane_slot_free  = slot_free;
 
+  // A drop in the commit cycle itself still counts, so it is passed on as it comes.
   assign lane_req        = (ctxl_state == ST_REQ);
+  assign lane_dropped    = holding && (ctxl_dropped_q || ctxc_drop);
   assign lane_carry_done = ctxl_carry_done_q;
   assign lane_stream     = ctxl_stream_q;
   assign lane_epoch      = ctxl_epoch_q;

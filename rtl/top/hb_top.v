@@ -617,6 +617,7 @@ module hb_top (
       .ctxc_carry_done  (ctxc_carry_done),
       .ctxc_word_valid  (ctxc_word_valid),
       .ctxc_word        (ctxc_word),
+      .ctxc_drop        (1'b0),
       .cfg_enabled      (cfg_enabled),
       .cfg_epoch        (cfg_epoch),
       .cfg_class        (cfg_class),
