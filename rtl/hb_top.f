@@ -19,6 +19,7 @@ rtl/eng/hb_relay_seq.v
 rtl/eng/hb_vnu.v
 rtl/eng/hb_vnu_node.v
 rtl/ctab/hb_ctab.v
+rtl/ctab/hb_ctab_bcast.v
 rtl/ctab/hb_ctab_check.v
 rtl/ctab/hb_prior_conv.v
 rtl/top/hb_cmt.v

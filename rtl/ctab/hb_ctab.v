@@ -1,7 +1,9 @@
 // Code tables: four classes, each with an active and a shadow copy. Schedules
 // live in the code table SRAM and the class parameters and converted priors
-// in flops. Engine loads (tab_rd) have strict priority on the SRAM, then the
-// commit check pass, then host accesses, which are held while a commit runs.
+// in flops. A commit whose copy the engines do not cache yet broadcasts the
+// copy's schedule to them after its check pass. Engine loads (tab_rd) have
+// strict priority on the SRAM, then the check pass and the broadcast, then
+// host accesses, which are held while a commit runs.
 module hb_ctab (
     input wire clk,
     input wire rst_n,
@@ -47,6 +49,13 @@ module hb_ctab (
     output wire        tab_rsp_valid,
     output wire [63:0] tab_rsp_data,
     output wire        tab_rsp_tag_err,
+
+    // schedule broadcast to the engines
+    output wire        ctab_sc_wr_valid,
+    output wire [ 2:0] ctab_sc_wr_copy,
+    output wire [ 5:0] ctab_sc_wr_row,
+    output wire [ 1:0] ctab_sc_wr_word,
+    output wire [63:0] ctab_sc_wr_data,
 
     // code table SRAM
     output wire        tabram_en,
@@ -131,6 +140,7 @@ module hb_ctab (
   reg [HB_NUM_CLASSES*HB_NUM_CLASSES-1:0] same_graph_q;
   reg [HB_NUM_COPIES*HB_NUM_STREAMS-1:0] ref_mask_q;
   reg [HB_NUM_COPIES-1:0] copy_dirty_q;
+  reg [HB_NUM_COPIES-1:0] copy_cached_q;
 
   reg [HB_NUM_COPIES-1:0] copy_referenced;
   integer ref_copy;
@@ -263,6 +273,11 @@ module hb_ctab (
   wire [HB_CTAB_ADDR_W-1:0] check_rd_addr;
   wire                      check_rd_grant = check_rd_valid && !tab_sram_read;
   reg                       check_start_q;
+  wire                      bcast_start;
+  wire                      bcast_done;
+  wire                      bcast_rd_valid;
+  wire [HB_CTAB_ADDR_W-1:0] bcast_rd_addr;
+  wire                      bcast_rd_grant = bcast_rd_valid && !tab_sram_read && !check_rd_valid;
 
   hb_ctab_check u_check (
       .clk                (clk),
@@ -334,8 +349,32 @@ module hb_ctab (
     end
   end
 
+  // A passed check activates the copy at once when the engines cache it, and
+  // otherwise once its broadcast has ended.
   wire commit_accept = check_done && (commit_result == HB_COMMIT_OK);
   wire commit_refuse = check_done && (commit_result != HB_COMMIT_OK);
+  wire shadow_cached = copy_cached_q[commit_shadow_copy];
+  wire commit_activate = (commit_accept && shadow_cached) || bcast_done;
+  wire commit_end = commit_refuse || commit_activate;
+
+  assign bcast_start = commit_accept && !shadow_cached;
+
+  hb_ctab_bcast u_bcast (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bcast_start     (bcast_start),
+      .bcast_copy      (commit_shadow_copy),
+      .bcast_done      (bcast_done),
+      .bcast_rd_valid  (bcast_rd_valid),
+      .bcast_rd_grant  (bcast_rd_grant),
+      .bcast_rd_addr   (bcast_rd_addr),
+      .bcast_rd_data_s2(ram_data_s2),
+      .sc_wr_valid     (ctab_sc_wr_valid),
+      .sc_wr_copy      (ctab_sc_wr_copy),
+      .sc_wr_row       (ctab_sc_wr_row),
+      .sc_wr_word      (ctab_sc_wr_word),
+      .sc_wr_data      (ctab_sc_wr_data)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,11 +391,11 @@ module hb_ctab (
         commit_busy_q  <= 1'b1;
         commit_class_q <= commit_class;
       end
-      if (check_done) begin
+      if (commit_end) begin
         commit_busy_q <= 1'b0;
-        result_q[RESULT_W*commit_class_q+:RESULT_W] <= commit_result;
+        result_q[RESULT_W*commit_class_q+:RESULT_W] <= commit_refuse ? commit_result : HB_COMMIT_OK;
       end
-      if (commit_accept) begin
+      if (commit_activate) begin
         active_index_q[commit_class_q] <= !active_index_q[commit_class_q];
         class_valid_q[commit_class_q]  <= 1'b1;
         same_graph_q                   <= same_graph_next;
@@ -461,13 +500,13 @@ module hb_ctab (
     end
   end
 
-  // SRAM port: engine loads, then the check pass, then the host
-  wire                      host_ram_request = (host_state_q == HOST_SRAM);
-  wire                      host_ram_grant = host_ram_request && !tab_sram_read && !check_rd_valid;
+  // SRAM port: engine loads, then the check pass or the broadcast, then the host
+  wire host_ram_request = (host_state_q == HOST_SRAM);
+  wire host_ram_grant = host_ram_request && !tab_sram_read && !check_rd_valid && !bcast_rd_valid;
 
-  reg                       ram_en;
-  reg                       ram_we;
-  reg  [HB_CTAB_ADDR_W-1:0] ram_addr;
+  reg ram_en;
+  reg ram_we;
+  reg [HB_CTAB_ADDR_W-1:0] ram_addr;
   always @(*) begin
     ram_en   = 1'b0;
     ram_we   = 1'b0;
@@ -478,6 +517,9 @@ module hb_ctab (
     end else if (check_rd_valid) begin
       ram_en   = 1'b1;
       ram_addr = check_rd_addr;
+    end else if (bcast_rd_valid) begin
+      ram_en   = 1'b1;
+      ram_addr = bcast_rd_addr;
     end else if (host_ram_request) begin
       ram_en   = 1'b1;
       ram_we   = host_write_q;
@@ -525,6 +567,7 @@ module hb_ctab (
       copy_prior_q     <= {(HB_NUM_COPIES * PRIORS_W) {1'b0}};
       copy_gamma_q     <= {(HB_NUM_COPIES * GAMMAS_W) {1'b0}};
       copy_dirty_q     <= {HB_NUM_COPIES{1'b0}};
+      copy_cached_q    <= {HB_NUM_COPIES{1'b0}};
       err_valid_q      <= 1'b0;
       err_code_q       <= {HB_ERR_CODE_W{1'b0}};
       err_detail_q     <= {HB_ERR_DETAIL_W{1'b0}};
@@ -536,7 +579,8 @@ module hb_ctab (
       err_valid_q      <= 1'b0;
       host_half_s2     <= host_half_s1;
 
-      if (commit_accept) copy_dirty_q[commit_shadow_copy] <= 1'b1;
+      if (commit_activate) copy_dirty_q[commit_shadow_copy] <= 1'b1;
+      if (bcast_done) copy_cached_q[commit_shadow_copy] <= 1'b1;
       if (commit_refuse) begin
         err_valid_q  <= 1'b1;
         err_code_q   <= HB_ERR_COMMIT_REFUSED;
@@ -589,9 +633,10 @@ module hb_ctab (
             err_valid_q      <= 1'b1;
             err_code_q       <= HB_ERR_BAD_VALUE;
           end else begin
-            host_state_q            <= HOST_IDLE;
-            host_rsp_valid_q        <= 1'b1;
-            copy_dirty_q[host_copy] <= 1'b1;
+            host_state_q             <= HOST_IDLE;
+            host_rsp_valid_q         <= 1'b1;
+            copy_dirty_q[host_copy]  <= 1'b1;
+            copy_cached_q[host_copy] <= 1'b0;
             case (host_param_index)
               PARAM_SIZE: begin
                 copy_m_q[M_W*host_copy+:M_W] <= host_wdata_q[HB_SIZE_M_LSB+:M_W];
@@ -621,6 +666,7 @@ module hb_ctab (
               err_code_q     <= HB_ERR_PRIOR_INVALID;
             end else begin
               copy_dirty_q[host_copy] <= 1'b1;
+              copy_cached_q[host_copy] <= 1'b0;
               copy_prior_q[PRIORS_W*host_copy+HB_PRIOR_W*host_sub_index+:HB_PRIOR_W] <= conv_out_prior;
             end
           end
@@ -629,9 +675,10 @@ module hb_ctab (
         HOST_SRAM: begin
           if (host_ram_grant) begin
             if (host_write_q) begin
-              host_state_q            <= HOST_IDLE;
-              host_rsp_valid_q        <= 1'b1;
-              copy_dirty_q[host_copy] <= 1'b1;
+              host_state_q             <= HOST_IDLE;
+              host_rsp_valid_q         <= 1'b1;
+              copy_dirty_q[host_copy]  <= 1'b1;
+              copy_cached_q[host_copy] <= 1'b0;
             end else begin
               host_state_q <= HOST_READ_S1;
               host_half_s1 <= host_sched_word[0];

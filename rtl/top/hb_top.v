@@ -96,6 +96,16 @@ module hb_top (
   wire [                     HB_WORD_W-1:0] tab_rsp_data;
   wire                                      tab_rsp_tag_err;
 
+  // Schedule broadcast of the code tables. The engines take it once they have
+  // their schedule cache ports, so until then it ends here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                      ctab_sc_wr_valid;
+  wire [                     HB_COPY_W-1:0] ctab_sc_wr_copy;
+  wire [                     HB_VCYC_W-1:0] ctab_sc_wr_row;
+  wire [                  HB_SC_WORD_W-1:0] ctab_sc_wr_word;
+  wire [                     HB_WORD_W-1:0] ctab_sc_wr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // code table SRAM
   wire                                      tabram_en;
   wire                                      tabram_we;
@@ -398,50 +408,55 @@ module hb_top (
 
   // code tables
   hb_ctab u_ctab (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .host_req_valid (host_req_valid),
-      .host_req_ready (host_req_ready),
-      .host_req_write (host_req_write),
-      .host_req_addr  (host_req_addr),
-      .host_req_wdata (host_req_wdata),
-      .host_rsp_valid (host_rsp_valid),
-      .host_rsp_rdata (host_rsp_rdata),
-      .host_rsp_err   (host_rsp_err),
-      .commit_valid   (commit_valid),
-      .commit_class   (commit_class),
-      .commit_ready   (commit_ready),
-      .class_status   (class_status),
-      .cfg_enabled    (cfg_enabled),
-      .cfg_class      (cfg_class),
-      .same_graph     (same_graph),
-      .class_valid    (class_valid),
-      .active_m       (ctab_active_m),
-      .active_n       (ctab_active_n),
-      .active_index   (ctab_active_index),
-      .copy_dirty     (ctab_copy_dirty),
-      .ref_set_valid  (ref_set_valid),
-      .ref_set_stream (ref_set_stream),
-      .ref_set_copy   (ref_set_copy),
-      .ref_clr        (ctab_ref_clr),
-      .tab_rd_valid   (tab_rd_valid),
-      .tab_rd_ready   (tab_rd_ready),
-      .tab_rd_stream  (tab_rd_stream),
-      .tab_rd_copy    (tab_rd_copy),
-      .tab_rd_word    (tab_rd_word),
-      .tab_rsp_valid  (tab_rsp_valid),
-      .tab_rsp_data   (tab_rsp_data),
-      .tab_rsp_tag_err(tab_rsp_tag_err),
-      .tabram_en      (tabram_en),
-      .tabram_we      (tabram_we),
-      .tabram_addr    (tabram_addr),
-      .tabram_wdata   (tabram_wdata),
-      .tabram_bmask   (tabram_bmask),
-      .tabram_rdata   (tabram_rdata),
-      .ctab_err_valid (ctab_err_valid),
-      .ctab_err_code  (ctab_err_code),
-      .ctab_err_stream(ctab_err_stream),
-      .ctab_err_detail(ctab_err_detail)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .host_req_valid  (host_req_valid),
+      .host_req_ready  (host_req_ready),
+      .host_req_write  (host_req_write),
+      .host_req_addr   (host_req_addr),
+      .host_req_wdata  (host_req_wdata),
+      .host_rsp_valid  (host_rsp_valid),
+      .host_rsp_rdata  (host_rsp_rdata),
+      .host_rsp_err    (host_rsp_err),
+      .commit_valid    (commit_valid),
+      .commit_class    (commit_class),
+      .commit_ready    (commit_ready),
+      .class_status    (class_status),
+      .cfg_enabled     (cfg_enabled),
+      .cfg_class       (cfg_class),
+      .same_graph      (same_graph),
+      .class_valid     (class_valid),
+      .active_m        (ctab_active_m),
+      .active_n        (ctab_active_n),
+      .active_index    (ctab_active_index),
+      .copy_dirty      (ctab_copy_dirty),
+      .ref_set_valid   (ref_set_valid),
+      .ref_set_stream  (ref_set_stream),
+      .ref_set_copy    (ref_set_copy),
+      .ref_clr         (ctab_ref_clr),
+      .tab_rd_valid    (tab_rd_valid),
+      .tab_rd_ready    (tab_rd_ready),
+      .tab_rd_stream   (tab_rd_stream),
+      .tab_rd_copy     (tab_rd_copy),
+      .tab_rd_word     (tab_rd_word),
+      .tab_rsp_valid   (tab_rsp_valid),
+      .tab_rsp_data    (tab_rsp_data),
+      .tab_rsp_tag_err (tab_rsp_tag_err),
+      .ctab_sc_wr_valid(ctab_sc_wr_valid),
+      .ctab_sc_wr_copy (ctab_sc_wr_copy),
+      .ctab_sc_wr_row  (ctab_sc_wr_row),
+      .ctab_sc_wr_word (ctab_sc_wr_word),
+      .ctab_sc_wr_data (ctab_sc_wr_data),
+      .tabram_en       (tabram_en),
+      .tabram_we       (tabram_we),
+      .tabram_addr     (tabram_addr),
+      .tabram_wdata    (tabram_wdata),
+      .tabram_bmask    (tabram_bmask),
+      .tabram_rdata    (tabram_rdata),
+      .ctab_err_valid  (ctab_err_valid),
+      .ctab_err_code   (ctab_err_code),
+      .ctab_err_stream (ctab_err_stream),
+      .ctab_err_detail (ctab_err_detail)
   );
 
   hb_ram_1p #(
