@@ -82,7 +82,6 @@ module hb_ctab (
   localparam integer PRIORS_W = HB_NUM_TYPES * HB_PRIOR_W;
   localparam integer GAMMAS_W = HB_GAMMA_ENTRIES * HB_GAMMA_W;
   localparam integer HALF_W = HB_WORD_W / 2;
-  localparam integer CLS_WORDS = 3;
   localparam integer RESULT_W = 4;
   localparam integer PARAM_INDEX_W = 4;
   localparam integer CLS_VALID_BIT = 2;
@@ -104,10 +103,7 @@ module hb_ctab (
   localparam [15:0] SCHED_END = HB_REG_SCHED_BASE + {HB_REG_SCHED_CLASS_STRIDE[15-HB_CLASS_W:0], {HB_CLASS_W{1'b0}}};
   localparam [6:0] SCHED_ROWS = HB_VAR_CYCLES[6:0];
 
-  // table words and size limits
-  localparam integer CLS_WORD_LIMIT = HB_CTAB_CLS_WORD + CLS_WORDS;
-  localparam [7:0] CLS_WORD_FIRST = HB_CTAB_CLS_WORD[7:0];
-  localparam [7:0] CLS_WORD_END = CLS_WORD_LIMIT[7:0];
+  // size limits
   localparam [N_W-1:0] N_MIN = HB_DATA_LANES[N_W-1:0];
   localparam [N_W-1:0] N_MAX = HB_MAX_QUBITS[N_W-1:0];
   localparam [M_W-1:0] M_MIN = HB_MEAS_LANES[M_W-1:0];
@@ -169,92 +165,34 @@ module hb_ctab (
     else ref_mask_q <= ref_mask_next;
   end
 
-  // engine table reads
-  wire                 tab_tag_ok = ref_mask_q[{tab_rd_copy, tab_rd_stream}];
-  wire                 tab_in_sched = (tab_rd_word < CLS_WORD_FIRST);
-  wire                 tab_in_cls = !tab_in_sched && (tab_rd_word < CLS_WORD_END);
-  wire                 tab_sram_read = tab_rd_valid && tab_tag_ok && tab_in_sched;
-  wire [HB_WORD_W-1:0] cls0_word;
-  wire [HB_WORD_W-1:0] cls1_word;
-  wire [HB_WORD_W-1:0] cls2_word;
-
-  assign cls0_word = {
-    {(HB_WORD_W - HB_CLS0_LEGLEN_LSB - LEGLEN_W) {1'b0}},
-    copy_leglen_q[LEGLEN_W*tab_rd_copy+:LEGLEN_W],
-    {(HB_CLS0_LEGLEN_LSB - HB_CLS0_GAMMA0_LSB - HB_GAMMA_W) {1'b0}},
-    copy_gamma0_q[HB_GAMMA_W*tab_rd_copy+:HB_GAMMA_W],
-    copy_offset_q[HB_OFFSET_W*tab_rd_copy+:HB_OFFSET_W],
-    copy_prior_q[PRIORS_W*tab_rd_copy+:PRIORS_W]
-  };
-
-  reg [HB_WORD_W-1:0] gamma_low_word;
-  reg [HB_WORD_W-1:0] gamma_high_word;
-  integer cls_entry;
-  always @(*) begin
-    gamma_low_word  = {HB_WORD_W{1'b0}};
-    gamma_high_word = {HB_WORD_W{1'b0}};
-    for (cls_entry = 0; cls_entry < HB_GAMMA_ENTRIES / 2; cls_entry = cls_entry + 1) begin
-      gamma_low_word[8*cls_entry+:HB_GAMMA_W] = copy_gamma_q[GAMMAS_W*tab_rd_copy+HB_GAMMA_W*cls_entry+:HB_GAMMA_W];
-      gamma_high_word[8*cls_entry+:HB_GAMMA_W] =
-          copy_gamma_q[GAMMAS_W*tab_rd_copy+HB_GAMMA_W*(cls_entry+HB_GAMMA_ENTRIES/2)+:HB_GAMMA_W];
-    end
-  end
-  assign cls1_word = gamma_low_word;
-  assign cls2_word = gamma_high_word;
-
-  reg [HB_WORD_W-1:0] tab_cls_word;
-  always @(*) begin
-    case (tab_rd_word[1:0])
-      2'd0: tab_cls_word = cls0_word;
-      2'd1: tab_cls_word = cls1_word;
-      default: tab_cls_word = cls2_word;
-    endcase
-    if (!tab_in_cls || !tab_tag_ok) tab_cls_word = {HB_WORD_W{1'b0}};
-  end
-
-  reg                 tab_valid_s1;
-  reg                 tab_tag_err_s1;
-  reg                 tab_from_ram_s1;
-  reg [HB_WORD_W-1:0] tab_cls_s1;
-  reg                 tab_valid_s2;
-  reg                 tab_tag_err_s2;
-  reg                 tab_from_ram_s2;
-  reg [HB_WORD_W-1:0] tab_cls_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_valid_s1    <= 1'b0;
-      tab_tag_err_s1  <= 1'b0;
-      tab_from_ram_s1 <= 1'b0;
-      tab_cls_s1      <= {HB_WORD_W{1'b0}};
-      tab_valid_s2    <= 1'b0;
-      tab_tag_err_s2  <= 1'b0;
-      tab_from_ram_s2 <= 1'b0;
-      tab_cls_s2      <= {HB_WORD_W{1'b0}};
-    end else begin
-      tab_valid_s1 <= tab_rd_valid;
-      tab_valid_s2 <= tab_valid_s1;
-      if (tab_rd_valid) begin
-        tab_tag_err_s1  <= !tab_tag_ok;
-        tab_from_ram_s1 <= tab_sram_read;
-        tab_cls_s1      <= tab_cls_word;
-      end
-      if (tab_valid_s1) begin
-        tab_tag_err_s2  <= tab_tag_err_s1;
-        tab_from_ram_s2 <= tab_from_ram_s1;
-        tab_cls_s2      <= tab_cls_s1;
-      end
-    end
-  end
-
   // shared SRAM read register
-  reg                 ram_read_s1;
-  reg [HB_WORD_W-1:0] ram_data_s2;
+  reg                  ram_read_s1;
+  reg  [HB_WORD_W-1:0] ram_data_s2;
 
-  assign tab_rd_ready    = 1'b1;
-  assign tab_rsp_valid   = tab_valid_s2;
-  assign tab_rsp_tag_err = tab_tag_err_s2;
-  assign tab_rsp_data    = tab_from_ram_s2 ? ram_data_s2 : tab_cls_s2;
+  // engine table reads
+  wire                 tab_sram_read;
+
+  hb_ctab_read u_read (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tab_rd_valid    (tab_rd_valid),
+      .tab_rd_stream   (tab_rd_stream),
+      .tab_rd_copy     (tab_rd_copy),
+      .tab_rd_word     (tab_rd_word),
+      .ref_mask        (ref_mask_q),
+      .copy_leglen     (copy_leglen_q),
+      .copy_gamma0     (copy_gamma0_q),
+      .copy_offset     (copy_offset_q),
+      .copy_prior      (copy_prior_q),
+      .copy_gamma      (copy_gamma_q),
+      .read_sram       (tab_sram_read),
+      .read_ram_data_s2(ram_data_s2),
+      .tab_rsp_valid   (tab_rsp_valid),
+      .tab_rsp_data    (tab_rsp_data),
+      .tab_rsp_tag_err (tab_rsp_tag_err)
+  );
+
+  assign tab_rd_ready = 1'b1;
 
   // commit control
   reg                       commit_busy_q;

@@ -1,0 +1,124 @@
+// Table reads of the context manager's loads. A read of a referencing
+// stream's copy returns a schedule word from the shared SRAM read register or
+// a class word built from the copy's parameter flops, exactly two cycles after
+// the request, and a read of any other copy returns zero with a tag error.
+module hb_ctab_read (
+    input wire clk,
+    input wire rst_n,
+
+    // requests
+    input wire       tab_rd_valid,
+    input wire [3:0] tab_rd_stream,
+    input wire [2:0] tab_rd_copy,
+    input wire [7:0] tab_rd_word,
+
+    // copies and their references
+    input wire [127:0] ref_mask,
+    input wire [ 55:0] copy_leglen,
+    input wire [ 47:0] copy_gamma0,
+    input wire [ 31:0] copy_offset,
+    input wire [287:0] copy_prior,
+    input wire [767:0] copy_gamma,
+
+    // schedule words from the SRAM, which this read takes first
+    output wire        read_sram,
+    input  wire [63:0] read_ram_data_s2,
+
+    // responses
+    output wire        tab_rsp_valid,
+    output wire [63:0] tab_rsp_data,
+    output wire        tab_rsp_tag_err
+);
+  `include "hb_defs.vh"
+
+  localparam integer LEGLEN_W = HB_LEGLEN_W;
+  localparam integer PRIORS_W = HB_NUM_TYPES * HB_PRIOR_W;
+  localparam integer GAMMAS_W = HB_GAMMA_ENTRIES * HB_GAMMA_W;
+  localparam integer CLS_WORDS = 3;
+  localparam integer CLS_WORD_LIMIT = HB_CTAB_CLS_WORD + CLS_WORDS;
+  localparam [7:0] CLS_WORD_FIRST = HB_CTAB_CLS_WORD[7:0];
+  localparam [7:0] CLS_WORD_END = CLS_WORD_LIMIT[7:0];
+
+  wire                 tab_tag_ok = ref_mask[{tab_rd_copy, tab_rd_stream}];
+  wire                 tab_in_sched = (tab_rd_word < CLS_WORD_FIRST);
+  wire                 tab_in_cls = !tab_in_sched && (tab_rd_word < CLS_WORD_END);
+  wire                 tab_sram_read = tab_rd_valid && tab_tag_ok && tab_in_sched;
+  wire [HB_WORD_W-1:0] cls0_word;
+  wire [HB_WORD_W-1:0] cls1_word;
+  wire [HB_WORD_W-1:0] cls2_word;
+
+  assign cls0_word = {
+    {(HB_WORD_W - HB_CLS0_LEGLEN_LSB - LEGLEN_W) {1'b0}},
+    copy_leglen[LEGLEN_W*tab_rd_copy+:LEGLEN_W],
+    {(HB_CLS0_LEGLEN_LSB - HB_CLS0_GAMMA0_LSB - HB_GAMMA_W) {1'b0}},
+    copy_gamma0[HB_GAMMA_W*tab_rd_copy+:HB_GAMMA_W],
+    copy_offset[HB_OFFSET_W*tab_rd_copy+:HB_OFFSET_W],
+    copy_prior[PRIORS_W*tab_rd_copy+:PRIORS_W]
+  };
+
+  reg [HB_WORD_W-1:0] gamma_low_word;
+  reg [HB_WORD_W-1:0] gamma_high_word;
+  integer cls_entry;
+  always @(*) begin
+    gamma_low_word  = {HB_WORD_W{1'b0}};
+    gamma_high_word = {HB_WORD_W{1'b0}};
+    for (cls_entry = 0; cls_entry < HB_GAMMA_ENTRIES / 2; cls_entry = cls_entry + 1) begin
+      gamma_low_word[8*cls_entry+:HB_GAMMA_W] = copy_gamma[GAMMAS_W*tab_rd_copy+HB_GAMMA_W*cls_entry+:HB_GAMMA_W];
+      gamma_high_word[8*cls_entry+:HB_GAMMA_W] =
+          copy_gamma[GAMMAS_W*tab_rd_copy+HB_GAMMA_W*(cls_entry+HB_GAMMA_ENTRIES/2)+:HB_GAMMA_W];
+    end
+  end
+  assign cls1_word = gamma_low_word;
+  assign cls2_word = gamma_high_word;
+
+  reg [HB_WORD_W-1:0] tab_cls_word;
+  always @(*) begin
+    case (tab_rd_word[1:0])
+      2'd0: tab_cls_word = cls0_word;
+      2'd1: tab_cls_word = cls1_word;
+      default: tab_cls_word = cls2_word;
+    endcase
+    if (!tab_in_cls || !tab_tag_ok) tab_cls_word = {HB_WORD_W{1'b0}};
+  end
+
+  reg                 tab_valid_s1;
+  reg                 tab_tag_err_s1;
+  reg                 tab_from_ram_s1;
+  reg [HB_WORD_W-1:0] tab_cls_s1;
+  reg                 tab_valid_s2;
+  reg                 tab_tag_err_s2;
+  reg                 tab_from_ram_s2;
+  reg [HB_WORD_W-1:0] tab_cls_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tab_valid_s1    <= 1'b0;
+      tab_tag_err_s1  <= 1'b0;
+      tab_from_ram_s1 <= 1'b0;
+      tab_cls_s1      <= {HB_WORD_W{1'b0}};
+      tab_valid_s2    <= 1'b0;
+      tab_tag_err_s2  <= 1'b0;
+      tab_from_ram_s2 <= 1'b0;
+      tab_cls_s2      <= {HB_WORD_W{1'b0}};
+    end else begin
+      tab_valid_s1 <= tab_rd_valid;
+      tab_valid_s2 <= tab_valid_s1;
+      if (tab_rd_valid) begin
+        tab_tag_err_s1  <= !tab_tag_ok;
+        tab_from_ram_s1 <= tab_sram_read;
+        tab_cls_s1      <= tab_cls_word;
+      end
+      if (tab_valid_s1) begin
+        tab_tag_err_s2  <= tab_tag_err_s1;
+        tab_from_ram_s2 <= tab_from_ram_s1;
+        tab_cls_s2      <= tab_cls_s1;
+      end
+    end
+  end
+
+  assign read_sram       = tab_sram_read;
+  assign tab_rsp_valid   = tab_valid_s2;
+  assign tab_rsp_tag_err = tab_tag_err_s2;
+  assign tab_rsp_data    = tab_from_ram_s2 ? read_ram_data_s2 : tab_cls_s2;
+
+endmodule
