@@ -19,7 +19,9 @@ rtl/eng/hb_relay_seq.v
 rtl/eng/hb_vnu.v
 rtl/eng/hb_vnu_node.v
 rtl/ctab/hb_ctab.v
+rtl/ctab/hb_ctab_bcast.v
 rtl/ctab/hb_ctab_check.v
+rtl/ctab/hb_ctab_read.v
 rtl/ctab/hb_prior_conv.v
 rtl/top/hb_cmt.v
 rtl/top/hb_cmt_arb.v
@@ -27,6 +29,7 @@ rtl/top/hb_cmt_ctxl.v
 rtl/top/hb_cmt_frame.v
 rtl/top/hb_cmt_lane.v
 rtl/top/hb_cmt_out.v
+rtl/top/hb_cmt_slot.v
 rtl/top/hb_csr.v
 rtl/top/hb_csr_axil.v
 rtl/top/hb_csr_counters.v
