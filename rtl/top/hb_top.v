@@ -96,15 +96,12 @@ module hb_top (
   wire [                     HB_WORD_W-1:0] tab_rsp_data;
   wire                                      tab_rsp_tag_err;
 
-  // Schedule broadcast of the code tables. The engines take it once they have
-  // their schedule cache ports, so until then it ends here.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // schedule broadcast to every engine's cache
   wire                                      ctab_sc_wr_valid;
   wire [                     HB_COPY_W-1:0] ctab_sc_wr_copy;
   wire [                     HB_VCYC_W-1:0] ctab_sc_wr_row;
   wire [                  HB_SC_WORD_W-1:0] ctab_sc_wr_word;
   wire [                     HB_WORD_W-1:0] ctab_sc_wr_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // code table SRAM
   wire                                      tabram_en;
@@ -647,7 +644,7 @@ module hb_top (
       .ctxc_carry_done  (ctxc_carry_done),
       .ctxc_word_valid  (ctxc_word_valid),
       .ctxc_word        (ctxc_word),
-      .ctxc_drop        (1'b0),
+      .ctxc_drop        (ctxc_drop),
       .cfg_enabled      (cfg_enabled),
       .cfg_epoch        (cfg_epoch),
       .cfg_class        (cfg_class),
