@@ -777,97 +777,211 @@ arrive at the programmed period.
 Dispatch and load
 ~~~~~~~~~~~~~~~~~
 
-On dispatch the context manager loads the engine through its access port:
-the schedule rows (skipped when the engine holds that copy at its current
-version), the 8 rounds of events transposed from rounds to checks with the
-carry folded into round 0, the erasure flags, the window parameters (stream,
-epoch, window sequence, seed, S and cap latched at dispatch) and the class
-parameters. Every request to the syndrome SRAM and the code tables carries
-the stream tag of its window, and the owner of the region is checked.
+Every engine has its own load sequencer in the context manager, so windows
+dispatched to different engines load at the same time. A new window is
+written through the engine's access port: the 24 syndrome words (the 8
+rounds of events transposed from rounds to checks, with the carry folded
+into round 0), WIN0 (stream, epoch, window sequence, cap, S, copy id and
+erasure flags latched at dispatch), WIN1 (the seed) and the class words CLS0
+to CLS2 of the copy, 29 words in all. Then the sequencer pulses start. The
+engines cache the schedules of every class copy, so a load never writes a
+schedule row and reads only the three class words from the code tables.
+Every request to the syndrome SRAM and the code tables carries the stream
+tag of its window, and the owner of the region is checked.
+
+The sequencer reads the ring one ring word at a time across the rounds:
+word 0 of rounds 0 to 7, then word 1, then word 2. Syndrome word a holds
+checks 6a to 6a+5 of all 8 rounds, so words 0 to 9 can be written once the
+first 8 reads are in, words 10 to 20 after 16 reads and words 21 to 23 after
+all 24. WIN0 and WIN1 are written first, the class words as they arrive and
+each syndrome word as soon as its ring words are in. Writing WIN0 first also
+gives the engine time to prefetch the schedule rows of the window's copy.
+
+The four sequencers share the syndrome SRAM with ingest and the code-table
+port with the schedule broadcast. Each port takes one request per cycle,
+granted round robin among the sequencers, and the engine-less commits below
+(which read the ring too) get a cycle only when no sequencer asks. The port
+answers in request order, and a small FIFO of requester numbers routes each
+answer back. Ring reads win three of every four syndrome SRAM cycles that
+an input beat also wants.
+
+A dispatch may name an engine that is still stopped, whose save has not
+finished. The incoming window's syndrome, WIN0, WIN1 and class words then go
+through the access port beside the save, once the save has read the relay
+state words in its first cycles. The start pulse waits for the release of
+the saved window. A restore into a stopped engine writes nothing before the
+release, so its cycle count starts there.
 
 Context memory
 ~~~~~~~~~~~~~~
 
-A preempted window's context is kept in six single-port 2048x64 banks.
-Stream s uses bank floor(s / 3) at base 640 x (s mod 3), both taken from a
-16-entry table, so streams of different banks are saved and restored in
-parallel. A context is 584 words.
+A preempted window's context is kept in twelve single-port 1024x64 banks,
+bank l holding lane l of the marginals. Stream s owns words 64 s to 64 s +
+63 of every bank. A context is one marginal row per variable cycle (768
+bits, one word in each bank), the 36 rows of the kept decision that can
+still be committed, and a record of eight words.
 
 .. list-table::
    :header-rows: 1
 
-   * - Words
+   * - Word of stream s
+     - Banks
      - Content
-   * - 0 to 431
-     - marginals of lane l in variable cycle b at 36 l + b (engine words
-       0x100 + 64 l + b)
-   * - 432 to 503
-     - best solution, engine words 0x400 to 0x447
-   * - 504 to 575
-     - best unconverged decision, engine words 0x480 to 0x4C7
-   * - 576 to 579
-     - relay state words, engine words 0x580 to 0x583
-   * - 580
+   * - 64 s + b, b = 0 to 35
+     - bank l
+     - marginals of lane l in variable cycle b, as engine row 0x00 + b
+   * - 64 s + 36 + floor(b / 6)
+     - bank 2 (b mod 6) and 2 (b mod 6) + 1
+     - decision row b (engine row 0x40 + b or 0x80 + b): bits ``[63:0]`` in
+       the even bank, ``[95:64]`` in bits ``[31:0]`` of the odd bank
+   * - 64 s + 42
+     - banks 0 to 3
+     - relay state words 0 to 3 (engine words 0x580 to 0x583)
+   * - 64 s + 42
+     - bank 4
      - WIN0 as loaded
-   * - 581
+   * - 64 s + 42
+     - bank 5
      - WIN1 (seed) as loaded
-   * - 582
+   * - 64 s + 42
+     - bank 6
      - the engine result at the stop
-   * - 583
+   * - 64 s + 42
+     - bank 7
      - tag: ``[3:0]`` stream, ``[15:8]`` epoch
 
-Each stream slot has an owner record (valid, epoch) in flops. A save writes
-the slot and sets the record, a restore or a commit from the context reads it
-and clears the record. Every context access carries the stream and epoch of
-its window, and is checked against the record (a save also against a record
-that is still valid) before it reaches the bank. A mismatch suppresses the
-access, aborts the window without a frame, logs ``TAG_MISMATCH`` with the
-window sequence as detail, raises the interrupt and halts the stream.
+Only one kept decision is saved. When the result at the stop has the
+unconverged bit clear a solution is kept, and the best unconverged decision
+can never be committed again, so the best solution is saved. Otherwise the
+best unconverged decision is saved. The record's result says which one a
+restore writes back. The six rows of one decision word address fill all
+twelve banks, so a restore or a commit reads six decision rows in one bank
+cycle.
 
-The context manager has two channels that run at the same time: a load
-channel for new windows, restores and commits from a context, and a save
-channel. A restore is a load that also writes the marginals, both kept
-decisions and the relay state words back before it pulses resume instead of
-start, and it re-reads the events from the ring, which keeps them until the
-window is committed. A save reads the 580 engine words through the engine's
-access port while the engine is stopped, then releases the engine.
+Each stream has an owner record (valid, epoch) in flops. A save writes the
+stream's context and sets the record, and a restore or a commit from the
+context reads it and clears the record. Every access carries the stream and
+epoch of its window and is checked against the record before it reaches a
+bank: a read needs a valid record of its epoch, and a save's write needs a
+free record. A mismatch suppresses the access, aborts the window without a
+frame, logs ``TAG_MISMATCH`` with the window sequence as detail, raises the
+interrupt and halts the stream. A restore or a commit also checks that the
+tag word names its stream and epoch.
 
-A restore first reads the tag, WIN0 and WIN1 words of the context. The tag
-word must name the window's stream and epoch like the record, or the restore
-is aborted as for a record mismatch. The 580 engine words follow in context
-order, and then the window is loaded like a new one, with WIN0 and WIN1 from
-the context and the class words of the copy that WIN0 names. A restore
-writes 609 engine words, or 753 when the engine does not hold the schedule,
-and the engine port takes one word per cycle. A save reads 580 words and
-writes 584. A save and a restore of two streams in the same bank share it
-round robin, so both then run at about half speed. When a commit without an
-engine and a dispatch are offered in the same cycle, the load channel takes
-the commit.
+Saves and restores
+^^^^^^^^^^^^^^^^^^
 
-A commit from a context reads the kept decision that the result names (the
-best solution when one is kept, else the best unconverged decision) and
-passes it to the commit unit in the packed commit format below. The tag and
-the result are read before the window is handed to the commit unit, and the
-decision after. A commit of a never-dispatched window reads the window's
-rounds 0 to 3 from the ring, folds them into the carry, and passes an
-all-zero decision.
+Every engine has its own save, which starts when the engine reports stopped.
+It reads the four relay state words through the access port and bids for
+the banks row by row: the 36 marginal rows, the 36 rows of the kept decision
+and then the record. Each granted row is read through the engine's wide
+port in the next cycle and written into the banks in the cycle its data
+returns, so a save buffers nothing and never stalls once a row is granted.
+The record is written last. The engine is released and the scheduler told
+``save_done`` in the same cycle, and from then on the record is owned.
 
-The record is cleared after the last context read of a restore or a commit,
-also when the window was aborted. A save that finds the record of its stream
-still valid is a mismatch. Its writes are dropped, the engine is released and
-the window leaves with a drop to the scheduler.
+A restore is a load that also reads the context. Its sequencer bids for the
+record first, then for the decision words and the marginal rows. A marginal
+row goes from the registered bank outputs straight into the engine's wide
+port. A decision word brings six rows into a buffer of six rows, which
+writes them through the wide port in the cycles that no marginal row needs.
+The next decision word is read only when the buffer will have drained by the
+time it arrives. WIN0, WIN1 and the relay state words come from the record,
+the class words from the copy that WIN0 names, and the events are read from
+the ring again, which keeps them until the window is committed. The restore
+pulses resume once the 33 access-port words and the 72 rows are written.
+
+The banks are granted every cycle, greedily in round-robin order among the
+four saves and four restores, so accesses to disjoint banks go in the same
+cycle. The round-robin pointer moves past the first client granted, so a
+client that keeps bidding waits for at most one grant of each other client.
+A marginal row and a decision word take all twelve banks, a saved decision
+row two and the record eight. An access is granted in one cycle, presented
+to the banks four cycles later (when a save's wide-port data arrives) and
+its data is back three cycles after that. The 1024x64 macro gives its data
+7.4 ns after the clock at the slow corner, so every bank output is
+registered before it is selected.
+
+Engine-less commits
+^^^^^^^^^^^^^^^^^^^
+
+A window truncated without an engine is committed by a unit of its own. A
+commit from a context reads the record, checks the tag, hands the window to
+the commit unit with the saved result and then reads the kept decision, six
+rows per decision word, passing one row a cycle in the packed commit format
+below. A commit of a never-dispatched window reads its rounds 0 to 3 from
+the ring, folds them into the carry and passes an all-zero decision.
+
+These commits bid for the banks and the ring only when no load asks, so a
+restore or a load never waits for one. The delay a commit can cause a load
+is therefore 0 cycles, and the commit itself waits as long as loads keep the
+banks or the ring busy.
+
+When a context read fails its owner check after the window has been handed
+over, the context manager sends no more words and pulses ``ctxc_drop`` to
+the commit unit instead, which frees the frame slot with no frame, carry or
+ring release. The error is logged and the stream halted as for any other
+mismatch. The drop never shares a cycle with a word.
+
+Disable and errors
+^^^^^^^^^^^^^^^^^^
 
 Disabling a stream discards a preempted context at once and clears its
-record. A window being saved is discarded when the save ends. A restore or
-a commit from the context that is still reading the context when the disable
-comes leaves the load channel at once and logs no error, a restore with a
-load abort and a commit with a drop. A restore past that point is completed
-and the scheduler aborts its engine. A commit already handed to the commit
-unit passes zero words for the reads that follow, and the commit unit drops
-it. A record that fails its check after the hand-over for any other reason
-can no longer stop the frame. The error is logged and the stream halts, and
-the remaining words of that frame are zero.
+record. A window being saved is discarded when the save ends, and the
+engine is still released. A restore that is still reading the context when
+the disable comes leaves at once with a load abort and logs no error, and a
+restore past that point completes, so that the scheduler aborts its engine.
+A commit from the context that has not yet been handed over leaves with a
+drop to the scheduler. One already handed over fails its next context read,
+because the disable cleared the record, and is dropped with ``ctxc_drop``
+without an error.
 
+The record is cleared after the last context read of a restore or a commit,
+also when the window was aborted. A save that finds the record of its
+stream still valid is a mismatch. Its writes are dropped, the engine is
+released and the window leaves with a drop to the scheduler. The outcome of
+every save, load abort and engine-less commit goes through one report per
+cycle, so at most one ``save_done``, drop or ``TAG_MISMATCH`` leaves in a
+cycle.
+
+Cycle counts
+^^^^^^^^^^^^
+
+A load or a restore is counted from the cycle of its dispatch handshake
+(cycle 0) to the cycle of its start or resume pulse, and a save from the
+first cycle in which the engine reads stopped (cycle 0) to the cycle of its
+release. The counts below assume that no other client wants the ports.
+
+*New window, 37 cycles.* The first ring read goes out in cycle 1 and the
+reads follow one a cycle. The eighth read (word 0 of round 7) answers in
+cycle 11, so syndrome word 0 is written in cycle 13 and the 24 syndrome
+words take cycles 13 to 36. WIN0 and WIN1 go out in cycles 2 and 3 and the
+class words in cycles 6 to 8. Start is pulsed in cycle 37.
+
+*Save, 80 cycles.* The banks are granted in cycles 1 to 73 (36 marginal
+rows, 36 decision rows, the record) and each row is written into the banks
+5 cycles after its grant, the last in cycle 78. The relay state words are
+read in cycles 2 to 5. The release comes in cycle 80.
+
+*Restore, 83 cycles.* The record is granted in cycle 1, the first decision
+word in cycle 2 and the marginal rows in cycles 3 to 38. A row reaches the
+engine 7 cycles after its grant, so the marginal rows are written in cycles
+10 to 45 and the decision rows, which yield to them, in cycles 46 to 81.
+Resume is pulsed in cycle 83.
+
+When clients overlap, each waits only for the grants of the others. A
+restore has 43 bank accesses, so beside at most three other bank clients
+that bid in every cycle its last grant comes by cycle 4 x 43 = 172. Its
+last row is written at most 13 cycles after that, and it resumes by cycle
+187. A decision word can also wait up to five cycles for the row buffer,
+but only after marginal rows granted in consecutive cycles, which puts the
+restore well ahead of that bound. Four loads started in consecutive cycles make 96 ring reads,
+which take at most 128 cycles even when an input beat waits in every cycle,
+so each new window starts within 140 cycles. Every load therefore meets the
+200-cycle allowance, whatever the other engines do. A save has 73 accesses
+and waits in the same way, so beside three other clients its last grant
+comes by cycle 292, and with at most eight cycles in the report queue it is
+released by cycle 307.
 Commit
 ~~~~~~
 

@@ -172,7 +172,7 @@ disabled is dropped as ``DISABLED``.
 
 ``s_axis_tready`` never depends on the state of a stream. It may be low in a
 cycle in which the syndrome SRAM serves an engine load, and an input beat
-waits for at most 4 cycles for it.
+waits for at most 3 cycles for it.
 
 A stream's ring holds 16 rounds. A window of the stream is ready when its 8
 rounds are stored, and window w covers rounds 4w to 4w+7 counted from the
@@ -619,7 +619,14 @@ Requests that meet
    * - stop request and the end of the window in the same leg
      - the window ends as it would have; no preemption is counted
    * - ingest and an engine load on the syndrome SRAM
-     - served round robin; a load reads only complete rounds, so the order
-       does not change any result
+     - the load's reads go first for up to 3 cycles, then the beat; a load
+       reads only complete rounds, so the order does not change any result
+   * - loads, saves and restores on several engines at once
+     - they share the context memory, the syndrome SRAM and the code tables
+       cycle by cycle; every window still starts or resumes within 200 cycles
+       of its dispatch, or of the release of its engine when it was
+       dispatched to a stopped engine
+   * - a commit of a truncated window beside a load or restore
+     - the load goes first and is never delayed by the commit
    * - two errors in one cycle
      - both are logged, in an order that is free

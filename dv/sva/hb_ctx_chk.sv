@@ -100,6 +100,11 @@ module hb_ctx_chk (
   localparam logic [10:0] AddrSynFirst = 11'h0A0;
   localparam logic [10:0] AddrClsLast = 11'h0C4;
   localparam logic [7:0] RowDecFirst = 8'h40;
+  localparam logic [10:0] AddrWin0 = 11'h0C0;
+
+  // The engine prefetches the schedule rows of WIN0's copy, which is ready
+  // for a start or resume pulsed this many cycles after the WIN0 write.
+  localparam int PrefetchCycles = 5;
 
   // The load allowance of the window budget: from the dispatch, or from the
   // release of the engine when it was dispatched while stopped, to the start
@@ -235,10 +240,6 @@ module hb_ctx_chk (
           eng_cx_rd_valid[e] |-> ##RdLatency eng_cx_rd_data_valid[e])
       else $error("%m: wide read data not back after the read latency");
 
-      a_port_single :
-      assert property (@(posedge clk) disable iff (!rst_n) !(eng_wr_valid[e] && ctx_rd_valid[e]))
-      else $error("%m: 64-bit port read and written in one cycle");
-
       // A decision group lands in the restore's row buffer only when the
       // buffer is empty or writes its last row in that cycle.
       a_row_buffer :
@@ -247,6 +248,19 @@ module hb_ctx_chk (
           (seq_dec_count[3*e+:3] == 3'd1 && eng_cx_wr_valid[e] &&
            eng_cx_wr_row[8*e+:8] >= RowDecFirst))
       else $error("%m: decision group overruns the restore's row buffer");
+
+      // WIN0 is written early enough for the schedule prefetch
+      logic [PrefetchCycles-2:0] win0_recent;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) win0_recent <= '0;
+        else win0_recent <= {win0_recent[PrefetchCycles-3:0], eng_wr_valid[e] && waddr == AddrWin0};
+      end
+
+      a_win0_early :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (eng_start[e] || eng_resume[e]) |-> win0_recent == '0)
+      else $error("%m: start or resume less than %0d cycles after the WIN0 write", PrefetchCycles);
 
       // writes of one load, counted from its dispatch
       int           writes;
@@ -274,7 +288,7 @@ module hb_ctx_chk (
             rows         <= 0;
             load_open    <= 1'b1;
             load_restore <= disp_resume;
-            load_stream  <= disp_stream;
+            load_stream  <= int'(disp_stream);
             load_stopped <= estate != StateIdle;
             take_cycle   <= now();
             load_from    <= now();
@@ -300,7 +314,7 @@ module hb_ctx_chk (
 
       a_load_allowance :
       assert property (@(posedge clk) disable iff (!rst_n)
-          load_open && !(load_stopped && estate != StateIdle) |-> now() - load_from <= LoadAllowance)
+          load_open && !(load_stopped && estate != StateIdle) |-> now() - load_from <= longint'(LoadAllowance))
       else $error("%m: load of engine %0d past the %0d-cycle load allowance", e, LoadAllowance);
 
       a_start_complete :
@@ -342,7 +356,7 @@ module hb_ctx_chk (
     end else begin
       if (trunc_take) begin
         trunc_from <= now();
-        trunc_stream_q <= trunc_stream;
+        trunc_stream_q <= int'(trunc_stream);
       end
       if (ctxc_valid && ctxc_ready) words_due <= PackedWords;
       else if (ctxc_drop) words_due <= 0;
