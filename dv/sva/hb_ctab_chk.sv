@@ -172,8 +172,8 @@ module hb_ctab_chk (
   a_bcast_copy_unreferenced :
   assert property (disable iff (!rst_n) sc_wr_valid |-> !copy_referenced[sc_wr_copy]);
   a_bcast_whole :
-  assert property (disable iff (!rst_n) commit_end && commit_broadcast |-> !bcast_open &&
-      (bcast_next == 8'(SCHED_WORDS)));
+  assert property (disable iff (!rst_n) commit_end && commit_broadcast |-> sc_wr_valid &&
+      (bcast_next == 8'(SCHED_WORDS - 1)));
 
   // Mirror of the schedule words written into the SRAM. Every broadcast half
   // that was written since reset must carry the written value.
