@@ -499,13 +499,72 @@ above 5, an address above 23, or any (lane, slot, address) word of slots 0
 to 5 covered other than exactly once by the 864 port fields. A commit that
 changes the graph (m, n, schedule or types) of a class that an enabled
 stream selects is refused. Parameters and priors may change at any time and
-apply to windows dispatched after the commit. Every copy has a version
-number that advances at each commit into it, and an engine skips the
-schedule load only when it holds the same copy at the same version.
+apply to windows dispatched after the commit.
 
 Each copy has a mask of the streams whose windows reference it (dispatched
 and not yet committed). A host write to a copy with a non-empty mask is
 refused.
+
+Every engine keeps the schedules of all eight copies in its schedule cache,
+one slot per copy id, and the code tables keep those slots current with a
+broadcast. Each copy has a cached bit, which reset clears and every accepted
+host write to the copy clears. When the check of a commit passes and the
+committed copy's cached bit is clear, the code tables read the copy's 144
+schedule words in table order (row b word j is table word 4b + j) and send
+each word to all four engines at once. The copy becomes active, and its
+cached bit is set, at the end of the cycle that carries its last word. A
+copy whose cached bit is set becomes active right after its check. So the
+engines always hold the schedule of every active copy, and a load reads
+only the class words CLS0 to CLS2 (table words 144 to 146) from the code
+tables.
+
+A broadcast never writes a slot that an engine is using. A copy with a clear
+cached bit was written by the host while no window referenced it, and since
+then no window can have taken it, because new windows only take the active
+copy. For example, after the host rewrites the shadow copy of class 1
+(copy 3) and commits it, the engines receive copy 3's schedule while their
+windows still run on copy 2, and windows dispatched after the commit use
+copy 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output of ``hb_ctab``
+     - Width
+     - Meaning
+   * - ``ctab_sc_wr_valid``
+     - 1
+     - one schedule word this cycle
+   * - ``ctab_sc_wr_copy``
+     - 3
+     - copy id, the engines' cache slot
+   * - ``ctab_sc_wr_row``
+     - 6
+     - schedule row b, 0 to 35
+   * - ``ctab_sc_wr_word``
+     - 2
+     - word j of the row, bits ``[64j+63:64j]``
+   * - ``ctab_sc_wr_data``
+     - 64
+     - the word
+
+The broadcast outputs leave from flops, one word per cycle with no
+backpressure, in the order row 0 word 0, row 0 word 1, and so on.
+
+The schedules sit in one single-port 2048x64 SRAM, 256 words per copy. Its
+port serves, in this order of priority, the schedule-word reads of engine
+loads, then the commit's check pass or its broadcast (which never run
+together), then the host, which is held while a commit runs. The table read
+port of the context manager (``tab_rd``) never stalls: every read is
+answered exactly two cycles after its request, and the class words come from
+flops without using the SRAM. A load therefore never waits for a commit.
+
+A commit keeps the class busy for 724 cycles from the cycle after its
+request is taken, or 871 cycles when it broadcasts. The check pass issues
+720 reads, one per cycle, and ends 3 cycles after its last read. The
+broadcast issues 144 reads and its last word leaves 3 cycles after its last
+read. Each cycle in which an engine load reads a schedule word from the SRAM
+during the commit can add one cycle to these figures.
 
 Scheduler
 ~~~~~~~~~
@@ -761,12 +820,39 @@ case. With a free slot, a window is committed at most 64 cycles
 engines finish in one cycle.
 
 Slot s of a bank holds the header at word 64 s and packed word b at word
-64 s + 1 + b. A lane asks for its commit cycle once its last word is in the
-bank. The arbiter registers the window it picks, and the next cycle is the
-commit cycle, in which the stream is checked again, the late flag is sampled
-and the header is written. With no other lane waiting a window is committed
-43 cycles after its engine reports done, and when all four engines finish in
+64 s + 1 + b. A lane uses its four slots as a ring. It writes its window
+into the slot after its newest committed frame, and the slot joins the
+committed frames in the commit cycle. A window that leaves without a frame
+leaves the ring as it was, so the lane's next window writes the same slot
+again. Both kinds of lane share one slot module (``hb_cmt_slot``), which
+also catches the carry from round 3 as the words pass into the bank.
+
+A lane asks for its commit cycle once its last word is in the bank. The
+arbiter registers the window it picks, and the next cycle is the commit
+cycle, in which the stream is checked again, the late flag is sampled and
+the header is written. With no other lane waiting a window is committed 43
+cycles after its engine reports done, and when all four engines finish in
 one cycle the last of them is committed after 46 cycles.
+
+The context manager hands a window to the context lane before it has read
+the window's decision from the context memory. If one of those reads then
+fails its owner check, the context manager pulses ``ctxc_drop`` and the
+window is dropped. The lane asks for its commit cycle at once and ignores
+the window's words that come after the drop, and the commit cycle retires
+the window like a discard: no frame, no carry, no ring release, no counter
+change and no log entry or halt from the commit unit. The reference release
+(while the stream keeps its epoch) and the commit-done to the scheduler are
+still given, so the context manager sends the scheduler no drop of its own
+for that window, while it logs ``TAG_MISMATCH`` and halts the stream itself.
+
+The commit cycle reads the drop input directly, so a drop is honoured from
+the cycle after the hand-over up to and including the window's commit
+cycle, and a frame from the context lane is committed only once its last
+word is in the bank and no drop has come. The earliest commit cycle is the
+third cycle after the cycle of the window's last word, so the context
+manager must give a drop by then. After a drop it may stop sending the
+window's words, and it offers its next window only once the words it does
+send have ended. A dropped window leaves the lane within 8 cycles.
 
 The output reader reads the header and the 36 words of the oldest committed
 frame into one of two expansion buffers, in natural qubit and check order,

@@ -237,7 +237,9 @@ not interleaved, and the beats of a frame follow each other as fast as
 A full-size frame is 33 beats. While a frame slot is free, a window is
 committed at most 64 cycles after its engine finishes, even when all four
 engines finish in one cycle. The late flag is sampled in the commit cycle.
-The detail of ``INTEGRITY``, ``TAG_MISMATCH`` (raised at commit) and
+A window whose context fails an owner check gives no frame, also
+when the check fails after the commit unit has taken the window. The detail
+of ``INTEGRITY``, ``TAG_MISMATCH`` (raised at commit) and
 ``DEADLINE`` entries is the window sequence number. The late and truncated flags are timing flags and are left out of every
 bit-exact comparison. Frames of one stream leave in window order.
 The order of frames of different streams is free.
@@ -478,14 +480,20 @@ Otherwise the copies keep their roles, the result code says why, and
 
 When several results apply, the first in the order 5, 2, 1, 3, 4 is
 reported. The graph comparison covers m, n and bits 239 to 0 of every
-schedule row, so the reserved bits never count. A commit takes about 720
-cycles, because the check reads every schedule word of the shadow copy and
-of the four active copies. While it runs, host accesses to the class
-registers and writes to ``ENABLE`` and ``CLASS`` are held (their response
-comes after the commit) rather than refused, so a stream can never be
-enabled on a class in the cycle its graph changes. A commit request while a
-commit is busy is refused with SLVERR and is not logged. The class registers
-reset to 0, so a shadow copy must be written before it can be committed.
+schedule row, so the reserved bits never count. The check reads every
+schedule word of the shadow copy and of the four active copies, and a
+passed commit then sends the copy's schedule to the engines if the host has
+written the copy since reset or since its last passed commit, whichever is
+later. ``CLASS_STATUS[c].busy`` therefore reads 1 for 724 cycles from the
+cycle after the code tables take the request, or for 871 cycles when the
+schedule is sent. Each schedule word that an engine load reads from the code
+tables in the meantime can add one cycle. While a commit runs, host
+accesses to the class registers and writes to ``ENABLE`` and ``CLASS`` are
+held (their response comes after the commit) rather than refused, so a
+stream can never be enabled on a class in the cycle its graph changes. A
+commit request while a commit is busy is refused with SLVERR and is not
+logged. The class registers reset to 0, so a shadow copy must be written
+before it can be committed.
 The schedule window is SRAM and a reset does not clear it, so a schedule
 word reads an undefined value until it is first written after the reset.
 
