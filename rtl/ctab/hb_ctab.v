@@ -32,7 +32,6 @@ module hb_ctab (
     output wire [31:0] active_m,
     output wire [35:0] active_n,
     output wire [ 3:0] active_index,
-    output wire [ 7:0] copy_dirty,
 
     // references by windows
     input wire        ref_set_valid,
@@ -135,7 +134,6 @@ module hb_ctab (
   reg [HB_NUM_CLASSES*RESULT_W-1:0] result_q;
   reg [HB_NUM_CLASSES*HB_NUM_CLASSES-1:0] same_graph_q;
   reg [HB_NUM_COPIES*HB_NUM_STREAMS-1:0] ref_mask_q;
-  reg [HB_NUM_COPIES-1:0] copy_dirty_q;
   reg [HB_NUM_COPIES-1:0] copy_cached_q;
 
   reg [HB_NUM_COPIES-1:0] copy_referenced;
@@ -504,7 +502,6 @@ module hb_ctab (
       copy_leglen_q    <= {(HB_NUM_COPIES * LEGLEN_W) {1'b0}};
       copy_prior_q     <= {(HB_NUM_COPIES * PRIORS_W) {1'b0}};
       copy_gamma_q     <= {(HB_NUM_COPIES * GAMMAS_W) {1'b0}};
-      copy_dirty_q     <= {HB_NUM_COPIES{1'b0}};
       copy_cached_q    <= {HB_NUM_COPIES{1'b0}};
       err_valid_q      <= 1'b0;
       err_code_q       <= {HB_ERR_CODE_W{1'b0}};
@@ -513,11 +510,9 @@ module hb_ctab (
       host_rsp_valid_q <= 1'b0;
       host_rsp_err_q   <= 1'b0;
       host_rsp_rdata_q <= 32'd0;
-      copy_dirty_q     <= {HB_NUM_COPIES{1'b0}};
       err_valid_q      <= 1'b0;
       host_half_s2     <= host_half_s1;
 
-      if (commit_activate) copy_dirty_q[commit_shadow_copy] <= 1'b1;
       if (bcast_done) copy_cached_q[commit_shadow_copy] <= 1'b1;
       if (commit_refuse) begin
         err_valid_q  <= 1'b1;
@@ -573,7 +568,6 @@ module hb_ctab (
           end else begin
             host_state_q             <= HOST_IDLE;
             host_rsp_valid_q         <= 1'b1;
-            copy_dirty_q[host_copy]  <= 1'b1;
             copy_cached_q[host_copy] <= 1'b0;
             case (host_param_index)
               PARAM_SIZE: begin
@@ -603,7 +597,6 @@ module hb_ctab (
               err_valid_q    <= 1'b1;
               err_code_q     <= HB_ERR_PRIOR_INVALID;
             end else begin
-              copy_dirty_q[host_copy] <= 1'b1;
               copy_cached_q[host_copy] <= 1'b0;
               copy_prior_q[PRIORS_W*host_copy+HB_PRIOR_W*host_sub_index+:HB_PRIOR_W] <= conv_out_prior;
             end
@@ -615,7 +608,6 @@ module hb_ctab (
             if (host_write_q) begin
               host_state_q             <= HOST_IDLE;
               host_rsp_valid_q         <= 1'b1;
-              copy_dirty_q[host_copy]  <= 1'b1;
               copy_cached_q[host_copy] <= 1'b0;
             end else begin
               host_state_q <= HOST_READ_S1;
@@ -668,6 +660,5 @@ module hb_ctab (
   assign same_graph   = same_graph_q;
   assign class_valid  = class_valid_q;
   assign active_index = active_index_q;
-  assign copy_dirty   = copy_dirty_q;
 
 endmodule

@@ -82,7 +82,6 @@ module hb_top (
   wire [     HB_NUM_CLASSES*HB_CHECK_W-1:0] ctab_active_m;
   wire [     HB_NUM_CLASSES*HB_QUBIT_W-1:0] ctab_active_n;
   wire [                HB_NUM_CLASSES-1:0] ctab_active_index;
-  wire [                 HB_NUM_COPIES-1:0] ctab_copy_dirty;
   wire                                      ref_set_valid;
   wire [                   HB_STREAM_W-1:0] ref_set_stream;
   wire [                     HB_COPY_W-1:0] ref_set_copy;
@@ -434,7 +433,6 @@ module hb_top (
       .active_m        (ctab_active_m),
       .active_n        (ctab_active_n),
       .active_index    (ctab_active_index),
-      .copy_dirty      (ctab_copy_dirty),
       .ref_set_valid   (ref_set_valid),
       .ref_set_stream  (ref_set_stream),
       .ref_set_copy    (ref_set_copy),
