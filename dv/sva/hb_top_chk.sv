@@ -15,6 +15,7 @@ module hb_top_chk (
     input logic [  3:0] syn_rd_stream,
     input logic [  7:0] syn_rd_epoch,
     input logic [  3:0] eng_wr_valid,
+    input logic [ 43:0] eng_wr_addr,
     input logic [  3:0] eng_start,
     input logic [  7:0] eng_state,
     input logic [255:0] eng_win
@@ -22,6 +23,9 @@ module hb_top_chk (
 
   localparam int Engines = 4;
   localparam logic [1:0] EngineIdle = 2'd0;
+  localparam logic [1:0] EngineStopped = 2'd3;
+  localparam logic [10:0] AddrSynFirst = 11'h0A0;
+  localparam logic [10:0] AddrClsLast = 11'h0C4;
 
   logic shared_stream;
   logic write_busy_engine;
@@ -38,7 +42,13 @@ module hb_top_chk (
           shared_stream = 1'b1;
         end
       end
-      if (eng_wr_valid[e] && (eng_state[e*2+:2] != EngineIdle)) write_busy_engine = 1'b1;
+      // A stopped engine also takes the next window's load words beside its
+      // save, and nothing else.
+      if (eng_wr_valid[e] && (eng_state[e*2+:2] != EngineIdle) &&
+          !((eng_state[e*2+:2] == EngineStopped) && (eng_wr_addr[e*11+:11] >= AddrSynFirst) &&
+            (eng_wr_addr[e*11+:11] <= AddrClsLast))) begin
+        write_busy_engine = 1'b1;
+      end
       if (eng_start[e] && (eng_state[e*2+:2] != EngineIdle)) start_busy_engine = 1'b1;
     end
   end
@@ -48,11 +58,13 @@ module hb_top_chk (
   assert property (@(posedge clk) disable iff (!rst_sync_n) !shared_stream)
   else $error("%m: two busy engines hold windows of one stream");
 
-  // engines are dispatched, loaded and started only while idle
+  // Engines are dispatched while idle, or while stopped so that the next
+  // window loads beside the save, and started only while idle.
   a_dispatch_idle :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
-      disp_valid && disp_ready |-> eng_state[disp_engine*2+:2] == EngineIdle)
-  else $error("%m: dispatch to a busy engine");
+      disp_valid && disp_ready |-> eng_state[disp_engine*2+:2] == EngineIdle ||
+      eng_state[disp_engine*2+:2] == EngineStopped)
+  else $error("%m: dispatch to a running or done engine");
 
   a_write_idle :
   assert property (@(posedge clk) disable iff (!rst_sync_n) !write_busy_engine)

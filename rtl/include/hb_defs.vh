@@ -161,20 +161,15 @@ localparam integer HB_EACC_RD_LAT = 3;
 
 // engine access space, 64-bit words
 localparam integer HB_EACC_ADDR_W = 11;
-localparam [10:0] HB_EA_SCHED = 11'h000;
 localparam [10:0] HB_EA_SYN = 11'h0A0;
 localparam [10:0] HB_EA_WIN0 = 11'h0C0;
 localparam [10:0] HB_EA_WIN1 = 11'h0C1;
 localparam [10:0] HB_EA_CLS0 = 11'h0C2;
 localparam [10:0] HB_EA_CLS1 = 11'h0C3;
 localparam [10:0] HB_EA_CLS2 = 11'h0C4;
-localparam [10:0] HB_EA_MARG = 11'h100;
-localparam [10:0] HB_EA_DEC_SOL = 11'h400;
-localparam [10:0] HB_EA_DEC_UNC = 11'h480;
 localparam [10:0] HB_EA_COMMIT = 11'h500;
 localparam [10:0] HB_EA_STATE = 11'h580;
 localparam integer HB_EA_STATE_WORDS = 4;
-localparam integer HB_EA_MARG_LANE_STRIDE = 64;
 localparam integer HB_CTAB_CLS_WORD = 144;
 localparam [10:0] HB_EA_PACKED = 11'h5C0;
 localparam integer HB_PACKED_W = 48;

@@ -125,7 +125,6 @@ module hb_ctx (
   localparam integer SynPayloadW = HB_STREAM_W + HB_EPOCH_W + HB_RING_W + 2;
   localparam integer TabPayloadW = HB_STREAM_W + HB_COPY_W + 8;
   localparam integer Reporters = 2 * HB_NUM_ENGINES + 1;
-  localparam integer ReporterW = 4;
   localparam integer WinPadCopy = HB_WIN0_ERASE_LSB - HB_WIN0_COPY_LSB - HB_COPY_W;
   localparam integer WinPadSol = HB_WIN0_COPY_LSB - HB_WIN0_SOL_LSB - HB_SOL_W;
   localparam integer WinPadStream = HB_WIN0_EPOCH_LSB - HB_WIN0_STREAM_LSB - HB_STREAM_W;
@@ -237,6 +236,7 @@ module hb_ctx (
 
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [                  Reporters-1:0] rep_valid;
   wire [               HB_CTX_BANKS-1:0] mem_bank_en;
   wire                                   syn_overrun;
   wire                                   tab_overrun;
@@ -247,10 +247,9 @@ module hb_ctx (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // outcome reports, one a cycle
-  reg  [                  Reporters-1:0] rep_valid;
-  reg  [                  Reporters-1:0] rep_ack;
-  reg                                    rep_found;
-  reg  [                  ReporterW-1:0] rep_pick;
+  wire [                  Reporters-1:0] rep_ack;
+  wire [                HB_STREAM_W-1:0] rep_stream;
+  wire [                 HB_EPOCH_W-1:0] rep_epoch;
 
   assign disp_ready = !seq_busy[disp_engine];
   assign ref_set_valid = disp_take && !disp_resume;
@@ -568,102 +567,39 @@ module hb_ctx (
       .carry_rd_data    (carry_rd_data)
   );
 
-  // Outcome reports. Each unit holds its report until it is taken, and the
-  // lowest-numbered unit goes first. No unit reports twice per window, so none
-  // waits more than eight cycles.
-  always @(*) begin
-    rep_valid = {tr_rep_valid, sv_rep_valid, seq_rep_valid};
-    rep_found = 1'b0;
-    rep_pick  = {ReporterW{1'b0}};
-    rep_ack   = {Reporters{1'b0}};
-    for (unit = Reporters - 1; unit >= 0; unit = unit - 1) begin
-      if (rep_valid[unit]) begin
-        rep_found = 1'b1;
-        rep_pick  = unit[ReporterW-1:0];
-      end
-    end
-    if (rep_found) begin
-      rep_ack[rep_pick] = 1'b1;
-    end
-  end
+  // outcome reports, one a cycle
+  assign rep_valid = {tr_rep_valid, sv_rep_valid, seq_rep_valid};
 
-  reg [HB_NUM_ENGINES-1:0] abort_q;
-  reg [HB_NUM_ENGINES-1:0] release_q;
-  reg [HB_NUM_STREAMS-1:0] halt_q;
-  reg err_q;
-  reg done_q;
-  reg drop_q;
-  reg [HB_STREAM_W-1:0] rep_stream_q;
-  reg [HB_EPOCH_W-1:0] rep_epoch_q;
-  reg [HB_ERR_DETAIL_W-1:0] rep_detail_q;
-  reg [HB_STREAM_W-1:0] pick_stream;
-  reg [HB_EPOCH_W-1:0] pick_epoch;
-  reg [HB_ERR_DETAIL_W-1:0] pick_detail;
-  reg pick_err;
-  wire [Engines*ReporterW-1:0] save_index;
-
-  generate
-    for (e = 0; e < Engines; e = e + 1) begin : g_save_index
-      localparam integer SaveReporter = Engines + e;
-      assign save_index[e*ReporterW+:ReporterW] = SaveReporter[ReporterW-1:0];
-    end
-  endgenerate
-
-  reg pick_done;
-  reg pick_drop;
-
-  always @(*) begin
-    pick_stream = tr_rep_stream;
-    pick_epoch  = tr_epoch;
-    pick_detail = tr_rep_detail;
-    pick_err    = tr_rep_err;
-    pick_done   = 1'b0;
-    pick_drop   = tr_rep_drop;
-    for (unit = 0; unit < Engines; unit = unit + 1) begin
-      if (rep_pick == unit[ReporterW-1:0]) begin
-        pick_stream = seq_stream[unit*HB_STREAM_W+:HB_STREAM_W];
-        pick_epoch  = seq_epoch[unit*HB_EPOCH_W+:HB_EPOCH_W];
-        pick_detail = seq_rep_detail[unit*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W];
-        pick_err    = seq_rep_err[unit];
-        pick_drop   = 1'b0;
-      end
-      if (rep_pick == save_index[unit*ReporterW+:ReporterW]) begin
-        pick_stream = sv_rep_stream[unit*HB_STREAM_W+:HB_STREAM_W];
-        pick_epoch  = sv_rep_epoch[unit*HB_EPOCH_W+:HB_EPOCH_W];
-        pick_detail = sv_rep_detail[unit*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W];
-        pick_err    = sv_rep_err[unit];
-        pick_done   = sv_rep_done[unit];
-        pick_drop   = sv_rep_drop[unit];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_q      <= {HB_NUM_ENGINES{1'b0}};
-      release_q    <= {HB_NUM_ENGINES{1'b0}};
-      halt_q       <= {HB_NUM_STREAMS{1'b0}};
-      err_q        <= 1'b0;
-      done_q       <= 1'b0;
-      drop_q       <= 1'b0;
-      rep_stream_q <= {HB_STREAM_W{1'b0}};
-      rep_epoch_q  <= {HB_EPOCH_W{1'b0}};
-      rep_detail_q <= {HB_ERR_DETAIL_W{1'b0}};
-    end else begin
-      abort_q <= rep_ack[Engines-1:0];
-      release_q <= rep_ack[2*Engines-1:Engines];
-      err_q <= rep_found && pick_err;
-      done_q <= rep_found && pick_done;
-      drop_q <= rep_found && pick_drop;
-      halt_q    <= (rep_found && pick_err) ? ({{(HB_NUM_STREAMS - 1) {1'b0}}, 1'b1} << pick_stream) :
-          {HB_NUM_STREAMS{1'b0}};
-      if (rep_found) begin
-        rep_stream_q <= pick_stream;
-        rep_epoch_q  <= pick_epoch;
-        rep_detail_q <= pick_detail;
-      end
-    end
-  end
+  hb_ctx_report u_report (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_rep_valid (seq_rep_valid),
+      .seq_rep_err   (seq_rep_err),
+      .seq_rep_stream(seq_stream),
+      .seq_rep_detail(seq_rep_detail),
+      .sv_rep_valid  (sv_rep_valid),
+      .sv_rep_done   (sv_rep_done),
+      .sv_rep_drop   (sv_rep_drop),
+      .sv_rep_err    (sv_rep_err),
+      .sv_rep_stream (sv_rep_stream),
+      .sv_rep_epoch  (sv_rep_epoch),
+      .sv_rep_detail (sv_rep_detail),
+      .tr_rep_valid  (tr_rep_valid),
+      .tr_rep_drop   (tr_rep_drop),
+      .tr_rep_err    (tr_rep_err),
+      .tr_rep_stream (tr_rep_stream),
+      .tr_rep_detail (tr_rep_detail),
+      .rep_ack       (rep_ack),
+      .rep_abort     (ctx_load_abort),
+      .rep_release   (ctx_eng_release),
+      .rep_halt      (ctx_halt_set),
+      .rep_err       (ctx_err_valid),
+      .rep_done      (save_done_valid),
+      .rep_drop      (ctx_drop_valid),
+      .rep_stream    (rep_stream),
+      .rep_epoch     (rep_epoch),
+      .rep_detail    (ctx_err_detail)
+  );
 
   // Owner records. Disable and enable clear a record at once, a finished
   // save sets it and the end of a restore or a commit from the context
@@ -690,25 +626,18 @@ module hb_ctx (
       for (stream = 0; stream < HB_NUM_STREAMS; stream = stream + 1) begin
         if (own_clr[stream]) begin
           ctx_owner_valid_q[stream] <= 1'b0;
-        end else if (done_q && (rep_stream_q == stream[HB_STREAM_W-1:0])) begin
+        end else if (save_done_valid && (rep_stream == stream[HB_STREAM_W-1:0])) begin
           ctx_owner_valid_q[stream] <= 1'b1;
-          ctx_owner_epoch_q[stream] <= rep_epoch_q;
+          ctx_owner_epoch_q[stream] <= rep_epoch;
         end
       end
     end
   end
 
   // outputs
-  assign ctx_load_abort = abort_q;
-  assign ctx_eng_release = release_q;
-  assign ctx_halt_set = halt_q;
-  assign save_done_valid = done_q;
-  assign save_done_stream = rep_stream_q;
-  assign ctx_drop_valid = drop_q;
-  assign ctx_drop_stream = rep_stream_q;
-  assign ctx_err_valid = err_q;
+  assign save_done_stream = rep_stream;
+  assign ctx_drop_stream = rep_stream;
   assign ctx_err_code = HB_ERR_TAG_MISMATCH;
-  assign ctx_err_stream = rep_stream_q;
-  assign ctx_err_detail = rep_detail_q;
+  assign ctx_err_stream = rep_stream;
 
 endmodule
