@@ -125,6 +125,7 @@ module hb_ctx (
   localparam integer SynPayloadW = HB_STREAM_W + HB_EPOCH_W + HB_RING_W + 2;
   localparam integer TabPayloadW = HB_STREAM_W + HB_COPY_W + 8;
   localparam integer Reporters = 2 * HB_NUM_ENGINES + 1;
+  localparam integer RowCountW = 3;
   localparam integer WinPadCopy = HB_WIN0_ERASE_LSB - HB_WIN0_COPY_LSB - HB_COPY_W;
   localparam integer WinPadSol = HB_WIN0_COPY_LSB - HB_WIN0_SOL_LSB - HB_SOL_W;
   localparam integer WinPadStream = HB_WIN0_EPOCH_LSB - HB_WIN0_STREAM_LSB - HB_STREAM_W;
@@ -242,7 +243,7 @@ module hb_ctx (
   wire                                   tab_overrun;
   wire                                   tr_busy;
   wire                                   tr_quiet;
-  wire [           Engines*HB_SOL_W-1:0] seq_dec_count;
+  wire [          Engines*RowCountW-1:0] seq_dec_count;
   wire [             HB_NUM_ENGINES-1:0] seq_dec_arrive;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -328,7 +329,7 @@ module hb_ctx (
           .seq_restore        (seq_restore[e]),
           .seq_quiet          (seq_quiet[e]),
           .seq_error          (seq_error[e]),
-          .seq_dec_count      (seq_dec_count[e*HB_SOL_W+:HB_SOL_W]),
+          .seq_dec_count      (seq_dec_count[e*RowCountW+:RowCountW]),
           .seq_dec_arrive     (seq_dec_arrive[e])
       );
 
