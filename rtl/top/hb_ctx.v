@@ -136,6 +136,7 @@ module hb_ctx (
   reg [HB_NUM_STREAMS-1:0] own_clr;
   integer stream;
   integer unit;
+  integer clearer;
 
   // window of a dispatch, built once for the engine that takes it
   wire [HB_CLASS_W-1:0] disp_class = cfg_class[disp_stream*HB_CLASS_W+:HB_CLASS_W];
@@ -607,9 +608,9 @@ module hb_ctx (
   // clears it.
   always @(*) begin
     own_clr = cfg_disable_pulse | cfg_enable_pulse;
-    for (unit = 0; unit < Engines; unit = unit + 1) begin
-      if (seq_own_clr[unit]) begin
-        own_clr[seq_stream[unit*HB_STREAM_W+:HB_STREAM_W]] = 1'b1;
+    for (clearer = 0; clearer < Engines; clearer = clearer + 1) begin
+      if (seq_own_clr[clearer]) begin
+        own_clr[seq_stream[clearer*HB_STREAM_W+:HB_STREAM_W]] = 1'b1;
       end
     end
     if (tr_own_clr) begin

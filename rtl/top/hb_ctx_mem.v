@@ -31,6 +31,8 @@ module hb_ctx_mem (
   reg     [    BankDataW-1:0] bank_wdata_next;
   integer                     client;
   integer                     bank;
+  integer                     lane_in;
+  integer                     lane_out;
 
   // bank inputs, an AND-OR of the one client that owns each bank
   always @(*) begin
@@ -78,8 +80,8 @@ module hb_ctx_mem (
   end
 
   always @(posedge clk) begin
-    for (bank = 0; bank < HB_CTX_BANKS; bank = bank + 1) begin
-      bank_addr_q[bank] <= bank_addr_next[bank];
+    for (lane_in = 0; lane_in < HB_CTX_BANKS; lane_in = lane_in + 1) begin
+      bank_addr_q[lane_in] <= bank_addr_next[lane_in];
     end
     bank_wdata_q <= bank_wdata_next;
   end
@@ -110,9 +112,9 @@ module hb_ctx_mem (
   // The 1024x64 macro gives its data 7.4 ns after the clock at the slow
   // corner, so every bank output is captured before any client selects.
   always @(posedge clk) begin
-    for (bank = 0; bank < HB_CTX_BANKS; bank = bank + 1) begin
-      if (bank_read_s1[bank]) begin
-        bank_rdata_q[bank*HB_WORD_W+:HB_WORD_W] <= bank_rdata[bank*HB_WORD_W+:HB_WORD_W];
+    for (lane_out = 0; lane_out < HB_CTX_BANKS; lane_out = lane_out + 1) begin
+      if (bank_read_s1[lane_out]) begin
+        bank_rdata_q[lane_out*HB_WORD_W+:HB_WORD_W] <= bank_rdata[lane_out*HB_WORD_W+:HB_WORD_W];
       end
     end
   end

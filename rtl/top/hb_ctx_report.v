@@ -53,6 +53,7 @@ module hb_ctx_report (
   reg                           pick_done;
   reg                           pick_drop;
   integer                       unit;
+  integer                       engine;
 
   // Each unit holds its report until it is taken, and the lowest-numbered
   // unit goes first. No unit reports twice per window, so none waits more
@@ -81,20 +82,20 @@ module hb_ctx_report (
     pick_err    = tr_rep_err;
     pick_done   = 1'b0;
     pick_drop   = tr_rep_drop;
-    for (unit = 0; unit < Engines; unit = unit + 1) begin
-      if (ack[unit]) begin
-        pick_stream = seq_rep_stream[unit*HB_STREAM_W+:HB_STREAM_W];
-        pick_detail = seq_rep_detail[unit*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W];
-        pick_err    = seq_rep_err[unit];
+    for (engine = 0; engine < Engines; engine = engine + 1) begin
+      if (ack[engine]) begin
+        pick_stream = seq_rep_stream[engine*HB_STREAM_W+:HB_STREAM_W];
+        pick_detail = seq_rep_detail[engine*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W];
+        pick_err    = seq_rep_err[engine];
         pick_drop   = 1'b0;
       end
-      if (ack[Engines+unit]) begin
-        pick_stream = sv_rep_stream[unit*HB_STREAM_W+:HB_STREAM_W];
-        pick_epoch  = sv_rep_epoch[unit*HB_EPOCH_W+:HB_EPOCH_W];
-        pick_detail = sv_rep_detail[unit*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W];
-        pick_err    = sv_rep_err[unit];
-        pick_done   = sv_rep_done[unit];
-        pick_drop   = sv_rep_drop[unit];
+      if (ack[Engines+engine]) begin
+        pick_stream = sv_rep_stream[engine*HB_STREAM_W+:HB_STREAM_W];
+        pick_epoch  = sv_rep_epoch[engine*HB_EPOCH_W+:HB_EPOCH_W];
+        pick_detail = sv_rep_detail[engine*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W];
+        pick_err    = sv_rep_err[engine];
+        pick_done   = sv_rep_done[engine];
+        pick_drop   = sv_rep_drop[engine];
       end
     end
   end

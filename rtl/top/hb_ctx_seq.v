@@ -238,6 +238,8 @@ module hb_ctx_seq (
   reg [HB_CTX_KIND_W-1:0] pipe_kind[1:DataPipe];
   reg [RowW-1:0] pipe_index[1:DataPipe];
   integer stage;
+  integer word;
+  integer row;
 
   wire bank_phase = (sq_state == SqRun) && sq_restore && seq_eng_idle && !sq_stop;
   wire bank_reads_done = rec_granted && (groups_granted == GroupsTotal) &&
@@ -344,14 +346,14 @@ module hb_ctx_seq (
 
   always @(posedge clk) begin
     if (arrive_rec) begin
-      for (stage = 0; stage < HB_EA_STATE_WORDS; stage = stage + 1) begin
-        rec_state[stage] <= mem_rdata[stage*HB_WORD_W+:HB_WORD_W];
+      for (word = 0; word < HB_EA_STATE_WORDS; word = word + 1) begin
+        rec_state[word] <= mem_rdata[word*HB_WORD_W+:HB_WORD_W];
       end
     end
     if (arrive_dgrp) begin
-      for (stage = 0; stage < HB_CTX_GROUP_ROWS; stage = stage + 1) begin
-        dec_rows[stage*HB_DEC_W+:HB_DEC_W] <= {
-          mem_rdata[(2*stage+1)*HB_WORD_W+:HalfBits], mem_rdata[2*stage*HB_WORD_W+:HB_WORD_W]
+      for (row = 0; row < HB_CTX_GROUP_ROWS; row = row + 1) begin
+        dec_rows[row*HB_DEC_W+:HB_DEC_W] <= {
+          mem_rdata[(2*row+1)*HB_WORD_W+:HalfBits], mem_rdata[2*row*HB_WORD_W+:HB_WORD_W]
         };
       end
     end else if (dec_write) begin
