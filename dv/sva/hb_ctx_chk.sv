@@ -301,12 +301,12 @@ module hb_ctx_chk (
           end
           if (estate == StateStopped && estate_before != StateStopped) stop_cycle <= now();
           if (eng_start[e] || eng_resume[e]) begin
-            $display("CTX_LOAD engine %0d stream %0d %s cycles %0d%s", e, load_stream,
+            $display("CTX_LOAD engine %0d stream %0d %0s cycles %0d%0s", e, load_stream,
                      eng_resume[e] ? "restore" : "new", now() - load_from, load_stopped ? $sformatf
                      (" (from the release, %0d from the dispatch)", now() - take_cycle) : "");
           end
           if (ctx_eng_release[e]) begin
-            $display("CTX_SAVE engine %0d stream %0d %s cycles %0d", e, seq_rec_win0[64*e+:4],
+            $display("CTX_SAVE engine %0d stream %0d %0s cycles %0d", e, seq_rec_win0[64*e+:4],
                      save_done_valid ? "saved" : "dropped", now() - stop_cycle);
           end
         end
@@ -362,7 +362,7 @@ module hb_ctx_chk (
       else if (ctxc_drop) words_due <= 0;
       else if (ctxc_word_valid) words_due <= words_due - 1;
       if ((ctxc_word_valid && words_due == 1) || ctxc_drop) begin
-        $display("CTX_COMMIT stream %0d %s cycles %0d", trunc_stream_q,
+        $display("CTX_COMMIT stream %0d %0s cycles %0d", trunc_stream_q,
                  ctxc_drop ? "dropped" : "committed", now() - trunc_from);
       end
     end
