@@ -251,7 +251,12 @@ unconverged flag and 0 iterations, legs and solutions, and its events of
 rounds 0 to 3 are folded into the carry of the next window, so that the
 consumer's frame stays right. Any of these without a kept solution also has
 the unconverged flag. A truncated window counts in ``MISSES`` and logs
-``DEADLINE``. A converged frame's
+``DEADLINE``. When the boundary at which a truncation would end a running
+window is also where the window ends on its own (its scan there ends it
+converged, with S solutions or at its cap), the own end wins. The
+frame then carries the flags of that end, with the unconverged flag only when
+the window ended at its cap without a solution, the truncated flag clear, and
+the late flag as the commit cycle decides. A converged frame's
 corrections reproduce the window's committed events: for every real check c
 and round t = 0..3, the parity of the data corrections of round t on the
 check's qubits, XOR the measurement flips (c, t) and (c, t-1) (the carry for

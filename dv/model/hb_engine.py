@@ -131,6 +131,13 @@ class StopState:
     best_unconverged: object     # the same, or None
 
 
+def committable_region(stop):
+    """Access-port base and contents of the kept decision a save keeps."""
+    if stop.best_solution is not None:
+        return EA_DEC_SOL, stop.best_solution
+    return EA_DEC_UNC, stop.best_unconverged
+
+
 def decision_words(decision):
     words = []
     shifts = (8 * np.arange(6)[:, None] + np.arange(ROUNDS)[None, :]).astype(object)
@@ -320,7 +327,9 @@ def decode(graph, cls, win, snapshot=None, stop_after=None, trace=False, engine_
     """Run one window to its end.
 
     snapshot: None, 'all' or a set of iteration numbers whose C2V, V2C and
-    marginal state is kept. stop_after: truncate at this iteration boundary.
+    marginal state is kept. stop_after: truncate at this iteration boundary;
+    a window that ends there on its own (converged, or at its cap) keeps
+    that end and is not marked truncated.
     engine_type replaces the bit-exact phases (the floating-point model).
     stop_request: a stop asked for once this many iterations are complete.
     The window still runs to its end, since a resume continues it exactly,
@@ -371,8 +380,10 @@ def decode(graph, cls, win, snapshot=None, stop_after=None, trace=False, engine_
         elif best_unconverged is None or unsatisfied < best_unsatisfied:
             best_unconverged, best_unsatisfied = decision, unsatisfied
 
+        # A truncation that meets the cap leaves the window's own end, with
+        # the truncated flag clear.
         capped = iterations >= win.cap
-        truncated = stop_after is not None and iterations >= stop_after
+        truncated = stop_after is not None and iterations >= stop_after and not capped
         if capped or truncated:
             if best_solution is not None:
                 return Result(iterations, legs, solutions, False, False, best_solution, truncated,

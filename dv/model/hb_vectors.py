@@ -218,19 +218,23 @@ def request_point_checks(name, result, cls, win, request, after_scan=False):
 
 
 def save_records(stop):
-    """Expected words of a context save read through the access port."""
+    """Expected words of a context save, named by their access-port addresses.
+
+    Only the kept decision that can still be committed is saved: the best
+    solution once one is kept, else the best unconverged decision. The wide
+    port's rows are these words side by side (lane l of marginal row b is
+    word 0x100 + 64 l + b, and decision row b is words 2b and 2b + 1 of its
+    region, half 0 low).
+    """
     lines = []
     for lane in range(hc.POSITIONS):
         for b in range(hc.VAR_CYCLES):
             word = he.marg_word(stop.marginals[b, lane, :])
             address = he.EA_MARG + he.EA_MARG_LANE_STRIDE * lane + b
             lines.append(f"EXPECT_SAVE {address:03X} {word:016X} {fmt_mask(64)}")
-    for base, decision in ((he.EA_DEC_SOL, stop.best_solution),
-                           (he.EA_DEC_UNC, stop.best_unconverged)):
-        if decision is None:
-            continue
-        for index, word in enumerate(he.decision_words(decision)):
-            lines.append(f"EXPECT_SAVE {base + index:03X} {word:016X} {fmt_mask(48)}")
+    base, decision = he.committable_region(stop)
+    for index, word in enumerate(he.decision_words(decision)):
+        lines.append(f"EXPECT_SAVE {base + index:03X} {word:016X} {fmt_mask(48)}")
     return lines
 
 
@@ -257,10 +261,22 @@ def stop_records(case, code, schedule, graph, cls, win, result, defaults):
         raise CaseError(f"{name}: the stop does not lapse, it lands at {stop.iterations}")
     if lands == "leg_end_solution" and not (entry[3] == 0 and entry[2] == cls.leglen):
         raise CaseError(f"{name}: no solution on the last iteration of the stopped leg")
+    if lands == "solution_before_stop" and entry[3] != 0:
+        raise CaseError(f"{name}: the last iteration before the stop finds no solution")
     if lands == "unconverged_leg" and entry[3] == 0:
         raise CaseError(f"{name}: the stopped leg ends with a solution")
     lines.append(f"EXPECT_STOP {stop.iterations} {stop.legs} {stop.solutions}")
     lines += save_records(stop)
+    # The window may be meant to commit the saved decision itself, so that
+    # the restored region is what leaves the engine.
+    if case.get("expect", {}).get("commits_saved"):
+        _, saved = he.committable_region(stop)
+        if not np.array_equal(result.committed, saved):
+            raise CaseError(f"{name}: the window does not commit the decision it saved")
+    if "saves_solution" in case.get("expect", {}):
+        if (stop.best_solution is not None) != case["expect"]["saves_solution"]:
+            raise CaseError(f"{name}: the stop keeps " +
+                            ("a solution" if stop.best_solution is not None else "no solution"))
 
     # Another window runs on the engine between the save and the restore, so
     # that nothing the restore leaves out can survive from the stopped run.
@@ -291,31 +307,58 @@ def engine_control(case, graph, cls, win, result):
 
     spec = case["truncate"]
     request, delay = spec["request"], spec["delay"]
-    request_point_checks(name, result, cls, win, request, delay >= CHECK_PHASE_CYCLES)
-    # A request in the check phase that runs beside the scan of the last pass
-    # may end the window at that pass or at the next one; once the scan is
-    # over, only the next boundary is allowed.
-    ends = [(request, 0), (request + 1, 0)] if delay < CHECK_PHASE_CYCLES else [(request + 1, 0)]
-    # A request that lands in a later leg's initial pass may also end the
-    # window at the end of that pass, which is iteration 0 of the new leg:
-    # the iteration count stays, and the leg counts as started.
-    entry = next(e for e in result.trace if e[0] == request and (e[2] != 0 or request == 0))
-    if ends_leg_or_window(entry, cls, win) and delay < sm.INIT_PASS_CYCLES:
-        ends.insert(0, (request, 1))
+    if spec.get("meets_end"):
+        ends = meeting_ends(name, result, request, delay)
+    else:
+        request_point_checks(name, result, cls, win, request, delay >= CHECK_PHASE_CYCLES)
+        # A request in the check phase that runs beside the scan of the last
+        # pass may end the window at that pass or at the next one; once the
+        # scan is over, only the next boundary is allowed.
+        ends = [(request, 0), (request + 1, 0)] if delay < CHECK_PHASE_CYCLES \
+            else [(request + 1, 0)]
+        # A request that lands in a later leg's initial pass may also end the
+        # window at the end of that pass, which is iteration 0 of the new leg:
+        # the iteration count stays, and the leg counts as started.
+        entry = next(e for e in result.trace if e[0] == request and (e[2] != 0 or request == 0))
+        if ends_leg_or_window(entry, cls, win) and delay < sm.INIT_PASS_CYCLES:
+            ends.insert(0, (request, 1))
     lines = [f"TRUNC_REQ {request} {delay}"]
     counts = []
     for end, initial_pass in ends:
         stopped = he.decode(graph, cls, win, stop_after=end)
-        if not stopped.truncated:
+        if not stopped.truncated and not spec.get("meets_end"):
             raise CaseError(f"{name}: the window ends on its own by iteration {end}")
         lines.append(f"EXPECT_RESULT {stopped.iterations} {stopped.legs + initial_pass} "
-                     f"{stopped.solutions} {int(stopped.unconverged)} {int(stopped.zero_exit)} 1")
+                     f"{stopped.solutions} {int(stopped.unconverged)} {int(stopped.zero_exit)} "
+                     f"{int(stopped.truncated)}")
         for index, word in enumerate(stopped.committed_words()):
             lines.append(f"EXPECT_COMMIT {index // 2} {index % 2} {word:012X}")
         where = " after the initial pass" if initial_pass else ""
-        counts.append(f"{end}{where} ({'unconverged' if stopped.unconverged else 'converged'})")
+        how = "truncated, " if stopped.truncated else "its own end, "
+        counts.append(f"{end}{where} ({how}"
+                      f"{'unconverged' if stopped.unconverged else 'converged'})")
     return lines, f"truncate after iteration {request} + {delay} cycles, ends at " + \
         " or ".join(counts)
+
+
+def meeting_ends(name, result, request, delay):
+    """Ends of a truncation request that meets the window's own end.
+
+    The request comes either during the scan that ends the window (after
+    its last iteration) or, once the scan of the iteration before is over,
+    during the last iteration. Either way the next boundary is the window's
+    own end, which wins, so the result is that of the uninterrupted run.
+    """
+    if result.iterations == request:
+        if delay >= CHECK_PHASE_CYCLES:
+            raise CaseError(f"{name}: the request comes after the final scan")
+    elif result.iterations == request + 1:
+        if delay < CHECK_PHASE_CYCLES:
+            raise CaseError(f"{name}: the request may meet the scan of iteration {request}")
+    else:
+        raise CaseError(f"{name}: the window ends at iteration {result.iterations}, not next to "
+                        f"the request after iteration {request}")
+    return [(result.iterations, 0)]
 
 
 def search_case(case, defaults, tries):

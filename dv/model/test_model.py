@@ -676,6 +676,45 @@ class EngineCases(unittest.TestCase):
         with self.assertRaises(hv.CaseError):
             hv.engine_case(self.case(expect={"erasure_changes_decode": True}), {})
 
+    def test_truncation_meets_cap(self):
+        # a cut at the cap is the window's own end: truncated clear, and the
+        # unconverged flag only without a kept solution
+        case = self.case()
+        code = hc.make_code("small", "X")
+        graph = he.Graph(hc.build_schedule(code))
+        cls = hv.class_params(dict(hv.DEFAULT_CLASS, **self.CLASS))
+        window = dict(hv.DEFAULT_WINDOW, **case["window"])
+        win = he.WindowParams(hv.engine_syndrome(dict(case, window=window), code),
+                              window["erase"], cap=window["cap"], seed=window["seed"])
+        whole = he.decode(graph, cls, win)
+        self.assertEqual(whole.iterations, 16)
+        at_cap = he.decode(graph, cls, win, stop_after=16)
+        self.assertFalse(at_cap.truncated)
+        self.assertEqual(at_cap.unconverged, whole.solutions == 0)
+        before = he.decode(graph, cls, win, stop_after=15)
+        self.assertTrue(before.truncated)
+
+    def test_truncation_meets_end_records(self):
+        lines, _ = hv.engine_case(self.case(truncate={"request": 15, "delay": 40,
+                                                      "meets_end": True}), {})
+        results = [line.split() for line in lines if line.startswith("EXPECT_RESULT")]
+        self.assertEqual(len(results), 1)
+        self.assertEqual(results[0][1], "16")
+        self.assertEqual(results[0][6], "0")
+        # a request two iterations before the end does not meet it
+        with self.assertRaises(hv.CaseError):
+            hv.engine_case(self.case(truncate={"request": 14, "delay": 40, "meets_end": True}),
+                           {})
+
+    def test_save_keeps_committable_region(self):
+        case = self.case(window={"erase": 0x42, "cap": 40, "seed": 3, "solutions": 4},
+                         stop={"request": 2})
+        lines, _ = hv.engine_case(case, {})
+        saved = [int(line.split()[1], 16) for line in lines if line.startswith("EXPECT_SAVE")]
+        regions = {address & 0x780 for address in saved if address >= he.EA_DEC_SOL}
+        self.assertEqual(len(regions), 1)
+        self.assertEqual(len(saved), hc.POSITIONS * hc.VAR_CYCLES + 2 * hc.VAR_CYCLES)
+
 
 
 class FaultScenarios(unittest.TestCase):
