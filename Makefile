@@ -31,7 +31,8 @@ TOP_CHECKERS := $(call checkers_for,$(TOP_RTL))
 
 TB_COMMON := dv/tb/hb_tb_pkg.sv
 ENG_TB := $(TB_COMMON) $(ENG_CHECKERS) dv/tb/hb_eng_tb.sv
-TOP_TB := $(TB_COMMON) $(TOP_CHECKERS) dv/tb/hb_top_if.sv dv/tb/hb_top_trace.sv dv/tb/hb_top_pkg.sv \
+TOP_TB := $(TB_COMMON) $(TOP_CHECKERS) dv/tb/hb_top_if.sv dv/tb/hb_top_trace.sv dv/tb/hb_load_chk.sv \
+          dv/tb/hb_top_pkg.sv \
           dv/sva/hb_axis_chk.sv dv/sva/hb_axil_chk.sv dv/tb/hb_top_bind.sv dv/tb/hb_sched_trace.sv \
           dv/tb/hb_top_tb.sv
 

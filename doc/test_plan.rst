@@ -145,6 +145,37 @@ The top-level testbench traces unit ports for these tests through
        epoch (``ctx_owner_epoch_q``) is flipped once
    * - ``READ_PREEMPTIONS <stream>``
      - the host reads ``PREEMPTIONS`` and compares it with the traced saves
+   * - ``CORRUPT_CTX_TAG_HANDOVER <stream>``
+     - the host waits as for ``WAIT_PREEMPTED`` and arms the flip, which
+       lands in the cycle after the commit unit takes the stream's window
+       from the context manager
+   * - ``DISABLE_IN <SAVE or RESTORE> <stream>``
+     - the host writes 0 to ``ENABLE`` as soon as an engine is stopped with
+       the stream's window, or a restore of it is dispatched, and the test
+       fails unless the disable reaches the commit unit inside that save or
+       restore
+   * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
+     - the correction consumer keeps ``m_axis_tready`` low until the host
+       lets it go
+   * - ``WAIT_HELD <stream> <cycles>``
+     - the host waits until an engine has held the stream's finished window
+       in DONE for that many cycles, and the window is noted as held
+   * - ``EPOCH_CUT <stream> <frames>``
+     - the first frames of the stream belong to its old epoch; those from
+       the held window on must not leave, and the next frame is the new
+       epoch's first
+   * - ``EXPECT_BESIDE <kind>:<stream> <kind>:<stream> [OTHER_COPY]``
+     - two activities of different streams (``LOAD``, ``RESTORE``, ``SAVE``,
+       ``CTXC`` for a commit from a context, ``FOLD`` for a commit of a
+       never-dispatched window, a stream or ``*``) must overlap in time,
+       with ``OTHER_COPY`` on the two copies of one class
+   * - ``TRUNC_MEETS_END <stream> <wseq> <iterations>:<legs> ...``
+     - the window gives its own end (the first pair) with the truncated flag
+       clear, or a cut (any other pair) with the flag set; the late flag is
+       compared with the traced deadline
+   * - ``EXPECT_MEETS_END <n>``
+     - at least n windows of those records end on their own after their
+       engine took a truncation request
 
 Bound checkers
 ~~~~~~~~~~~~~~
@@ -216,6 +247,19 @@ assertions, and a failing one fails the test.
    * - ``hb_relay_chk``
      - ``hb_relay``
      - phase order, scans, decision region roles, counters
+   * - ``hb_load_chk``
+     - ``hb_ctx``
+     - the load allowance of 200 cycles from every dispatch handshake to the
+       engine's start or resume pulse, one load per engine at a time; it
+       prints every load's, restore's and save's cycle count and keeps them
+       for the overlap records
+
+The load checker sits in ``dv/tb``, because it shares the trace package of
+the top-level testbench. A load that the context manager aborts
+(``ctx_load_abort``) ends without a pulse and is not measured. A save is
+counted from the cycle the engine reports stopped to its release. At the end
+of every top-level test the testbench prints the cycle counts of all loads,
+restores and saves of the pass.
 
 Scheduler trace
 ~~~~~~~~~~~~~~~
@@ -621,6 +665,102 @@ covered by a run can be read there.
        match the model (review entry 5).
      - M: Truncation, I: Correction output
      - runs in ``make test``
+   * - ``top_four_loads``
+     - Four streams of four classes with four different graphs. The host
+       writes new priors into every shadow copy, commits the four classes
+       once seven rounds of each stream are in, so each commit broadcasts
+       its schedule to the engines, and the rounds that complete the four
+       windows follow right after, one packet after another. The four
+       windows are dispatched in consecutive cycles, as close as the single
+       dispatch port and the input allow, every load meets the load
+       allowance, and every frame is bit-exact on the new copies.
+     - M: Dispatch and load, Code tables
+     - runs in ``make test``
+   * - ``top_save_beside_restore``
+     - Four over-share streams with windows that run to the cap of 200 are
+       stopped for pairs of eligible windows at staggered times, so saves
+       and restores follow each other. At least four saves must happen, a
+       save must overlap the restore of another stream, and every frame
+       equals the uninterrupted decode. The cycle counts of both are
+       printed.
+     - M: Context memory
+     - runs in ``make test``
+   * - ``top_context_tag_handover``
+     - A preempted window stays saved past its deadline, and the owner
+       record of its context is flipped in the cycle after the commit unit
+       takes it. No frame may leave for it, ``TAG_MISMATCH`` is logged with
+       its window sequence, ``WINDOWS`` stays 0 and the stream halts, while
+       the other streams stay bit-exact.
+     - M: Context memory, Commit
+     - runs in ``make test``
+   * - ``top_disable_in_save``, ``top_disable_in_restore``
+     - The stream of a preempted window is disabled while its context is
+       being saved, and in the second test while it is being restored. The
+       window leaves no frame and no log entry, ``SSTATUS`` shows it retired,
+       and after the enable the new sequence decodes from a zero carry.
+     - I: Streams, Requests that meet; M: Context memory
+     - runs in ``make test``
+   * - ``top_restore_old_copy``
+     - An over-share window of class 1 is saved, and the host then commits
+       new priors into class 1. A new window of the class, ready once the
+       commit is over, waits with the saved one until engines free up. The
+       restore on the old copy must overlap the load on the new copy, with
+       the load allowance on both, and each window decodes on its own copy.
+     - M: Code tables, Context memory
+     - runs in ``make test``
+   * - ``top_ctxc_beside_restore``
+     - Two over-share windows are saved. One stays saved past its deadline
+       and is committed from its context while the other is restored, and
+       the restore meets the load allowance.
+     - M: Truncation, Context memory
+     - runs in ``make test``
+   * - ``top_epoch_full_buffer``
+     - The consumer holds every frame, so the lane of the stream's engine
+       fills its output bank and a finished window waits in its engine. The
+       host then disables and enables the stream and lets the consumer go.
+       The frames committed before the disable leave, the held window and
+       the later old ones never do, and the new epoch decodes from a zero
+       carry, so no old-epoch carry, ring release or frame reached it.
+     - M: Isolation, Commit
+     - runs in ``make test``
+   * - ``top_class_weight_switch``
+     - While window 2 of one stream runs, the host writes its weight and a
+       new class with the same graph and other priors, offset, gamma and
+       leg length, and three other streams run throughout. Windows 0 to 2
+       decode on the old class and every later one on the new class, frame
+       by frame.
+     - I: Per-stream registers, Streams; M: Deficit
+     - runs in ``make test``
+   * - ``top_trunc_meets_end``
+     - Fourteen streams with one pinned window each that runs to a cap of
+       12, each with its own deadline from 880 to 1,296 cycles after ready,
+       32 cycles apart, so some deadlines fall in the last iteration or the
+       final scan. Those windows must give their own end with the truncated
+       flag clear and the late flag of their commit cycle, earlier ones a
+       cut with the flag set, and at least one window must end on its own
+       after its engine took a truncation request.
+     - I: Correction output
+     - runs in ``make test``
+   * - ``eng_save_unconverged_commit``, ``eng_save_solution_before_stop``,
+       ``eng_save_kept_solution_cap``, ``eng_save_144_erased_unconverged``
+     - A save keeps only the kept decision that can still be committed: the
+       best unconverged decision when no solution is kept (first and last
+       case), the best solution otherwise, one found on the last iteration
+       before the stop in the second case. Another window runs on the engine
+       between the save and the restore, so the region that was not saved
+       holds other data. Each window then ends at its cap and commits the
+       decision it saved, so the restored region is what leaves the engine,
+       bit-exact against the uninterrupted run.
+     - M: Engine access port, Legs, scans and stopping
+     - runs in ``make test``
+   * - ``eng_trunc_meets_solution``, ``eng_trunc_in_final_scan``,
+       ``eng_trunc_meets_cap_solution``, ``eng_trunc_meets_cap_unconverged``
+     - A truncation request in the last iteration before the window ends on
+       its own (S reached, the cap with and without a kept solution), or in
+       its final scan. The window ends as uninterrupted, with the truncated
+       bit clear.
+     - I: Correction output; M: Truncation
+     - runs in ``make test``
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
        ``top_fairness_share``, ``top_overload_overload``
      - The checks after each sharing run described under Scheduler trace.
@@ -723,20 +863,9 @@ and a full error log are not reached by any scenario yet.
 Planned tests
 -------------
 
-These tests wait for features that are specified and not built yet. Until
-they run, each stands in the known-issues list.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 56 20
-
-   * - Test
-     - What it will show
-     - Specification
-   * - ``top_epoch_full_buffer``
-     - A stream disabled and enabled again while its old window's frame is
-       held behind a full output buffer by consumer backpressure.
-     - M: Isolation
+A test that waits for a feature that is specified and not built yet is
+listed here and stands in the known-issues list until it runs. No test
+waits at present.
 
 Mutants
 -------

@@ -30,6 +30,13 @@ RESET_CASES = ("top_one_stream_288", "top_four_engines")
 # a short accuracy run on the engine testbench; make perf runs the full one
 ACCURACY_CI_WINDOWS = 100
 
+# cycles from a dispatch to the engine's start or resume, which the load
+# checker asserts in every top-level test
+LOAD_ALLOWANCE = 200
+
+# load and restore cycle counts printed by the top-level testbench, by test
+LOAD_FIGURES = {}
+
 
 class Result:
     def __init__(self, name, passed, detail, log=None):
@@ -216,7 +223,30 @@ def run_top(binary, case, vector, build, reset_test=False, timeout=SIM_TIMEOUT):
         if checked:
             results.append(checked)
     iteration_max = [int(m.group(1)) for m in re.finditer(r"^ITER_MAX \S+ (\d+)", text, re.M)]
+    figures = {}
+    for kind in ("load", "restore"):
+        match = re.search(rf"^{re.escape(name)}: {kind} cycles from dispatch to \S+: (.*)$",
+                          text, re.M)
+        if match and match.group(1).strip() != "none":
+            figures[kind] = [int(value) for value in match.group(1).split()]
+    LOAD_FIGURES[name] = figures
     return results, iteration_max
+
+
+def load_time(names):
+    """The longest load and restore over the top-level tests that ran."""
+    worst = {}
+    for name in names:
+        for kind, values in LOAD_FIGURES.get(name, {}).items():
+            if values and max(values) > worst.get(kind, (0, ""))[0]:
+                worst[kind] = (max(values), name)
+    if "load" not in worst:
+        return Result("top_load_time", False, "no load measured")
+    text = ", ".join(f"longest {kind} {value} cycles in {name}"
+                     for kind, (value, name) in sorted(worst.items()))
+    passed = all(value <= LOAD_ALLOWANCE for value, _ in worst.values())
+    print(f"make test: {text} (allowance {LOAD_ALLOWANCE})")
+    return Result("top_load_time", passed, f"{text}, allowance {LOAD_ALLOWANCE}")
 
 
 def accuracy_short(binary, build):
@@ -314,6 +344,11 @@ def main():
             print(f"make test: maximum cycles per iteration in the {label} testbench: {worst} "
                   f"(budget {budget})")
             result = Result(name, worst <= budget, f"{worst} cycles, budget {budget}")
+        results.append(result)
+        print_result(result, known)
+
+    if "top" in benches_run:
+        result = load_time(sorted(LOAD_FIGURES))
         results.append(result)
         print_result(result, known)
 

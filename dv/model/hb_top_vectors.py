@@ -403,6 +403,7 @@ def run_scenario(scenario):
     import hb_top_axil  # noqa: F401  (registers the overlapping host scenario)
     import hb_top_edges  # noqa: F401  (registers the deadline edge scenario)
     import hb_top_random  # noqa: F401  (registers the random stream scenario)
+    import hb_top_context  # noqa: F401  (registers the context-path scenarios)
     kind = scenario.get("scenario", "streams")
     if kind not in SCENARIOS:
         raise ScenarioError(f"unknown scenario {kind}")
@@ -447,6 +448,27 @@ def unpack_frame(beats, n, m):
     return data, meas
 
 
+def matched_frames(frames, received):
+    """The model frames that the received ones stand for.
+
+    A frame marked optional (an old epoch's window that a disable may have
+    dropped before its commit) is skipped where the received window
+    sequence shows it never left.
+    """
+    out = []
+    index = 0
+    for beats in received:
+        wseq = (beats[0] >> 16) & 0xFFFF
+        while (index < len(frames) and getattr(frames[index], "optional", False)
+               and frames[index].wseq != wseq):
+            index += 1
+        if index < len(frames):
+            out.append(frames[index])
+            index += 1
+    out += [frame for frame in frames[index:] if not getattr(frame, "optional", False)]
+    return out
+
+
 def check_received(scenario, path):
     """GF(2) check of received frames against the scenario's own events.
 
@@ -464,6 +486,7 @@ def check_received(scenario, path):
         problems.append(f"stream {stream}: {len(received[stream])} frames received, none expected")
     for stream, frames in by_stream.items():
         got = received.get(stream, [])
+        frames = matched_frames(frames, got)
         if len(got) != len(frames):
             problems.append(f"stream {stream}: {len(got)} frames received, {len(frames)} expected")
         carry = np.zeros(frames[0].code_class.m, dtype=np.uint8)

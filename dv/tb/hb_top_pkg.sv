@@ -71,7 +71,10 @@ package hb_top_pkg;
     HOST_CORRUPT_TAG,
     HOST_READ_PREEMPTIONS,
     HOST_DUMP,
-    HOST_GROUP
+    HOST_GROUP,
+    HOST_DISABLE_IN,
+    HOST_CONSUMER,
+    HOST_WAIT_HELD
   } host_kind_t;
 
   // requests that meet on the host port, counted by the concurrent host
@@ -112,6 +115,9 @@ package hb_top_pkg;
     int          word;
     int          round;
     int          streams[$];
+    // a disable placed inside a save or a restore, and a consumer hold
+    bit          in_restore;
+    bit          hold;
 
     // concurrent groups: channel order of a write, second accepted read value
     byte         order;
@@ -124,6 +130,17 @@ package hb_top_pkg;
   // a truncated window whose iteration count depends on where the deadline
   // falls: the frame must report one of the allowed (iterations, legs) pairs
   class hb_trunc_window;
+    int stream;
+    int wseq;
+    int iterations[$];
+    int legs[$];
+    int line;
+  endclass
+
+  // A window whose deadline falls next to its own end: its own end at the
+  // first pair with the truncated flag clear, or a cut at one of the other
+  // pairs with the flag set.
+  class hb_meets_end;
     int stream;
     int wseq;
     int iterations[$];
@@ -154,6 +171,15 @@ package hb_top_pkg;
     int streams[$];
     int saves;
     int moved;
+    int line;
+  endclass
+
+  // two context-path activities of other streams that must overlap in time,
+  // optionally with a restore and a load on two copies of one class
+  class hb_beside_expect;
+    int kinds[2];
+    int streams[2];
+    bit other_copy;
     int line;
   endclass
 
@@ -196,6 +222,13 @@ package hb_top_pkg;
     longint      handover_max = -1;
     hb_trunc_window   trunc_windows[$];
     hb_preempt_expect preempt_expects[$];
+    hb_beside_expect beside_expects[$];
+    hb_meets_end meets_end[$];
+    int          meets_end_min = -1;
+    // Streams disabled while an old window waits behind a full output bank:
+    // the old epoch's frames before the held window leave, the others are
+    // dropped, and the frames from index epoch_cut on are the new epoch's.
+    int          epoch_cut[NUM_STREAMS];
     bit          expect_edges_given;
     int          expect_edges[$];
     hb_edge_group edge_groups[$];
@@ -616,11 +649,12 @@ package hb_top_pkg;
             end
           end
 
-          "WAIT_PREEMPTED", "CORRUPT_CTX_TAG", "READ_PREEMPTIONS": begin
+          "WAIT_PREEMPTED", "CORRUPT_CTX_TAG", "CORRUPT_CTX_TAG_HANDOVER", "READ_PREEMPTIONS": begin
             hb_host_op op;
             op = new();
             op.kind = (tokens[0] == "WAIT_PREEMPTED") ? HOST_WAIT_PREEMPTED :
-                (tokens[0] == "CORRUPT_CTX_TAG") ? HOST_CORRUPT_TAG : HOST_READ_PREEMPTIONS;
+                (tokens[0] == "READ_PREEMPTIONS") ? HOST_READ_PREEMPTIONS : HOST_CORRUPT_TAG;
+            op.at_done = tokens[0] == "CORRUPT_CTX_TAG_HANDOVER";
             op.line = line_number;
             // WAIT_PREEMPTED may name several streams and returns on the first
             good = tokens.size() == 2 || (op.kind == HOST_WAIT_PREEMPTED && tokens.size() > 2);
@@ -632,6 +666,109 @@ package hb_top_pkg;
               op.stream = op.streams[0];
               host_ops.push_back(op);
             end
+          end
+
+          "TRUNC_MEETS_END": begin
+            hb_meets_end window;
+            window = new();
+            good = tokens.size() >= 5 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535;
+            for (int i = 3; good && i < tokens.size(); i++) begin
+              int colon;
+              colon = -1;
+              for (int c = 0; c < tokens[i].len(); c++) if (tokens[i].getc(c) == ":") colon = c;
+              good = colon > 0 && parse_dec(tokens[i].substr(0, colon - 1), values[2]) &&
+                     parse_dec(tokens[i].substr(colon + 1, tokens[i].len() - 1), values[3]);
+              if (good) begin
+                window.iterations.push_back(int'(values[2]));
+                window.legs.push_back(int'(values[3]));
+              end
+            end
+            if (good) begin
+              window.stream = int'(values[0]);
+              window.wseq = int'(values[1]);
+              window.line = line_number;
+              meets_end.push_back(window);
+            end
+          end
+
+          "EXPECT_MEETS_END": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) && values[0] >= 1;
+            if (good) meets_end_min = int'(values[0]);
+          end
+
+          "EXPECT_BESIDE": begin
+            hb_beside_expect expect_entry;
+            expect_entry = new();
+            good = tokens.size() == 3 || (tokens.size() == 4 && tokens[3] == "OTHER_COPY");
+            for (int i = 0; good && i < 2; i++) begin
+              int colon;
+              string stream_text;
+              colon = -1;
+              for (int c = 0; c < tokens[i+1].len(); c++) if (tokens[i+1].getc(c) == ":") colon = c;
+              good = colon > 0 && colon < tokens[i+1].len() - 1;
+              if (good) begin
+                expect_entry.kinds[i] = hb_trace_pkg::kind_of(tokens[i+1].substr(0, colon - 1));
+                stream_text = tokens[i+1].substr(colon + 1, tokens[i+1].len() - 1);
+                if (stream_text == "*") expect_entry.streams[i] = -1;
+                else begin
+                  good = parse_dec(stream_text, values[0]) && values[0] < longint'(NUM_STREAMS);
+                  expect_entry.streams[i] = int'(values[0]);
+                end
+                good = good && expect_entry.kinds[i] >= 0;
+              end
+            end
+            if (good) begin
+              expect_entry.other_copy = tokens.size() == 4;
+              expect_entry.line = line_number;
+              beside_expects.push_back(expect_entry);
+            end
+          end
+
+          "DISABLE_IN": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_DISABLE_IN;
+            op.line = line_number;
+            good = tokens.size() == 3 && (tokens[1] == "SAVE" || tokens[1] == "RESTORE") &&
+                   parse_dec(tokens[2], values[0]) && values[0] < longint'(NUM_STREAMS);
+            if (good) begin
+              op.in_restore = tokens[1] == "RESTORE";
+              op.stream = int'(values[0]);
+              host_ops.push_back(op);
+            end
+          end
+
+          "CONSUMER_HOLD", "CONSUMER_GO": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_CONSUMER;
+            op.line = line_number;
+            op.hold = tokens[0] == "CONSUMER_HOLD";
+            good = tokens.size() == 1;
+            if (good) host_ops.push_back(op);
+          end
+
+          "WAIT_HELD": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_WAIT_HELD;
+            op.line = line_number;
+            good = tokens.size() == 3 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]);
+            if (good) begin
+              op.stream = int'(values[0]);
+              op.cycles = int'(values[1]);
+              host_ops.push_back(op);
+            end
+          end
+
+          "EPOCH_CUT": begin
+            good = tokens.size() == 3 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] >= 1;
+            if (good) epoch_cut[int'(values[0])] = int'(values[1]);
           end
 
           "WAIT": begin
@@ -761,6 +898,7 @@ package hb_top_pkg;
     bit     host_prefix_done;
     bit     host_done;
     bit     readout_done;
+    bit     consumer_hold;
     string  errors[$];
     logic [31:0] popped[$];
 
@@ -1167,14 +1305,23 @@ package hb_top_pkg;
       end
     endtask
 
+    // At the hand-over the flip is only armed: the injector flips the record
+    // in the cycle after the commit unit takes the window, and the host goes
+    // on at once.
     task corrupt_tag(input hb_host_op op);
       bit found;
       int cycles;
       wait_preempted(op, found);
       if (!found) return;
       hb_trace_pkg::flip_stream = op.stream;
+      hb_trace_pkg::flip_after_handover = op.at_done;
       hb_trace_pkg::flip_done = 0;
       hb_trace_pkg::flip_request = 1;
+      if (op.at_done) begin
+        $display("line %0d: owner-record flip of stream %0d armed for its hand-over", op.line,
+                 op.stream);
+        return;
+      end
       cycles = 0;
       while (!hb_trace_pkg::flip_done && cycles < PROBE_WAIT) begin
         @(posedge vif.clk);
@@ -1186,6 +1333,77 @@ package hb_top_pkg;
         state.error($sformatf(
                     "line %0d: the window left preemption before the flip landed", op.line));
       else $display("line %0d: %s", op.line, hb_trace_pkg::flip_note);
+    endtask
+
+    // Waits until the stream's save or restore is running, then disables the
+    // stream with one write. A save runs while an engine is stopped with the
+    // stream's window, a restore from its dispatch to its resume.
+    task disable_in(input hb_host_op op);
+      int cycles;
+      logic [1:0] resp;
+      bit ok;
+      bit found;
+      string what;
+      what = op.in_restore ? "restore" : "save";
+      cycles = 0;
+      found = 0;
+      while (!found) begin
+        if (op.in_restore) found = hb_trace_pkg::restore_open[op.stream];
+        else
+          for (int e = 0; e < HB_NUM_ENGINES; e++)
+          if (probe.eng_state[e] == HB_ESTATE_STOPPED &&
+              probe.eng_win[e][HB_WIN0_STREAM_LSB+:HB_STREAM_W] == 4'(op.stream))
+            found = 1;
+        if (found) break;
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: no %s of stream %0d in %0d cycles", op.line, what,
+                                op.stream, EVENT_TIMEOUT));
+          return;
+        end
+      end
+      hb_trace_pkg::disable_in_stream = op.stream;
+      hb_trace_pkg::disable_in_kind = op.in_restore ? hb_trace_pkg::KindRestore :
+          hb_trace_pkg::KindSave;
+      $display("line %0d: %s of stream %0d seen at cycle %0d, disabling", op.line, what,
+               op.stream, hb_trace_pkg::now());
+      write(HB_REG_STREAM_BASE + 16'(HB_REG_STREAM_STRIDE * op.stream) + HB_SREG_ENABLE, 32'd0,
+            4'hF, resp, ok);
+      if (ok && resp != 2'b00)
+        state.error($sformatf("line %0d: disable of stream %0d got resp %0d", op.line, op.stream,
+                              resp));
+    endtask
+
+    // Waits until an engine has held the stream's finished window in DONE for
+    // the given cycles, so its commit lane waits for a free slot.
+    task wait_held(input hb_host_op op);
+      int cycles;
+      int held[HB_NUM_ENGINES];
+      cycles = 0;
+      foreach (held[e]) held[e] = 0;
+      forever begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+        for (int e = 0; e < HB_NUM_ENGINES; e++) begin
+          if (probe.eng_state[e] == HB_ESTATE_DONE &&
+              probe.eng_win[e][HB_WIN0_STREAM_LSB+:HB_STREAM_W] == 4'(op.stream))
+            held[e]++;
+          else held[e] = 0;
+          if (held[e] >= op.cycles) begin
+            hb_trace_pkg::held_wseq[op.stream] =
+                int'(probe.eng_win[e][HB_WIN0_WSEQ_LSB+:HB_WSEQ_W]);
+            $display("line %0d: engine %0d holds window %0d of stream %0d in DONE for %0d cycles",
+                     op.line, e, hb_trace_pkg::held_wseq[op.stream], op.stream, held[e]);
+            return;
+          end
+        end
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: no window of stream %0d held %0d cycles in DONE",
+                                op.line, op.stream, op.cycles));
+          return;
+        end
+      end
     endtask
 
     // PREEMPTIONS must equal the saves seen at the scheduler's ports
@@ -1264,6 +1482,18 @@ package hb_top_pkg;
           HOST_GROUP: begin
             ok = 1;
             group(op);
+          end
+          HOST_DISABLE_IN: begin
+            ok = 1;
+            disable_in(op);
+          end
+          HOST_CONSUMER: begin
+            ok = 1;
+            state.consumer_hold = op.hold;
+          end
+          HOST_WAIT_HELD: begin
+            ok = 1;
+            wait_held(op);
           end
           default: begin
             ok = 1;
@@ -1451,7 +1681,7 @@ package hb_top_pkg;
         // mostly short gaps, now and then a long stall
         if (stall > 0) stall--;
         else if (random.chance(2)) stall = random.range(20, 200);
-        vif.tready <= (stall == 0) && random.chance(ready_percent);
+        vif.tready <= (stall == 0) && !state.consumer_hold && random.chance(ready_percent);
         @(posedge vif.clk);
         if (state.abort || stop) begin
           vif.tready <= 1'b0;
@@ -1490,6 +1720,7 @@ package hb_top_pkg;
     int         deadline_edges[int];
     longint     window_delta[NUM_STREAMS][int];
     int         commits_seen[NUM_STREAMS];
+    int         meetings;
 
     function new(input hb_scenario scenario, input int file);
       this.scenario = scenario;
@@ -1525,6 +1756,14 @@ package hb_top_pkg;
         return;
       end
 
+      // The old epoch's frames from the held window on never leave.
+      if (cut_reached(stream)) next_frame[stream] = scenario.epoch_cut[stream];
+      if (next_frame[stream] >= scenario.frames[stream].size()) begin
+        unexpected[stream]++;
+        errors.push_back($sformatf("stream %0d: unexpected frame, window %0d", stream,
+                                   frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]));
+        return;
+      end
       expected = scenario.frames[stream][next_frame[stream]];
       next_frame[stream]++;
       where = $sformatf("stream %0d frame %0d (FRAME line %0d, window %0d)", stream,
@@ -1545,6 +1784,12 @@ package hb_top_pkg;
         if (i == 0 && truncated_window(frame, where)) begin
           mask[HB_FRM_ITER_LSB+:HB_ITER_W] = '0;
           mask[HB_FRM_LEGS_LSB+:HB_LEG_W] = '0;
+        end else if (i == 0 && meets_end_window(frame, where)) begin
+          // the late flag is checked against the traced deadline
+          mask[HB_FRM_ITER_LSB+:HB_ITER_W] = '0;
+          mask[HB_FRM_LEGS_LSB+:HB_LEG_W] = '0;
+          mask[HB_FRM_TRUNC_BIT] = 1'b0;
+          mask[HB_FRM_LATE_BIT] = 1'b0;
         end
         if ((frame.beats[i] & mask) != (expected.beats[i] & mask)) begin
           mismatched[stream]++;
@@ -1587,6 +1832,45 @@ package hb_top_pkg;
         errors.push_back($sformatf("%s: %0d iterations, outside %0d..%0d (TRUNC_WINDOW line %0d)",
                                    where, iterations, window.iterations[0], window.iterations[$],
                                    window.line));
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // A window of a TRUNC_MEETS_END record: its own end with the truncated
+    // flag clear, or a cut with it set. An own end that a truncation request
+    // reached before the engine finished counts as a meeting.
+    function bit meets_end_window(input hb_frame frame, input string where);
+      int stream;
+      int wseq;
+      int iterations;
+      int legs;
+      bit truncated;
+      stream = frame.stream;
+      wseq = int'(frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]);
+      iterations = int'(frame.beats[0][HB_FRM_ITER_LSB+:HB_ITER_W]);
+      legs = int'(frame.beats[0][HB_FRM_LEGS_LSB+:HB_LEG_W]);
+      truncated = frame.beats[0][HB_FRM_TRUNC_BIT];
+      foreach (scenario.meets_end[k]) begin
+        hb_meets_end window;
+        window = scenario.meets_end[k];
+        if (window.stream != stream || window.wseq != wseq) continue;
+        foreach (window.iterations[j])
+        if (window.iterations[j] == iterations && window.legs[j] == legs) begin
+          bit requested;
+          requested = hb_trace_pkg::trunc_requested(stream, wseq);
+          if (truncated != (j != 0))
+            errors.push_back($sformatf("%s: truncated flag %0d at %0d iterations, %s", where,
+                                       truncated, iterations,
+                                       j == 0 ? "the window's own end" : "a cut"));
+          else if (j == 0 && requested) meetings++;
+          $display("  %s: %s at %0d iterations, %0d legs, late %0d, truncation request %s",
+                   where, j == 0 ? "own end" : "cut", iterations, legs,
+                   frame.beats[0][HB_FRM_LATE_BIT], requested ? "seen" : "not seen");
+          return 1;
+        end
+        errors.push_back($sformatf("%s: %0d iterations and %0d legs, not an allowed end (TRUNC_MEETS_END line %0d)",
+                                   where, iterations, legs, window.line));
         return 1;
       end
       return 0;
@@ -1756,6 +2040,14 @@ package hb_top_pkg;
       checked++;
     endfunction
 
+    function bit cut_reached(input int stream);
+      return scenario.epoch_cut[stream] > 0 && hb_trace_pkg::held_wseq[stream] >= 0 &&
+          next_frame[stream] >= hb_trace_pkg::held_wseq[stream] &&
+          next_frame[stream] < scenario.epoch_cut[stream];
+    endfunction
+
+    // The frames of an epoch cut are skipped when the new epoch's first frame
+    // comes, so the count stays that of the FRAME records.
     function int expected_frames(input int stream);
       return scenario.loose[stream] ? scenario.loose_count[stream] :
           scenario.frames[stream].size();
@@ -1779,8 +2071,26 @@ package hb_top_pkg;
         errors.push_back($sformatf("no window committed %0d cycles from its deadline",
                                    scenario.expect_edges[i]));
       foreach (scenario.edge_groups[i]) edge_group_check(scenario.edge_groups[i]);
+      if (scenario.meets_end_min > 0) begin
+        $display("  %s: %0d windows ended on their own after a truncation request", name,
+                 meetings);
+        if (meetings < scenario.meets_end_min)
+          errors.push_back($sformatf("%0d windows ended on their own after a truncation request, expected at least %0d",
+                                     meetings, scenario.meets_end_min));
+      end
       foreach (scenario.disable_edges[i]) disable_edge_check(scenario.disable_edges[i]);
       for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (scenario.epoch_cut[s] > 0) begin
+          if (hb_trace_pkg::held_wseq[s] < 0)
+            errors.push_back($sformatf("stream %0d: no window was held before the epoch change", s));
+          else if (hb_trace_pkg::held_wseq[s] >= scenario.epoch_cut[s])
+            errors.push_back($sformatf("stream %0d: held window %0d is not one of the old epoch's %0d",
+                                       s, hb_trace_pkg::held_wseq[s], scenario.epoch_cut[s]));
+          else
+            $display("  %s: stream %0d: old epoch frames 0 to %0d left, windows %0d to %0d dropped",
+                     name, s, hb_trace_pkg::held_wseq[s] - 1, hb_trace_pkg::held_wseq[s],
+                     scenario.epoch_cut[s] - 1);
+        end
         if (expected_frames(s) == 0 && received[s] == 0) continue;
         $display("  %s: stream %0d: %0d of %0d frames, %0d mismatched, %0d unexpected", name, s,
                  received[s], expected_frames(s), mismatched[s], unexpected[s]);

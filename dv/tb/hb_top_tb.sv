@@ -119,6 +119,12 @@ module hb_top_tb;
         if (state_now == HB_ESTATE_DONE && state_before != HB_ESTATE_DONE)
           hb_trace_pkg::engine_finished(stream, e);
         if (u_dut.g_eng[e].u_eng.eng_resume) hb_trace_pkg::engine_resumed(stream, e);
+        if (u_dut.g_eng[e].u_eng.eng_trunc_req && state_now == HB_ESTATE_RUNNING)
+          hb_trace_pkg::truncation_requested(
+              stream, int'(u_dut.g_eng[e].u_eng.eng_win[HB_WIN0_WSEQ_LSB+:HB_WSEQ_W]));
+        if (u_dut.g_eng[e].u_eng.eng_start || u_dut.g_eng[e].u_eng.eng_resume)
+          hb_trace_pkg::engine_copy(
+              e, int'(u_dut.g_eng[e].u_eng.eng_win[HB_WIN0_COPY_LSB+:HB_COPY_W]));
         state_before = state_now;
       end
     end
@@ -229,6 +235,7 @@ module hb_top_tb;
               "the record cleared at cycle %0d", hb_trace_pkg::flip_cleared
           )
       );
+    context_path_checks();
     foreach (scenario.preempt_expects[i]) begin
       hb_preempt_expect expect_entry;
       int saves;
@@ -256,6 +263,102 @@ module hb_top_tb;
                            expect_entry.line
                            ));
     end
+  endtask
+
+  function automatic string cycle_list(input int values[$]);
+    string text;
+    text = "";
+    foreach (values[i]) text = {text, $sformatf("%s%0d", i == 0 ? "" : " ", values[i])};
+    return text.len() != 0 ? text : "none";
+  endfunction
+
+  // Load, restore and save figures of the pass, the overlaps a scenario asks
+  // for, a disable placed in a save or a restore, and an owner-record flip
+  // armed for a hand-over.
+  task automatic context_path_checks();
+    int saves[$];
+    foreach (hb_trace_pkg::save_cycles[i]) saves.push_back(int'(hb_trace_pkg::save_cycles[i]));
+    $display("%s: load cycles from dispatch to start: %s", test_name,
+             cycle_list(hb_trace_pkg::load_cycles[hb_trace_pkg::KindLoad]));
+    $display("%s: restore cycles from dispatch to resume: %s", test_name,
+             cycle_list(hb_trace_pkg::load_cycles[hb_trace_pkg::KindRestore]));
+    $display("%s: save cycles from stop to release: %s", test_name, cycle_list(saves));
+
+    foreach (scenario.beside_expects[k]) begin
+      hb_beside_expect expect_entry;
+      bit found;
+      expect_entry = scenario.beside_expects[k];
+      found = 0;
+      foreach (hb_trace_pkg::intervals[i]) begin
+        hb_trace_pkg::interval_t a;
+        a = hb_trace_pkg::intervals[i];
+        if (found) break;
+        if (a.kind != expect_entry.kinds[0] || a.aborted ||
+            (expect_entry.streams[0] >= 0 && a.stream != expect_entry.streams[0]))
+          continue;
+        foreach (hb_trace_pkg::intervals[j]) begin
+          hb_trace_pkg::interval_t b;
+          int copy_a;
+          int copy_b;
+          b = hb_trace_pkg::intervals[j];
+          if (i == j || b.kind != expect_entry.kinds[1] || b.aborted || b.stream == a.stream ||
+              (expect_entry.streams[1] >= 0 && b.stream != expect_entry.streams[1]))
+            continue;
+          if (a.first > b.last || b.first > a.last) continue;
+          copy_a = a.engine >= 0 ? hb_trace_pkg::copy_at(a.engine, a.last) : -1;
+          copy_b = b.engine >= 0 ? hb_trace_pkg::copy_at(b.engine, b.last) : -1;
+          if (expect_entry.other_copy &&
+              (copy_a < 0 || copy_b < 0 || copy_a == copy_b || copy_a / 2 != copy_b / 2))
+            continue;
+          $display(
+              "%s: %s of stream %0d (cycles %0d to %0d, %0d cycles%s) beside %s of stream %0d (cycles %0d to %0d, %0d cycles%s)",
+              test_name, hb_trace_pkg::kind_name(a.kind), a.stream, a.first, a.last,
+              a.last - a.first, copy_a >= 0 ? $sformatf(", copy %0d", copy_a) : "",
+              hb_trace_pkg::kind_name(b.kind), b.stream, b.first, b.last, b.last - b.first,
+              copy_b >= 0 ? $sformatf(", copy %0d", copy_b) : "");
+          found = 1;
+          break;
+        end
+      end
+      if (!found)
+        failures.push_back($sformatf(
+                           "no %s of stream %s beside a %s of another stream %s%s (EXPECT_BESIDE line %0d)",
+                           hb_trace_pkg::kind_name(expect_entry.kinds[0]),
+                           expect_entry.streams[0] < 0 ? "*" : $sformatf("%0d", expect_entry.streams[0]),
+                           hb_trace_pkg::kind_name(expect_entry.kinds[1]),
+                           expect_entry.streams[1] < 0 ? "*" : $sformatf("%0d", expect_entry.streams[1]),
+                           expect_entry.other_copy ? " on the other copy of its class" : "",
+                           expect_entry.line));
+    end
+
+    if (hb_trace_pkg::disable_in_stream >= 0) begin
+      int stream;
+      longint disabled;
+      bit landed;
+      string seen;
+      stream = hb_trace_pkg::disable_in_stream;
+      disabled = hb_trace_pkg::disable_cycle[stream];
+      landed = 0;
+      seen = "";
+      foreach (hb_trace_pkg::intervals[i]) begin
+        hb_trace_pkg::interval_t a;
+        a = hb_trace_pkg::intervals[i];
+        if (a.kind != hb_trace_pkg::disable_in_kind || a.stream != stream) continue;
+        seen = {seen, $sformatf(" %0d..%0d%s", a.first, a.last, a.aborted ? " (aborted)" : "")};
+        if (disabled >= a.first && disabled <= a.last) landed = 1;
+      end
+      $display("%s: stream %0d disabled at cycle %0d, %s of the stream at%s", test_name, stream,
+               disabled, hb_trace_pkg::kind_name(hb_trace_pkg::disable_in_kind),
+               seen.len() != 0 ? seen : " no cycle");
+      if (!landed)
+        failures.push_back($sformatf("the disable of stream %0d at cycle %0d is not inside its %s",
+                                     stream, disabled,
+                                     hb_trace_pkg::kind_name(hb_trace_pkg::disable_in_kind)));
+    end
+
+    if (hb_trace_pkg::flip_after_handover && !hb_trace_pkg::flip_done)
+      failures.push_back($sformatf("the owner record of stream %0d was never flipped at a hand-over",
+                                   hb_trace_pkg::flip_stream));
   endtask
 
   function automatic int scenario_beats();
@@ -494,7 +597,8 @@ module hb_top_tb;
       end
       // entries popped by AXIL_POP reads count with the drained ones
       foreach (state.popped[i]) entries.push_back(state.popped[i]);
-      if (scenario.expect_edges_given) scoreboard.expect_deadline_entries();
+      if (scenario.expect_edges_given || scenario.meets_end_min > 0)
+        scoreboard.expect_deadline_entries();
       compare_errlog(scenario, entries, failures);
     end
 

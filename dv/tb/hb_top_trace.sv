@@ -40,9 +40,92 @@ package hb_trace_pkg;
   // owner-record fault injection, taken by the bound injector
   bit flip_request;
   int flip_stream;
+  bit flip_after_handover;
   bit flip_done;
   string flip_note;
   longint flip_cleared;
+
+  // context-path activity: loads, restores, saves and commits without an
+  // engine, each from its request to its end
+  localparam int KindLoad = 0;
+  localparam int KindRestore = 1;
+  localparam int KindSave = 2;
+  localparam int KindContextCommit = 3;
+  localparam int KindFoldCommit = 4;
+  localparam int Kinds = 5;
+
+  typedef struct {
+    int     kind;
+    int     stream;
+    int     engine;
+    longint first;
+    longint last;
+    bit     aborted;
+  } interval_t;
+
+  interval_t intervals[$];
+  int load_cycles[2][$];
+  longint save_cycles[$];
+
+  // windows whose running engine got a truncation request
+  bit truncated_windows[Streams][int];
+
+  function automatic void truncation_requested(input int stream, input int wseq);
+    truncated_windows[stream][wseq] = 1;
+  endfunction
+
+  function automatic bit trunc_requested(input int stream, input int wseq);
+    return truncated_windows[stream].exists(wseq);
+  endfunction
+
+  // a restore between its dispatch and its resume, by stream
+  bit restore_open[Streams];
+
+  // a disable placed in a save or a restore, and the window a full output
+  // bank holds in its engine
+  int disable_in_stream;
+  int disable_in_kind;
+  int held_wseq[Streams];
+
+  // the class copy an engine ran from each start or resume
+  longint copy_cycle[Engines][$];
+  int copy_id[Engines][$];
+
+  function automatic string kind_name(input int kind);
+    case (kind)
+      KindLoad: return "LOAD";
+      KindRestore: return "RESTORE";
+      KindSave: return "SAVE";
+      KindContextCommit: return "CTXC";
+      KindFoldCommit: return "FOLD";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic int kind_of(input string name);
+    for (int kind = 0; kind < Kinds; kind++) if (kind_name(kind) == name) return kind;
+    return -1;
+  endfunction
+
+  function automatic void record_interval(input int kind, input int stream, input int engine,
+                                          input longint first, input longint last,
+                                          input bit aborted = 0);
+    interval_t entry;
+    entry = '{kind, stream, engine, first, last, aborted};
+    intervals.push_back(entry);
+  endfunction
+
+  function automatic void engine_copy(input int engine, input int copy);
+    copy_cycle[engine].push_back(now());
+    copy_id[engine].push_back(copy);
+  endfunction
+
+  // copy of the window that an engine started or resumed in a cycle, -1 if
+  // none was seen
+  function automatic int copy_at(input int engine, input longint cycle);
+    foreach (copy_cycle[engine][i]) if (copy_cycle[engine][i] == cycle) return copy_id[engine][i];
+    return -1;
+  endfunction
 
   function automatic void clear();
     for (int s = 0; s < Streams; s++) begin
@@ -61,8 +144,21 @@ package hb_trace_pkg;
       resume_count[s] = 0;
       moved_resume_count[s] = 0;
       engine_log[s] = "";
+      restore_open[s] = 0;
+      truncated_windows[s].delete();
+      held_wseq[s] = -1;
+    end
+    disable_in_stream = -1;
+    disable_in_kind = -1;
+    intervals.delete();
+    foreach (load_cycles[kind]) load_cycles[kind].delete();
+    save_cycles.delete();
+    for (int e = 0; e < Engines; e++) begin
+      copy_cycle[e].delete();
+      copy_id[e].delete();
     end
     flip_request = 0;
+    flip_after_handover = 0;
     flip_done = 0;
     flip_note = "";
     flip_cleared = 0;
@@ -188,8 +284,11 @@ bind hb_cmt hb_cmt_trace u_hb_cmt_trace (.*);
 // the record is cleared. The simulator ignores a scope given to $assertoff,
 // so none is given.
 module hb_ctx_owner_flip (
-    input logic clk,
-    input logic rst_n
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ctxc_valid,
+    input logic       ctxc_ready,
+    input logic [3:0] ctxc_stream
 );
   import hb_trace_pkg::*;
 
@@ -197,18 +296,28 @@ module hb_ctx_owner_flip (
 
   bit waiting_clear = 0;
   int waited = 0;
+  bit handed = 0;
+
+  // An armed flip at the hand-over lands in the cycle after the commit unit
+  // takes the stream's window, before the context manager reads its decision.
+  always @(posedge clk) begin
+    if (!rst_n || !flip_request) handed = 0;
+    else if (flip_after_handover && ctxc_valid && ctxc_ready && int'(ctxc_stream) == flip_stream)
+      handed = 1;
+  end
 
   always @(posedge clk) begin
-    if (rst_n && flip_request && !flip_done) begin
+    if (rst_n && flip_request && !flip_done && (!flip_after_handover || handed)) begin
       logic [EpochW-1:0] previous;
       previous = hb_ctx.ctx_owner_epoch_q[flip_stream];
       hb_ctx.ctx_owner_epoch_q[flip_stream][0] <= ~previous[0];
       $assertoff;
       flip_note = $sformatf(
-          "owner epoch of stream %0d flipped from %02h at cycle %0d, assertions off until the record clears",
+          "owner epoch of stream %0d flipped from %02h at cycle %0d%s, assertions off until the record clears",
           flip_stream,
           previous,
-          now()
+          now(),
+          flip_after_handover ? " after its hand-over to the commit unit" : ""
       );
       flip_done = 1;
       flip_request = 0;

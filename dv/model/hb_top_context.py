@@ -1,0 +1,521 @@
+"""Top-level scenarios of the context path: loads, saves, restores and epochs."""
+
+import numpy as np
+
+import hb_engine as he
+import hb_stream as hs
+import hb_top_vectors as tv
+from hb_top_faults import SETTLE_CYCLES, _status, beats_through
+from hb_top_preempt import (IRQ_DEADLINE, SSTATUS_MASK, decode_result, final_reads, finish,
+                            play, relax_period, run_end, setup, truncated_range, window_frame)
+from hb_top_vectors import Host, ScenarioError
+
+# window in flight in SSTATUS
+SSTATUS_ACTIVE = 0x4
+# cycles a finished window must wait in DONE before we take its lane as full
+HELD_CYCLES = 300
+RETIRE_WAIT = 400
+
+
+def settle(tail, streams, lines, end):
+    """Waits until the last packet is sent, then until the end of the traffic.
+
+    The host is usually done long before the packets start, so its waits are
+    counted from the last packet rather than from the start.
+    """
+    last_cycle, last_stream = max((int(line.split()[1]), line) for line in lines
+                                  if line.startswith("PKT "))
+    beats = sum(int(line.split()[2]) for line in lines if line.startswith("PKT ")
+                and line.split()[4].split(":")[0] == last_stream.split()[4].split(":")[0])
+    stream = int(last_stream.split()[4].split(":")[0], 16)
+    tail.lines.append(f"WAIT_BEATS {stream} {beats}")
+    tail.wait(max(end - last_cycle, 0))
+
+
+def new_sequence(target, first_seq, rounds, start, lines):
+    """Rounds of a new epoch from a zero carry, decoded as they make windows ready."""
+    target.feed.model.enable()
+    cycle = start
+    for r in range(rounds):
+        raw = target.raws[r % len(target.raws)]
+        packet = hs.round_packet(target.stream, (first_seq + r) % hs.SEQ_MOD, raw,
+                                 target.code_class.m)
+        lines.append(tv.packet_line(cycle, packet))
+        found, _ = target.feed.accept(packet, cycle)
+        if found:
+            raise ScenarioError(f"stream {target.stream} new sequence: log entries {found}")
+        cycle += target.spec["spacing"]
+    return cycle
+
+
+def scenario_epoch_full_buffer(spec):
+    """Disable and enable while the old window waits behind a full output bank.
+
+    The consumer holds every frame, so the target's lane fills its bank and
+    the next finished window stays in its engine. The host then disables and
+    enables the stream and lets the consumer go. The frames committed before
+    the disable still leave, the held window and the later old ones never
+    do, and the new epoch decodes from a zero carry, so the old window wrote
+    no carry and released no ring rounds for it.
+    """
+    host, _, _, streams, by_id = setup(spec)
+    target = by_id[spec["target"]]
+    host.lines.append("CONSUMER_HOLD")
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last = play(streams, start)
+    old_frames = len(target.feed.frames)
+    if (old_frames - 1) * hs.COMMIT_ROUNDS + hs.ROUNDS != len(target.packets):
+        raise ScenarioError("the old sequence must end with a whole window")
+    # Rounds from the held window on stay in the ring, so a hold at the
+    # earliest window we allow must still leave the ring within 16 rounds.
+    earliest = spec["earliest_hold"]
+    if len(target.packets) - hs.COMMIT_ROUNDS * earliest > 16:
+        raise ScenarioError(f"a hold at window {earliest} would fill the ring")
+
+    for frame in target.feed.frames[earliest:]:
+        frame.optional = True
+
+    epoch = target.feed.model.epoch
+    host.lines.append(f"WAIT_HELD {target.stream} {HELD_CYCLES}")
+    host.write(tv.stream_reg(target.stream, tv.SREG_ENABLE), 0)
+    host.wait(RETIRE_WAIT)
+    host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(0, 0, epoch),
+              SSTATUS_MASK | SSTATUS_ACTIVE)
+    host.write(tv.stream_reg(target.stream, tv.SREG_ENABLE), 1)
+    host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(1, 0, epoch + 1),
+              SSTATUS_MASK)
+    host.lines.append("CONSUMER_GO")
+
+    restart = last + spec["restart_after"]
+    end = new_sequence(target, spec["restart_seq"], spec["restart_rounds"], restart, lines)
+    if len(target.feed.frames) == old_frames:
+        raise ScenarioError("the new epoch must give a frame")
+    end = max(run_end(streams, last), end + 3 * SETTLE_CYCLES)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    others = [stream for stream in streams if stream is not target]
+    final_reads(tail, others)
+    extra = [f"EPOCH_CUT {target.stream} {old_frames}"]
+    out, frames = finish(spec.get("title", "epoch change behind a full output bank"), host,
+                         lines, tail, streams, [], end, extra)
+    summary = [f"stream {target.stream}: {old_frames} old windows, a hold expected from window "
+               f"{earliest} on, {len(target.feed.frames) - old_frames} frames of epoch "
+               f"{epoch + 1}; {len(frames)} frames in all"]
+    return out, summary, frames
+
+
+tv.SCENARIOS.update({
+    "epoch_full_buffer": scenario_epoch_full_buffer,
+})
+
+
+def scenario_trunc_meets_end(spec):
+    """Deadlines placed across the last iteration of windows that run to their cap.
+
+    Each stream has one pinned window whose events no decision explains, so
+    it runs to its cap with a zero correction, and its own period register
+    puts the deadline at its own offset from the ready time. Where the
+    truncation request reaches the engine in the last iteration or in the
+    final scan, the window's own end wins: the frame gives the cap's count
+    with the truncated flag clear and the late flag of its commit cycle.
+    Earlier deadlines cut the window with the truncated flag set.
+    """
+    host, _, _, streams, _ = setup(spec)
+    extra = [f"EXPECT_MEETS_END {spec['min_meetings']}"]
+
+    def special(stream, window, _):
+        feed = stream.feed
+        natural = decode_result(feed, window)
+        cap = stream.spec["cap"]
+        if not natural.unconverged or natural.iterations != cap:
+            raise ScenarioError(f"stream {stream.stream}: the window must run to its cap")
+        pairs = [f"{natural.iterations}:{natural.legs}"]
+        leglen = stream.code_class.params.leglen
+        for count in range(1, cap):
+            cut = decode_result(feed, window, stop_after=count)
+            if not cut.truncated or not np.array_equal(cut.committed, natural.committed):
+                raise ScenarioError(f"stream {stream.stream}: a cut at {count} changes the frame")
+            pairs.append(f"{cut.iterations}:{cut.legs}")
+            # the next leg's initial pass may be done before the cut lands
+            if count % leglen == 0:
+                pairs.append(f"{cut.iterations}:{cut.legs + 1}")
+        extra.append(f"TRUNC_MEETS_END {stream.stream} {window.wseq} " + " ".join(pairs))
+        window_frame(feed, window, natural)
+        return True
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last = play(streams, start, special)
+    offsets = sorted(4 * stream.spec["period_register"] for stream in streams)
+    end = run_end(streams, last)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    for stream in streams:
+        frames = stream.feed.frames
+        tail.read(tv.count_reg(stream.stream, tv.CREG_WINDOWS), len(frames))
+        tail.read(tv.count_reg(stream.stream, tv.CREG_UNCONVERGED), len(frames))
+    # Every late window logs DEADLINE, which the testbench adds from the
+    # traced deadlines, and at least one meeting is late.
+    irq = tv.IRQ_ERROR | tv.IRQ_UNCONV | IRQ_DEADLINE
+    tail.read(tv.REG_IRQ_STATUS, irq, tv.IRQ_CHECKED | IRQ_DEADLINE)
+    frames = [frame for stream in streams for frame in stream.feed.frames]
+    out = [f"# {spec.get('title', 'truncation next to the window end')}", "CHECK_DEADLINES"]
+    out += extra + host.lines + lines + tail.lines
+    out += [tv.frame_line(frame) for frame in frames]
+    out.append(f"DONE_AFTER {end + SETTLE_CYCLES}")
+    summary = [f"{len(frames)} windows to cap {streams[0].spec['cap']}, deadlines "
+               f"{offsets[0]} to {offsets[-1]} cycles after ready"]
+    return out, summary, frames
+
+
+tv.SCENARIOS.update({
+    "trunc_meets_end": scenario_trunc_meets_end,
+})
+
+
+def scenario_class_switch(spec):
+    """A weight and a class change at a window boundary of one stream.
+
+    The host waits until the target's window k runs and then writes the
+    stream's weight and its class, which names another class of the same
+    graph with other priors. Window k and the ones before decode on the old
+    class, every later one on the new class, and the other streams run
+    throughout. The new priors must change a later frame, or the scenario
+    could not tell a switch that came late.
+    """
+    host, _, classes, streams, by_id = setup(spec)
+    target = by_id[spec["target"]]
+    switch = spec["switch"]
+    after = switch["after"]
+    new_class = classes[switch["class"]]
+    old_class = target.code_class
+    if new_class.code is not old_class.code and new_class.code.name != old_class.code.name:
+        raise ScenarioError("the new class must have the old class's graph")
+    changed = []
+
+    def special(stream, window, ready):
+        if stream is not target or window.wseq <= after:
+            if stream is target and window.wseq == after:
+                frame = stream.feed.decode(window, ready)
+                if frame.result.iterations < switch["min_iterations"]:
+                    raise ScenarioError(f"window {after} ends after {frame.result.iterations} "
+                                        "iterations, too soon for the writes")
+                return True
+            return False
+        carry = stream.feed.model.carry.copy()
+        stream.feed.code_class = new_class
+        frame = stream.feed.decode(window, ready)
+        stream.feed.code_class = old_class
+        plain = hs.engine_window(window, carry, old_class, stream.spec.get("seed", 0),
+                                 stream.spec.get("solutions", 1), stream.spec.get("cap", 200),
+                                 stream.feed.model.epoch, 0)
+        before = he.decode(old_class.graph, old_class.params, plain)
+        if (before.iterations != frame.result.iterations
+                or not np.array_equal(before.committed, frame.result.committed)):
+            changed.append(window.wseq)
+        return True
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last = play(streams, start, special)
+    if not changed:
+        raise ScenarioError("the new class changes no frame after the switch")
+    if len(target.feed.frames) <= after + 1:
+        raise ScenarioError("the target needs windows after the switch")
+
+    host.lines.append(f"WAIT_ENGINE RUN {target.stream} {after} 0")
+    host.write(tv.stream_reg(target.stream, tv.SREG_WEIGHT), switch["weight"])
+    host.write(tv.stream_reg(target.stream, tv.SREG_CLASS), switch["class"])
+    host.read(tv.stream_reg(target.stream, tv.SREG_WEIGHT), switch["weight"])
+    host.read(tv.stream_reg(target.stream, tv.SREG_CLASS), switch["class"])
+
+    end = run_end(streams, last)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    final_reads(tail, streams)
+    out, frames = finish(spec.get("title", "weight and class switch at a window boundary"), host,
+                         lines, tail, streams, [], end)
+    summary = [f"stream {target.stream}: windows 0 to {after} on class {target.spec['class']}, "
+               f"{len(target.feed.frames) - after - 1} on class {switch['class']}, frames "
+               f"changed by the new priors: {changed}; {len(frames)} frames in all"]
+    return out, summary, frames
+
+
+tv.SCENARIOS.update({
+    "class_switch": scenario_class_switch,
+})
+
+
+def scenario_four_loads(spec):
+    """Four windows of four classes dispatched together, just after four schedule broadcasts.
+
+    Every class has its own graph, so an engine that ran a window from
+    another class's schedule slot would give another frame. The host writes
+    new priors into each class's shadow copy ahead of the traffic. Once the
+    first seven rounds of every stream are in, it commits the four copies,
+    which broadcasts their schedules to the engines, and the rounds that
+    complete the four windows come right after, one packet after another,
+    so the windows are dispatched together on the new copies.
+    """
+    host, tables, classes, streams, _ = setup(spec)
+    new_classes = {}
+    for cspec in spec["classes"]:
+        cls = cspec["class"]
+        changed = dict(cspec, **spec["rewrite"][str(cls)])
+        params = tv.class_params(changed)
+        code_class = classes[cls]
+        tv.write_params(host, cls, changed, params)
+        tv.write_graph(host, cls, code_class)
+        new_classes[cls] = hs.make_class(code_class.code, params)
+        tables.shadow[cls] = new_classes[cls]
+
+    # rounds 0 to 6 of every stream, the host's commits, then the last rounds
+    first = spec["first_spacing"]
+    commit_room = len(classes) * (tv.COMMIT_WAIT + 2 * tv.HOST_ACCESS_MAX) + spec["gap"]
+    for index, stream in enumerate(streams):
+        stream.code_class = new_classes[stream.spec["class"]]
+        stream.feed.code_class = stream.code_class
+        times = [stream.spec["offset"] + r * first for r in range(hs.ROUNDS - 1)]
+        last = max(s.spec["offset"] for s in streams) + (hs.ROUNDS - 2) * first + commit_room
+        times.append(last + index * spec["last_spacing"])
+        for r in range(hs.ROUNDS, len(stream.packets)):
+            times.append(last + index * spec["last_spacing"]
+                         + (r - hs.ROUNDS + 1) * spec["later_spacing"])
+        stream.schedule = (lambda times, stream: lambda start: [
+            (start + t, packet) for t, packet in zip(times, stream.packets)])(times, stream)
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last_packet = play(streams, start)
+    synced = streams[-1]
+    host.lines.append(f"WAIT_BEATS {synced.stream} "
+                      f"{beats_through(synced.packets, hs.ROUNDS - 2)}")
+    for cls in sorted(classes):
+        tv.commit(host, tables, cls, 0)
+
+    old_frames = []
+    for stream in streams:
+        plain = hs.StreamModel(stream.stream, classes[stream.spec["class"]].m)
+        plain.enable()
+        for packet in stream.packets[:hs.ROUNDS]:
+            plain.accept(packet)
+        window = plain.ready_windows()[0]
+        frame = hs.decode_window(plain, window, classes[stream.spec["class"]],
+                                 stream.spec.get("seed", 0), stream.spec.get("solutions", 1),
+                                 stream.spec.get("cap", 200), 0)
+        old_frames.append(frame.beats == stream.feed.frames[0].beats)
+    if all(old_frames):
+        raise ScenarioError("the new priors change none of the first four frames")
+
+    end = run_end(streams, last_packet)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    final_reads(tail, streams)
+    out, frames = finish(spec.get("title", "four loads together"), host, lines, tail, streams,
+                         [], end)
+    summary = [f"{len(streams)} streams of classes {[s.spec['class'] for s in streams]}, "
+               f"last rounds {spec['last_spacing']} cycles apart, {len(frames)} frames, first "
+               f"frames changed by the new priors: {[not same for same in old_frames]}"]
+    return out, summary, frames
+
+
+tv.SCENARIOS.update({
+    "four_loads": scenario_four_loads,
+})
+
+
+def scenario_tag_after_handover(spec):
+    """A preempted window truncated at its deadline whose owner record fails after the hand-over.
+
+    The target's window is preempted and stays saved past its deadline, so
+    the context manager commits it from its context. The testbench flips the
+    record's epoch in the cycle after the commit unit takes the window, so
+    the decision reads that follow fail their owner check. No frame may
+    leave for the window, TAG_MISMATCH is logged with its window sequence,
+    and the stream halts, while the other streams stay bit-exact.
+    """
+    host, _, _, streams, by_id = setup(spec)
+    target = by_id[spec["target"]]
+    if len(target.packets) != hs.ROUNDS:
+        raise ScenarioError("the target must have exactly one window")
+    errors = []
+    optional = []
+
+    def special(stream, window, _):
+        if stream is not target:
+            return False
+        errors.append((hs.ERR_TAG_MISMATCH, stream.stream, window.wseq))
+        # the window is never committed, and a drop before the commit
+        # leaves open whether its deadline is logged
+        optional.append(f"ERR_OPTIONAL {hs.ERR_DEADLINE} {stream.stream}")
+        return True
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last = play(streams, start, special)
+    target.feed.model.halted = True
+    host.lines.append(f"CORRUPT_CTX_TAG_HANDOVER {target.stream}")
+    end = max(run_end(streams, last),
+              target.windows[0][1] + 4 * target.spec["period_register"] + 3 * SETTLE_CYCLES)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    others = [stream for stream in streams if stream is not target]
+    final_reads(tail, others)
+    tail.read(tv.count_reg(target.stream, tv.CREG_WINDOWS), 0)
+    tail.read(tv.stream_reg(target.stream, tv.SREG_STATUS),
+              _status(1, 1, target.feed.model.epoch), SSTATUS_MASK)
+    # The log may hold a DEADLINE entry beside the TAG_MISMATCH one, so the
+    # drained log is compared and the DEADLINE cause is left out of the read.
+    frames = [frame for stream in streams for frame in stream.feed.frames]
+    tail.read(tv.REG_IRQ_STATUS, tv.irq_expected(errors, frames), tv.IRQ_CHECKED)
+    extra = [f"EXPECT_PREEMPT 1 0 {target.stream}"] + optional
+    out = [f"# {spec.get('title', 'owner record failing after the hand-over')}", "CHECK_LATE",
+           "CHECK_TRUNC", "CHECK_DEADLINES"] + extra + host.lines + lines + tail.lines
+    out += [tv.frame_line(frame) for frame in frames]
+    out += [tv.err_line(entry) for entry in errors]
+    out.append(f"DONE_AFTER {end + SETTLE_CYCLES}")
+    summary = [f"stream {target.stream} window 0 dropped after its hand-over, "
+               f"{len(frames)} frames of the other streams"]
+    return out, summary, frames
+
+
+def scenario_disable_in(spec):
+    """A disable that lands in the middle of a save or of a restore of the target's window.
+
+    The old window leaves no frame and no log entry, the stream is retired
+    once the save or restore is over, and after the enable the new sequence
+    decodes from a zero carry, so nothing of the old window reached the new
+    epoch.
+    """
+    host, _, _, streams, by_id = setup(spec)
+    target = by_id[spec["target"]]
+    restart = spec["restart_rounds"]
+    old_packets = target.packets[:hs.ROUNDS]
+    if len(target.packets) < hs.ROUNDS + restart:
+        raise ScenarioError("the target needs the rounds of its new sequence")
+    target.packets = old_packets
+
+    def special(stream, window, _):
+        if stream is not target:
+            return False
+        if window.wseq != 0:
+            raise ScenarioError("the old sequence must make exactly one window")
+        return True
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last = play(streams, start, special)
+    epoch = target.feed.model.epoch
+    target.raws = target.raws[hs.ROUNDS:]
+    end = new_sequence(target, spec["restart_seq"], restart, start + spec["restart_after"], lines)
+    if not target.feed.frames:
+        raise ScenarioError("the new sequence must give a frame")
+
+    host.lines.append(f"DISABLE_IN {spec['during']} {target.stream}")
+    host.wait(RETIRE_WAIT)
+    host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(0, 0, epoch),
+              SSTATUS_MASK | SSTATUS_ACTIVE)
+    host.write(tv.stream_reg(target.stream, tv.SREG_ENABLE), 1)
+    host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(1, 0, epoch + 1),
+              SSTATUS_MASK)
+
+    end = max(run_end(streams, last), end + 3 * SETTLE_CYCLES)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    target.spec["count_iterations"] = False
+    final_reads(tail, streams)
+    extra = [f"EXPECT_PREEMPT 1 0 {target.stream}"]
+    out, frames = finish(spec.get("title", f"disable during a {spec['during'].lower()}"), host,
+                         lines, tail, streams, [], end, extra)
+    summary = [f"stream {target.stream}: old window disabled during its "
+               f"{spec['during'].lower()}, {len(target.feed.frames)} frames of epoch "
+               f"{epoch + 1}, {len(frames)} frames in all"]
+    return out, summary, frames
+
+
+tv.SCENARIOS.update({
+    "tag_after_handover": scenario_tag_after_handover,
+    "disable_in": scenario_disable_in,
+})
+
+
+def scenario_context_overlap(spec):
+    """Saves, restores, loads and commits from a context that must overlap in time.
+
+    Over-share streams with long windows are stopped for eligible ones, so
+    their contexts are saved and later restored, and every frame must equal
+    the uninterrupted decode. Optionally the host commits new priors into a
+    class once one of its windows is saved, and later windows of that class
+    decode on the new copy while the saved one resumes on the old copy. A
+    target stream may also stay saved past its deadline and be committed
+    from its context. EXPECT_BESIDE records name the pairs that must overlap.
+    """
+    host, tables, classes, streams, by_id = setup(spec)
+    extra = []
+    errors = []
+    rewrite = spec.get("class_commit")
+    new_streams = set()
+    if rewrite:
+        cls = rewrite["class"]
+        class_spec = next(c for c in spec["classes"] if c["class"] == cls)
+        changed = dict(class_spec, **rewrite["changes"])
+        params = tv.class_params(changed)
+        code_class = classes[cls]
+        tv.write_params(host, cls, changed, params)
+        tv.write_graph(host, cls, code_class)
+        new_class = hs.make_class(code_class.code, params)
+        tables.shadow[cls] = new_class
+        new_streams = set(rewrite["new_streams"])
+        for stream in streams:
+            if stream.stream in new_streams:
+                stream.code_class = new_class
+                stream.feed.code_class = new_class
+
+    truncated = {target: by_id[target] for target in spec.get("truncated", [])}
+    for stream in truncated.values():
+        relax_period(host, stream, hs.ROUNDS)
+
+    def special(stream, window, _):
+        if stream.stream not in truncated or window.wseq != 0:
+            return False
+        leglen = stream.code_class.params.leglen
+        low, high = spec["stop_range"]
+        counts = [n for n in range(low, high + 1) if n % leglen == 0]
+        label = f"stream {stream.stream} window 0"
+        result, decision, pairs = truncated_range(stream.feed, window, counts, label,
+                                                  stop_state=True)
+        window_frame(stream.feed, window, result, late=True, truncated=True, committed=decision)
+        errors.append((hs.ERR_DEADLINE, stream.stream, window.wseq))
+        extra.append(f"TRUNC_WINDOW {stream.stream} {window.wseq} " + " ".join(pairs))
+        return True
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last = play(streams, start, special)
+    if rewrite:
+        first_new = min(ready for stream in streams if stream.stream in new_streams
+                        for _, ready in stream.windows)
+        if first_new < start + rewrite["new_ready_after"]:
+            raise ScenarioError("a window on the new copy is ready before the commit can end")
+        host.lines.append("WAIT_PREEMPTED " + " ".join(str(s) for s in rewrite["after_preempted"]))
+        tv.commit(host, tables, cls, 0)
+
+    saves, moved = spec["expect_preempt"][:2]
+    watched = spec["expect_preempt"][2:]
+    extra.append(f"EXPECT_PREEMPT {saves} {moved} " + " ".join(str(s) for s in watched))
+    for pair in spec["beside"]:
+        extra.append("EXPECT_BESIDE " + " ".join(pair))
+
+    end = run_end(streams, last)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    for stream in truncated.values():
+        stream.spec["count_iterations"] = False
+    final_reads(tail, streams)
+    for stream in watched:
+        tail.lines.append(f"READ_PREEMPTIONS {stream}")
+    out, frames = finish(spec.get("title", "context path activities side by side"), host, lines,
+                         tail, streams, errors, end, extra)
+    summary = [f"{len(frames)} frames; iterations per stream " + ", ".join(
+        f"{s.stream}: {[f.result.iterations for f in s.feed.frames]}" for s in streams)]
+    return out, summary, frames
+
+
+tv.SCENARIOS.update({
+    "context_overlap": scenario_context_overlap,
+})

@@ -1,0 +1,197 @@
+// Load allowance and context-path activity, bound into hb_ctx
+//
+// Every dispatch handshake starts a load on its engine, and the engine's
+// start or resume pulse ends it. The allowance of 200 cycles holds for every
+// load, a restore included. A load aborted by the context manager ends
+// without a pulse and is not measured. Saves (stop to release), restores and
+// commits from a context are also kept as intervals, so that a test can ask
+// for two of them to overlap.
+module hb_load_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        disp_valid,
+    input logic        disp_ready,
+    input logic [ 3:0] disp_stream,
+    input logic [ 1:0] disp_engine,
+    input logic        disp_resume,
+    input logic        trunc_valid,
+    input logic        trunc_ready,
+    input logic [ 3:0] trunc_stream,
+    input logic        trunc_saved,
+    input logic [ 3:0] eng_start,
+    input logic [ 3:0] eng_resume,
+    input logic [ 7:0] eng_state,
+    input logic [ 3:0] ctx_eng_release,
+    input logic [ 3:0] ctx_load_abort,
+    input logic        ctxc_valid,
+    input logic        ctxc_ready,
+    input logic [ 3:0] ctxc_stream,
+    input logic        ctxc_word_valid,
+    input logic        ctxc_drop
+);
+  import hb_trace_pkg::*;
+
+  localparam int LoadAllowance = 200;
+  localparam int CommitWords = 36;
+  localparam logic [1:0] StateStopped = 2'd3;
+
+  // loads, one per engine
+  logic   [Engines-1:0] load_busy;
+  int                   load_stream  [Engines];
+  bit                   load_restore [Engines];
+  longint               load_begin   [Engines];
+  int                   running_stream[Engines];
+
+  // saves, from the stop to the release
+  logic   [Engines-1:0] save_busy;
+  longint               save_begin   [Engines];
+  logic   [Engines-1:0] stopped_before;
+
+  // a commit from a context or without an engine, from its request to its
+  // last word
+  bit                   commit_busy;
+  bit                   commit_handed;
+  int                   commit_stream;
+  bit                   commit_saved;
+  int                   commit_words;
+  longint               commit_begin;
+
+  wire                  dispatch = disp_valid && disp_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_busy = '0;
+      save_busy = '0;
+      stopped_before = '0;
+      commit_busy = 0;
+      commit_handed = 0;
+    end else begin
+      for (int e = 0; e < Engines; e++) begin
+        bit ended;
+        ended = eng_start[e] || eng_resume[e];
+
+        // a load ends with its pulse, or without one when it is aborted
+        if (load_busy[e] && (ended || ctx_load_abort[e])) begin
+          record_load(e, !ended);
+          load_busy[e] = 1'b0;
+        end
+        if (ended) running_stream[e] = load_stream[e];
+
+        if (dispatch && int'(disp_engine) == e) begin
+          load_busy[e] = 1'b1;
+          load_stream[e] = int'(disp_stream);
+          load_restore[e] = disp_resume;
+          load_begin[e] = now();
+          if (disp_resume) restore_open[disp_stream] = 1;
+        end
+
+        // saves
+        if (eng_state[2*e+:2] == StateStopped && !stopped_before[e]) begin
+          save_busy[e] = 1'b1;
+          save_begin[e] = now();
+        end
+        if (save_busy[e] && ctx_eng_release[e]) begin
+          record_interval(KindSave, running_stream[e], e, save_begin[e], now());
+          save_cycles.push_back(now() - save_begin[e]);
+          $display("%0d: save of stream %0d on engine %0d took %0d cycles from the stop to the release",
+                   now(), running_stream[e], e, now() - save_begin[e]);
+          save_busy[e] = 1'b0;
+        end
+        stopped_before[e] = eng_state[2*e+:2] == StateStopped;
+      end
+
+      // commits without an engine
+      if (commit_busy && commit_handed && ctxc_word_valid) commit_words++;
+      if (commit_busy && ((commit_handed && commit_words == CommitWords) || ctxc_drop)) begin
+        record_interval(commit_saved ? KindContextCommit : KindFoldCommit, commit_stream, -1,
+                        commit_begin, now());
+        $display("%0d: %s commit of stream %0d took %0d cycles from its request to its %s",
+                 now(), commit_saved ? "context" : "never-dispatched", commit_stream,
+                 now() - commit_begin, ctxc_drop ? "drop" : "last word");
+        commit_busy = 0;
+      end
+      if (ctxc_valid && ctxc_ready) commit_handed = 1;
+      if (trunc_valid && trunc_ready) begin
+        commit_busy = 1;
+        commit_handed = 0;
+        commit_words = 0;
+        commit_stream = int'(trunc_stream);
+        commit_saved = trunc_saved;
+        commit_begin = now();
+      end
+    end
+  end
+
+  function automatic void record_load(input int engine, input bit aborted);
+    int kind;
+    int cycles;
+    kind = load_restore[engine] ? KindRestore : KindLoad;
+    cycles = int'(now() - load_begin[engine]);
+    restore_open[load_stream[engine]] = 0;
+    if (aborted) begin
+      record_interval(kind, load_stream[engine], engine, load_begin[engine], now(), 1);
+      $display("%0d: %s of stream %0d on engine %0d aborted after %0d cycles", now(),
+               load_restore[engine] ? "restore" : "load", load_stream[engine], engine, cycles);
+      return;
+    end
+    record_interval(kind, load_stream[engine], engine, load_begin[engine], now());
+    load_cycles[kind].push_back(cycles);
+    $display("%0d: %s of stream %0d on engine %0d took %0d cycles from dispatch to %s", now(),
+             load_restore[engine] ? "restore" : "load", load_stream[engine], engine, cycles,
+             load_restore[engine] ? "resume" : "start");
+  endfunction
+
+  // The allowance on every load. The age counts the cycles since the
+  // dispatch handshake, so it equals the load's cycle count in the cycle of
+  // the pulse.
+  for (genvar e = 0; e < Engines; e++) begin : g_engine
+    logic       open_q;
+    logic [8:0] age_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q <= 1'b0;
+        age_q  <= '0;
+      end else if (dispatch && disp_engine == 2'(e)) begin
+        open_q <= 1'b1;
+        age_q  <= 9'd1;
+      end else if (open_q && (eng_start[e] || eng_resume[e] || ctx_load_abort[e])) begin
+        open_q <= 1'b0;
+      end else if (open_q && age_q != '1) begin
+        age_q <= age_q + 9'd1;
+      end
+    end
+
+    a_load_allowance :
+    assert property (@(posedge clk) disable iff (!rst_n) open_q |-> age_q <= 9'(LoadAllowance));
+
+    a_one_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open_q && dispatch && disp_engine == 2'(e) |-> eng_start[e] || eng_resume[e] || ctx_load_abort[e]);
+  end
+
+endmodule
+
+bind hb_ctx hb_load_chk u_hb_load_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .disp_valid     (disp_valid),
+    .disp_ready     (disp_ready),
+    .disp_stream    (disp_stream),
+    .disp_engine    (disp_engine),
+    .disp_resume    (disp_resume),
+    .trunc_valid    (trunc_valid),
+    .trunc_ready    (trunc_ready),
+    .trunc_stream   (trunc_stream),
+    .trunc_saved    (trunc_saved),
+    .eng_start      (eng_start),
+    .eng_resume     (eng_resume),
+    .eng_state      (eng_state),
+    .ctx_eng_release(ctx_eng_release),
+    .ctx_load_abort (ctx_load_abort),
+    .ctxc_valid     (ctxc_valid),
+    .ctxc_ready     (ctxc_ready),
+    .ctxc_stream    (ctxc_stream),
+    .ctxc_word_valid(ctxc_word_valid),
+    .ctxc_drop      (1'b0)
+);

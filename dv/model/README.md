@@ -26,6 +26,7 @@ truncation) and a timing model around them that plans the sharing scenarios.
 | `hb_top_faults.py` | directed scenarios: disables mid-packet and mid-commit, an integrity abort, late windows, refused strobes |
 | `hb_top_axil.py` | overlapping host writes and reads on independent channels |
 | `hb_top_random.py` | all sixteen streams with their own periods, jitter, dropped rounds and consumer backpressure |
+| `hb_top_context.py` | the context path: four loads together, saves beside restores, owner checks after the hand-over, disables in a save or a restore, epochs behind a full output bank, class switches, truncations next to a window's end |
 | `hb_vectors.py` | command line for `.evec` and `.tvec` files |
 | `hb_accuracy.py` | logical failures of the engine (or the bit-exact model) and the float decoder on the same noise |
 
@@ -273,6 +274,51 @@ line per case).
 ```sh
 python3 dv/model/hb_accuracy.py --eng-bin build/eng_tb/Vhb_eng_tb --build build/perf --windows 2000
 ```
+
+## Context path
+
+`hb_top_context.py` places packets at fixed cycles as `hb_top_preempt.py`
+does and leaves the timing of saves, restores and loads to the design. The
+testbench traces every load (dispatch to start or resume), save (stop to
+release) and commit from a context or of a never-dispatched window, and the
+scenarios ask for what must have happened with the records below. The load
+checker `dv/tb/hb_load_chk.sv` asserts the 200-cycle load allowance on every
+load of every test.
+
+| Scenario | What happens | Expected by the model |
+|---|---|---|
+| `four_loads` | four classes of four graphs get new priors in their shadow copies; once seven rounds of each stream are in, the host commits the four classes and the last rounds follow right after | every frame on the new copies, and at least one first frame that the old copy would decode otherwise |
+| `context_overlap` | over-share windows stopped for eligible ones; optionally a class commit once a window of it is saved (`class_commit`), and targets saved past their deadline (`truncated`) | frames of the uninterrupted decode, windows of `new_streams` on the new copy, targets committed from the state at a leg boundary in `stop_range` |
+| `tag_after_handover` | the owner record of a saved window is flipped right after the commit unit takes it at its deadline | no frame for the window, `TAG_MISMATCH` with its sequence, the stream halted |
+| `disable_in` | a disable while the target's context is saved (`during` = `SAVE`) or restored (`RESTORE`), then an enable and a new sequence | no frame and no entry for the old window, the new epoch from a zero carry |
+| `epoch_full_buffer` | the consumer holds every frame until the target's finished window waits in its engine, then a disable, an enable and a new sequence | the old frames before the held window, none from it on, the new epoch from a zero carry |
+| `class_switch` | the target's weight and class (same graph, other priors) are written while its window `after` runs | windows up to `after` on the old class, later ones on the new class, and at least one frame that the new class changes |
+| `trunc_meets_end` | pinned windows run to their cap with deadlines placed across the last iteration | the cap's frame with the truncated flag clear, or a cut with it set |
+
+A frame that may or may not leave (an old epoch's window from the earliest
+possible hold on) is marked optional, and the GF(2) check of received
+frames skips it where the received window sequence shows that it never
+left.
+
+| Record | Meaning |
+|---|---|
+| `EXPECT_BESIDE <kind>:<stream or *> <kind>:<stream or *> [OTHER_COPY]` | two activities of different streams overlap in time: `LOAD`, `RESTORE`, `SAVE`, `CTXC` (commit from a context) or `FOLD` (commit of a never-dispatched window); `OTHER_COPY` asks for the two copies of one class |
+| `CORRUPT_CTX_TAG_HANDOVER <stream>` | as `CORRUPT_CTX_TAG`, with the flip in the cycle after the commit unit takes the stream's window |
+| `DISABLE_IN <SAVE or RESTORE> <stream>` | the host disables the stream as soon as its save or restore is seen; the disable must land inside it |
+| `CONSUMER_HOLD`, `CONSUMER_GO` | the consumer takes no beat until the host lets it go |
+| `WAIT_HELD <stream> <cycles>` | the host waits until an engine has held the stream's finished window in DONE that long |
+| `EPOCH_CUT <stream> <frames>` | the first frames of the stream are its old epoch's; from the held window on they must not leave |
+| `TRUNC_MEETS_END <stream> <wseq> <iterations>:<legs> ...` | the window's own end (first pair, truncated flag clear) or a cut (other pairs, flag set) |
+| `EXPECT_MEETS_END <n>` | at least n of those windows end on their own after a truncation request reached their engine |
+
+Engine cases with `"truncate": {"meets_end": true}` place the request in
+the last iteration or in the final scan of the window, and expect the
+uninterrupted result with the truncated bit clear. A stop case may expect
+`saves_solution` (whether a solution is kept at the stop) and
+`commits_saved` (the window commits the decision it saved), and
+`stop_lands` may also be `solution_before_stop`. `EXPECT_SAVE` records name
+only the kept decision that a save keeps: the best solution once one is
+kept, else the best unconverged decision.
 
 ## Readings of the specification
 
