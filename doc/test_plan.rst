@@ -498,15 +498,17 @@ Tests
      - runs in ``make test``
    * - ``eng_save_leg_end_solution``, ``eng_save_unconverged_leg``
      - A stop request in the middle of a leg stops the engine at the end of
-       that leg. The result at the stop, the marginals and both kept
-       decisions read through the access port match the model. The 580 words
-       are written back after another window has run on the engine (and,
-       for the second case, after a reset), and the resumed run gives the
-       result, committed words and snapshots of the uninterrupted run. The
-       first case finds a solution exactly on the last iteration of the
-       stopped leg (review entry 1).
+       that leg. The result at the stop, the marginal rows and the rows of
+       the committable kept decision read through the wide context port
+       match the model, and the relay state words are read through the
+       access port. They are written back after another window has run on
+       the engine (and, for the second case, after a reset), and the resumed
+       run gives the result, committed words and snapshots of the
+       uninterrupted run. The first case finds a solution exactly on the
+       last iteration of the stopped leg (review entry 1), and the second
+       keeps no solution at the stop.
      - M: Engine access port, Legs, scans and stopping
-     - known issue
+     - runs in ``make test``
    * - ``eng_save_stop_lapses``
      - A stop requested in the leg where the window ends: the engine reports
        done with the uninterrupted result and never stops.

@@ -91,7 +91,8 @@ def scenario_epoch_full_buffer(spec):
     end = new_sequence(target, spec["restart_seq"], spec["restart_rounds"], restart, lines)
     if len(target.feed.frames) == old_frames:
         raise ScenarioError("the new epoch must give a frame")
-    end = max(run_end(streams, last), end + 3 * SETTLE_CYCLES)
+    end = max(run_end(streams, last), end + 3 * SETTLE_CYCLES,
+              target.feed.end() + SETTLE_CYCLES)
     tail = Host()
     settle(tail, streams, lines, end)
     others = [stream for stream in streams if stream is not target]
@@ -415,7 +416,8 @@ def scenario_disable_in(spec):
     host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(1, 0, epoch + 1),
               SSTATUS_MASK)
 
-    end = max(run_end(streams, last), end + 3 * SETTLE_CYCLES)
+    end = max(run_end(streams, last), end + 3 * SETTLE_CYCLES,
+              target.feed.end() + SETTLE_CYCLES)
     tail = Host()
     settle(tail, streams, lines, end)
     target.spec["count_iterations"] = False

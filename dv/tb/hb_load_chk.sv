@@ -41,6 +41,12 @@ module hb_load_chk (
   bit                   load_restore [Engines];
   longint               load_begin   [Engines];
   int                   running_stream[Engines];
+  longint               load_offer   [Engines];
+
+  // the first cycle of the offer that the next handshake takes, so that a
+  // dispatch held back by disp_ready shows in the printed figures
+  bit                   offer_open;
+  longint               offer_begin;
 
   // saves, from the stop to the release
   logic   [Engines-1:0] save_busy;
@@ -65,6 +71,7 @@ module hb_load_chk (
       stopped_before = '0;
       commit_busy = 0;
       commit_handed = 0;
+      offer_open = 0;
     end else begin
       for (int e = 0; e < Engines; e++) begin
         bit ended;
@@ -78,6 +85,7 @@ module hb_load_chk (
         if (ended) running_stream[e] = load_stream[e];
 
         if (dispatch && int'(disp_engine) == e) begin
+          load_offer[e] = offer_open ? offer_begin : now();
           load_busy[e] = 1'b1;
           load_stream[e] = int'(disp_stream);
           load_restore[e] = disp_resume;
@@ -98,6 +106,12 @@ module hb_load_chk (
           save_busy[e] = 1'b0;
         end
         stopped_before[e] = eng_state[2*e+:2] == StateStopped;
+      end
+
+      if (!disp_valid || dispatch) offer_open = 0;
+      else if (!offer_open) begin
+        offer_open  = 1;
+        offer_begin = now();
       end
 
       // commits without an engine
@@ -136,9 +150,13 @@ module hb_load_chk (
     end
     record_interval(kind, load_stream[engine], engine, load_begin[engine], now());
     load_cycles[kind].push_back(cycles);
-    $display("%0d: %s of stream %0d on engine %0d took %0d cycles from dispatch to %s", now(),
+    $display("%0d: %s of stream %0d on engine %0d took %0d cycles from dispatch to %s%s", now(),
              load_restore[engine] ? "restore" : "load", load_stream[engine], engine, cycles,
-             load_restore[engine] ? "resume" : "start");
+             load_restore[engine] ? "resume" : "start",
+             load_offer[engine] < load_begin[engine] ? $sformatf(
+                 ", offered %0d cycles before the handshake",
+                 load_begin[engine] - load_offer[engine]
+             ) : "");
   endfunction
 
   // The allowance on every load. The age counts the cycles since the
@@ -193,5 +211,5 @@ bind hb_ctx hb_load_chk u_hb_load_chk (
     .ctxc_ready     (ctxc_ready),
     .ctxc_stream    (ctxc_stream),
     .ctxc_word_valid(ctxc_word_valid),
-    .ctxc_drop      (1'b0)
+    .ctxc_drop      (ctxc_drop)
 );
