@@ -422,7 +422,9 @@ def scenario_disable_in(spec):
     settle(tail, streams, lines, end)
     target.spec["count_iterations"] = False
     final_reads(tail, streams)
-    extra = [f"EXPECT_PREEMPT 1 0 {target.stream}"]
+    # A save cut short by the disable may never report its end, so only a
+    # restore needs a finished save.
+    extra = [f"EXPECT_PREEMPT 1 0 {target.stream}"] if spec["during"] == "RESTORE" else []
     out, frames = finish(spec.get("title", f"disable during a {spec['during'].lower()}"), host,
                          lines, tail, streams, [], end, extra)
     summary = [f"stream {target.stream}: old window disabled during its "
@@ -473,7 +475,22 @@ def scenario_context_overlap(spec):
     for stream in truncated.values():
         relax_period(host, stream, hs.ROUNDS)
 
-    def special(stream, window, _):
+    changed = []
+
+    def special(stream, window, ready):
+        if stream.stream in new_streams:
+            # the window must tell the two copies apart
+            carry = stream.feed.model.carry.copy()
+            frame = stream.feed.decode(window, ready)
+            old_class = classes[rewrite["class"]]
+            plain = hs.engine_window(window, carry, old_class, stream.spec.get("seed", 0),
+                                     stream.spec.get("solutions", 1), stream.spec.get("cap", 200),
+                                     stream.feed.model.epoch, 0)
+            before = he.decode(old_class.graph, old_class.params, plain)
+            if (before.iterations != frame.result.iterations
+                    or not np.array_equal(before.committed, frame.result.committed)):
+                changed.append((stream.stream, window.wseq))
+            return True
         if stream.stream not in truncated or window.wseq != 0:
             return False
         leglen = stream.code_class.params.leglen
@@ -490,6 +507,8 @@ def scenario_context_overlap(spec):
     start = host.latest() + SETTLE_CYCLES
     lines, last = play(streams, start, special)
     if rewrite:
+        if not changed:
+            raise ScenarioError("the new copy changes no frame of the windows meant for it")
         first_new = min(ready for stream in streams if stream.stream in new_streams
                         for _, ready in stream.windows)
         if first_new < start + rewrite["new_ready_after"]:
