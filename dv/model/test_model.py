@@ -777,5 +777,38 @@ class FaultScenarios(unittest.TestCase):
         self.assertTrue(all(record[4] == "2" for record in self.records(lines, "REG_WSTRB")))
 
 
+class ContextScenarios(unittest.TestCase):
+    """The context-path scenarios carry the records their checks need."""
+
+    CASES = Path(__file__).resolve().parent.parent / "tests" / "cases"
+
+    def scenario(self, name):
+        import json
+        import hb_top_vectors as tv
+        spec = json.loads((self.CASES / f"{name}.json").read_text())
+        lines, _, frames = tv.run_scenario(spec)
+        return [line.split() for line in lines], frames
+
+    def test_epoch_cut_and_optional_frames(self):
+        import hb_top_vectors as tv
+        records, frames = self.scenario("top_epoch_full_buffer")
+        cut = [record for record in records if record[0] == "EPOCH_CUT"]
+        self.assertEqual(len(cut), 1)
+        old = int(cut[0][2])
+        mine = [frame for frame in frames if frame.stream == int(cut[0][1])]
+        self.assertTrue(all(getattr(frame, "optional", False) for frame in mine[4:old]))
+        self.assertFalse(any(getattr(frame, "optional", False) for frame in mine[old:]))
+        # received frames that stop at the held window still match the model
+        received = [frame.beats for frame in mine[:5] + mine[old:]]
+        self.assertEqual(len(tv.matched_frames(mine, received)), len(received))
+
+    def test_meets_end_pairs(self):
+        records, _ = self.scenario("top_trunc_meets_end")
+        pairs = [record for record in records if record[0] == "TRUNC_MEETS_END"]
+        self.assertEqual(len(pairs), 14)
+        self.assertTrue(all(record[3] == "12:2" for record in pairs))
+        self.assertIn(["EXPECT_MEETS_END", "1"], records)
+
+
 if __name__ == "__main__":
     unittest.main()
