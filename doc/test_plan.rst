@@ -44,8 +44,10 @@ into the scenario files, so a run never searches.
 Engine testbench
 ~~~~~~~~~~~~~~~~
 
-``hb_eng_tb`` holds one ``hb_eng``. For each case it writes the schedule,
-syndrome, window and class words through the access port, pulses start and
+``hb_eng_tb`` holds one ``hb_eng``. For each case it broadcasts the schedule
+into the slot of the window's class copy (once, as long as the slot holds
+those rows), writes the syndrome, window and class words through the access
+port, pulses start and
 waits for done under a watchdog. It then compares the result fields, the 72
 committed decision words and, where the case asks for them, the C2V and V2C
 banks and the marginals after given iterations. It also measures the longest
@@ -101,11 +103,16 @@ the one whose iteration count the engine reports.
    * - ``STOP_REQ <k>``
      - pulse ``eng_stop_req`` once k iterations are complete
    * - ``EXPECT_STOP <iterations> <legs> <solutions>``
-     - the engine stops with these result fields; the 580 save words are read
+     - the engine stops with these result fields; the 36 marginal rows and
+       the 36 rows of the committable kept decision are read through the wide
+       context port and the four relay state words through the access port
    * - ``EXPECT_NO_STOP``
      - the window ends in the leg of the request and the engine never stops
    * - ``EXPECT_SAVE <addr> <data> <mask>``
-     - expected save word at an access-port address, under a mask
+     - expected save word under a mask, named by its word in a 64-bit view:
+       lane l of marginal row b at 0x100 + 64 l + b, half h of decision row b
+       at 0x400 + 2b + h (best solution) or 0x480 + 2b + h (best
+       unconverged)
    * - ``SCRUB_W <addr> <data>``
      - load of another window, run to done between the save and the restore
    * - ``RESTORE_RESET``
