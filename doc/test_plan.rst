@@ -171,11 +171,16 @@ The top-level testbench traces unit ports for these tests through
      - the first frames of the stream belong to its old epoch; those from
        the held window on must not leave, and the next frame is the new
        epoch's first
-   * - ``EXPECT_BESIDE <kind>:<stream> <kind>:<stream> [OTHER_COPY]``
+   * - ``EXPECT_BESIDE <kind>:<stream> <kind>:<stream> [OTHER_COPY or WITHIN_TWICE]``
      - two activities of different streams (``LOAD``, ``RESTORE``, ``SAVE``,
        ``CTXC`` for a commit from a context, ``FOLD`` for a commit of a
        never-dispatched window, a stream or ``*``) must overlap in time,
-       with ``OTHER_COPY`` on the two copies of one class
+       with ``OTHER_COPY`` on the two copies of one class, and with
+       ``WITHIN_TWICE`` each of the pair in at most twice the cycles of the
+       shortest activity of its kind in the test
+   * - ``EXPECT_LOADS_TOGETHER <cycles> <stream> ...``
+     - window 0 of each stream must start within that many cycles of its
+       ready time, the wait for its dispatch included
    * - ``TRUNC_MEETS_END <stream> <wseq> <iterations>:<legs> ...``
      - the window gives its own end (the first pair) with the truncated flag
        clear, or a cut (any other pair) with the flag set; the late flag is
@@ -679,18 +684,20 @@ covered by a run can be read there.
        writes new priors into every shadow copy, commits the four classes
        once seven rounds of each stream are in, so each commit broadcasts
        its schedule to the engines, and the rounds that complete the four
-       windows follow right after, one packet after another. The four
-       windows are dispatched in consecutive cycles, as close as the single
-       dispatch port and the input allow, every load meets the load
-       allowance, and every frame is bit-exact on the new copies.
+       windows follow right after, one packet after another, on idle
+       engines. Every load meets the load allowance, each window starts
+       within 200 cycles of its ready time, the first and the last of the
+       four loads overlap in time, and every frame is bit-exact on the new
+       copies.
      - M: Dispatch and load, Code tables
      - runs in ``make test``
    * - ``top_save_beside_restore``
-     - Four over-share streams with windows that run to the cap of 200 are
-       stopped for pairs of eligible windows at staggered times, so saves
-       and restores follow each other. At least four saves must happen, a
-       save must overlap the restore of another stream, and every frame
-       equals the uninterrupted decode. The cycle counts of both are
+     - Twelve saturated streams of weights 1, 2, 4 and 8 with long windows
+       (cap 100), so over-share windows are saved while others are
+       restored. At least four saves must happen, a save must overlap the
+       restore of another stream and each of the two must take at most twice
+       the shortest save or restore of the test, and every frame equals the
+       uninterrupted decode. The cycle counts of all saves and restores are
        printed.
      - M: Context memory
      - runs in ``make test``

@@ -15,6 +15,9 @@ SSTATUS_ACTIVE = 0x4
 # cycles a finished window must wait in DONE before we take its lane as full
 HELD_CYCLES = 300
 RETIRE_WAIT = 400
+# cycles from a window's dispatch, or from its ready time when it is ready on
+# an idle engine, to its start
+LOAD_ALLOWANCE = 200
 
 
 def settle(tail, streams, lines, end):
@@ -310,8 +313,14 @@ def scenario_four_loads(spec):
     tail = Host()
     settle(tail, streams, lines, end)
     final_reads(tail, streams)
+    # The four windows are ready within a few cycles on idle engines, so each
+    # must be loaded within the allowance of its ready time, waits for the
+    # dispatches of the others included.
+    extra = [f"EXPECT_LOADS_TOGETHER {LOAD_ALLOWANCE} "
+             + " ".join(str(stream.stream) for stream in streams),
+             f"EXPECT_BESIDE LOAD:{streams[0].stream} LOAD:{streams[-1].stream}"]
     out, frames = finish(spec.get("title", "four loads together"), host, lines, tail, streams,
-                         [], end)
+                         [], end, extra)
     summary = [f"{len(streams)} streams of classes {[s.spec['class'] for s in streams]}, "
                f"last rounds {spec['last_spacing']} cycles apart, {len(frames)} frames, first "
                f"frames changed by the new priors: {[not same for same in old_frames]}"]

@@ -13,6 +13,7 @@ module hb_load_chk (
     input logic        disp_ready,
     input logic [ 3:0] disp_stream,
     input logic [ 1:0] disp_engine,
+    input logic [15:0] disp_wseq,
     input logic        disp_resume,
     input logic        trunc_valid,
     input logic        trunc_ready,
@@ -38,6 +39,7 @@ module hb_load_chk (
   // loads, one per engine
   logic   [Engines-1:0] load_busy;
   int                   load_stream  [Engines];
+  int                   load_wseq    [Engines];
   bit                   load_restore [Engines];
   longint               load_begin   [Engines];
   int                   running_stream[Engines];
@@ -88,6 +90,7 @@ module hb_load_chk (
           load_offer[e] = offer_open ? offer_begin : now();
           load_busy[e] = 1'b1;
           load_stream[e] = int'(disp_stream);
+          load_wseq[e] = int'(disp_wseq);
           load_restore[e] = disp_resume;
           load_begin[e] = now();
           if (disp_resume) restore_open[disp_stream] = 1;
@@ -150,6 +153,7 @@ module hb_load_chk (
     end
     record_interval(kind, load_stream[engine], engine, load_begin[engine], now());
     load_cycles[kind].push_back(cycles);
+    if (kind == KindLoad) record_start(load_stream[engine], load_wseq[engine], load_begin[engine]);
     $display("%0d: %s of stream %0d on engine %0d took %0d cycles from dispatch to %s%s", now(),
              load_restore[engine] ? "restore" : "load", load_stream[engine], engine, cycles,
              load_restore[engine] ? "resume" : "start",
@@ -197,6 +201,7 @@ bind hb_ctx hb_load_chk u_hb_load_chk (
     .disp_ready     (disp_ready),
     .disp_stream    (disp_stream),
     .disp_engine    (disp_engine),
+    .disp_wseq      (disp_wseq),
     .disp_resume    (disp_resume),
     .trunc_valid    (trunc_valid),
     .trunc_ready    (trunc_ready),

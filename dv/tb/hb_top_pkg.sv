@@ -180,6 +180,7 @@ package hb_top_pkg;
     int kinds[2];
     int streams[2];
     bit other_copy;
+    bit within_twice;
     int line;
   endclass
 
@@ -224,6 +225,10 @@ package hb_top_pkg;
     hb_preempt_expect preempt_expects[$];
     hb_beside_expect beside_expects[$];
     hb_meets_end meets_end[$];
+    // window 0 of each of these streams starts within together_max cycles
+    // of its ready time
+    int          together_streams[$];
+    int          together_max = -1;
     int          meets_end_min = -1;
     // Streams disabled while an old window waits behind a full output bank:
     // the old epoch's frames before the held window leave, the others are
@@ -693,6 +698,15 @@ package hb_top_pkg;
             end
           end
 
+          "EXPECT_LOADS_TOGETHER": begin
+            good = tokens.size() >= 3 && parse_dec(tokens[1], values[0]);
+            for (int i = 2; good && i < tokens.size(); i++) begin
+              good = parse_dec(tokens[i], values[1]) && values[1] < longint'(NUM_STREAMS);
+              if (good) together_streams.push_back(int'(values[1]));
+            end
+            if (good) together_max = int'(values[0]);
+          end
+
           "EXPECT_MEETS_END": begin
             good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) && values[0] >= 1;
             if (good) meets_end_min = int'(values[0]);
@@ -701,7 +715,8 @@ package hb_top_pkg;
           "EXPECT_BESIDE": begin
             hb_beside_expect expect_entry;
             expect_entry = new();
-            good = tokens.size() == 3 || (tokens.size() == 4 && tokens[3] == "OTHER_COPY");
+            good = tokens.size() == 3 ||
+                (tokens.size() == 4 && (tokens[3] == "OTHER_COPY" || tokens[3] == "WITHIN_TWICE"));
             for (int i = 0; good && i < 2; i++) begin
               int colon;
               string stream_text;
@@ -720,7 +735,8 @@ package hb_top_pkg;
               end
             end
             if (good) begin
-              expect_entry.other_copy = tokens.size() == 4;
+              expect_entry.other_copy = tokens.size() == 4 && tokens[3] == "OTHER_COPY";
+              expect_entry.within_twice = tokens.size() == 4 && tokens[3] == "WITHIN_TWICE";
               expect_entry.line = line_number;
               beside_expects.push_back(expect_entry);
             end

@@ -272,6 +272,16 @@ module hb_top_tb;
     return text.len() != 0 ? text : "none";
   endfunction
 
+  function automatic longint shortest(input int kind);
+    longint best;
+    best = -1;
+    foreach (hb_trace_pkg::intervals[i])
+    if (hb_trace_pkg::intervals[i].kind == kind && !hb_trace_pkg::intervals[i].aborted &&
+        (best < 0 || hb_trace_pkg::intervals[i].last - hb_trace_pkg::intervals[i].first < best))
+      best = hb_trace_pkg::intervals[i].last - hb_trace_pkg::intervals[i].first;
+    return best;
+  endfunction
+
   // Load, restore and save figures of the pass, the overlaps a scenario asks
   // for, a disable placed in a save or a restore, and an owner-record flip
   // armed for a hand-over.
@@ -283,6 +293,29 @@ module hb_top_tb;
     $display("%s: restore cycles from dispatch to resume: %s", test_name,
              cycle_list(hb_trace_pkg::load_cycles[hb_trace_pkg::KindRestore]));
     $display("%s: save cycles from stop to release: %s", test_name, cycle_list(saves));
+
+    if (scenario.together_max >= 0) begin
+      foreach (scenario.together_streams[i]) begin
+        int stream;
+        stream = scenario.together_streams[i];
+        if (!hb_trace_pkg::start_cycle[stream].exists(0) ||
+            !hb_trace_pkg::ready_time[stream].exists(0)) begin
+          failures.push_back($sformatf("stream %0d: window 0 never started", stream));
+          continue;
+        end
+        $display("%s: stream %0d window 0 ready at %0d, dispatched at %0d, started at %0d, %0d cycles from ready to start",
+                 test_name, stream, hb_trace_pkg::ready_time[stream][0],
+                 hb_trace_pkg::dispatch_cycle[stream][0], hb_trace_pkg::start_cycle[stream][0],
+                 hb_trace_pkg::start_cycle[stream][0] - hb_trace_pkg::ready_time[stream][0]);
+        if (hb_trace_pkg::start_cycle[stream][0] - hb_trace_pkg::ready_time[stream][0] >
+            scenario.together_max)
+          failures.push_back($sformatf(
+                             "stream %0d: window 0 started %0d cycles after it was ready, limit %0d",
+                             stream,
+                             hb_trace_pkg::start_cycle[stream][0] - hb_trace_pkg::ready_time[stream][0],
+                             scenario.together_max));
+      end
+    end
 
     foreach (scenario.beside_expects[k]) begin
       hb_beside_expect expect_entry;
@@ -310,6 +343,22 @@ module hb_top_tb;
           if (expect_entry.other_copy &&
               (copy_a < 0 || copy_b < 0 || copy_a == copy_b || copy_a / 2 != copy_b / 2))
             continue;
+          // each of the pair within twice the shortest of its kind in the pass
+          if (expect_entry.within_twice) begin
+            longint alone_a;
+            longint alone_b;
+            alone_a = shortest(a.kind);
+            alone_b = shortest(b.kind);
+            $display("%s: shortest %s %0d cycles, shortest %s %0d cycles", test_name,
+                     hb_trace_pkg::kind_name(a.kind), alone_a, hb_trace_pkg::kind_name(b.kind),
+                     alone_b);
+            if (a.last - a.first > 2 * alone_a || b.last - b.first > 2 * alone_b)
+              failures.push_back($sformatf(
+                                 "%s of stream %0d took %0d cycles and %s of stream %0d %0d cycles side by side, more than twice the shortest %0d and %0d",
+                                 hb_trace_pkg::kind_name(a.kind), a.stream, a.last - a.first,
+                                 hb_trace_pkg::kind_name(b.kind), b.stream, b.last - b.first,
+                                 alone_a, alone_b));
+          end
           $display(
               "%s: %s of stream %0d (cycles %0d to %0d, %0d cycles%s) beside %s of stream %0d (cycles %0d to %0d, %0d cycles%s)",
               test_name, hb_trace_pkg::kind_name(a.kind), a.stream, a.first, a.last,
@@ -344,7 +393,7 @@ module hb_top_tb;
         hb_trace_pkg::interval_t a;
         a = hb_trace_pkg::intervals[i];
         if (a.kind != hb_trace_pkg::disable_in_kind || a.stream != stream) continue;
-        seen = {seen, $sformatf(" %0d..%0d%s", a.first, a.last, a.aborted ? " (aborted)" : "")};
+        seen = {seen, $sformatf(" %0d..%0d", a.first, a.last), a.aborted ? " (aborted)" : ""};
         if (disabled >= a.first && disabled <= a.last) landed = 1;
       end
       $display("%s: stream %0d disabled at cycle %0d, %s of the stream at%s", test_name, stream,

@@ -87,6 +87,15 @@ package hb_trace_pkg;
   int disable_in_kind;
   int held_wseq[Streams];
 
+  // dispatch and start cycles of every new window, by stream and sequence
+  longint dispatch_cycle[Streams][int];
+  longint start_cycle[Streams][int];
+
+  function automatic void record_start(input int stream, input int wseq, input longint dispatched);
+    dispatch_cycle[stream][wseq] = dispatched;
+    start_cycle[stream][wseq] = now();
+  endfunction
+
   // the class copy an engine ran from each start or resume
   longint copy_cycle[Engines][$];
   int copy_id[Engines][$];
@@ -146,6 +155,8 @@ package hb_trace_pkg;
       engine_log[s] = "";
       restore_open[s] = 0;
       truncated_windows[s].delete();
+      dispatch_cycle[s].delete();
+      start_cycle[s].delete();
       held_wseq[s] = -1;
     end
     disable_in_stream = -1;
