@@ -116,11 +116,13 @@ module hb_ctx_seq (
   localparam [HorizonW-1:0] HorizonGroup = GroupCycles[HorizonW-1:0];
   localparam [HorizonW-1:0] HorizonMarg = DataPipe[HorizonW-1:0];
 
-  // 64-bit writes in order: WIN0, WIN1, CLS0 to CLS2, and for a restore the
-  // four relay state words; the syndrome words fill the other cycles
+  // Window words go out in this order, with the four relay state words of a
+  // restore last. The syndrome words fill the other cycles.
   localparam [MiscW-1:0] MiscWin0 = 4'd0;
   localparam [MiscW-1:0] MiscWin1 = 4'd1;
-  localparam [MiscW-1:0] MiscClsLast = 4'd4;
+  localparam [MiscW-1:0] MiscCls0 = 4'd2;
+  localparam [MiscW-1:0] MiscCls1 = 4'd3;
+  localparam [MiscW-1:0] MiscCls2 = 4'd4;
   localparam [MiscW-1:0] MiscNew = 4'd5;
   localparam [MiscW-1:0] MiscRestore = 4'd9;
 
@@ -411,17 +413,17 @@ module hb_ctx_seq (
         misc_addr = HB_EA_WIN1;
         misc_data = {{(HB_WORD_W - HB_SEED_W) {1'b0}}, sq_seed};
       end
-      4'd2: begin
+      MiscCls0: begin
         misc_addr  = HB_EA_CLS0;
         misc_data  = cls_word[0];
         misc_ready = tab_received > 2'd0;
       end
-      4'd3: begin
+      MiscCls1: begin
         misc_addr  = HB_EA_CLS1;
         misc_data  = cls_word[1];
         misc_ready = tab_received > 2'd1;
       end
-      MiscClsLast: begin
+      MiscCls2: begin
         misc_addr  = HB_EA_CLS2;
         misc_data  = cls_word[2];
         misc_ready = tab_received > 2'd2;
