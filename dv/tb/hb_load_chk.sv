@@ -120,11 +120,7 @@ module hb_load_chk (
       // commits without an engine
       if (commit_busy && commit_handed && ctxc_word_valid) commit_words++;
       if (commit_busy && ((commit_handed && commit_words == CommitWords) || ctxc_drop)) begin
-        record_interval(commit_saved ? KindContextCommit : KindFoldCommit, commit_stream, -1,
-                        commit_begin, now());
-        $display("%0d: %s commit of stream %0d took %0d cycles from its request to its %s",
-                 now(), commit_saved ? "context" : "never-dispatched", commit_stream,
-                 now() - commit_begin, ctxc_drop ? "drop" : "last word");
+        record_commit();
         commit_busy = 0;
       end
       if (ctxc_valid && ctxc_ready) commit_handed = 1;
@@ -139,28 +135,49 @@ module hb_load_chk (
     end
   end
 
+  function automatic void record_commit();
+    string what;
+    string until;
+    what  = "commit of a window never dispatched";
+    until = "last word";
+    if (commit_saved) what = "commit from the context";
+    if (ctxc_drop) until = "drop";
+    record_interval(commit_saved ? KindContextCommit : KindFoldCommit, commit_stream, -1,
+                    commit_begin, now());
+    $display("%0d: %s of stream %0d took %0d cycles from its request to its %s", now(), what,
+             commit_stream, now() - commit_begin, until);
+  endfunction
+
   function automatic void record_load(input int engine, input bit aborted);
     int kind;
     int cycles;
+    string what;
+    string until;
+    string offered;
     kind = load_restore[engine] ? KindRestore : KindLoad;
+    what = "load";
+    until = "start";
+    if (load_restore[engine]) begin
+      what  = "restore";
+      until = "resume";
+    end
     cycles = int'(now() - load_begin[engine]);
     restore_open[load_stream[engine]] = 0;
     if (aborted) begin
       record_interval(kind, load_stream[engine], engine, load_begin[engine], now(), 1);
-      $display("%0d: %s of stream %0d on engine %0d aborted after %0d cycles", now(),
-               load_restore[engine] ? "restore" : "load", load_stream[engine], engine, cycles);
+      $display("%0d: %s of stream %0d on engine %0d aborted after %0d cycles", now(), what,
+               load_stream[engine], engine, cycles);
       return;
     end
     record_interval(kind, load_stream[engine], engine, load_begin[engine], now());
     load_cycles[kind].push_back(cycles);
     if (kind == KindLoad) record_start(load_stream[engine], load_wseq[engine], load_begin[engine]);
+    offered = "";
+    if (load_offer[engine] < load_begin[engine])
+      offered = $sformatf(", offered %0d cycles before the handshake",
+                          load_begin[engine] - load_offer[engine]);
     $display("%0d: %s of stream %0d on engine %0d took %0d cycles from dispatch to %s%s", now(),
-             load_restore[engine] ? "restore" : "load", load_stream[engine], engine, cycles,
-             load_restore[engine] ? "resume" : "start",
-             load_offer[engine] < load_begin[engine] ? $sformatf(
-                 ", offered %0d cycles before the handshake",
-                 load_begin[engine] - load_offer[engine]
-             ) : "");
+             what, load_stream[engine], engine, cycles, until, offered);
   endfunction
 
   // The allowance on every load. The age counts the cycles since the

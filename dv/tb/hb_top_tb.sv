@@ -268,7 +268,7 @@ module hb_top_tb;
   function automatic string cycle_list(input int values[$]);
     string text;
     text = "";
-    foreach (values[i]) text = {text, $sformatf("%s%0d", i == 0 ? "" : " ", values[i])};
+    foreach (values[i]) text = {text, i == 0 ? $sformatf("%0d", values[i]) : $sformatf(" %0d", values[i])};
     return text.len() != 0 ? text : "none";
   endfunction
 
@@ -369,15 +369,18 @@ module hb_top_tb;
           break;
         end
       end
-      if (!found)
+      if (!found) begin
+        string copies;
+        copies = "";
+        if (expect_entry.other_copy) copies = " on the other copy of its class";
         failures.push_back($sformatf(
                            "no %s of stream %s beside a %s of another stream %s%s (EXPECT_BESIDE line %0d)",
                            hb_trace_pkg::kind_name(expect_entry.kinds[0]),
                            expect_entry.streams[0] < 0 ? "*" : $sformatf("%0d", expect_entry.streams[0]),
                            hb_trace_pkg::kind_name(expect_entry.kinds[1]),
                            expect_entry.streams[1] < 0 ? "*" : $sformatf("%0d", expect_entry.streams[1]),
-                           expect_entry.other_copy ? " on the other copy of its class" : "",
-                           expect_entry.line));
+                           copies, expect_entry.line));
+      end
     end
 
     if (hb_trace_pkg::disable_in_stream >= 0) begin
@@ -393,7 +396,8 @@ module hb_top_tb;
         hb_trace_pkg::interval_t a;
         a = hb_trace_pkg::intervals[i];
         if (a.kind != hb_trace_pkg::disable_in_kind || a.stream != stream) continue;
-        seen = {seen, $sformatf(" %0d..%0d", a.first, a.last), a.aborted ? " (aborted)" : ""};
+        seen = {seen, $sformatf(" %0d..%0d", a.first, a.last)};
+        if (a.aborted) seen = {seen, " (aborted)"};
         if (disabled >= a.first && disabled <= a.last) landed = 1;
       end
       $display("%s: stream %0d disabled at cycle %0d, %s of the stream at%s", test_name, stream,
