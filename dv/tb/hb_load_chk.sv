@@ -137,29 +137,29 @@ module hb_load_chk (
 
   function automatic void record_commit();
     string what;
-    string until;
+    string ending;
     what  = "commit of a window never dispatched";
-    until = "last word";
+    ending = "last word";
     if (commit_saved) what = "commit from the context";
-    if (ctxc_drop) until = "drop";
+    if (ctxc_drop) ending = "drop";
     record_interval(commit_saved ? KindContextCommit : KindFoldCommit, commit_stream, -1,
                     commit_begin, now());
     $display("%0d: %s of stream %0d took %0d cycles from its request to its %s", now(), what,
-             commit_stream, now() - commit_begin, until);
+             commit_stream, now() - commit_begin, ending);
   endfunction
 
   function automatic void record_load(input int engine, input bit aborted);
     int kind;
     int cycles;
     string what;
-    string until;
+    string ending;
     string offered;
     kind = load_restore[engine] ? KindRestore : KindLoad;
     what = "load";
-    until = "start";
+    ending = "start";
     if (load_restore[engine]) begin
       what  = "restore";
-      until = "resume";
+      ending = "resume";
     end
     cycles = int'(now() - load_begin[engine]);
     restore_open[load_stream[engine]] = 0;
@@ -177,7 +177,7 @@ module hb_load_chk (
       offered = $sformatf(", offered %0d cycles before the handshake",
                           load_begin[engine] - load_offer[engine]);
     $display("%0d: %s of stream %0d on engine %0d took %0d cycles from dispatch to %s%s", now(),
-             what, load_stream[engine], engine, cycles, until, offered);
+             what, load_stream[engine], engine, cycles, ending, offered);
   endfunction
 
   // The allowance on every load. The age counts the cycles since the
