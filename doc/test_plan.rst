@@ -614,8 +614,8 @@ Tests
        deadline waits, and windows made ready just before a blocker's engine
        goes idle must be dispatched in the order the replayed rules give.
      - M: Scheduler, Truncation
-     - runs in ``make test``, ``top_deadline_edges_sched`` fails (known
-       issue)
+     - runs in ``make test``, ``top_deadline_edges`` and
+       ``top_deadline_edges_edf_edge`` fail (known issues)
    * - ``top_late``
      - ``PERIOD`` is 16, so every deadline passes 64 cycles after the window
        is ready, before any window can finish. Every frame must carry the
@@ -690,7 +690,7 @@ covered by a run can be read there.
        four loads overlap in time, and every frame is bit-exact on the new
        copies.
      - M: Dispatch and load, Code tables
-     - runs in ``make test``
+     - runs in ``make test``, known issue
    * - ``top_save_beside_restore``
      - Twelve saturated streams of weights 1, 2, 4 and 8 with long windows
        (cap 100), so over-share windows are saved while others are
@@ -723,7 +723,7 @@ covered by a run can be read there.
        restore on the old copy must overlap the load on the new copy, with
        the load allowance on both, and each window decodes on its own copy.
      - M: Code tables, Context memory
-     - runs in ``make test``
+     - runs in ``make test``, known issue
    * - ``top_ctxc_beside_restore``
      - Two over-share windows are saved. One stays saved past its deadline
        and is committed from its context while the other is restored, and
