@@ -1,11 +1,4 @@
 // Load allowance and context-path activity, bound into hb_ctx
-//
-// Every dispatch handshake starts a load on its engine, and the engine's
-// start or resume pulse ends it. The allowance of 200 cycles holds for every
-// load, a restore included. A load aborted by the context manager ends
-// without a pulse and is not measured. Saves (stop to release), restores and
-// commits from a context are also kept as intervals, so that a test can ask
-// for two of them to overlap.
 module hb_load_chk (
     input logic        clk,
     input logic        rst_n,
@@ -36,7 +29,10 @@ module hb_load_chk (
   localparam int CommitWords = 36;
   localparam logic [1:0] StateStopped = 2'd3;
 
-  // loads, one per engine
+  // A load runs from its dispatch handshake to the engine's start or resume
+  // pulse, or ends without a pulse when the context manager aborts it. Every
+  // load, save and commit without an engine is kept as an interval, so that
+  // a test can ask for two of them to overlap.
   logic   [Engines-1:0] load_busy;
   int                   load_stream  [Engines];
   int                   load_wseq    [Engines];
