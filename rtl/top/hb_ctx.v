@@ -253,7 +253,9 @@ module hb_ctx (
   wire [                HB_STREAM_W-1:0] rep_stream;
   wire [                 HB_EPOCH_W-1:0] rep_epoch;
 
-  assign disp_ready = !seq_busy[disp_engine];
+  // Only the named engine's sequencer has to be free. The scheduler makes an
+  // offer only while ready is high, so ready is also high with no offer.
+  assign disp_ready = !disp_valid || !seq_busy[disp_engine];
   assign ref_set_valid = disp_take && !disp_resume;
   assign ref_set_stream = disp_stream;
   assign ref_set_copy = disp_copy;
