@@ -1007,9 +1007,11 @@ Cycle counts
 ^^^^^^^^^^^^
 
 A load or a restore is counted from the cycle of its dispatch handshake
-(cycle 0) to the cycle of its start or resume pulse, and a save from the
-first cycle in which the engine reads stopped (cycle 0) to the cycle of its
-release. The counts below assume that no other client wants the ports.
+(cycle 0) to the cycle of its start or resume pulse, a save from the first
+cycle in which the engine reads stopped (cycle 0) to the cycle of its
+release, and an engine-less commit from its request handshake (cycle 0) to
+its 36th word. The context checker prints every one of these counts. Alone,
+with no other client on the ports, they come out as follows.
 
 *New window, 37 cycles.* The first ring read goes out in cycle 1 and the
 reads follow one a cycle. The eighth read (word 0 of round 7) answers in
@@ -1028,19 +1030,63 @@ engine 7 cycles after its grant, so the marginal rows are written in cycles
 10 to 45 and the decision rows, which yield to them, in cycles 46 to 81.
 Resume is pulsed in cycle 83.
 
+*Commit from a context, 53 cycles.* The record is granted in cycle 1 and
+returns in cycle 8, the window is handed over in cycle 9, and the six
+decision words are granted every six cycles from cycle 10, so the 36 words
+leave in cycles 18 to 53. A commit of a never-dispatched window reads 12
+ring words instead and takes 54 cycles.
+
 When clients overlap, each waits only for the grants of the others. A
 restore has 43 bank accesses, so beside at most three other bank clients
 that bid in every cycle its last grant comes by cycle 4 x 43 = 172. Its
 last row is written at most 13 cycles after that, and it resumes by cycle
 187. A decision word can also wait up to five cycles for the row buffer,
 but only after marginal rows granted in consecutive cycles, which puts the
-restore well ahead of that bound. Four loads started in consecutive cycles make 96 ring reads,
-which take at most 128 cycles even when an input beat waits in every cycle,
-so each new window starts within 140 cycles. Every load therefore meets the
-200-cycle allowance, whatever the other engines do. A save has 73 accesses
-and waits in the same way, so beside three other clients its last grant
-comes by cycle 292, and with at most eight cycles in the report queue it is
-released by cycle 307.
+restore well ahead of that bound. Four loads started in consecutive cycles
+make 96 ring reads, which take at most 128 cycles even when an input beat
+waits in every cycle, so each new window starts within 140 cycles. Every
+load therefore meets the 200-cycle allowance, whatever the other engines
+do. A save has 73 accesses and waits in the same way, so beside three other
+clients its last grant comes by cycle 292, and with at most eight cycles in
+the report queue it is released by cycle 307.
+
+The overlapped cases were measured by the tests named below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Test
+   * - new window, save, restore alone
+     - 37, 80, 83
+     - ``top_one_stream_144``, ``top_preempt_resume``
+   * - commit from a context, never-dispatched commit, alone
+     - 53, 54
+     - ``top_truncate_preempted``, ``top_truncate_waiting``
+   * - two saves together
+     - 112 each
+     - ``top_save_beside_restore``
+   * - a save beside a restore
+     - save 128, restore 94
+     - ``top_save_beside_restore``
+   * - four new windows dispatched in consecutive cycles, beside input
+       traffic
+     - 80 to 93
+     - ``top_four_loads``
+   * - a restore on the old copy of a class beside a new window on the new
+       copy
+     - restore 83, new window 42
+     - ``top_restore_old_copy``
+   * - a commit from a context beside a restore
+     - commit 87, restore 83
+     - ``top_ctxc_beside_restore``
+
+With one save beside one restore, each waits for at most one grant of the
+other per access, so the restore resumes by cycle 2 x 43 + 15 = 101 and the
+save is released by cycle 2 x 73 + 7 = 153. Both stay within twice their
+alone figures.
+
 Commit
 ~~~~~~
 
