@@ -10,9 +10,15 @@ export PLATFORM = ihp-sg13g2
 # small enough to place gets a placed timing view.
 HB_ENGINE_UNITS := hb_cnu hb_vnu hb_emem hb_relay
 
+# A shared unit is laid out together with its SRAM macro through a wrapper in
+# syn/ that connects them as hb_top does.
+HB_LAYOUT_BLOCKS := hb_ing_ram
+
 # sources from the shipped build list of the chosen top
 ifneq ($(filter $(DESIGN_NAME),$(HB_ENGINE_UNITS)),)
   HB_LIST := $(HB_ROOT)/rtl/hb_eng.f
+else ifneq ($(filter $(DESIGN_NAME),$(HB_LAYOUT_BLOCKS)),)
+  HB_LIST := $(HB_ROOT)/rtl/hb_top.f
 else
   HB_LIST := $(HB_ROOT)/rtl/$(DESIGN_NAME).f
 endif
@@ -34,6 +40,8 @@ export SYNTH_SLANG_ARGS = --unroll-limit 65536
 # units can be synthesized and timed in minutes. The engine is timed alone.
 ifeq ($(FLOW_VARIANT),shared)
   export VERILOG_FILES = $(filter-out %/hb_eng.v,$(HB_SOURCES)) $(HB_SYN_DIR)/hb_eng_stub.v
+else ifneq ($(filter $(DESIGN_NAME),$(HB_LAYOUT_BLOCKS)),)
+  export VERILOG_FILES = $(HB_SOURCES) $(HB_SYN_DIR)/$(DESIGN_NAME).v
 else
   export VERILOG_FILES = $(HB_SOURCES)
 endif
@@ -57,7 +65,13 @@ export ADDITIONAL_FAST_LIBS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
-# floorplan and placement of a unit, for a placed timing view only
+# floorplan and placement
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# The platform's power grid leaves the macro supply pins open, so a block
+# with SRAM gets its own.
+ifneq ($(filter $(DESIGN_NAME),$(HB_LAYOUT_BLOCKS)),)
+  export PDN_TCL = $(HB_SYN_DIR)/pdn_sram.tcl
+endif
