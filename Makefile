@@ -55,7 +55,7 @@ ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants sim-build list-checkers clean \
-        synth perf perf-fairness perf-overload perf-accuracy
+        synth pnr gls perf perf-fairness perf-overload perf-accuracy
 
 all: lint test elab
 
@@ -151,6 +151,45 @@ SYN_WORK ?= $(BUILD)/syn
 
 synth:
 	bash syn/synth_all.sh $(SYN_WORK)
+
+# layout of hb_cnu and of the syndrome ingest with its SRAM, not part of CI
+
+PNR_WORK ?= $(BUILD)/pnr
+PNR_BLOCKS ?= hb_cnu hb_ing_ram
+
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  echo "pnr: $$block, log in $(PNR_WORK)/$$block.log"; \
+	  bash syn/run_pnr.sh $$block $(PNR_WORK)/$$block > $(PNR_WORK)/$$block.log 2>&1 \
+	    || { tail -20 $(PNR_WORK)/$$block.log; echo "pnr: $$block failed"; status=1; }; \
+	done; \
+	$(PYTHON) syn/summarize_pnr.py $(PNR_WORK) $(PNR_BLOCKS) || status=1; \
+	exit $$status
+
+# gate-level test of the routed hb_cnu against its RTL, after make pnr
+
+GLS_WORK := $(BUILD)/gls
+GLS_NETLIST ?= $(PNR_WORK)/hb_cnu/results/ihp-sg13g2/hb_cnu/base/6_final.v
+GLS_CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GLS_ARGS := dv/tests/cases/gls_cnu.args
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+gls:
+	@test -f $(GLS_NETLIST) || { echo "gls: no routed netlist $(GLS_NETLIST), run make pnr"; exit 1; }
+	@test -f $(GLS_CELL_MODELS)/sg13g2_stdcell.v || { echo "gls: no cell models, set PDK_ROOT"; exit 1; }
+	@mkdir -p $(GLS_WORK)
+	@# the netlist module is renamed, so that the RTL of hb_cnu can sit beside it
+	sed 's/^module hb_cnu\b/module hb_cnu_routed/' $(GLS_NETLIST) > $(GLS_WORK)/hb_cnu_routed.v
+	@grep -q '^module hb_cnu_routed' $(GLS_WORK)/hb_cnu_routed.v \
+	  || { echo "gls: no module hb_cnu in $(GLS_NETLIST)"; exit 1; }
+	$(IVERILOG) -g2012 -gno-specify -I$(RTL_INCLUDE) -Irtl/eng -s hb_cnu_gls_tb -o $(GLS_WORK)/hb_cnu_gls \
+	  dv/tb/hb_cnu_gls_tb.sv rtl/eng/hb_cnu.v rtl/eng/hb_cnu_node.v $(GLS_WORK)/hb_cnu_routed.v \
+	  $(GLS_CELL_MODELS)/sg13g2_stdcell.v $(GLS_CELL_MODELS)/sg13g2_udp.v
+	$(VVP) -n $(GLS_WORK)/hb_cnu_gls $$(cat $(GLS_ARGS)) | tee $(GLS_WORK)/gls.log
+	@grep -q '^gls: PASS$$' $(GLS_WORK)/gls.log
 
 $(BUILD)/lint $(BUILD)/elab:
 	mkdir -p $@

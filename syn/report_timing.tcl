@@ -1,4 +1,5 @@
 # Cell, area and timing summary of one flow run at the slow and fast corners
+# (HB_STAGE synth, place or route)
 
 source $::env(SCRIPTS_DIR)/load.tcl
 
@@ -7,8 +8,10 @@ if { $stage eq "synth" } {
   load_design 1_synth.odb 1_synth.sdc
 } elseif { $stage eq "place" } {
   load_design 3_place.odb 3_place.sdc
+} elseif { $stage eq "route" } {
+  load_design 6_final.odb 6_final.sdc
 } else {
-  error "HB_STAGE must be synth or place, not $stage"
+  error "HB_STAGE must be synth, place or route, not $stage"
 }
 set_dont_use $::env(DONT_USE_CELLS)
 
@@ -173,6 +176,79 @@ proc timing_view { view title } {
     -fields {slew cap fanout} -digits 3 >> $report_name
 }
 
+# Power at one corner with the default activity (0.1 at inputs)
+proc corner_power { view corner } {
+  upvar #0 report_name report_name
+  array set keys [list -corner $corner]
+  lassign [sta::design_power [sta::parse_scene keys]] internal switching leakage total
+  set out [open $report_name a]
+  puts $out [format "power at corner %s: %.3f mW (internal %.3f, switching %.3f, leakage %.4f)" \
+    $corner [expr { $total * 1e3 }] [expr { $internal * 1e3 }] [expr { $switching * 1e3 }] \
+    [expr { $leakage * 1e3 }]]
+  close $out
+  metric $view "power_${corner}_mw" [format "%.4f" [expr { $total * 1e3 }]]
+}
+
+# Core area, utilization, unrouted nets, antenna violations and the supply
+# connection of every instance
+proc layout_checks { view } {
+  upvar #0 report_name report_name
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  set core [$block getCoreArea]
+  set die [$block getDieArea]
+  set core_area [expr { double([$core dx]) * [$core dy] / $dbu / $dbu }]
+  set die_area [expr { double([$die dx]) * [$die dy] / $dbu / $dbu }]
+  set cell_area 0.0
+  set macro_area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set area [expr { double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+    if { [$master isBlock] } {
+      set macro_area [expr { $macro_area + $area }]
+    } elseif { [$master getType] ne "CORE_SPACER" } {
+      set cell_area [expr { $cell_area + $area }]
+    }
+  }
+  set utilization [expr { 100.0 * $cell_area / ($core_area - $macro_area) }]
+
+  # A signal net with more than one pin must carry routed wire.
+  set unrouted 0
+  foreach net [$block getNets] {
+    if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+      continue
+    }
+    if { [$net getITermCount] + [$net getBTermCount] > 1 && [$net getWire] eq "NULL" } {
+      incr unrouted
+    }
+  }
+
+  set antenna_nets [check_antennas]
+
+  set out [open $report_name a]
+  puts $out [format "die %.1f um2, core %.1f um2, macros %.1f um2" $die_area $core_area $macro_area]
+  puts $out [format "utilization %.1f%% (cells other than fill over the core less the macros)" \
+    $utilization]
+  puts $out "unrouted nets $unrouted, nets with antenna violations $antenna_nets"
+  close $out
+  metric $view die_area [format "%.1f" $die_area]
+  metric $view core_area [format "%.1f" $core_area]
+  metric $view utilization [format "%.2f" $utilization]
+  metric $view unrouted_nets $unrouted
+  metric $view antenna_nets $antenna_nets
+
+  foreach net_name {VDD VSS} {
+    set error_file $::env(REPORTS_DIR)/hb_grid_$net_name.rpt
+    file delete $error_file
+    # check_power_grid raises an error when any node is left open
+    set floating [catch { check_power_grid -net $net_name -error_file $error_file }]
+    set out [open $report_name a]
+    puts $out "power grid $net_name: [expr { $floating ? "open nodes, see $error_file" : "connected" }]"
+    close $out
+    metric $view "grid_${net_name}_open" $floating
+  }
+}
+
 set out [open $report_name w]
 close $out
 set out [open $metrics_name w]
@@ -186,6 +262,8 @@ puts $out "design $::env(DESIGN_NAME), clock clk period [get_property [get_clock
 if { $stage eq "synth" } {
   sta::set_recovery_removal_checks_enabled 0
   puts $out "ideal clock, data pins only (reset recovery and removal are not timed)"
+} elseif { $stage eq "route" } {
+  puts $out "propagated clock, data pins and reset recovery and removal"
 } else {
   puts $out "ideal clock, data pins and reset recovery and removal"
 }
@@ -213,9 +291,17 @@ if { $stage eq "synth" } {
   close $out
   repair_design -pre_placement
   timing_view buffered "after repair_design without placement, no wire parasitics"
-} else {
+} elseif { $stage eq "place" } {
   estimate_parasitics -placement
   timing_view placed "after placement with the flow's buffering, placement parasitics"
+} else {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set_propagated_clock [all_clocks]
+  timing_view routed "after routing, propagated clock, extracted parasitics"
+  layout_checks routed
+  foreach corner {slow fast} {
+    corner_power routed $corner
+  }
 }
 
 metric all complete 1

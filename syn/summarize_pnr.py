@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Summary table of a make pnr run, formed from the flow's reports of each block."""
+
+import argparse
+import sys
+from pathlib import Path
+
+from summarize import MissingReport, number, read_metrics
+
+PLATFORM = "ihp-sg13g2"
+CORNERS = (("slow", "max"), ("fast", "max"), ("slow", "min"), ("fast", "min"))
+
+
+def drc_count(path):
+    if not path.is_file():
+        raise MissingReport(f"{path} is missing")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+
+
+def block_figures(reports):
+    path = reports / "hb_metrics_route.txt"
+    metrics = read_metrics(path)
+    if "routed" not in metrics:
+        raise MissingReport(f"{path}: no routed view")
+    view = metrics["routed"]
+    figures = {
+        "cells": number(view, "standard_cells", path) + number(view, "buffer_cells", path),
+        "area": number(view, "standard_area", path) + number(view, "buffer_area", path),
+        "macros": number(view, "macro_cells", path),
+        "macro_area": number(view, "macro_area", path),
+        "utilization": number(view, "utilization", path),
+        "unrouted": number(view, "unrouted_nets", path),
+        "antenna": number(view, "antenna_nets", path),
+        "grid_open": number(view, "grid_VDD_open", path) + number(view, "grid_VSS_open", path),
+        "power_slow": number(view, "power_slow_mw", path),
+        "power_fast": number(view, "power_fast_mw", path),
+        "drc": drc_count(reports / "5_route_drc.rpt"),
+    }
+    for corner, delay in CORNERS:
+        for group in ("clk", "asynchronous"):
+            key = f"slack_{corner}_{delay}_{group}"
+            if group == "clk" or key in view:
+                if view.get(key) == "none":
+                    raise MissingReport(f"{path}: no constrained path in {group} at {corner} {delay}")
+                figures[f"{corner}_{delay}_{group}"] = number(view, key, path)
+    return figures
+
+
+def worst(figures, corner, delay):
+    values = [value for key, value in figures.items() if key.startswith(f"{corner}_{delay}_")]
+    return min(values)
+
+
+def misses(figures):
+    found = []
+    for corner, delay in CORNERS:
+        if worst(figures, corner, delay) < 0.0:
+            kind = "setup" if delay == "max" else "hold"
+            found.append(f"negative {kind} slack at {corner}")
+    if figures["unrouted"]:
+        found.append(f"{figures['unrouted']:.0f} unrouted nets")
+    if figures["drc"]:
+        found.append(f"{figures['drc']} router DRC violations")
+    if figures["grid_open"]:
+        found.append("open power grid nodes")
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("work", type=Path)
+    parser.add_argument("blocks", nargs="+")
+    options = parser.parse_args()
+    work = options.work.resolve()
+
+    rows = []
+    try:
+        for block in options.blocks:
+            rows.append((block, block_figures(work / block / "reports" / PLATFORM / block / "base")))
+    except MissingReport as error:
+        sys.exit(f"pnr: {error}")
+
+    lines = ["Blocks after routing (propagated clock, extracted parasitics, "
+             "slow 1.08 V 125 C, fast 1.32 V with cells at -40 C and SRAM at -55 C, 80 MHz), "
+             "slack in ns, "
+             "reset recovery and removal included", ""]
+    lines.append(f"{'block':<12}{'cells':>9}{'cell mm2':>10}{'macros':>8}{'macro mm2':>11}"
+                 f"{'util %':>8}{'setup slow':>12}{'setup fast':>12}{'hold slow':>11}"
+                 f"{'hold fast':>11}{'DRC':>6}{'antenna':>9}{'unrouted':>10}"
+                 f"{'mW slow':>9}{'mW fast':>9}")
+    failures = []
+    for block, figures in rows:
+        lines.append(f"{block:<12}{figures['cells']:>9,.0f}{figures['area'] / 1e6:>10.3f}"
+                     f"{figures['macros']:>8.0f}{figures['macro_area'] / 1e6:>11.3f}"
+                     f"{figures['utilization']:>8.1f}"
+                     f"{worst(figures, 'slow', 'max'):>+12.3f}{worst(figures, 'fast', 'max'):>+12.3f}"
+                     f"{worst(figures, 'slow', 'min'):>+11.3f}{worst(figures, 'fast', 'min'):>+11.3f}"
+                     f"{figures['drc']:>6}{figures['antenna']:>9.0f}{figures['unrouted']:>10.0f}"
+                     f"{figures['power_slow']:>9.2f}{figures['power_fast']:>9.2f}")
+        failures += [f"{block}: {miss}" for miss in misses(figures)]
+    lines.append("")
+    lines += failures if failures else ["Every block is routed with no router DRC violation "
+                                        "and no negative slack."]
+
+    text = "\n".join(lines) + "\n"
+    (work / "summary.txt").write_text(text)
+    print(text, end="")
+    if failures:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
