@@ -55,7 +55,7 @@ ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants sim-build list-checkers clean \
-        synth perf perf-fairness perf-overload perf-accuracy
+        synth perf perf-fairness perf-overload perf-accuracy formal
 
 all: lint test elab
 
@@ -144,6 +144,12 @@ perf-fairness perf-overload: $(TOP_BIN)
 perf-accuracy: $(ENG_BIN)
 	$(PYTHON) dv/model/hb_accuracy.py --eng-bin $(ENG_BIN) --build $(BUILD)/perf \
 	  --jobs $(JOBS) --windows $(ACCURACY_WINDOWS)
+
+# formal proofs of the small units, each with a random run of its properties
+# as concurrent assertions
+
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD) --jobs $(JOBS)
 
 # synthesis and timing with the OpenROAD flow, not part of CI
 
