@@ -764,9 +764,12 @@ Slot s of a bank holds the header at word 64 s and packed word b at word
 64 s + 1 + b. A lane asks for its commit cycle once its last word is in the
 bank. The arbiter registers the window it picks, and the next cycle is the
 commit cycle, in which the stream is checked again, the late flag is sampled
-and the header is written. With no other lane waiting a window is committed
-43 cycles after its engine reports done, and when all four engines finish in
-one cycle the last of them is committed after 46 cycles.
+and the header is written. A lane keeps asking until its commit cycle, which
+comes at most five cycles after it first asks, because the round robin picks
+each of the other four lanes at most once ahead of it. With no other lane
+waiting a window is committed 43 cycles after its engine reports done, and
+when all four engines finish in one cycle the last of them is committed after
+46 cycles.
 
 The output reader reads the header and the 36 words of the oldest committed
 frame into one of two expansion buffers, in natural qubit and check order,

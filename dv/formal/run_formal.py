@@ -20,12 +20,15 @@ SIM_TIMEOUT = 300
 
 # proofs: name, sby file, task
 PROOFS = [
+    ("cmt_arb", "hb_cmt_arb.sby", "prove"),
+    ("cmt_arb_cover", "hb_cmt_arb.sby", "cover"),
     ("fifo_depth4", "hb_fifo.sby", "depth4"),
     ("fifo_depth3", "hb_fifo.sby", "depth3"),
 ]
 
 # random runs: harness, design files, include folders
 SIMS = [
+    ("hb_cmt_arb", ["rtl/top/hb_cmt_arb.v"], ["rtl/include"]),
     ("hb_fifo", ["rtl/lib/hb_fifo.v"], []),
 ]
 
