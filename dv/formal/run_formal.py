@@ -20,6 +20,7 @@ SIM_TIMEOUT = 300
 
 # proofs: name, sby file, task
 PROOFS = [
+    ("cnu_node", "hb_cnu_node.sby", "prove"),
     ("cmt_arb", "hb_cmt_arb.sby", "prove"),
     ("cmt_arb_cover", "hb_cmt_arb.sby", "cover"),
     ("fifo_depth4", "hb_fifo.sby", "depth4"),
@@ -28,6 +29,7 @@ PROOFS = [
 
 # random runs: harness, design files, include folders
 SIMS = [
+    ("hb_cnu_node", ["rtl/eng/hb_cnu_node.v"], ["rtl/include", "rtl/eng"]),
     ("hb_cmt_arb", ["rtl/top/hb_cmt_arb.v"], ["rtl/include"]),
     ("hb_fifo", ["rtl/lib/hb_fifo.v"], []),
 ]
