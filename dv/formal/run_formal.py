@@ -21,6 +21,7 @@ SIM_TIMEOUT = 300
 # proofs: name, sby file, task
 PROOFS = [
     ("cnu_node", "hb_cnu_node.sby", "prove"),
+    ("prior_conv", "hb_prior_conv.sby", "prove"),
     ("cmt_arb", "hb_cmt_arb.sby", "prove"),
     ("cmt_arb_cover", "hb_cmt_arb.sby", "cover"),
     ("fifo_depth4", "hb_fifo.sby", "depth4"),
@@ -29,6 +30,7 @@ PROOFS = [
 
 # random runs: harness, design files, include folders
 SIMS = [
+    ("hb_prior_conv", ["rtl/ctab/hb_prior_conv.v"], ["rtl/include", "rtl/ctab"]),
     ("hb_cnu_node", ["rtl/eng/hb_cnu_node.v"], ["rtl/include", "rtl/eng"]),
     ("hb_cmt_arb", ["rtl/top/hb_cmt_arb.v"], ["rtl/include"]),
     ("hb_fifo", ["rtl/lib/hb_fifo.v"], []),
