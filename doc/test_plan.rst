@@ -738,6 +738,175 @@ they run, each stands in the known-issues list.
        held behind a full output buffer by consumer backpressure.
      - M: Isolation
 
+Formal proofs
+-------------
+
+``make formal`` proves six small units with SymbiYosys and then runs each
+proof's harness in Verilator under random stimulus. A harness in
+``dv/formal`` instantiates the unit, leaves its inputs free and holds a
+reference written from the specifications, not from the RTL. Yosys reads the
+harness through ``read_slang``, so a proof uses immediate assertions only.
+Each property is written a second time as a concurrent assertion (with
+``|->``, ``##`` and ``$past``), and a small testbench per harness
+(``dv/formal/*_fv_tb.sv``) drives random stimulus through the harness with
+those assertions on. The seeds and lengths of the random runs are in
+``dv/tests/cases/formal_sim.txt``.
+
+``dv/formal/run_formal.py`` starts at most ``JOBS`` proofs and runs at a time,
+each proof with one solver process, and writes the verdicts to
+``build/formal/results.txt``. A proof passes only when SymbiYosys reports
+PASS. A counterexample, an induction that does not close, an error or a
+time-out of 15 minutes fails the target, and so does a random run that stops
+on an assertion or prints no summary.
+
+Every proof is unbounded. A k-induction proof of depth k checks the first k
+cycles after reset and shows that any k cycles that meet every assertion are
+followed by one that does too. abc pdr finds its own inductive invariant.
+
+The harnesses assume the following.
+
+* ``hb_fifo`` is proved at depths 4 and 3 with 8-bit words. Depth 3 is not a
+  power of two, so its pointers wrap before their width runs out. A pop of an
+  empty FIFO is ignored, and a push into a full one is taken only with a pop
+  in the same cycle. The harness follows one pushed word, picked freely, by
+  counting the words ahead of it.
+* ``hb_cmt_arb`` sees lanes that keep asking until their commit cycle and
+  drop the request in the cycle after it, as ``hb_cmt_lane`` and
+  ``hb_cmt_ctxl`` do. The specification gave no bound for the commit cycle,
+  so we derived one of five cycles and added it (M: Commit). The cover run
+  shows that every lane can wait exactly that long.
+* ``hb_cnu_node`` is compared for every input without the invalid tag, whose
+  outputs are undefined (M: Check-node update). The harness writes G out from
+  its definition (M: Check-node correction), and the random run checks it
+  against the logarithm.
+* ``hb_prior_conv`` is compared for every binary32 input. The reference uses
+  the committed threshold table, which M: Prior conversion defines as its
+  constant, but it compares exact values in units of 2^-150 rather than bit
+  patterns and forms 1 - p by subtraction. The random run also checks the
+  reference against ln((1 - p) / p) away from rounding ties.
+* ``hb_ctab_check`` has no size parameter, so it is proved at full size: 36
+  rows of four words, 720 table reads a pass. The read data is free on every
+  read, and the harness proves that a pass reads every word of the shadow
+  copy once and in order, so the words returned are the schedule. A check
+  starts only while none runs, the copy numbers hold during it and the
+  shadow copy is never the active copy of its class. Helper invariants tie
+  the reference's state to the check's registers, so they name its internal
+  signals. They let the induction close at depth 2 instead of the 723 cycles
+  of a pass, which also means the base case never reaches the end of a pass
+  and a fault shows up as an induction failure. The graph comparison with
+  the active copies (``check_differs``) is not proved.
+* ``hb_sched_select`` follows the rules in ``dv/formal/hb_sched_rules.svh``,
+  a file of its own so that it can follow a change of M: Dispatch. Classes
+  are 0 to 2 (2 urgent, 1 eligible, 0 any other), and a stream has a debt
+  (its deficit negated) only in class 0, as ``hb_sched`` drives them.
+
+The times below are from ``time taskset -c 0,1 make formal JOBS=2``, which
+took 243 s wall clock in all, Verilator builds included, on two cores of the
+shared machine at a load average of about 15, so they are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 14 12 10
+
+   * - Harness
+     - Property
+     - Depth
+     - Engine
+     - Result
+   * - ``hb_fifo`` at depth 4
+     - The count equals the reference count and never exceeds the depth, the
+       empty and full flags follow it, a push into a full FIFO without a pop
+       is dropped, a pop of an empty FIFO changes nothing, and the followed
+       word leaves unchanged when every word ahead of it has left.
+     - unbounded
+     - abc pdr
+     - proved, 7 s
+   * - ``hb_fifo`` at depth 3
+     - The same.
+     - unbounded
+     - abc pdr
+     - proved, 4 s
+   * - ``hb_cmt_arb``
+     - At most one commit cycle in a cycle, a frame and header only in a
+       commit cycle and for its lane, a commit cycle only for a lane that
+       asked in that cycle and the one before, and every asking lane
+       committed within five cycles.
+     - unbounded
+     - abc pdr
+     - proved, 6 s
+   * - ``hb_cmt_arb``
+     - Cover: a lane waits five cycles, for each of the five lanes.
+     - 12 cycles
+     - smtbmc yices
+     - all reached, 6 s
+   * - ``hb_cnu_node``
+     - A message loaded through both stages gives the reference's eight
+       outputs (sign total, two minima, correction, offset, saturation and
+       canonical form), the first stage holds without a load, and the
+       output holds without a load.
+     - k-induction, 4
+     - smtbmc bitwuzla
+     - proved, 122 s
+   * - ``hb_prior_conv``
+     - A result three cycles after every valid input and none otherwise,
+       the invalid flag of the reference, and the reference's prior for
+       every valid input.
+     - k-induction, 6
+     - smtbmc bitwuzla
+     - proved, 25 s
+   * - ``hb_ctab_check``
+     - Reads in order (each word of the shadow copy, then the same word of
+       the four active copies), done in the cycle after the last read
+       returns and only then, every row checked before done, the range flag
+       exact, the conflict flag exact when no field is out of range, the
+       coverage flag exact when there is neither, a schedule with a bank
+       conflict or a word not covered exactly once refused, and a good
+       schedule taken.
+     - k-induction, 2
+     - smtbmc bitwuzla
+     - proved, 138 s
+   * - ``hb_sched_select``
+     - A pick two cycles after any candidate and none otherwise, the pick's
+       class, and no candidate of two cycles earlier ahead of the pick.
+     - k-induction, 5
+     - smtbmc bitwuzla
+     - proved, 117 s
+
+The random runs in the same ``make formal`` all passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Testbench
+     - Stimulus
+     - Result
+   * - ``hb_fifo_fv_tb``
+     - Both depths, push and pop rates that drift every 1,000 cycles,
+       200,000 cycles.
+     - 12,440 and 12,921 followed words out
+   * - ``hb_cmt_arb_fv_tb``
+     - Lanes that ask at a rate drawn every 500 cycles, 200,000 cycles.
+     - 180,393 commit cycles, longest wait 5
+   * - ``hb_cnu_node_fv_tb``
+     - Messages with many small magnitudes and every tag, random loads,
+       200,000 cycles, and G against its definition.
+     - 140,737 updates compared
+   * - ``hb_prior_conv_fv_tb``
+     - Probabilities below and above one half, thresholds and their mirrors
+       with their neighbours, special values and random words, 40,000
+       cycles.
+     - 27,909 conversions, 31,874 checked against the logarithm
+   * - ``hb_ctab_check_fv_tb``
+     - Good schedules built at random, and ones with a bank conflict, a
+       field out of range or a word covered twice planted, checked against
+       the verdict they were built for, 80,000 cycles.
+     - 83 passes (19 good, 13 conflict, 25 range, 26 repeat)
+   * - ``hb_sched_select_fv_tb``
+     - Sixteen candidates with narrow or wide deadline and debt spreads,
+       so that ties are common, 100,000 cycles.
+     - 99,998 picks, 33,509 in the lowest class
+
 Mutants
 -------
 

@@ -37,7 +37,7 @@ output-buffer banks.
 | `doc/interface.rst` | ports, packet and frame formats, registers, errors, reset, requests that meet |
 | `doc/architecture.rst` | number formats, engine numbering, arithmetic, legs and stop rules, shared units |
 | `doc/design_review.rst` | cases that broke the plan, their fixes and the tests that cover them |
-| `doc/test_plan.rst` | testbenches, tests, cover points and planned tests |
+| `doc/test_plan.rst` | testbenches, tests, cover points, formal proofs and planned tests |
 | `sw/hb_regs.h` | C register header, generated from `rtl/include/hb_regs.vh` by `sw/gen_regs_h.py` |
 
 ## Features
@@ -73,7 +73,7 @@ Built and tested:
 - Stream and epoch tags checked on every shared-memory access.
 
 Not built: `make pnr` (only `hb_cnu` is placed, by `make synth`), and the
-coverage and formal runs.
+coverage run.
 
 ## Running the checks
 
@@ -88,6 +88,7 @@ reasonable time.
 | `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the last `make test` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
+| `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
@@ -222,6 +223,17 @@ m31 to m38. The figures below are from the `make mutants` step of the
 | `hb_vnu` | 3 | 3 | 0 | 0 | 0 |
 | all | 30 | 27 | 1 | 1 | 1 |
 
+### Formal proofs
+
+`make formal` proved every property of the six harnesses, all unbounded
+(abc pdr for the FIFO and the commit arbiter, k-induction of depth 2 to 6
+with bitwuzla for the others), and the cover run reached the derived bound
+of five cycles for every commit lane. The schedule check is proved at full
+size. The random runs of the same harnesses passed. `make formal JOBS=2`
+pinned to two cores (`taskset -c 0,1`) took 243 s wall clock and 6.2
+CPU-minutes on the shared machine at a load average of about 15. The test
+plan lists each property with its depth, engine and time.
+
 ### CI time
 
 `bash .ci/run` on a fresh clone of this release took 1,734 s (29 minutes)
@@ -303,7 +315,10 @@ their reasons in `dv/tests/known_issues.txt`.
   Verilator's hierarchical blocks would confine a mutant's rebuild, but the
   top-level testbench reads engine signals and writes the V2C RAM through the
   hierarchy, and the unit checkers bind to internal signals.
-- Coverage and formal runs are not built.
+- The coverage run is not built.
+- `make formal` is not part of `bash .ci/run`. The proof of the schedule
+  check leans on helper invariants that name the check's registers, and it
+  leaves out the graph comparison with the active copies.
 - Mutant m33 survives and is listed as `mutant_m33`. It needs a code with n
   or m a multiple of 64, which the interface allows and no scenario uses.
   Mutant m02 is waived as equivalent, because eqy crashed on the flattened
