@@ -88,8 +88,8 @@ def prove(name, sby_file, task, work):
         summary += f"; {covers} cover statements reached"
     if code == 0 and status == "PASS":
         return Result(name, "proof", True, summary or "PASS", seconds)
-    failed = re.findall(r"failed (?:assertion|cover statement) (\S+)", text)
-    detail = f"{status}" + (f", {failed[0]}" if failed else "")
+    failed = re.findall(r"(failed (?:assertion|cover statement)) \S+ at (\S+)", text)
+    detail = status + (f", {failed[0][0]} at {failed[0][1]}" if failed else "")
     return Result(name, "proof", False, detail, seconds)
 
 
