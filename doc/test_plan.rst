@@ -786,15 +786,15 @@ The harnesses assume the following.
   reference against ln((1 - p) / p) away from rounding ties.
 * ``hb_ctab_check`` has no size parameter, so it is proved at full size: 36
   rows of four words, 720 table reads a pass. The read data is free on every
-  read, and the harness proves that a pass reads every word of the shadow
-  copy once and in order, so the words returned are the schedule. A check
-  starts only while none runs, the copy numbers hold during it and the
-  shadow copy is never the active copy of its class. Helper invariants tie
-  the reference's state to the check's registers, so they name its internal
+  read, and the harness proves that a pass reads every word of the shadow copy
+  once and in order, so the words returned are the schedule. A check starts
+  only while none runs, the copy numbers hold during it and the shadow copy is
+  never the active copy of its class. Supporting invariants tie the
+  reference's state to the check's registers, so they name its internal
   signals. They let the induction close at depth 2 instead of the 723 cycles
   of a pass, which also means the base case never reaches the end of a pass
-  and a fault shows up as an induction failure. The graph comparison with
-  the active copies (``check_differs``) is not proved.
+  and a fault shows up as an induction failure. The graph comparison with the
+  active copies (``check_differs``) is not proved.
 * ``hb_sched_select`` follows the rules in ``dv/formal/hb_sched_rules.svh``,
   a file of its own so that it can follow a change of M: Dispatch. Classes
   are 0 to 2 (2 urgent, 1 eligible, 0 any other), and a stream has a debt

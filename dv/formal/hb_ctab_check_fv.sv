@@ -292,7 +292,7 @@ module hb_ctab_check_fv (
     end
   end
 
-  // Helper invariants for the induction. They tie the reference's state to
+  // Supporting invariants for the induction. They tie the reference's state to
   // the registers of the check, so they name its internal signals.
   always_ff @(posedge clk) begin
     if (rst_n) begin

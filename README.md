@@ -317,8 +317,8 @@ their reasons in `dv/tests/known_issues.txt`.
   hierarchy, and the unit checkers bind to internal signals.
 - The coverage run is not built.
 - `make formal` is not part of `bash .ci/run`. The proof of the schedule
-  check leans on helper invariants that name the check's registers, and it
-  leaves out the graph comparison with the active copies.
+  check leans on supporting invariants that name the check's registers, and
+  it leaves out the graph comparison with the active copies.
 - Mutant m33 survives and is listed as `mutant_m33`. It needs a code with n
   or m a multiple of 64, which the interface allows and no scenario uses.
   Mutant m02 is waived as equivalent, because eqy crashed on the flattened
