@@ -1118,9 +1118,12 @@ also catches the carry from round 3 as the words pass into the bank.
 A lane asks for its commit cycle once its last word is in the bank. The
 arbiter registers the window it picks, and the next cycle is the commit
 cycle, in which the stream is checked again, the late flag is sampled and
-the header is written. With no other lane waiting a window is committed 43
-cycles after its engine reports done, and when all four engines finish in
-one cycle the last of them is committed after 46 cycles.
+the header is written. A lane keeps asking until its commit cycle, which
+comes at most five cycles after it first asks, because the round robin picks
+each of the other four lanes at most once ahead of it. With no other lane
+waiting a window is committed 43 cycles after its engine reports done, and
+when all four engines finish in one cycle the last of them is committed after
+46 cycles.
 
 The context manager hands a window to the context lane before it has read
 the window's decision from the context memory. If one of those reads then
