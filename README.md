@@ -205,11 +205,14 @@ test bug. The first draw took 30 lines. After the scheduler, context manager
 and commit unit were rewritten, eight rows lost their line and left the
 table (m08, m09, m15, m21, m23, m24, m25 and m28), and a second draw added
 m31 to m38. The figures below are from the `make mutants` step of the
-`bash .ci/run` run on the tree of this release.
+`bash .ci/run` run on the tree of this release, except m33. It survived
+there, because no scenario had a code with n or m a multiple of 64, and it
+was run again alone (`dv/mutants/run_mutants.py --only m33`) once
+`top_code_128` was added, which kills it.
 
 | Unit | Rows | Killed | Equivalent (eqy) | Waived | Known survivor |
 |---|---|---|---|---|---|
-| `hb_cmt` | 2 | 1 | 0 | 0 | 1 (m33) |
+| `hb_cmt` | 2 | 2 | 0 | 0 | 0 |
 | `hb_cnu` | 3 | 3 | 0 | 0 | 0 |
 | `hb_csr` | 3 | 3 | 0 | 0 | 0 |
 | `hb_ctab` | 3 | 3 | 0 | 0 | 0 |
@@ -221,7 +224,7 @@ m31 to m38. The figures below are from the `make mutants` step of the
 | `hb_sched` | 1 | 1 | 0 | 0 | 0 |
 | `hb_top` | 1 | 1 | 0 | 0 | 0 |
 | `hb_vnu` | 3 | 3 | 0 | 0 | 0 |
-| all | 30 | 27 | 1 | 1 | 1 |
+| all | 30 | 28 | 1 | 1 | 0 |
 
 ### Formal proofs
 
@@ -316,12 +319,10 @@ their reasons in `dv/tests/known_issues.txt`.
   top-level testbench reads engine signals and writes the V2C RAM through the
   hierarchy, and the unit checkers bind to internal signals.
 - The coverage run is not built.
-- `make formal` is not part of `bash .ci/run`. The proof of the schedule
-  check leans on supporting invariants that name the check's registers, and
-  it leaves out the graph comparison with the active copies.
-- Mutant m33 survives and is listed as `mutant_m33`. It needs a code with n
-  or m a multiple of 64, which the interface allows and no scenario uses.
-  Mutant m02 is waived as equivalent, because eqy crashed on the flattened
+- The proof of the schedule check leans on supporting invariants that name
+  the check's registers, and it leaves out the graph comparison with the
+  active copies.
+- Mutant m02 is waived as equivalent, because eqy crashed on the flattened
   `hb_emem`.
 - Four engines finishing in exactly one cycle is not forced by any test.
   `top_four_finish` gets four engines to done within 41 cycles of each
