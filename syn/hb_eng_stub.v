@@ -23,6 +23,20 @@ module hb_eng (
     output wire        eng_rd_data_valid,
     output wire [63:0] eng_rd_data,
 
+    input  wire         eng_cx_wr_valid,
+    input  wire [  7:0] eng_cx_wr_row,
+    input  wire [767:0] eng_cx_wr_data,
+    input  wire         eng_cx_rd_valid,
+    input  wire [  7:0] eng_cx_rd_row,
+    output wire         eng_cx_rd_data_valid,
+    output wire [767:0] eng_cx_rd_data,
+
+    input wire        eng_sc_wr_valid,
+    input wire [ 2:0] eng_sc_wr_copy,
+    input wire [ 5:0] eng_sc_wr_row,
+    input wire [ 1:0] eng_sc_wr_word,
+    input wire [63:0] eng_sc_wr_data,
+
     output wire [ 1:0] eng_state,
     output wire [63:0] eng_win,
     output wire        eng_iter_tick,
@@ -31,8 +45,8 @@ module hb_eng (
     output wire [23:0] eng_result
 );
 
-  localparam integer InputW = 6 + 1 + 11 + 64 + 1 + 11;
-  localparam integer OutputW = 1 + 64 + 2 + 64 + 1 + 1 + 1 + 24;
+  localparam integer InputW = 6 + 1 + 11 + 64 + 1 + 11 + 1 + 8 + 768 + 1 + 8 + 1 + 3 + 6 + 2 + 64;
+  localparam integer OutputW = 1 + 64 + 1 + 768 + 2 + 64 + 1 + 1 + 1 + 24;
 
   wire [InputW-1:0] stub_in = {
     eng_start,
@@ -45,7 +59,17 @@ module hb_eng (
     eng_wr_addr,
     eng_wr_data,
     eng_rd_valid,
-    eng_rd_addr
+    eng_rd_addr,
+    eng_cx_wr_valid,
+    eng_cx_wr_row,
+    eng_cx_wr_data,
+    eng_cx_rd_valid,
+    eng_cx_rd_row,
+    eng_sc_wr_valid,
+    eng_sc_wr_copy,
+    eng_sc_wr_row,
+    eng_sc_wr_word,
+    eng_sc_wr_data
   };
 
   // Keep every input flop, because nothing inside the stub reads most of them.
@@ -77,6 +101,8 @@ module hb_eng (
   assign {
     eng_rd_data_valid,
     eng_rd_data,
+    eng_cx_rd_data_valid,
+    eng_cx_rd_data,
     eng_state,
     eng_win,
     eng_iter_tick,
