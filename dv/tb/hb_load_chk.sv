@@ -177,8 +177,9 @@ module hb_load_chk (
   endfunction
 
   // The allowance on every load. The age counts the cycles since the
-  // dispatch handshake, so it equals the load's cycle count in the cycle of
-  // the pulse.
+  // dispatch handshake, or for a dispatch to an engine that is still stopped
+  // since the engine left the stopped state, because a window loaded beside
+  // a save can start only after the release.
   for (genvar e = 0; e < Engines; e++) begin : g_engine
     logic       open_q;
     logic [8:0] age_q;
@@ -192,6 +193,8 @@ module hb_load_chk (
         age_q  <= 9'd1;
       end else if (open_q && (eng_start[e] || eng_resume[e] || ctx_load_abort[e])) begin
         open_q <= 1'b0;
+      end else if (open_q && eng_state[2*e+:2] == StateStopped) begin
+        age_q <= 9'd1;
       end else if (open_q && age_q != '1) begin
         age_q <= age_q + 9'd1;
       end
