@@ -6,7 +6,10 @@ the requirements and the plan. The sharing plan (deficit, latest start,
 preemption, context memory, truncation and the parallel commit) was
 reviewed the same way while its first RTL was being written, and gave
 entries 19 to 24, whose fixes went into the specification and then the
-RTL. Each entry
+RTL. When the block missed its isolation and fairness targets, the scheduler
+and the context path were revised and reviewed again on the plan with the
+measured figures. Entries 25 to 27 are the findings of that review that
+concern the context path. Each entry
 below is a case that broke the plan, the fix that went into the
 specification, and the test or run that shows it. A test marked *pending* does not exist yet and is listed with the
 known issues in the README.
@@ -236,3 +239,35 @@ known issues in the README.
        WIN1. Class, seed, S and cap apply from the next new window.
      - ``top_preempt_resume`` (class commit and seed, S and cap writes while
        the window is preempted)
+   * - 25
+     - A cap-200 window with legs of 8 has 633 to 686 cycles of slack, and a
+       victim stopped just after its leg starts costs 42 + 560 + 24 and a
+       save, so with the 580-cycle save of the first context path such a
+       window is late by 20 to 100 cycles.
+     - serious
+     - A wide engine context port and twelve lane-interleaved context banks
+       (a save takes 80 cycles alone), engines that cache every copy's
+       schedule so that a load takes 37 cycles, and a new window loaded
+       beside the victim's save, which the context manager supports and the
+       scheduler does not use yet.
+     - pending: the scheduler's use of the overlap, the test with a victim
+       stopped right after its leg starts, and ``make perf-overload`` on
+       this context path
+   * - 26
+     - Banking the code tables by class puts both copies of a class in one
+       single-port macro, and a restore on the old copy beside a new window
+       on the new copy needs 294 serialized reads.
+     - serious
+     - No class banking. Each engine caches the schedules of all eight
+       copies, filled by a broadcast when a written copy is committed, so a
+       load reads only the three class words, which come from flops.
+     - ``top_four_loads`` and ``top_restore_old_copy`` (load allowance
+       asserted on every load of every test), both listed as known issues
+       because the scheduler serializes the dispatches
+   * - 27
+     - An engine-less commit could hold up a restore on the context banks
+       for about 54 cycles, against the claim that it never delays a load.
+     - minor
+     - Restores and saves have priority over engine-less commits on the
+       banks and the ring, and the remaining delay is stated.
+     - ``top_ctxc_beside_restore`` (load allowance asserted)

@@ -26,9 +26,9 @@ units (`hb_vnu`), a banked edge memory with its routing networks (`hb_emem`)
 and a leg sequencer (`hb_relay`) that checks every decision pass against the
 syndrome and applies the stop rules. The scheduler (`hb_sched`) charges each
 stream's deficit in executed iterations, the context manager (`hb_ctx`)
-loads, saves and restores windows through the engines' access ports, and the
-commit unit (`hb_cmt`) reads the four engines in parallel into its own
-output-buffer banks.
+loads each engine with its own load sequencer and saves and restores windows
+through the engines' wide context ports, and the commit unit (`hb_cmt`)
+reads the four engines in parallel into its own output-buffer banks.
 
 ## Documents
 
@@ -54,10 +54,20 @@ Built and tested:
   dispatch classes (urgent, within share, any other) with earliest deadline
   first, and stop requests at leg boundaries to engines of over-share
   streams.
-- Preemption with the context saved in six SRAM banks by stream, restore
-  into any free engine, and resume bit-identical to an uninterrupted run.
-  Every context access is checked against an owner record of stream and
-  epoch.
+- Preemption through a wide context port (one marginal row of all twelve
+  lanes, or one decision row, per cycle) into twelve lane-interleaved
+  context banks, so a save takes 80 cycles and a restore 83 when alone.
+  Only the kept decision that can still be committed is saved. Resume into
+  any free engine is bit-identical to an uninterrupted run. Every context
+  access is checked against an owner record of stream and epoch, and a
+  commit whose context read fails the check after its hand-over leaves no
+  frame.
+- One load sequencer per engine, sharing the syndrome SRAM and the code
+  tables. Engines cache the schedules of all eight class copies, filled by a
+  broadcast when a written copy is committed, so a load writes only events
+  and parameters (37 cycles alone). The context manager also takes a new
+  window for an engine whose save is still running and starts it at the
+  release, although the scheduler of this release does not use that yet.
 - Truncation at the deadline of running, preempted and never-dispatched
   windows, with the events of a never-dispatched window folded into the next
   carry.
@@ -72,8 +82,8 @@ Built and tested:
 - Registers, counters, error log and interrupt over AXI4-Lite, and a C header.
 - Stream and epoch tags checked on every shared-memory access.
 
-Not built: `make pnr` (only `hb_cnu` is placed, by `make synth`), and the
-coverage run.
+Not built: the coverage run. `make pnr` is built, but no layout has
+finished yet.
 
 ## Running the checks
 
@@ -90,11 +100,13 @@ reasonable time.
 | `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the last `make test` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
 | `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
+| `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out `hb_cnu` and the syndrome ingest with its ring SRAM (`hb_ing_ram`, with a power grid that joins the macro supply pins) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block (work folder `PNR_WORK`) |
+| `make gls` | the routed `hb_cnu` netlist in Icarus with the PDK cell models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
 | `make perf` | `perf-overload`, `perf-fairness` and `perf-accuracy` |
-| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint test elab`, then `make mutants` |
+| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint test elab formal`, then `make mutants` |
 
 CI runs `bash .ci/run`. Build output goes to `build/`.
 
@@ -280,19 +292,16 @@ their reasons in `dv/tests/known_issues.txt`.
   scheduler no longer asks for a stop in the cycle after an engine is
   released. Its frames are bit-exact and its one saved window resumes on
   another engine, but its stimulus needs a second over-share window.
-- The context manager has one load channel for new windows, restores and
-  commits without an engine, and one save channel. When four engines need
-  loads at once the fourth waits about 520 cycles, and the fourth of four
-  restores about 2,270 cycles, both past the load allowance of 200 cycles in
-  the window budget (design review figures, not measured).
-- A context commit whose owner record fails its check after the commit
-  unit has taken the window cannot stop the frame. The error is logged and
-  the stream halts, but the frame leaves with zero words after the failure.
+- The scheduler offers a dispatch only after the engine it last dispatched
+  to has started, so loads of several windows ready together run one after
+  another, 38 cycles apart (`top_four_loads`, `top_restore_old_copy`). Every
+  load still meets the 200-cycle allowance, and the fourth of four windows
+  ready together starts 131 cycles after it is ready. The scheduler does not
+  yet dispatch a new window to an engine whose save is running.
+
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
-- When a truncation request meets the end of a window in the same iteration,
-  the frame carries the truncated flag clear. The specification does not say
-  which value it should carry.
+
 - The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
   average about 12 iterations a window, so they load the engines less than
   the 25 iterations the deadline target assumes.
@@ -301,11 +310,10 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- `make pnr` is not built, and no block has been placed and routed whole.
-  Only `hb_cnu` is placed by `make synth`. The other units hold SRAM macros,
-  and the platform's power grid script does not connect the macro supply
-  pins (VDD!, VDDARRAY!, VSS!), so their margin once wires are added is not
-  known.
+- `make pnr` and `make gls` are built but have not finished a run. The
+  first layouts of `hb_cnu` and of the syndrome ingest with its SRAM macro
+  were still in detailed routing when this release was cut, so there are no
+  post-route figures, and the gate-level test has not run.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine, 0.66 ns in the shared part), because the macros ask for a long
   hold time. The flow's hold repair after clock tree synthesis has not been
@@ -334,5 +342,3 @@ their reasons in `dv/tests/known_issues.txt`.
   switch off one assertion alone.
 - No test checks a counter read or a counter clear in the cycle the counter
   increments, or two errors raised in one cycle.
-- No test disables and re-enables a stream while its old window's frame is
-  held behind a full output bank (`top_epoch_full_buffer` is planned).
