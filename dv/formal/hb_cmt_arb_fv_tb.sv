@@ -6,6 +6,7 @@ module hb_cmt_arb_fv_tb;
   logic rst_n = 1'b0;
   logic [LANES-1:0] lane_req;
   logic [LANES-1:0] lane_discard;
+  logic [LANES-1:0] lane_dropped;
   logic [15:0] cfg_enabled;
   logic [15:0] stream_late;
   logic [19:0] lane_stream;
@@ -21,6 +22,7 @@ module hb_cmt_arb_fv_tb;
       .rst_n          (rst_n),
       .lane_req       (lane_req),
       .lane_discard   (lane_discard),
+      .lane_dropped   (lane_dropped),
       .lane_carry_done(5'd0),
       .lane_stream    (lane_stream),
       .lane_epoch     (40'd0),
@@ -54,6 +56,7 @@ module hb_cmt_arb_fv_tb;
     void'($urandom(seed));
     lane_req = '0;
     lane_discard = '0;
+    lane_dropped = '0;
     lane_stream = '0;
     cfg_enabled = '0;
     stream_late = '0;
@@ -68,6 +71,7 @@ module hb_cmt_arb_fv_tb;
         if (u_fv.past_done[lane]) lane_req[lane] = 1'b0;
         else if (!lane_req[lane] && $urandom_range(99) < ask_rate) lane_req[lane] = 1'b1;
         lane_discard[lane] = ($urandom_range(7) == 0);
+        lane_dropped[lane] = ($urandom_range(7) == 0);
         lane_stream[4*lane+:4] = 4'($urandom);
       end
       cfg_enabled = 16'($urandom);
