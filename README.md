@@ -292,13 +292,13 @@ their reasons in `dv/tests/known_issues.txt`.
   scheduler no longer asks for a stop in the cycle after an engine is
   released. Its frames are bit-exact and its one saved window resumes on
   another engine, but its stimulus needs a second over-share window.
-- The scheduler offers a dispatch only after the engine it last dispatched
-  to has started, so loads of several windows ready together run one after
-  another, 38 cycles apart (`top_four_loads`, `top_restore_old_copy`). Every
-  load still meets the 200-cycle allowance, and the fourth of four windows
-  ready together starts 131 cycles after it is ready. The scheduler does not
-  yet dispatch a new window to an engine whose save is running.
-
+- The scheduler's dispatch offers lag the replayed dispatch rules by a few
+  cycles now that the context manager takes a dispatch while other engines
+  load (254 differences in `top_fairness_sched`, 3 in
+  `top_latest_start_sched`, 6 in `top_overload_sched`). The frames, counters
+  and shares of those runs still check. The scheduler does not yet dispatch
+  a new window to an engine whose save is running, which the context
+  manager supports.
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
 
