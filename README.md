@@ -181,23 +181,24 @@ parasitics, and only data pins are timed because resets are not buffered
 yet. Both checks are made at the slow corner (1.08 V, 125 C) and at the fast
 corner (1.32 V, -55 C). Every port has its own minimum and maximum delay.
 
-The shared part was synthesized on the shared units of this release (the
-flow's shared variant of `syn/run_syn.sh`, which `make synth` runs). The
-engine figures come from `make synth` on the engine before its last two
-changes, the packed commit read in `hb_relay_dec` and the done pulse in
-`hb_relay_seq`, which add a read port and change one register input. The
-engine was not synthesized again, because its synthesis takes over an hour
-on this machine.
+The engine figures come from `make synth`'s engine run on the engine of
+this release (wide context port and schedule cache included). It took 63
+minutes on the shared 8-core machine. The shared-part figures below are
+from the release before the context path was rewritten, and the shared part
+of this release had not finished synthesis when the release was cut, so the
+`hb_top` row sums a new engine and an old shared part.
 
 | Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
 |---|---|---|---|---|---|---|
-| `hb_eng` (one engine) | 307,318 | 4.45 | 126 | 6.40 | +3.60 / +7.18 | -0.81 / -0.34 |
+| `hb_eng` (one engine) | 278,941 | 4.19 | 154 | 7.82 | +4.96 / +7.13 | -0.81 / -0.34 |
 | shared part of `hb_top` | 170,262 | 3.26 | 13 | 4.17 | +2.92 / +7.91 | -0.66 / -0.27 |
-| `hb_top` (4 engines and the shared part) | 1,399,534 | 21.06 | 517 | 29.78 | +2.92 / +7.18 | -0.81 / -0.34 |
+| `hb_top` (4 engines and the shared part) | 1,286,026 | 20.02 | 629 | 35.43 | +2.92 / +7.13 | -0.81 / -0.34 |
 
 Cells and cell areas are counted after buffering. No path has negative setup
-slack in this view. The worst engine path is the weight sum of the
-variable-node array (`vnu_marg_s4` to `vnu_out_weight`), and the worst
+slack in this view. The worst engine paths run from the variable types of
+the read network into the marginal sum of the variable-node array
+(`vnu_in_types` to `vnu_marg_s4`) and through the weight sum
+(`vnu_pinned_s4` to `vnu_out_weight`), and the worst
 shared path is the read of the 2048x64 code-table macro. The worst hold
 paths end at SRAM data inputs (the V2C banks in the engine, the commit
 unit's output banks in the shared part).
