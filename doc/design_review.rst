@@ -85,7 +85,8 @@ known issues in the README.
      - ``top_disable_midpacket``, ``top_disable_commit`` and
        ``top_disable_commit_end`` (disable around a packet and a commit),
        ``top_epoch_preempted`` (disable and enable while the window is
-       preempted); the full-buffer case is pending
+       preempted) and ``top_epoch_full_buffer`` (disable and enable while
+       the old frame waits behind a full output bank)
    * - 7
      - A stream switched to a class of another graph decodes its overlapping
        window on the new graph. A commit that changes a graph does the same

@@ -113,39 +113,39 @@ CI runs `bash .ci/run`. Build output goes to `build/`.
 ## Measured results
 
 The figures in the first table were measured by `make test` on the
-scenarios in `dv/tests/cases`, in the run of `bash .ci/run` on the tree of
-this release.
+scenarios in `dv/tests/cases`, in a run of `bash .ci/run` on a clean clone
+of this release.
 
 | Quantity | Target | Measured |
 |---|---|---|
 | cycles per full-size iteration (`engine_iteration_time`, `top_iteration_time`) | at most 72 | 70 |
 | cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,103 |
-| engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, save, restore, truncation and abort) | all | 66 of 66 |
-| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (34 scenario files, two of them run again with a reset in mid-traffic) | all | 35 of 36, `top_preempt_resume` listed as a known issue |
+| engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, wide save and restore, truncation and abort) | all | 74 of 74 |
+| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (45 scenario files, two of them run again with a reset in mid-traffic) | all | 45 of 47, `top_deadline_edges` and `top_restore_old_copy` listed as known issues |
+| cycles of a new window's load, a save and a restore, each alone (`top_one_stream_144`, `top_preempt_resume`) | load within 200, save about 50 to 80, restore about 100 | 37, 80, 83 |
+| a save and a restore of two streams at the same time (`top_save_beside_restore`) | each within about twice its alone figure | save 128, restore 94 |
+| four new windows dispatched in consecutive cycles beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
+| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 123 (in `top_fairness`), 148 (in `top_weights`) |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
-| cycles from an engine's done to its window's commit with four engines finishing within 41 cycles (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
+| cycles from an engine's done to its window's commit (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
-| late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none of 90; stream 0 late in 6 of 6, its ring at most 12 rounds |
-| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +56.6% (+0.94 points) at weight 1, -48.5% (-1.62 points) at weight 2, -18.4% (-1.23 points) at weight 4, -11.7% (-1.56 points) at weight 8 |
-| engine time under saturation (`top_fairness`) | reported | 65.1% running, 19.0% idle, 12.8% stopped for a context save, 2.8% loading, 0.3% done |
+| late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +90.5% (+1.51 points) at weight 1, +14.6% (+0.49 points) at weight 2, +7.9% (+0.53 points) at weight 4, -8.4% (-1.12 points) at weight 8 |
+| engine time under saturation (`top_fairness`) | reported | 85.7% running, 11.2% idle, 1.5% stopped for a context save, 1.4% loading, 0.2% done |
 
 The sharing runs also replay the scheduler's port trace through the
-dispatch and preemption rules of the specification. `top_latest_start` (48
-dispatches), `top_overload` (107 dispatches, 17 stop requests),
-`top_fairness` (243 dispatches, 200 stop requests) and `top_deadline_edges`
-(35 dispatches) agree with the rules. `top_weights` differs in one stop
-request (see the known issues).
+dispatch and preemption rules of the specification. Since the wide context
+path, the scheduler's offers lag the replayed rules by a few cycles, and the
+replay differs in 3 decisions in `top_latest_start`, 6 in `top_overload`,
+45 in `top_weights` and 254 in `top_fairness` (see the known issues).
 
-The deadline run `make perf-overload` (2,000 windows) was repeated on the
-tree of this release. 8 of the 1,875 windows of the 15 nominal streams were
-committed 72 to 135 cycles after their deadline, each a nominal window that
-does not converge and needs the cap of 200 in the model, and stream 0 was
-late in 125 of 125 windows with its ring at most 12 rounds. The replay found
-its 2,211 dispatches and 334 stop requests as the rules decide. The
-fairness run `make perf-fairness` (2,000 windows) was last run before the
-final scheduler changes of this release (an engine counted free in the cycle
-it goes idle, and a just-freed engine kept from a stale pick) and has not
-been run since. In its 24 intervals the worst deviation was then +195.5% at
+The long runs `make perf-overload` and `make perf-fairness` were not
+repeated on this release. On the release before the context path was
+rewritten (saves of 580 cycles), `make perf-overload` committed 8 of the
+1,875 windows of the 15 nominal streams 72 to 135 cycles after their
+deadline, each a nominal window that needs the cap of 200, and stream 0's
+ring stayed within 12 rounds. `make perf-fairness` was last run before the
+scheduler changes of that release, with a worst deviation of +195.5% at
 weight 1, +77.5% at weight 2, -53.0% at weight 4 and +30.0% at weight 8.
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
@@ -274,29 +274,24 @@ their reasons in `dv/tests/known_issues.txt`.
 
 - The fairness target (each stream within 3% of its own weighted share over
   every 80,000 cycles at weights 1:2:4:8) is missed at every weight. The
-  best figures, from `top_fairness` in `make test`, are +56.6% at weight 1,
-  -48.5% at weight 2, -18.4% at weight 4 and -11.7% at weight 8. A deficit
-  quantum of 8 iterations serves a stream in bursts of about 8 w
+  figures from `top_fairness` in `make test` on this release are +90.5% at
+  weight 1, +14.6% at weight 2, +7.9% at weight 4 and -8.4% at weight 8. A
+  deficit quantum of 8 iterations serves a stream in bursts of about 8 w
   iterations, which by the design review's estimate alone keeps a weight-1
-  stream about 11% from its share in a badly placed interval. Every save and
-  every restore also holds an engine while it runs (engines stopped for a
-  save 12.8% of the time and idle 19.0% in `top_fairness`).
+  stream about 11% from its share in a badly placed interval.
 - The deadline target (no window of the 15 nominal streams late over 2,000
-  windows while one stream runs at its cap) is missed: `make perf-overload`
-  gave 8 late windows of 1,875 on this release, and the same count on the
-  scheduler before its last changes. Each late window is a nominal window
-  that does not converge and would run to the cap of 200, so it is over its
-  share and is truncated at its deadline.
-- In `top_weights` the scheduler asks for one stop (engine 1, cycle 81,858)
-  that the replayed preemption rule does not ask for. The cause is not found.
-- `top_preempt_resume` needs at least two saves and now gets one, since the
-  scheduler no longer asks for a stop in the cycle after an engine is
-  released. Its frames are bit-exact and its one saved window resumes on
-  another engine, but its stimulus needs a second over-share window.
+  windows while one stream runs at its cap) was missed by `make perf-overload`
+  on the release before the context path was rewritten (8 late windows of
+  1,875, each a nominal window that needs the cap of 200), and the run has
+  not been repeated on this release. The latest-start cost
+  (`HB_SCHED_FIXED_COST`, 7,000 cycles) still carries the old save and
+  restore times.
 - The scheduler's dispatch offers lag the replayed dispatch rules by a few
   cycles now that the context manager takes a dispatch while other engines
   load (254 differences in `top_fairness_sched`, 3 in
-  `top_latest_start_sched`, 6 in `top_overload_sched`). The frames, counters
+  `top_latest_start_sched`, 6 in `top_overload_sched`, 45 in
+  `top_weights_sched`), and the trace does not carry the deficits, so the
+  differences are not traced to a top-up. The frames, counters
   and shares of those runs still check. The scheduler does not yet dispatch
   a new window to an engine whose save is running, which the context
   manager supports.
@@ -336,8 +331,6 @@ their reasons in `dv/tests/known_issues.txt`.
 - Four engines finishing in exactly one cycle is not forced by any test.
   `top_four_finish` gets four engines to done within 41 cycles of each
   other.
-- The scheduler trace does not carry the deficits, so a difference between
-  the scheduler and the replayed rules cannot be traced to a top-up.
 - `top_context_tag` switches every assertion off from its deliberate flip of
   an owner record until the record is cleared, because Verilator cannot
   switch off one assertion alone.
