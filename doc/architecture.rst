@@ -754,7 +754,11 @@ cycles, a restore already running on the load channel (756), a final scan
 and hand-over of 88, and the worst preemption wait: the blocking leg's
 initial pass (42), one 64-iteration leg (4,608), its scan (24) and a save
 that runs at half speed beside a restore in the same bank (1,200). These
-add up to 6,918. The division by 8 is a shift. The window is urgent from the cycle in which the time reaches LS.
+add up to 6,918. The division by 8 is a shift. The constant still carries
+the save and restore times of the first context path (about 580 and 750
+cycles). With the wide context path the same terms are a load of 37, a
+restore of 83 and a save of 80 (at most 197 beside other clients of the
+context banks), and the constant has not been recomputed yet. The window is urgent from the cycle in which the time reaches LS.
 The scheduler computes the cost term in two registered stages, so the LS it
 compares with the time in cycle t uses N as it was in cycle t - 3, and a
 stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.

@@ -226,8 +226,9 @@ assertions, and a failing one fails the test.
        retirement
    * - ``hb_ctx_chk``
      - ``hb_ctx``
-     - the words of one load, one load at a time, stream tag on every
-       request, start only after a complete load
+     - handshakes and port FIFOs, no two grants on one bank, owner checks
+       on every bank access, the load allowance on every load, the 36 words
+       or a drop after a hand-over, start only after a complete load
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
@@ -836,7 +837,8 @@ point, and the run will tell whether they do.
      - unused ports on padding checks and on empty slots of real checks
      - ``eng_small_basic``, ``eng_deg2_basic``
    * - engine
-     - schedule load skipped and schedule load done
+     - schedule broadcast into the engines' cache at a copy commit, and a
+       commit of a copy that needs none
      - ``top_one_stream_288``, ``top_stale_schedule``
    * - ingest
      - every packet error: ``BAD_TDEST``, ``BAD_LENGTH`` short and long,
