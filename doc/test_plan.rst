@@ -837,8 +837,8 @@ point, and the run will tell whether they do.
      - unused ports on padding checks and on empty slots of real checks
      - ``eng_small_basic``, ``eng_deg2_basic``
    * - engine
-     - schedule broadcast into the engines' cache at a copy commit, and a
-       commit of a copy that needs none
+     - schedule broadcast into the engines' cache at a copy commit (no
+       test commits an unwritten copy that needs no broadcast)
      - ``top_one_stream_288``, ``top_stale_schedule``
    * - ingest
      - every packet error: ``BAD_TDEST``, ``BAD_LENGTH`` short and long,
