@@ -252,19 +252,19 @@ plan lists each property with its depth, engine and time.
 
 ### CI time
 
-`bash .ci/run` on a fresh clone of this release took 1,734 s (29 minutes)
-with `JOBS=8` on the 8-core machine, while a single-threaded long run used
-one more core. Lint, the two testbench builds and `make test` had ended
-about 12 minutes after the start, and `make elab` and `make mutants` took
-the rest. A mutant whose fault changes its unit's set of variables recompiles the whole
-top-level model (712 s for m05 in that run).
+`bash .ci/run` on a clean clone of this release, with `JOBS=8` on the
+8-core machine while other builds and layouts kept it at a load average of
+about 18, ended `make test` 28 minutes after the start and `make formal`
+(101 s) about 32 minutes after it. The previous release's run took 29
+minutes in all on a quieter machine. A mutant whose fault changes its
+unit's set of variables recompiles the whole top-level model (712 s for m05
+in the previous release's run).
 
-On two cores the run is longer than the 30 minutes aimed at. On the tree
-before the scheduler, context manager and commit unit were merged,
+The run was not measured on two cores for this release. On the tree before
+the scheduler, context manager and commit unit were first merged,
 `bash .ci/run` pinned to two cores (`taskset -c 0,1`) of the shared machine
-took 79 minutes wall clock and 91 CPU-minutes, and on the merged tree
-`make -k JOBS=2 lint test elab` alone took 24 minutes, both at load
-averages of 5 to 26, so the wall-clock figures are upper bounds.
+took 79 minutes wall clock and 91 CPU-minutes at load averages of 5 to 26,
+and this release's tests and formal proofs add to that.
 
 ## Known issues
 
@@ -318,7 +318,8 @@ their reasons in `dv/tests/known_issues.txt`.
   engine port is not checked as a whole.
 - `make synth` took about 87 minutes on a loaded 8-core machine, longer than
   the hour aimed at. The engine's flat synthesis sets the pace.
-- `bash .ci/run` takes longer than 30 minutes on two cores (see CI time).
+- `bash .ci/run` takes longer than 30 minutes on two cores, and it has not
+  been measured on two cores for this release (see CI time).
   Verilator's hierarchical blocks would confine a mutant's rebuild, but the
   top-level testbench reads engine signals and writes the V2C RAM through the
   hierarchy, and the unit checkers bind to internal signals.
