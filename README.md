@@ -212,32 +212,21 @@ the engine is a class parameter held in a flop.
 
 ### Mutants
 
-`make mutants` applies each of the 30 rows of `dv/mutants/mutants.tsv` to a
-copy of the tree and runs the test the row names. Every row is a deliberate
-test bug. The first draw took 30 lines. After the scheduler, context manager
-and commit unit were rewritten, eight rows lost their line and left the
-table (m08, m09, m15, m21, m23, m24, m25 and m28), and a second draw added
-m31 to m38. The figures below are from the `make mutants` step of the
-`bash .ci/run` run on the tree of this release, except m33. It survived
-there, because no scenario had a code with n or m a multiple of 64, and it
-was run again alone (`dv/mutants/run_mutants.py --only m33`) once
-`top_code_128` was added, which kills it.
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
+tree and runs the test the row names. Every row is a deliberate test bug.
+The first draw took 30 lines, and after the first rewrite of the scheduler,
+context manager and commit unit a second draw added m31 to m38 for the
+eight rows whose lines were gone. The rewrite of the context path removed
+the lines of m17 (the 64-bit marginal read of the variable-node array) and
+m32 (the save FIFO), and a third draw over the rewritten tree added m39 to
+m42, so the table has 32 rows. m33 is killed by `top_code_128`, a
+128-qubit class whose frame sections end on a full output word.
 
-| Unit | Rows | Killed | Equivalent (eqy) | Waived | Known survivor |
-|---|---|---|---|---|---|
-| `hb_cmt` | 2 | 2 | 0 | 0 | 0 |
-| `hb_cnu` | 3 | 3 | 0 | 0 | 0 |
-| `hb_csr` | 3 | 3 | 0 | 0 | 0 |
-| `hb_ctab` | 3 | 3 | 0 | 0 | 0 |
-| `hb_ctx` | 2 | 2 | 0 | 0 | 0 |
-| `hb_emem` | 3 | 1 | 1 (m07) | 1 (m02) | 0 |
-| `hb_ing` | 3 | 3 | 0 | 0 | 0 |
-| lib (`hb_fifo`) | 3 | 3 | 0 | 0 | 0 |
-| `hb_relay` | 3 | 3 | 0 | 0 | 0 |
-| `hb_sched` | 1 | 1 | 0 | 0 | 0 |
-| `hb_top` | 1 | 1 | 0 | 0 | 0 |
-| `hb_vnu` | 3 | 3 | 0 | 0 | 0 |
-| all | 30 | 28 | 1 | 1 | 0 |
+In the run of `bash .ci/run` on a clean clone of this release, 25 of the 32
+rows had their verdict when the release was cut: 23 killed (m33 and m39
+among them), m07 proved equivalent by eqy and m02 waived as equivalent.
+The other seven (m05, m18, m36, m37, m40, m41 and m42) were still running,
+so this release gives no verdict for them.
 
 ### Formal proofs
 
