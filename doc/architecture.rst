@@ -217,9 +217,9 @@ Memories
    * - marginal memory (``hb_vnu``)
      - 12 lanes x 36 words x 64 bits, a read copy and a write copy
      - 24 x 1P 64x64
-   * - schedule copy (``hb_emem``)
-     - 36 rows of 256 bits
-     - 4 x 1P 64x64
+   * - schedule cache (``hb_emem``)
+     - 8 slots (one per class copy) of 36 rows of 256 bits
+     - 32 x 1P 64x64, four per slot
    * - decision memory (``hb_relay``)
      - four regions of 36 words of 96 bits
      - 2 x 1P 256x48
@@ -229,8 +229,9 @@ Memories
 
 Every macro output is registered before any network, select or arithmetic,
 because the 64x64 macro gives read data 5.2 ns after the clock at the slow
-corner. Each phase reads one edge memory and writes the other, so no bank is
-read and written in one cycle.
+corner. The schedule cache therefore registers the output of every slot and
+picks the window's slot after those flops. Each phase reads one edge memory
+and writes the other, so no bank is read and written in one cycle.
 
 Check-node update
 ~~~~~~~~~~~~~~~~~
@@ -403,12 +404,12 @@ is all zero and satisfies the syndrome ends with an iteration count of 0.
 Window budget
 ~~~~~~~~~~~~~
 
-Load takes at most 200 cycles (events, parameters and the schedule when the
-engine does not hold the current version of that class copy), an initial
-pass at most 42 cycles per leg, and the final scan and hand-over to commit at
-most 64 cycles. At the 200-iteration cap with legs of 8 a window takes at
-most 200 x 72 + 25 x 42 + 264 = 15,714 cycles on a free engine, inside the
-16,000-cycle deadline at the minimum round period.
+Load takes at most 200 cycles (events and parameters, since the schedule is
+already in the engine's cache), an initial pass at most 42 cycles per leg,
+and the final scan and hand-over to commit at most 64 cycles. At the
+200-iteration cap with legs of 8 a window takes at most 200 x 72 + 25 x 42 +
+264 = 15,714 cycles on a free engine, inside the 16,000-cycle deadline at
+the minimum round period.
 
 Engine access port
 ~~~~~~~~~~~~~~~~~~
@@ -417,9 +418,14 @@ The engine's state output reads idle, running, done or stopped, and its done
 output pulses once in the cycle a window ends and the state turns to done. A
 stop or an abort gives no done pulse.
 
-The shared units reach an engine's state through one port of 64-bit words.
-Writes are taken while the engine is idle. Reads are taken while it is done
-or stopped and return ``HB_EACC_RD_LAT`` cycles later.
+The shared units reach an engine through three ports. The 64-bit access
+port carries a window's events and parameters, the relay state words and
+the reads of the committed decision. The wide context port moves a context
+in and out, one variable cycle per clock. The schedule cache port takes the
+code tables' broadcast of schedule rows. A read on the access port or the
+wide port is taken while the engine is done or stopped and returns a fixed
+number of cycles later (``HB_EACC_RD_LAT`` and ``HB_ECX_RD_LAT``, both 3). In
+any other state it returns zero. A write is taken while the engine is idle.
 
 .. list-table::
    :header-rows: 1
@@ -427,9 +433,6 @@ or stopped and return ``HB_EACC_RD_LAT`` cycles later.
    * - Address
      - Access
      - Content
-   * - 0x000 + 4b + j
-     - write
-     - word j (bits ``[64j+63:64j]``) of schedule row b
    * - 0x0A0 + a
      - write
      - syndrome of address a: bit 8k + t is check (6a + k, t)
@@ -449,17 +452,10 @@ or stopped and return ``HB_EACC_RD_LAT`` cycles later.
      - write
      - CLS1 and CLS2: gamma table entries 0 to 7 and 8 to 15, entry e in bits
        ``[8(e mod 8)+5:8(e mod 8)]``
-   * - 0x100 + 64l + b
-     - read, write
-     - marginals of lane l (0 to 11) in variable cycle b, read copy, round t in
-       bits ``[8t+7:8t]``
-   * - 0x400 + 2b + h, 0x480 + 2b + h
-     - read, write
-     - best solution and best unconverged decision, word b, half h
-       (positions 6h to 6h+5, position j round t in bit 8(j - 6h) + t)
    * - 0x500 + 2b + h
      - read
-     - the committed decision, in the same layout
+     - the committed decision, word b, half h (positions 6h to 6h+5,
+       position j round t in bit 8(j - 6h) + t)
    * - 0x580 + i
      - read, write
      - relay state for a context save, four words
@@ -468,9 +464,141 @@ or stopped and return ``HB_EACC_RD_LAT`` cycles later.
      - the committed decision of rounds 0 to 3, packed: position j in round t
        in bit 4 j + t
 
-The code tables present a class copy to the context manager in the same
-formats: table words 0 to 143 are the schedule rows (row b word j at 4b + j)
-and words 144 to 146 are CLS0 to CLS2.
+The committed decision is the best solution when one is kept, else the best
+unconverged decision. The access port takes a read and a write in the same
+cycle, since the two have their own address.
+
+The syndrome, WIN0, WIN1 and CLS0 to CLS2 words are also taken while the
+engine is stopped, so that the next window's load can run beside the save of
+the stopped one. None of them is part of a context: the marginals, the kept
+decisions, the relay state words and the result do not change while the
+engine is done or stopped. ``eng_win`` shows the new WIN0 once it is
+written, so the context manager keeps its own copy of the saved window's
+WIN0, WIN1 and result. A start of the new window is taken only after the
+release of the stopped one.
+
+Wide context port
+~~~~~~~~~~~~~~~~~
+
+The wide port takes one request per cycle, with no stall. A row is 768
+bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Content
+   * - ``eng_cx_wr_valid``
+     - 1
+     - a row is written in this cycle
+   * - ``eng_cx_wr_row``
+     - 8
+     - row number, from the table below
+   * - ``eng_cx_wr_data``
+     - 768
+     - the row
+   * - ``eng_cx_rd_valid``
+     - 1
+     - a row is read in this cycle
+   * - ``eng_cx_rd_row``
+     - 8
+     - row number
+   * - ``eng_cx_rd_data_valid``
+     - 1
+     - read data of the request ``HB_ECX_RD_LAT`` cycles earlier
+   * - ``eng_cx_rd_data``
+     - 768
+     - the row read, zero in every other cycle
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Content
+   * - 0x00 + b
+     - marginals of variable cycle b (0 to 35), read copy: lane l in bits
+       ``[64l+63:64l]``, round t of the lane in bits ``[8t+7:8t]`` of its word
+   * - 0x40 + b
+     - row b of the best solution: position j round t in bit 8j + t of
+       ``[95:0]``
+   * - 0x80 + b
+     - row b of the best unconverged decision, in the same layout
+
+Bits above 95 of a decision row read as zero and are ignored on a write.
+A read and a write of the marginals reach all twelve lanes of the marginal
+memory in one cycle, and a decision row reaches both halves of the decision
+memory. The two context ports share the decision memory's single port, so
+they must not read it in the same cycle. The context manager reads only
+stopped engines through the wide port and the commit unit only done ones
+through the access port, so they never meet.
+
+A save reads, in this order, marginal rows 0 to 35 and rows 0 to 35 of the
+kept decision that can still be committed, one row per cycle, and the four
+relay state words through the access port beside the first rows. That
+decision is the best solution when the result's unconverged bit is clear,
+else the best unconverged decision. Once a solution is kept, the best
+unconverged decision can never be committed, so it is left out. A save
+issues 72 row requests in 72 cycles and its last row returns 3 cycles after
+its request, so it holds the engine's ports for 75 cycles.
+
+A restore writes the same 72 rows in the same order into an idle engine,
+beside the load of the window's events and parameters and the four relay
+state words on the access port, and then pulses resume. The engine does not
+care in which order these writes come, so the 33 access-port words fit
+beside the 72 rows and a restore takes 72 cycles of writes. The kept decision
+that is not restored holds stale words, which is harmless because the relay
+state words say it is not kept or can no longer be committed.
+
+Schedule cache
+~~~~~~~~~~~~~~
+
+Every engine holds the schedules of all eight class copies, one slot per
+copy, and reads the slot of the window's copy (WIN0 ``[50:48]``). The code
+tables write a copy's 144 words into the slot of that copy in every engine
+at once, word j of row b being bits ``[64j+63:64j]`` of the row (table word
+4b + j).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Content
+   * - ``eng_sc_wr_valid``
+     - 1
+     - a schedule word is written in this cycle
+   * - ``eng_sc_wr_copy``
+     - 3
+     - copy id, which selects the slot
+   * - ``eng_sc_wr_row``
+     - 6
+     - row b, 0 to 35
+   * - ``eng_sc_wr_word``
+     - 2
+     - word j of the row, 0 to 3
+   * - ``eng_sc_wr_data``
+     - 64
+     - the word
+
+The engine reads the slot that WIN0 names, and WIN0 cannot change while the
+window runs, so a window reads the slot chosen at its start or resume until
+it ends. A broadcast must never write the slot of the window that an engine
+holds (running, done or stopped), which the code tables guarantee because
+they broadcast only a copy that no window references. Each slot has its own
+macros, so a broadcast into one slot never delays a read of another.
+
+While no phase runs, the engine prefetches rows 0 and 1 of the slot that
+WIN0 names, so every variable phase issues row 0 in its first cycle. A WIN0
+write that changes the copy id, or a broadcast into the prefetched slot,
+drops the prefetch, and it is ready again for a start pulsed 5 or more
+cycles after that WIN0 write. The context manager writes WIN0 early enough
+for this. A window started sooner issues its first initial pass 2 cycles
+late.
+
+The code tables keep their copies in the same formats: table words 0 to 143
+are the schedule rows (row b word j at 4b + j) and words 144 to 146 are CLS0
+to CLS2. A load reads only the class words.
 
 Shared units
 ------------
@@ -499,13 +627,72 @@ above 5, an address above 23, or any (lane, slot, address) word of slots 0
 to 5 covered other than exactly once by the 864 port fields. A commit that
 changes the graph (m, n, schedule or types) of a class that an enabled
 stream selects is refused. Parameters and priors may change at any time and
-apply to windows dispatched after the commit. Every copy has a version
-number that advances at each commit into it, and an engine skips the
-schedule load only when it holds the same copy at the same version.
+apply to windows dispatched after the commit.
 
 Each copy has a mask of the streams whose windows reference it (dispatched
 and not yet committed). A host write to a copy with a non-empty mask is
 refused.
+
+Every engine keeps the schedules of all eight copies in its schedule cache,
+one slot per copy id, and the code tables keep those slots current with a
+broadcast. Each copy has a cached bit, which reset clears and every accepted
+host write to the copy clears. When the check of a commit passes and the
+committed copy's cached bit is clear, the code tables read the copy's 144
+schedule words in table order (row b word j is table word 4b + j) and send
+each word to all four engines at once. The copy becomes active, and its
+cached bit is set, at the end of the cycle that carries its last word. A
+copy whose cached bit is set becomes active right after its check. So the
+engines always hold the schedule of every active copy, and a load reads
+only the class words CLS0 to CLS2 (table words 144 to 146) from the code
+tables.
+
+A broadcast never writes a slot that an engine is using. A copy with a clear
+cached bit was written by the host while no window referenced it, and since
+then no window can have taken it, because new windows only take the active
+copy. For example, after the host rewrites the shadow copy of class 1
+(copy 3) and commits it, the engines receive copy 3's schedule while their
+windows still run on copy 2, and windows dispatched after the commit use
+copy 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output of ``hb_ctab``
+     - Width
+     - Meaning
+   * - ``ctab_sc_wr_valid``
+     - 1
+     - one schedule word this cycle
+   * - ``ctab_sc_wr_copy``
+     - 3
+     - copy id, the engines' cache slot
+   * - ``ctab_sc_wr_row``
+     - 6
+     - schedule row b, 0 to 35
+   * - ``ctab_sc_wr_word``
+     - 2
+     - word j of the row, bits ``[64j+63:64j]``
+   * - ``ctab_sc_wr_data``
+     - 64
+     - the word
+
+The broadcast outputs leave from flops, one word per cycle with no
+backpressure, in the order row 0 word 0, row 0 word 1, and so on.
+
+The schedules sit in one single-port 2048x64 SRAM, 256 words per copy. Its
+port serves, in this order of priority, the schedule-word reads of engine
+loads, then the commit's check pass or its broadcast (which never run
+together), then the host, which is held while a commit runs. The table read
+port of the context manager (``tab_rd``) never stalls: every read is
+answered exactly two cycles after its request, and the class words come from
+flops without using the SRAM. A load therefore never waits for a commit.
+
+A commit keeps the class busy for 724 cycles from the cycle after its
+request is taken, or 871 cycles when it broadcasts. The check pass issues
+720 reads, one per cycle, and ends 3 cycles after its last read. The
+broadcast issues 144 reads and its last word leaves 3 cycles after its last
+read. Each cycle in which an engine load reads a schedule word from the SRAM
+during the commit can add one cycle to these figures.
 
 Scheduler
 ~~~~~~~~~
@@ -567,7 +754,11 @@ cycles, a restore already running on the load channel (756), a final scan
 and hand-over of 88, and the worst preemption wait: the blocking leg's
 initial pass (42), one 64-iteration leg (4,608), its scan (24) and a save
 that runs at half speed beside a restore in the same bank (1,200). These
-add up to 6,918. The division by 8 is a shift. The window is urgent from the cycle in which the time reaches LS.
+add up to 6,918. The division by 8 is a shift. The constant still carries
+the save and restore times of the first context path (about 580 and 750
+cycles). With the wide context path the same terms are a load of 37, a
+restore of 83 and a save of 80 (at most 197 beside other clients of the
+context banks), and the constant has not been recomputed yet. The window is urgent from the cycle in which the time reaches LS.
 The scheduler computes the cost term in two registered stages, so the LS it
 compares with the time in cycle t uses N as it was in cycle t - 3, and a
 stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
@@ -649,96 +840,256 @@ arrive at the programmed period.
 Dispatch and load
 ~~~~~~~~~~~~~~~~~
 
-On dispatch the context manager loads the engine through its access port:
-the schedule rows (skipped when the engine holds that copy at its current
-version), the 8 rounds of events transposed from rounds to checks with the
-carry folded into round 0, the erasure flags, the window parameters (stream,
-epoch, window sequence, seed, S and cap latched at dispatch) and the class
-parameters. Every request to the syndrome SRAM and the code tables carries
-the stream tag of its window, and the owner of the region is checked.
+Every engine has its own load sequencer in the context manager, so windows
+dispatched to different engines load at the same time. A new window is
+written through the engine's access port: the 24 syndrome words (the 8
+rounds of events transposed from rounds to checks, with the carry folded
+into round 0), WIN0 (stream, epoch, window sequence, cap, S, copy id and
+erasure flags latched at dispatch), WIN1 (the seed) and the class words CLS0
+to CLS2 of the copy, 29 words in all. Then the sequencer pulses start. The
+engines cache the schedules of every class copy, so a load never writes a
+schedule row and reads only the three class words from the code tables.
+Every request to the syndrome SRAM and the code tables carries the stream
+tag of its window, and the owner of the region is checked.
+
+The sequencer reads the ring one ring word at a time across the rounds:
+word 0 of rounds 0 to 7, then word 1, then word 2. Syndrome word a holds
+checks 6a to 6a+5 of all 8 rounds, so words 0 to 9 can be written once the
+first 8 reads are in, words 10 to 20 after 16 reads and words 21 to 23 after
+all 24. WIN0 and WIN1 are written first, the class words as they arrive and
+each syndrome word as soon as its ring words are in. Writing WIN0 first also
+gives the engine time to prefetch the schedule rows of the window's copy.
+
+The four sequencers share the syndrome SRAM with ingest and the code-table
+port with the schedule broadcast. Each port takes one request per cycle,
+granted round robin among the sequencers, and the engine-less commits below
+(which read the ring too) get a cycle only when no sequencer asks. The port
+answers in request order, and a small FIFO of requester numbers routes each
+answer back. Ring reads win three of every four syndrome SRAM cycles that
+an input beat also wants.
+
+A dispatch may name an engine that is still stopped, whose save has not
+finished. The incoming window's syndrome, WIN0, WIN1 and class words then go
+through the access port beside the save, once the save has read the relay
+state words in its first cycles. The start pulse waits for the release of
+the saved window. A restore into a stopped engine writes nothing before the
+release, so its cycle count starts there.
 
 Context memory
 ~~~~~~~~~~~~~~
 
-A preempted window's context is kept in six single-port 2048x64 banks.
-Stream s uses bank floor(s / 3) at base 640 x (s mod 3), both taken from a
-16-entry table, so streams of different banks are saved and restored in
-parallel. A context is 584 words.
+A preempted window's context is kept in twelve single-port 1024x64 banks,
+bank l holding lane l of the marginals. Stream s owns words 64 s to 64 s +
+63 of every bank. A context is one marginal row per variable cycle (768
+bits, one word in each bank), the 36 rows of the kept decision that can
+still be committed, and a record of eight words.
 
 .. list-table::
    :header-rows: 1
 
-   * - Words
+   * - Word of stream s
+     - Banks
      - Content
-   * - 0 to 431
-     - marginals of lane l in variable cycle b at 36 l + b (engine words
-       0x100 + 64 l + b)
-   * - 432 to 503
-     - best solution, engine words 0x400 to 0x447
-   * - 504 to 575
-     - best unconverged decision, engine words 0x480 to 0x4C7
-   * - 576 to 579
-     - relay state words, engine words 0x580 to 0x583
-   * - 580
+   * - 64 s + b, b = 0 to 35
+     - bank l
+     - marginals of lane l in variable cycle b, as engine row 0x00 + b
+   * - 64 s + 36 + floor(b / 6)
+     - bank 2 (b mod 6) and 2 (b mod 6) + 1
+     - decision row b (engine row 0x40 + b or 0x80 + b): bits ``[63:0]`` in
+       the even bank, ``[95:64]`` in bits ``[31:0]`` of the odd bank
+   * - 64 s + 42
+     - banks 0 to 3
+     - relay state words 0 to 3 (engine words 0x580 to 0x583)
+   * - 64 s + 42
+     - bank 4
      - WIN0 as loaded
-   * - 581
+   * - 64 s + 42
+     - bank 5
      - WIN1 (seed) as loaded
-   * - 582
+   * - 64 s + 42
+     - bank 6
      - the engine result at the stop
-   * - 583
+   * - 64 s + 42
+     - bank 7
      - tag: ``[3:0]`` stream, ``[15:8]`` epoch
 
-Each stream slot has an owner record (valid, epoch) in flops. A save writes
-the slot and sets the record, a restore or a commit from the context reads it
-and clears the record. Every context access carries the stream and epoch of
-its window, and is checked against the record (a save also against a record
-that is still valid) before it reaches the bank. A mismatch suppresses the
-access, aborts the window without a frame, logs ``TAG_MISMATCH`` with the
-window sequence as detail, raises the interrupt and halts the stream.
+Only one kept decision is saved. When the result at the stop has the
+unconverged bit clear a solution is kept, and the best unconverged decision
+can never be committed again, so the best solution is saved. Otherwise the
+best unconverged decision is saved. The record's result says which one a
+restore writes back. The six rows of one decision word address fill all
+twelve banks, so a restore or a commit reads six decision rows in one bank
+cycle.
 
-The context manager has two channels that run at the same time: a load
-channel for new windows, restores and commits from a context, and a save
-channel. A restore is a load that also writes the marginals, both kept
-decisions and the relay state words back before it pulses resume instead of
-start, and it re-reads the events from the ring, which keeps them until the
-window is committed. A save reads the 580 engine words through the engine's
-access port while the engine is stopped, then releases the engine.
+Each stream has an owner record (valid, epoch) in flops. A save writes the
+stream's context and sets the record, and a restore or a commit from the
+context reads it and clears the record. Every access carries the stream and
+epoch of its window and is checked against the record before it reaches a
+bank: a read needs a valid record of its epoch, and a save's write needs a
+free record. A mismatch suppresses the access, aborts the window without a
+frame, logs ``TAG_MISMATCH`` with the window sequence as detail, raises the
+interrupt and halts the stream. A restore or a commit also checks that the
+tag word names its stream and epoch.
 
-A restore first reads the tag, WIN0 and WIN1 words of the context. The tag
-word must name the window's stream and epoch like the record, or the restore
-is aborted as for a record mismatch. The 580 engine words follow in context
-order, and then the window is loaded like a new one, with WIN0 and WIN1 from
-the context and the class words of the copy that WIN0 names. A restore
-writes 609 engine words, or 753 when the engine does not hold the schedule,
-and the engine port takes one word per cycle. A save reads 580 words and
-writes 584. A save and a restore of two streams in the same bank share it
-round robin, so both then run at about half speed. When a commit without an
-engine and a dispatch are offered in the same cycle, the load channel takes
-the commit.
+Saves and restores
+^^^^^^^^^^^^^^^^^^
 
-A commit from a context reads the kept decision that the result names (the
-best solution when one is kept, else the best unconverged decision) and
-passes it to the commit unit in the packed commit format below. The tag and
-the result are read before the window is handed to the commit unit, and the
-decision after. A commit of a never-dispatched window reads the window's
-rounds 0 to 3 from the ring, folds them into the carry, and passes an
-all-zero decision.
+Every engine has its own save, which starts when the engine reports stopped.
+It reads the four relay state words through the access port and bids for
+the banks row by row: the 36 marginal rows, the 36 rows of the kept decision
+and then the record. Each granted row is read through the engine's wide
+port in the next cycle and written into the banks in the cycle its data
+returns, so a save buffers nothing and never stalls once a row is granted.
+The record is written last. The engine is released and the scheduler told
+``save_done`` in the same cycle, and from then on the record is owned.
 
-The record is cleared after the last context read of a restore or a commit,
-also when the window was aborted. A save that finds the record of its stream
-still valid is a mismatch. Its writes are dropped, the engine is released and
-the window leaves with a drop to the scheduler.
+A restore is a load that also reads the context. Its sequencer bids for the
+record first, then for the decision words and the marginal rows. A marginal
+row goes from the registered bank outputs straight into the engine's wide
+port. A decision word brings six rows into a buffer of six rows, which
+writes them through the wide port in the cycles that no marginal row needs.
+The next decision word is read only when the buffer will have drained by the
+time it arrives. WIN0, WIN1 and the relay state words come from the record,
+the class words from the copy that WIN0 names, and the events are read from
+the ring again, which keeps them until the window is committed. The restore
+pulses resume once the 33 access-port words and the 72 rows are written.
+
+The banks are granted every cycle, greedily in round-robin order among the
+four saves and four restores, so accesses to disjoint banks go in the same
+cycle. The round-robin pointer moves past the first client granted, so a
+client that keeps bidding waits for at most one grant of each other client.
+A marginal row and a decision word take all twelve banks, a saved decision
+row two and the record eight. An access is granted in one cycle, presented
+to the banks four cycles later (when a save's wide-port data arrives) and
+its data is back three cycles after that. The 1024x64 macro gives its data
+7.4 ns after the clock at the slow corner, so every bank output is
+registered before it is selected.
+
+Engine-less commits
+^^^^^^^^^^^^^^^^^^^
+
+A window truncated without an engine is committed by a unit of its own. A
+commit from a context reads the record, checks the tag, hands the window to
+the commit unit with the saved result and then reads the kept decision, six
+rows per decision word, passing one row a cycle in the packed commit format
+below. A commit of a never-dispatched window reads its rounds 0 to 3 from
+the ring, folds them into the carry and passes an all-zero decision.
+
+These commits bid for the banks and the ring only when no load asks, so a
+restore or a load never waits for one. The delay a commit can cause a load
+is therefore 0 cycles, and the commit itself waits as long as loads keep the
+banks or the ring busy.
+
+When a context read fails its owner check after the window has been handed
+over, the context manager sends no more words and pulses ``ctxc_drop`` to
+the commit unit instead, which frees the frame slot with no frame, carry or
+ring release. The error is logged and the stream halted as for any other
+mismatch. The drop never shares a cycle with a word.
+
+Disable and errors
+^^^^^^^^^^^^^^^^^^
 
 Disabling a stream discards a preempted context at once and clears its
-record. A window being saved is discarded when the save ends. A restore or
-a commit from the context that is still reading the context when the disable
-comes leaves the load channel at once and logs no error, a restore with a
-load abort and a commit with a drop. A restore past that point is completed
-and the scheduler aborts its engine. A commit already handed to the commit
-unit passes zero words for the reads that follow, and the commit unit drops
-it. A record that fails its check after the hand-over for any other reason
-can no longer stop the frame. The error is logged and the stream halts, and
-the remaining words of that frame are zero.
+record. A window being saved is discarded when the save ends, and the
+engine is still released. A restore that is still reading the context when
+the disable comes leaves at once with a load abort and logs no error, and a
+restore past that point completes, so that the scheduler aborts its engine.
+A commit from the context that has not yet been handed over leaves with a
+drop to the scheduler. One already handed over fails its next context read,
+because the disable cleared the record, and is dropped with ``ctxc_drop``
+without an error.
+
+The record is cleared after the last context read of a restore or a commit,
+also when the window was aborted. A save that finds the record of its
+stream still valid is a mismatch. Its writes are dropped, the engine is
+released and the window leaves with a drop to the scheduler. The outcome of
+every save, load abort and engine-less commit goes through one report per
+cycle, so at most one ``save_done``, drop or ``TAG_MISMATCH`` leaves in a
+cycle.
+
+Cycle counts
+^^^^^^^^^^^^
+
+A load or a restore is counted from the cycle of its dispatch handshake
+(cycle 0) to the cycle of its start or resume pulse, a save from the first
+cycle in which the engine reads stopped (cycle 0) to the cycle of its
+release, and an engine-less commit from its request handshake (cycle 0) to
+its 36th word. The context checker prints every one of these counts. Alone,
+with no other client on the ports, they come out as follows.
+
+*New window, 37 cycles.* The first ring read goes out in cycle 1 and the
+reads follow one a cycle. The eighth read (word 0 of round 7) answers in
+cycle 11, so syndrome word 0 is written in cycle 13 and the 24 syndrome
+words take cycles 13 to 36. WIN0 and WIN1 go out in cycles 2 and 3 and the
+class words in cycles 6 to 8. Start is pulsed in cycle 37.
+
+*Save, 80 cycles.* The banks are granted in cycles 1 to 73 (36 marginal
+rows, 36 decision rows, the record) and each row is written into the banks
+5 cycles after its grant, the last in cycle 78. The relay state words are
+read in cycles 2 to 5. The release comes in cycle 80.
+
+*Restore, 83 cycles.* The record is granted in cycle 1, the first decision
+word in cycle 2 and the marginal rows in cycles 3 to 38. A row reaches the
+engine 7 cycles after its grant, so the marginal rows are written in cycles
+10 to 45 and the decision rows, which yield to them, in cycles 46 to 81.
+Resume is pulsed in cycle 83.
+
+*Commit from a context, 53 cycles.* The record is granted in cycle 1 and
+returns in cycle 8, the window is handed over in cycle 9, and the six
+decision words are granted every six cycles from cycle 10, so the 36 words
+leave in cycles 18 to 53. A commit of a never-dispatched window reads 12
+ring words instead and takes 54 cycles.
+
+When clients overlap, each waits only for the grants of the others. A
+restore has 43 bank accesses, so beside at most three other bank clients
+that bid in every cycle its last grant comes by cycle 4 x 43 = 172. Its
+last row is written at most 13 cycles after that, and it resumes by cycle
+187. A decision word can also wait up to five cycles for the row buffer,
+but only after marginal rows granted in consecutive cycles, which puts the
+restore well ahead of that bound. Four loads started in consecutive cycles
+make 96 ring reads, which take at most 128 cycles even when an input beat
+waits in every cycle, so each new window starts within 140 cycles. Every
+load therefore meets the 200-cycle allowance, whatever the other engines
+do. A save has 73 accesses and waits in the same way, so beside three other
+clients its last grant comes by cycle 292, and with at most eight cycles in
+the report queue it is released by cycle 307.
+
+The overlapped cases were measured by the tests named below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Test
+   * - new window, save, restore alone
+     - 37, 80, 83
+     - ``top_one_stream_144``, ``top_preempt_resume``
+   * - commit from a context, never-dispatched commit, alone
+     - 53, 54
+     - ``top_truncate_preempted``, ``top_truncate_waiting``
+   * - two saves together
+     - 112 each
+     - ``top_save_beside_restore``
+   * - a save beside a restore
+     - save 128, restore 94
+     - ``top_save_beside_restore``
+   * - four new windows dispatched in consecutive cycles, beside input
+       traffic
+     - 80 to 93
+     - ``top_four_loads``
+   * - a restore on the old copy of a class beside a new window on the new
+       copy
+     - restore 83, new window 42
+     - ``top_restore_old_copy``
+   * - a commit from a context beside a restore
+     - commit 87, restore 83
+     - ``top_ctxc_beside_restore``
+
+With one save beside one restore, each waits for at most one grant of the
+other per access, so the restore resumes by cycle 2 x 43 + 15 = 101 and the
+save is released by cycle 2 x 73 + 7 = 153. Both stay within twice their
+alone figures.
 
 Commit
 ~~~~~~
@@ -761,12 +1112,42 @@ case. With a free slot, a window is committed at most 64 cycles
 engines finish in one cycle.
 
 Slot s of a bank holds the header at word 64 s and packed word b at word
-64 s + 1 + b. A lane asks for its commit cycle once its last word is in the
-bank. The arbiter registers the window it picks, and the next cycle is the
-commit cycle, in which the stream is checked again, the late flag is sampled
-and the header is written. With no other lane waiting a window is committed
-43 cycles after its engine reports done, and when all four engines finish in
-one cycle the last of them is committed after 46 cycles.
+64 s + 1 + b. A lane uses its four slots as a ring. It writes its window
+into the slot after its newest committed frame, and the slot joins the
+committed frames in the commit cycle. A window that leaves without a frame
+leaves the ring as it was, so the lane's next window writes the same slot
+again. Both kinds of lane share one slot module (``hb_cmt_slot``), which
+also catches the carry from round 3 as the words pass into the bank.
+
+A lane asks for its commit cycle once its last word is in the bank. The
+arbiter registers the window it picks, and the next cycle is the commit
+cycle, in which the stream is checked again, the late flag is sampled and
+the header is written. A lane keeps asking until its commit cycle, which
+comes at most five cycles after it first asks, because the round robin picks
+each of the other four lanes at most once ahead of it. With no other lane
+waiting a window is committed 43 cycles after its engine reports done, and
+when all four engines finish in one cycle the last of them is committed after
+46 cycles.
+
+The context manager hands a window to the context lane before it has read
+the window's decision from the context memory. If one of those reads then
+fails its owner check, the context manager pulses ``ctxc_drop`` and the
+window is dropped. The lane asks for its commit cycle at once and ignores
+the window's words that come after the drop, and the commit cycle retires
+the window like a discard: no frame, no carry, no ring release, no counter
+change and no log entry or halt from the commit unit. The reference release
+(while the stream keeps its epoch) and the commit-done to the scheduler are
+still given, so the context manager sends the scheduler no drop of its own
+for that window, while it logs ``TAG_MISMATCH`` and halts the stream itself.
+
+The commit cycle reads the drop input directly, so a drop is honoured from
+the cycle after the hand-over up to and including the window's commit
+cycle, and a frame from the context lane is committed only once its last
+word is in the bank and no drop has come. The earliest commit cycle is the
+third cycle after the cycle of the window's last word, so the context
+manager must give a drop by then. After a drop it may stop sending the
+window's words, and it offers its next window only once the words it does
+send have ended. A dropped window leaves the lane within 8 cycles.
 
 The output reader reads the header and the 36 words of the oldest committed
 frame into one of two expansion buffers, in natural qubit and check order,

@@ -26,9 +26,9 @@ units (`hb_vnu`), a banked edge memory with its routing networks (`hb_emem`)
 and a leg sequencer (`hb_relay`) that checks every decision pass against the
 syndrome and applies the stop rules. The scheduler (`hb_sched`) charges each
 stream's deficit in executed iterations, the context manager (`hb_ctx`)
-loads, saves and restores windows through the engines' access ports, and the
-commit unit (`hb_cmt`) reads the four engines in parallel into its own
-output-buffer banks.
+loads each engine with its own load sequencer and saves and restores windows
+through the engines' wide context ports, and the commit unit (`hb_cmt`)
+reads the four engines in parallel into its own output-buffer banks.
 
 ## Documents
 
@@ -37,7 +37,7 @@ output-buffer banks.
 | `doc/interface.rst` | ports, packet and frame formats, registers, errors, reset, requests that meet |
 | `doc/architecture.rst` | number formats, engine numbering, arithmetic, legs and stop rules, shared units |
 | `doc/design_review.rst` | cases that broke the plan, their fixes and the tests that cover them |
-| `doc/test_plan.rst` | testbenches, tests, cover points and planned tests |
+| `doc/test_plan.rst` | testbenches, tests, cover points, formal proofs and planned tests |
 | `sw/hb_regs.h` | C register header, generated from `rtl/include/hb_regs.vh` by `sw/gen_regs_h.py` |
 
 ## Features
@@ -54,10 +54,20 @@ Built and tested:
   dispatch classes (urgent, within share, any other) with earliest deadline
   first, and stop requests at leg boundaries to engines of over-share
   streams.
-- Preemption with the context saved in six SRAM banks by stream, restore
-  into any free engine, and resume bit-identical to an uninterrupted run.
-  Every context access is checked against an owner record of stream and
-  epoch.
+- Preemption through a wide context port (one marginal row of all twelve
+  lanes, or one decision row, per cycle) into twelve lane-interleaved
+  context banks, so a save takes 80 cycles and a restore 83 when alone.
+  Only the kept decision that can still be committed is saved. Resume into
+  any free engine is bit-identical to an uninterrupted run. Every context
+  access is checked against an owner record of stream and epoch, and a
+  commit whose context read fails the check after its hand-over leaves no
+  frame.
+- One load sequencer per engine, sharing the syndrome SRAM and the code
+  tables. Engines cache the schedules of all eight class copies, filled by a
+  broadcast when a written copy is committed, so a load writes only events
+  and parameters (37 cycles alone). The context manager also takes a new
+  window for an engine whose save is still running and starts it at the
+  release, although the scheduler of this release does not use that yet.
 - Truncation at the deadline of running, preempted and never-dispatched
   windows, with the events of a never-dispatched window folded into the next
   carry.
@@ -72,8 +82,7 @@ Built and tested:
 - Registers, counters, error log and interrupt over AXI4-Lite, and a C header.
 - Stream and epoch tags checked on every shared-memory access.
 
-Not built: `make pnr` (only `hb_cnu` is placed, by `make synth`), and the
-formal runs.
+`make pnr` is built, but no layout has finished yet.
 
 ## Running the checks
 
@@ -89,51 +98,54 @@ reasonable time.
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | builds both testbenches again with line, toggle and user coverage into `build/cov_eng_tb` and `build/cov_top_tb`, runs the scenarios of `make test` on them with their verdicts checked, and reports line, branch and port toggle coverage per unit and every covergroup bin (full report in `build/cov/coverage_report.txt`) |
 | `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the last `make test` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
+| `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
+| `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out `hb_cnu` and the syndrome ingest with its ring SRAM (`hb_ing_ram`, with a power grid that joins the macro supply pins) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block (work folder `PNR_WORK`) |
+| `make gls` | the routed `hb_cnu` netlist in Icarus with the PDK cell models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
 | `make perf` | `perf-overload`, `perf-fairness` and `perf-accuracy` |
-| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint test elab`, then `make mutants` |
+| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint test elab formal`, then `make mutants` |
 
 CI runs `bash .ci/run`. Build output goes to `build/`.
 
 ## Measured results
 
 The figures in the first table were measured by `make test` on the
-scenarios in `dv/tests/cases`, in the run of `bash .ci/run` on the tree of
-this release.
+scenarios in `dv/tests/cases`, in a run of `bash .ci/run` on a clean clone
+of this release.
 
 | Quantity | Target | Measured |
 |---|---|---|
 | cycles per full-size iteration (`engine_iteration_time`, `top_iteration_time`) | at most 72 | 70 |
 | cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,103 |
-| engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, save, restore, truncation and abort) | all | 66 of 66 |
-| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (34 scenario files, two of them run again with a reset in mid-traffic) | all | 35 of 36, `top_preempt_resume` listed as a known issue |
+| engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, wide save and restore, truncation and abort) | all | 74 of 74 |
+| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (45 scenario files, two of them run again with a reset in mid-traffic) | all | 45 of 47, `top_deadline_edges` and `top_restore_old_copy` listed as known issues |
+| cycles of a new window's load, a save and a restore, each alone (`top_one_stream_144`, `top_preempt_resume`) | load within 200, save about 50 to 80, restore about 100 | 37, 80, 83 |
+| a save and a restore of two streams at the same time (`top_save_beside_restore`) | each within about twice its alone figure | save 128, restore 94 |
+| four new windows dispatched in consecutive cycles beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
+| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 123 (in `top_fairness`), 148 (in `top_weights`) |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
-| cycles from an engine's done to its window's commit with four engines finishing within 41 cycles (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
+| cycles from an engine's done to its window's commit (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
-| late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none of 90; stream 0 late in 6 of 6, its ring at most 12 rounds |
-| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +56.6% (+0.94 points) at weight 1, -48.5% (-1.62 points) at weight 2, -18.4% (-1.23 points) at weight 4, -11.7% (-1.56 points) at weight 8 |
-| engine time under saturation (`top_fairness`) | reported | 65.1% running, 19.0% idle, 12.8% stopped for a context save, 2.8% loading, 0.3% done |
+| late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +90.5% (+1.51 points) at weight 1, +14.6% (+0.49 points) at weight 2, +7.9% (+0.53 points) at weight 4, -8.4% (-1.12 points) at weight 8 |
+| engine time under saturation (`top_fairness`) | reported | 85.7% running, 11.2% idle, 1.5% stopped for a context save, 1.4% loading, 0.2% done |
 
 The sharing runs also replay the scheduler's port trace through the
-dispatch and preemption rules of the specification. `top_latest_start` (48
-dispatches), `top_overload` (107 dispatches, 17 stop requests),
-`top_fairness` (243 dispatches, 200 stop requests) and `top_deadline_edges`
-(35 dispatches) agree with the rules. `top_weights` differs in one stop
-request (see the known issues).
+dispatch and preemption rules of the specification. Since the wide context
+path, the scheduler's offers lag the replayed rules by a few cycles, and the
+replay differs in 3 decisions in `top_latest_start`, 6 in `top_overload`,
+45 in `top_weights` and 254 in `top_fairness` (see the known issues).
 
-The deadline run `make perf-overload` (2,000 windows) was repeated on the
-tree of this release. 8 of the 1,875 windows of the 15 nominal streams were
-committed 72 to 135 cycles after their deadline, each a nominal window that
-does not converge and needs the cap of 200 in the model, and stream 0 was
-late in 125 of 125 windows with its ring at most 12 rounds. The replay found
-its 2,211 dispatches and 334 stop requests as the rules decide. The
-fairness run `make perf-fairness` (2,000 windows) was last run before the
-final scheduler changes of this release (an engine counted free in the cycle
-it goes idle, and a just-freed engine kept from a stale pick) and has not
-been run since. In its 24 intervals the worst deviation was then +195.5% at
+The long runs `make perf-overload` and `make perf-fairness` were not
+repeated on this release. On the release before the context path was
+rewritten (saves of 580 cycles), `make perf-overload` committed 8 of the
+1,875 windows of the 15 nominal streams 72 to 135 cycles after their
+deadline, each a nominal window that needs the cap of 200, and stream 0's
+ring stayed within 12 rounds. `make perf-fairness` was last run before the
+scheduler changes of that release, with a worst deviation of +195.5% at
 weight 1, +77.5% at weight 2, -53.0% at weight 4 and +30.0% at weight 8.
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
@@ -169,23 +181,24 @@ parasitics, and only data pins are timed because resets are not buffered
 yet. Both checks are made at the slow corner (1.08 V, 125 C) and at the fast
 corner (1.32 V, -55 C). Every port has its own minimum and maximum delay.
 
-The shared part was synthesized on the shared units of this release (the
-flow's shared variant of `syn/run_syn.sh`, which `make synth` runs). The
-engine figures come from `make synth` on the engine before its last two
-changes, the packed commit read in `hb_relay_dec` and the done pulse in
-`hb_relay_seq`, which add a read port and change one register input. The
-engine was not synthesized again, because its synthesis takes over an hour
-on this machine.
+The engine figures come from `make synth`'s engine run on the engine of
+this release (wide context port and schedule cache included). It took 63
+minutes on the shared 8-core machine. The shared-part figures below are
+from the release before the context path was rewritten, and the shared part
+of this release had not finished synthesis when the release was cut, so the
+`hb_top` row sums a new engine and an old shared part.
 
 | Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
 |---|---|---|---|---|---|---|
-| `hb_eng` (one engine) | 307,318 | 4.45 | 126 | 6.40 | +3.60 / +7.18 | -0.81 / -0.34 |
+| `hb_eng` (one engine) | 278,941 | 4.19 | 154 | 7.82 | +4.96 / +7.13 | -0.81 / -0.34 |
 | shared part of `hb_top` | 170,262 | 3.26 | 13 | 4.17 | +2.92 / +7.91 | -0.66 / -0.27 |
-| `hb_top` (4 engines and the shared part) | 1,399,534 | 21.06 | 517 | 29.78 | +2.92 / +7.18 | -0.81 / -0.34 |
+| `hb_top` (4 engines and the shared part) | 1,286,026 | 20.02 | 629 | 35.43 | +2.92 / +7.13 | -0.81 / -0.34 |
 
 Cells and cell areas are counted after buffering. No path has negative setup
-slack in this view. The worst engine path is the weight sum of the
-variable-node array (`vnu_marg_s4` to `vnu_out_weight`), and the worst
+slack in this view. The worst engine paths run from the variable types of
+the read network into the marginal sum of the variable-node array
+(`vnu_in_types` to `vnu_marg_s4`) and through the weight sum
+(`vnu_pinned_s4` to `vnu_out_weight`), and the worst
 shared path is the read of the 2048x64 code-table macro. The worst hold
 paths end at SRAM data inputs (the V2C banks in the engine, the commit
 unit's output banks in the shared part).
@@ -199,48 +212,48 @@ the engine is a class parameter held in a flop.
 
 ### Mutants
 
-`make mutants` applies each of the 30 rows of `dv/mutants/mutants.tsv` to a
-copy of the tree and runs the test the row names. Every row is a deliberate
-test bug. The first draw took 30 lines. After the scheduler, context manager
-and commit unit were rewritten, eight rows lost their line and left the
-table (m08, m09, m15, m21, m23, m24, m25 and m28), and a second draw added
-m31 to m38. The figures below are from the `make mutants` step of the
-`bash .ci/run` run on the tree of this release, except m33. It survived
-there, because no scenario had a code with n or m a multiple of 64, and it
-was run again alone (`dv/mutants/run_mutants.py --only m33`) once
-`top_code_128` was added, which kills it.
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
+tree and runs the test the row names. Every row is a deliberate test bug.
+The first draw took 30 lines, and after the first rewrite of the scheduler,
+context manager and commit unit a second draw added m31 to m38 for the
+eight rows whose lines were gone. The rewrite of the context path removed
+the lines of m17 (the 64-bit marginal read of the variable-node array) and
+m32 (the save FIFO), and a third draw over the rewritten tree added m39 to
+m42, so the table has 32 rows. m33 is killed by `top_code_128`, a
+128-qubit class whose frame sections end on a full output word.
 
-| Unit | Rows | Killed | Equivalent (eqy) | Waived | Known survivor |
-|---|---|---|---|---|---|
-| `hb_cmt` | 2 | 2 | 0 | 0 | 0 |
-| `hb_cnu` | 3 | 3 | 0 | 0 | 0 |
-| `hb_csr` | 3 | 3 | 0 | 0 | 0 |
-| `hb_ctab` | 3 | 3 | 0 | 0 | 0 |
-| `hb_ctx` | 2 | 2 | 0 | 0 | 0 |
-| `hb_emem` | 3 | 1 | 1 (m07) | 1 (m02) | 0 |
-| `hb_ing` | 3 | 3 | 0 | 0 | 0 |
-| lib (`hb_fifo`) | 3 | 3 | 0 | 0 | 0 |
-| `hb_relay` | 3 | 3 | 0 | 0 | 0 |
-| `hb_sched` | 1 | 1 | 0 | 0 | 0 |
-| `hb_top` | 1 | 1 | 0 | 0 | 0 |
-| `hb_vnu` | 3 | 3 | 0 | 0 | 0 |
-| all | 30 | 28 | 1 | 1 | 0 |
+In the run of `bash .ci/run` on a clean clone of this release, 25 of the 32
+rows had their verdict when the release was cut: 23 killed (m33 and m39
+among them), m07 proved equivalent by eqy and m02 waived as equivalent.
+The other seven (m05, m18, m36, m37, m40, m41 and m42) were still running,
+so this release gives no verdict for them.
+
+### Formal proofs
+
+`make formal` proved every property of the six harnesses, all unbounded
+(abc pdr for the FIFO and the commit arbiter, k-induction of depth 2 to 6
+with bitwuzla for the others), and the cover run reached the derived bound
+of five cycles for every commit lane. The schedule check is proved at full
+size. The random runs of the same harnesses passed. `make formal JOBS=2`
+pinned to two cores (`taskset -c 0,1`) took 243 s wall clock and 6.2
+CPU-minutes on the shared machine at a load average of about 15. The test
+plan lists each property with its depth, engine and time.
 
 ### CI time
 
-`bash .ci/run` on a fresh clone of this release took 1,734 s (29 minutes)
-with `JOBS=8` on the 8-core machine, while a single-threaded long run used
-one more core. Lint, the two testbench builds and `make test` had ended
-about 12 minutes after the start, and `make elab` and `make mutants` took
-the rest. A mutant whose fault changes its unit's set of variables recompiles the whole
-top-level model (712 s for m05 in that run).
+`bash .ci/run` on a clean clone of this release, with `JOBS=8` on the
+8-core machine while other builds and layouts kept it at a load average of
+about 18, ended `make test` 28 minutes after the start and `make formal`
+(101 s) about 32 minutes after it. The previous release's run took 29
+minutes in all on a quieter machine. A mutant whose fault changes its
+unit's set of variables recompiles the whole top-level model (712 s for m05
+in the previous release's run).
 
-On two cores the run is longer than the 30 minutes aimed at. On the tree
-before the scheduler, context manager and commit unit were merged,
+The run was not measured on two cores for this release. On the tree before
+the scheduler, context manager and commit unit were first merged,
 `bash .ci/run` pinned to two cores (`taskset -c 0,1`) of the shared machine
-took 79 minutes wall clock and 91 CPU-minutes, and on the merged tree
-`make -k JOBS=2 lint test elab` alone took 24 minutes, both at load
-averages of 5 to 26, so the wall-clock figures are upper bounds.
+took 79 minutes wall clock and 91 CPU-minutes at load averages of 5 to 26,
+and this release's tests and formal proofs add to that.
 
 ## Known issues
 
@@ -250,38 +263,30 @@ their reasons in `dv/tests/known_issues.txt`.
 
 - The fairness target (each stream within 3% of its own weighted share over
   every 80,000 cycles at weights 1:2:4:8) is missed at every weight. The
-  best figures, from `top_fairness` in `make test`, are +56.6% at weight 1,
-  -48.5% at weight 2, -18.4% at weight 4 and -11.7% at weight 8. A deficit
-  quantum of 8 iterations serves a stream in bursts of about 8 w
+  figures from `top_fairness` in `make test` on this release are +90.5% at
+  weight 1, +14.6% at weight 2, +7.9% at weight 4 and -8.4% at weight 8. A
+  deficit quantum of 8 iterations serves a stream in bursts of about 8 w
   iterations, which by the design review's estimate alone keeps a weight-1
-  stream about 11% from its share in a badly placed interval. Every save and
-  every restore also holds an engine while it runs (engines stopped for a
-  save 12.8% of the time and idle 19.0% in `top_fairness`).
+  stream about 11% from its share in a badly placed interval.
 - The deadline target (no window of the 15 nominal streams late over 2,000
-  windows while one stream runs at its cap) is missed: `make perf-overload`
-  gave 8 late windows of 1,875 on this release, and the same count on the
-  scheduler before its last changes. Each late window is a nominal window
-  that does not converge and would run to the cap of 200, so it is over its
-  share and is truncated at its deadline.
-- In `top_weights` the scheduler asks for one stop (engine 1, cycle 81,858)
-  that the replayed preemption rule does not ask for. The cause is not found.
-- `top_preempt_resume` needs at least two saves and now gets one, since the
-  scheduler no longer asks for a stop in the cycle after an engine is
-  released. Its frames are bit-exact and its one saved window resumes on
-  another engine, but its stimulus needs a second over-share window.
-- The context manager has one load channel for new windows, restores and
-  commits without an engine, and one save channel. When four engines need
-  loads at once the fourth waits about 520 cycles, and the fourth of four
-  restores about 2,270 cycles, both past the load allowance of 200 cycles in
-  the window budget (design review figures, not measured).
-- A context commit whose owner record fails its check after the commit
-  unit has taken the window cannot stop the frame. The error is logged and
-  the stream halts, but the frame leaves with zero words after the failure.
+  windows while one stream runs at its cap) was missed by `make perf-overload`
+  on the release before the context path was rewritten (8 late windows of
+  1,875, each a nominal window that needs the cap of 200), and the run has
+  not been repeated on this release. The latest-start cost
+  (`HB_SCHED_FIXED_COST`, 7,000 cycles) still carries the old save and
+  restore times.
+- The scheduler's dispatch offers lag the replayed dispatch rules by a few
+  cycles now that the context manager takes a dispatch while other engines
+  load (254 differences in `top_fairness_sched`, 3 in
+  `top_latest_start_sched`, 6 in `top_overload_sched`, 45 in
+  `top_weights_sched`), and the trace does not carry the deficits, so the
+  differences are not traced to a top-up. The frames, counters
+  and shares of those runs still check. The scheduler does not yet dispatch
+  a new window to an engine whose save is running, which the context
+  manager supports.
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
-- When a truncation request meets the end of a window in the same iteration,
-  the frame carries the truncated flag clear. The specification does not say
-  which value it should carry.
+
 - The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
   average about 12 iterations a window, so they load the engines less than
   the 25 iterations the deadline target assumes.
@@ -290,11 +295,10 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- `make pnr` is not built, and no block has been placed and routed whole.
-  Only `hb_cnu` is placed by `make synth`. The other units hold SRAM macros,
-  and the platform's power grid script does not connect the macro supply
-  pins (VDD!, VDDARRAY!, VSS!), so their margin once wires are added is not
-  known.
+- `make pnr` and `make gls` are built but have not finished a run. The
+  first layouts of `hb_cnu` and of the syndrome ingest with its SRAM macro
+  were still in detailed routing when this release was cut, so there are no
+  post-route figures, and the gate-level test has not run.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine, 0.66 ns in the shared part), because the macros ask for a long
   hold time. The flow's hold repair after clock tree synthesis has not been
@@ -303,22 +307,21 @@ their reasons in `dv/tests/known_issues.txt`.
   engine port is not checked as a whole.
 - `make synth` took about 87 minutes on a loaded 8-core machine, longer than
   the hour aimed at. The engine's flat synthesis sets the pace.
-- `bash .ci/run` takes longer than 30 minutes on two cores (see CI time).
+- `bash .ci/run` takes longer than 30 minutes on two cores, and it has not
+  been measured on two cores for this release (see CI time).
   Verilator's hierarchical blocks would confine a mutant's rebuild, but the
   top-level testbench reads engine signals and writes the V2C RAM through the
   hierarchy, and the unit checkers bind to internal signals.
-- Formal runs are not built.
+- The proof of the schedule check leans on supporting invariants that name
+  the check's registers, and it leaves out the graph comparison with the
+  active copies.
 - Mutant m02 is waived as equivalent, because eqy crashed on the flattened
   `hb_emem`.
 - Four engines finishing in exactly one cycle is not forced by any test.
   `top_four_finish` gets four engines to done within 41 cycles of each
   other.
-- The scheduler trace does not carry the deficits, so a difference between
-  the scheduler and the replayed rules cannot be traced to a top-up.
 - `top_context_tag` switches every assertion off from its deliberate flip of
   an owner record until the record is cleared, because Verilator cannot
   switch off one assertion alone.
 - No test checks a counter read or a counter clear in the cycle the counter
   increments, or two errors raised in one cycle.
-- No test disables and re-enables a stream while its old window's frame is
-  held behind a full output bank (`top_epoch_full_buffer` is planned).
