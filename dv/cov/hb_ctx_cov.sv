@@ -1,5 +1,6 @@
 // Context manager cover points: loads, restores, saves and context commits that
-// overlap, sampled at the ports of hb_ctx
+// overlap, sampled at the ports of hb_ctx. A restore writes through both engine
+// ports and a save reads through both.
 module hb_ctx_cov (
     input logic       clk,
     input logic       rst_n,
@@ -8,7 +9,9 @@ module hb_ctx_cov (
     input logic [1:0] disp_engine,
     input logic       disp_resume,
     input logic [3:0] eng_wr_valid,
+    input logic [3:0] eng_cx_wr_valid,
     input logic [3:0] ctx_rd_valid,
+    input logic [3:0] eng_cx_rd_valid,
     input logic       ctxc_valid,
     input logic       trunc_valid,
     input logic       trunc_ready,
@@ -85,8 +88,8 @@ module hb_ctx_cov (
       restoring <= {Engines{1'b0}};
     end else begin
       load_busy = |(eng_wr_valid & ~restoring);
-      restore_busy = |(eng_wr_valid & restoring);
-      save_busy = |ctx_rd_valid;
+      restore_busy = |((eng_wr_valid | eng_cx_wr_valid) & restoring);
+      save_busy = |(ctx_rd_valid | eng_cx_rd_valid);
       commit_busy = ctxc_valid;
       if (load_busy || restore_busy || save_busy || commit_busy) begin
         case ({
@@ -122,16 +125,18 @@ module hb_ctx_cov (
 endmodule
 
 bind hb_ctx hb_ctx_cov u_ctx_cov (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .disp_valid  (disp_valid),
-    .disp_ready  (disp_ready),
-    .disp_engine (disp_engine),
-    .disp_resume (disp_resume),
-    .eng_wr_valid(eng_wr_valid),
-    .ctx_rd_valid(ctx_rd_valid),
-    .ctxc_valid  (ctxc_valid),
-    .trunc_valid (trunc_valid),
-    .trunc_ready (trunc_ready),
-    .trunc_saved (trunc_saved)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .disp_valid     (disp_valid),
+    .disp_ready     (disp_ready),
+    .disp_engine    (disp_engine),
+    .disp_resume    (disp_resume),
+    .eng_wr_valid   (eng_wr_valid),
+    .eng_cx_wr_valid(eng_cx_wr_valid),
+    .ctx_rd_valid   (ctx_rd_valid),
+    .eng_cx_rd_valid(eng_cx_rd_valid),
+    .ctxc_valid     (ctxc_valid),
+    .trunc_valid    (trunc_valid),
+    .trunc_ready    (trunc_ready),
+    .trunc_saved    (trunc_saved)
 );
