@@ -211,8 +211,9 @@ def main():
         goal = "goal met" if lp >= GOAL else "goal missed"
         out.append(f"{unit:10} {lh:>7}/{lt:<7} {lp:6.1f}% {ah:>7}/{at:<7} {ap:6.1f}%  {goal}")
         name = f"coverage_{unit}"
-        passed = lp >= FLOOR and ap >= FLOOR
-        detail = f"lines {lp:.1f}%, branches {ap:.1f}%, floor {FLOOR:.0f}%"
+        passed = lp >= GOAL and ap >= FLOOR
+        detail = (f"lines {lp:.1f}% (goal {GOAL:.0f}%, floor {FLOOR:.0f}%), "
+                  f"branches {ap:.1f}% (floor {FLOOR:.0f}%)")
         verdicts.append(run_tests.Result(name, passed, detail))
         if not passed and name not in known:
             status = 1
