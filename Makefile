@@ -127,7 +127,11 @@ test: sim-build
 # Cover points bind to the unit of their name, as the checkers do, and a bind
 # file that reaches inside the unit goes with them.
 COV_BUILD := $(BUILD)/cov
-COV_FLAGS := --coverage-line --coverage-toggle --coverage-user
+# Port toggles are counted by generated cover points (dv/cov/gen_port_cov.py)
+# rather than Verilator's toggle coverage, which would instrument every signal.
+COV_FLAGS := --coverage-line --coverage-user
+ENG_PORT_COV := $(COV_BUILD)/hb_eng_port_cov.sv
+TOP_PORT_COV := $(COV_BUILD)/hb_top_port_cov.sv
 # own simulation loop, which writes the coverage of a failing run too
 COV_MAIN := dv/cov/hb_cov_main.h
 COV_SIM_FLAGS := $(filter-out --binary,$(SIM_FLAGS)) --cc --exe --build $(COV_FLAGS)
@@ -135,10 +139,18 @@ COV_EXCLUSIONS := dv/cov/exclusions.txt
 COVER_POINTS := $(wildcard dv/cov/hb_*_cov.sv)
 covers_for = $(foreach cover,$(COVER_POINTS), \
   $(if $(filter %/$(patsubst dv/cov/%_cov.sv,%,$(cover)).v,$(1)),$(cover) $(wildcard $(cover:.sv=_bind.sv))))
-ENG_COV_TB := $(filter-out dv/tb/hb_eng_tb.sv,$(ENG_TB)) $(call covers_for,$(ENG_RTL)) dv/tb/hb_eng_tb.sv
-TOP_COV_TB := $(filter-out dv/tb/hb_top_tb.sv,$(TOP_TB)) $(call covers_for,$(TOP_RTL)) dv/tb/hb_top_tb.sv
+ENG_COV_TB := $(filter-out dv/tb/hb_eng_tb.sv,$(ENG_TB)) $(call covers_for,$(ENG_RTL)) \
+              $(ENG_PORT_COV) dv/tb/hb_eng_tb.sv
+TOP_COV_TB := $(filter-out dv/tb/hb_top_tb.sv,$(TOP_TB)) $(call covers_for,$(TOP_RTL)) \
+              $(ENG_PORT_COV) $(TOP_PORT_COV) dv/tb/hb_top_tb.sv
 COV_ENG_BIN := $(BUILD)/cov_eng_tb/Vhb_eng_tb
 COV_TOP_BIN := $(BUILD)/cov_top_tb/Vhb_top_tb
+
+$(ENG_PORT_COV): rtl/eng/hb_eng.v dv/cov/gen_port_cov.py
+	$(PYTHON) dv/cov/gen_port_cov.py $< $@
+
+$(TOP_PORT_COV): rtl/top/hb_top.v dv/cov/gen_port_cov.py
+	$(PYTHON) dv/cov/gen_port_cov.py $< $@
 
 $(COV_ENG_BIN): $(ENG_COV_TB) $(ENG_RTL) $(HEADERS) $(ENG_LIST) $(SIM_VLT) $(COV_MAIN) dv/cov/hb_eng_cov_main.cpp
 	@test -f $(ENG_LIST) || { echo "coverage: build list $(ENG_LIST) is missing"; exit 1; }

@@ -12,6 +12,9 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
+sys.path.insert(0, str(ROOT / "dv/cov"))
+import gen_port_cov  # noqa: E402
+
 # requirement floor for lines and branches, and the goal for lines, in percent
 FLOOR = 90.0
 GOAL = 95.0
@@ -93,14 +96,6 @@ def unit_of(file):
     fail(f"{file} belongs to no unit of the report")
 
 
-def ports_of(path):
-    header = re.search(r"\bmodule\s+\w+\s*(?:#\s*\(.*?\)\s*)?\((.*?)\);", path.read_text(), re.S)
-    if not header:
-        fail(f"no port list in {path.relative_to(ROOT)}")
-    body = re.sub(r"//[^\n]*|/\*.*?\*/", "", header.group(1), flags=re.S)
-    return re.findall(r"\b(?:input|output|inout)\b[^,]*?(\w+)\s*(?:,|$)", body)
-
-
 def ranges(numbers):
     numbers, out = sorted(numbers), []
     for n in numbers:
@@ -148,6 +143,9 @@ def main():
     arms = defaultdict(int)
     toggles = defaultdict(int)
     bins = defaultdict(int)
+    ports = {module: gen_port_cov.ports_of(path) for module, path in PORT_MODULES.items()}
+    port_covers = {f"hb_port_cov_{module}_{port}": (module, port)
+                   for module in ports for port, _ in ports[module]}
     for fields, count in read_dat(merged):
         kind, file = fields.get("t"), fields.get("f", "")
         if kind == "covergroup":
@@ -157,15 +155,19 @@ def main():
                 lines[file][number] += count
             if fields.get("o") in ARMS:
                 arms[(file, int(fields["l"]), fields["n"], fields["o"])] += count
-        elif kind == "toggle" and fields["page"].split("/", 1)[1] in PORT_MODULES:
-            module = fields["page"].split("/", 1)[1]
-            toggles[(module, fields["o"])] += count
+        elif kind == "user" and fields["page"].split("/", 1)[1] in port_covers:
+            module, port = port_covers[fields["page"].split("/", 1)[1]]
+            edge, bit = fields["o"].split("_")
+            toggles[(module, port, int(bit), edge)] += count
 
     # An excluded line or arm that a run reached was excluded for a wrong reason.
     reached = [f"{file}:{number}" for file in excluded for number in sorted(excluded[file])
                if lines[file].get(number)]
     reached += [f"{file}:{number}/{arm}" for (file, number, _, arm), count in arms.items()
                 if count and (file, number, arm) in arms_excluded]
+    reached += sorted({f"toggle {module}.{port}[{bit}]"
+                       for (module, port, bit, _), count in toggles.items()
+                       if count and ({(module, port, None), (module, port, bit)} & toggle_excluded)})
     if reached:
         fail("excluded but reached: " + ", ".join(reached))
 
@@ -219,29 +221,28 @@ def main():
             status = 1
 
     # port toggles of hb_top and hb_eng
-    out += ["", "Port toggle coverage (every bit 0->1 and 1->0, summed over instances)"]
-    for module, path in PORT_MODULES.items():
-        ports = ports_of(path)
+    out += ["", "Port toggle coverage (every bit 0->1 and 1->0, summed over instances and "
+            "both testbenches)"]
+    for module in PORT_MODULES:
         hit = total = 0
         cold = defaultdict(list)
-        for (name, point), count in toggles.items():
-            if name != module:
+        for port, width in ports[module]:
+            if (module, port, None) in toggle_excluded:
                 continue
-            signal, bit = re.match(r"(\w+)(?:\[(\d+)\])?", point).groups()
-            if signal not in ports or {(module, signal, None), (module, signal, int(bit or 0))} \
-                    & toggle_excluded:
-                continue
-            total += 1
-            hit += count > 0
-            if not count:
-                cold[signal].append(point[len(signal):])
-        seen = {re.match(r"(\w+)", point).group(1) for name, point in toggles if name == module}
-        absent = [p for p in ports if p not in seen and (module, p, None) not in toggle_excluded]
-        if absent:
-            fail(f"no toggle data for {module} ports {', '.join(absent)}")
+            for bit in range(width):
+                if (module, port, bit) in toggle_excluded:
+                    continue
+                for edge in ("rise", "fall"):
+                    if (module, port, bit, edge) not in toggles:
+                        fail(f"no toggle data for {module}.{port}[{bit}]")
+                    total += 1
+                    if toggles[(module, port, bit, edge)]:
+                        hit += 1
+                    else:
+                        cold[port].append(f"[{bit}] {edge}" if width > 1 else edge)
         out.append(f"{module}: {hit}/{total} {percent(hit, total):.1f}%")
-        for signal, points in sorted(cold.items()):
-            out.append(f"  never toggled: {signal} {' '.join(sorted(points))}")
+        for port, points in cold.items():
+            out.append(f"  never toggled: {port} {', '.join(points)}")
 
     # covergroup bins, every one listed
     declared = set()
