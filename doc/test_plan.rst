@@ -910,10 +910,9 @@ Coverage
 --------
 
 ``make coverage`` builds the engine and top-level testbenches again with
-Verilator's line, toggle and user coverage (``--coverage-line
---coverage-toggle --coverage-user``) into ``build/cov_eng_tb`` and
-``build/cov_top_tb``, with the covergroups of ``dv/cov`` bound into the
-units. It runs every scenario of ``make test`` on these builds through
+Verilator's line and user coverage (``--coverage-line --coverage-user``)
+into ``build/cov_eng_tb`` and ``build/cov_top_tb``, with the covergroups of
+``dv/cov`` and the port toggle points bound into the units. It runs every scenario of ``make test`` on these builds through
 ``dv/run_tests.py --coverage``, so every verdict is checked as in ``make
 test`` and every simulator run writes its own data file into
 ``build/cov/data``. ``dv/cov/cov_report.py`` merges the files with
@@ -929,12 +928,12 @@ as a known issue keeps its share. Coverage runs are slower, so they get
 three times the time-outs of ``make test``.
 
 The target fails when a test fails, when a run leaves no data file or one
-that does not parse, when a covergroup or a port of ``hb_top`` or
-``hb_eng`` has no data, when an excluded line or arm is reached, or when a
-unit is below the floor of 90% of lines or of branches and is not listed
-in the known issues as ``coverage_<unit>``. The goal of 95% of lines per
-unit is reported, and a unit that misses it is a known issue of the
-README.
+that does not parse, when a covergroup or a port bit of ``hb_top`` or
+``hb_eng`` has no data, or when an excluded line, arm or port bit is
+reached. Each unit also gets a verdict ``coverage_<unit>``, which passes at
+95% of lines (our goal, above the requirements' floor of 90%) and 90% of
+branches. A unit that misses it fails the target unless it is listed in
+``dv/tests/known_issues.txt``.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -964,8 +963,14 @@ What is counted
        ``get_coverage()`` returns 0 in this Verilator. A bin that is never
        hit is listed by name.
 
-Toggle coverage is built for every signal, because Verilator cannot limit
-it to ports, and the report reads only the port bits.
+We do not use Verilator's toggle coverage, because it instruments every
+signal of the design and made the top-level coverage build two and a half
+times the size of the plain one. ``dv/cov/gen_port_cov.py`` instead writes
+one small module per port of ``hb_top`` and ``hb_eng`` into
+``build/cov``, bound into the module. It compares the port with its last
+value on both clock edges, so the clock port toggles too, and reports a
+``rise_<bit>`` and a ``fall_<bit>`` cover point per bit at the end of the
+run. A change that is undone within half a clock period is not counted.
 
 A unit is a group of RTL files: ``hb_ing`` (``hb_ing*.v``), ``hb_ctab``
 (``rtl/ctab``), ``hb_sched`` (``hb_sched*.v``), ``hb_ctx`` (``hb_ctx*.v``),
@@ -1038,7 +1043,8 @@ ignored bins.
    * - ``cg_ctx_overlap``
      - each cycle with a context access
      - loads of new windows, restores, saves and context commits, alone and
-       in each combination
+       in each combination (a restore writes through the access port or the
+       wide context port, a save reads through either)
    * - ``cg_ctx_trunc``
      - each commit without an engine
      - never dispatched or preempted, crossed with alone or during a save

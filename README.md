@@ -96,7 +96,7 @@ reasonable time.
 | `make lint` | Verilator `-Wall` and slang on `rtl/hb_top.f` and `rtl/hb_eng.f` |
 | `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | builds both testbenches again with line, toggle and user coverage into `build/cov_eng_tb` and `build/cov_top_tb`, runs the scenarios of `make test` on them with their verdicts checked, and reports line, branch and port toggle coverage per unit and every covergroup bin (full report in `build/cov/coverage_report.txt`) |
+| `make coverage` | builds both testbenches again with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs the scenarios of `make test` on them with their verdicts checked, and reports line, branch and port toggle coverage per unit and every covergroup bin (full report in `build/cov/coverage_report.txt`) |
 | `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the last `make test` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
 | `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
