@@ -999,7 +999,9 @@ a line, or bits of a port.
      - Only gamma table words reach that ``default`` arm. Size, offset,
        gamma and leg length have their own arms, priors go to the
        converter, and unmapped words are refused before.
-   * - ``hb_ctab.v`` and ``hb_csr.v``, ``default`` of the host access state
+   * - ``hb_ctab.v`` and ``hb_csr.v``, ``default`` of the host access state,
+       and ``hb_cmt_lane.v`` and ``hb_cmt_ctxl.v``, ``default`` of the lane
+       state
      - The state register only ever holds one of its named states.
    * - ``hb_relay_seq.v``, the move to ``SeqHold``
      - A check phase ends one cycle after the scan beside it, so the
