@@ -1106,7 +1106,162 @@ ignored bins.
      - each cycle with an error
      - one source, two or more sources
 
-@@RESULTS@@
+Results
+~~~~~~~
+
+``make coverage JOBS=3`` on this release merged 66 runs (every engine and
+top-level scenario of ``make test``, the two reset runs and the short
+accuracy run). Every test passed or failed only as a listed known issue, and
+every unit met the goal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Lines (%)
+     - Branch arms
+     - Branch arms (%)
+   * - ``hb_ing``
+     - 243 of 243
+     - 100.0%
+     - 110 of 111
+     - 99.1%
+   * - ``hb_ctab``
+     - 413 of 416
+     - 99.3%
+     - 158 of 160
+     - 98.8%
+   * - ``hb_sched``
+     - 324 of 330
+     - 98.2%
+     - 134 of 137
+     - 97.8%
+   * - ``hb_ctx``
+     - 709 of 721
+     - 98.3%
+     - 316 of 325
+     - 97.2%
+   * - ``hb_cmt``
+     - 322 of 324
+     - 99.4%
+     - 145 of 146
+     - 99.3%
+   * - ``hb_csr``
+     - 305 of 305
+     - 100.0%
+     - 158 of 159
+     - 99.4%
+   * - ``hb_cnu``
+     - 76 of 76
+     - 100.0%
+     - 52 of 52
+     - 100.0%
+   * - ``hb_vnu``
+     - 162 of 162
+     - 100.0%
+     - 96 of 96
+     - 100.0%
+   * - ``hb_emem``
+     - 288 of 288
+     - 100.0%
+     - 102 of 102
+     - 100.0%
+   * - ``hb_relay``
+     - 349 of 349
+     - 100.0%
+     - 145 of 145
+     - 100.0%
+   * - ``lib``
+     - 30 of 30
+     - 100.0%
+     - 21 of 21
+     - 100.0%
+   * - ``hb_eng``
+     - 35 of 35
+     - 100.0%
+     - 13 of 13
+     - 100.0%
+   * - ``hb_top``
+     - 7 of 7
+     - 100.0%
+     - 4 of 4
+     - 100.0%
+
+The ``hb_sched`` figures are those of the scheduler of this release and will
+be taken again when its replacement lands.
+
+Port toggles reached 524 of 530 points of ``hb_top`` and 3,727 of 3,762 of
+``hb_eng``. The bits that never rose or never fell are bits that the
+traffic does not move in that direction: the two low address bits of both
+AXI4-Lite channels (every access is a whole word), bit 0 of ``BRESP`` and
+``RRESP`` (the design answers OKAY or SLVERR), the reserved fields of
+``eng_win`` (bits 7 to 4, 47 to 43 and 55 to 51), ``eng_wr_addr[9]``,
+``eng_rd_addr[10:8]``, bits 63 to 48 of ``eng_rd_data``,
+``eng_wr_data[55]`` and ``eng_result[18]``.
+
+Lines that no test reached, after exclusions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Lines
+     - Why no test reaches them
+   * - ``hb_ctab.v`` 450 to 452
+     - The SRAM read for a schedule word on the table read port. Since the
+       engines cache the schedules, the context manager reads only class
+       words, which come from flops.
+   * - ``hb_ctx_save.v`` 170 and 171
+     - A failed tag check on a context memory access during a save's copy.
+       ``top_context_tag`` flips an owner record, but not while a save of
+       that stream runs.
+   * - ``hb_ctx_trunc.v`` 341 and 342
+     - A disable of the stream while the truncation commit of its window is
+       already running. The tests disable a stream before the truncation is
+       taken.
+   * - ``hb_ctx_trunc.v`` 353 to 357
+     - A failed check of a preempted window's saved record during its
+       truncation, and a disable during that record read. No test injects
+       a tag fault or times a disable into those cycles.
+   * - ``hb_ctx_trunc.v`` 363 to 365
+     - A tag error on the ring read for a never-dispatched window's
+       truncation, which also needs an injected fault.
+   * - ``hb_cmt_ctxl.v`` 138 and 139
+     - A drop from the context manager after the context lane has asked
+       for its commit cycle. The drop follows a failed check of a word
+       group, which no test injects at that point.
+   * - ``hb_sched_engine.v`` 89 and 90, ``hb_sched_stream.v`` 316 to 319
+     - Scheduler lines, left for the scheduler's replacement.
+
+Bins never hit, 19 of 205:
+
+- ``cg_cmt_banks``: two or more full output banks at once, held or
+  flowing.
+- ``cg_cmt_finish``: three and four engines entering DONE in one cycle.
+- ``cg_cmt_lanes``: five lanes reading while the output is held.
+- ``cg_csr_errors``: two or more error sources in one cycle.
+- ``cg_ctx_overlap``: a load, a save and a context commit at once, and a
+  restore, a save and a context commit at once.
+- ``cg_ctx_trunc``: a never-dispatched window truncated during a save.
+- ``cg_ing_error``: ``SYNC_LOST`` by a stale round number.
+- ``cg_ing_packet``: two syndrome words with the last one full.
+- ``cg_ing_ready``: a beat that waited four cycles for ``s_axis_tready``.
+- ``cg_relay_request_met``: a stop request overtaken by a cap end with a
+  solution.
+- ``cg_sched_dispatch``: a dispatch of another class while some engines
+  are stopped.
+- ``cg_sched_stop``: a stop request that ends in an abort, from either
+  class.
+- ``cg_sched_trunc``: an abort of a running window.
+
+The run took 5,570 s wall clock (93 minutes), measured with
+``/usr/bin/time`` around ``make coverage JOBS=3`` from empty coverage build
+folders, with the compiler cache as earlier builds had left it. The engine
+testbench was built after 5 minutes, the top-level testbench after 66, and
+the runs and the report took the last 27 minutes. The run used 7,895 s of
+user CPU time, and the shared machine ran at a load average of 17 to 20
+throughout.
 
 Planned tests
 -------------

@@ -210,6 +210,40 @@ of setup slack at the slow corner and +0.01 ns of hold slack at the fast
 corner. Its worst setup paths start at the `cnu_offset` port, which inside
 the engine is a class parameter held in a flop.
 
+### Coverage
+
+`make coverage JOBS=3` on this release ran the 66 simulator runs of
+`make test` on the coverage builds. Every test passed or failed only as a
+listed known issue, and every unit met the goal of 95% of lines after the
+exclusions of `dv/cov/exclusions.txt`. Branches count every arm of an `if`,
+`case` and `?:`.
+
+| Unit | Lines | Lines (%) | Branch arms | Branch arms (%) |
+|---|---|---|---|---|
+| `hb_ing` | 243 of 243 | 100.0% | 110 of 111 | 99.1% |
+| `hb_ctab` | 413 of 416 | 99.3% | 158 of 160 | 98.8% |
+| `hb_sched` | 324 of 330 | 98.2% | 134 of 137 | 97.8% |
+| `hb_ctx` | 709 of 721 | 98.3% | 316 of 325 | 97.2% |
+| `hb_cmt` | 322 of 324 | 99.4% | 145 of 146 | 99.3% |
+| `hb_csr` | 305 of 305 | 100.0% | 158 of 159 | 99.4% |
+| `hb_cnu` | 76 of 76 | 100.0% | 52 of 52 | 100.0% |
+| `hb_vnu` | 162 of 162 | 100.0% | 96 of 96 | 100.0% |
+| `hb_emem` | 288 of 288 | 100.0% | 102 of 102 | 100.0% |
+| `hb_relay` | 349 of 349 | 100.0% | 145 of 145 | 100.0% |
+| `lib` | 30 of 30 | 100.0% | 21 of 21 | 100.0% |
+| `hb_eng` | 35 of 35 | 100.0% | 13 of 13 | 100.0% |
+| `hb_top` | 7 of 7 | 100.0% | 4 of 4 | 100.0% |
+
+Port toggles reached 524 of 530 points of `hb_top` and 3,727 of 3,762 of
+`hb_eng`, and 186 of the 205 covergroup bins were hit. The test plan lists
+the lines, port bits and bins that no test reached, with the reasons. The
+`hb_sched` figures belong to the scheduler of this release.
+
+The run took 93 minutes wall clock (5,570 s by `/usr/bin/time`, 7,895 s of
+user CPU) from empty coverage build folders at a load average of 17 to 20
+on the shared machine. Building the top-level testbench took 61 of those
+minutes.
+
 ### Mutants
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
