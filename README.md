@@ -359,3 +359,8 @@ their reasons in `dv/tests/known_issues.txt`.
   switch off one assertion alone.
 - No test checks a counter read or a counter clear in the cycle the counter
   increments, or two errors raised in one cycle.
+- No test injects a tag fault into a save's copy or into a truncation, or a
+  disable into a running truncation commit, so those lines of `hb_ctx` and
+  the context lane's drop after its commit request in `hb_cmt` are not
+  reached by `make coverage`. The test plan's Coverage section lists them
+  with the 19 covergroup bins that no test hits.
