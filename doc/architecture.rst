@@ -9,23 +9,24 @@ synchronized inside the block, so there is no clock-domain crossing.
 .. code-block:: text
 
     syndromes        +--------+   +---------------+   +--------+   +--------+       corrections
-    AXI4-S 64b ----->| hb_ing |-->| syndrome SRAM |-->| hb_ctx |-->| hb_eng |x4 -->| hb_cmt |--> AXI4-S 64b
+    AXI4-S 64b ----->| hb_ing |-->| syndrome SRAM |-->| hb_ctx |<->| hb_eng |x4 -->| hb_cmt |--> AXI4-S 64b
     (TDEST=stream)   +--------+   +---------------+   +--------+   +--------+       +--------+    (TDEST=stream)
-                         | window ready                  ^  ^         | ticks, done      | carry, ring release
-                         v                               |  |         v                  v
-                     +----------+   dispatch             |  |     +----------+      +---------+
-                     | hb_sched |------------------------+  +-----| hb_ctab  |<-----| hb_csr  |<-- AXI4-Lite 32b
-                     +----------+                               +----------+      +---------+--> irq
+                         | window ready                ^  |  ^        | ticks, state     | carry, ring release
+                         v                             |  |  |        v                  v
+                     +----------+ dispatch, truncate   |  |  |    +----------+      +---------+
+                     | hb_sched |----------------------+  |  +----| hb_ctab  |<-----| hb_csr  |<-- AXI4-Lite 32b
+                     +----------+   stop requests         v       +----------+      +---------+--> irq
+                                                    context SRAM
 
 ``hb_eng`` wraps the check-node array ``hb_cnu``, the variable-node array
 ``hb_vnu``, the edge memory ``hb_emem`` and the leg sequencer ``hb_relay``.
 ``hb_top`` instantiates it four times. Every size is a localparam in
 ``rtl/include/hb_defs.vh`` and the host map is in ``rtl/include/hb_regs.vh``.
 
-This document is the numeric and structural specification. The model in
-``dv/model`` and the RTL are both written from it, and where they disagree
-this text decides which one is fixed. What is seen at the ports and registers
-is in the interface specification (``doc/interface.rst``).
+The numbers and structures given here are the reference for both the model
+in ``dv/model`` and the RTL, and where the two disagree this text decides
+which one is fixed. What is seen at the ports and in the registers is given
+in *Humpback-BP interface*.
 
 Number formats
 --------------
@@ -79,8 +80,8 @@ arithmetic, is as follows.
 * p = 0 (either sign of zero) gives +infinity, ``9'b10_0_000000``.
 * p = 1 gives -infinity, ``9'b10_1_000000``.
 * p = 0.5 gives the zero tag, ``9'b00_0_000000``.
-* Otherwise let L = ln((1-p)/p) and k = the integer nearest to 4|L|, with
-  ties rounded away from zero. k is limited to 63. The sign is that of L.
+* Otherwise let L = ln((1-p)/p) and k = the integer nearest to 4 ``|L|``,
+  with ties rounded away from zero. k is limited to 63. The sign is that of L.
   A result of k = 0 is encoded as the zero tag, otherwise exn is 01.
 
 The hardware never computes a logarithm. For p < 0.5, k >= j exactly when
@@ -90,8 +91,8 @@ t_1 .. t_63 that p does not exceed. For p > 0.5 the same table is applied to
 stored as binary32 bit patterns rounded so that the comparison of bit
 patterns gives the exact answer for every binary32 input: threshold j is the
 largest binary32 value x with 1 / (1 + exp((j - 0.5) / 4)) >= x. The table
-``rtl/ctab/hb_prior_thresholds.vh`` is written by ``rtl/ctab/gen_prior_thresholds.py``
-and committed with it.
+``rtl/ctab/hb_prior_thresholds.vh`` is written by
+``rtl/ctab/gen_prior_thresholds.py`` and committed with it.
 
 Check-node correction
 ~~~~~~~~~~~~~~~~~~~~~
@@ -238,7 +239,7 @@ Check-node update
 
 A check-node unit takes the 8 V2C messages of one check in one round, x_0 to
 x_7, and its syndrome bit s. Let the finite inputs be those with exn 00 or
-01, with magnitude |x_i| (0 for the zero tag).
+01, with magnitude ``|x_i|`` (0 for the zero tag).
 
 1. The sign total is S = s XOR (XOR of all 8 sign bits), infinite inputs
    included.
@@ -291,13 +292,13 @@ Other variables, with every value in LSB as a signed integer:
 Memory strengths. Leg 0 uses the class's gamma0 for every variable. Leg
 r >= 1 gives each variable the entry of the class's 16-entry gamma table
 selected by a stateless hash, so a resumed window draws exactly the same
-strengths:
+strengths.
 
-* the leg key K is the 32-bit value obtained from
+* The leg key K is the 32-bit value obtained from
   k = seed XOR {window sequence[15:0], leg[7:0], 8'hA5} by three rounds of
-  ``k ^= k << 13; k ^= k >> 17; k ^= k << 5`` (all modulo 2^32);
-* for the variable of position j in cycle b and round t, v = (12b + j) * 8 + t
-  (12 bits) and the index is
+  ``k ^= k << 13; k ^= k >> 17; k ^= k << 5`` (all modulo 2^32).
+* For the variable of position j in cycle b and round t, v = (12b + j) * 8 + t
+  (12 bits), and the index is
   ``P(v[3:0] ^ K[3:0]) ^ P(v[7:4] ^ K[7:4]) ^ P(v[11:8] ^ K[11:8]) ^ K[15:12]``,
   where P is the 4-bit S-box (0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3,
   0xE, 0xF, 0x8, 0x4, 0x7, 0x1, 0x2) indexed by its input.
@@ -356,10 +357,10 @@ one of two scratch regions of the decision memory, and every used V2C write
 XORs the variable's 8 decision bits into one of two parity accumulators, at
 the (lane, address) of the check the edge belongs to. Passes alternate
 between the two scratch regions and accumulators. An accumulator is preset
-to the syndrome. The weight of the decision, the sum of |L0| over flipped
-variables (with 64 for an infinite L0 and 0 for the zero tag, and L0 taken
-after the erasure replacement), and a flag that any variable is flipped, are
-accumulated during the pass.
+to the syndrome. The weight of the decision, the sum of ``|L0|`` over
+flipped variables (with 64 for an infinite L0 and 0 for the zero tag, and L0
+taken after the erasure replacement), and a flag that any variable is
+flipped, are accumulated during the pass.
 
 During the next phase (a check phase, or the next leg's initial pass) the
 relay scans that accumulator, one address of 48 bits per cycle, counts the
@@ -375,16 +376,16 @@ relay applies the stop rules in this order.
    * - no unsatisfied check and no variable flipped
      - the window ends converged with a zero correction, whatever S
    * - no unsatisfied check
-     - a solution: it becomes the best solution if none is kept or its
-       weight is below the best one's (ties keep the earlier); the solution
-       count goes up; if it reaches S the window ends converged, otherwise
-       the leg ends
+     - A solution. It becomes the best solution if none is kept or its
+       weight is below the best one's (ties keep the earlier). The solution
+       count goes up, and if it reaches S the window ends converged,
+       otherwise the leg ends.
    * - otherwise, unsatisfied count below the best unconverged count
      - it becomes the best unconverged decision (ties keep the earlier)
    * - the window reached its cap
-     - the window ends; without a solution the best unconverged decision is
-       committed with the unconverged flag, and with at least one solution the
-       best solution is committed converged
+     - The window ends. Without a solution the best unconverged decision is
+       committed with the unconverged flag, and with at least one solution
+       the best solution is committed converged.
    * - the leg reached its length
      - the next leg starts
 
@@ -596,10 +597,6 @@ cycles after that WIN0 write. The context manager writes WIN0 early enough
 for this. A window started sooner issues its first initial pass 2 cycles
 late.
 
-The code tables keep their copies in the same formats: table words 0 to 143
-are the schedule rows (row b word j at 4b + j) and words 144 to 146 are CLS0
-to CLS2. A load reads only the class words.
-
 Shared units
 ------------
 
@@ -618,16 +615,16 @@ stream's reason.
 Code tables
 ~~~~~~~~~~~
 
-Four code classes have an active and a shadow copy each, eight copies in
-all, copy id = 2 x class + index. A copy holds the class sizes (m, n), the
+Four code classes have an active and a shadow copy each, eight copies in all,
+copy id = 2 x class + index. A copy holds the class sizes (m, n), the
 schedule, the four priors, the leg length, gamma0, the gamma table and the
 check offset. The host writes the shadow copy, then commits it. The commit
-check refuses a schedule with two ports (used or not) on one bank in one cycle, a lane
-above 5, an address above 23, or any (lane, slot, address) word of slots 0
-to 5 covered other than exactly once by the 864 port fields. A commit that
-changes the graph (m, n, schedule or types) of a class that an enabled
-stream selects is refused. Parameters and priors may change at any time and
-apply to windows dispatched after the commit.
+check refuses a schedule with two ports (used or not) on one bank in one
+cycle, a lane above 5, an address above 23, or any (lane, slot, address) word
+of slots 0 to 5 covered other than exactly once by the 864 port fields. A
+commit that changes the graph (m, n, schedule or types) of a class that an
+enabled stream selects is refused. Parameters and priors may change at any
+time and apply to windows dispatched after the commit.
 
 Each copy has a mask of the streams whose windows reference it (dispatched
 and not yet committed). A host write to a copy with a non-empty mask is
@@ -635,16 +632,17 @@ refused.
 
 Every engine keeps the schedules of all eight copies in its schedule cache,
 one slot per copy id, and the code tables keep those slots current with a
-broadcast. Each copy has a cached bit, which reset clears and every accepted
-host write to the copy clears. When the check of a commit passes and the
-committed copy's cached bit is clear, the code tables read the copy's 144
-schedule words in table order (row b word j is table word 4b + j) and send
-each word to all four engines at once. The copy becomes active, and its
-cached bit is set, at the end of the cycle that carries its last word. A
-copy whose cached bit is set becomes active right after its check. So the
-engines always hold the schedule of every active copy, and a load reads
-only the class words CLS0 to CLS2 (table words 144 to 146) from the code
-tables.
+broadcast. A copy is kept in the code tables in the engine's formats, as
+table words 0 to 143 for the schedule rows (row b word j at 4b + j) and 144
+to 146 for CLS0 to CLS2. Each copy has a cached bit, which reset clears and
+every accepted host write to the copy clears. When the check of a commit
+passes and the committed copy's cached bit is clear, the code tables read
+the copy's 144 schedule words in table order and send each word to all four
+engines at once. The copy becomes active, and its cached bit is set, at the
+end of the cycle that carries its last word. A copy whose cached bit is set
+becomes active right after its check. So the engines always hold the
+schedule of every active copy, and a load reads only the class words from
+the code tables.
 
 A broadcast never writes a slot that an engine is using. A copy with a clear
 cached bit was written by the host while no window referenced it, and since
@@ -846,9 +844,8 @@ written through the engine's access port: the 24 syndrome words (the 8
 rounds of events transposed from rounds to checks, with the carry folded
 into round 0), WIN0 (stream, epoch, window sequence, cap, S, copy id and
 erasure flags latched at dispatch), WIN1 (the seed) and the class words CLS0
-to CLS2 of the copy, 29 words in all. Then the sequencer pulses start. The
-engines cache the schedules of every class copy, so a load never writes a
-schedule row and reads only the three class words from the code tables.
+to CLS2 of the copy, 29 words in all. Then the sequencer pulses start. No
+schedule row is written, because the engines cache every copy's schedule.
 Every request to the syndrome SRAM and the code tables carries the stream
 tag of its window, and the owner of the region is checked.
 
@@ -1171,8 +1168,8 @@ Verification reading of the targets
 
 A stream's share is its fraction of all engine iterations executed in an
 80,000-cycle interval, and its weighted share is w divided by the sum of the
-weights of the saturated streams. The target is read as the customer wrote
-it: each stream's share stays within 3% of its own weighted share. The
+weights of the saturated streams. The target is read literally, so each
+stream's share must stay within 3% of its own weighted share. The
 fairness run also prints the deviation in percentage points. Both are
 measured over 2,000 windows by ``make perf-fairness`` and over three
 intervals by ``top_fairness`` in ``make test``.
