@@ -1,10 +1,10 @@
 Humpback-BP interface
 =====================
 
-Humpback-BP takes syndrome rounds on one AXI4-Stream input, gives corrections
-on one AXI4-Stream output and is configured by a host over AXI4-Lite. All
-ports are synchronous to ``clk``. This document gives what is seen at those
-ports and in the registers, and is enough to verify the block from. Field
+Humpback-BP takes syndrome rounds on one AXI4-Stream input, gives
+corrections on one AXI4-Stream output and is configured by a host over
+AXI4-Lite. All ports are synchronous to ``clk``, and everything needed to
+verify the block is visible at these ports and in the registers. Field
 positions are also localparams in ``rtl/include/hb_defs.vh`` and
 ``rtl/include/hb_regs.vh``, and the C header ``sw/hb_regs.h`` is generated
 from the latter.
@@ -113,7 +113,7 @@ interleaved. ``s_axis_tdest`` holds the stream ID on every beat.
      - reserved, ignored
    * - 1 .. ceil(m/64)
      - bit i of beat w+1
-     - raw syndrome of base check 64w + i; bits at or above m are ignored
+     - raw syndrome of base check 64w + i, with bits at or above m ignored
 
 m is the base check count of the class that the stream selects, so a full
 size round is 4 beats. ``s_axis_tlast`` is set on the last beat.
@@ -138,12 +138,12 @@ modulo 65,536. Let g be the received number minus the expected one, modulo
      - none
    * - g = 1 .. 4, ring has room for g + 1 rounds
      - g missing rounds stored with zero events and their erasure flags set,
-       then the round itself; the previous raw syndrome stands in for each
-       missing round
+       then the round itself, with the previous raw syndrome standing in for
+       each missing round
      - ``GAP`` (detail g)
    * - g = 5 .. 65,535 (a longer gap, or a stale or duplicate number)
-     - packet dropped, stream halted: every later packet of the stream is
-       dropped until the host disables and re-enables it
+     - packet dropped and stream halted, so every later packet of the
+       stream is dropped until the host disables and re-enables it
      - ``SYNC_LOST`` (detail g), interrupt cause ``SYNC_LOST``
    * - stream halted
      - packet dropped
@@ -236,13 +236,13 @@ not interleaved, and the beats of a frame follow each other as fast as
 
 A full-size frame is 33 beats. While a frame slot is free, a window is
 committed at most 64 cycles after its engine finishes, even when all four
-engines finish in one cycle. The late flag is sampled in the commit cycle.
-A window whose context fails an owner check gives no frame, also
-when the check fails after the commit unit has taken the window. The detail
-of ``INTEGRITY``, ``TAG_MISMATCH`` (raised at commit) and
-``DEADLINE`` entries is the window sequence number. The late and truncated flags are timing flags and are left out of every
-bit-exact comparison. Frames of one stream leave in window order.
-The order of frames of different streams is free.
+engines finish in one cycle. The late flag is sampled in the commit cycle. A
+window whose context fails an owner check gives no frame, also when the
+check fails after the commit unit has taken the window. The detail of
+``INTEGRITY``, ``TAG_MISMATCH`` (raised at commit) and ``DEADLINE`` entries
+is the window sequence number. The late and truncated flags are timing flags
+and are left out of every bit-exact comparison. Frames of one stream leave
+in window order. The order of frames of different streams is free.
 
 A window still unfinished when its deadline passes is truncated and
 committed with the late and truncated flags. A window that was running ends
@@ -268,12 +268,12 @@ Registers
 ---------
 
 Every register is 32 bits, and address bits 1 and 0 are ignored. A
-write-only register reads 0 with OKAY. Only full-word accesses are supported: a write
-with ``wstrb`` other than ``4'hF`` is refused. A refused write returns
-SLVERR and changes nothing. A read of an unmapped address returns SLVERR and
-0, and a write to an unmapped or read-only address returns SLVERR. The slave
-takes one write and one read at a time, and the write address and data may
-arrive in either order.
+write-only register reads 0 with OKAY. Only full-word accesses are
+supported: a write with ``wstrb`` other than ``4'hF`` is refused. A refused
+write returns SLVERR and changes nothing. A read of an unmapped address
+returns SLVERR and 0, and a write to an unmapped or read-only address
+returns SLVERR. The slave takes one write and one read at a time, and the
+write address and data may arrive in either order.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -400,9 +400,9 @@ A value outside the stated range is refused with SLVERR and logged as
 ``BAD_VALUE``. The range covers the whole word, so ``ENABLE`` takes 0 or 1,
 ``CLASS`` and ``CLASS_COMMIT`` 0 to 3, and ``PERIOD`` 1 to 0xFFFFFF. A
 ``CLASS`` write that names a class without a valid active copy is refused
-with ``CLASS_REFUSED`` even while the stream is disabled. Class, weight, cap, S and seed are read by a window at its
-dispatch. The period sets the deadline of windows that become ready after
-the write.
+with ``CLASS_REFUSED`` even while the stream is disabled. Class, weight,
+cap, S and seed are read by a window at its dispatch. The period sets the
+deadline of windows that become ready after the write.
 
 Per-stream counters
 ~~~~~~~~~~~~~~~~~~~
@@ -440,7 +440,8 @@ shadow copy.
      - ``[6:0]`` leg length, 8 to 64
    * - 0x10 + 4i
      - ``PRIOR`` i = 0..3
-     - write: binary32 probability; read: ``[8:0]`` converted prior
+     - binary32 probability when written, ``[8:0]`` converted prior when
+       read
    * - 0x20 + 4i
      - ``GAMMA_TABLE`` i = 0..3
      - entry 4i + j in ``[8j+5:8j]``
@@ -506,17 +507,17 @@ Errors
 ------
 
 Every error pushes one entry into a 16-entry log and sets
-``IRQ_STATUS.ERROR``. An error raised by a host access holds the stream of the register in
-its stream field for a per-stream register and 0 for any other, and the byte
-address in its detail. ``COMMIT_REFUSED`` has stream 0 and the result code as
-its detail. Every refused write also returns SLVERR. Each source of errors
-has a 4-entry queue in front of the log, and an entry that finds its queue
-full is counted as a log overflow. The overflow flag clears when the host
-writes 1 to ``IRQ_STATUS.LOG_OVERFLOW``. A window committed with the
-unconverged flag sets ``IRQ_STATUS.UNCONV``, and one committed late sets
-``IRQ_STATUS.DEADLINE``. A push into a full log is dropped and sets the
-overflow flag and ``IRQ_STATUS.LOG_OVERFLOW``. Reading ``ERRLOG`` pops the
-oldest entry; on an empty log it returns 0.
+``IRQ_STATUS.ERROR``. An error raised by a host access holds the stream of
+the register in its stream field for a per-stream register and 0 for any
+other, and the byte address in its detail. ``COMMIT_REFUSED`` has stream 0
+and the result code as its detail. Every refused write also returns SLVERR.
+Each source of errors has a 4-entry queue in front of the log, and an entry
+that finds its queue full is counted as a log overflow. The overflow flag
+clears when the host writes 1 to ``IRQ_STATUS.LOG_OVERFLOW``. A window
+committed with the unconverged flag sets ``IRQ_STATUS.UNCONV``, and one
+committed late sets ``IRQ_STATUS.DEADLINE``. A push into a full log is
+dropped and sets the overflow flag and ``IRQ_STATUS.LOG_OVERFLOW``. Reading
+``ERRLOG`` pops the oldest entry, and a read of an empty log returns 0.
 
 .. list-table::
    :header-rows: 1
@@ -560,12 +561,13 @@ oldest entry; on an empty log it returns 0.
      - commit check (detail: result code)
    * - 12
      - ``TAG_MISMATCH``
-     - a memory access whose stream tag differs from the owner of the region;
-       the access is suppressed and the window aborted without a frame
+     - a memory access whose stream tag differs from the owner of the
+       region. The access is suppressed and the window aborted without a
+       frame.
    * - 13
      - ``INTEGRITY``
-     - an invalid message or prior tag in an engine; the window is aborted
-       without a frame
+     - an invalid message or prior tag in an engine. The window is aborted
+       without a frame.
    * - 14
      - ``ENABLE_REFUSED``
      - enable of a stream whose old window is not yet retired, or whose class
@@ -586,7 +588,7 @@ disables it at once: its input is dropped and its window is retired, a
 running one at its next iteration boundary, a preempted or waiting one at
 once, and one being saved when its save ends.
 Frames already in the output buffer still leave. An enable is refused until
-the old window is retired (``SSTATUS.active`` reads 0).
+the old window is retired (``SSTATUS[2]``, window in flight, reads 0).
 
 While a stream is enabled, its class may change only to a class whose active
 copy has the same graph, and the change applies from the next window
@@ -601,12 +603,13 @@ Requests that meet
    * - Requests
      - Outcome
    * - host write to a class copy while a window references it
-     - refused with SLVERR (``COPY_BUSY``); the window keeps the copy it had
-       at dispatch
+     - refused with SLVERR (``COPY_BUSY``), and the window keeps the copy it
+       had at dispatch
    * - commit of a class while an engine loads that class
-     - the load completes from the copy it latched at dispatch; the commit
-       applies from the next dispatch. A commit and a dispatch in one cycle:
-       the dispatch takes the copy that was active before the commit
+     - The load completes from the copy it latched at dispatch, and the
+       commit applies from the next dispatch. When a commit and a dispatch
+       fall in one cycle, the dispatch takes the copy that was active before
+       the commit.
    * - disable in the middle of a window
      - the window is retired without a frame as above
    * - enable while the old window is in flight
@@ -617,28 +620,28 @@ Requests that meet
    * - counter clear while it increments
      - the counter holds that cycle's increment after the clear
    * - error log push and pop in one cycle
-     - both take effect; a push into a full log with a pop in the same cycle
-       is kept
+     - both take effect, and a push into a full log with a pop in the same
+       cycle is kept
    * - two engines finishing in one cycle
-     - both frames are committed, each within 64 cycles while a frame slot
-       is free; their order is free
+     - both frames are committed in either order, each within 64 cycles
+       while a frame slot is free
    * - disable of a stream whose window is being truncated
-     - a disable before the commit cycle retires the window without a frame;
-       a frame committed before the disable still leaves
+     - a disable before the commit cycle retires the window without a
+       frame, and a frame committed before the disable still leaves
    * - disable of a stream whose window is preempted
      - the saved context is discarded at once and the stream is retired
    * - weight write while the stream's window runs or is preempted
      - applies from the stream's next dispatch, including a resume
    * - stop request and the end of the window in the same leg
-     - the window ends as it would have; no preemption is counted
+     - the window ends as it would have, and no preemption is counted
    * - ingest and an engine load on the syndrome SRAM
-     - the load's reads go first for up to 3 cycles, then the beat; a load
-       reads only complete rounds, so the order does not change any result
+     - The load's reads go first for up to 3 cycles, then the beat. A load
+       reads only complete rounds, so the order does not change any result.
    * - loads, saves and restores on several engines at once
-     - they share the context memory, the syndrome SRAM and the code tables
-       cycle by cycle; every window still starts or resumes within 200 cycles
-       of its dispatch, or of the release of its engine when it was
-       dispatched to a stopped engine
+     - They share the context memory, the syndrome SRAM and the code tables
+       cycle by cycle. Every window still starts or resumes within 200
+       cycles of its dispatch, or of the release of its engine when it was
+       dispatched to a stopped engine.
    * - a commit of a truncated window beside a load or restore
      - the load goes first and is never delayed by the commit
    * - two errors in one cycle
