@@ -47,13 +47,13 @@ Engine testbench
 ``hb_eng_tb`` holds one ``hb_eng``. For each case it broadcasts the schedule
 into the slot of the window's class copy (once, as long as the slot holds
 those rows), writes the syndrome, window and class words through the access
-port, pulses start and
-waits for done under a watchdog. It then compares the result fields, the 72
-committed decision words and, where the case asks for them, the C2V and V2C
-banks and the marginals after given iterations. It also measures the longest
-interval between two iterations of a leg and prints it, so that ``make test``
-can check the 72-cycle iteration budget. A case may also give the largest
-number of cycles allowed from start to done (``EXPECT_MAX_CYCLES``).
+port, pulses start and waits for done under a watchdog. It then compares the
+result fields, the 72 committed decision words and, where the case asks for
+them, the C2V and V2C banks and the marginals after given iterations. It
+also measures the longest interval between two iterations of a leg and
+prints it, so that ``make test`` can check the 72-cycle iteration budget. A
+case may also give the largest number of cycles allowed from start to done
+(``EXPECT_MAX_CYCLES``).
 
 Top-level testbench
 ~~~~~~~~~~~~~~~~~~~
@@ -75,10 +75,10 @@ devices:
 * A correction consumer takes frames with seeded backpressure, at a ready
   rate the scenario may set, and occasional long stalls.
 
-The scoreboard compares each stream's frames in order against the
-scenario, with the late and truncated bits (header bits 50 and 51) masked.
-At the end the testbench drains ``ERRLOG`` and compares the entries with the
-expected ones as a multiset. The received frames are written to a file, and the model
+The scoreboard compares each stream's frames in order against the scenario,
+with the late and truncated bits (header bits 50 and 51) masked. At the end
+the testbench drains ``ERRLOG`` and compares the entries with the expected
+ones as a multiset. The received frames are written to a file, and the model
 checks every converged one over GF(2) against the scenario's own events,
 with the carry taken from the previous received frame of the stream.
 
@@ -103,9 +103,10 @@ the one whose iteration count the engine reports.
    * - ``STOP_REQ <k>``
      - pulse ``eng_stop_req`` once k iterations are complete
    * - ``EXPECT_STOP <iterations> <legs> <solutions>``
-     - the engine stops with these result fields; the 36 marginal rows and
-       the 36 rows of the committable kept decision are read through the wide
-       context port and the four relay state words through the access port
+     - The engine stops with these result fields. The 36 marginal rows and
+       the 36 rows of the committable kept decision are read through the
+       wide context port, and the four relay state words through the access
+       port.
    * - ``EXPECT_NO_STOP``
      - the window ends in the leg of the request and the engine never stops
    * - ``EXPECT_SAVE <addr> <data> <mask>``
@@ -137,8 +138,8 @@ The top-level testbench traces unit ports for these tests through
    * - ``CHECK_DEADLINES``
      - every late flag is compared with the traced deadline and commit cycle
    * - ``TRUNC_WINDOW <stream> <wseq> <iterations>:<legs> ...``
-     - the window's header must give one of these pairs; the other bits are
-       compared as usual
+     - the window's header must give one of these pairs, and the other bits
+       are compared as usual
    * - ``EXPECT_PREEMPT <saves> <moved> <stream> ...``
      - at least this many saves, and resumes on another engine, summed over
        the streams
@@ -168,9 +169,9 @@ The top-level testbench traces unit ports for these tests through
      - the host waits until an engine has held the stream's finished window
        in DONE for that many cycles, and the window is noted as held
    * - ``EPOCH_CUT <stream> <frames>``
-     - the first frames of the stream belong to its old epoch; those from
+     - The first frames of the stream belong to its old epoch. Those from
        the held window on must not leave, and the next frame is the new
-       epoch's first
+       epoch's first.
    * - ``EXPECT_BESIDE <kind>:<stream> <kind>:<stream> [OTHER_COPY or WITHIN_TWICE]``
      - two activities of different streams (``LOAD``, ``RESTORE``, ``SAVE``,
        ``CTXC`` for a commit from a context, ``FOLD`` for a commit of a
@@ -182,9 +183,9 @@ The top-level testbench traces unit ports for these tests through
      - window 0 of each stream must start within that many cycles of its
        ready time, the wait for its dispatch included
    * - ``TRUNC_MEETS_END <stream> <wseq> <iterations>:<legs> ...``
-     - the window gives its own end (the first pair) with the truncated flag
-       clear, or a cut (any other pair) with the flag set; the late flag is
-       compared with the traced deadline
+     - The window gives its own end (the first pair) with the truncated flag
+       clear, or a cut (any other pair) with the flag set. The late flag is
+       compared with the traced deadline.
    * - ``EXPECT_MEETS_END <n>``
      - at least n windows of those records end on their own after their
        engine took a truncation request
@@ -262,10 +263,10 @@ assertions, and a failing one fails the test.
      - phase order, scans, decision region roles, counters
    * - ``hb_load_chk``
      - ``hb_ctx``
-     - the load allowance of 200 cycles from every dispatch handshake to the
-       engine's start or resume pulse, one load per engine at a time; it
-       prints every load's, restore's and save's cycle count and keeps them
-       for the overlap records
+     - The load allowance of 200 cycles from every dispatch handshake to the
+       engine's start or resume pulse, and one load per engine at a time.
+       It prints the cycle count of every load, restore and save and keeps
+       them for the overlap records.
 
 The load checker sits in ``dv/tb``, because it shares the trace package of
 the top-level testbench. A load that the context manager aborts
@@ -554,11 +555,11 @@ Tests
        weight-8 streams, one with a long window that keeps the stopped
        engine busy and one with short windows. Every frame equals the
        uninterrupted decode, at least two saves happen and at least one
-       window resumes on another engine than the one it stopped on. Once a window is preempted, the
-       host commits a new copy of its class (other priors and gamma table)
-       and writes seed, S and cap of the three streams, which must change no
-       frame (review entry 9). ``PREEMPTIONS`` equals the saves seen at the
-       scheduler's ports.
+       window resumes on another engine than the one it stopped on. Once a
+       window is preempted, the host commits a new copy of its class (other
+       priors and gamma table) and writes seed, S and cap of the three
+       streams, which must change no frame (review entry 9). ``PREEMPTIONS``
+       equals the saves seen at the scheduler's ports.
      - M: Preemption, Context memory
      - runs in ``make test``
    * - ``top_context_tag``
@@ -643,13 +644,6 @@ Tests
      - I: Requests that meet, Streams
      - runs in ``make test``
 
-The tests of preemption and truncation above also check the late flag of
-every frame against a deadline that the testbench traces itself: the ready
-time is the cycle of the scheduler's ``win_valid`` less ``win_lag``, the
-period is the one programmed at that cycle, and the commit cycle is the
-commit unit's ``cnt_window_inc`` pulse for the stream. The log lists how many
-frames were committed within two cycles of their deadline, so the edges
-covered by a run can be read there.
    * - ``top_latest_start``
      - One weight-8 stream (cap 64) against fifteen weight-1 streams (cap 8),
        legs of 64, windows that run to their caps, all ready at once. Every
@@ -791,6 +785,14 @@ covered by a run can be read there.
      - The checks after each sharing run described under Scheduler trace.
      - M: Scheduler
      - runs in ``make test``
+
+The tests of preemption and truncation above also check the late flag of
+every frame against a deadline that the testbench traces itself: the ready
+time is the cycle of the scheduler's ``win_valid`` less ``win_lag``, the
+period is the one programmed at that cycle, and the commit cycle is the
+commit unit's ``cnt_window_inc`` pulse for the stream. The log lists how many
+frames were committed within two cycles of their deadline, so the edges
+covered by a run can be read there.
 
 Cover points
 ------------
@@ -1070,13 +1072,13 @@ We check that the tests catch real faults by planting them.
 the test that must catch it. Every row is a deliberate test bug, and it is
 only ever applied to a copy of the tree.
 
-``dv/mutants/draw.py`` draws the lines with ``shuf`` over every RTL file
-of ``rtl/hb_top.f``, with a fixed random source so that a draw can be
-repeated. The first draw took 30 lines. When the scheduler, context
-manager and commit unit were rewritten, eight rows lost their line and left
-the table, and a second draw (``draw.py --add 8``, column ``draw`` = 2)
-brought it back to 30. A draw takes at most three lines from a unit, half of them in
-control logic, and leaves reset branches out because they mostly clear
+``dv/mutants/draw.py`` draws the lines with ``shuf`` over every RTL file of
+``rtl/hb_top.f``, with a fixed random source so that a draw can be
+repeated. The first draw took 30 lines. When the scheduler, context manager
+and commit unit were rewritten, eight rows lost their line and left the
+table, and a second draw (``draw.py --add 8``, column ``draw`` = 2) brought
+it back to 30. A draw takes at most three lines from a unit, half of them
+in control logic, and leaves reset branches out because they mostly clear
 registers that are written before use. A line counts as control logic when
 one of its names contains a word such as ``state``, ``valid``, ``ready``,
 ``count``, ``stop`` or ``leg``. The fault of each line is picked from a
@@ -1161,15 +1163,15 @@ fails. A unit's rows run once every test that its rows name has passed in
 the last ``make test``. Until then they fail as not run, because a check
 that cannot run is never a pass.
 
-A top-level mutant copy rebuilt in one to three minutes on a loaded
-machine because the testbench builds use ccache, and every unit that is instantiated once is kept out
-of line (``dv/tb/hb_sim.vlt``). A change in such a unit then alters only
-that unit's C++ files, unless it also changes the unit's set of
-variables, in which case the whole model recompiles. Verilator's
+A top-level mutant copy rebuilt in one to three minutes on a loaded machine
+because the testbench builds use ccache, and every unit that is instantiated
+once is kept out of line (``dv/tb/hb_sim.vlt``). A change in such a unit
+then alters only that unit's C++ files, unless it also changes the unit's
+set of variables, in which case the whole model recompiles. Verilator's
 hierarchical blocks would cut the rebuild further, but the top-level
-testbench reads engine signals and writes the V2C RAM through the
-hierarchy, and the unit checkers bind to internal signals with ``.*``.
-Neither works across a hierarchical block boundary.
+testbench reads engine signals and writes the V2C RAM through the hierarchy,
+and the unit checkers bind to internal signals with ``.*``. Neither works
+across a hierarchical block boundary.
 
 Long runs
 ---------
