@@ -1,18 +1,18 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who had only
-the requirements and the plan. The sharing plan (deficit, latest start,
-preemption, context memory, truncation and the parallel commit) was
-reviewed the same way while its first RTL was being written, and gave
-entries 19 to 24, whose fixes went into the specification and then the
-RTL. When the block missed its isolation and fairness targets, the scheduler
-and the context path were revised and reviewed again on the plan with the
-measured figures. Entries 25 to 27 are the findings of that review that
-concern the context path. Each entry
-below is a case that broke the plan, the fix that went into the
-specification, and the test or run that shows it. A test marked *pending* does not exist yet and is listed with the
-known issues in the README.
+Each entry below is a case that broke an earlier version of the design, the
+fix that went into the microarchitecture and interface documents and then
+the RTL, and the test or run that shows it. Entries 1 to 18 were found in a
+review of the design against the requirements before any RTL was written.
+Entries 19 to 24 were found in the same kind of review of the sharing design
+(deficit, latest start, preemption, context memory, truncation and the
+parallel commit) while its first RTL was being written. When the block then
+missed its isolation and fairness targets, the scheduler and the context
+path were revised and reviewed again with the measured figures, and entries
+25 to 27 are the findings of that review that concern the context path. A
+test marked *pending* does not exist yet and is listed in the Known issues
+section of the project overview, *Humpback-BP*.
 
 .. list-table::
    :header-rows: 1
@@ -72,9 +72,9 @@ known issues in the README.
      - Truncation at the deadline keeps rings within 12 rounds. A gap over 4
        or a stale sequence number halts the stream with an error until the
        host disables and re-enables it.
-     - ``top_packet_errors`` (halt, log entry, interrupt); ``top_fairness``
+     - ``top_packet_errors`` (halt, log entry, interrupt), ``top_fairness``
        and ``top_overload`` (rings within 12 rounds under saturation and at
-       the cap, no packet dropped), ``make perf-overload``
+       the cap, no packet dropped) and ``make perf-overload``
    * - 6
      - A window preempted or held behind a full output buffer survives a
        disable and re-enable, then writes a stale carry, releases the new
@@ -135,9 +135,9 @@ known issues in the README.
        whole-frame comparison fails a correct design.
      - minor
      - The late flag is a timing flag, left out of bit-identical comparisons.
-     - the top-level scoreboard masks the late and truncated flags in every
-       test; the preemption and truncation tests compare both flags against
-       the model and the late flag against a traced deadline
+     - The top-level scoreboard masks the late and truncated flags in every
+       test. The preemption and truncation tests compare both flags against
+       the model and the late flag against a traced deadline.
    * - 14
      - An idle engine keeps a schedule of copy A while the host rewrites and
        commits copy A. A later window of that class is sent to the engine,
@@ -164,8 +164,8 @@ known issues in the README.
      - A window whose latest start has come is dispatched first, preempting
        an over-share engine at its leg boundary if needed.
      - ``top_latest_start`` (every window within its share finishes by its
-       deadline); urgent dispatch and its preemptions are checked against
-       the rules in ``top_fairness``
+       deadline). Urgent dispatch and its preemptions are checked against
+       the rules in ``top_fairness``.
    * - 17
      - An unused data port whose word belongs to a real check XORs its
        variable's decision into that check's parity, so a degree-2 code
@@ -192,9 +192,9 @@ known issues in the README.
      - The scheduler keeps as many stop requests outstanding as there are
        dispatchable windows of the first two classes beyond the engines that
        are free, stopping or being saved, each on a different engine.
-     - the scheduler trace replay in ``top_overload``, ``top_fairness`` and
-       ``top_weights`` checks every stop against the rule; the two-urgent
-       case itself has no directed test
+     - The scheduler trace replay in ``top_overload``, ``top_fairness`` and
+       ``top_weights`` checks every stop against the rule. The two-urgent
+       case itself has no directed test.
    * - 20
      - An urgent window cannot stop an engine whose stream still has credit.
        Four weight-8 windows with 64 credits start 64-iteration legs, their
@@ -203,7 +203,7 @@ known issues in the README.
      - serious
      - For an urgent window, an engine is a stop candidate once its stream's
        deficit is no more than the iterations left in its current leg.
-     - the scheduler trace replay (as entry 19); no directed test
+     - the scheduler trace replay (as entry 19), with no directed test
    * - 21
      - The latest-start constant of 5,500 cycles leaves out the blocking
        leg's initial pass, a restore already running on the load channel, a
@@ -211,8 +211,8 @@ known issues in the README.
        done, so an urgent window with no competition is 31 cycles late.
      - serious
      - The constant is 7,000 cycles (6,918 summed).
-     - ``top_latest_start`` (every window within its share on time); the
-       tight case with no slack has no directed test
+     - ``top_latest_start`` (every window within its share on time). The
+       tight case with no slack has no directed test.
    * - 22
      - A never-dispatched window queued behind a head that waits for a full
        output bank is truncated and committed first. Its carry fold is then
@@ -221,8 +221,8 @@ known issues in the README.
      - serious
      - Only the head window is truncated, after its predecessor's commit
        cycle has written the carry.
-     - ``top_truncate_waiting`` (fold and next frame); the full-bank case
-       has no directed test
+     - ``top_truncate_waiting`` (fold and next frame). The full-bank case
+       has no directed test.
    * - 23
      - A halted stream with a waiting window and credit left keeps the
        deficit top-up from ever happening, so every other stream stays over
@@ -263,8 +263,8 @@ known issues in the README.
        copies, filled by a broadcast when a written copy is committed, so a
        load reads only the three class words, which come from flops.
      - ``top_four_loads`` and ``top_restore_old_copy`` (load allowance
-       asserted on every load of every test); the second is listed as a
-       known issue for a status-register expectation
+       asserted on every load of every test). The second is listed as a
+       known issue for a status-register expectation.
    * - 27
      - An engine-less commit could hold up a restore on the context banks
        for about 54 cycles, against the claim that it never delays a load.
