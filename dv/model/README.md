@@ -1,6 +1,7 @@
 # Reference model
 
-The model is written from the architecture and interface specifications only.
+The model is written from *Humpback-BP microarchitecture* and *Humpback-BP
+interface* alone, without reading the RTL.
 `hb_engine.py` is bit-exact for everything an engine writes (edge banks,
 marginals, decisions, result fields). The stream and top-level parts
 (`hb_stream.py`, `hb_top_vectors.py`, `hb_top_special.py`) predict frames and
@@ -222,7 +223,7 @@ classes.
 
 | Record | Meaning |
 |---|---|
-| `EXPECT_DEADLINE_EDGES <offset dec> ...` | fail unless a window was committed at each of these offsets from its traced deadline; every late window also needs its own `DEADLINE` entry |
+| `EXPECT_DEADLINE_EDGES <offset dec> ...` | fail unless a window was committed at each of these offsets from its traced deadline, and unless every late window has its own `DEADLINE` entry |
 | `EDGE_WINDOWS <label> <stream dec>:<wseq dec> ...` | fail unless one of these windows was committed within two cycles of its deadline |
 
 With `"edf_edge": true`, `hb_share_check.py` fails unless some dispatch
@@ -242,10 +243,10 @@ the model never reads a schedule word before its first write.
 | Record | Meaning |
 |---|---|
 | `AXIL_GROUP` | starts a group |
-| `AXIL_W <addr hex4> <data hex8> <wstrb hex1> <resp dec> <order>` | a write in the group; order `A` offers the data after the address handshake, `D` the address after the data handshake, `S` both in one cycle, `R` each channel at its own random time |
-| `AXIL_R <addr hex4> <data hex8> <alt hex8> <mask hex8> <resp dec>` | a read in the group; the masked data must equal data or alt |
-| `AXIL_POP` | an `ERRLOG` read in the group; a valid entry joins the final error-log comparison |
-| `AXIL_END` | ends the group; the host waits for every response of it |
+| `AXIL_W <addr hex4> <data hex8> <wstrb hex1> <resp dec> <order>` | a write in the group. Order `A` offers the data after the address handshake, `D` the address after the data handshake, `S` both in one cycle and `R` each channel at its own random time. |
+| `AXIL_R <addr hex4> <data hex8> <alt hex8> <mask hex8> <resp dec>` | a read in the group, whose masked data must equal data or alt |
+| `AXIL_POP` | an `ERRLOG` read in the group, whose entry joins the final error-log comparison when it is valid |
+| `AXIL_END` | ends the group, and the host waits for every response of it |
 | `EXPECT_OVERLAP` | fail unless every kind of meeting request was seen at least once |
 
 ## Random streams
@@ -287,8 +288,8 @@ load of every test.
 
 | Scenario | What happens | Expected by the model |
 |---|---|---|
-| `four_loads` | four classes of four graphs get new priors in their shadow copies; once seven rounds of each stream are in, the host commits the four classes and the last rounds follow right after | every frame on the new copies, and at least one first frame that the old copy would decode otherwise |
-| `context_overlap` | over-share windows stopped for eligible ones; optionally a class commit once a window of it is saved (`class_commit`), and targets saved past their deadline (`truncated`) | frames of the uninterrupted decode, windows of `new_streams` on the new copy, targets committed from the state at a leg boundary in `stop_range` |
+| `four_loads` | Four classes of four graphs get new priors in their shadow copies. Once seven rounds of each stream are in, the host commits the four classes and the last rounds follow right after. | every frame on the new copies, and at least one first frame that the old copy would decode otherwise |
+| `context_overlap` | Over-share windows are stopped for eligible ones, optionally with a class commit once a window of it is saved (`class_commit`) and targets saved past their deadline (`truncated`). | frames of the uninterrupted decode, windows of `new_streams` on the new copy, targets committed from the state at a leg boundary in `stop_range` |
 | `tag_after_handover` | the owner record of a saved window is flipped right after the commit unit takes it at its deadline | no frame for the window, `TAG_MISMATCH` with its sequence, the stream halted |
 | `disable_in` | a disable while the target's context is saved (`during` = `SAVE`) or restored (`RESTORE`), then an enable and a new sequence | no frame and no entry for the old window, the new epoch from a zero carry |
 | `epoch_full_buffer` | the consumer holds every frame until the target's finished window waits in its engine, then a disable, an enable and a new sequence | the old frames before the held window, none from it on, the new epoch from a zero carry |
@@ -302,12 +303,12 @@ left.
 
 | Record | Meaning |
 |---|---|
-| `EXPECT_BESIDE <kind>:<stream or *> <kind>:<stream or *> [OTHER_COPY]` | two activities of different streams overlap in time: `LOAD`, `RESTORE`, `SAVE`, `CTXC` (commit from a context) or `FOLD` (commit of a never-dispatched window); `OTHER_COPY` asks for the two copies of one class |
+| `EXPECT_BESIDE <kind>:<stream or *> <kind>:<stream or *> [OTHER_COPY or WITHIN_TWICE]` | Two activities of different streams overlap in time. A kind is `LOAD`, `RESTORE`, `SAVE`, `CTXC` (commit from a context) or `FOLD` (commit of a never-dispatched window). `OTHER_COPY` asks for the two copies of one class, and `WITHIN_TWICE` for each of the pair in at most twice the cycles of the shortest activity of its kind. |
 | `CORRUPT_CTX_TAG_HANDOVER <stream>` | as `CORRUPT_CTX_TAG`, with the flip in the cycle after the commit unit takes the stream's window |
-| `DISABLE_IN <SAVE or RESTORE> <stream>` | the host disables the stream as soon as its save or restore is seen; the disable must land inside it |
+| `DISABLE_IN <SAVE or RESTORE> <stream>` | the host disables the stream as soon as its save or restore is seen, and the disable must land inside it |
 | `CONSUMER_HOLD`, `CONSUMER_GO` | the consumer takes no beat until the host lets it go |
 | `WAIT_HELD <stream> <cycles>` | the host waits until an engine has held the stream's finished window in DONE that long |
-| `EPOCH_CUT <stream> <frames>` | the first frames of the stream are its old epoch's; from the held window on they must not leave |
+| `EPOCH_CUT <stream> <frames>` | the first frames of the stream are its old epoch's, and from the held window on they must not leave |
 | `TRUNC_MEETS_END <stream> <wseq> <iterations>:<legs> ...` | the window's own end (first pair, truncated flag clear) or a cut (other pairs, flag set) |
 | `EXPECT_MEETS_END <n>` | at least n of those windows end on their own after a truncation request reached their engine |
 
