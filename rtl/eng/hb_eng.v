@@ -1,11 +1,10 @@
-// One belief-propagation engine: check-node array, variable-node array, edge
-// memory and leg sequencer. The shared units load a window's events and
-// parameters through the access port, start it, and read the committed
-// decision back once the engine reports DONE. A context save and a restore
-// move the marginals and the kept decision through the wide context port, one
-// variable cycle per clock, and the schedule rows come from the engine's own
-// cache, which the code tables fill by broadcast. Window and class parameters
-// are held here and fanned out to the units.
+// One belief-propagation engine: the check-node and variable-node arrays, the
+// edge memory and the leg sequencer, with the window and class parameters held
+// here and fanned out to them. The shared units load a window through the
+// access port, start it and read the committed decision back once it is DONE.
+// A save or a restore moves the marginals and the kept decision through the
+// wide context port, one variable cycle per clock, and the schedule rows come
+// from the engine's own cache, which the code tables fill by broadcast.
 module hb_eng (
     input wire clk,
     input wire rst_n,

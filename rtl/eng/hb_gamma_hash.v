@@ -1,6 +1,4 @@
-// Gamma table index of every variable in one variable cycle. The index is a
-// stateless hash of the variable number v = (12b + j) * 8 + t and the leg key,
-// so a resumed window draws the same strengths.
+// Gamma table index of every variable in one variable cycle
 module hb_gamma_hash (
     input  wire [  5:0] hash_b,
     input  wire [ 15:0] hash_key,
@@ -42,6 +40,8 @@ module hb_gamma_hash (
   // 12b as 8b + 4b
   wire [BASE_W-1:0] hash_base = {hash_b, 3'b000} + {1'b0, hash_b, 2'b00};
 
+  // The index is a stateless hash of the variable number v = (12b + j) * 8 + t
+  // and the leg key, so a resumed window draws the same strengths.
   genvar position;
   genvar round;
   generate

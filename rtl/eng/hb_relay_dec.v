@@ -1,9 +1,9 @@
-// Decision memory: four regions of 36 words in two 256x48 RAMs, positions 0-5
-// in u_dec0 and 6-11 in u_dec1, region r word b at address 64r+b. Each region
-// plays one role (scratch of even passes, scratch of odd passes, best solution,
-// best unconverged) and a promotion swaps two roles without moving data. The
-// packed commit read and the wide context port take both RAMs in one access,
-// and the packed read keeps rounds 0 to 3 only.
+// Decision memory: four regions of 36 words in two 256x48 RAMs, with positions
+// 0 to 5 in u_dec0 and 6 to 11 in u_dec1 and word b of region r at address
+// 64r + b. Each region plays one role (scratch of even passes, scratch of odd
+// passes, best solution, best unconverged), and a promotion swaps two roles
+// without moving data. The packed commit read, which keeps rounds 0 to 3 only,
+// and the wide context port take both RAMs in one access.
 module hb_relay_dec (
     input wire clk,
     input wire rst_n,
