@@ -1,5 +1,4 @@
-// Per-stream event counters of the register file, 32 bits and wrapping.
-// A clear in the same cycle as an increment leaves that increment counted.
+// Per-stream event counters of the register file, 32 bits and wrapping
 module hb_csr_counters (
     input  wire        clk,
     input  wire        rst_n,
@@ -32,6 +31,7 @@ module hb_csr_counters (
     ) begin : g_count
       reg [COUNT_W-1:0] count_q;
 
+      // A clear in the same cycle as an increment leaves that increment counted.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) count_q <= {COUNT_W{1'b0}};
         else if (cnt_clear[g_counter%HB_NUM_STREAMS])

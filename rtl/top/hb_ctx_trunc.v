@@ -3,7 +3,8 @@
 // handed to the commit unit, and the kept decision follows in the packed
 // commit format, six rows per bank access. A never-dispatched window has its
 // rounds 0 to 3 folded into the carry and passes an all-zero decision. We bid
-// for the banks and the ring below every load, so these commits never delay one.
+// for the banks and the ring below every load, so these commits never delay
+// one.
 module hb_ctx_trunc (
     input wire clk,
     input wire rst_n,

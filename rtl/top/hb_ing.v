@@ -1,8 +1,8 @@
-// Syndrome ingest. Packets are parsed at one beat per cycle, each syndrome
+// Syndrome ingest. Packets are parsed at one beat per cycle, and each syndrome
 // word is XORed with the stream's previous raw word and written into the
-// stream's ring slot, and the packet's fate is decided on its last beat from
-// the state looked up at its header. Missing rounds only set a per-slot zero
-// flag. The syndrome SRAM port is shared round robin with the loads of hb_ctx.
+// stream's ring slot, while a missing round only sets a per-slot zero flag.
+// A packet's fate is decided on its last beat from the state looked up at its
+// header. The syndrome SRAM port is shared with the loads of hb_ctx.
 module hb_ing (
     input wire clk,
     input wire rst_n,
