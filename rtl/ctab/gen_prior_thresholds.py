@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Write hb_prior_thresholds.vh, the binary32 thresholds of the prior conversion.
-
-Threshold j (1..63) is the largest binary32 value x with
-1 / (1 + exp((j - 0.5) / 4)) >= x. We work in decimal arithmetic at 80
-digits, which is far more than the 2^-150 spacing of binary32 needs, and
-check both neighbours of every threshold before writing the table.
-"""
+"""Write hb_prior_thresholds.vh, the binary32 thresholds of the prior conversion."""
 
 import argparse
 import struct
@@ -13,6 +7,10 @@ from decimal import Decimal, getcontext
 from fractions import Fraction
 
 THRESHOLDS = 63
+# Threshold j (1..63) is the largest binary32 value x with
+# 1 / (1 + exp((j - 0.5) / 4)) >= x. We work in decimal arithmetic at 80
+# digits, far more than the 2^-150 spacing of binary32 needs, and check both
+# neighbours of every threshold before writing the table.
 getcontext().prec = 80
 
 
