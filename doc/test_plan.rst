@@ -220,7 +220,7 @@ assertions, and a failing one fails the test.
    * - ``hb_ctab_chk``
      - ``hb_ctab``
      - reference masks, no write into a referenced copy, commit busy until
-       its result, read latency
+       its result, broadcast, read latency
    * - ``hb_sched_chk``
      - ``hb_sched``
      - no stream on two engines, dispatch handshake, window queue and
@@ -246,11 +246,13 @@ assertions, and a failing one fails the test.
        ring reads of the current epoch, readiness delay
    * - ``hb_eng_chk``
      - ``hb_eng``
-     - access port use, every edge word written before it is read,
-       iteration spacing inside a leg
+     - use of the access port, the wide context port and the schedule cache,
+       a stopped context left alone, every edge word written before it is
+       read, iteration spacing inside a leg
    * - ``hb_emem_chk``
      - ``hb_emem``
-     - phase order and timing, schedule fields, bank port use
+     - phase order and timing, schedule fields, bank port and schedule cache
+       use
    * - ``hb_cnu_chk``
      - ``hb_cnu``
      - message encodings, latency, integrity error

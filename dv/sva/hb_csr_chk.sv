@@ -1,4 +1,4 @@
-// Bound checker of hb_csr: AXI4-Lite rules, readiness, error queues and interrupts.
+// Bound checker of hb_csr
 module hb_csr_chk (
     input logic        clk,
     input logic        rst_n,

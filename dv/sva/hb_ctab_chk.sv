@@ -1,4 +1,4 @@
-// Bound checker of hb_ctab: reference masks, copy protection, commit, broadcast and read timing.
+// Bound checker of hb_ctab
 module hb_ctab_chk (
     input logic         clk,
     input logic         rst_n,

@@ -1,5 +1,4 @@
-// Assertions bound into hb_ctx, and the cycle count of every load, save and
-// engine-less commit printed to the simulation log
+// Bound checker of hb_ctx, which also logs the context-path cycle counts
 module hb_ctx_chk (
     input logic         clk,
     input logic         rst_n,

@@ -1,5 +1,4 @@
-// Bound checker of the edge memory: phase order, pipeline timing, bank and
-// schedule cache use
+// Bound checker of the edge memory
 module hb_emem_chk (
     input logic clk,
     input logic rst_n,

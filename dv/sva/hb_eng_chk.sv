@@ -1,6 +1,4 @@
-// Bound checker of one engine: access port, wide context port and schedule
-// cache use, a stopped context left alone, edge words written before they are
-// read, and iteration spacing
+// Bound checker of one engine
 module hb_eng_chk (
     input logic clk,
     input logic rst_n,

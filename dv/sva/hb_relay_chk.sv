@@ -1,4 +1,4 @@
-// Bound checker for hb_relay: phase order, scans, region roles and counters
+// Bound checker of hb_relay
 module hb_relay_chk (
     input logic        clk,
     input logic        rst_n,

@@ -1,5 +1,4 @@
-// Unit-port traces of the top-level testbench: deadlines, commits, saves,
-// resumes and the owner-record fault injection
+// Unit-port traces and owner-record fault injection of the top-level testbench
 package hb_trace_pkg;
 
   localparam int Streams = 16;
