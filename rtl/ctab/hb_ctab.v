@@ -144,7 +144,7 @@ module hb_ctab (
     end
   end
 
-  // reference masks; a set wins over a clear of the same stream
+  // reference masks, where a set wins over a clear of the same stream
   reg [HB_NUM_COPIES*HB_NUM_STREAMS-1:0] ref_mask_next;
   integer mask_copy, mask_stream;
   always @(*) begin

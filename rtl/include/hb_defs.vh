@@ -223,7 +223,7 @@ localparam integer HB_WIN0_SOL_LSB = 40;
 localparam integer HB_WIN0_COPY_LSB = 48;
 localparam integer HB_WIN0_ERASE_LSB = 56;
 
-// CLS0 fields; CLS1 and CLS2 hold gamma entries 0-7 and 8-15 in bytes
+// CLS0 fields (CLS1 and CLS2 hold gamma entries 0 to 7 and 8 to 15 in bytes)
 localparam integer HB_CLS0_PRIOR_LSB = 0;
 localparam integer HB_CLS0_OFFSET_LSB = 36;
 localparam integer HB_CLS0_GAMMA0_LSB = 40;

@@ -222,7 +222,7 @@ module hb_ctx_save (
     end
   end
 
-  // row bids; the record waits for the state words
+  // row bids, with the record held until the state words are in
   assign item_kind = (item < ItemDecFirst) ? HB_CTX_KIND_MARG :
       (item < ItemRecord) ? HB_CTX_KIND_DROW : HB_CTX_KIND_REC;
   assign bid = (sv_state == SvCopy) && !sv_stop && (item != ItemsTotal) &&
