@@ -86,13 +86,12 @@ arithmetic, is as follows.
 
 The hardware never computes a logarithm. For p < 0.5, k >= j exactly when
 p <= t_j = 1 / (1 + exp((j - 0.5) / 4)), so k is the number of thresholds
-t_1 .. t_63 that p does not exceed. For p > 0.5 the same table is applied to
-1 - p, which is exact in binary32 for p in [0.5, 1]. The 63 thresholds are
-stored as binary32 bit patterns rounded so that the comparison of bit
-patterns gives the exact answer for every binary32 input: threshold j is the
-largest binary32 value x with 1 / (1 + exp((j - 0.5) / 4)) >= x. The table
-``rtl/ctab/hb_prior_thresholds.vh`` is written by
-``rtl/ctab/gen_prior_thresholds.py`` and committed with it.
+t_1 .. t_63 that p does not exceed. For p > 0.5 the same table is applied
+to 1 - p, which is exact in binary32 for p in [0.5, 1]. Threshold j is
+stored as the bit pattern of the largest binary32 value x with
+1 / (1 + exp((j - 0.5) / 4)) >= x, so that a comparison of bit patterns
+gives the exact answer for every binary32 input. The table ``rtl/ctab/hb_prior_thresholds.vh`` is
+written by ``rtl/ctab/gen_prior_thresholds.py`` and committed with it.
 
 Check-node correction
 ~~~~~~~~~~~~~~~~~~~~~
@@ -471,8 +470,8 @@ cycle, since the two have their own address.
 
 The syndrome, WIN0, WIN1 and CLS0 to CLS2 words are also taken while the
 engine is stopped, so that the next window's load can run beside the save of
-the stopped one. None of them is part of a context: the marginals, the kept
-decisions, the relay state words and the result do not change while the
+the stopped one. None of them is part of a context, and the marginals, the
+kept decisions, the relay state words and the result do not change while the
 engine is done or stopped. ``eng_win`` shows the new WIN0 once it is
 written, so the context manager keeps its own copy of the saved window's
 WIN0, WIN1 and result. A start of the new window is taken only after the
@@ -681,7 +680,7 @@ The schedules sit in one single-port 2048x64 SRAM, 256 words per copy. Its
 port serves, in this order of priority, the schedule-word reads of engine
 loads, then the commit's check pass or its broadcast (which never run
 together), then the host, which is held while a commit runs. The table read
-port of the context manager (``tab_rd``) never stalls: every read is
+port of the context manager (``tab_rd``) never stalls. Every read is
 answered exactly two cycles after its request, and the class words come from
 flops without using the SRAM. A load therefore never waits for a commit.
 

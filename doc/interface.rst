@@ -83,8 +83,8 @@ edge after ``rst_n`` rises the input ports are ready (``STATUS.READY`` reads
 1), and a transfer offered in any earlier cycle simply waits for its ready.
 No port accepts a transfer while the logic behind it is in reset.
 
-A reset clears every stream (disabled, epoch 0), every class copy (empty
-and invalid: a stream can be enabled only on a class that has been
+A reset clears every stream (disabled, epoch 0), every class copy (empty and
+invalid, so a stream can be enabled only on a class that has been
 committed), the error log, the counters and the interrupt status. No SRAM
 content is trusted after reset, because every ring, context and copy has a
 valid bit that the reset clears. An asserted ``rst_n`` in mid-traffic drops
@@ -269,11 +269,11 @@ Registers
 
 Every register is 32 bits, and address bits 1 and 0 are ignored. A
 write-only register reads 0 with OKAY. Only full-word accesses are
-supported: a write with ``wstrb`` other than ``4'hF`` is refused. A refused
-write returns SLVERR and changes nothing. A read of an unmapped address
-returns SLVERR and 0, and a write to an unmapped or read-only address
-returns SLVERR. The slave takes one write and one read at a time, and the
-write address and data may arrive in either order.
+supported, so a write with ``wstrb`` other than ``4'hF`` is refused. A
+refused write returns SLVERR and changes nothing. A read of an unmapped
+address returns SLVERR and 0, and a write to an unmapped or read-only
+address returns SLVERR. The slave takes one write and one read at a time,
+and the write address and data may arrive in either order.
 
 Global registers
 ~~~~~~~~~~~~~~~~
