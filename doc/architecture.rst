@@ -88,9 +88,9 @@ The hardware never computes a logarithm. For p < 0.5, k >= j exactly when
 p <= t_j = 1 / (1 + exp((j - 0.5) / 4)), so k is the number of thresholds
 t_1 .. t_63 that p does not exceed. For p > 0.5 the same table is applied
 to 1 - p, which is exact in binary32 for p in [0.5, 1]. Threshold j is
-stored as the bit pattern of the largest binary32 value x with 1 / (1 +
-exp((j - 0.5) / 4)) >= x, so that a comparison of bit patterns gives the
-exact answer for every binary32 input. The table
+stored as the bit pattern of the largest binary32 value x with
+1 / (1 + exp((j - 0.5) / 4)) >= x, so that a comparison of bit patterns
+gives the exact answer for every binary32 input. The table
 ``rtl/ctab/hb_prior_thresholds.vh`` is written by
 ``rtl/ctab/gen_prior_thresholds.py`` and committed with it.
 
