@@ -407,11 +407,30 @@ deadline of windows that become ready after the write.
 Per-stream counters
 ~~~~~~~~~~~~~~~~~~~
 
-Stream s has a block at 0x0400 + 0x20 s of read-only 32-bit counters that
-wrap: ``WINDOWS`` (0x00, committed frames), ``ITERATIONS`` (0x04, complete
-iterations executed for the stream), ``PREEMPTIONS`` (0x08, windows stopped
-at a leg boundary and saved), ``MISSES`` (0x0C, windows committed late) and
-``UNCONVERGED`` (0x10).
+Stream s has a block of read-only 32-bit counters at 0x0400 + 0x20 s. Every
+counter wraps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x00
+     - ``WINDOWS``
+     - committed frames
+   * - 0x04
+     - ``ITERATIONS``
+     - complete iterations executed for the stream
+   * - 0x08
+     - ``PREEMPTIONS``
+     - windows stopped at a leg boundary and saved
+   * - 0x0C
+     - ``MISSES``
+     - windows committed late
+   * - 0x10
+     - ``UNCONVERGED``
+     - windows committed with the unconverged flag
 
 Per-class registers
 ~~~~~~~~~~~~~~~~~~~
