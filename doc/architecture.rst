@@ -678,9 +678,9 @@ The broadcast outputs leave from flops, one word per cycle with no
 backpressure, in the order row 0 word 0, row 0 word 1, and so on.
 
 The schedules sit in one single-port 2048x64 SRAM, 256 words per copy. Its
-port serves, in this order of priority, the schedule-word reads of engine
-loads, then the commit's check pass or its broadcast (which never run
-together), then the host, which is held while a commit runs. The table read
+port serves the commit's check pass or its broadcast (which never run
+together) ahead of the host, which is held while a commit runs. Loads read
+no schedule words, because every engine caches the schedules of all copies. The table read
 port of the context manager (``tab_rd``) never stalls. Every read is
 answered exactly two cycles after its request, and the class words come from
 flops without using the SRAM. A load therefore never waits for a commit.
@@ -689,8 +689,7 @@ A commit keeps the class busy for 724 cycles from the cycle after its
 request is taken, or 871 cycles when it broadcasts. The check pass issues
 720 reads, one per cycle, and ends 3 cycles after its last read. The
 broadcast issues 144 reads and its last word leaves 3 cycles after its last
-read. Each cycle in which an engine load reads a schedule word from the SRAM
-during the commit can add one cycle to these figures.
+read.
 
 Scheduler
 ~~~~~~~~~

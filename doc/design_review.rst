@@ -51,8 +51,10 @@ section of the project overview, *Humpback-BP*.
      - Leg initial passes were not counted: with legs of 6 a 200-iteration
        window needs about 16,044 cycles on a free engine.
      - serious
-     - Leg length at least 8, window budget stated, schedule reload skipped
-       when the engine holds the copy.
+     - Leg length at least 8 and the window budget stated. The schedule
+       reload was skipped when the engine held the copy, and the engines'
+       schedule cache later removed schedule loads altogether (see the class
+       banking entry).
      - engine case ``eng_budget_cap200`` (cycles from start to done at cap
        200 with legs of 8)
    * - 4
@@ -145,7 +147,11 @@ section of the project overview, *Humpback-BP*.
        old graph.
      - serious
      - Any host write into a copy, and any commit that makes it active,
-       clears every engine's held flag for that copy.
+       cleared every engine's held flag for that copy. With the engines'
+       schedule cache the code tables keep one cached flag per copy, which a
+       host write into the copy clears, and the commit of an uncached copy
+       broadcasts its schedule into every engine before the copy becomes
+       active.
      - top-level case ``top_stale_schedule``
    * - 15
      - A window that never reached an engine has no defined outcome at its

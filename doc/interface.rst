@@ -511,8 +511,7 @@ passed commit then sends the copy's schedule to the engines if the host has
 written the copy since reset or since its last passed commit, whichever is
 later. ``CLASS_STATUS[c].busy`` therefore reads 1 for 724 cycles from the
 cycle after the code tables take the request, or for 871 cycles when the
-schedule is sent. Each schedule word that an engine load reads from the code
-tables in the meantime can add one cycle. While a commit runs, host
+schedule is sent. While a commit runs, host
 accesses to the class registers and writes to ``ENABLE`` and ``CLASS`` are
 held (their response comes after the commit) rather than refused, so a
 stream can never be enabled on a class in the cycle its graph changes. A

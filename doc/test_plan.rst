@@ -1070,7 +1070,7 @@ Mutants
 -------
 
 We check that the tests catch real faults by planting them.
-``dv/mutants/mutants.tsv`` holds 30 one-line faults in the RTL, each with
+``dv/mutants/mutants.tsv`` holds 32 one-line faults in the RTL, each with
 the test that must catch it. Every row is a deliberate test bug, and it is
 only ever applied to a copy of the tree.
 
@@ -1079,7 +1079,9 @@ only ever applied to a copy of the tree.
 repeated. The first draw took 30 lines. When the scheduler, context manager
 and commit unit were rewritten, eight rows lost their line and left the
 table, and a second draw (``draw.py --add 8``, column ``draw`` = 2) brought
-it back to 30. A draw takes at most three lines from a unit, half of them
+it back to 30. The wide context path took two more lines away, and a
+third draw (``draw.py --add 4``) took four lines over the rewritten code
+before any of its rows had run. A draw takes at most three lines from a unit, half of them
 in control logic, and leaves reset branches out because they mostly clear
 registers that are written before use. A line counts as control logic when
 one of its names contains a word such as ``state``, ``valid``, ``ready``,
