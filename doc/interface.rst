@@ -449,7 +449,9 @@ shadow copy.
      - bits ``[32j+31:32j]`` of schedule row b
 
 A write to a shadow copy that a window still references is refused and
-logged as ``COPY_BUSY``. A prior that is NaN, negative or above 1.0 is
+logged as ``COPY_BUSY``. A window references the copy it took at its
+dispatch until it is committed or retired, also while it is stopped, saved
+or waiting to resume. A prior that is NaN, negative or above 1.0 is
 refused and logged as ``PRIOR_INVALID``.
 
 Committing a class
