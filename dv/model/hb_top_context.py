@@ -522,7 +522,19 @@ def scenario_context_overlap(spec):
                         for _, ready in stream.windows)
         if first_new < start + rewrite["new_ready_after"]:
             raise ScenarioError("a window on the new copy is ready before the commit can end")
+        # The saved windows keep the old copy through the commit, and every
+        # other stream of the class starts on the new copy, so the saved ones
+        # are the only windows that can reference the copy that becomes the
+        # shadow.
+        held = set(rewrite["after_preempted"])
+        others = {stream.stream for stream in streams
+                  if stream.spec["class"] == cls} - held - new_streams
+        if others:
+            raise ScenarioError(f"streams {sorted(others)} of class {cls} may hold either copy "
+                                "at the commit")
         host.lines.append("WAIT_PREEMPTED " + " ".join(str(s) for s in rewrite["after_preempted"]))
+        for stream in held:
+            tables.hold(stream, cls)
         tv.commit(host, tables, cls, 0)
 
     saves, moved = spec["expect_preempt"][:2]

@@ -183,17 +183,20 @@ def scenario_copy_busy(spec):
     after.wait(ready_max + sm.LOAD_CYCLES + SETTLE_CYCLES)
     tv.write_params(after, 0, new_spec, new_params)
     tables.shadow[0] = hs.make_class(old.code, new_params)
-    tv.commit(after, tables, 0, hc.COMMIT_OK, shadow_referenced=True)
-    after.write(tv.class_reg(0, tv.KREG_OFFSET), new_params.offset, tv.RESP_SLVERR)
-    errors = [(hs.ERR_COPY_BUSY, 0, None)]
+    tables.hold(holder.stream, 0)
+    tv.commit(after, tables, 0, hc.COMMIT_OK)
+    response = tables.write_response(0)
+    after.write(tv.class_reg(0, tv.KREG_OFFSET), new_params.offset, response)
+    errors = [(hs.ERR_COPY_BUSY, 0, None)] if response == tv.RESP_SLVERR else []
     refused_by = after.latest()
     if refused_by + SETTLE_CYCLES >= end_min:
         raise ScenarioError("the refused write may come after the holding window ends")
 
     # once the window is committed the copy can be written again
     after.wait(max(0, end_max + SETTLE_CYCLES - after.earliest()))
+    tables.release(holder.stream)
     after.read(tv.REG_CLASS_STATUS, tables.status(0, hc.COMMIT_OK), CLASS_STATUS_MASK)
-    after.write(tv.class_reg(0, tv.KREG_OFFSET), new_params.offset)
+    after.write(tv.class_reg(0, tv.KREG_OFFSET), new_params.offset, tables.write_response(0))
     tv.final_reads(after, [holder], errors, tv.irq_expected(errors, holder.frames))
 
     lines = [f"# {spec.get('title', 'copy busy')}"] + host.lines

@@ -383,6 +383,8 @@ def scenario_preempt_resume(spec):
                                 "iterations, too soon to be preempted")
 
     host.lines.append("WAIT_PREEMPTED " + " ".join(str(s.stream) for s in watched))
+    for stream in watched:
+        tables.hold(stream.stream, cls)
     host.write(tv.REG_CLASS_COMMIT, cls)
     for stream in watched:
         host.write(tv.stream_reg(stream.stream, tv.SREG_SEED), changes["seed"])
@@ -390,7 +392,7 @@ def scenario_preempt_resume(spec):
         host.write(tv.stream_reg(stream.stream, tv.SREG_CAP), changes["cap"])
     host.wait(tv.COMMIT_WAIT)
     tables.active_index[cls] ^= 1
-    host.read(tv.REG_CLASS_STATUS + 4 * cls, tables.status(cls, 0, True), 0x1F7)
+    host.read(tv.REG_CLASS_STATUS + 4 * cls, tables.status(cls, 0), 0x1F7)
 
     extra = ["EXPECT_PREEMPT {} {} {}".format(spec["min_saves"], spec["min_moved"],
                                              " ".join(str(s.stream) for s in watched))]

@@ -170,7 +170,8 @@ def scenario_class_rewrite(spec):
     tv.write_params(rewrite, 0, new_spec, new_params)
     tables.shadow[0] = new
     rewrite_cycles = rewrite.cycles + tv.COMMIT_WAIT + 2 * tv.HOST_ACCESS_CYCLES
-    tv.commit(rewrite, tables, 0, hc.COMMIT_OK, shadow_referenced=True)
+    tables.hold(holder.stream, 0)
+    tv.commit(rewrite, tables, 0, hc.COMMIT_OK)
     reader_ready = 8 * (reader_spec["period"] - reader_spec["jitter"])
     if not holder_ready + 1000 < rewrite_start:
         raise ScenarioError("rewrite starts before the holder's window is dispatched")

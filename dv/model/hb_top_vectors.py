@@ -131,10 +131,32 @@ class ClassTables:
         self.valid = [False] * 4
         self.active = [None] * 4     # CodeClass of the active copy
         self.shadow = [None] * 4     # what was last written into the shadow copy
+        self.references = {}         # copy id held by each stream's window in flight
 
-    def status(self, cls, result, shadow_referenced=False):
+    def copy_id(self, cls, shadow=False):
+        return 2 * cls + (self.active_index[cls] ^ int(shadow))
+
+    def hold(self, stream, cls):
+        """The stream's window is dispatched on the class's active copy.
+
+        A window references its copy from its dispatch until it is committed
+        or retired, so a saved window still holds it while it waits to resume.
+        """
+        self.references[stream] = self.copy_id(cls)
+
+    def release(self, stream):
+        self.references.pop(stream, None)
+
+    def shadow_referenced(self, cls):
+        return self.copy_id(cls, shadow=True) in self.references.values()
+
+    def write_response(self, cls):
+        """Response to a host write into the class's shadow copy (COPY_BUSY when held)."""
+        return RESP_SLVERR if self.shadow_referenced(cls) else RESP_OKAY
+
+    def status(self, cls, result):
         return ((self.active_index[cls] << 1) | (int(self.valid[cls]) << 2) | (result << 4)
-                | (int(shadow_referenced) << 8))
+                | (int(self.shadow_referenced(cls)) << 8))
 
 
 def prior_bits(value):
@@ -175,14 +197,14 @@ def write_graph(host, cls, code_class=None, rows=None, n=None, m=None, size=True
             host.write(sched_reg(cls, b, j), (row >> (32 * j)) & 0xFFFFFFFF)
 
 
-def commit(host, tables, cls, result, shadow_referenced=False):
+def commit(host, tables, cls, result):
     host.write(REG_CLASS_COMMIT, cls)
     host.wait(COMMIT_WAIT)
     if result == hc.COMMIT_OK:
         tables.active_index[cls] ^= 1
         tables.valid[cls] = True
         tables.active[cls], tables.shadow[cls] = tables.shadow[cls], tables.active[cls]
-    host.read(REG_CLASS_STATUS + 4 * cls, tables.status(cls, result, shadow_referenced), 0x1F7)
+    host.read(REG_CLASS_STATUS + 4 * cls, tables.status(cls, result), 0x1F7)
 
 
 def program_class(host, tables, cls, spec):
