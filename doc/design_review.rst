@@ -263,8 +263,7 @@ known issues in the README.
        copies, filled by a broadcast when a written copy is committed, so a
        load reads only the three class words, which come from flops.
      - ``top_four_loads`` and ``top_restore_old_copy`` (load allowance
-       asserted on every load of every test); the second is listed as a
-       known issue for a status-register expectation
+       asserted on every load of every test)
    * - 27
      - An engine-less commit could hold up a restore on the context banks
        for about 54 cycles, against the claim that it never delays a load.

@@ -731,8 +731,11 @@ covered by a run can be read there.
        commit is over, waits with the saved one until engines free up. The
        restore on the old copy must overlap the load on the new copy, with
        the load allowance on both, and each window decodes on its own copy.
+       The status read after the commit expects the shadow-referenced bit
+       set, because the saved window still holds the copy that became the
+       shadow.
      - M: Code tables, Context memory
-     - runs in ``make test``, known issue
+     - runs in ``make test``
    * - ``top_ctxc_beside_restore``
      - Two over-share windows are saved. One stays saved past its deadline
        and is committed from its context while the other is restored, and
