@@ -128,6 +128,7 @@ def main():
              + ", ".join(missing))
     for path in files:
         read_dat(path)
+    options.out.mkdir(parents=True, exist_ok=True)
     merged = options.out / "merged.dat"
     for command in (["--write", str(merged)] + [str(f) for f in files],
                     ["--annotate", str(options.out / "annotated"), str(merged)]):
@@ -135,7 +136,8 @@ def main():
             subprocess.run(["verilator_coverage"] + command, check=True, cwd=ROOT,
                            stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
         except (OSError, subprocess.CalledProcessError) as error:
-            fail(f"verilator_coverage {command[0]} failed: {error}")
+            fail(f"verilator_coverage {command[0]} failed: "
+                 f"{getattr(error, 'stderr', None) or error}")
     excluded, arms_excluded, toggle_excluded = read_exclusions(options.exclusions)
 
     # points of the RTL, merged over instances and builds
