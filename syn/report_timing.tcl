@@ -1,5 +1,5 @@
 # Cell, area and timing summary of one flow run at the slow and fast corners
-# (HB_STAGE synth, place or route)
+# (HB_STAGE synth, place, cts, grt or route)
 
 source $::env(SCRIPTS_DIR)/load.tcl
 
@@ -8,10 +8,14 @@ if { $stage eq "synth" } {
   load_design 1_synth.odb 1_synth.sdc
 } elseif { $stage eq "place" } {
   load_design 3_place.odb 3_place.sdc
+} elseif { $stage eq "cts" } {
+  load_design 4_cts.odb 4_cts.sdc
+} elseif { $stage eq "grt" } {
+  load_design 5_1_grt.odb 5_1_grt.sdc
 } elseif { $stage eq "route" } {
   load_design 6_final.odb 6_final.sdc
 } else {
-  error "HB_STAGE must be synth, place or route, not $stage"
+  error "HB_STAGE must be synth, place, cts, grt or route, not $stage"
 }
 set_dont_use $::env(DONT_USE_CELLS)
 
@@ -262,7 +266,7 @@ puts $out "design $::env(DESIGN_NAME), clock clk period [get_property [get_clock
 if { $stage eq "synth" } {
   sta::set_recovery_removal_checks_enabled 0
   puts $out "ideal clock, data pins only (reset recovery and removal are not timed)"
-} elseif { $stage eq "route" } {
+} elseif { $stage in {cts grt route} } {
   puts $out "propagated clock, data pins and reset recovery and removal"
 } else {
   puts $out "ideal clock, data pins and reset recovery and removal"
@@ -294,6 +298,20 @@ if { $stage eq "synth" } {
 } elseif { $stage eq "place" } {
   estimate_parasitics -placement
   timing_view placed "after placement with the flow's buffering, placement parasitics"
+} elseif { $stage eq "cts" } {
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -placement
+  timing_view cts "after clock tree synthesis and hold repair, propagated clock, placement parasitics"
+  foreach corner {slow fast} {
+    corner_power cts $corner
+  }
+} elseif { $stage eq "grt" } {
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -global_routing
+  timing_view grt "after global routing and its repair, propagated clock, global route parasitics"
+  foreach corner {slow fast} {
+    corner_power grt $corner
+  }
 } else {
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]

@@ -21,13 +21,23 @@ flow=(make -C "$FLOW_HOME" --no-print-directory
   FLOW_VARIANT=base
   NUM_CORES="${NUM_CORES:-3}")
 
-# The flow skips a stage whose result is newer than its inputs.
+reports="$work/reports/ihp-sg13g2/$block/base"
+
+# Timing after clock tree synthesis and after global routing is reported as
+# each stage ends, so that a layout stopped in detailed routing still leaves
+# figures. The flow skips a stage whose result is newer than its inputs.
 for stage in synth floorplan place cts grt route finish; do
   echo "pnr: $stage of $block in $work"
   "${flow[@]}" "$stage"
+  case $stage in
+    cts | grt)
+      echo "pnr: $stage timing and power of $block"
+      HB_STAGE=$stage "${flow[@]}" run RUN_SCRIPT="$syn_dir/report_timing.tcl" \
+        RUN_LOG_NAME_STEM="hb_timing_$stage"
+      ;;
+  esac
 done
 
-reports="$work/reports/ihp-sg13g2/$block/base"
 echo "pnr: routed timing, power and checks of $block"
 HB_STAGE=route "${flow[@]}" run RUN_SCRIPT="$syn_dir/report_timing.tcl" \
   RUN_LOG_NAME_STEM="hb_timing_route"

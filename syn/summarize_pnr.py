@@ -46,6 +46,42 @@ def block_figures(reports):
     return figures
 
 
+# views written as the flow passes a stage, latest first
+STAGE_TITLES = {
+    "grt": "global routing and its repair (global route parasitics)",
+    "cts": "clock tree synthesis and hold repair (placement parasitics)",
+}
+
+
+def stage_figures(reports):
+    """Figures of the latest stage view of a block that has no routed view."""
+    for stage in STAGE_TITLES:
+        path = reports / f"hb_metrics_{stage}.txt"
+        if not path.is_file():
+            continue
+        metrics = read_metrics(path)
+        view = metrics.get(stage)
+        if view is None:
+            raise MissingReport(f"{path}: no {stage} view")
+        figures = {
+            "cells": number(view, "standard_cells", path) + number(view, "buffer_cells", path),
+            "area": number(view, "standard_area", path) + number(view, "buffer_area", path),
+            "macros": number(view, "macro_cells", path),
+            "macro_area": number(view, "macro_area", path),
+            "power_slow": number(view, "power_slow_mw", path),
+            "power_fast": number(view, "power_fast_mw", path),
+        }
+        for corner, delay in CORNERS:
+            for group in ("clk", "asynchronous"):
+                key = f"slack_{corner}_{delay}_{group}"
+                if group == "clk" or key in view:
+                    if view.get(key) == "none":
+                        raise MissingReport(f"{path}: no constrained path in {group} at {corner} {delay}")
+                    figures[f"{corner}_{delay}_{group}"] = number(view, key, path)
+        return stage, figures
+    return None
+
+
 def worst(figures, corner, delay):
     values = [value for key, value in figures.items() if key.startswith(f"{corner}_{delay}_")]
     return min(values)
@@ -74,11 +110,16 @@ def main():
     work = options.work.resolve()
 
     rows = []
-    try:
-        for block in options.blocks:
-            rows.append((block, block_figures(work / block / "reports" / PLATFORM / block / "base")))
-    except MissingReport as error:
-        sys.exit(f"pnr: {error}")
+    unfinished = []
+    for block in options.blocks:
+        reports = work / block / "reports" / PLATFORM / block / "base"
+        try:
+            rows.append((block, block_figures(reports)))
+        except MissingReport as error:
+            try:
+                unfinished.append((block, str(error), stage_figures(reports)))
+            except MissingReport as stage_error:
+                sys.exit(f"pnr: {stage_error}")
 
     lines = ["Blocks after routing (propagated clock, extracted parasitics, "
              "slow 1.08 V 125 C, fast 1.32 V with cells at -40 C and SRAM at -55 C, 80 MHz), "
@@ -99,8 +140,25 @@ def main():
                      f"{figures['power_slow']:>9.2f}{figures['power_fast']:>9.2f}")
         failures += [f"{block}: {miss}" for miss in misses(figures)]
     lines.append("")
-    lines += failures if failures else ["Every block is routed with no router DRC violation "
-                                        "and no negative slack."]
+    if not failures and not unfinished:
+        lines.append("Every block is routed with no router DRC violation and no negative slack.")
+    lines += failures
+
+    # A block that did not finish routing fails, with its last timing view.
+    for block, reason, staged in unfinished:
+        lines.append(f"{block}: not routed ({reason})")
+        if staged is None:
+            lines.append(f"{block}: no timing view after clock tree synthesis either")
+            continue
+        stage, figures = staged
+        lines.append(f"{block}: after {STAGE_TITLES[stage]}, {figures['cells']:,.0f} cells in "
+                     f"{figures['area'] / 1e6:.3f} mm2, {figures['macros']:.0f} macros in "
+                     f"{figures['macro_area'] / 1e6:.3f} mm2, setup slack "
+                     f"{worst(figures, 'slow', 'max'):+.3f} / {worst(figures, 'fast', 'max'):+.3f} ns, "
+                     f"hold slack {worst(figures, 'slow', 'min'):+.3f} / "
+                     f"{worst(figures, 'fast', 'min'):+.3f} ns (slow / fast), power "
+                     f"{figures['power_slow']:.2f} / {figures['power_fast']:.2f} mW")
+        failures.append(f"{block}: not routed")
 
     text = "\n".join(lines) + "\n"
     (work / "summary.txt").write_text(text)
