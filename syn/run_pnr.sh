@@ -36,6 +36,10 @@ for stage in synth floorplan place cts grt route finish; do
         RUN_LOG_NAME_STEM="hb_timing_$stage"
       ;;
   esac
+  # the netlist after clock tree synthesis, for a gate-level test before routing ends
+  if [ "$stage" = cts ]; then
+    "${flow[@]}" 4_cts.odb.v
+  fi
 done
 
 echo "pnr: routed timing, power and checks of $block"
