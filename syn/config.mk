@@ -65,6 +65,13 @@ export ADDITIONAL_FAST_LIBS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# The platform's track script puts the Metal2 and Metal4 tracks at 0.42 um and
+# the Metal3 and Metal5 tracks at 0.48 um, the other way round from the
+# technology LEF. Tracks then miss the 0.48 um site and the 3.78 um row,
+# which split hb_cnu into 2,201 unique instances for pin access instead of
+# 168. We lay the tracks on the LEF pitches.
+export MAKE_TRACKS = $(HB_SYN_DIR)/make_tracks.tcl
+
 # floorplan and placement
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
