@@ -210,6 +210,76 @@ of setup slack at the slow corner and +0.01 ns of hold slack at the fast
 corner. Its worst setup paths start at the `cnu_offset` port, which inside
 the engine is a class parameter held in a flop.
 
+### Layout
+
+`make pnr` lays out two blocks with the OpenROAD flow for IHP SG13G2 at
+80 MHz, from synthesis to GDS. They are `hb_cnu` and the syndrome ingest
+with its 1024x64 ring SRAM (`hb_ing_ram`, the wrapper in `syn/hb_ing_ram.v`).
+The macro's power grid (`syn/pdn_sram.tcl`) joins its VDD!, VDDARRAY! and
+VSS! bars on Metal4 to Metal5 stripes, which reach the core grid through
+TopMetal1. The flow repairs hold with a margin of 0.2 ns after clock tree
+synthesis and again after global routing, and `syn/run_pnr.sh` reports
+timing and power at both corners after clock tree synthesis, after global
+routing and after routing. `python3 syn/summarize_pnr.py <work> <blocks>`
+prints the routed figures and fails for a block that has no routed view,
+giving its last view instead. The netlist after clock tree synthesis is
+written as `4_cts.odb.v` beside the flow's results, so `make gls` can run
+before routing ends (`make gls GLS_NETLIST=<work>/hb_cnu/results/ihp-sg13g2/hb_cnu/base/4_cts.odb.v`).
+
+No layout finished routing in this release, so there are no routed
+figures, DRC or antenna counts. The table gives the last view each block
+reached. Slack is in ns at the slow corner (1.08 V, 125 C) and the fast
+corner (1.32 V, -40 C for the cells, -55 C for the SRAM), with reset
+recovery and removal included, and power uses the flow's default activity.
+
+| Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Setup slack, slow / fast | Hold slack, slow / fast | Power, slow / fast (mW) |
+|---|---|---|---|---|---|---|---|
+| `hb_cnu` | after clock tree synthesis and hold repair, placement parasitics | 75,466 | 0.958 | none | -0.155 / +5.289 | +0.099 / -0.134 | 76.84 / 121.44 |
+| `hb_ing_ram` | after global routing and its repair, global route parasitics | 30,472 | 0.542 | 1 (0.264) | +0.219 / +3.693 | +0.323 / +0.204 | 32.73 / 51.81 |
+
+The syndrome ingest meets setup and hold at both corners in its global
+routing view, the macro's data inputs included (+0.32 ns of hold at the slow
+corner). Global routing left no overflow and used 9.4% of the routing
+resources.
+
+`hb_cnu` misses setup by 0.155 ns at the slow corner (24 endpoints) and hold
+by 0.134 ns at the fast corner (10 endpoints) after clock tree synthesis.
+Every failing path runs from a `cnu_in_v2c` port into the first stage of a
+check node (`cnu_min1_s1`, `cnu_min2_s1`). The port's minimum input delay of
+0.5 ns is taken against an ideal clock, while the flops that capture it see
+a clock tree latency of 1.33 ns at the fast corner (1.83 ns at the slow
+corner). Hold repair therefore fills the short branches of the minimum
+search with delay cells, nine of them (5.8 ns) on the worst setup path, and
+the long branches then run out of time. Inside the engine these ports are
+driven by flops on the same clock tree, so the port budgets of
+`syn/constraint.sdc` need that latency before the figures can be trusted
+either way.
+
+The layouts are slow in pin access and detailed routing. The platform's
+track script puts the Metal2 and Metal4 tracks at 0.42 um and the Metal3
+and Metal5 tracks at 0.48 um, the other way round from the technology LEF,
+so the tracks miss the 0.48 um site and the 3.78 um row. Pin access then
+sees 1,952 unique instances in the syndrome ingest instead of 99.
+`syn/make_tracks.tcl` lays the tracks on the LEF pitches. With it, the
+syndrome ingest went from its synthesized netlist to the detailed router in
+51 minutes, and its pin access before global routing took 15 CPU minutes
+(13.5 minutes on the loaded machine). A run of the same block with the
+platform's tracks, started beside it, was still in that pin access after
+40 minutes, at 800 of its 1,952 instance patterns, and the same step took
+43 CPU minutes in the previous release. The detailed router of the
+syndrome ingest was at 80% of its first iteration with 10,066 violations
+after 41 minutes when this release was cut. The machine was shared with
+other builds at a load of about 20 on its six cores, so each of the
+router's three threads got between a fifth and two fifths of a core. The
+`hb_cnu` run in the table still used the platform's tracks, because it was
+started before the change.
+
+`make gls` ran on the netlist of the `hb_cnu` run after clock tree
+synthesis and hold repair, since the routed netlist does not exist yet. The
+netlist with the PDK's cell models in Icarus matched the RTL in every one of
+2,000 cycles from seed 1729, after an X start through reset, with 1,522
+valid outputs, 67 of them with the integrity flag. The run took 10 minutes.
+
 ### Mutants
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
@@ -295,14 +365,30 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- `make pnr` and `make gls` are built but have not finished a run. The
-  first layouts of `hb_cnu` and of the syndrome ingest with its SRAM macro
-  were still in detailed routing when this release was cut, so there are no
-  post-route figures, and the gate-level test has not run.
+- No layout has finished routing, so there are no routed slack, DRC,
+  antenna or utilization figures and no GDS. The syndrome ingest (second attempt, with
+  the tracks on the LEF pitches) was at 80% of the first detailed routing
+  iteration with 10,066 violations when the release was cut, and its best
+  view is after global routing, where it meets setup and hold. `hb_cnu`
+  (first attempt, with the platform's tracks) was in the pin access before
+  global routing, and its best view is after clock tree synthesis. The
+  router's pin access and first iteration take hours of CPU on SG13G2 cells
+  at this size, on a machine shared with other builds.
+- `hb_cnu` misses setup by 0.155 ns at the slow corner and hold by 0.134 ns
+  at the fast corner after clock tree synthesis, on paths from the
+  `cnu_in_v2c` ports. The port budgets take the input delays against an
+  ideal clock, so hold repair pads the input paths until setup fails (see
+  Layout).
+- `make gls` has run only on the `hb_cnu` netlist after clock tree
+  synthesis, where it passes. The repair after global routing still
+  resizes cells and adds buffers, and the routed netlist has not been
+  simulated.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine, 0.66 ns in the shared part), because the macros ask for a long
-  hold time. The flow's hold repair after clock tree synthesis has not been
-  run.
+  hold time. The flow's hold repair has been run only in the layout of the
+  syndrome ingest, where its macro's data inputs end with +0.24 ns of hold
+  at the slow corner after clock tree synthesis. The engine's macros have
+  not been through it.
 - The engine and the shared part are timed apart, so a path that crosses an
   engine port is not checked as a whole.
 - `make synth` took about 87 minutes on a loaded 8-core machine, longer than
