@@ -183,25 +183,29 @@ corner (1.32 V, -55 C). Every port has its own minimum and maximum delay.
 
 The engine figures come from `make synth`'s engine run on the engine of
 this release (wide context port and schedule cache included). It took 63
-minutes on the shared 8-core machine. The shared-part figures below are
-from the release before the context path was rewritten, and the shared part
-of this release had not finished synthesis when the release was cut, so the
-`hb_top` row sums a new engine and an old shared part.
+minutes on the shared 8-core machine. The shared-part figures come from the
+shared run of this release (`syn/run_syn.sh hb_top <work> synth` with
+`FLOW_VARIANT=shared` and `HB_EXCLUDE_PATTERN='*u_eng/*'`), which took 2 hours
+7 minutes on the same machine under heavy load. Its 12,302 stub cells are
+left out. The `hb_top` row adds four engine rows and the shared row for
+cells and areas, and takes the worse of the two blocks for each slack.
 
 | Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
 |---|---|---|---|---|---|---|
-| `hb_eng` (one engine) | 278,941 | 4.19 | 154 | 7.82 | +4.96 / +7.13 | -0.81 / -0.34 |
-| shared part of `hb_top` | 170,262 | 3.26 | 13 | 4.17 | +2.92 / +7.91 | -0.66 / -0.27 |
-| `hb_top` (4 engines and the shared part) | 1,286,026 | 20.02 | 629 | 35.43 | +2.92 / +7.13 | -0.81 / -0.34 |
+| `hb_eng` (one engine) | 316,554 | 4.66 | 154 | 7.82 | +4.96 / +7.13 | -0.81 / -0.34 |
+| shared part of `hb_top` | 227,409 | 4.47 | 19 | 4.39 | +2.92 / +7.58 | -0.81 / -0.34 |
+| `hb_top` (4 engines and the shared part) | 1,493,625 | 23.10 | 635 | 35.65 | +2.92 / +7.13 | -0.81 / -0.34 |
 
-Cells and cell areas are counted after buffering. No path has negative setup
+Cells and cell areas are counted after buffering, logic, flops and the
+buffers of `repair_design` together (the engine has 278,941 cells in
+4.19 mm2 before its 37,613 buffers). No path has negative setup
 slack in this view. The worst engine paths run from the variable types of
 the read network into the marginal sum of the variable-node array
 (`vnu_in_types` to `vnu_marg_s4`) and through the weight sum
 (`vnu_pinned_s4` to `vnu_out_weight`), and the worst
 shared path is the read of the 2048x64 code-table macro. The worst hold
-paths end at SRAM data inputs (the V2C banks in the engine, the commit
-unit's output banks in the shared part).
+paths end at SRAM data inputs (the V2C banks in the engine, the banks of
+the context manager in the shared part).
 
 `hb_cnu` is also placed alone (global and detailed placement, the flow's
 buffering, placement parasitics), with the port budgets of
@@ -384,8 +388,8 @@ their reasons in `dv/tests/known_issues.txt`.
   resizes cells and adds buffers, and the routed netlist has not been
   simulated.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
-  engine, 0.66 ns in the shared part), because the macros ask for a long
-  hold time. The flow's hold repair has been run only in the layout of the
+  engine and in the shared part), because the macros ask for a long hold
+  time. The flow's hold repair has been run only in the layout of the
   syndrome ingest, where its macro's data inputs end with +0.24 ns of hold
   at the slow corner after clock tree synthesis. The engine's macros have
   not been through it.
