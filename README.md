@@ -196,10 +196,9 @@ cells and areas, and takes the worse of the two blocks for each slack.
 | shared part of `hb_top` | 227,409 | 4.47 | 19 | 4.39 | +2.92 / +7.58 | -0.81 / -0.34 |
 | `hb_top` (4 engines and the shared part) | 1,493,625 | 23.10 | 635 | 35.65 | +2.92 / +7.13 | -0.81 / -0.34 |
 
-Cells and cell areas are counted after buffering, logic, flops and the
-buffers of `repair_design` together (the engine has 278,941 cells in
-4.19 mm2 before its 37,613 buffers). No path has negative setup
-slack in this view. The worst engine paths run from the variable types of
+Cells and cell areas are counted after buffering, so they include the
+buffers that `repair_design` adds (the engine has 278,941 cells in 4.19 mm2
+without its 37,613 buffers). No path has negative setup slack in this view. The worst engine paths run from the variable types of
 the read network into the marginal sum of the variable-node array
 (`vnu_in_types` to `vnu_marg_s4`) and through the weight sum
 (`vnu_pinned_s4` to `vnu_out_weight`), and the worst
@@ -370,14 +369,16 @@ their reasons in `dv/tests/known_issues.txt`.
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
 - No layout has finished routing, so there are no routed slack, DRC,
-  antenna or utilization figures and no GDS. The syndrome ingest (second attempt, with
-  the tracks on the LEF pitches) was at 80% of the first detailed routing
+  antenna or utilization figures and no GDS. The syndrome ingest (second
+  attempt, with the tracks on the LEF pitches) was at 80% of the first detailed routing
   iteration with 10,066 violations when the release was cut, and its best
   view is after global routing, where it meets setup and hold. `hb_cnu`
   (first attempt, with the platform's tracks) was in the pin access before
   global routing, and its best view is after clock tree synthesis. The
-  router's pin access and first iteration take hours of CPU on SG13G2 cells
-  at this size, on a machine shared with other builds.
+  router is slow on SG13G2 cells: one pin access of `hb_cnu` with the
+  platform's tracks took 58 CPU minutes in the previous release (the flow
+  runs it twice), and the first detailed routing iteration of the syndrome
+  ingest took 75 CPU minutes, on a machine shared with other builds.
 - `hb_cnu` misses setup by 0.155 ns at the slow corner and hold by 0.134 ns
   at the fast corner after clock tree synthesis, on paths from the
   `cnu_in_v2c` ports. The port budgets take the input delays against an
