@@ -268,14 +268,14 @@ syndrome ingest went from its synthesized netlist to the detailed router in
 51 minutes, and its pin access before global routing took 15 CPU minutes
 (13.5 minutes on the loaded machine). A run of the same block with the
 platform's tracks, started beside it, was still in that pin access after
-40 minutes, at 800 of its 1,952 instance patterns, and the same step took
-43 CPU minutes in the previous release. The detailed router of the
-syndrome ingest was at 80% of its first iteration with 10,066 violations
-after 41 minutes when this release was cut. The machine was shared with
-other builds at a load of about 20 on its six cores, so each of the
-router's three threads got between a fifth and two fifths of a core. The
-`hb_cnu` run in the table still used the platform's tracks, because it was
-started before the change.
+63 minutes, and the same step took 43 CPU minutes in the previous release.
+The detailed router of the syndrome ingest ended its first iteration after
+49 minutes (75 CPU minutes) with 17,572 violations, mostly Metal2 shorts
+and spacing, and was at 60% of its second iteration with 12,776 when this
+release was cut. The machine was shared with other builds at a load of
+about 20 on its six cores, so each of the router's three threads got
+between a fifth and two fifths of a core. The `hb_cnu` run in the table
+still used the platform's tracks, because it was started before the change.
 
 `make gls` ran on the netlist of the `hb_cnu` run after clock tree
 synthesis and hold repair, since the routed netlist does not exist yet. The
@@ -370,9 +370,10 @@ their reasons in `dv/tests/known_issues.txt`.
   failures in 20 streams.
 - No layout has finished routing, so there are no routed slack, DRC,
   antenna or utilization figures and no GDS. The syndrome ingest (second
-  attempt, with the tracks on the LEF pitches) was at 80% of the first detailed routing
-  iteration with 10,066 violations when the release was cut, and its best
-  view is after global routing, where it meets setup and hold. `hb_cnu`
+  attempt, with the tracks on the LEF pitches) was in its second detailed
+  routing iteration (12,776 violations at 60%, from 17,572 after the first)
+  when the release was cut, and its best view is after global routing,
+  where it meets setup and hold. `hb_cnu`
   (first attempt, with the platform's tracks) was in the pin access before
   global routing, and its best view is after clock tree synthesis. The
   router is slow on SG13G2 cells: one pin access of `hb_cnu` with the
