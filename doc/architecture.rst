@@ -523,35 +523,66 @@ with it, so that both windows made ready by one packet with a gap get exact
 deadlines. A window is late when it is committed in a cycle after
 its deadline.
 
-Deficit
-^^^^^^^
+Deficit and balance
+^^^^^^^^^^^^^^^^^^^
 
-Each stream has a signed deficit D in iterations, held within -2048 to 2047
-and set to 0 at enable. Every iteration that an engine completes for the
-stream's window takes 1 from D. Whenever no active stream has D > 0, every
-backlogged stream adds Q x w to D, where Q is 8 iterations
-(``HB_SCHED_QUANTUM``, the shortest leg) and w is the stream's weight.
+Each stream has a signed deficit D and a signed balance B, both in
+iterations, held within -2048 to 2047 and set to 0 at enable. D decides
+which streams are within their share when windows are dispatched. B tracks
+the same share over the stream's recent windows and is used only to rank and
+protect running windows when an engine has to be stopped.
 
-A stream is backlogged while it is enabled, not halted, and has a window
-waiting, loading, running, saving or preempted, where a window queued behind
-a committing head counts as waiting. It is active when, in addition, its
-head window can be dispatched or is loading, running or saving. Only active
-streams decide when the top-up happens, so a stream that cannot use its
-credit (its head committing behind a full output bank, for example) never
-holds the other streams back. With no active stream at all there is no
-top-up, because no stream could use the credit. A stream that is not
-backlogged, halted ones included, holds min(D, 0), so it never banks credit
-while idle and never loses a debt.
+A stream is backlogged while it is enabled, not halted and has a window in
+any state, committing included, and also in the 4 cycles after the cycle in
+which its last window is committed (``HB_SCHED_LINGER``). A window that
+becomes ready while its predecessor commits, or within those cycles, so
+finds its stream still backlogged, and credit is never forfeited between two
+windows of one stream. A stream is active when it is backlogged and its head
+window can be dispatched or is loading, running or saving.
+
+A top-up happens in every cycle in which at least one stream is active and
+no active stream has D > 0. Only active streams decide it, so a stream that
+cannot use its credit (its head committing behind a full output bank, for
+example) never holds the other streams back.
+
+Both values change once per cycle, and the new values hold from the next
+cycle. With k the iterations that the engines completed for the stream's
+window in the cycle and c = Q x w when the cycle has a top-up and the stream
+is enabled and not halted (c = 0 otherwise):
+
+* D becomes D + c - k, cut to at most 0 when the stream was not backlogged
+  in the cycle, and then held within -2048 to 2047;
+* B becomes B + c - k, held within -2048 to 2047.
+
+Q is the quantum of 1 iteration (``HB_SCHED_QUANTUM``, see
+below) and w the stream's weight. The status used (backlogged, enabled,
+halted, weight) is that of the cycle itself, which port events of earlier
+cycles have set. A stream that is idle so never banks credit in D, and it
+repays a debt at its weighted rate, as it would have done backlogged. Its
+balance keeps growing while it is idle, so a stream that uses little of its
+share carries a large B, and one that takes engine time whenever it can (a
+stream fed never-converging windows) a small or negative B.
 
 A stream is eligible when it is backlogged and D > 0, and over its share
-when D <= 0. Its overrun is -D. The weight register is sampled at each
-dispatch of the stream's window (a new window or a resume), and the sampled
-weight is used for the stream's replenishments until its next dispatch, so a
-weight write applies from the next dispatch. Before the first dispatch after
-enable the register value is used. Class, seed, S and cap, unlike the
-weight, apply from the next new window only: a resume keeps the copy and
-the parameters that its WIN0 and WIN1 words name, so it stays bit-identical
-to an uninterrupted run.
+when D <= 0. The weight register is sampled at each dispatch of the
+stream's window (a new window or a resume), and the sampled weight is used
+for the stream's top-ups until its next dispatch, so a weight write applies
+from the next dispatch. Before the first dispatch after enable the register
+value is used. Class, seed, S and cap, unlike the weight, apply from the
+next new window only: a resume keeps the copy and the parameters that its
+WIN0 and WIN1 words name, so it stays bit-identical to an uninterrupted
+run.
+
+The quantum sets how much credit a top-up hands out. A small quantum spreads
+each stream's credit over many short turns, which brings every stream's
+share in a fixed interval closer to its weighted share, but it costs more
+stops, saves and restores. We chose Q = 1 from a study on the scheduler
+model of the fairness run at quanta of 1, 2, 4 and 8, whose table is in the
+test plan (section Long runs). At Q = 1 the worst deviation at weights 4
+and 8 is the smallest of the four, at the price of the most engine time on
+saves and restores (about 16%, against about 4% at Q = 8). Note that a
+small quantum also keeps D small, so the latest start below protects only
+the iterations a stream has been credited, a few per round.
 
 Latest start
 ^^^^^^^^^^^^
@@ -560,22 +591,25 @@ For a waiting or preempted window of an eligible stream let N = min(cap -
 done, D), where done is the number of iterations the window has completed.
 Its latest start is
 
-    LS = deadline - (72 N + 42 (floor(N / 8) + 1) + 7,000)
+    LS = deadline - (70 N + 42 (floor(N / 8) + 1) + 1,000)
 
-in cycles. The constant 7,000 (``HB_SCHED_FIXED_COST``) covers a load of 200
-cycles, a restore already running on the load channel (756), a final scan
-and hand-over of 88, and the worst preemption wait: the blocking leg's
-initial pass (42), one 64-iteration leg (4,608), its scan (24) and a save
-that runs at half speed beside a restore in the same bank (1,200). These
-add up to 6,918. The division by 8 is a shift. The window is urgent from the cycle in which the time reaches LS.
-The scheduler computes the cost term in two registered stages, so the LS it
+in cycles. 70 is the engine's iteration time and 42 its initial pass, and
+the division by 8 is a shift. The constant 1,000 (``HB_SCHED_FIXED_COST``)
+covers what an urgent window may wait for beyond its own iterations when
+the victims run legs of 8 (see Isolation below): the victim's leg and scan
+(626), the load of the window, which overlaps the victim's save (200), and
+the final scan and hand-over to commit (88). That adds up to 914 cycles,
+and the remaining 86 cycles cover the scheduler's own decision latency.
+The window is urgent from the cycle in which the time reaches LS. The
+scheduler computes the cost term in two registered stages, so the LS it
 compares with the time in cycle t uses N as it was in cycle t - 3, and a
 stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
 
 A window is within its stream's share when its stream is eligible at its
 ready time and the window needs at most N iterations with LS at or after its
 ready time. Such a window finishes by its deadline as long as no more than
-four urgent windows compete for the engines at once.
+four urgent windows compete for the engines at once and the windows it may
+have to stop run legs of 8.
 
 Dispatch
 ^^^^^^^^
@@ -588,26 +622,58 @@ while a window can be dispatched. Within the first two classes the earliest
 deadline wins, and the lowest stream number on ties. Within the third class
 the stream with the largest D (the smallest debt) wins, then the earliest
 deadline and the lowest stream number, so that engines that no eligible
-window can take go first to the streams furthest below their share. The window goes to the lowest free
-engine. A preempted window is restored into whichever engine is free, not
-necessarily the one that ran it.
+window can take go first to the streams furthest below their share.
+
+The window goes to the lowest idle engine. When no engine is idle, it may go
+to the lowest engine whose window is being saved and that has no other
+window loading beside its save. The context manager then loads the new
+window while the save reads the stopped engine, and starts it once the save
+has released the engine. A preempted window is restored into whichever
+engine it is given, not necessarily the one that ran it.
+
+An engine is never idle for more than the scheduler's decision latency
+while a window can be dispatched. The sharing runs measure the engine time
+spent idle beside a dispatchable window, and any such time past that
+latency is a defect.
 
 Preemption
 ^^^^^^^^^^
 
 When more windows of the first two classes can be dispatched than there are
-engines free, stopping (a stop request outstanding) or being saved, the
-scheduler asks one more engine to stop at its next leg boundary, at most one
-new request per cycle and each on a different engine. The candidates are
-the engines running a window that is not being truncated and has no stop
-request, of a stream whose overrun is more than Q when the best waiting
-window is eligible, or, when it is urgent, of a stream whose D is no more
-than the iterations left in the engine's current leg (so that the stream is
-over its share by the boundary). Among them the scheduler picks the engine
-with the fewest iterations left in its current leg, and the lowest engine
-number on ties. A request is outstanding until the engine stops or ends the
-window. Several engines whose leg boundaries fall close together can so be
-stopped for several urgent windows, instead of one per save.
+engines that will take them (idle engines, engines being saved with no
+window loading beside the save, and engines asked to stop), the scheduler
+asks one more engine to stop at its next leg boundary. It makes at most one
+new request per cycle, each on a different engine, so several engines whose
+leg boundaries fall close together can be stopped for several waiting
+windows. A request is outstanding until the engine stops or ends the window.
+
+The candidates are the engines running a window that is not being truncated
+and has no stop request, of a stream whose D is no more than the iterations
+left in the engine's current leg, so that the stream is over its share by
+the time the stop lands. A stream within its share is never stopped.
+
+A running window is protected when its stream's balance covers the rest of
+the window (B >= cap - done) and the window would miss its deadline if it
+were stopped now, that is when the time left to its deadline is less than
+
+    70 n + 42 (floor(n / 8) + 1) + 1,100,  with n = cap - done.
+
+The constant 1,100 (``HB_SCHED_STOP_COST``) covers the scan of its last
+pass (24), a save that runs beside a restore (160), the worst wait for an
+engine (626), its restore within the load allowance (200) and the final scan
+and hand-over (88), and done is taken as it was 3 cycles before, as for the
+latest start. A protected window is a candidate only when the best waiting
+window is urgent and no other candidate exists. A waiting window that is
+eligible but not urgent can still wait without risk to its own deadline, so
+it never costs a protected window its deadline. A stream that takes every
+engine it can get has too small a balance to be protected, so a hard stream
+is stopped before a nominal window that has been running long.
+
+Among the candidates the scheduler picks the stop that lands first, that is
+the fewest iterations left in the current leg. Among stops that land in the
+same iteration it picks the stream furthest over its weighted share over its
+recent windows, which is the smallest B / w (compared as B_a w_b < B_b w_a),
+and then the lowest engine number.
 
 The engine completes the leg, scans its last pass and reports stopped. The
 context manager then saves the context and releases the engine, and the
@@ -615,6 +681,35 @@ window is preempted. Each stop counts once in the stream's ``PREEMPTIONS``
 counter. When the window ends in that leg (converged, at the cap, or
 truncated), the engine reports done instead and the request lapses without a
 count.
+
+Isolation
+^^^^^^^^^
+
+A window at the cap of 200 with legs of 8 takes 200 x 70 + 25 x 42 =
+15,050 cycles of iterations and initial passes. With the load of a new
+window (60 cycles, within the allowance of 200) and the final scan and
+hand-over (24 and at most 64), it needs 15,198 of its 16,000 cycles at the
+minimum round period, so it has about 700 to 850 cycles to spare, depending
+on its load and hand-over. When it has to wait for an engine to be stopped,
+the worst wait comes from a victim stopped just after its leg starts: the
+initial pass (42), 8 iterations (560), the scan (24) and the part of the
+victim's save that the incoming load does not overlap (20, or 100 when the
+save shares the banks with a restore). That is 646 to 726 cycles, inside
+the slack, so a window within its share is on time when its victims run
+legs of 8. A victim with legs of 64 makes the wait 42 + 64 x 70 + 24 + 20 =
+4,566 cycles, which no window at the cap can absorb, and such windows are
+not protected.
+
+A window that waits for an engine behind other windows, and not behind a
+stop, has no such bound. When more than four windows that may each need the
+cap of 200 become ready within a few hundred cycles of each other, the fifth
+one starts only when one of the first four ends or is stopped. If it needs
+200 iterations and starts more than about 850 cycles after its ready time,
+it misses its deadline, and stopping one of the windows ahead of it would
+cost that window its deadline in turn if it also needs the cap. The
+scheduler cannot know which window will run to the cap. The deadline run
+has such bursts, because all sixteen streams run at the same round period
+and phase.
 
 Truncation
 ^^^^^^^^^^
@@ -791,7 +886,52 @@ Verification reading of the targets
 A stream's share is its fraction of all engine iterations executed in an
 80,000-cycle interval, and its weighted share is w divided by the sum of the
 weights of the saturated streams. The target is read as the customer wrote
-it: each stream's share stays within 3% of its own weighted share. The
-fairness run also prints the deviation in percentage points. Both are
-measured over 2,000 windows by ``make perf-fairness`` and over three
-intervals by ``top_fairness`` in ``make test``.
+it: each stream's share stays within 3% of its own weighted share in every
+interval. The fairness run also prints the deviation in percentage points,
+each stream's share over the whole run, which must also be within 3%, and
+every interval in which a heavier stream got fewer iterations than a
+lighter one, which must never happen. It reports the engine time spent idle
+while a window could have been dispatched, which must be zero beyond the
+scheduler's decision latency. All of these are measured over 2,000 windows
+by ``make perf-fairness`` and over three intervals by ``top_fairness`` in
+``make test``.
+
+Whole legs put a floor under the per-interval deviation. A stream is served
+in legs of L = 8 iterations, so the iterations it completes in a fixed
+interval move in steps of a leg as the interval boundaries fall between its
+legs. With its legs spread evenly, a stream due d iterations in an interval
+gets a whole number of legs in most placements, and one that falls a leg
+short or over in others, so its worst interval is at least L / 2 and up to
+L iterations away from d. In the fairness run the engines complete about
+3,600 iterations per interval among weights that sum to 60, so d is about
+60 w and the floor is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weight
+     - Due per interval
+     - Floor (L / 2 to L from the due count)
+   * - 1
+     - about 60
+     - 6.7% to 13%
+   * - 2
+     - about 120
+     - 3.3% to 6.7%
+   * - 4
+     - about 240
+     - 1.7% to 3.3%
+   * - 8
+     - about 480
+     - 0.8% to 1.7%
+
+The 3% target is therefore out of reach at weight 1, and at weight 2 in any
+interval placed badly, however the quantum is chosen. A weight that misses
+the target is listed as a known issue with its best figure and this floor.
+
+The deadline target is read for the 15 streams at nominal load while one
+stream runs never-converging windows to its cap: no window of the 15 may be
+committed after its deadline, including a window that itself needs the cap,
+and the overloaded stream's ring must stay within 12 rounds. Both are
+measured over 2,000 windows by ``make perf-overload`` and over six windows a
+stream by ``top_overload``.
