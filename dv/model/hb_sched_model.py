@@ -1,6 +1,7 @@
 """Transaction-level model of window dispatch over the four engines."""
 
 import heapq
+from fractions import Fraction
 from dataclasses import dataclass, field
 
 ENGINES = 4
@@ -151,15 +152,28 @@ def ring_peak(jobs_by_stream, arrivals):
 
 # Weighted-fair sharing, latest start, preemption and truncation
 
-QUANTUM = 8
+QUANTUM = 1
 DEFICIT_MIN = -2048
 DEFICIT_MAX = 2047
-ITER_COST = 72
+ITER_COST = 70
 LEG_COST = 42
-FIXED_COST = 7000
+# Latest start: the victim's leg and scan with legs of 8 (42 + 8 x 70 + 24),
+# the load that overlaps its save (200), the final scan and hand-over (88),
+# and 86 cycles of decision latency.
+FIXED_COST = 1000
+# A stopped window also needs its scan (24), a save beside a restore (160),
+# the worst wait for an engine (626), its restore within the load allowance
+# (200) and the final scan and hand-over (88).
+STOP_COST = 1100
+# cycles a stream keeps its deficit after its last window is committed
+LINGER_CYCLES = 4
+# The balance is a second deficit that every enabled stream is topped up in,
+# whether backlogged or not, up to about one window at the cap.
+BALANCE_MAX = 2047
 STREAMS = 16
 QUEUE_DEPTH = 3
-# cycles between a deficit change and the latest start that uses it
+# cycles between a deficit or iteration count change and the urgency or
+# protection that uses it
 URGENCY_LAG = 3
 
 # head window states
@@ -185,9 +199,14 @@ def clamp_deficit(value):
     return max(DEFICIT_MIN, min(DEFICIT_MAX, value))
 
 
-def latest_start(deadline, cap, done, deficit):
+def work_cost(n):
+    """Cycles of n iterations with their initial passes, as the latest start counts them."""
+    return ITER_COST * n + LEG_COST * (n // 8 + 1)
+
+
+def latest_start(deadline, cap, done, deficit, fixed=FIXED_COST):
     n = min(cap - done, deficit)
-    return deadline - (ITER_COST * n + LEG_COST * (n // 8 + 1) + FIXED_COST)
+    return deadline - (work_cost(n) + fixed)
 
 
 @dataclass
@@ -214,6 +233,24 @@ class ShareWindow:
     committed: int = None
     truncated: bool = False
     stops: int = 0
+    done_log: list = field(default_factory=lambda: [(0, 0)])
+
+    def count(self, cycle, done):
+        self.done = done
+        if self.done_log[-1][0] == cycle:
+            self.done_log[-1] = (cycle, done)
+        else:
+            self.done_log.append((cycle, done))
+        while len(self.done_log) > 1 and self.done_log[1][0] <= cycle - URGENCY_LAG:
+            self.done_log.pop(0)
+
+    def done_at(self, cycle):
+        value = self.done_log[0][1]
+        for when, logged in self.done_log:
+            if when > cycle:
+                break
+            value = logged
+        return value
 
 
 @dataclass
@@ -227,6 +264,8 @@ class ShareStream:
     period_reg: int = 4000
     queue: list = field(default_factory=list)
     finished: list = field(default_factory=list)
+    linger_until: int = None
+    balance: int = 0
 
     def weight(self):
         return self.weight_reg if self.weight_sampled is None else self.weight_sampled
@@ -236,6 +275,8 @@ class ShareStream:
 class ShareEngine:
     state: int = ESTATE_IDLE
     window: ShareWindow = None
+    # a window dispatched while the engine's previous one is being saved
+    incoming: ShareWindow = None
     leg_done: int = 0
     leglen: int = 8
 
@@ -247,24 +288,24 @@ class ShareScheduler:
     timing model below, and answers what the rules decide at a given cycle.
     """
 
-    def __init__(self, engines=ENGINES):
+    def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST):
         self.streams = [ShareStream() for _ in range(STREAMS)]
         self.engines = [ShareEngine() for _ in range(engines)]
         self.stop_engines = set()
         self.replenishments = 0
+        self.quantum = quantum
+        self.fixed_cost = fixed_cost
         # The driver sets the cycle before each group of events, so that the
         # latest start can use the deficit of URGENCY_LAG cycles before.
         self.clock = 0
         self.deficit_log = [[(0, 0)] for _ in range(STREAMS)]
+        self.balance_log = [[(0, 0)] for _ in range(STREAMS)]
+        self.ticks = [0] * STREAMS
+        self.before = None
 
     # stream status
 
-    def set_deficit(self, s, value):
-        stream = self.streams[s]
-        if value == stream.deficit:
-            return
-        stream.deficit = value
-        log = self.deficit_log[s]
+    def logged(self, log, value):
         if log[-1][0] == self.clock:
             log[-1] = (self.clock, value)
         else:
@@ -273,24 +314,50 @@ class ShareScheduler:
         while len(log) > 1 and log[1][0] <= self.clock - URGENCY_LAG:
             log.pop(0)
 
-    def deficit_at(self, s, cycle):
-        value = self.deficit_log[s][0][1]
-        for when, logged in self.deficit_log[s]:
+    def set_deficit(self, s, value):
+        stream = self.streams[s]
+        if value == stream.deficit:
+            return
+        stream.deficit = value
+        self.logged(self.deficit_log[s], value)
+
+    def set_balance(self, s, value):
+        stream = self.streams[s]
+        if value == stream.balance:
+            return
+        stream.balance = value
+        self.logged(self.balance_log[s], value)
+
+    @staticmethod
+    def value_at(log, cycle):
+        value = log[0][1]
+        for when, logged in log:
             if when > cycle:
                 break
             value = logged
         return value
 
+    def deficit_at(self, s, cycle):
+        return self.value_at(self.deficit_log[s], cycle)
+
+    def balance_at(self, s, cycle):
+        return self.value_at(self.balance_log[s], cycle)
+
     def backlogged(self, s):
+        """A stream with any window, or one whose last window was committed just now."""
         stream = self.streams[s]
         if not stream.enabled or stream.halted:
             return False
-        return any(w.state != COMMITTING and not w.retiring for w in stream.queue)
+        if any(not w.retiring for w in stream.queue):
+            return True
+        return stream.linger_until is not None and self.clock <= stream.linger_until
 
     def active(self, s):
         if not self.backlogged(s):
             return False
         window = self.head(s)
+        if window is None:
+            return False
         if window.state in (LOADING, RUNNING, SAVING):
             return True
         return self.dispatchable(s, self.clock)
@@ -298,18 +365,41 @@ class ShareScheduler:
     def eligible(self, s):
         return self.backlogged(s) and self.streams[s].deficit > 0
 
+    def begin_cycle(self):
+        """Takes the stream status that this cycle's deficit update depends on.
+
+        Port events of a cycle change the status from the next cycle on, so the
+        driver calls this before it applies the events of the cycle.
+        """
+        self.before = [(self.backlogged(s), stream.enabled and not stream.halted,
+                        stream.weight()) for s, stream in enumerate(self.streams)]
+        self.ticks = [0] * STREAMS
+
+    def end_cycle(self, topup):
+        """Deficits and balances at the end of the cycle: a top-up adds Q x w to every open
+        stream, the cycle's iterations are charged, and a stream that was not backlogged
+        holds no credit."""
+        self.clock += 1
+        for s, stream in enumerate(self.streams):
+            backlogged, open_, weight = self.before[s]
+            credit = self.quantum * weight if topup and open_ else 0
+            total = stream.deficit + credit - self.ticks[s]
+            if not backlogged and total > 0:
+                total = 0
+            self.set_deficit(s, clamp_deficit(total))
+            self.set_balance(s, max(DEFICIT_MIN, min(BALANCE_MAX,
+                                                     stream.balance + credit - self.ticks[s])))
+        self.clock -= 1
+        self.ticks = [0] * STREAMS
+        if topup:
+            self.replenishments += 1
+
     def settle_deficits(self):
-        """Idle streams give up credit. Returns True when a replenishment was made."""
-        for s, stream in enumerate(self.streams):
-            if not self.backlogged(s):
-                self.set_deficit(s, min(stream.deficit, 0))
-        if not self.needs_replenish():
-            return False
-        for s, stream in enumerate(self.streams):
-            if self.backlogged(s):
-                self.set_deficit(s, clamp_deficit(stream.deficit + QUANTUM * stream.weight()))
-        self.replenishments += 1
-        return True
+        """One cycle with no events: a top-up when one is due. Returns True when it was made."""
+        self.begin_cycle()
+        topup = self.needs_replenish()
+        self.end_cycle(topup)
+        return topup
 
     def needs_replenish(self):
         active = [s for s in range(STREAMS) if self.active(s)]
@@ -328,7 +418,8 @@ class ShareScheduler:
             deficit = self.streams[s].deficit
         else:
             deficit = self.deficit_at(s, cycle - URGENCY_LAG)
-        return latest_start(window.deadline, self.window_cap(s, window), window.done, deficit)
+        return latest_start(window.deadline, self.window_cap(s, window), window.done, deficit,
+                            self.fixed_cost)
 
     def urgent(self, s, now):
         # a stream that turned eligible less than URGENCY_LAG cycles ago is not urgent yet
@@ -349,8 +440,13 @@ class ShareScheduler:
         return URGENT if self.urgent(s, now) else ELIGIBLE
 
     def free_engines(self):
-        return [e for e, engine in enumerate(self.engines)
-                if engine.state == ESTATE_IDLE and engine.window is None]
+        """Idle engines, lowest first, then engines whose window is being saved."""
+        idle = [e for e, engine in enumerate(self.engines)
+                if engine.state == ESTATE_IDLE and engine.window is None
+                and engine.incoming is None]
+        saving = [e for e, engine in enumerate(self.engines)
+                  if engine.state == ESTATE_STOPPED and engine.incoming is None]
+        return idle + saving
 
     def ranked(self, now):
         """Dispatchable heads, best first: (class, order, stream).
@@ -377,19 +473,39 @@ class ShareScheduler:
         s = ranked[0][2]
         return (s, free[0], int(self.head(s).dispatched))
 
+    def overshare(self, s):
+        """How far the stream is over its weighted share over its recent windows."""
+        stream = self.streams[s]
+        return Fraction(-stream.balance, max(1, stream.weight()))
+
+    def left_cost(self, window):
+        """Cycles of the window's iterations left under its cap, as counted URGENCY_LAG ago."""
+        done = window.done_at(self.clock - URGENCY_LAG)
+        return work_cost(max(0, self.window_cap(window.stream, window) - done))
+
+    def protected(self, window, now):
+        """The stream's balance covers the window, and the window would miss its deadline
+        if it were stopped now."""
+        done = window.done_at(self.clock - URGENCY_LAG)
+        balance = self.balance_at(window.stream, self.clock - URGENCY_LAG)
+        if balance < self.window_cap(window.stream, window) - done:
+            return False
+        slack = window.deadline - now
+        cost = self.left_cost(window)
+        return slack < cost + STOP_COST
+
     def stop_pick(self, now):
         """The engine the rules ask to stop at this cycle, or None."""
         ranked = self.ranked(now)
         if not ranked or ranked[0][0] == OTHER:
             return None
-        # free engines, engines asked to stop and engines being saved will
+        # free engines (idle or being saved) and engines asked to stop will
         # each serve one of the waiting windows
         serving = len(self.free_engines()) + len(self.stop_engines)
-        serving += sum(1 for engine in self.engines if engine.state == ESTATE_STOPPED)
         if sum(1 for entry in ranked if entry[0] != OTHER) <= serving:
             return None
         urgent = ranked[0][0] == URGENT
-        picks = []
+        plain, guarded = [], []
         for e, engine in enumerate(self.engines):
             window = engine.window
             if e in self.stop_engines:
@@ -399,10 +515,15 @@ class ShareScheduler:
             if window.state != RUNNING or window.retiring:
                 continue
             deficit = self.streams[window.stream].deficit
-            left = engine.leglen - engine.leg_done
-            if (urgent and deficit <= left) or (not urgent and -deficit > QUANTUM):
-                picks.append((left, e))
-        return min(picks)[1] if picks else None
+            left = max(0, engine.leglen - engine.leg_done)
+            # over its share by the time the stop lands
+            if deficit > left:
+                continue
+            entry = (left, -self.overshare(window.stream), e)
+            (guarded if self.protected(window, now) else plain).append(entry)
+        # only an urgent window may stop a protected one, and only as the last resort
+        picks = plain or (guarded if urgent else [])
+        return min(picks)[2] if picks else None
 
     def truncations(self, now):
         """Heads past their deadline: (stream, kind) with kind engine, saved or waiting."""
@@ -423,9 +544,11 @@ class ShareScheduler:
         return due
 
     def next_threshold(self, now):
-        """First cycle after now at which a class or a deadline changes by time alone."""
+        """First cycle after now at which a class, a protection or a deadline changes by time."""
         times = []
-        for s in range(STREAMS):
+        for s, stream in enumerate(self.streams):
+            if stream.linger_until is not None and stream.linger_until >= now:
+                times.append(stream.linger_until + 1)
             window = self.head(s)
             if window is None or window.retiring:
                 continue
@@ -435,8 +558,17 @@ class ShareScheduler:
                 ls = self.latest(s, window, now)
                 if ls > now:
                     times.append(ls)
-            # a deficit change reaches the latest start URGENCY_LAG cycles later
-            for when, _ in self.deficit_log[s]:
+            if window.state == RUNNING:
+                cost = self.left_cost(window)
+                edge = window.deadline - cost - STOP_COST + 1
+                if edge > now:
+                    times.append(edge)
+                for when, _ in window.done_log:
+                    if now < when + URGENCY_LAG:
+                        times.append(when + URGENCY_LAG)
+            # a deficit or balance change reaches the latest start and the
+            # protection URGENCY_LAG cycles later
+            for when, _ in self.deficit_log[s] + self.balance_log[s]:
                 if now < when + URGENCY_LAG:
                     times.append(when + URGENCY_LAG)
         return min(times) if times else None
@@ -459,6 +591,8 @@ class ShareScheduler:
         stream.enabled = True
         stream.halted = False
         stream.weight_sampled = None
+        stream.linger_until = None
+        self.set_balance(s, 0)
         self.set_deficit(s, 0)
         stream.queue = [w for w in stream.queue if w.engine is not None]
 
@@ -485,7 +619,8 @@ class ShareScheduler:
         if window.eligible_at_ready:
             cap = self.streams[s].cap_reg
             window.share_at_ready = min(cap, self.streams[s].deficit)
-            window.ls_at_ready = latest_start(window.deadline, cap, 0, self.streams[s].deficit)
+            window.ls_at_ready = latest_start(window.deadline, cap, 0, self.streams[s].deficit,
+                                              self.fixed_cost)
 
     def dispatch(self, s, e, now):
         stream = self.streams[s]
@@ -497,17 +632,30 @@ class ShareScheduler:
         window.state = LOADING
         window.engine = e
         stream.weight_sampled = stream.weight_reg
-        self.engines[e].window = window
-        self.engines[e].leg_done = 0
+        engine = self.engines[e]
+        if engine.state == ESTATE_STOPPED:
+            engine.incoming = window
+        else:
+            engine.window = window
+            engine.leg_done = 0
         return window
 
     def engine_state(self, e, state):
         engine = self.engines[e]
         old = engine.state
         engine.state = state
-        window = engine.window
         if old == ESTATE_RUNNING and state != ESTATE_RUNNING:
             self.stop_engines.discard(e)
+        if state == ESTATE_IDLE and old != ESTATE_IDLE:
+            # the engine is released, and a window loaded beside its save takes it
+            previous = engine.window
+            if previous is not None and previous is not engine.incoming and previous.engine == e:
+                previous.engine = None
+            engine.window = engine.incoming
+            engine.incoming = None
+            engine.leg_done = 0
+            return
+        window = engine.window
         if window is None:
             return
         if state == ESTATE_RUNNING and window.state == LOADING:
@@ -518,19 +666,15 @@ class ShareScheduler:
         elif state == ESTATE_STOPPED:
             window.state = SAVING
             window.stops += 1
-        elif state == ESTATE_IDLE and old != ESTATE_IDLE:
-            window.engine = None
-            engine.window = None
 
     def iteration(self, e):
         engine = self.engines[e]
         window = engine.window
-        if window is None:
+        if window is None or engine.state != ESTATE_RUNNING:
             return None
-        window.done += 1
+        window.count(self.clock, window.done + 1)
         engine.leg_done += 1
-        stream = self.streams[window.stream]
-        self.set_deficit(window.stream, clamp_deficit(stream.deficit - 1))
+        self.ticks[window.stream] += 1
         return window.stream
 
     def leg(self, e):
@@ -540,9 +684,9 @@ class ShareScheduler:
         window = self.head(s)
         if window is None:
             return None
-        window.engine = None
         if window.state == SAVING:
             window.state = PREEMPTED
+            window.engine = None
         return window
 
     def stop_request(self, e):
@@ -572,13 +716,21 @@ class ShareScheduler:
         for engine in self.engines:
             if engine.window is window:
                 engine.window = None
+            if engine.incoming is window:
+                engine.incoming = None
         if not window.retiring:
             stream.finished.append(window)
+            if not stream.queue:
+                stream.linger_until = now + LINGER_CYCLES
         return window
 
     def load_abort(self, e, now):
-        window = self.engines[e].window
-        self.engines[e].window = None
+        engine = self.engines[e]
+        window = engine.incoming if engine.incoming is not None else engine.window
+        if engine.incoming is not None:
+            engine.incoming = None
+        else:
+            engine.window = None
         if window is not None:
             self.streams[window.stream].halted = True
             if self.head(window.stream) is window:
@@ -588,11 +740,25 @@ class ShareScheduler:
 
 # Timing model of engines, context manager and commit around the rules
 
-RESTORE_CYCLES = LOAD_CYCLES + 580
-SAVE_CYCLES = 600
-SCAN_CYCLES = 24
-HANDOVER_CYCLES = 64
-TRUNC_COMMIT_CYCLES = 100
+@dataclass
+class Costs:
+    """Cycle figures of the timing model (the engine's and the context path's)."""
+    iteration: int = 70
+    initial_pass: int = 42
+    load: int = 60
+    save: int = 80
+    restore: int = 110
+    # restore writes that wait for the release when the engine is still being saved
+    restore_wide: int = 80
+    scan: int = 24
+    handover: int = 43
+    trunc_commit: int = 80
+    # a window is announced this many cycles after its ready time
+    announce: int = 2
+    # cycles between two dispatches, as the selection pipeline allows
+    dispatch_gap: int = 3
+    quantum: int = QUANTUM
+    fixed_cost: int = FIXED_COST
 
 
 @dataclass
@@ -603,76 +769,173 @@ class PlannedWindow:
     ready: int
     iterations: int
     leglen: int
+    # iterations of each leg, whole legs up to the iterations when not given
+    legs: list = None
+
+    def leg_plan(self):
+        if self.legs is not None:
+            return list(self.legs)
+        full, rest = divmod(self.iterations, self.leglen)
+        return [self.leglen] * full + ([rest] if rest or not full else [])
+
+
+class ContextBanks:
+    """Saves and restores share the lane-interleaved banks, each at 1/k speed with k running."""
+
+    def __init__(self, sim):
+        self.sim = sim
+        self.running = {}        # key -> [remaining work, callback]
+        self.last = 0
+        self.version = 0
+        self.busy = 0            # cycles with any transfer running
+
+    def advance(self, now):
+        if self.running and now > self.last:
+            share = (now - self.last) / len(self.running)
+            for entry in self.running.values():
+                entry[0] -= share
+            self.busy += now - self.last
+        self.last = now
+
+    def add(self, now, key, work, callback):
+        self.advance(now)
+        self.running[key] = [float(work), callback]
+        self.reschedule(now)
+
+    def reschedule(self, now):
+        self.version += 1
+        if self.running:
+            least = min(entry[0] for entry in self.running.values())
+            finish = now + max(0, -int(-least * len(self.running) // 1))
+            self.sim.push(finish, "banks", self.version)
+
+    def on_event(self, now, version):
+        if version != self.version:
+            return
+        self.advance(now)
+        finished = [key for key, entry in self.running.items() if entry[0] <= 1e-9]
+        callbacks = [self.running.pop(key)[1] for key in finished]
+        self.reschedule(now)
+        for callback in callbacks:
+            callback(now)
 
 
 class ShareSim:
-    """Engines, the two context channels and commit, driven by the rules.
+    """Engines, the context banks and commit, driven by the rules."""
 
-    Costs are the budgets of the specification (72 cycles an iteration, 42 an
-    initial pass, 200 a load, 600 a save), so the figures are on the slow side
-    of what the RTL does.
-    """
-
-    def __init__(self, config, windows, engines=ENGINES, iteration_cycles=ITER_COST):
-        self.ref = ShareScheduler(engines)
-        self.iteration_cycles = iteration_cycles
+    def __init__(self, config, windows, engines=ENGINES, costs=None, iteration_cycles=None):
+        self.costs = costs or Costs()
+        if iteration_cycles is not None:
+            self.costs.iteration = iteration_cycles
+        self.ref = ShareScheduler(engines, self.costs.quantum, self.costs.fixed_cost)
         for s, cfg in config.items():
             self.ref.configure(s, weight=cfg.get("weight", 1), cap=cfg.get("cap", 200),
                                period=cfg.get("period", 4000), enabled=1)
             self.ref.enable(s)
         self.plans = sorted(windows, key=lambda w: (w.ready, w.stream))
+        self.config = config
         self.events = []
         self.sequence = 0
-        self.load_busy_until = 0
-        self.load_queue = []          # trunc commits waiting for the load channel
-        self.save_busy_until = 0
-        self.engine_plan = [None] * engines
+        self.banks = ContextBanks(self)
+        self.trunc_queue = []
+        self.trunc_busy_until = 0
+        self.next_dispatch = 0
+        self.token = [0] * engines
         self.iterations = []          # (cycle, stream)
         self.log = []
         self.trace = []               # port events in the format of the RTL trace
-        self.offer = None
         self.trunc_offer = None
-        self.config = config
+        self.engine_since = [0] * engines
+        self.engine_kind = ["idle"] * engines
+        self.engine_cycles = {}
+        self.idle_waste = 0           # engine cycles idle while a window could be dispatched
+        self.stops = 0
+        self.saves = 0
+        self.resumes = 0
+        self.save_cycles = 0
+        self.restore_cycles = 0
 
     def emit(self, now, tag, *args):
         self.trace.append(f"{now} {tag}" + "".join(f" {a}" for a in args))
+
+    def push(self, time, kind, *args):
+        self.sequence += 1
+        heapq.heappush(self.events, (time, self.sequence, kind, args))
 
     def set_engine(self, now, e, state):
         if self.ref.engines[e].state != state:
             self.emit(now, "ESTATE", e, state)
         self.ref.engine_state(e, state)
 
-    def push(self, time, kind, *args):
-        self.sequence += 1
-        heapq.heappush(self.events, (time, self.sequence, kind, args))
+    # engine time
+
+    def kind_of(self, e):
+        engine = self.ref.engines[e]
+        if engine.state == ESTATE_IDLE:
+            return "loading" if engine.window is not None else "idle"
+        return {ESTATE_RUNNING: "running", ESTATE_DONE: "done",
+                ESTATE_STOPPED: "stopped"}[engine.state]
+
+    def account(self, now):
+        for e in range(len(self.ref.engines)):
+            kind = self.kind_of(e)
+            if kind != self.engine_kind[e]:
+                old = self.engine_kind[e]
+                self.engine_cycles[old] = self.engine_cycles.get(old, 0) + now - self.engine_since[e]
+                self.engine_kind[e] = kind
+                self.engine_since[e] = now
+
+    def waste(self, now, until):
+        ref = self.ref
+        idle = sum(1 for engine in ref.engines
+                   if engine.state == ESTATE_IDLE and engine.window is None)
+        if idle:
+            ready = sum(1 for s in range(STREAMS) if ref.dispatchable(s, now))
+            self.idle_waste += min(idle, ready) * (until - now)
 
     def run(self, until=None):
         for plan in self.plans:
-            self.push(plan.ready, "ready", plan)
+            self.push(plan.ready + self.costs.announce, "ready", plan)
         ref = self.ref
-        now = 0
         for s, cfg in sorted(self.config.items()):
             self.emit(0, "CFG_EN", s, 1)
             self.emit(0, "CFG_WEIGHT", s, cfg.get("weight", 1))
             self.emit(0, "CFG_CAP", s, cfg.get("cap", 200))
             self.emit(0, "CFG_PERIOD", s, cfg.get("period", 4000))
+        now = 0
         while self.events:
-            now = self.events[0][0]
-            if until is not None and now > until:
+            upcoming = self.events[0][0]
+            if until is not None and upcoming > until:
                 break
+            self.waste(now, upcoming)
+            if upcoming > now + 1:
+                # the cycle after the last events, with the status they left
+                ref.clock = now + 1
+                ref.settle_deficits()
+            now = upcoming
             ref.clock = now
+            ref.begin_cycle()
+            topup = ref.needs_replenish()
+            self.marks = 0
             while self.events and self.events[0][0] == now:
                 _, _, kind, args = heapq.heappop(self.events)
                 getattr(self, "on_" + kind)(now, *args)
-            # several top-ups in one cycle, bounded in case every active weight is 0
-            for _ in range((DEFICIT_MAX - DEFICIT_MIN) // QUANTUM + 1):
-                if not ref.settle_deficits():
-                    break
+            ref.end_cycle(topup)
+            if topup:
+                self.emit(now, "TOPUP")
             self.note_eligible(now)
             self.decide(now)
+            if topup or self.marks:
+                self.emit(now, "DEFICITS", *[stream.deficit for stream in ref.streams])
+                self.emit(now, "BALANCES", *[stream.balance for stream in ref.streams])
+            self.account(now)
             wake = ref.next_threshold(now)
+            if ref.needs_replenish():
+                wake = now + 1
             if wake is not None:
                 self.push(wake, "tick")
+        self.account(now)
+        self.end = now
         return self
 
     def note_eligible(self, now):
@@ -686,7 +949,8 @@ class ShareSim:
                     cap = stream.cap_reg
                     window.first_eligible = now
                     window.share_first = min(cap, stream.deficit)
-                    window.ls_first = latest_start(window.deadline, cap, 0, stream.deficit)
+                    window.ls_first = latest_start(window.deadline, cap, 0, stream.deficit,
+                                                   ref.fixed_cost)
 
     # decisions
 
@@ -699,133 +963,183 @@ class ShareSim:
                 ref.truncate_request(window.engine)
             elif not getattr(window, "trunc_queued", False):
                 window.trunc_queued = True
-                self.load_queue.append(window)
-        self.serve_load_channel(now)
+                self.trunc_queue.append(window)
+        self.serve_trunc_path(now)
+        self.serve_dispatch(now)
         pick = ref.stop_pick(now)
         if pick is not None:
+            self.marks += 1
             self.emit(now, "STOP_REQ", pick)
             ref.stop_request(pick)
             self.log.append((now, "stop", pick))
+            self.stops += 1
             # another engine may be asked in the next cycle
             self.push(now + 1, "tick")
 
-    def offer_pending(self, now):
-        """Offers stand while the channel is busy, as disp_valid and trunc_valid do."""
+    def serve_trunc_path(self, now):
         ref = self.ref
-        if self.load_queue and self.trunc_offer is not self.load_queue[0]:
-            window = self.load_queue[0]
+        if self.trunc_queue and self.trunc_offer is not self.trunc_queue[0]:
+            window = self.trunc_queue[0]
             self.emit(now, "TRUNC_OFFER", window.stream, window.wseq,
                       int(window.state == PREEMPTED))
             self.trunc_offer = window
+        if self.trunc_queue and self.trunc_busy_until <= now:
+            window = self.trunc_queue.pop(0)
+            saved = int(window.state == PREEMPTED)
+            self.emit(now, "TRUNC", window.stream, window.wseq, saved)
+            self.trunc_offer = None
+            ref.truncate_commit(window.stream)
+            self.trunc_busy_until = now + self.costs.trunc_commit
+            self.push(self.trunc_busy_until, "commit", window.stream)
+            self.push(self.trunc_busy_until, "tick")
+            if self.trunc_queue:
+                self.serve_trunc_path(now)
+
+    def serve_dispatch(self, now):
+        ref = self.ref
         choice = ref.choice(now)
         if choice is None:
-            self.offer = None
-        elif self.load_busy_until > now:
-            offer = choice[:2] + (ref.head(choice[0]).wseq, choice[2])
-            if offer != self.offer:
-                self.emit(now, "DISP_OFFER", *offer)
-                self.offer = offer
+            return
+        if now < self.next_dispatch:
+            self.push(self.next_dispatch, "tick")
+            return
+        s, e, resume = choice
+        wseq = ref.head(s).wseq
+        self.marks += 1
+        self.emit(now, "DISP_OFFER", s, e, wseq, resume)
+        self.emit(now, "DISP", s, e, wseq, resume)
+        overlap = ref.engines[e].state == ESTATE_STOPPED
+        window = ref.dispatch(s, e, now)
+        self.log.append((now, "dispatch", s, e, resume))
+        self.next_dispatch = now + self.costs.dispatch_gap
+        self.push(self.next_dispatch, "tick")
+        window.loaded = False
+        window.released = not overlap
+        # the wide writes of a restore wait for the release, the rest goes ahead
+        window.restore_pending = bool(resume and overlap)
+        if resume:
+            self.resumes += 1
+            if not overlap:
+                self.start_restore(now, e, window, self.costs.restore)
+        else:
+            self.push(now + self.costs.load, "loaded", e, window)
 
-    def serve_load_channel(self, now):
-        ref = self.ref
-        self.offer_pending(now)
-        while self.load_busy_until <= now:
-            if self.load_queue:
-                window = self.load_queue.pop(0)
-                saved = int(window.state == PREEMPTED)
-                self.emit(now, "TRUNC", window.stream, window.wseq, saved)
-                self.trunc_offer = None
-                ref.truncate_commit(window.stream)
-                self.load_busy_until = now + TRUNC_COMMIT_CYCLES
-                self.push(self.load_busy_until, "commit", window.stream)
-                self.push(self.load_busy_until, "channel")
-                self.offer_pending(now)
-                continue
-            choice = ref.choice(now)
-            if choice is None:
-                self.offer = None
-                return
-            s, e, resume = choice
-            wseq = ref.head(s).wseq
-            if self.offer != (s, e, wseq, resume):
-                self.emit(now, "DISP_OFFER", s, e, wseq, resume)
-            self.offer = None
-            self.emit(now, "DISP", s, e, wseq, resume)
-            window = ref.dispatch(s, e, now)
-            self.log.append((now, "dispatch", s, e, resume))
-            cost = RESTORE_CYCLES if resume else LOAD_CYCLES
-            self.load_busy_until = now + cost
-            self.push(now + cost, "start", e, window, resume)
-            self.push(now + cost, "channel")
-        self.offer_pending(now)
+    def start_restore(self, now, e, window, work):
+        first = now
+
+        def restored(end, e=e, window=window, first=first):
+            self.restore_cycles += end - first
+            self.on_loaded(end, e, window)
+
+        self.banks.add(now, ("restore", e), work, restored)
 
     # events
 
     def on_tick(self, now):
         pass
 
-    def on_channel(self, now):
-        pass
+    def on_banks(self, now, version):
+        self.banks.on_event(now, version)
 
     def on_ready(self, now, plan):
-        self.emit(now, "WIN", plan.stream, plan.wseq, 0, 0)
-        window = self.ref.window_ready(plan.stream, plan.wseq, now)
+        self.emit(now, "WIN", plan.stream, plan.wseq, now - plan.ready, 0)
+        window = self.ref.window_ready(plan.stream, plan.wseq, plan.ready)
         window.need = plan.iterations
         window.leglen = plan.leglen
-        self.ref.settle_deficits()
+        window.legs = plan.leg_plan()
+        window.leg_index = 0
+        window.in_leg = 0
         self.ref.note_ready(window)
 
-    def on_start(self, now, e, window, resume):
+    def on_loaded(self, now, e, window):
+        window.loaded = True
+        self.try_start(now, e, window)
+
+    def try_start(self, now, e, window):
+        engine = self.ref.engines[e]
+        if not window.loaded or not window.released or engine.window is not window:
+            return
+        if window.state != LOADING:
+            return
+        self.start(now, e, window)
+
+    def start(self, now, e, window):
         engine = self.ref.engines[e]
         if engine.leglen != window.leglen:
             self.emit(now, "LEGLEN", e, window.leglen)
         engine.leglen = window.leglen
         self.set_engine(now, e, ESTATE_RUNNING)
-        self.engine_plan[e] = window
+        self.token[e] += 1
         window.target = min(window.need, window.cap)
+        costs = self.costs
         if window.done >= window.target:
-            self.push(now + SCAN_CYCLES, "finish", e, window)
+            self.push(now + costs.initial_pass + costs.scan, "finish", e, window, self.token[e])
         else:
-            self.push(now + LEG_COST + self.iteration_cycles, "iteration", e, window)
+            self.push(now + costs.initial_pass + costs.iteration, "iteration", e, window,
+                      self.token[e])
 
-    def on_iteration(self, now, e, window):
+    def on_iteration(self, now, e, window, token):
         ref = self.ref
-        if ref.engines[e].window is not window:
+        if token != self.token[e] or ref.engines[e].window is not window:
             return
         ref.iteration(e)
         self.emit(now, "ITER", e)
         self.emit(now, "CNT_ITER", window.stream)
         self.iterations.append((now, window.stream))
-        engine = ref.engines[e]
+        window.in_leg += 1
+        costs = self.costs
+        leg_over = (window.in_leg >= window.legs[window.leg_index]
+                    if window.leg_index < len(window.legs) else True)
         if window.done >= window.target or window.truncating:
-            self.push(now + SCAN_CYCLES, "finish", e, window)
-        elif engine.leg_done >= engine.leglen:
+            self.push(now + costs.scan, "finish", e, window, token)
+        elif leg_over:
+            window.leg_index += 1
+            window.in_leg = 0
             if e in ref.stop_engines:
-                self.push(now + SCAN_CYCLES, "stopped", e, window)
+                self.push(now + costs.scan, "stopped", e, window, token)
             else:
                 ref.leg(e)
                 self.emit(now, "LEG", e)
-                self.push(now + LEG_COST + self.iteration_cycles, "iteration", e, window)
+                self.push(now + costs.initial_pass + costs.iteration, "iteration", e, window,
+                          token)
         else:
-            self.push(now + self.iteration_cycles, "iteration", e, window)
+            self.push(now + costs.iteration, "iteration", e, window, token)
 
-    def on_finish(self, now, e, window):
+    def on_finish(self, now, e, window, token):
+        if token != self.token[e]:
+            return
         self.emit(now, "EDONE", e)
         self.set_engine(now, e, ESTATE_DONE)
-        self.push(now + HANDOVER_CYCLES, "commit", window.stream)
-        self.push(now + HANDOVER_CYCLES, "release", e)
+        self.push(now + self.costs.handover, "release", e)
+        self.push(now + self.costs.handover, "commit", window.stream)
 
-    def on_stopped(self, now, e, window):
+    def on_stopped(self, now, e, window, token):
+        if token != self.token[e]:
+            return
         self.set_engine(now, e, ESTATE_STOPPED)
-        start = max(now, self.save_busy_until)
-        self.save_busy_until = start + SAVE_CYCLES
-        self.push(self.save_busy_until, "saved", e, window)
+        self.saves += 1
+        first = now
+
+        def saved(end, e=e, window=window, first=first):
+            self.save_cycles += end - first
+            self.on_saved(end, e, window)
+
+        self.banks.add(now, ("save", e), self.costs.save, saved)
 
     def on_saved(self, now, e, window):
-        self.set_engine(now, e, ESTATE_IDLE)
+        engine = self.ref.engines[e]
+        incoming = engine.incoming
         self.emit(now, "SAVE_DONE", window.stream)
         self.emit(now, "CNT_PREEMPT", window.stream)
         self.ref.save_done(window.stream)
+        self.set_engine(now, e, ESTATE_IDLE)
+        if incoming is not None:
+            incoming.released = True
+            if incoming.restore_pending:
+                incoming.restore_pending = False
+                self.start_restore(now, e, incoming, self.costs.restore_wide)
+            else:
+                self.try_start(now, e, incoming)
 
     def on_release(self, now, e):
         self.set_engine(now, e, ESTATE_IDLE)

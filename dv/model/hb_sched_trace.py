@@ -15,8 +15,9 @@ INPUT_ORDER = ("RESET", "CFG_EN", "CFG_WEIGHT", "CFG_CAP", "CFG_PERIOD", "ENABLE
                "HALT", "WIN", "ESTATE", "LEGLEN", "ITER", "LEG", "EDONE", "SAVE_DONE", "DROP",
                "CMT_DONE", "LOAD_ABORT")
 OUTPUT_TAGS = ("DISP_OFFER", "DISP", "STOP_REQ", "TRUNC_REQ", "ABORT_REQ", "TRUNC_OFFER",
-               "TRUNC")
-INFO_TAGS = ("CNT_ITER", "CNT_PREEMPT", "LATE", "END", "DISP_READY", "TRUNC_READY")
+               "TRUNC", "TOPUP")
+INFO_TAGS = ("CNT_ITER", "CNT_PREEMPT", "LATE", "END", "DISP_READY", "TRUNC_READY", "DEFICITS",
+             "BALANCES")
 
 
 class TraceError(RuntimeError):
@@ -51,6 +52,7 @@ class Snapshot:
     stop: int
     truncations: list
     ranked: list
+    replenish: bool = False
 
 
 @dataclass
@@ -65,6 +67,8 @@ class Replay:
     dispatches: int = 0
     resumes: int = 0
     stops: int = 0
+    topups: int = 0
+    deficit_checks: int = 0
     lapsed_stops: int = 0
     truncations: dict = field(default_factory=lambda: {"engine": 0, "saved": 0, "waiting": 0})
     classes: dict = field(default_factory=lambda: {1: 0, 2: 0, 3: 0})
@@ -101,9 +105,10 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
     # The context manager may hold its ready low while a load runs, and the
     # scheduler need not offer meanwhile.
     ready = {"DISP_READY": 1, "TRUNC_READY": 1}
-    reported = {"idle": False, "stop": False}
+    reported = {"idle": False, "stop": False, "topup": False}
     idle_since = None
     stop_since = None
+    topup_since = None
     trunc_due = {}              # id(window) -> first cycle due
     engine_since = [None] * engines
     engine_kind = [None] * engines
@@ -115,7 +120,8 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
 
     def snapshot(now):
         ranked = ref.ranked(now)
-        return Snapshot(ref.choice(now), ref.stop_pick(now), ref.truncations(now), ranked)
+        return Snapshot(ref.choice(now), ref.stop_pick(now), ref.truncations(now), ranked,
+                        ref.needs_replenish())
 
     def seen_in_window(now, test):
         for first, last, snap in spans:
@@ -150,7 +156,15 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
 
     def hold(first, last, snap):
         """Checks of decisions that must not stay missing, over cycles first..last."""
-        nonlocal idle_since, stop_since
+        nonlocal idle_since, stop_since, topup_since
+        if snap.replenish:
+            topup_since = first if topup_since is None else topup_since
+            if last - topup_since > latency and not reported["topup"]:
+                out.violate(topup_since, "no top-up while no active stream has credit")
+                reported["topup"] = True
+        else:
+            topup_since = None
+            reported["topup"] = False
         # one violation per episode, however long it lasts
         if snap.choice is not None and offer is None and ready["DISP_READY"]:
             idle_since = first if idle_since is None else idle_since
@@ -201,15 +215,40 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
             while spans and spans[0][1] < nxt - 1 - 4 * latency:
                 spans.popleft()
             hold(now, nxt - 1, snap)
+            # the span's first cycle, with no events and no top-up
+            ref.begin_cycle()
+            ref.end_cycle(False)
             now = nxt
             ref.clock = now
-            ref.settle_deficits()
+
+    def compare(cycle, events):
+        """Deficits and balances that the trace gives for the end of the cycle."""
+        for tag, args in events:
+            if tag not in ("DEFICITS", "BALANCES"):
+                continue
+            mine = [stream.deficit if tag == "DEFICITS" else stream.balance
+                    for stream in ref.streams]
+            out.deficit_checks += 1
+            if list(args) != mine:
+                differ = [f"stream {s} {a} against {m}" for s, (a, m) in
+                          enumerate(zip(args, mine)) if a != m]
+                out.violate(cycle, f"{tag.lower()} differ from the replay: "
+                            + ", ".join(differ[:4]))
+                # carry on from the scheduler's values, so one cause is reported once
+                for s, value in enumerate(args):
+                    if tag == "DEFICITS":
+                        ref.set_deficit(s, value)
+                    else:
+                        ref.set_balance(s, value)
 
     now = trace[0][0]
     for cycle, events in trace:
         advance(cycle)
         ref.clock = cycle
         account(cycle)
+        before = snapshot(cycle)
+        spans.append((cycle, cycle, before))
+        ref.begin_cycle()
         inputs = sorted((e for e in events if e[0] in INPUT_ORDER),
                         key=lambda e: INPUT_ORDER.index(e[0]))
         new_windows = []
@@ -298,7 +337,13 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 out.counter_iterations[args[0]] += 1
             elif tag == "CNT_PREEMPT":
                 out.counter_preemptions[args[0]] += 1
-        ref.settle_deficits()
+        topup = any(tag == "TOPUP" for tag, _ in events)
+        if topup:
+            out.topups += 1
+            if not seen_in_window(cycle, lambda x: x.replenish):
+                out.violate(cycle, "top-up while an active stream has credit")
+        ref.end_cycle(topup)
+        compare(cycle, events)
         for window in new_windows:
             ref.note_ready(window)
         snap = snapshot(cycle)
@@ -394,7 +439,6 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
         out.last_cycle = cycle
         now = cycle + 1
         ref.clock = now
-        ref.settle_deficits()
 
     account(out.last_cycle)
     for e in range(engines):

@@ -15,6 +15,7 @@ SETTLE_CYCLES = 20000
 ROUND_SPREAD = 200
 # one round packet of the full-size code, header and four beats, with a gap
 PACKET_CYCLES = 6
+SHORTEST_LEG = 8
 
 COUNTERS = (("WINDOWS", tv.CREG_WINDOWS), ("ITERATIONS", tv.CREG_ITERATIONS),
             ("PREEMPTIONS", tv.CREG_PREEMPTIONS), ("MISSES", tv.CREG_MISSES),
@@ -200,14 +201,15 @@ def scenario_latest_start(spec):
     problems = []
     literal = 0
     for window in sim.windows():
-        # A stream that is not backlogged holds no credit, so of windows made
-        # ready a cycle apart only the first finds a replenishment at its ready
-        # time. We hold each window to the credit of one replenishment from
-        # zero instead, and count how many also meet the literal reading.
+        # A stream that is not backlogged holds no credit, and a top-up of one
+        # quantum credits only a few iterations, so few windows are within their
+        # share at the very cycle they become ready. We hold each window to the
+        # credit of one round of shortest legs instead (8 iterations for each
+        # unit of weight), and count how many also meet the literal reading.
         literal += int(bool(window.eligible_at_ready and window.need <= window.share_at_ready
                             and window.ls_at_ready >= window.ready))
         stream = sim.ref.streams[window.stream]
-        share = min(stream.cap_reg, sm.QUANTUM * stream.weight_reg)
+        share = min(stream.cap_reg, SHORTEST_LEG * stream.weight_reg)
         ls = sm.latest_start(window.deadline, stream.cap_reg, 0, share)
         if window.need > share or ls < window.ready:
             problems.append(f"stream {window.stream} window {window.wseq}: needs {window.need} "

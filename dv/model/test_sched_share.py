@@ -32,30 +32,44 @@ def replay_lines(lines):
 
 class LatestStart(unittest.TestCase):
     def test_formula(self):
-        # N = 64: 72 x 64 + 42 x 9 + 7,000 = 11,986 cycles before the deadline
-        self.assertEqual(sm.latest_start(16000, 200, 0, 64), 16000 - 11986)
+        # N = 64: 70 x 64 + 42 x 9 + 1,000 = 5,858 cycles before the deadline
+        self.assertEqual(sm.latest_start(16000, 200, 0, 64), 16000 - 5858)
         # N is limited by the iterations left under the cap
-        self.assertEqual(sm.latest_start(16000, 10, 4, 64), 16000 - (72 * 6 + 42 + 7000))
+        self.assertEqual(sm.latest_start(16000, 10, 4, 64), 16000 - (70 * 6 + 42 + 1000))
         # N = 8 takes two initial passes
-        self.assertEqual(sm.latest_start(0, 200, 0, 8), -(576 + 84 + 7000))
+        self.assertEqual(sm.latest_start(0, 200, 0, 8), -(560 + 84 + 1000))
 
     def test_deficit_reaches_urgency_three_cycles_late(self):
         ref = sm.ShareScheduler()
         ref.configure(0, weight=8, enabled=1)
         ref.enable(0)
         ref.clock = 100
-        # deadline 5,100, so far past the latest start, but eligible only from cycle 100
-        ref.window_ready(0, 0, 5100 - 16000)
-        ref.settle_deficits()
-        self.assertEqual(ref.streams[0].deficit, 64)
-        self.assertEqual(ref.window_class(0, 102), sm.ELIGIBLE)
-        self.assertEqual(ref.window_class(0, 103), sm.URGENT)
+        # deadline 1,100, so past the latest start, but eligible only from cycle 101
+        ref.window_ready(0, 0, 1100 - 16000)
+        self.assertTrue(ref.settle_deficits())
+        self.assertEqual(ref.streams[0].deficit, sm.QUANTUM * 8)
+        self.assertEqual(ref.window_class(0, 103), sm.ELIGIBLE)
+        self.assertEqual(ref.window_class(0, 104), sm.URGENT)
 
 
 def stream_set(ref, weights):
     for s, weight in weights.items():
         ref.configure(s, weight=weight, enabled=1)
         ref.enable(s)
+
+
+def cycle(ref, now, topup=None, ticks=()):
+    """One cycle of the rules: the top-up the rules call for unless given, and ticks."""
+    ref.clock = now
+    ref.begin_cycle()
+    due = ref.needs_replenish() if topup is None else topup
+    for s in ticks:
+        ref.ticks[s] += 1
+    ref.end_cycle(due)
+    return due
+
+
+Q = sm.QUANTUM
 
 
 class Deficit(unittest.TestCase):
@@ -72,14 +86,14 @@ class Deficit(unittest.TestCase):
         ref.window_ready(0, 1, 0)
         ref.window_ready(1, 0, 0)
         ref.settle_deficits()
-        self.assertEqual((ref.streams[0].deficit, ref.streams[1].deficit), (8, 16))
+        self.assertEqual((ref.streams[0].deficit, ref.streams[1].deficit), (Q, 2 * Q))
         # stream 0 commits its head with credit left, its next window queued behind
         ref.head(0).state = sm.COMMITTING
-        ref.streams[1].deficit = 0
+        ref.set_deficit(1, 0)
         self.assertTrue(ref.backlogged(0))
         self.assertFalse(ref.active(0))
         self.assertTrue(ref.settle_deficits())
-        self.assertEqual((ref.streams[0].deficit, ref.streams[1].deficit), (16, 16))
+        self.assertEqual((ref.streams[0].deficit, ref.streams[1].deficit), (2 * Q, 2 * Q))
 
     def test_no_top_up_without_an_active_stream(self):
         ref = sm.ShareScheduler()
@@ -99,30 +113,76 @@ class Deficit(unittest.TestCase):
         ref.streams[0].halted = True
         ref.settle_deficits()
         self.assertEqual(ref.streams[0].deficit, 0)
-        self.assertEqual(ref.streams[1].deficit, 8)
+        self.assertEqual(ref.streams[1].deficit, Q)
 
-    def test_replenish_only_when_no_backlogged_stream_has_credit(self):
+    def test_idle_stream_repays_debt_and_banks_no_credit(self):
         ref = sm.ShareScheduler()
-        for s, weight in ((0, 1), (1, 8)):
-            ref.configure(s, weight=weight, enabled=1)
-            ref.enable(s)
-        ref.window_ready(0, 0, 0)
-        self.assertTrue(ref.settle_deficits())
-        self.assertEqual(ref.streams[0].deficit, 8)
-        ref.window_ready(1, 0, 1)
-        self.assertFalse(ref.settle_deficits())
-        self.assertEqual(ref.streams[1].deficit, 0)
-
-    def test_idle_stream_keeps_debt_and_loses_credit(self):
-        ref = sm.ShareScheduler()
-        ref.configure(0, weight=2, enabled=1)
-        ref.enable(0)
-        ref.streams[0].deficit = 5
+        stream_set(ref, {0: 2, 1: 1})
+        ref.set_deficit(0, 5)
         ref.settle_deficits()
         self.assertEqual(ref.streams[0].deficit, 0)
-        ref.streams[0].deficit = -30
+        ref.set_deficit(0, -30)
         ref.settle_deficits()
         self.assertEqual(ref.streams[0].deficit, -30)
+        # a top-up made for stream 1 repays the idle stream at its weighted rate
+        ref.window_ready(1, 0, 0)
+        self.assertTrue(ref.settle_deficits())
+        self.assertEqual(ref.streams[0].deficit, -30 + 2 * Q)
+        ref.set_deficit(0, -1)
+        ref.set_deficit(1, 0)
+        self.assertTrue(ref.settle_deficits())
+        self.assertEqual(ref.streams[0].deficit, 0)
+
+    def test_credit_kept_across_a_hand_over(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 4, 1: 1})
+        ref.window_ready(0, 0, 0)
+        ref.window_ready(1, 0, 0)
+        cycle(ref, 10)
+        credit = ref.streams[0].deficit
+        self.assertGreater(credit, 0)
+        # the head is committed, and the next window is ready four cycles later
+        ref.head(0).state = sm.COMMITTING
+        ref.retire(0, 11)
+        for now in range(12, 16):
+            cycle(ref, now, topup=False)
+            self.assertEqual(ref.streams[0].deficit, credit)
+        ref.window_ready(0, 1, 15)
+        cycle(ref, 16, topup=False)
+        self.assertEqual(ref.streams[0].deficit, credit)
+
+    def test_credit_lost_once_the_stream_has_no_window(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 4, 1: 1})
+        ref.window_ready(0, 0, 0)
+        ref.window_ready(1, 0, 0)
+        cycle(ref, 10)
+        ref.head(0).state = sm.COMMITTING
+        ref.retire(0, 11)
+        for now in range(12, 12 + sm.LINGER_CYCLES):
+            cycle(ref, now, topup=False)
+            self.assertGreater(ref.streams[0].deficit, 0)
+        cycle(ref, 12 + sm.LINGER_CYCLES, topup=False)
+        self.assertEqual(ref.streams[0].deficit, 0)
+
+    def test_balance_grows_while_idle(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 1, 1: 3})
+        ref.window_ready(0, 0, 0)
+        for now in range(20):
+            cycle(ref, now, topup=True, ticks=[0])
+        self.assertEqual(ref.streams[1].deficit, 0)
+        self.assertEqual(ref.streams[1].balance, 20 * 3 * Q)
+        self.assertEqual(ref.streams[0].balance, 20 * (Q - 1))
+
+    def test_one_charge_and_one_top_up_a_cycle(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 1})
+        ref.window_ready(0, 0, 0)
+        ref.set_deficit(0, sm.DEFICIT_MAX)
+        cycle(ref, 5, topup=True, ticks=[0])
+        # the sum is limited once, after the top-up and the charge
+        self.assertEqual(ref.streams[0].deficit, min(sm.DEFICIT_MAX, sm.DEFICIT_MAX + Q - 1))
 
     def test_weight_applies_from_next_dispatch(self):
         ref = sm.ShareScheduler()
@@ -132,9 +192,9 @@ class Deficit(unittest.TestCase):
         ref.settle_deficits()
         ref.dispatch(0, 0, 1)
         ref.configure(0, weight=8)
-        ref.streams[0].deficit = 0
+        ref.set_deficit(0, 0)
         ref.settle_deficits()
-        self.assertEqual(ref.streams[0].deficit, 8)
+        self.assertEqual(ref.streams[0].deficit, Q)
 
 
 class Dispatch(unittest.TestCase):
@@ -149,44 +209,118 @@ class Dispatch(unittest.TestCase):
         order = [entry[2] for entry in ref.ranked(20)]
         self.assertEqual(order, [0, 2, 1])
 
-
-class Preemption(unittest.TestCase):
-    def running(self, ref, e, s, leg_done, leglen=8):
-        ref.window_ready(s, 0, 0)
-        ref.dispatch(s, e, 0)
-        ref.engine_state(e, sm.ESTATE_RUNNING)
-        ref.engines[e].leglen = leglen
-        ref.engines[e].leg_done = leg_done
-
-    def test_several_requests_one_per_cycle(self):
-        ref = sm.ShareScheduler()
-        stream_set(ref, {s: 1 for s in range(6)})
-        for e in range(4):
-            self.running(ref, e, e, leg_done=e)
-            ref.streams[e].deficit = -20
-        ref.window_ready(4, 0, 5)
-        ref.window_ready(5, 0, 5)
-        ref.streams[4].deficit = 8
-        ref.streams[5].deficit = 8
-        self.assertEqual(ref.stop_pick(10), 3)
-        ref.stop_request(3)
-        self.assertEqual(ref.stop_pick(11), 2)
-        ref.stop_request(2)
-        self.assertIsNone(ref.stop_pick(12))
-
-    def test_urgent_candidate_by_credit_left_in_the_leg(self):
+    def test_idle_engine_before_one_being_saved(self):
         ref = sm.ShareScheduler()
         stream_set(ref, {s: 1 for s in range(5)})
+        running(ref, 1, 0, 8)
+        ref.engine_state(1, sm.ESTATE_STOPPED)
+        running(ref, 2, 1, 0)
+        running(ref, 3, 2, 0)
+        self.assertEqual(ref.free_engines(), [0, 1])
+        ref.window_ready(3, 0, 0)
+        ref.window_ready(4, 0, 0)
+        ref.settle_deficits()
+        ref.dispatch(3, 0, 10)
+        self.assertEqual(ref.choice(11), (4, 1, 0))
+        ref.dispatch(4, 1, 11)
+        self.assertEqual(ref.free_engines(), [])
+        # the save ends and the window loaded beside it takes the engine
+        ref.save_done(0)
+        ref.engine_state(1, sm.ESTATE_IDLE)
+        self.assertIs(ref.engines[1].window, ref.head(4))
+        ref.engine_state(1, sm.ESTATE_RUNNING)
+        self.assertEqual(ref.head(4).state, sm.RUNNING)
+        self.assertEqual(ref.head(0).state, sm.PREEMPTED)
+
+
+def running(ref, e, s, leg_done, leglen=8, cap=200, deadline_from=0):
+    ref.window_ready(s, 0, deadline_from)
+    ref.dispatch(s, e, 0)
+    ref.engine_state(e, sm.ESTATE_RUNNING)
+    ref.engines[e].leglen = leglen
+    ref.engines[e].leg_done = leg_done
+    ref.head(s).cap = cap
+    return ref.head(s)
+
+
+class Preemption(unittest.TestCase):
+    def setUp(self):
+        self.ref = sm.ShareScheduler()
+        stream_set(self.ref, {s: 1 for s in range(8)})
+        self.ref.clock = 100
+
+    def test_several_requests_one_per_cycle(self):
+        ref = self.ref
         for e in range(4):
-            self.running(ref, e, e, leg_done=2)
+            running(ref, e, e, leg_done=e)
+            ref.set_deficit(e, -20)
+            ref.set_balance(e, -20)
+        ref.window_ready(4, 0, 5)
+        ref.window_ready(5, 0, 5)
+        ref.set_deficit(4, 8)
+        ref.set_deficit(5, 8)
+        self.assertEqual(ref.stop_pick(200), 3)
+        ref.stop_request(3)
+        self.assertEqual(ref.stop_pick(201), 2)
+        ref.stop_request(2)
+        self.assertIsNone(ref.stop_pick(202))
+
+    def test_stream_within_its_share_is_not_stopped(self):
+        ref = self.ref
+        for e in range(4):
+            running(ref, e, e, leg_done=2)
             ref.set_deficit(e, 9)
         ref.set_deficit(1, 6)
         ref.window_ready(4, 0, 0)
         ref.set_deficit(4, 8)
-        past_ls = ref.head(4).deadline - 100
-        self.assertEqual(ref.window_class(4, past_ls), sm.URGENT)
         # engine 1 has 6 iterations left in its leg and its stream 6 credit
-        self.assertEqual(ref.stop_pick(past_ls), 1)
+        self.assertEqual(ref.stop_pick(200), 1)
+        ref.set_deficit(1, 7)
+        self.assertIsNone(ref.stop_pick(200))
+
+    def test_stop_that_lands_first_then_furthest_over_its_share(self):
+        ref = self.ref
+        for e, s in enumerate((0, 1, 2, 3)):
+            running(ref, e, s, leg_done=3)
+            ref.set_deficit(s, -10)
+        ref.engines[0].leg_done = 1
+        ref.set_balance(1, 40)
+        ref.set_balance(2, -60)
+        ref.set_balance(3, -60)
+        ref.window_ready(4, 0, 0)
+        ref.set_deficit(4, 8)
+        ref.clock = 200
+        # engines 1 to 3 land in the same iteration, and streams 2 and 3 are
+        # furthest over; engine 2 is the lower one
+        self.assertEqual(ref.stop_pick(200), 2)
+        ref.streams[3].weight_reg = 2
+        ref.set_balance(3, -150)
+        self.assertEqual(ref.stop_pick(200), 3)
+
+    def test_protected_window_only_for_an_urgent_one(self):
+        ref = self.ref
+        # a window at the cap with its deadline close, and a balance that covers it
+        window = running(ref, 0, 0, leg_done=1, deadline_from=-8000)
+        for e in (1, 2, 3):
+            running(ref, e, e, leg_done=1, deadline_from=0)
+            ref.set_deficit(e, 50)
+        ref.set_deficit(0, -50)
+        ref.set_balance(0, 1000)
+        ref.clock = 200
+        self.assertTrue(ref.protected(window, 200))
+        ref.window_ready(4, 0, 0)
+        ref.set_deficit(4, 1)
+        self.assertEqual(ref.window_class(4, 200), sm.ELIGIBLE)
+        self.assertIsNone(ref.stop_pick(200))
+        # urgent, with no other candidate
+        past = ref.latest(4, ref.head(4), 300) + 10
+        ref.clock = past
+        self.assertEqual(ref.window_class(4, past), sm.URGENT)
+        self.assertEqual(ref.stop_pick(past), 0)
+        # a hard stream has no balance to cover its window
+        ref.set_balance(0, 100)
+        ref.clock = past + sm.URGENCY_LAG
+        self.assertFalse(ref.protected(window, past + sm.URGENCY_LAG))
 
 
 class Replay(unittest.TestCase):
@@ -221,6 +355,40 @@ class Replay(unittest.TestCase):
             if other[2] != first[2] and other[0] != first[0]:
                 break
         lines[offers[0]] = " ".join(first[:2] + [other[2]] + first[3:])
+        self.assertGreater(replay_lines(lines).violation_count, 0)
+
+
+class DeficitTrace(unittest.TestCase):
+    @classmethod
+    def setUpClass(cls):
+        cls.sim = saturated(windows_per_stream=3)
+
+    def test_deficits_are_compared(self):
+        out = replay_lines(self.sim.trace)
+        self.assertEqual(out.violations, [])
+        self.assertGreater(out.topups, 0)
+        self.assertGreater(out.deficit_checks, 0)
+
+    def test_wrong_deficit_is_caught(self):
+        lines = list(self.sim.trace)
+        index = next(i for i, line in enumerate(lines) if " DEFICITS " in line)
+        fields = lines[index].split()
+        fields[5] = str(int(fields[5]) + 1)
+        lines[index] = " ".join(fields)
+        self.assertGreater(replay_lines(lines).violation_count, 0)
+
+    def test_missing_top_up_is_caught(self):
+        lines = [line for line in self.sim.trace if not line.endswith(" TOPUP")]
+        self.assertGreater(replay_lines(lines).violation_count, 0)
+
+    def test_top_up_not_due_is_caught(self):
+        lines = list(self.sim.trace)
+        index = next(i for i, line in enumerate(lines) if " DISP " in line)
+        for later in range(index + 1, len(lines)):
+            cycle = int(lines[later].split()[0])
+            if cycle > int(lines[index].split()[0]) + 20:
+                break
+        lines.insert(later, f"{cycle} TOPUP")
         self.assertGreater(replay_lines(lines).violation_count, 0)
 
 
