@@ -1,6 +1,7 @@
 """Transaction-level model of window dispatch over the four engines."""
 
 import heapq
+import math
 from fractions import Fraction
 from dataclasses import dataclass, field
 
@@ -745,11 +746,9 @@ class Costs:
     """Cycle figures of the timing model (the engine's and the context path's)."""
     iteration: int = 70
     initial_pass: int = 42
-    load: int = 60
+    load: int = 37
     save: int = 80
-    restore: int = 110
-    # restore writes that wait for the release when the engine is still being saved
-    restore_wide: int = 80
+    restore: int = 91
     scan: int = 24
     handover: int = 43
     trunc_commit: int = 80
@@ -780,7 +779,8 @@ class PlannedWindow:
 
 
 class ContextBanks:
-    """Saves and restores share the lane-interleaved banks, each at 1/k speed with k running."""
+    """Saves and restores share the lane-interleaved banks. With k of them running, each
+    goes at 1 / sqrt(k) of its speed alone, which is how the context manager measures."""
 
     def __init__(self, sim):
         self.sim = sim
@@ -791,7 +791,7 @@ class ContextBanks:
 
     def advance(self, now):
         if self.running and now > self.last:
-            share = (now - self.last) / len(self.running)
+            share = (now - self.last) / math.sqrt(len(self.running))
             for entry in self.running.values():
                 entry[0] -= share
             self.busy += now - self.last
@@ -806,7 +806,7 @@ class ContextBanks:
         self.version += 1
         if self.running:
             least = min(entry[0] for entry in self.running.values())
-            finish = now + max(0, -int(-least * len(self.running) // 1))
+            finish = now + max(0, math.ceil(least * math.sqrt(len(self.running))))
             self.sim.push(finish, "banks", self.version)
 
     def on_event(self, now, version):
@@ -1134,12 +1134,17 @@ class ShareSim:
         self.ref.save_done(window.stream)
         self.set_engine(now, e, ESTATE_IDLE)
         if incoming is not None:
-            incoming.released = True
             if incoming.restore_pending:
+                incoming.released = True
                 incoming.restore_pending = False
-                self.start_restore(now, e, incoming, self.costs.restore_wide)
+                self.start_restore(now, e, incoming, self.costs.restore)
             else:
-                self.try_start(now, e, incoming)
+                # a new window loaded beside the save starts the cycle after the release
+                self.push(now + 1, "released", e, incoming)
+
+    def on_released(self, now, e, window):
+        window.released = True
+        self.try_start(now, e, window)
 
     def on_release(self, now, e):
         self.set_engine(now, e, ESTATE_IDLE)
