@@ -99,11 +99,14 @@ localparam integer HB_PERIOD_W = 24;
 localparam integer HB_TIME_W = 32;
 localparam integer HB_WEIGHT_CFG_W = 4;
 
-// scheduler: deficit, latest start and the ready lag from ingest
+// scheduler: deficit and balance, latest start, protection and the ready lag
 localparam integer HB_DEFICIT_W = 12;
-localparam integer HB_SCHED_QUANTUM = 8;
+localparam integer HB_SCHED_QUANTUM = 2;
+localparam integer HB_SCHED_LINGER = 4;
+localparam integer HB_ITER_COST = 70;
 localparam integer HB_LEG_COST = 42;
-localparam integer HB_SCHED_FIXED_COST = 7000;
+localparam integer HB_SCHED_FIXED_COST = 1000;
+localparam integer HB_SCHED_STOP_COST = 1100;
 localparam integer HB_WIN_LAG_W = 3;
 
 // schedule row: one per variable cycle, 24 port fields then 12 position types

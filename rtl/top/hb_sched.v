@@ -3,7 +3,8 @@
 // two-stage tournament picks urgent heads first, then heads of streams with
 // credit left in their deficit, then any other, and earliest deadline within a
 // class. A stop request goes to one running engine of a stream over its share
-// when a window of the first two classes finds no free engine.
+// when a window of the first two classes finds no engine, the stop that lands
+// first and, among those, the stream with the smallest balance per weight.
 module hb_sched (
     input wire clk,
     input wire rst_n,
@@ -90,6 +91,15 @@ module hb_sched (
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_deficit;
+  wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_balance;
+  wire [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] sched_weight;
+  wire [HB_NUM_STREAMS-1:0] sched_protect;
+
+  // read by the bound checker and the trace only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_deficit_next;
+  wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_balance_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg [HB_TIME_W-1:0] sched_now;
   wire [HB_TIME_W-1:0] sched_now_next = sched_now + 1'b1;
@@ -110,7 +120,6 @@ module hb_sched (
   wire [HB_NUM_STREAMS-1:0] sched_arriving;
   wire [HB_NUM_STREAMS-1:0] sched_positive;
   wire [HB_NUM_STREAMS-1:0] sched_eligible;
-  wire [HB_NUM_STREAMS-1:0] sched_over_quantum;
   wire [HB_NUM_STREAMS*SlackW-1:0] sched_head_slack;
   wire [HB_NUM_STREAMS*HB_WSEQ_W-1:0] sched_head_wseq;
   wire [HB_NUM_STREAMS*HB_ROUNDS-1:0] sched_head_erase;
@@ -124,14 +133,16 @@ module hb_sched (
   wire [HB_NUM_ENGINES-1:0] eng_reserved;
   wire [HB_NUM_ENGINES-1:0] eng_held;
   wire [HB_NUM_ENGINES*HB_STREAM_W-1:0] eng_owner;
+  wire [HB_NUM_ENGINES-1:0] eng_incoming;
+  wire [HB_NUM_ENGINES*HB_STREAM_W-1:0] eng_incoming_owner;
   wire [HB_NUM_ENGINES-1:0] eng_free;
+  wire [HB_NUM_ENGINES-1:0] eng_takeable;
   wire [HB_NUM_ENGINES-1:0] eng_settled;
   wire [HB_NUM_ENGINES-1:0] eng_running;
   wire [HB_NUM_ENGINES-1:0] eng_abort_now;
   wire [HB_NUM_ENGINES-1:0] eng_trunc_now;
   wire [HB_NUM_ENGINES-1:0] eng_stop_now;
   wire [HB_NUM_ENGINES-1:0] eng_stop_pending;
-  wire [HB_NUM_ENGINES-1:0] eng_saving;
   wire [HB_NUM_ENGINES-1:0] eng_truncating;
   wire [HB_NUM_ENGINES*HB_LEGLEN_W-1:0] eng_leg_left;
   reg [HB_NUM_ENGINES-1:0] stop_pick_q;
@@ -244,17 +255,29 @@ module hb_sched (
           .backlogged       (sched_backlogged[s]),
           .active           (sched_active[s]),
           .positive         (sched_positive[s]),
-          .over_quantum     (sched_over_quantum[s]),
-          .deficit          (sched_deficit[s*HB_DEFICIT_W+:HB_DEFICIT_W])
+          .deficit          (sched_deficit[s*HB_DEFICIT_W+:HB_DEFICIT_W]),
+          .deficit_next     (sched_deficit_next[s*HB_DEFICIT_W+:HB_DEFICIT_W]),
+          .balance          (sched_balance[s*HB_DEFICIT_W+:HB_DEFICIT_W]),
+          .balance_next     (sched_balance_next[s*HB_DEFICIT_W+:HB_DEFICIT_W]),
+          .weight_used      (sched_weight[s*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W]),
+          .protect          (sched_protect[s])
       );
 
       // A stream whose previous window still holds an engine waits for the
       // engine's release, so two engines never hold one stream.
-      assign engine_held =
-          (eng_held[0] && (eng_owner[0*HB_STREAM_W+:HB_STREAM_W] == s)) ||
-          (eng_held[1] && (eng_owner[1*HB_STREAM_W+:HB_STREAM_W] == s)) ||
-          (eng_held[2] && (eng_owner[2*HB_STREAM_W+:HB_STREAM_W] == s)) ||
-          (eng_held[3] && (eng_owner[3*HB_STREAM_W+:HB_STREAM_W] == s));
+      reg held_any;
+      integer h;
+
+      always @(*) begin
+        held_any = 1'b0;
+        for (h = 0; h < HB_NUM_ENGINES; h = h + 1) begin
+          if ((eng_held[h] && (eng_owner[h*HB_STREAM_W+:HB_STREAM_W] == s)) ||
+              (eng_incoming[h] && (eng_incoming_owner[h*HB_STREAM_W+:HB_STREAM_W] == s))) begin
+            held_any = 1'b1;
+          end
+        end
+      end
+      assign engine_held = held_any;
 
       wire stream_open = cfg_enabled[s] && !cfg_disable_pulse[s] && !sched_halt_set[s] &&
           !sched_retire[s];
@@ -333,15 +356,33 @@ module hb_sched (
   wire sel_current = !sel_rise && !sel_rise_q;
   wire [ClassW-1:0] sel_class_now = sched_class[sel_stream_s2*ClassW+:ClassW];
 
-  // Dispatch offer to the lowest free engine. The offer is made only while the
-  // context manager is ready, so the pick is as fresh as the load it starts,
-  // and it is held until it is taken.
-  assign offer_engine_next = eng_free[0] ? 2'd0 : eng_free[1] ? 2'd1 : eng_free[2] ? 2'd2 : 2'd3;
+  // Dispatch offer to the lowest idle engine, else to the lowest engine being
+  // saved with no window loading beside its save. The offer is made only while
+  // the context manager is ready, so the pick is as fresh as the load it
+  // starts, and it is held until it is taken.
+  reg [HB_ENGINE_W-1:0] offer_engine_pick;
+  integer pick;
+
+  always @(*) begin
+    offer_engine_pick = {HB_ENGINE_W{1'b0}};
+    for (pick = HB_NUM_ENGINES - 1; pick >= 0; pick = pick - 1) begin
+      if (eng_takeable[pick]) begin
+        offer_engine_pick = pick[HB_ENGINE_W-1:0];
+      end
+    end
+    for (pick = HB_NUM_ENGINES - 1; pick >= 0; pick = pick - 1) begin
+      if (eng_free[pick]) begin
+        offer_engine_pick = pick[HB_ENGINE_W-1:0];
+      end
+    end
+  end
+
+  assign offer_engine_next = offer_engine_pick;
   wire sel_arrival_hold = ((|sched_arriving) || sched_replenish) && !eng_settled[offer_engine_next];
 
   assign offer_fire = sel_valid_s2 && sel_current && !sel_arrival_hold &&
-      sched_cand[sel_stream_s2] && (sel_class_now >= sel_class_s2) && (|eng_free) && disp_ready &&
-      !offer_valid;
+      sched_cand[sel_stream_s2] && (sel_class_now >= sel_class_s2) &&
+      (|(eng_free | eng_takeable)) && disp_ready && !offer_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,35 +457,36 @@ module hb_sched (
           .reserved      (eng_reserved[e]),
           .held          (eng_held[e]),
           .owner         (eng_owner[e*HB_STREAM_W+:HB_STREAM_W]),
+          .incoming      (eng_incoming[e]),
+          .incoming_owner(eng_incoming_owner[e*HB_STREAM_W+:HB_STREAM_W]),
           .free          (eng_free[e]),
+          .takeable      (eng_takeable[e]),
           .settled       (eng_settled[e]),
           .running       (eng_running[e]),
           .abort_now     (eng_abort_now[e]),
           .trunc_now     (eng_trunc_now[e]),
           .stop_now      (eng_stop_now[e]),
           .stop_pending  (eng_stop_pending[e]),
-          .saving        (eng_saving[e]),
           .truncating    (eng_truncating[e]),
           .leg_left      (eng_leg_left[e*HB_LEGLEN_W+:HB_LEGLEN_W])
       );
     end
   endgenerate
 
-  // Preemption. While more windows of the first two classes can be
-  // dispatched than engines are free, stopping or being saved, one more
-  // running engine is asked to stop, at most one per cycle. An eligible window
-  // may stop a stream more than a quantum over its share, an urgent one a
-  // stream whose credit runs out within the engine's current leg.
+  // Preemption. While more windows of the first two classes can be dispatched
+  // than engines will take them (idle, being saved with no window loading
+  // beside the save, or asked to stop), one more running engine is asked to
+  // stop, at most one per cycle. A candidate's stream is over its share by the
+  // time the stop lands (D no more than the iterations left in the leg). A
+  // protected window is taken only for an urgent window, and only when no other
+  // candidate exists. The stop that lands first wins, then the smallest
+  // balance per unit of weight, then the lower engine.
   localparam integer WaitCountW = 5;
+  localparam integer ProductW = HB_DEFICIT_W + HB_WEIGHT_CFG_W + 1;
 
   reg [WaitCountW-1:0] high_waiting;
   reg [WaitCountW-1:0] engines_serving;
-  reg [HB_NUM_ENGINES-1:0] stop_victim;
-  reg [HB_NUM_ENGINES-1:0] stop_pick;
-  reg [HB_LEGLEN_W-1:0] stop_left;
-  reg stop_found;
   integer high;
-  integer victim;
 
   always @(*) begin
     high_waiting = {WaitCountW{1'b0}};
@@ -455,15 +497,15 @@ module hb_sched (
     engines_serving = {WaitCountW{1'b0}};
     for (high = 0; high < HB_NUM_ENGINES; high = high + 1) begin
       engines_serving = engines_serving + {{(WaitCountW - 1) {1'b0}},
-          eng_free[high] || eng_stop_pending[high] || eng_saving[high]};
+          eng_free[high] || eng_stop_pending[high] || eng_takeable[high]};
     end
   end
 
   wire stop_wanted = sel_valid_s2 && (sel_class_s2 != ClassOther) && !offer_valid &&
       (high_waiting > engines_serving);
 
-  // An urgent window may stop a stream whose D is at most the iterations left
-  // in the leg, so the stream is over its share by the leg boundary.
+  // D no more than the iterations left, so the stream is over its share by the
+  // leg boundary
   function automatic runs_out;
     input [HB_DEFICIT_W-1:0] deficit;
     input [HB_LEGLEN_W-1:0] left;
@@ -473,26 +515,84 @@ module hb_sched (
     end
   endfunction
 
+  // engine a before engine b: its stop lands first, or in the same iteration
+  // with a smaller balance per unit of weight (B_a w_b < B_b w_a)
+  function automatic ahead;
+    input [HB_LEGLEN_W-1:0] left_a;
+    input [HB_DEFICIT_W-1:0] balance_a;
+    input [HB_WEIGHT_CFG_W-1:0] weight_a;
+    input [HB_LEGLEN_W-1:0] left_b;
+    input [HB_DEFICIT_W-1:0] balance_b;
+    input [HB_WEIGHT_CFG_W-1:0] weight_b;
+    reg signed [ProductW-1:0] scaled_a;
+    reg signed [ProductW-1:0] scaled_b;
+    begin
+      scaled_a = $signed(balance_a) * $signed({1'b0, weight_b});
+      scaled_b = $signed(balance_b) * $signed({1'b0, weight_a});
+      ahead = (left_a < left_b) || ((left_a == left_b) && (scaled_a < scaled_b));
+    end
+  endfunction
+
+  reg [HB_NUM_ENGINES-1:0] stop_cand;
+  reg [HB_NUM_ENGINES-1:0] stop_guarded;
+  reg [HB_NUM_ENGINES-1:0] stop_pick;
+  reg [HB_ENGINE_W-1:0] plain_best;
+  reg [HB_ENGINE_W-1:0] guard_best;
+  reg plain_found;
+  reg guard_found;
+  reg [HB_STREAM_W-1:0] victim_stream;
+  reg [HB_LEGLEN_W-1:0] victim_left [0:HB_NUM_ENGINES-1];
+  reg [HB_DEFICIT_W-1:0] victim_balance [0:HB_NUM_ENGINES-1];
+  reg [HB_WEIGHT_CFG_W-1:0] victim_weight [0:HB_NUM_ENGINES-1];
+  integer victim;
+
   always @(*) begin
-    stop_pick  = {HB_NUM_ENGINES{1'b0}};
-    stop_left  = {HB_LEGLEN_W{1'b0}};
-    stop_found = 1'b0;
     for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
-      stop_victim[victim] = eng_running[victim] && !eng_truncating[victim] &&
-          !eng_stop_pending[victim] && sched_running[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]] &&
-          !sched_retire[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]] &&
-          ((sel_class_s2 == ClassUrgent) ?
-              runs_out(
-        sched_deficit[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]*HB_DEFICIT_W+:HB_DEFICIT_W],
-        eng_leg_left[victim*HB_LEGLEN_W+:HB_LEGLEN_W]
-      ) : sched_over_quantum[eng_owner[victim*HB_STREAM_W+:HB_STREAM_W]]);
-      if (stop_victim[victim] &&
-          (!stop_found || (eng_leg_left[victim*HB_LEGLEN_W+:HB_LEGLEN_W] < stop_left))) begin
-        stop_pick = {HB_NUM_ENGINES{1'b0}};
-        stop_pick[victim] = 1'b1;
-        stop_left = eng_leg_left[victim*HB_LEGLEN_W+:HB_LEGLEN_W];
-        stop_found = 1'b1;
+      victim_stream = eng_owner[victim*HB_STREAM_W+:HB_STREAM_W];
+      victim_left[victim] = eng_leg_left[victim*HB_LEGLEN_W+:HB_LEGLEN_W];
+      victim_balance[victim] = sched_balance[victim_stream*HB_DEFICIT_W+:HB_DEFICIT_W];
+      victim_weight[victim] = sched_weight[victim_stream*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+      stop_cand[victim] = eng_running[victim] && !eng_truncating[victim] &&
+          !eng_stop_pending[victim] && sched_running[victim_stream] &&
+          !sched_retire[victim_stream] &&
+          runs_out(sched_deficit[victim_stream*HB_DEFICIT_W+:HB_DEFICIT_W], victim_left[victim]);
+      stop_guarded[victim] = sched_protect[victim_stream];
+    end
+
+    plain_best  = {HB_ENGINE_W{1'b0}};
+    guard_best  = {HB_ENGINE_W{1'b0}};
+    plain_found = 1'b0;
+    guard_found = 1'b0;
+    for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
+      if (stop_cand[victim] && !stop_guarded[victim] && (!plain_found || ahead(
+              victim_left[victim],
+              victim_balance[victim],
+              victim_weight[victim],
+              victim_left[plain_best],
+              victim_balance[plain_best],
+              victim_weight[plain_best]
+          ))) begin
+        plain_best  = victim[HB_ENGINE_W-1:0];
+        plain_found = 1'b1;
       end
+      if (stop_cand[victim] && stop_guarded[victim] && (!guard_found || ahead(
+              victim_left[victim],
+              victim_balance[victim],
+              victim_weight[victim],
+              victim_left[guard_best],
+              victim_balance[guard_best],
+              victim_weight[guard_best]
+          ))) begin
+        guard_best  = victim[HB_ENGINE_W-1:0];
+        guard_found = 1'b1;
+      end
+    end
+
+    stop_pick = {HB_NUM_ENGINES{1'b0}};
+    if (plain_found) begin
+      stop_pick[plain_best] = 1'b1;
+    end else if (guard_found && (sel_class_s2 == ClassUrgent)) begin
+      stop_pick[guard_best] = 1'b1;
     end
   end
 

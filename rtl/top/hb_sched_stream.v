@@ -1,8 +1,9 @@
 // One stream of the scheduler: its queue of ready windows, the state of the
-// head window, the deficit and the urgency of the head. The head goes from wait
-// through load and run to commit, or through save to preempted and back to load
-// on a resume. The slack to the head deadline is registered for the current
-// cycle, so the late flag, the urgency and the selection need no wide subtract.
+// head window, the deficit and balance, the urgency of a waiting head and the
+// protection of a running one. The head goes from wait through load and run to
+// commit, or through save to preempted and back to load on a resume. The slack
+// to the head deadline is registered for the current cycle, so the late flag,
+// the urgency and the protection need no wide subtract.
 module hb_sched_stream (
     input wire clk,
     input wire rst_n,
@@ -55,12 +56,16 @@ module hb_sched_stream (
     output wire ref_clr,
     output wire preempted,
 
-    // deficit
+    // deficit, balance and protection
     output wire        backlogged,
     output wire        active,
     output wire        positive,
-    output wire        over_quantum,
-    output wire [11:0] deficit
+    output wire [11:0] deficit,
+    output wire [11:0] deficit_next,
+    output wire [11:0] balance,
+    output wire [11:0] balance_next,
+    output wire [ 3:0] weight_used,
+    output wire        protect
 );
   `include "hb_defs.vh"
 
@@ -89,9 +94,14 @@ module hb_sched_stream (
   localparam signed [SumW-1:0] DeficitMin = -14'sd2048;
   localparam signed [SumW-1:0] DeficitZero = 14'sd0;
   localparam signed [SumW-1:0] DeficitCharge = 14'sd1;
-  // The quantum is a power of two, so Q x w is a shift of the weight.
-  localparam integer QuantumShift = $clog2(HB_SCHED_QUANTUM);
-  localparam integer QuantumW = HB_WEIGHT_CFG_W + QuantumShift;
+  localparam integer QuantumW = HB_WEIGHT_CFG_W + 4;
+  localparam [QuantumW-1:0] QuantumValue = HB_SCHED_QUANTUM[QuantumW-1:0];
+  localparam integer LingerW = 3;
+  localparam [LingerW-1:0] LingerCycles = HB_SCHED_LINGER[LingerW-1:0];
+  localparam [CostW-1:0] IterCost = HB_ITER_COST[CostW-1:0];
+  localparam [CostW-1:0] LegCost = HB_LEG_COST[CostW-1:0];
+  localparam [CostW-1:0] FixedCost = HB_SCHED_FIXED_COST[CostW-1:0];
+  localparam [CostW-1:0] StopCost = HB_SCHED_STOP_COST[CostW-1:0];
 
   reg [HeadW-1:0] head_state;
   reg [CountW-1:0] count;
@@ -130,6 +140,22 @@ module hb_sched_stream (
   wire [CountW-1:0] slot = count - {{(CountW - 1) {1'b0}}, pop};
   wire [EntryW-1:0] win_entry = {win_deadline, win_erase, win_wseq};
 
+  // A window dispatched to an engine that is still saving another one loads
+  // beside the save, so the engine state belongs to the other window until
+  // the engine has been idle once.
+  reg load_clear;
+  wire [HB_ESTATE_W-1:0] dispatch_estate = eng_state[dispatch_engine*HB_ESTATE_W+:HB_ESTATE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_clear <= 1'b0;
+    end else if (dispatch) begin
+      load_clear <= dispatch_estate == HB_ESTATE_IDLE;
+    end else if (in_load && (estate == HB_ESTATE_IDLE)) begin
+      load_clear <= 1'b1;
+    end
+  end
+
   // head window state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,13 +173,20 @@ module hb_sched_stream (
             head_state <= HeadCommit;
           end
         end
-        HeadLoad, HeadRun: begin
+        HeadLoad: begin
+          if (load_clear && (estate == HB_ESTATE_DONE)) begin
+            head_state <= HeadCommit;
+          end else if (load_clear && (estate == HB_ESTATE_STOPPED)) begin
+            head_state <= HeadSave;
+          end else if (load_clear && (estate == HB_ESTATE_RUNNING)) begin
+            head_state <= HeadRun;
+          end
+        end
+        HeadRun: begin
           if (estate == HB_ESTATE_DONE) begin
             head_state <= HeadCommit;
           end else if (estate == HB_ESTATE_STOPPED) begin
             head_state <= HeadSave;
-          end else if (estate == HB_ESTATE_RUNNING) begin
-            head_state <= HeadRun;
           end
         end
         HeadSave: begin
@@ -209,6 +242,23 @@ module hb_sched_stream (
       end else if (pop || drop_preempted) begin
         retire_q <= 1'b0;
       end
+    end
+  end
+
+  // A stream stays backlogged for a few cycles after its last window is
+  // committed, so a window announced with its lag keeps the stream's credit.
+  reg [LingerW-1:0] linger_q;
+  wire emptied = (count != {CountW{1'b0}}) && (count_next == {CountW{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linger_q <= {LingerW{1'b0}};
+    end else if (cfg_enable_pulse) begin
+      linger_q <= {LingerW{1'b0}};
+    end else if (emptied) begin
+      linger_q <= LingerCycles;
+    end else if (linger_q != {LingerW{1'b0}}) begin
+      linger_q <= linger_q - 1'b1;
     end
   end
 
@@ -293,42 +343,64 @@ module hb_sched_stream (
     end
   end
 
-  // deficit
+  // Deficit and balance. A top-up credits every open stream, the iterations of
+  // the cycle are charged, and a stream that is not backlogged keeps no credit
+  // in its deficit. The sum is limited once, after both.
   reg signed [HB_DEFICIT_W-1:0] deficit_q;
+  reg signed [HB_DEFICIT_W-1:0] balance_q;
   reg signed [SumW-1:0] deficit_sum;
-  reg signed [HB_DEFICIT_W-1:0] deficit_next;
+  reg signed [SumW-1:0] balance_sum;
+  reg signed [HB_DEFICIT_W-1:0] deficit_new;
+  reg signed [HB_DEFICIT_W-1:0] balance_new;
 
   wire [HB_WEIGHT_CFG_W-1:0] weight = weight_sampled ? weight_q : cfg_weight;
-  wire [QuantumW-1:0] quantum = {weight, {QuantumShift{1'b0}}};
+  wire [QuantumW-1:0] quantum = weight * QuantumValue;
+  wire open_stream = cfg_enabled && !stalled_q;
+  wire topped = replenish && open_stream;
   wire backlogged_now = cfg_enabled && !stalled_q && !retire_q &&
-      ((count > 2'd1) || ((count == 2'd1) && !in_commit));
+      ((count != {CountW{1'b0}}) || (linger_q != {LingerW{1'b0}}));
 
   always @(*) begin
     deficit_sum = {{(SumW - HB_DEFICIT_W) {deficit_q[HB_DEFICIT_W-1]}}, deficit_q};
-    if (replenish && backlogged_now) begin
+    balance_sum = {{(SumW - HB_DEFICIT_W) {balance_q[HB_DEFICIT_W-1]}}, balance_q};
+    if (topped) begin
       deficit_sum = deficit_sum + $signed({{(SumW - QuantumW) {1'b0}}, quantum});
+      balance_sum = balance_sum + $signed({{(SumW - QuantumW) {1'b0}}, quantum});
     end
     if (iter_tick) begin
       deficit_sum = deficit_sum - DeficitCharge;
+      balance_sum = balance_sum - DeficitCharge;
     end
     if (!backlogged_now && (deficit_sum > DeficitZero)) begin
-      deficit_next = {HB_DEFICIT_W{1'b0}};
+      deficit_new = {HB_DEFICIT_W{1'b0}};
     end else if (deficit_sum > DeficitMax) begin
-      deficit_next = DeficitMax[HB_DEFICIT_W-1:0];
+      deficit_new = DeficitMax[HB_DEFICIT_W-1:0];
     end else if (deficit_sum < DeficitMin) begin
-      deficit_next = DeficitMin[HB_DEFICIT_W-1:0];
+      deficit_new = DeficitMin[HB_DEFICIT_W-1:0];
     end else begin
-      deficit_next = deficit_sum[HB_DEFICIT_W-1:0];
+      deficit_new = deficit_sum[HB_DEFICIT_W-1:0];
+    end
+    if (balance_sum > DeficitMax) begin
+      balance_new = DeficitMax[HB_DEFICIT_W-1:0];
+    end else if (balance_sum < DeficitMin) begin
+      balance_new = DeficitMin[HB_DEFICIT_W-1:0];
+    end else begin
+      balance_new = balance_sum[HB_DEFICIT_W-1:0];
     end
   end
+
+  wire [HB_DEFICIT_W-1:0] deficit_next_value = cfg_enable_pulse ? {HB_DEFICIT_W{1'b0}} :
+      deficit_new;
+  wire [HB_DEFICIT_W-1:0] balance_next_value = cfg_enable_pulse ? {HB_DEFICIT_W{1'b0}} :
+      balance_new;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deficit_q <= {HB_DEFICIT_W{1'b0}};
-    end else if (cfg_enable_pulse) begin
-      deficit_q <= {HB_DEFICIT_W{1'b0}};
+      balance_q <= {HB_DEFICIT_W{1'b0}};
     end else begin
-      deficit_q <= deficit_next;
+      deficit_q <= deficit_next_value;
+      balance_q <= balance_next_value;
     end
   end
 
@@ -341,6 +413,16 @@ module hb_sched_stream (
   // compare itself uses the slack of the cycle it is registered for, so a
   // window with a steady N is urgent from exactly the cycle in which the time
   // reaches its latest start.
+  // 70 n + 42 (n / 8 + 1), the cycles of n iterations and their initial passes
+  function automatic [CostW-1:0] work_cost;
+    input [HB_ITER_W-1:0] iterations;
+    reg [CostW-1:0] passes;
+    begin
+      passes = {{(CostW - HB_ITER_W + 3) {1'b0}}, iterations[HB_ITER_W-1:3]} + 1'b1;
+      work_cost = {{(CostW - HB_ITER_W) {1'b0}}, iterations} * IterCost + passes * LegCost;
+    end
+  endfunction
+
   reg [HB_ITER_W-1:0] need_q;
   reg need_valid_q;
   reg cost_valid_q;
@@ -350,9 +432,7 @@ module hb_sched_stream (
   wire deficit_above = (deficit_q[HB_DEFICIT_W-1:HB_ITER_W] != {(HB_DEFICIT_W - HB_ITER_W) {1'b0}}) ||
       (deficit_q[HB_ITER_W-1:0] >= remaining);
   wire [HB_ITER_W-1:0] need = deficit_above ? remaining : deficit_q[HB_ITER_W-1:0];
-  wire [HB_ITER_W-3-1:0] legs = need_q[HB_ITER_W-1:3] + 1'b1;
-  wire [CostW-1:0] cost = {1'b0, need_q, 6'd0} + {4'd0, need_q, 3'd0} + {5'd0, legs, 5'd0} +
-      {7'd0, legs, 3'd0} + {9'd0, legs, 1'b0} + HB_SCHED_FIXED_COST[CostW-1:0];
+  wire [CostW-1:0] cost = work_cost(need_q) + FixedCost;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,6 +458,36 @@ module hb_sched_stream (
     end
   end
 
+  // Protection of a running head: its balance covers the iterations left under
+  // its cap, and a stop now (left work plus the stop cost) would pass its
+  // deadline. Like the latest start it takes two stages, and the compare uses
+  // the slack of the cycle it is registered for.
+  reg [HB_ITER_W-1:0] left_q;
+  reg cover_q;
+  reg cover_cost_q;
+  reg [CostW-1:0] stop_cost_q;
+  reg protect_q;
+
+  wire [HB_ITER_W-1:0] left_now = (cap_q > done_q) ? (cap_q - done_q) : {HB_ITER_W{1'b0}};
+  wire covered = !balance_q[HB_DEFICIT_W-1] &&
+      (balance_q >= $signed({{(HB_DEFICIT_W - HB_ITER_W) {1'b0}}, left_now}));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_q       <= {HB_ITER_W{1'b0}};
+      cover_q      <= 1'b0;
+      cover_cost_q <= 1'b0;
+      stop_cost_q  <= {CostW{1'b0}};
+      protect_q    <= 1'b0;
+    end else begin
+      left_q       <= left_now;
+      cover_q      <= covered && in_run;
+      cover_cost_q <= cover_q && in_run;
+      stop_cost_q  <= work_cost(left_q) + StopCost;
+      protect_q    <= cover_cost_q && in_run && (slack_negative || (slack_short < stop_cost_q));
+    end
+  end
+
   assign head_waiting = in_wait && has_head && fresh_q;
   assign head_preempted = in_preempt;
   assign head_running = in_run;
@@ -398,7 +508,11 @@ module hb_sched_stream (
   assign active = backlogged_now &&
       (((head_waiting || in_preempt) && !head_late) || in_load || in_run || in_save);
   assign positive = deficit_positive;
-  assign over_quantum = deficit_q < -$signed(HB_SCHED_QUANTUM[HB_DEFICIT_W-1:0]);
   assign deficit = deficit_q;
+  assign deficit_next = deficit_next_value;
+  assign balance = balance_q;
+  assign balance_next = balance_next_value;
+  assign weight_used = weight;
+  assign protect = protect_q;
 
 endmodule
