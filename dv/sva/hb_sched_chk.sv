@@ -35,7 +35,10 @@ module hb_sched_chk (
     input logic [ 15:0] cnt_preempt_inc,
     input logic [  3:0] eng_reserved,
     input logic [ 15:0] eng_owner,
+    input logic [  3:0] eng_incoming,
+    input logic [ 15:0] eng_incoming_owner,
     input logic [  3:0] eng_free,
+    input logic [  3:0] eng_takeable,
     input logic [  1:0] offer_engine_next,
     input logic [  3:0] eng_stop_pending,
     input logic [ 15:0] sched_in_flight,
@@ -50,6 +53,10 @@ module hb_sched_chk (
     input logic [ 15:0] sched_preempted,
     input logic [ 15:0] sched_backlogged,
     input logic [191:0] sched_deficit,
+    input logic [191:0] sched_balance,
+    input logic [ 15:0] sched_protect,
+    input logic [  3:0] stop_pick_q,
+    input logic [  1:0] sel_class_s2,
     input logic [511:0] sched_head_deadline,
     input logic         offer_fire,
     input logic         offer_valid,
@@ -63,6 +70,8 @@ module hb_sched_chk (
   localparam int DeficitW = 12;
   localparam logic [1:0] EngineIdle = 2'd0;
   localparam logic [1:0] EngineRunning = 2'd1;
+  localparam logic [1:0] EngineStopped = 2'd3;
+  localparam logic [1:0] ClassUrgent = 2'd2;
   // Cycles a dispatchable window may wait beside a free engine. The selection
   // takes three, and every stream that becomes a candidate or moves to a higher
   // class in that time adds two, which the limit allows for three of.
@@ -86,6 +95,10 @@ module hb_sched_chk (
       if (eng_reserved[e] && (e != int'(disp_engine)) && (eng_owner[e*4+:4] == disp_stream)) begin
         dispatch_stream_busy = 1'b1;
       end
+      if (eng_incoming[e] && (e != int'(disp_engine)) &&
+          (eng_incoming_owner[e*4+:4] == disp_stream)) begin
+        dispatch_stream_busy = 1'b1;
+      end
       if ((eng_state[e*2+:2] != EngineIdle) && !eng_reserved[e]) begin
         engine_unreserved_busy = 1'b1;
       end
@@ -104,11 +117,25 @@ module hb_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !engine_unreserved_busy)
   else $error("%m: an engine runs without a reservation");
 
-  // dispatch handshake
+  // Dispatch handshake. A window may go to an engine that is being saved and
+  // load beside the save.
   a_dispatch_engine_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disp_valid |-> eng_state[disp_engine*2+:2] == EngineIdle)
-  else $error("%m: dispatch to an engine that is not idle");
+      disp_valid |-> eng_state[disp_engine*2+:2] inside {EngineIdle, EngineStopped})
+  else $error("%m: dispatch to an engine that is neither idle nor being saved");
+
+  logic [3:0] incoming_state_ok;
+
+  always_comb begin
+    for (int e = 0; e < Engines; e++) begin
+      incoming_state_ok[e] = !eng_incoming[e] ||
+          (eng_state[e*2+:2] inside {EngineIdle, EngineStopped});
+    end
+  end
+
+  a_incoming_beside_save :
+  assert property (@(posedge clk) disable iff (!rst_n) &incoming_state_ok)
+  else $error("%m: a window loads beside an engine that is not being saved");
 
   a_dispatch_held :
   assert property (@(posedge clk) disable iff (!rst_n) disp_valid && !disp_ready |=> disp_valid)
@@ -124,7 +151,8 @@ module hb_sched_chk (
 
   a_dispatch_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disp_valid |-> eng_reserved[disp_engine] && eng_owner[disp_engine*4+:4] == disp_stream)
+      disp_valid |-> (eng_reserved[disp_engine] && eng_owner[disp_engine*4+:4] == disp_stream) ||
+      (eng_incoming[disp_engine] && eng_incoming_owner[disp_engine*4+:4] == disp_stream))
   else $error("%m: dispatched engine is not reserved for the stream");
 
   a_dispatch_head :
@@ -322,18 +350,21 @@ module hb_sched_chk (
   logic [3:0] free_q;
   logic [3:0] free_q2;
   logic [3:0] free_two_cycles;
+  logic [3:0] offerable;
+
+  assign offerable = eng_free | eng_takeable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_q  <= 4'b0;
       free_q2 <= 4'b0;
     end else begin
-      free_q  <= eng_free;
+      free_q  <= offerable;
       free_q2 <= free_q;
     end
   end
 
-  assign free_two_cycles = eng_free & free_q & free_q2;
+  assign free_two_cycles = offerable & free_q & free_q2;
 
   a_dispatch_sees_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -376,6 +407,20 @@ module hb_sched_chk (
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n) idle_cycles <= IdleLimit)
   else $error("%m: a free engine stayed idle beside a dispatchable window");
+
+  // A protected window is stopped only for an urgent window.
+  logic [3:0] stop_protected;
+
+  always_comb begin
+    for (int e = 0; e < Engines; e++) begin
+      stop_protected[e] = sched_protect[eng_owner[e*4+:4]];
+    end
+  end
+
+  a_protected_only_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stop_pick_q & $past(stop_protected)) != 4'b0 |-> $past(sel_class_s2 == ClassUrgent))
+  else $error("%m: a protected window asked to stop for a window that is not urgent");
 
   // a halted stream is not dispatched again until it is enabled
   logic [15:0] halted;

@@ -50,10 +50,15 @@ module hb_sched_trace (
     input wire [15:0] stream_late,
     input wire [15:0] stream_active,
     input wire [15:0] cnt_iter_inc,
-    input wire [15:0] cnt_preempt_inc
+    input wire [15:0] cnt_preempt_inc,
+
+    input wire         sched_replenish,
+    input wire [191:0] sched_deficit_next,
+    input wire [191:0] sched_balance_next
 );
   localparam integer STREAMS = 16;
   localparam integer ENGINES = 4;
+  localparam integer DEFICIT_W = 12;
 
   integer                  file = 0;
   longint unsigned         cycle = 0;
@@ -171,6 +176,27 @@ module hb_sched_trace (
           $fdisplay(file, "%0d ABORT_REQ %0d", cycle, e);
       end
 
+      // Top-ups, and every stream's deficit and balance as they stand at the
+      // end of a cycle with a top-up, a dispatch or a new stop request.
+      if (sched_replenish) $fdisplay(file, "%0d TOPUP", cycle);
+      if (sched_replenish || (disp_valid && disp_ready) ||
+          ((eng_stop_req & ~(started ? last_stop : 4'b0)) != 4'b0)) begin
+        string deficits;
+        string balances;
+        logic signed [DEFICIT_W-1:0] deficit;
+        logic signed [DEFICIT_W-1:0] balance;
+        deficits = "";
+        balances = "";
+        for (int s = 0; s < STREAMS; s++) begin
+          deficit = sched_deficit_next[DEFICIT_W*s+:DEFICIT_W];
+          balance = sched_balance_next[DEFICIT_W*s+:DEFICIT_W];
+          deficits = {deficits, $sformatf(" %0d", deficit)};
+          balances = {balances, $sformatf(" %0d", balance)};
+        end
+        $fdisplay(file, "%0d DEFICITS%s", cycle, deficits);
+        $fdisplay(file, "%0d BALANCES%s", cycle, balances);
+      end
+
       // keep the file current, so a run stopped by an assertion leaves its trace
       if (cycle % 1024 == 0) $fflush(file);
       started <= 1'b1;
@@ -238,5 +264,8 @@ bind hb_sched hb_sched_trace u_sched_trace (
     .stream_late      (stream_late),
     .stream_active    (stream_active),
     .cnt_iter_inc     (cnt_iter_inc),
-    .cnt_preempt_inc  (cnt_preempt_inc)
+    .cnt_preempt_inc  (cnt_preempt_inc),
+    .sched_replenish  (sched_replenish),
+    .sched_deficit_next(sched_deficit_next),
+    .sched_balance_next(sched_balance_next)
 );
