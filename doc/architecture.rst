@@ -554,7 +554,7 @@ is enabled and not halted (c = 0 otherwise):
   in the cycle, and then held within -2048 to 2047;
 * B becomes B + c - k, held within -2048 to 2047.
 
-Q is the quantum of 1 iteration (``HB_SCHED_QUANTUM``, see
+Q is the quantum of 2 iterations (``HB_SCHED_QUANTUM``, see
 below) and w the stream's weight. The status used (backlogged, enabled,
 halted, weight) is that of the cycle itself, which port events of earlier
 cycles have set. A stream that is idle so never banks credit in D, and it
@@ -576,13 +576,15 @@ run.
 The quantum sets how much credit a top-up hands out. A small quantum spreads
 each stream's credit over many short turns, which brings every stream's
 share in a fixed interval closer to its weighted share, but it costs more
-stops, saves and restores. We chose Q = 1 from a study on the scheduler
+stops, saves and restores. We chose Q = 2 from a study on the scheduler
 model of the fairness run at quanta of 1, 2, 4 and 8, whose table is in the
-test plan (section Long runs). At Q = 1 the worst deviation at weights 4
-and 8 is the smallest of the four, at the price of the most engine time on
-saves and restores (about 16%, against about 4% at Q = 8). Note that a
-small quantum also keeps D small, so the latest start below protects only
-the iterations a stream has been credited, a few per round.
+test plan (section Long runs). No quantum brings any weight within 3% in
+every interval. Against Q = 1, Q = 2 has the smaller worst deviation at
+weights 2 and 4 and a slightly larger one at weights 1 and 8, and it spends
+about 10% of the engine time on saves and restores instead of 14%. Larger
+quanta are worse at every weight. Note that a small quantum also keeps D
+small, so the latest start below protects only the iterations that a
+stream has been credited, a few per top-up.
 
 Latest start
 ^^^^^^^^^^^^

@@ -224,17 +224,27 @@ The monitor ``hb_sched_trace`` is bound into ``hb_sched``. In a sharing
 case it writes every scheduler input (configuration, windows with their lag,
 engine states and ticks, saves, commits, drops) and every decision (dispatch
 offers and transfers, stop, truncation and abort requests, commits without
-an engine) with its cycle. After the run the model replays the inputs
-through the scheduler rules and compares each decision: the stream, engine
-and resume flag of a dispatch, the engine of a stop request, and the cycle
-of a truncation against the window's deadline. The specification fixes the
-order of the decisions but not their latency, so we accept a decision that
-the rules made in any of the 8 cycles before it, and we fail one that is
-still missing 8 cycles after the rules call for it. Several stop requests
-may be outstanding, but two new ones in the same cycle fail. The deficit
-that the replay keeps is not in the trace, so when the scheduler's own
-deficit drifts from it the later decisions can only be compared, not
-explained.
+an engine, top-ups) with its cycle. In every cycle with a top-up, a dispatch
+transfer or a new stop request it also writes every stream's deficit and
+balance as they stand at the end of that cycle (``DEFICITS`` and
+``BALANCES``).
+
+After the run the model replays the inputs through the scheduler rules and
+compares each decision: the stream, engine and resume flag of a dispatch,
+the engine of a stop request, the cycle of a truncation against the
+window's deadline, and each top-up against the rule that calls for it. The
+specification fixes the order of the decisions but not their latency, so we
+accept a decision that the rules made in any of the 8 cycles before it, and
+we fail one that is still missing 8 cycles after the rules call for it.
+Several stop requests may be outstanding, but two new ones in the same cycle
+fail. The replay applies the traced top-ups and the traced iterations to its
+own deficits and balances, cycle by cycle as the specification defines them,
+and compares them exactly with every ``DEFICITS`` and ``BALANCES`` line. A
+difference is reported with the streams that differ, and the replay then
+carries on from the scheduler's values, so one cause is reported once. The
+replay also adds up the engine cycles in which an engine was idle while a
+window could have been dispatched, in all and past the 8-cycle decision
+latency.
 
 The frames of a stream whose outcome depends on timing (a window cut at its
 deadline or preempted) are compared in the testbench by window sequence and

@@ -153,7 +153,7 @@ def ring_peak(jobs_by_stream, arrivals):
 
 # Weighted-fair sharing, latest start, preemption and truncation
 
-QUANTUM = 1
+QUANTUM = 2
 DEFICIT_MIN = -2048
 DEFICIT_MAX = 2047
 ITER_COST = 70
@@ -673,7 +673,8 @@ class ShareScheduler:
         window = engine.window
         if window is None or engine.state != ESTATE_RUNNING:
             return None
-        window.count(self.clock, window.done + 1)
+        # the count holds from the next cycle, as the stream's iteration register
+        window.count(self.clock + 1, window.done + 1)
         engine.leg_done += 1
         self.ticks[window.stream] += 1
         return window.stream

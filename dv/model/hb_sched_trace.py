@@ -69,14 +69,17 @@ class Replay:
     stops: int = 0
     topups: int = 0
     deficit_checks: int = 0
+    # engine cycles idle while a window could be dispatched, in all and past the latency
+    idle_waste: int = 0
+    idle_excess: int = 0
     lapsed_stops: int = 0
     truncations: dict = field(default_factory=lambda: {"engine": 0, "saved": 0, "waiting": 0})
     classes: dict = field(default_factory=lambda: {1: 0, 2: 0, 3: 0})
     dispatch_log: list = field(default_factory=list)      # (cycle, stream, engine, resume, class, D)
     weight_writes: list = field(default_factory=list)     # (cycle, stream, weight)
     engine_cycles: dict = field(default_factory=dict)     # state -> engine cycles
-    save_cycles: list = field(default_factory=lambda: [0] * 6)
-    restore_cycles: list = field(default_factory=lambda: [0] * 6)
+    save_cycles: int = 0                                  # engine cycles stopped for saves
+    restore_cycles: int = 0                               # engine cycles loading restores
     ctx_busy_cycles: int = 0
     first_cycle: int = 0
     last_cycle: int = 0
@@ -84,15 +87,13 @@ class Replay:
     # (cycle, engine, cycle the engine went idle, stream dispatched, candidates as
     # (class, deadline, stream, ready))
     free_dispatches: list = field(default_factory=list)
+    # (cycle, engine, the engines as (stream, iterations done in the leg, leg length))
+    stop_log: list = field(default_factory=list)
 
     def violate(self, cycle, text):
         self.violation_count += 1
         if len(self.violations) < MAX_REPORTED:
             self.violations.append(f"cycle {cycle}: {text}")
-
-
-def context_bank(stream):
-    return stream // 3
 
 
 def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
@@ -109,6 +110,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
     idle_since = None
     stop_since = None
     topup_since = None
+    waste_since = None
     trunc_due = {}              # id(window) -> first cycle due
     engine_since = [None] * engines
     engine_kind = [None] * engines
@@ -153,6 +155,22 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                                                          + now - engine_since[e])
                 engine_kind[e] = kind
                 engine_since[e] = now
+
+    def waste(first, last):
+        """Idle engines beside dispatchable windows over cycles first..last."""
+        nonlocal waste_since
+        idle = sum(1 for engine in ref.engines if engine.state == sm.ESTATE_IDLE
+                   and engine.window is None and engine.incoming is None)
+        ready_count = sum(1 for s in range(sm.STREAMS) if ref.dispatchable(s, first)) if idle else 0
+        count = min(idle, ready_count)
+        if not count:
+            waste_since = None
+            return
+        waste_since = first if waste_since is None else waste_since
+        out.idle_waste += count * (last - first + 1)
+        excess = max(first, waste_since + latency + 1)
+        if excess <= last:
+            out.idle_excess += count * (last - excess + 1)
 
     def hold(first, last, snap):
         """Checks of decisions that must not stay missing, over cycles first..last."""
@@ -215,6 +233,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
             while spans and spans[0][1] < nxt - 1 - 4 * latency:
                 spans.popleft()
             hold(now, nxt - 1, snap)
+            waste(now, nxt - 1)
             # the span's first cycle, with no events and no top-up
             ref.begin_cycle()
             ref.end_cycle(False)
@@ -287,10 +306,10 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                     save_since[e] = (cycle, window.stream)
                 if old == sm.ESTATE_STOPPED and e in save_since:
                     first, s = save_since.pop(e)
-                    out.save_cycles[context_bank(s)] += cycle - first
+                    out.save_cycles += cycle - first
                 if state == sm.ESTATE_RUNNING and e in restore_since:
                     first, s = restore_since.pop(e)
-                    out.restore_cycles[context_bank(s)] += cycle - first
+                    out.restore_cycles += cycle - first
                 if state == sm.ESTATE_DONE and stop_window.get(e) is window:
                     out.lapsed_stops += 1
                     stop_window.pop(e, None)
@@ -397,6 +416,9 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
             elif tag == "STOP_REQ":
                 e = args[0]
                 out.stops += 1
+                out.stop_log.append((cycle, e, [
+                    (engine.window.stream if engine.window is not None else None,
+                     engine.leg_done, engine.leglen) for engine in ref.engines]))
                 if not seen_in_window(cycle, lambda x, e=e: x.stop == e):
                     out.violate(cycle, f"stop request to engine {e}; the rules chose "
                                 f"{describe(cycle)}")

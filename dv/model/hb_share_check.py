@@ -202,7 +202,31 @@ def share_table(out, spec, weights):
     for weight, (relative, points, k, s) in sorted(worst.items()):
         print(f"worst at weight {weight}: {100 * relative:+.2f}% of its own share "
               f"({points:+.3f} points), stream {s} interval {k}")
-    return problems, worst
+
+    # the whole run, which has no leg granularity to excuse a bias
+    whole = [sum(row[s] for row in table) for s in range(sm.STREAMS)]
+    grand = sum(whole) or 1
+    whole_problems = []
+    print("stream weight iterations whole-run share% weighted% deviation%own deviation_pp")
+    for s in streams:
+        weighted = weights[s] / total_weight
+        share = whole[s] / grand
+        relative = (share - weighted) / weighted
+        print(f"{s} {weights[s]} {whole[s]} {100 * share:.3f} {100 * weighted:.3f} "
+              f"{100 * relative:+.2f} {100 * (share - weighted):+.3f}")
+        if abs(relative) > tolerance:
+            whole_problems.append(f"stream {s} weight {weights[s]}: whole-run share "
+                                  f"{100 * share:.2f}%, {100 * relative:+.1f}% of its own share")
+
+    # a heavier weight never gets fewer iterations than a lighter one
+    inversions = []
+    for k, row in enumerate(table):
+        for a in streams:
+            for b in streams:
+                if weights[a] > weights[b] and row[a] < row[b]:
+                    inversions.append(f"interval {k}: stream {a} (weight {weights[a]}) got "
+                                      f"{row[a]}, stream {b} (weight {weights[b]}) {row[b]}")
+    return problems, worst, whole_problems, inversions
 
 
 def load_report(out, first, last):
@@ -211,13 +235,10 @@ def load_report(out, first, last):
     parts = ", ".join(f"{kind} {100 * cycles / engine_total:.1f}%"
                       for kind, cycles in sorted(out.engine_cycles.items()))
     print(f"engine time: {parts}")
-    saves = ", ".join(f"{100 * c / span:.1f}%" for c in out.save_cycles)
-    restores = ", ".join(f"{100 * c / span:.1f}%" for c in out.restore_cycles)
-    print(f"context banks 0-5 busy saving: {saves}")
-    print(f"context banks 0-5 busy restoring: {restores}")
-    print(f"context port: {sum(out.save_cycles)} save cycles and {sum(out.restore_cycles)} "
-          f"restore cycles over {span} cycles, {out.resumes} resumes, {out.stops} stop requests "
-          f"({out.lapsed_stops} lapsed)")
+    print(f"engine time on saves {100 * out.save_cycles / engine_total:.1f}% and on restores "
+          f"{100 * out.restore_cycles / engine_total:.1f}% ({out.save_cycles} and "
+          f"{out.restore_cycles} engine cycles over {span} cycles), {out.resumes} resumes, "
+          f"{out.stops} stop requests ({out.lapsed_stops} lapsed)")
     return out.engine_cycles.get("idle", 0) / engine_total
 
 
@@ -274,6 +295,46 @@ def weight_check(out, spec, verdicts):
                  f"{100 * after:.1f}% after (decisions checked by the replay)")
 
 
+def stop_check(out, spec, feeds, verdicts):
+    """The first stop after the watched window is ready goes where the stop rules say."""
+    cfg = spec["stop_check"]
+    watched = cfg["stream"]
+    loose = {feed.stream for feed in feeds if feed.loose}
+    ready = min(c for c in out.win_cycles.get(watched, [0]))
+    stops = [entry for entry in out.stop_log if entry[0] >= ready]
+    windows = [w for w in out.windows if w.stream == watched]
+    problems = []
+    if not stops:
+        problems.append(f"no stop request after stream {watched} became ready at {ready}")
+    else:
+        cycle, e, engines = stops[0]
+        stream, done, leglen = engines[e]
+        print(f"first stop after cycle {ready}: engine {e} (stream {stream}, {done} of {leglen} "
+              f"iterations of its leg done) at cycle {cycle}; engines {engines}")
+        if stream not in loose:
+            problems.append(f"the stop went to stream {stream}, which is not over its share")
+        if cfg["kind"] == "leg_start" and done > 1:
+            problems.append(f"the stopped engine had done {done} iterations of its leg")
+        if cfg["kind"] == "lands_first":
+            sooner = [(s, d, length) for s, d, length in engines
+                      if s is not None and s not in loose and length - d < leglen - done]
+            if not sooner:
+                problems.append("no nominal window's stop would have landed first")
+            else:
+                print(f"nominal windows whose stops would have landed first: {sooner}")
+    for stream in cfg.get("on_time", [watched]):
+        for window in (w for w in out.windows if w.stream == stream):
+            if window.committed is None or window.committed > window.deadline:
+                problems.append(f"stream {stream} window {window.wseq} committed at "
+                                f"{window.committed}, deadline {window.deadline}")
+    if not windows:
+        problems.append(f"no window of stream {watched} in the trace")
+    for line in problems:
+        print(f"  {line}")
+    verdicts.say("stop", not problems, f"{len(problems)} problems" if problems else
+                 f"the stop rules held for stream {watched} ({cfg['kind']}), its windows on time")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("case")
@@ -298,8 +359,9 @@ def main(argv=None):
         print(f"  {line}")
     verdicts.say("sched", out.violation_count == 0,
                  f"{out.violation_count} decisions differ from the rules" if out.violation_count
-                 else f"{out.dispatches} dispatches and {out.stops} stop requests as the rules "
-                 "decide")
+                 else f"{out.dispatches} dispatches, {out.stops} stop requests and {out.topups} "
+                 f"top-ups as the rules decide, deficits and balances equal at "
+                 f"{out.deficit_checks} points")
 
     # frames
     problems = []
@@ -426,17 +488,40 @@ def main(argv=None):
     # shares, load and rings
     if "fairness" in spec:
         weights = {feed.stream: feed.spec.get("weight", 1) for feed in feeds}
-        problems, worst = share_table(out, spec, weights)
+        problems, worst, whole_problems, inversions = share_table(out, spec, weights)
         for line in problems[:20]:
             print(f"  {line}")
-        worst_text = ", ".join(f"weight {w} {100 * r:+.1f}%" for w, (r, _, _, _) in
-                               sorted(worst.items()))
+        worst_text = ", ".join(f"weight {w} {100 * r:+.1f}% ({p:+.2f} points)"
+                               for w, (r, p, _, _) in sorted(worst.items()))
         verdicts.say("share", not problems,
                      f"worst deviation from the weighted share: {worst_text}")
+        for line in whole_problems:
+            print(f"  {line}")
+        verdicts.say("whole", not whole_problems,
+                     f"{len(whole_problems)} streams off their weighted share over the whole run"
+                     if whole_problems else "every stream within 3% of its weighted share over "
+                     "the whole run")
+        for line in inversions[:20]:
+            print(f"  {line}")
+        verdicts.say("order", not inversions,
+                     f"{len(inversions)} times a heavier weight got fewer iterations in an "
+                     "interval" if inversions else "no heavier weight got fewer iterations than "
+                     "a lighter one in any interval")
     if "weight_change" in spec:
         weight_check(out, spec, verdicts)
+    if "stop_check" in spec:
+        stop_check(out, spec, feeds, verdicts)
     idle = load_report(out, out.first_cycle, out.last_cycle)
     print(f"engines idle {100 * idle:.1f}% of the run")
+    engine_total = sum(out.engine_cycles.values()) or 1
+    print(f"engines idle while a window could be dispatched: "
+          f"{100 * out.idle_waste / engine_total:.2f}% of engine time ({out.idle_waste} engine "
+          f"cycles), {out.idle_excess} engine cycles past the decision latency of "
+          f"{st.SELECT_LATENCY} cycles")
+    if "fairness" in spec:
+        verdicts.say("idle", out.idle_excess == 0,
+                     f"{out.idle_excess} engine cycles idle beside a dispatchable window past the "
+                     f"decision latency ({out.idle_waste} in all)")
     if "ring_max" in spec:
         problems = []
         peaks = []
