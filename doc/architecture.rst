@@ -565,10 +565,11 @@ stream fed never-converging windows) a small or negative B.
 
 A stream is eligible when it is backlogged and D > 0, and over its share
 when D <= 0. The weight register is sampled at each dispatch of the
-stream's window (a new window or a resume), and the sampled weight is used
-for the stream's top-ups until its next dispatch, so a weight write applies
-from the next dispatch. Before the first dispatch after enable the register
-value is used. Class, seed, S and cap, unlike the weight, apply from the
+stream's window (a new window or a resume) and at each commit of its
+window, and the sampled weight is used for the stream's top-ups until the
+next of these, so a weight written between two windows applies from the
+commit or the dispatch that follows the write, whichever comes first.
+Before the first dispatch after enable the register value is used. Class, seed, S and cap, unlike the weight, apply from the
 next new window only: a resume keeps the copy and the parameters that its
 WIN0 and WIN1 words name, so it stays bit-identical to an uninterrupted
 run.
@@ -593,25 +594,38 @@ For a waiting or preempted window of an eligible stream let N = min(cap -
 done, D), where done is the number of iterations the window has completed.
 Its latest start is
 
-    LS = deadline - (70 N + 42 (floor(N / 8) + 1) + 1,000)
+    LS = deadline - (70 N + 42 ceil(N / 8) + 930)
 
-in cycles. 70 is the engine's iteration time and 42 its initial pass, and
-the division by 8 is a shift. The constant 1,000 (``HB_SCHED_FIXED_COST``)
-covers what an urgent window may wait for beyond its own iterations when
-the victims run legs of 8 (see Isolation below): the victim's leg and scan
-(626), the load of the window, which overlaps the victim's save (200), and
-the final scan and hand-over to commit (88). That adds up to 914 cycles,
-and the remaining 86 cycles cover the scheduler's own decision latency.
+in cycles. 70 is the engine's iteration time and 42 its initial pass, and a
+window with legs of at least 8 needs at most ceil(N / 8) initial passes for
+N iterations (computed as (N + 7) shifted right by 3). The constant 930
+(``HB_SCHED_FIXED_COST``) covers what an urgent window may wait for beyond
+its own iterations when the engines it may stop run legs of 8 (see
+Isolation below):
+
+* the victim's leg and scan, 42 + 8 x 70 + 24 = 626 cycles;
+* the load allowance of 200 cycles, which also covers the victim's save
+  (197 cycles at most beside other clients of the context banks) and the
+  start one cycle after its release;
+* the final scan and hand-over to commit, 24 + 64 = 88 cycles;
+* 16 cycles for the scheduler's own decisions: 4 from the latest start to
+  the stop request, and at most 5 from the stopped state to the dispatch
+  offer.
+
 The window is urgent from the cycle in which the time reaches LS. The
 scheduler computes the cost term in two registered stages, so the LS it
 compares with the time in cycle t uses N as it was in cycle t - 3, and a
 stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
+A window at the cap of 200 with N = 200 has LS = ready time + 20.
 
 A window is within its stream's share when its stream is eligible at its
 ready time and the window needs at most N iterations with LS at or after its
 ready time. Such a window finishes by its deadline as long as no more than
 four urgent windows compete for the engines at once and the windows it may
-have to stop run legs of 8.
+have to stop run legs of 8. With the small quantum below, N at the ready
+time is only a few iterations, so the guarantee covers short windows, and a
+window that needs more relies on the protection of running windows and on
+the order of dispatch.
 
 Dispatch
 ^^^^^^^^
@@ -631,7 +645,9 @@ to the lowest engine whose window is being saved and that has no other
 window loading beside its save. The context manager then loads the new
 window while the save reads the stopped engine, and starts it once the save
 has released the engine. A preempted window is restored into whichever
-engine it is given, not necessarily the one that ran it.
+engine it is given, not necessarily the one that ran it. An offer stands
+until the context manager takes it, so a window offered before its deadline
+can be taken after it, and it is then truncated as soon as it runs.
 
 An engine is never idle for more than the scheduler's decision latency
 while a window can be dispatched. The sharing runs measure the engine time
@@ -652,30 +668,40 @@ windows. A request is outstanding until the engine stops or ends the window.
 The candidates are the engines running a window that is not being truncated
 and has no stop request, of a stream whose D is no more than the iterations
 left in the engine's current leg, so that the stream is over its share by
-the time the stop lands. A stream within its share is never stopped.
+the time the stop lands. A stream within its share is never stopped. The
+candidates fall into three groups, and a group is used only when the ones
+before it are empty:
 
-A running window is protected when its stream's balance covers the rest of
-the window (B >= cap - done) and the window would miss its deadline if it
-were stopped now, that is when the time left to its deadline is less than
+1. windows that can be stopped without harm;
+2. windows that would miss their deadline if they were stopped now;
+3. windows whose stream's balance covers the rest of the window
+   (B >= cap - done), which are so within their share over their recent
+   windows. These are stopped only for an urgent window.
 
-    70 n + 42 (floor(n / 8) + 1) + 1,100,  with n = cap - done.
+A window would miss its deadline if it were stopped now when the time left
+to its deadline is less than
 
-The constant 1,100 (``HB_SCHED_STOP_COST``) covers the scan of its last
-pass (24), a save that runs beside a restore (160), the worst wait for an
-engine (626), its restore within the load allowance (200) and the final scan
-and hand-over (88), and done is taken as it was 3 cycles before, as for the
-latest start. A protected window is a candidate only when the best waiting
-window is urgent and no other candidate exists. A waiting window that is
-eligible but not urgent can still wait without risk to its own deadline, so
-it never costs a protected window its deadline. A stream that takes every
-engine it can get has too small a balance to be protected, so a hard stream
-is stopped before a nominal window that has been running long.
+    70 n + 42 ceil(n / 8) + 556 + 70 L,  with n = cap - done,
 
-Among the candidates the scheduler picks the stop that lands first, that is
-the fewest iterations left in the current leg. Among stops that land in the
-same iteration it picks the stream furthest over its weighted share over its
-recent windows, which is the smallest B / w (compared as B_a w_b < B_b w_a),
-and then the lowest engine number.
+where L is the longest leg that any engine is running. The constant 556
+(``HB_SCHED_STOP_COST``) adds up the scan of its last pass (24), the initial
+pass and scan of the leg it waits for on another engine (42 + 24), that
+engine's save beside other clients of the context banks (197), its own
+restore beside them (181) and the final scan and hand-over (88). The leg it
+waits for is the 70 L. done, and the balance for group 3, are taken as they
+were 3 cycles before, as for the latest start. A covered window is never
+stopped for a window that is only eligible. Once stopped, its stream has no
+credit left (its D was no more than the leg's last iterations), so it would
+come back only after the other streams have used theirs, and its deadline
+would be at risk however early it was. A stream that takes every engine it
+can get has too small a balance to be covered, so a hard stream is stopped
+before a nominal window that has been running long.
+
+Within a group the scheduler picks the stop that lands first, that is the
+fewest iterations left in the current leg. Among stops that land in the
+same iteration it picks the stream furthest over its weighted share over
+its recent windows, which is the smallest B / w (compared as B_a w_b <
+B_b w_a), and then the lowest engine number.
 
 The engine completes the leg, scans its last pass and reports stopped. The
 context manager then saves the context and releases the engine, and the
@@ -689,18 +715,22 @@ Isolation
 
 A window at the cap of 200 with legs of 8 takes 200 x 70 + 25 x 42 =
 15,050 cycles of iterations and initial passes. With the load of a new
-window (60 cycles, within the allowance of 200) and the final scan and
-hand-over (24 and at most 64), it needs 15,198 of its 16,000 cycles at the
-minimum round period, so it has about 700 to 850 cycles to spare, depending
-on its load and hand-over. When it has to wait for an engine to be stopped,
-the worst wait comes from a victim stopped just after its leg starts: the
-initial pass (42), 8 iterations (560), the scan (24) and the part of the
-victim's save that the incoming load does not overlap (20, or 100 when the
-save shares the banks with a restore). That is 646 to 726 cycles, inside
-the slack, so a window within its share is on time when its victims run
-legs of 8. A victim with legs of 64 makes the wait 42 + 64 x 70 + 24 + 20 =
-4,566 cycles, which no window at the cap can absorb, and such windows are
-not protected.
+window (37 cycles alone, within the allowance of 200) and the final scan and
+hand-over (24, and 43 to 64), it needs 15,154 to 15,175 of its 16,000
+cycles at the minimum round period when it starts at once, so it can start
+825 to 846 cycles after its ready time. When it has to wait for an engine
+to be stopped, the worst wait comes from a victim stopped just after its leg
+starts: the initial pass (42), 8 iterations (560), the scan (24), the
+victim's save (80 alone, up to 197 beside other clients of the banks) and
+one cycle to the start, since the load runs beside the save. That is 707 to
+824 cycles, and about 10 more for the scheduler's decisions, against the 825
+to 846. A window that needs the cap is so on time behind a victim with legs
+of 8, unless the victim's save meets the worst contention on the banks and
+the window's own hand-over takes its full 64 cycles at the same time. A
+stream's windows are protected only from victims with legs of 8. A
+victim with legs of 64 makes the wait 42 + 64 x 70 + 24 + 80 + 1 = 4,627
+cycles, which no window at the cap can absorb, and a class with longer legs
+beside the nominal streams takes that protection away.
 
 A window that waits for an engine behind other windows, and not behind a
 stop, has no such bound. When more than four windows that may each need the
@@ -710,8 +740,9 @@ one starts only when one of the first four ends or is stopped. If it needs
 it misses its deadline, and stopping one of the windows ahead of it would
 cost that window its deadline in turn if it also needs the cap. The
 scheduler cannot know which window will run to the cap. The deadline run
-has such bursts, because all sixteen streams run at the same round period
-and phase.
+has such bursts: all sixteen streams run at the same round period, their
+rounds are sent back to back, and so the windows of all sixteen become
+ready within about 100 cycles of each other every 16,000 cycles.
 
 Truncation
 ^^^^^^^^^^
@@ -899,37 +930,42 @@ by ``make perf-fairness`` and over three intervals by ``top_fairness`` in
 ``make test``.
 
 Whole legs put a floor under the per-interval deviation. A stream is served
-in legs of L = 8 iterations, so the iterations it completes in a fixed
-interval move in steps of a leg as the interval boundaries fall between its
-legs. With its legs spread evenly, a stream due d iterations in an interval
-gets a whole number of legs in most placements, and one that falls a leg
-short or over in others, so its worst interval is at least L / 2 and up to
-L iterations away from d. In the fairness run the engines complete about
-3,600 iterations per interval among weights that sum to 60, so d is about
-60 w and the floor is
+in legs of L = 8 iterations, so in a fixed interval it completes a whole
+number of legs, give or take the parts of the two legs that the interval
+boundaries cut, and those two parts add up to one leg only when the legs
+fall evenly. A stream due d iterations in an interval therefore cannot come
+closer to d in every interval than the distance from d to the nearest
+multiple of L. In the fairness run the engines complete about 3,600 to
+3,750 iterations per interval among weights that sum to 60, so d is about
+60 w to 62 w:
 
 .. list-table::
    :header-rows: 1
 
    * - Weight
      - Due per interval
-     - Floor (L / 2 to L from the due count)
+     - Distance to whole legs
+     - Floor
    * - 1
-     - about 60
-     - 6.7% to 13%
+     - 60 to 62
+     - 2 to 4
+     - 3.2% to 6.7%
    * - 2
-     - about 120
-     - 3.3% to 6.7%
+     - 120 to 125
+     - 0 to 3
+     - 0 to 2.4%
    * - 4
-     - about 240
-     - 1.7% to 3.3%
+     - 240 to 250
+     - 0 to 4
+     - 0 to 1.6%
    * - 8
-     - about 480
-     - 0.8% to 1.7%
+     - 480 to 500
+     - 0 to 4
+     - 0 to 0.8%
 
-The 3% target is therefore out of reach at weight 1, and at weight 2 in any
-interval placed badly, however the quantum is chosen. A weight that misses
-the target is listed as a known issue with its best figure and this floor.
+Only weight 1 has a floor near the 3% target. The deviations measured are
+compared with this floor, and a weight that misses the target is listed as
+a known issue with its best figure and this floor.
 
 The deadline target is read for the 15 streams at nominal load while one
 stream runs never-converging windows to its cap: no window of the 15 may be

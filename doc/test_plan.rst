@@ -631,9 +631,36 @@ covered by a run can be read there.
        match the model (review entry 5).
      - M: Truncation, I: Correction output
      - runs in ``make test``
+   * - ``top_stop_leg_start``
+     - Four never-converging weight-1 streams hold the engines with legs of
+       8 that start within a few cycles of each other. A weight-8 window
+       that needs the cap of 200 becomes ready just after their legs start,
+       so the engine that it gets is stopped right after its leg started.
+       The first stop after the window is ready must go to a never-converging
+       stream that had done at most one iteration of its leg, and the window
+       must be committed by its deadline, bit-exact and with the late flag
+       clear (review entry 14).
+     - M: Preemption, Isolation
+     - runs in ``make test``
+   * - ``top_stop_lands_first``
+     - A never-converging stream and three windows that need the cap hold the
+       engines, the three a few iterations into their legs and the
+       never-converging one at the start of its leg. A new window then waits.
+       The stop must go to the never-converging stream although a stop of
+       one of the three would land first, since their streams' balances
+       cover them, and all four windows checked frame by frame must be on
+       time (review entry 15).
+     - M: Preemption, Isolation
+     - runs in ``make test``
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
-       ``top_fairness_share``, ``top_overload_overload``
+       ``top_*_stop``, ``top_fairness_share``, ``top_fairness_whole``,
+       ``top_fairness_order``, ``top_fairness_idle``, ``top_overload_overload``
      - The checks after each sharing run described under Scheduler trace.
+       ``_whole`` holds each stream's share over the whole run to 3% of its
+       weighted share, ``_order`` fails any interval in which a heavier
+       weight got fewer iterations than a lighter one, ``_idle`` fails any
+       engine time spent idle beside a dispatchable window past the decision
+       latency, and ``_stop`` checks the stop of the stop-rule tests.
      - M: Scheduler
      - runs in ``make test``
 
@@ -897,3 +924,80 @@ checks of ``top_overload`` and ``top_fairness`` at full length
        logical operators that galois computes.
      - The design's logical failures are within 20% of the floating-point
        count, or within 5, whichever is larger.
+
+Quantum study
+~~~~~~~~~~~~~
+
+The quantum was chosen on the scheduler's timing model
+(``dv/model/hb_sched_study.py``), which runs the rules of the
+specification over the engines, the context banks and the commit unit with
+the measured figures: 70 cycles an iteration, 42 an initial pass, a load of
+37 cycles, a save of 80 and a restore of 91 alone, saves and restores
+slowed as the context manager measured them when they share the banks, and
+a new window loaded beside a save starting the cycle after the release. It
+takes the fairness run's 2,000 windows in a few minutes
+(``python3 dv/model/hb_sched_study.py dv/tests/cases/perf_fairness.json
+--quanta 1,2,4,8``). The table gives the worst deviation from the stream's
+own weighted share in any of the 24 intervals, at each weight, against the
+engine time spent on saves and restores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantum
+     - Weight 1
+     - Weight 2
+     - Weight 4
+     - Weight 8
+     - Worst whole-run deviation
+     - Engine time on saves and restores
+     - Engine time idle beside a dispatchable window
+   * - 1
+     - -24.1%
+     - +39.5%
+     - -14.8%
+     - +3.3%
+     - +0.8%
+     - 14.0%
+     - 0.00%
+   * - 2
+     - +33.7%
+     - +17.4%
+     - +6.4%
+     - +4.0%
+     - +1.0%
+     - 9.9%
+     - 0.00%
+   * - 4
+     - +61.0%
+     - -38.2%
+     - -25.2%
+     - +11.4%
+     - +0.5%
+     - 6.3%
+     - 0.00%
+   * - 8
+     - -77.7%
+     - -52.5%
+     - -31.6%
+     - +10.1%
+     - +1.6%
+     - 3.4%
+     - 0.00%
+
+No quantum meets 3% at any weight in every interval. The whole-run shares
+are within 2% at every quantum, so the deviations come from how the
+iterations fall into intervals, not from a bias. We took a quantum of 2,
+which is no worse than 1 at weights 2 and 4, close to it at weights 1 and 8,
+and spends four points less engine time on saves and restores. The floor
+that legs of 8 put under the deviation at each weight is derived in the
+specification (Verification reading of the targets).
+
+The same model gives the deadline run with one stream at its cap. With the
+rules of the specification, 4 of the 1,875 nominal windows are late. Each of
+them needs the cap of 200 and becomes ready in a burst of fifteen windows,
+behind enough others that it is dispatched 880 to 3,132 cycles after its
+ready time (slack at the cap is about 850). The same 4 windows are late when
+the overloaded stream's windows end at once, so the overloaded stream does
+not cause them. Under the rules before this revision and the old context
+path, the model gave the 8 late windows that the RTL run gave.

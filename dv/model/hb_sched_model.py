@@ -159,13 +159,15 @@ DEFICIT_MAX = 2047
 ITER_COST = 70
 LEG_COST = 42
 # Latest start: the victim's leg and scan with legs of 8 (42 + 8 x 70 + 24),
-# the load that overlaps its save (200), the final scan and hand-over (88),
-# and 86 cycles of decision latency.
-FIXED_COST = 1000
-# A stopped window also needs its scan (24), a save beside a restore (160),
-# the worst wait for an engine (626), its restore within the load allowance
-# (200) and the final scan and hand-over (88).
-STOP_COST = 1100
+# the load allowance, which also covers the victim's save and the start one
+# cycle after its release (200), the final scan and hand-over (24 + 64), and
+# 16 cycles of decision latency.
+FIXED_COST = 930
+# A stopped window also needs its scan (24), the wait for another engine's
+# leg (42 + 70 L + 24, with L the longest leg running), that engine's save
+# beside other bank clients (197), its own restore (181) and the final scan
+# and hand-over (88). STOP_COST is all of it but the 70 L.
+STOP_COST = 556
 # cycles a stream keeps its deficit after its last window is committed
 LINGER_CYCLES = 4
 # The balance is a second deficit that every enabled stream is topped up in,
@@ -201,8 +203,8 @@ def clamp_deficit(value):
 
 
 def work_cost(n):
-    """Cycles of n iterations with their initial passes, as the latest start counts them."""
-    return ITER_COST * n + LEG_COST * (n // 8 + 1)
+    """Cycles of n iterations with their initial passes in legs of at least 8."""
+    return ITER_COST * n + LEG_COST * ((n + 7) // 8)
 
 
 def latest_start(deadline, cap, done, deficit, fixed=FIXED_COST):
@@ -484,16 +486,21 @@ class ShareScheduler:
         done = window.done_at(self.clock - URGENCY_LAG)
         return work_cost(max(0, self.window_cap(window.stream, window) - done))
 
-    def protected(self, window, now):
-        """The stream's balance covers the window, and the window would miss its deadline
-        if it were stopped now."""
+    def longest_leg(self):
+        return max([engine.leglen for engine in self.engines
+                    if engine.state == ESTATE_RUNNING] or [8])
+
+    def covered(self, window):
+        """The stream's balance covers the rest of the window, which is so within the
+        stream's share over its recent windows."""
         done = window.done_at(self.clock - URGENCY_LAG)
         balance = self.balance_at(window.stream, self.clock - URGENCY_LAG)
-        if balance < self.window_cap(window.stream, window) - done:
-            return False
-        slack = window.deadline - now
-        cost = self.left_cost(window)
-        return slack < cost + STOP_COST
+        return balance >= self.window_cap(window.stream, window) - done
+
+    def would_miss(self, window, now):
+        """The window would miss its deadline if it were stopped now."""
+        cost = self.left_cost(window) + STOP_COST + ITER_COST * self.longest_leg()
+        return window.deadline - now < cost
 
     def stop_pick(self, now):
         """The engine the rules ask to stop at this cycle, or None."""
@@ -506,7 +513,7 @@ class ShareScheduler:
         if sum(1 for entry in ranked if entry[0] != OTHER) <= serving:
             return None
         urgent = ranked[0][0] == URGENT
-        plain, guarded = [], []
+        plain, late, guarded = [], [], []
         for e, engine in enumerate(self.engines):
             window = engine.window
             if e in self.stop_engines:
@@ -521,9 +528,15 @@ class ShareScheduler:
             if deficit > left:
                 continue
             entry = (left, -self.overshare(window.stream), e)
-            (guarded if self.protected(window, now) else plain).append(entry)
-        # only an urgent window may stop a protected one, and only as the last resort
-        picks = plain or (guarded if urgent else [])
+            if self.covered(window):
+                guarded.append(entry)
+            elif self.would_miss(window, now):
+                late.append(entry)
+            else:
+                plain.append(entry)
+        # A window that would miss its deadline is stopped only when no other
+        # candidate exists, and a covered window only for an urgent one and last.
+        picks = plain or late or (guarded if urgent else [])
         return min(picks)[2] if picks else None
 
     def truncations(self, now):
@@ -560,8 +573,8 @@ class ShareScheduler:
                 if ls > now:
                     times.append(ls)
             if window.state == RUNNING:
-                cost = self.left_cost(window)
-                edge = window.deadline - cost - STOP_COST + 1
+                cost = self.left_cost(window) + STOP_COST + ITER_COST * self.longest_leg()
+                edge = window.deadline - cost + 1
                 if edge > now:
                     times.append(edge)
                 for when, _ in window.done_log:
@@ -722,6 +735,8 @@ class ShareScheduler:
                 engine.incoming = None
         if not window.retiring:
             stream.finished.append(window)
+            # the weight is sampled again at each commit
+            stream.weight_sampled = stream.weight_reg
             if not stream.queue:
                 stream.linger_until = now + LINGER_CYCLES
         return window

@@ -400,6 +400,7 @@ def run_scenario(scenario):
     import hb_top_faults  # noqa: F401  (registers the directed fault scenarios)
     import hb_top_preempt  # noqa: F401  (registers the preemption and truncation scenarios)
     import hb_top_share  # noqa: F401  (registers the sharing scenarios)
+    import hb_top_stops  # noqa: F401  (registers the stop-rule scenarios)
     import hb_top_axil  # noqa: F401  (registers the overlapping host scenario)
     import hb_top_edges  # noqa: F401  (registers the deadline edge scenario)
     import hb_top_random  # noqa: F401  (registers the random stream scenario)

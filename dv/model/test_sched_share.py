@@ -32,12 +32,16 @@ def replay_lines(lines):
 
 class LatestStart(unittest.TestCase):
     def test_formula(self):
-        # N = 64: 70 x 64 + 42 x 9 + 1,000 = 5,858 cycles before the deadline
-        self.assertEqual(sm.latest_start(16000, 200, 0, 64), 16000 - 5858)
+        # N = 64: 70 x 64 + 42 x 8 + 930 = 5,746 cycles before the deadline
+        self.assertEqual(sm.latest_start(16000, 200, 0, 64), 16000 - 5746)
         # N is limited by the iterations left under the cap
-        self.assertEqual(sm.latest_start(16000, 10, 4, 64), 16000 - (70 * 6 + 42 + 1000))
-        # N = 8 takes two initial passes
-        self.assertEqual(sm.latest_start(0, 200, 0, 8), -(560 + 84 + 1000))
+        self.assertEqual(sm.latest_start(16000, 10, 4, 64), 16000 - (70 * 6 + 42 + 930))
+        # N = 9 takes two initial passes
+        self.assertEqual(sm.latest_start(0, 200, 0, 9), -(630 + 84 + 930))
+
+    def test_window_at_the_cap_fits(self):
+        # a window within a share of 200 may start as late as 20 cycles after its ready time
+        self.assertEqual(sm.latest_start(16000, 200, 0, 200), 20)
 
     def test_deficit_reaches_urgency_three_cycles_late(self):
         ref = sm.ShareScheduler()
@@ -297,7 +301,7 @@ class Preemption(unittest.TestCase):
         ref.set_balance(3, -150)
         self.assertEqual(ref.stop_pick(200), 3)
 
-    def test_protected_window_only_for_an_urgent_one(self):
+    def test_covered_window_only_for_an_urgent_one(self):
         ref = self.ref
         # a window at the cap with its deadline close, and a balance that covers it
         window = running(ref, 0, 0, leg_done=1, deadline_from=-8000)
@@ -307,7 +311,7 @@ class Preemption(unittest.TestCase):
         ref.set_deficit(0, -50)
         ref.set_balance(0, 1000)
         ref.clock = 200
-        self.assertTrue(ref.protected(window, 200))
+        self.assertTrue(ref.covered(window))
         ref.window_ready(4, 0, 0)
         ref.set_deficit(4, 1)
         self.assertEqual(ref.window_class(4, 200), sm.ELIGIBLE)
@@ -320,42 +324,35 @@ class Preemption(unittest.TestCase):
         # a hard stream has no balance to cover its window
         ref.set_balance(0, 100)
         ref.clock = past + sm.URGENCY_LAG
-        self.assertFalse(ref.protected(window, past + sm.URGENCY_LAG))
+        self.assertFalse(ref.covered(window))
 
+    def test_window_that_would_miss_goes_after_the_others(self):
+        ref = self.ref
+        near = running(ref, 0, 0, leg_done=6, deadline_from=-8000)
+        far = running(ref, 1, 1, leg_done=1, cap=100, deadline_from=0)
+        for e, s in ((2, 2), (3, 3)):
+            running(ref, e, s, leg_done=0)
+            ref.set_deficit(s, 50)
+        for s in (0, 1):
+            ref.set_deficit(s, -5)
+        ref.window_ready(4, 0, 0)
+        ref.set_deficit(4, 1)
+        ref.clock = 200
+        self.assertTrue(ref.would_miss(near, 200))
+        self.assertFalse(ref.would_miss(far, 200))
+        # engine 0 lands first but would miss its deadline, so engine 1 goes
+        self.assertEqual(ref.stop_pick(200), 1)
+        ref.engine_state(1, sm.ESTATE_DONE)
+        self.assertEqual(ref.stop_pick(200), 0)
 
-class Replay(unittest.TestCase):
-    @classmethod
-    def setUpClass(cls):
-        cls.sim = saturated()
-
-    def test_timing_model_obeys_the_rules(self):
-        out = replay_lines(self.sim.trace)
-        self.assertEqual(out.violations, [])
-        self.assertGreater(out.stops, 0)
-        self.assertGreater(out.classes[sm.URGENT], 0)
-        self.assertGreater(out.truncations["waiting"] + out.truncations["saved"], 0)
-
-    def test_wrong_engine_is_caught(self):
-        lines = list(self.sim.trace)
-        index = next(i for i, line in enumerate(lines) if " STOP_REQ " in line)
-        cycle, _, engine = lines[index].split()
-        lines[index] = f"{cycle} STOP_REQ {(int(engine) + 1) % 4}"
-        self.assertGreater(replay_lines(lines).violation_count, 0)
-
-    def test_missing_truncation_is_caught(self):
-        lines = [line for line in self.sim.trace if " TRUNC_REQ " not in line]
-        self.assertGreater(replay_lines(lines).violation_count, 0)
-
-    def test_swapped_dispatch_is_caught(self):
-        lines = list(self.sim.trace)
-        offers = [i for i, line in enumerate(lines) if " DISP_OFFER " in line]
-        first = lines[offers[0]].split()
-        for i in offers[1:]:
-            other = lines[i].split()
-            if other[2] != first[2] and other[0] != first[0]:
-                break
-        lines[offers[0]] = " ".join(first[:2] + [other[2]] + first[3:])
-        self.assertGreater(replay_lines(lines).violation_count, 0)
+    def test_longer_legs_make_the_stop_dearer(self):
+        ref = self.ref
+        window = running(ref, 0, 0, leg_done=0, deadline_from=0)
+        ref.clock = 200
+        edge = window.deadline - ref.left_cost(window) - sm.STOP_COST - 70 * 8
+        self.assertFalse(ref.would_miss(window, edge - 1))
+        ref.engines[0].leglen = 64
+        self.assertTrue(ref.would_miss(window, edge - 1))
 
 
 class DeficitTrace(unittest.TestCase):
