@@ -54,7 +54,7 @@ module hb_sched_chk (
     input logic [ 15:0] sched_backlogged,
     input logic [191:0] sched_deficit,
     input logic [191:0] sched_balance,
-    input logic [ 15:0] sched_protect,
+    input logic [ 15:0] sched_covered,
     input logic [  3:0] stop_pick_q,
     input logic [  1:0] sel_class_s2,
     input logic [511:0] sched_head_deadline,
@@ -408,19 +408,19 @@ module hb_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n) idle_cycles <= IdleLimit)
   else $error("%m: a free engine stayed idle beside a dispatchable window");
 
-  // A protected window is stopped only for an urgent window.
-  logic [3:0] stop_protected;
+  // A window that its stream's balance covers is stopped only for an urgent window.
+  logic [3:0] stop_covered;
 
   always_comb begin
     for (int e = 0; e < Engines; e++) begin
-      stop_protected[e] = sched_protect[eng_owner[e*4+:4]];
+      stop_covered[e] = sched_covered[eng_owner[e*4+:4]];
     end
   end
 
-  a_protected_only_urgent :
+  a_covered_only_urgent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (stop_pick_q & $past(stop_protected)) != 4'b0 |-> $past(sel_class_s2 == ClassUrgent))
-  else $error("%m: a protected window asked to stop for a window that is not urgent");
+      (stop_pick_q & $past(stop_covered)) != 4'b0 |-> $past(sel_class_s2 == ClassUrgent))
+  else $error("%m: a covered window asked to stop for a window that is not urgent");
 
   // a halted stream is not dispatched again until it is enabled
   logic [15:0] halted;

@@ -105,8 +105,8 @@ localparam integer HB_SCHED_QUANTUM = 2;
 localparam integer HB_SCHED_LINGER = 4;
 localparam integer HB_ITER_COST = 70;
 localparam integer HB_LEG_COST = 42;
-localparam integer HB_SCHED_FIXED_COST = 1000;
-localparam integer HB_SCHED_STOP_COST = 1100;
+localparam integer HB_SCHED_FIXED_COST = 930;
+localparam integer HB_SCHED_STOP_COST = 556;
 localparam integer HB_WIN_LAG_W = 3;
 
 // schedule row: one per variable cycle, 24 port fields then 12 position types

@@ -93,7 +93,9 @@ module hb_sched (
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_deficit;
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_balance;
   wire [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] sched_weight;
-  wire [HB_NUM_STREAMS-1:0] sched_protect;
+  wire [HB_NUM_STREAMS-1:0] sched_covered;
+  wire [HB_NUM_STREAMS-1:0] sched_miss;
+  reg [14:0] stop_extra_q;
 
   // read by the bound checker and the trace only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -236,6 +238,7 @@ module hb_sched (
           .ctx_drop         (ctx_drop_valid && (ctx_drop_stream == s)),
           .cmt_done         (cmt_done_valid && (cmt_done_stream == s)),
           .replenish        (sched_replenish),
+          .stop_extra       (stop_extra_q),
           .head_waiting     (sched_waiting[s]),
           .head_preempted   (sched_preempted[s]),
           .head_running     (sched_running[s]),
@@ -260,7 +263,8 @@ module hb_sched (
           .balance          (sched_balance[s*HB_DEFICIT_W+:HB_DEFICIT_W]),
           .balance_next     (sched_balance_next[s*HB_DEFICIT_W+:HB_DEFICIT_W]),
           .weight_used      (sched_weight[s*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W]),
-          .protect          (sched_protect[s])
+          .covered          (sched_covered[s]),
+          .would_miss       (sched_miss[s])
       );
 
       // A stream whose previous window still holds an engine waits for the
@@ -473,13 +477,41 @@ module hb_sched (
     end
   endgenerate
 
+  // A stopped window may wait for the longest leg that any engine runs, so the
+  // stop cost of every stream takes that leg: STOP_COST + 70 L.
+  localparam integer StopCostW = 15;
+  localparam [StopCostW-1:0] StopCost = HB_SCHED_STOP_COST[StopCostW-1:0];
+  localparam [StopCostW-1:0] IterCost = HB_ITER_COST[StopCostW-1:0];
+
+  reg [HB_LEGLEN_W-1:0] leg_longest;
+  integer longest;
+
+  always @(*) begin
+    leg_longest = HB_LEGLEN_MIN[HB_LEGLEN_W-1:0];
+    for (longest = 0; longest < HB_NUM_ENGINES; longest = longest + 1) begin
+      if (eng_running[longest] &&
+          (ctx_eng_leglen[longest*HB_LEGLEN_W+:HB_LEGLEN_W] > leg_longest)) begin
+        leg_longest = ctx_eng_leglen[longest*HB_LEGLEN_W+:HB_LEGLEN_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_extra_q <= {StopCostW{1'b0}};
+    end else begin
+      stop_extra_q <= StopCost + {{(StopCostW - HB_LEGLEN_W) {1'b0}}, leg_longest} * IterCost;
+    end
+  end
+
   // Preemption. While more windows of the first two classes can be dispatched
   // than engines will take them (idle, being saved with no window loading
   // beside the save, or asked to stop), one more running engine is asked to
   // stop, at most one per cycle. A candidate's stream is over its share by the
   // time the stop lands (D no more than the iterations left in the leg). A
-  // protected window is taken only for an urgent window, and only when no other
-  // candidate exists. The stop that lands first wins, then the smallest
+  // window that would miss its deadline is taken only when no other candidate
+  // exists, and a window whose balance covers it only for an urgent window and
+  // after all others. The stop that lands first wins, then the smallest
   // balance per unit of weight, then the lower engine.
   localparam integer WaitCountW = 5;
   localparam integer ProductW = HB_DEFICIT_W + HB_WEIGHT_CFG_W + 1;
@@ -501,7 +533,7 @@ module hb_sched (
     end
   end
 
-  wire stop_wanted = sel_valid_s2 && (sel_class_s2 != ClassOther) && !offer_valid &&
+  wire stop_wanted = sel_valid_s2 && (sel_class_s2 != ClassOther) &&
       (high_waiting > engines_serving);
 
   // D no more than the iterations left, so the stream is over its share by the
@@ -533,18 +565,24 @@ module hb_sched (
     end
   endfunction
 
+  localparam integer GroupW = 2;
+  localparam [GroupW-1:0] GroupPlain = 2'd0;
+  localparam [GroupW-1:0] GroupMiss = 2'd1;
+  localparam [GroupW-1:0] GroupCovered = 2'd2;
+  localparam integer Groups = 3;
+
   reg [HB_NUM_ENGINES-1:0] stop_cand;
-  reg [HB_NUM_ENGINES-1:0] stop_guarded;
+  reg [HB_NUM_ENGINES*GroupW-1:0] stop_group;
   reg [HB_NUM_ENGINES-1:0] stop_pick;
-  reg [HB_ENGINE_W-1:0] plain_best;
-  reg [HB_ENGINE_W-1:0] guard_best;
-  reg plain_found;
-  reg guard_found;
+  reg [Groups*HB_ENGINE_W-1:0] group_best;
+  reg [Groups-1:0] group_found;
   reg [HB_STREAM_W-1:0] victim_stream;
+  reg [HB_ENGINE_W-1:0] best;
   reg [HB_LEGLEN_W-1:0] victim_left [0:HB_NUM_ENGINES-1];
   reg [HB_DEFICIT_W-1:0] victim_balance [0:HB_NUM_ENGINES-1];
   reg [HB_WEIGHT_CFG_W-1:0] victim_weight [0:HB_NUM_ENGINES-1];
   integer victim;
+  integer group;
 
   always @(*) begin
     for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
@@ -556,43 +594,38 @@ module hb_sched (
           !eng_stop_pending[victim] && sched_running[victim_stream] &&
           !sched_retire[victim_stream] &&
           runs_out(sched_deficit[victim_stream*HB_DEFICIT_W+:HB_DEFICIT_W], victim_left[victim]);
-      stop_guarded[victim] = sched_protect[victim_stream];
+      stop_group[victim*GroupW+:GroupW] = sched_covered[victim_stream] ? GroupCovered :
+          sched_miss[victim_stream] ? GroupMiss : GroupPlain;
     end
 
-    plain_best  = {HB_ENGINE_W{1'b0}};
-    guard_best  = {HB_ENGINE_W{1'b0}};
-    plain_found = 1'b0;
-    guard_found = 1'b0;
-    for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
-      if (stop_cand[victim] && !stop_guarded[victim] && (!plain_found || ahead(
-              victim_left[victim],
-              victim_balance[victim],
-              victim_weight[victim],
-              victim_left[plain_best],
-              victim_balance[plain_best],
-              victim_weight[plain_best]
-          ))) begin
-        plain_best  = victim[HB_ENGINE_W-1:0];
-        plain_found = 1'b1;
-      end
-      if (stop_cand[victim] && stop_guarded[victim] && (!guard_found || ahead(
-              victim_left[victim],
-              victim_balance[victim],
-              victim_weight[victim],
-              victim_left[guard_best],
-              victim_balance[guard_best],
-              victim_weight[guard_best]
-          ))) begin
-        guard_best  = victim[HB_ENGINE_W-1:0];
-        guard_found = 1'b1;
+    // best candidate of each group
+    group_best  = {(Groups * HB_ENGINE_W) {1'b0}};
+    group_found = {Groups{1'b0}};
+    for (group = 0; group < Groups; group = group + 1) begin
+      for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
+        best = group_best[group*HB_ENGINE_W+:HB_ENGINE_W];
+        if (stop_cand[victim] && (stop_group[victim*GroupW+:GroupW] == group[GroupW-1:0]) &&
+            (!group_found[group] || ahead(
+                victim_left[victim],
+                victim_balance[victim],
+                victim_weight[victim],
+                victim_left[best],
+                victim_balance[best],
+                victim_weight[best]
+            ))) begin
+          group_best[group*HB_ENGINE_W+:HB_ENGINE_W] = victim[HB_ENGINE_W-1:0];
+          group_found[group] = 1'b1;
+        end
       end
     end
 
     stop_pick = {HB_NUM_ENGINES{1'b0}};
-    if (plain_found) begin
-      stop_pick[plain_best] = 1'b1;
-    end else if (guard_found && (sel_class_s2 == ClassUrgent)) begin
-      stop_pick[guard_best] = 1'b1;
+    if (group_found[GroupPlain]) begin
+      stop_pick[group_best[GroupPlain*HB_ENGINE_W+:HB_ENGINE_W]] = 1'b1;
+    end else if (group_found[GroupMiss]) begin
+      stop_pick[group_best[GroupMiss*HB_ENGINE_W+:HB_ENGINE_W]] = 1'b1;
+    end else if (group_found[GroupCovered] && (sel_class_s2 == ClassUrgent)) begin
+      stop_pick[group_best[GroupCovered*HB_ENGINE_W+:HB_ENGINE_W]] = 1'b1;
     end
   end
 

@@ -35,6 +35,7 @@ module hb_sched_stream (
     input wire       ctx_drop,
     input wire       cmt_done,
     input wire       replenish,
+    input wire [14:0] stop_extra,
 
     // head window
     output wire        head_waiting,
@@ -65,7 +66,8 @@ module hb_sched_stream (
     output wire [11:0] balance,
     output wire [11:0] balance_next,
     output wire [ 3:0] weight_used,
-    output wire        protect
+    output wire        covered,
+    output wire        would_miss
 );
   `include "hb_defs.vh"
 
@@ -101,7 +103,8 @@ module hb_sched_stream (
   localparam [CostW-1:0] IterCost = HB_ITER_COST[CostW-1:0];
   localparam [CostW-1:0] LegCost = HB_LEG_COST[CostW-1:0];
   localparam [CostW-1:0] FixedCost = HB_SCHED_FIXED_COST[CostW-1:0];
-  localparam [CostW-1:0] StopCost = HB_SCHED_STOP_COST[CostW-1:0];
+  // rounds n / 8 up
+  localparam [CostW-1:0] PassRound = 15'd7;
 
   reg [HeadW-1:0] head_state;
   reg [CountW-1:0] count;
@@ -336,7 +339,7 @@ module hb_sched_stream (
       end
       if (cfg_enable_pulse) begin
         weight_sampled <= 1'b0;
-      end else if (dispatch_taken) begin
+      end else if (dispatch_taken || committed) begin
         weight_q       <= cfg_weight;
         weight_sampled <= 1'b1;
       end
@@ -413,12 +416,12 @@ module hb_sched_stream (
   // compare itself uses the slack of the cycle it is registered for, so a
   // window with a steady N is urgent from exactly the cycle in which the time
   // reaches its latest start.
-  // 70 n + 42 (n / 8 + 1), the cycles of n iterations and their initial passes
+  // 70 n + 42 ceil(n / 8), the cycles of n iterations and their initial passes
   function automatic [CostW-1:0] work_cost;
     input [HB_ITER_W-1:0] iterations;
     reg [CostW-1:0] passes;
     begin
-      passes = {{(CostW - HB_ITER_W + 3) {1'b0}}, iterations[HB_ITER_W-1:3]} + 1'b1;
+      passes = ({{(CostW - HB_ITER_W) {1'b0}}, iterations} + PassRound) >> 3;
       work_cost = {{(CostW - HB_ITER_W) {1'b0}}, iterations} * IterCost + passes * LegCost;
     end
   endfunction
@@ -458,33 +461,36 @@ module hb_sched_stream (
     end
   end
 
-  // Protection of a running head: its balance covers the iterations left under
-  // its cap, and a stop now (left work plus the stop cost) would pass its
-  // deadline. Like the latest start it takes two stages, and the compare uses
-  // the slack of the cycle it is registered for.
+  // Running head at a stop: covered when its balance covers the iterations
+  // left under its cap, and a miss when a stop now (left work plus the stop
+  // cost) would pass its deadline. Like the latest start it takes two stages,
+  // and the compare uses the slack of the cycle it is registered for.
   reg [HB_ITER_W-1:0] left_q;
   reg cover_q;
-  reg cover_cost_q;
+  reg cover_late_q;
   reg [CostW-1:0] stop_cost_q;
-  reg protect_q;
+  reg covered_q;
+  reg miss_q;
 
   wire [HB_ITER_W-1:0] left_now = (cap_q > done_q) ? (cap_q - done_q) : {HB_ITER_W{1'b0}};
-  wire covered = !balance_q[HB_DEFICIT_W-1] &&
+  wire cover_now = !balance_q[HB_DEFICIT_W-1] &&
       (balance_q >= $signed({{(HB_DEFICIT_W - HB_ITER_W) {1'b0}}, left_now}));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       left_q       <= {HB_ITER_W{1'b0}};
       cover_q      <= 1'b0;
-      cover_cost_q <= 1'b0;
+      cover_late_q <= 1'b0;
       stop_cost_q  <= {CostW{1'b0}};
-      protect_q    <= 1'b0;
+      covered_q    <= 1'b0;
+      miss_q       <= 1'b0;
     end else begin
       left_q       <= left_now;
-      cover_q      <= covered && in_run;
-      cover_cost_q <= cover_q && in_run;
-      stop_cost_q  <= work_cost(left_q) + StopCost;
-      protect_q    <= cover_cost_q && in_run && (slack_negative || (slack_short < stop_cost_q));
+      cover_q      <= cover_now;
+      cover_late_q <= cover_q;
+      stop_cost_q  <= work_cost(left_q) + stop_extra;
+      covered_q    <= cover_late_q;
+      miss_q       <= slack_negative || (slack_short < stop_cost_q);
     end
   end
 
@@ -513,6 +519,7 @@ module hb_sched_stream (
   assign balance = balance_q;
   assign balance_next = balance_next_value;
   assign weight_used = weight;
-  assign protect = protect_q;
+  assign covered = covered_q && in_run;
+  assign would_miss = miss_q && in_run;
 
 endmodule
