@@ -172,7 +172,7 @@ disabled is dropped as ``DISABLED``.
 
 ``s_axis_tready`` never depends on the state of a stream. It may be low in a
 cycle in which the syndrome SRAM serves an engine load, and an input beat
-waits for at most 4 cycles for it.
+waits for at most 3 cycles for it.
 
 A stream's ring holds 16 rounds. A window of the stream is ready when its 8
 rounds are stored, and window w covers rounds 4w to 4w+7 counted from the
@@ -237,7 +237,9 @@ not interleaved, and the beats of a frame follow each other as fast as
 A full-size frame is 33 beats. While a frame slot is free, a window is
 committed at most 64 cycles after its engine finishes, even when all four
 engines finish in one cycle. The late flag is sampled in the commit cycle.
-The detail of ``INTEGRITY``, ``TAG_MISMATCH`` (raised at commit) and
+A window whose context fails an owner check gives no frame, also
+when the check fails after the commit unit has taken the window. The detail
+of ``INTEGRITY``, ``TAG_MISMATCH`` (raised at commit) and
 ``DEADLINE`` entries is the window sequence number. The late and truncated flags are timing flags and are left out of every
 bit-exact comparison. Frames of one stream leave in window order.
 The order of frames of different streams is free.
@@ -251,7 +253,12 @@ unconverged flag and 0 iterations, legs and solutions, and its events of
 rounds 0 to 3 are folded into the carry of the next window, so that the
 consumer's frame stays right. Any of these without a kept solution also has
 the unconverged flag. A truncated window counts in ``MISSES`` and logs
-``DEADLINE``. A converged frame's
+``DEADLINE``. When the boundary at which a truncation would end a running
+window is also where the window ends on its own (its scan there ends it
+converged, with S solutions or at its cap), the own end wins. The
+frame then carries the flags of that end, with the unconverged flag only when
+the window ended at its cap without a solution, the truncated flag clear, and
+the late flag as the commit cycle decides. A converged frame's
 corrections reproduce the window's committed events: for every real check c
 and round t = 0..3, the parity of the data corrections of round t on the
 check's qubits, XOR the measurement flips (c, t) and (c, t-1) (the carry for
@@ -478,14 +485,20 @@ Otherwise the copies keep their roles, the result code says why, and
 
 When several results apply, the first in the order 5, 2, 1, 3, 4 is
 reported. The graph comparison covers m, n and bits 239 to 0 of every
-schedule row, so the reserved bits never count. A commit takes about 720
-cycles, because the check reads every schedule word of the shadow copy and
-of the four active copies. While it runs, host accesses to the class
-registers and writes to ``ENABLE`` and ``CLASS`` are held (their response
-comes after the commit) rather than refused, so a stream can never be
-enabled on a class in the cycle its graph changes. A commit request while a
-commit is busy is refused with SLVERR and is not logged. The class registers
-reset to 0, so a shadow copy must be written before it can be committed.
+schedule row, so the reserved bits never count. The check reads every
+schedule word of the shadow copy and of the four active copies, and a
+passed commit then sends the copy's schedule to the engines if the host has
+written the copy since reset or since its last passed commit, whichever is
+later. ``CLASS_STATUS[c].busy`` therefore reads 1 for 724 cycles from the
+cycle after the code tables take the request, or for 871 cycles when the
+schedule is sent. Each schedule word that an engine load reads from the code
+tables in the meantime can add one cycle. While a commit runs, host
+accesses to the class registers and writes to ``ENABLE`` and ``CLASS`` are
+held (their response comes after the commit) rather than refused, so a
+stream can never be enabled on a class in the cycle its graph changes. A
+commit request while a commit is busy is refused with SLVERR and is not
+logged. The class registers reset to 0, so a shadow copy must be written
+before it can be committed.
 The schedule window is SRAM and a reset does not clear it, so a schedule
 word reads an undefined value until it is first written after the reset.
 
@@ -619,7 +632,14 @@ Requests that meet
    * - stop request and the end of the window in the same leg
      - the window ends as it would have; no preemption is counted
    * - ingest and an engine load on the syndrome SRAM
-     - served round robin; a load reads only complete rounds, so the order
-       does not change any result
+     - the load's reads go first for up to 3 cycles, then the beat; a load
+       reads only complete rounds, so the order does not change any result
+   * - loads, saves and restores on several engines at once
+     - they share the context memory, the syndrome SRAM and the code tables
+       cycle by cycle; every window still starts or resumes within 200 cycles
+       of its dispatch, or of the release of its engine when it was
+       dispatched to a stopped engine
+   * - a commit of a truncated window beside a load or restore
+     - the load goes first and is never delayed by the commit
    * - two errors in one cycle
      - both are logged, in an order that is free

@@ -19,7 +19,9 @@ rtl/eng/hb_relay_seq.v
 rtl/eng/hb_vnu.v
 rtl/eng/hb_vnu_node.v
 rtl/ctab/hb_ctab.v
+rtl/ctab/hb_ctab_bcast.v
 rtl/ctab/hb_ctab_check.v
+rtl/ctab/hb_ctab_read.v
 rtl/ctab/hb_prior_conv.v
 rtl/top/hb_cmt.v
 rtl/top/hb_cmt_arb.v
@@ -27,17 +29,22 @@ rtl/top/hb_cmt_ctxl.v
 rtl/top/hb_cmt_frame.v
 rtl/top/hb_cmt_lane.v
 rtl/top/hb_cmt_out.v
+rtl/top/hb_cmt_slot.v
 rtl/top/hb_csr.v
 rtl/top/hb_csr_axil.v
 rtl/top/hb_csr_counters.v
 rtl/top/hb_csr_errlog.v
 rtl/top/hb_csr_errq.v
 rtl/top/hb_ctx.v
+rtl/top/hb_ctx_bankarb.v
+rtl/top/hb_ctx_carry.v
 rtl/top/hb_ctx_events.v
-rtl/top/hb_ctx_fill.v
-rtl/top/hb_ctx_load.v
 rtl/top/hb_ctx_mem.v
+rtl/top/hb_ctx_portarb.v
+rtl/top/hb_ctx_report.v
 rtl/top/hb_ctx_save.v
+rtl/top/hb_ctx_seq.v
+rtl/top/hb_ctx_trunc.v
 rtl/top/hb_ing.v
 rtl/top/hb_ing_parse.v
 rtl/top/hb_sched.v

@@ -676,6 +676,45 @@ class EngineCases(unittest.TestCase):
         with self.assertRaises(hv.CaseError):
             hv.engine_case(self.case(expect={"erasure_changes_decode": True}), {})
 
+    def test_truncation_meets_cap(self):
+        # a cut at the cap is the window's own end: truncated clear, and the
+        # unconverged flag only without a kept solution
+        case = self.case()
+        code = hc.make_code("small", "X")
+        graph = he.Graph(hc.build_schedule(code))
+        cls = hv.class_params(dict(hv.DEFAULT_CLASS, **self.CLASS))
+        window = dict(hv.DEFAULT_WINDOW, **case["window"])
+        win = he.WindowParams(hv.engine_syndrome(dict(case, window=window), code),
+                              window["erase"], cap=window["cap"], seed=window["seed"])
+        whole = he.decode(graph, cls, win)
+        self.assertEqual(whole.iterations, 16)
+        at_cap = he.decode(graph, cls, win, stop_after=16)
+        self.assertFalse(at_cap.truncated)
+        self.assertEqual(at_cap.unconverged, whole.solutions == 0)
+        before = he.decode(graph, cls, win, stop_after=15)
+        self.assertTrue(before.truncated)
+
+    def test_truncation_meets_end_records(self):
+        lines, _ = hv.engine_case(self.case(truncate={"request": 15, "delay": 40,
+                                                      "meets_end": True}), {})
+        results = [line.split() for line in lines if line.startswith("EXPECT_RESULT")]
+        self.assertEqual(len(results), 1)
+        self.assertEqual(results[0][1], "16")
+        self.assertEqual(results[0][6], "0")
+        # a request two iterations before the end does not meet it
+        with self.assertRaises(hv.CaseError):
+            hv.engine_case(self.case(truncate={"request": 14, "delay": 40, "meets_end": True}),
+                           {})
+
+    def test_save_keeps_committable_region(self):
+        case = self.case(window={"erase": 0x42, "cap": 40, "seed": 3, "solutions": 4},
+                         stop={"request": 2})
+        lines, _ = hv.engine_case(case, {})
+        saved = [int(line.split()[1], 16) for line in lines if line.startswith("EXPECT_SAVE")]
+        regions = {address & 0x780 for address in saved if address >= he.EA_DEC_SOL}
+        self.assertEqual(len(regions), 1)
+        self.assertEqual(len(saved), hc.POSITIONS * hc.VAR_CYCLES + 2 * hc.VAR_CYCLES)
+
 
 
 class FaultScenarios(unittest.TestCase):
@@ -736,6 +775,39 @@ class FaultScenarios(unittest.TestCase):
         lines, frames = self.scenario("top_axil_strobes")
         self.assertFalse(frames)
         self.assertTrue(all(record[4] == "2" for record in self.records(lines, "REG_WSTRB")))
+
+
+class ContextScenarios(unittest.TestCase):
+    """The context-path scenarios carry the records their checks need."""
+
+    CASES = Path(__file__).resolve().parent.parent / "tests" / "cases"
+
+    def scenario(self, name):
+        import json
+        import hb_top_vectors as tv
+        spec = json.loads((self.CASES / f"{name}.json").read_text())
+        lines, _, frames = tv.run_scenario(spec)
+        return [line.split() for line in lines], frames
+
+    def test_epoch_cut_and_optional_frames(self):
+        import hb_top_vectors as tv
+        records, frames = self.scenario("top_epoch_full_buffer")
+        cut = [record for record in records if record[0] == "EPOCH_CUT"]
+        self.assertEqual(len(cut), 1)
+        old = int(cut[0][2])
+        mine = [frame for frame in frames if frame.stream == int(cut[0][1])]
+        self.assertTrue(all(getattr(frame, "optional", False) for frame in mine[4:old]))
+        self.assertFalse(any(getattr(frame, "optional", False) for frame in mine[old:]))
+        # received frames that stop at the held window still match the model
+        received = [frame.beats for frame in mine[:5] + mine[old:]]
+        self.assertEqual(len(tv.matched_frames(mine, received)), len(received))
+
+    def test_meets_end_pairs(self):
+        records, _ = self.scenario("top_trunc_meets_end")
+        pairs = [record for record in records if record[0] == "TRUNC_MEETS_END"]
+        self.assertEqual(len(pairs), 14)
+        self.assertTrue(all(record[3] == "12:2" for record in pairs))
+        self.assertIn(["EXPECT_MEETS_END", "1"], records)
 
 
 if __name__ == "__main__":

@@ -1,7 +1,9 @@
 // Code tables: four classes, each with an active and a shadow copy. Schedules
 // live in the code table SRAM and the class parameters and converted priors
-// in flops. Engine loads (tab_rd) have strict priority on the SRAM, then the
-// commit check pass, then host accesses, which are held while a commit runs.
+// in flops. A commit whose copy the engines do not cache yet broadcasts the
+// copy's schedule to them after its check pass. Engine loads (tab_rd) have
+// strict priority on the SRAM, then the check pass and the broadcast, then
+// host accesses, which are held while a commit runs.
 module hb_ctab (
     input wire clk,
     input wire rst_n,
@@ -30,7 +32,6 @@ module hb_ctab (
     output wire [31:0] active_m,
     output wire [35:0] active_n,
     output wire [ 3:0] active_index,
-    output wire [ 7:0] copy_dirty,
 
     // references by windows
     input wire        ref_set_valid,
@@ -47,6 +48,13 @@ module hb_ctab (
     output wire        tab_rsp_valid,
     output wire [63:0] tab_rsp_data,
     output wire        tab_rsp_tag_err,
+
+    // schedule broadcast to the engines
+    output wire        ctab_sc_wr_valid,
+    output wire [ 2:0] ctab_sc_wr_copy,
+    output wire [ 5:0] ctab_sc_wr_row,
+    output wire [ 1:0] ctab_sc_wr_word,
+    output wire [63:0] ctab_sc_wr_data,
 
     // code table SRAM
     output wire        tabram_en,
@@ -73,7 +81,6 @@ module hb_ctab (
   localparam integer PRIORS_W = HB_NUM_TYPES * HB_PRIOR_W;
   localparam integer GAMMAS_W = HB_GAMMA_ENTRIES * HB_GAMMA_W;
   localparam integer HALF_W = HB_WORD_W / 2;
-  localparam integer CLS_WORDS = 3;
   localparam integer RESULT_W = 4;
   localparam integer PARAM_INDEX_W = 4;
   localparam integer CLS_VALID_BIT = 2;
@@ -95,10 +102,7 @@ module hb_ctab (
   localparam [15:0] SCHED_END = HB_REG_SCHED_BASE + {HB_REG_SCHED_CLASS_STRIDE[15-HB_CLASS_W:0], {HB_CLASS_W{1'b0}}};
   localparam [6:0] SCHED_ROWS = HB_VAR_CYCLES[6:0];
 
-  // table words and size limits
-  localparam integer CLS_WORD_LIMIT = HB_CTAB_CLS_WORD + CLS_WORDS;
-  localparam [7:0] CLS_WORD_FIRST = HB_CTAB_CLS_WORD[7:0];
-  localparam [7:0] CLS_WORD_END = CLS_WORD_LIMIT[7:0];
+  // size limits
   localparam [N_W-1:0] N_MIN = HB_DATA_LANES[N_W-1:0];
   localparam [N_W-1:0] N_MAX = HB_MAX_QUBITS[N_W-1:0];
   localparam [M_W-1:0] M_MIN = HB_MEAS_LANES[M_W-1:0];
@@ -130,7 +134,7 @@ module hb_ctab (
   reg [HB_NUM_CLASSES*RESULT_W-1:0] result_q;
   reg [HB_NUM_CLASSES*HB_NUM_CLASSES-1:0] same_graph_q;
   reg [HB_NUM_COPIES*HB_NUM_STREAMS-1:0] ref_mask_q;
-  reg [HB_NUM_COPIES-1:0] copy_dirty_q;
+  reg [HB_NUM_COPIES-1:0] copy_cached_q;
 
   reg [HB_NUM_COPIES-1:0] copy_referenced;
   integer ref_copy;
@@ -159,92 +163,34 @@ module hb_ctab (
     else ref_mask_q <= ref_mask_next;
   end
 
-  // engine table reads
-  wire                 tab_tag_ok = ref_mask_q[{tab_rd_copy, tab_rd_stream}];
-  wire                 tab_in_sched = (tab_rd_word < CLS_WORD_FIRST);
-  wire                 tab_in_cls = !tab_in_sched && (tab_rd_word < CLS_WORD_END);
-  wire                 tab_sram_read = tab_rd_valid && tab_tag_ok && tab_in_sched;
-  wire [HB_WORD_W-1:0] cls0_word;
-  wire [HB_WORD_W-1:0] cls1_word;
-  wire [HB_WORD_W-1:0] cls2_word;
-
-  assign cls0_word = {
-    {(HB_WORD_W - HB_CLS0_LEGLEN_LSB - LEGLEN_W) {1'b0}},
-    copy_leglen_q[LEGLEN_W*tab_rd_copy+:LEGLEN_W],
-    {(HB_CLS0_LEGLEN_LSB - HB_CLS0_GAMMA0_LSB - HB_GAMMA_W) {1'b0}},
-    copy_gamma0_q[HB_GAMMA_W*tab_rd_copy+:HB_GAMMA_W],
-    copy_offset_q[HB_OFFSET_W*tab_rd_copy+:HB_OFFSET_W],
-    copy_prior_q[PRIORS_W*tab_rd_copy+:PRIORS_W]
-  };
-
-  reg [HB_WORD_W-1:0] gamma_low_word;
-  reg [HB_WORD_W-1:0] gamma_high_word;
-  integer cls_entry;
-  always @(*) begin
-    gamma_low_word  = {HB_WORD_W{1'b0}};
-    gamma_high_word = {HB_WORD_W{1'b0}};
-    for (cls_entry = 0; cls_entry < HB_GAMMA_ENTRIES / 2; cls_entry = cls_entry + 1) begin
-      gamma_low_word[8*cls_entry+:HB_GAMMA_W] = copy_gamma_q[GAMMAS_W*tab_rd_copy+HB_GAMMA_W*cls_entry+:HB_GAMMA_W];
-      gamma_high_word[8*cls_entry+:HB_GAMMA_W] =
-          copy_gamma_q[GAMMAS_W*tab_rd_copy+HB_GAMMA_W*(cls_entry+HB_GAMMA_ENTRIES/2)+:HB_GAMMA_W];
-    end
-  end
-  assign cls1_word = gamma_low_word;
-  assign cls2_word = gamma_high_word;
-
-  reg [HB_WORD_W-1:0] tab_cls_word;
-  always @(*) begin
-    case (tab_rd_word[1:0])
-      2'd0: tab_cls_word = cls0_word;
-      2'd1: tab_cls_word = cls1_word;
-      default: tab_cls_word = cls2_word;
-    endcase
-    if (!tab_in_cls || !tab_tag_ok) tab_cls_word = {HB_WORD_W{1'b0}};
-  end
-
-  reg                 tab_valid_s1;
-  reg                 tab_tag_err_s1;
-  reg                 tab_from_ram_s1;
-  reg [HB_WORD_W-1:0] tab_cls_s1;
-  reg                 tab_valid_s2;
-  reg                 tab_tag_err_s2;
-  reg                 tab_from_ram_s2;
-  reg [HB_WORD_W-1:0] tab_cls_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_valid_s1    <= 1'b0;
-      tab_tag_err_s1  <= 1'b0;
-      tab_from_ram_s1 <= 1'b0;
-      tab_cls_s1      <= {HB_WORD_W{1'b0}};
-      tab_valid_s2    <= 1'b0;
-      tab_tag_err_s2  <= 1'b0;
-      tab_from_ram_s2 <= 1'b0;
-      tab_cls_s2      <= {HB_WORD_W{1'b0}};
-    end else begin
-      tab_valid_s1 <= tab_rd_valid;
-      tab_valid_s2 <= tab_valid_s1;
-      if (tab_rd_valid) begin
-        tab_tag_err_s1  <= !tab_tag_ok;
-        tab_from_ram_s1 <= tab_sram_read;
-        tab_cls_s1      <= tab_cls_word;
-      end
-      if (tab_valid_s1) begin
-        tab_tag_err_s2  <= tab_tag_err_s1;
-        tab_from_ram_s2 <= tab_from_ram_s1;
-        tab_cls_s2      <= tab_cls_s1;
-      end
-    end
-  end
-
   // shared SRAM read register
-  reg                 ram_read_s1;
-  reg [HB_WORD_W-1:0] ram_data_s2;
+  reg                  ram_read_s1;
+  reg  [HB_WORD_W-1:0] ram_data_s2;
 
-  assign tab_rd_ready    = 1'b1;
-  assign tab_rsp_valid   = tab_valid_s2;
-  assign tab_rsp_tag_err = tab_tag_err_s2;
-  assign tab_rsp_data    = tab_from_ram_s2 ? ram_data_s2 : tab_cls_s2;
+  // engine table reads
+  wire                 tab_sram_read;
+
+  hb_ctab_read u_read (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tab_rd_valid    (tab_rd_valid),
+      .tab_rd_stream   (tab_rd_stream),
+      .tab_rd_copy     (tab_rd_copy),
+      .tab_rd_word     (tab_rd_word),
+      .ref_mask        (ref_mask_q),
+      .copy_leglen     (copy_leglen_q),
+      .copy_gamma0     (copy_gamma0_q),
+      .copy_offset     (copy_offset_q),
+      .copy_prior      (copy_prior_q),
+      .copy_gamma      (copy_gamma_q),
+      .read_sram       (tab_sram_read),
+      .read_ram_data_s2(ram_data_s2),
+      .tab_rsp_valid   (tab_rsp_valid),
+      .tab_rsp_data    (tab_rsp_data),
+      .tab_rsp_tag_err (tab_rsp_tag_err)
+  );
+
+  assign tab_rd_ready = 1'b1;
 
   // commit control
   reg                       commit_busy_q;
@@ -263,6 +209,11 @@ module hb_ctab (
   wire [HB_CTAB_ADDR_W-1:0] check_rd_addr;
   wire                      check_rd_grant = check_rd_valid && !tab_sram_read;
   reg                       check_start_q;
+  wire                      bcast_start;
+  wire                      bcast_done;
+  wire                      bcast_rd_valid;
+  wire [HB_CTAB_ADDR_W-1:0] bcast_rd_addr;
+  wire                      bcast_rd_grant = bcast_rd_valid && !tab_sram_read && !check_rd_valid;
 
   hb_ctab_check u_check (
       .clk                (clk),
@@ -334,8 +285,32 @@ module hb_ctab (
     end
   end
 
+  // A passed check activates the copy at once when the engines cache it, and
+  // otherwise once its broadcast has ended.
   wire commit_accept = check_done && (commit_result == HB_COMMIT_OK);
   wire commit_refuse = check_done && (commit_result != HB_COMMIT_OK);
+  wire shadow_cached = copy_cached_q[commit_shadow_copy];
+  wire commit_activate = (commit_accept && shadow_cached) || bcast_done;
+  wire commit_end = commit_refuse || commit_activate;
+
+  assign bcast_start = commit_accept && !shadow_cached;
+
+  hb_ctab_bcast u_bcast (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bcast_start     (bcast_start),
+      .bcast_copy      (commit_shadow_copy),
+      .bcast_done      (bcast_done),
+      .bcast_rd_valid  (bcast_rd_valid),
+      .bcast_rd_grant  (bcast_rd_grant),
+      .bcast_rd_addr   (bcast_rd_addr),
+      .bcast_rd_data_s2(ram_data_s2),
+      .sc_wr_valid     (ctab_sc_wr_valid),
+      .sc_wr_copy      (ctab_sc_wr_copy),
+      .sc_wr_row       (ctab_sc_wr_row),
+      .sc_wr_word      (ctab_sc_wr_word),
+      .sc_wr_data      (ctab_sc_wr_data)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,11 +327,11 @@ module hb_ctab (
         commit_busy_q  <= 1'b1;
         commit_class_q <= commit_class;
       end
-      if (check_done) begin
+      if (commit_end) begin
         commit_busy_q <= 1'b0;
-        result_q[RESULT_W*commit_class_q+:RESULT_W] <= commit_result;
+        result_q[RESULT_W*commit_class_q+:RESULT_W] <= commit_refuse ? commit_result : HB_COMMIT_OK;
       end
-      if (commit_accept) begin
+      if (commit_activate) begin
         active_index_q[commit_class_q] <= !active_index_q[commit_class_q];
         class_valid_q[commit_class_q]  <= 1'b1;
         same_graph_q                   <= same_graph_next;
@@ -461,13 +436,13 @@ module hb_ctab (
     end
   end
 
-  // SRAM port: engine loads, then the check pass, then the host
-  wire                      host_ram_request = (host_state_q == HOST_SRAM);
-  wire                      host_ram_grant = host_ram_request && !tab_sram_read && !check_rd_valid;
+  // SRAM port: engine loads, then the check pass or the broadcast, then the host
+  wire host_ram_request = (host_state_q == HOST_SRAM);
+  wire host_ram_grant = host_ram_request && !tab_sram_read && !check_rd_valid && !bcast_rd_valid;
 
-  reg                       ram_en;
-  reg                       ram_we;
-  reg  [HB_CTAB_ADDR_W-1:0] ram_addr;
+  reg ram_en;
+  reg ram_we;
+  reg [HB_CTAB_ADDR_W-1:0] ram_addr;
   always @(*) begin
     ram_en   = 1'b0;
     ram_we   = 1'b0;
@@ -478,6 +453,9 @@ module hb_ctab (
     end else if (check_rd_valid) begin
       ram_en   = 1'b1;
       ram_addr = check_rd_addr;
+    end else if (bcast_rd_valid) begin
+      ram_en   = 1'b1;
+      ram_addr = bcast_rd_addr;
     end else if (host_ram_request) begin
       ram_en   = 1'b1;
       ram_we   = host_write_q;
@@ -524,7 +502,7 @@ module hb_ctab (
       copy_leglen_q    <= {(HB_NUM_COPIES * LEGLEN_W) {1'b0}};
       copy_prior_q     <= {(HB_NUM_COPIES * PRIORS_W) {1'b0}};
       copy_gamma_q     <= {(HB_NUM_COPIES * GAMMAS_W) {1'b0}};
-      copy_dirty_q     <= {HB_NUM_COPIES{1'b0}};
+      copy_cached_q    <= {HB_NUM_COPIES{1'b0}};
       err_valid_q      <= 1'b0;
       err_code_q       <= {HB_ERR_CODE_W{1'b0}};
       err_detail_q     <= {HB_ERR_DETAIL_W{1'b0}};
@@ -532,11 +510,10 @@ module hb_ctab (
       host_rsp_valid_q <= 1'b0;
       host_rsp_err_q   <= 1'b0;
       host_rsp_rdata_q <= 32'd0;
-      copy_dirty_q     <= {HB_NUM_COPIES{1'b0}};
       err_valid_q      <= 1'b0;
       host_half_s2     <= host_half_s1;
 
-      if (commit_accept) copy_dirty_q[commit_shadow_copy] <= 1'b1;
+      if (bcast_done) copy_cached_q[commit_shadow_copy] <= 1'b1;
       if (commit_refuse) begin
         err_valid_q  <= 1'b1;
         err_code_q   <= HB_ERR_COMMIT_REFUSED;
@@ -589,9 +566,9 @@ module hb_ctab (
             err_valid_q      <= 1'b1;
             err_code_q       <= HB_ERR_BAD_VALUE;
           end else begin
-            host_state_q            <= HOST_IDLE;
-            host_rsp_valid_q        <= 1'b1;
-            copy_dirty_q[host_copy] <= 1'b1;
+            host_state_q             <= HOST_IDLE;
+            host_rsp_valid_q         <= 1'b1;
+            copy_cached_q[host_copy] <= 1'b0;
             case (host_param_index)
               PARAM_SIZE: begin
                 copy_m_q[M_W*host_copy+:M_W] <= host_wdata_q[HB_SIZE_M_LSB+:M_W];
@@ -620,7 +597,7 @@ module hb_ctab (
               err_valid_q    <= 1'b1;
               err_code_q     <= HB_ERR_PRIOR_INVALID;
             end else begin
-              copy_dirty_q[host_copy] <= 1'b1;
+              copy_cached_q[host_copy] <= 1'b0;
               copy_prior_q[PRIORS_W*host_copy+HB_PRIOR_W*host_sub_index+:HB_PRIOR_W] <= conv_out_prior;
             end
           end
@@ -629,9 +606,9 @@ module hb_ctab (
         HOST_SRAM: begin
           if (host_ram_grant) begin
             if (host_write_q) begin
-              host_state_q            <= HOST_IDLE;
-              host_rsp_valid_q        <= 1'b1;
-              copy_dirty_q[host_copy] <= 1'b1;
+              host_state_q             <= HOST_IDLE;
+              host_rsp_valid_q         <= 1'b1;
+              copy_cached_q[host_copy] <= 1'b0;
             end else begin
               host_state_q <= HOST_READ_S1;
               host_half_s1 <= host_sched_word[0];
@@ -683,6 +660,5 @@ module hb_ctab (
   assign same_graph   = same_graph_q;
   assign class_valid  = class_valid_q;
   assign active_index = active_index_q;
-  assign copy_dirty   = copy_dirty_q;
 
 endmodule
