@@ -400,8 +400,9 @@ A value outside the stated range is refused with SLVERR and logged as
 ``BAD_VALUE``. The range covers the whole word, so ``ENABLE`` takes 0 or 1,
 ``CLASS`` and ``CLASS_COMMIT`` 0 to 3, and ``PERIOD`` 1 to 0xFFFFFF. A
 ``CLASS`` write that names a class without a valid active copy is refused
-with ``CLASS_REFUSED`` even while the stream is disabled. Class, weight, cap, S and seed are read by a window at its
-dispatch. The period sets the deadline of windows that become ready after
+with ``CLASS_REFUSED`` even while the stream is disabled. Class, cap, S and seed are read by a window at its
+dispatch, and the weight at each dispatch and each commit of the stream's
+window. The period sets the deadline of windows that become ready after
 the write.
 
 Per-stream counters
@@ -628,7 +629,8 @@ Requests that meet
    * - disable of a stream whose window is preempted
      - the saved context is discarded at once and the stream is retired
    * - weight write while the stream's window runs or is preempted
-     - applies from the stream's next dispatch, including a resume
+     - applies from the stream's next dispatch, including a resume, or from
+       the commit of the window, whichever comes first
    * - stop request and the end of the window in the same leg
      - the window ends as it would have; no preemption is counted
    * - ingest and an engine load on the syndrome SRAM
