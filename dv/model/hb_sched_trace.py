@@ -414,6 +414,9 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                                 f"{'was' if head.dispatched else 'never'} dispatched before")
                 ref.dispatch(s, e, cycle)
                 out.dispatches += 1
+                # a dispatch ends a wait beside a free engine, and the next one starts afresh
+                idle_since = None
+                waste_since = None
                 # a stop decided in the cycle of a dispatch sees that dispatch
                 spans.append((cycle, cycle, snapshot(cycle)))
             elif tag == "STOP_REQ":

@@ -389,8 +389,10 @@ module hb_sched_chk (
     end
   end
 
+  // An engine released to a window loaded beside its save is not free.
   a_idle_engine_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (engine_went_idle & ~eng_free) == 4'b0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (engine_went_idle & ~eng_free & ~eng_incoming) == 4'b0)
   else $error("%m: an engine that went idle is not counted as free");
 
   // Work conservation: a dispatchable window never waits beside a free engine
