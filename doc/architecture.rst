@@ -827,11 +827,12 @@ the stream with the largest D (the smallest debt) wins, then the earliest
 deadline and the lowest stream number, so that engines that no eligible
 window can take go first to the streams furthest below their share.
 
-The window goes to the lowest idle engine. When no engine is idle, it may go
-to the lowest engine whose window is being saved and that has no other
-window loading beside its save. The context manager then loads the new
-window while the save reads the stopped engine, and starts it once the save
-has released the engine. A preempted window is restored into whichever
+The window goes to the lowest idle engine. When no engine is idle, a new
+window may go to the lowest engine whose window is being saved and that has
+no other window loading beside its save. The context manager then loads the
+new window while the save reads the stopped engine, and starts it the cycle
+after the save has released the engine. A preempted window waits for an
+idle engine, since its restore could start only at the release anyway. A preempted window is restored into whichever
 engine it is given, not necessarily the one that ran it. An offer stands
 until the context manager takes it, so a window offered before its deadline
 can be taken after it, and it is then truncated as soon as it runs.

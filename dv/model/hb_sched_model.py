@@ -468,13 +468,22 @@ class ShareScheduler:
         return sorted(entries)
 
     def choice(self, now):
-        """(stream, engine, resume) of the next dispatch, or None."""
+        """(stream, engine, resume) of the next dispatch, or None.
+
+        A resume waits for an idle engine, since its restore could start only
+        at the release of an engine being saved anyway.
+        """
         ranked = self.ranked(now)
-        free = self.free_engines()
-        if not ranked or not free:
+        if not ranked:
             return None
         s = ranked[0][2]
-        return (s, free[0], int(self.head(s).dispatched))
+        resume = int(self.head(s).dispatched)
+        free = self.free_engines()
+        if resume:
+            free = [e for e in free if self.engines[e].state == ESTATE_IDLE]
+        if not free:
+            return None
+        return (s, free[0], resume)
 
     def overshare(self, s):
         """How far the stream is over its weighted share over its recent windows."""

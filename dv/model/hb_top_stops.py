@@ -7,7 +7,7 @@ from hb_top_faults import SETTLE_CYCLES
 from hb_top_vectors import Host
 
 # after the last round: four periods to the last deadline, and the commits
-TAIL_CYCLES = 24000
+TAIL_CYCLES = 40000
 
 
 def scenario_stops(spec):

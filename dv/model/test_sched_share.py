@@ -237,6 +237,24 @@ class Dispatch(unittest.TestCase):
         self.assertEqual(ref.head(0).state, sm.PREEMPTED)
 
 
+class Resume(unittest.TestCase):
+    def test_resume_waits_for_an_idle_engine(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {s: 1 for s in range(5)})
+        for e, s in enumerate((0, 1, 2, 3)):
+            running(ref, e, s, 8)
+        ref.engine_state(1, sm.ESTATE_STOPPED)
+        ref.window_ready(4, 0, 0)
+        window = ref.head(4)
+        window.dispatched = True
+        window.state = sm.PREEMPTED
+        ref.settle_deficits()
+        self.assertIsNone(ref.choice(10))
+        ref.save_done(1)
+        ref.engine_state(1, sm.ESTATE_IDLE)
+        self.assertEqual(ref.choice(11), (4, 1, 1))
+
+
 def running(ref, e, s, leg_done, leglen=8, cap=200, deadline_from=0):
     ref.window_ready(s, 0, deadline_from)
     ref.dispatch(s, e, 0)

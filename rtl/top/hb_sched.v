@@ -360,17 +360,22 @@ module hb_sched (
   wire sel_current = !sel_rise && !sel_rise_q;
   wire [ClassW-1:0] sel_class_now = sched_class[sel_stream_s2*ClassW+:ClassW];
 
-  // Dispatch offer to the lowest idle engine, else to the lowest engine being
-  // saved with no window loading beside its save. The offer is made only while
-  // the context manager is ready, so the pick is as fresh as the load it
-  // starts, and it is held until it is taken.
+  // Dispatch offer to the lowest idle engine, else, for a new window, to the
+  // lowest engine being saved with no window loading beside its save. A
+  // resume waits for an idle engine, since its restore could start only at the
+  // release anyway. The offer is made only while the context manager is
+  // ready, so the pick is as fresh as the load it starts, and it is held until
+  // it is taken.
   reg [HB_ENGINE_W-1:0] offer_engine_pick;
   integer pick;
+
+  wire [HB_NUM_ENGINES-1:0] eng_beside = sched_preempted[sel_stream_s2] ?
+      {HB_NUM_ENGINES{1'b0}} : eng_takeable;
 
   always @(*) begin
     offer_engine_pick = {HB_ENGINE_W{1'b0}};
     for (pick = HB_NUM_ENGINES - 1; pick >= 0; pick = pick - 1) begin
-      if (eng_takeable[pick]) begin
+      if (eng_beside[pick]) begin
         offer_engine_pick = pick[HB_ENGINE_W-1:0];
       end
     end
@@ -386,7 +391,7 @@ module hb_sched (
 
   assign offer_fire = sel_valid_s2 && sel_current && !sel_arrival_hold &&
       sched_cand[sel_stream_s2] && (sel_class_now >= sel_class_s2) &&
-      (|(eng_free | eng_takeable)) && disp_ready && !offer_valid;
+      (|(eng_free | eng_beside)) && disp_ready && !offer_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
