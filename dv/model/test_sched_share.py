@@ -244,7 +244,8 @@ class Resume(unittest.TestCase):
         for e, s in enumerate((0, 1, 2, 3)):
             running(ref, e, s, 8)
         ref.engine_state(1, sm.ESTATE_STOPPED)
-        ref.window_ready(4, 0, 0)
+        # the earliest deadline, ahead of the window being saved
+        ref.window_ready(4, 0, -100)
         window = ref.head(4)
         window.dispatched = True
         window.state = sm.PREEMPTED
