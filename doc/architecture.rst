@@ -710,35 +710,69 @@ with it, so that both windows made ready by one packet with a gap get exact
 deadlines. A window is late when it is committed in a cycle after
 its deadline.
 
-Deficit
-^^^^^^^
+Deficit and balance
+^^^^^^^^^^^^^^^^^^^
 
-Each stream has a signed deficit D in iterations, held within -2048 to 2047
-and set to 0 at enable. Every iteration that an engine completes for the
-stream's window takes 1 from D. Whenever no active stream has D > 0, every
-backlogged stream adds Q x w to D, where Q is 8 iterations
-(``HB_SCHED_QUANTUM``, the shortest leg) and w is the stream's weight.
+Each stream has a signed deficit D and a signed balance B, both in
+iterations, held within -2048 to 2047 and set to 0 at enable. D decides
+which streams are within their share when windows are dispatched. B tracks
+the same share over the stream's recent windows and is used only to rank and
+protect running windows when an engine has to be stopped.
 
-A stream is backlogged while it is enabled, not halted, and has a window
-waiting, loading, running, saving or preempted, where a window queued behind
-a committing head counts as waiting. It is active when, in addition, its
-head window can be dispatched or is loading, running or saving. Only active
-streams decide when the top-up happens, so a stream that cannot use its
-credit (its head committing behind a full output bank, for example) never
-holds the other streams back. With no active stream at all there is no
-top-up, because no stream could use the credit. A stream that is not
-backlogged, halted ones included, holds min(D, 0), so it never banks credit
-while idle and never loses a debt.
+A stream is backlogged while it is enabled, not halted and has a window in
+any state, committing included, and also in the 4 cycles after the cycle in
+which its last window is committed (``HB_SCHED_LINGER``). A window that
+becomes ready while its predecessor commits, or within those cycles, so
+finds its stream still backlogged, and credit is never forfeited between two
+windows of one stream. A stream is active when it is backlogged and its head
+window can be dispatched or is loading, running or saving.
+
+A top-up happens in every cycle in which at least one stream is active and
+no active stream has D > 0. Only active streams decide it, so a stream that
+cannot use its credit (its head committing behind a full output bank, for
+example) never holds the other streams back.
+
+Both values change once per cycle, and the new values hold from the next
+cycle. With k the iterations that the engines completed for the stream's
+window in the cycle and c = Q x w when the cycle has a top-up and the stream
+is enabled and not halted (c = 0 otherwise):
+
+* D becomes D + c - k, cut to at most 0 when the stream was not backlogged
+  in the cycle, and then held within -2048 to 2047;
+* B becomes B + c - k, held within -2048 to 2047.
+
+Q is the quantum of 2 iterations (``HB_SCHED_QUANTUM``, see
+below) and w the stream's weight. The status used (backlogged, enabled,
+halted, weight) is that of the cycle itself, which port events of earlier
+cycles have set. A stream that is idle so never banks credit in D, and it
+repays a debt at its weighted rate, as it would have done backlogged. Its
+balance keeps growing while it is idle, so a stream that uses little of its
+share carries a large B, and one that takes engine time whenever it can (a
+stream fed never-converging windows) a small or negative B.
 
 A stream is eligible when it is backlogged and D > 0, and over its share
-when D <= 0. Its overrun is -D. The weight register is sampled at each
-dispatch of the stream's window (a new window or a resume), and the sampled
-weight is used for the stream's replenishments until its next dispatch, so a
-weight write applies from the next dispatch. Before the first dispatch after
-enable the register value is used. Class, seed, S and cap, unlike the
-weight, apply from the next new window only: a resume keeps the copy and
-the parameters that its WIN0 and WIN1 words name, so it stays bit-identical
-to an uninterrupted run.
+when D <= 0. The weight register is sampled at each dispatch of the
+stream's window (a new window or a resume) and at each commit of its
+window, and the sampled weight is used for the stream's top-ups until the
+next of these, so a weight written between two windows applies from the
+commit or the dispatch that follows the write, whichever comes first.
+Before the first dispatch after enable the register value is used. Class, seed, S and cap, unlike the weight, apply from the
+next new window only: a resume keeps the copy and the parameters that its
+WIN0 and WIN1 words name, so it stays bit-identical to an uninterrupted
+run.
+
+The quantum sets how much credit a top-up hands out. A small quantum spreads
+each stream's credit over many short turns, which brings every stream's
+share in a fixed interval closer to its weighted share, but it costs more
+stops, saves and restores. We chose Q = 2 from a study on the scheduler
+model of the fairness run at quanta of 1, 2, 4 and 8, whose table is in the
+test plan (section Long runs). No quantum brings any weight within 3% in
+every interval. Against Q = 1, Q = 2 has the smaller worst deviation at
+weights 2 and 4 and a slightly larger one at weights 1 and 8, and it spends
+about 10% of the engine time on saves and restores instead of 14%. Larger
+quanta are worse at every weight. Note that a small quantum also keeps D
+small, so the latest start below protects only the iterations that a
+stream has been credited, a few per top-up.
 
 Latest start
 ^^^^^^^^^^^^
@@ -747,26 +781,38 @@ For a waiting or preempted window of an eligible stream let N = min(cap -
 done, D), where done is the number of iterations the window has completed.
 Its latest start is
 
-    LS = deadline - (72 N + 42 (floor(N / 8) + 1) + 7,000)
+    LS = deadline - (70 N + 42 ceil(N / 8) + 930)
 
-in cycles. The constant 7,000 (``HB_SCHED_FIXED_COST``) covers a load of 200
-cycles, a restore already running on the load channel (756), a final scan
-and hand-over of 88, and the worst preemption wait: the blocking leg's
-initial pass (42), one 64-iteration leg (4,608), its scan (24) and a save
-that runs at half speed beside a restore in the same bank (1,200). These
-add up to 6,918. The division by 8 is a shift. The constant still carries
-the save and restore times of the first context path (about 580 and 750
-cycles). With the wide context path the same terms are a load of 37, a
-restore of 83 and a save of 80 (at most 197 beside other clients of the
-context banks), and the constant has not been recomputed yet. The window is urgent from the cycle in which the time reaches LS.
-The scheduler computes the cost term in two registered stages, so the LS it
+in cycles. 70 is the engine's iteration time and 42 its initial pass, and a
+window with legs of at least 8 needs at most ceil(N / 8) initial passes for
+N iterations (computed as (N + 7) shifted right by 3). The constant 930
+(``HB_SCHED_FIXED_COST``) covers what an urgent window may wait for beyond
+its own iterations when the engines it may stop run legs of 8 (see
+Isolation below):
+
+* the victim's leg and scan, 42 + 8 x 70 + 24 = 626 cycles;
+* the load allowance of 200 cycles, which also covers the victim's save
+  (197 cycles at most beside other clients of the context banks) and the
+  start one cycle after its release;
+* the final scan and hand-over to commit, 24 + 64 = 88 cycles;
+* 16 cycles for the scheduler's own decisions: 4 from the latest start to
+  the stop request, and at most 5 from the stopped state to the dispatch
+  offer.
+
+The window is urgent from the cycle in which the time reaches LS. The
+scheduler computes the cost term in two registered stages, so the LS it
 compares with the time in cycle t uses N as it was in cycle t - 3, and a
 stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
+A window at the cap of 200 with N = 200 has LS = ready time + 20.
 
 A window is within its stream's share when its stream is eligible at its
 ready time and the window needs at most N iterations with LS at or after its
 ready time. Such a window finishes by its deadline as long as no more than
-four urgent windows compete for the engines at once.
+four urgent windows compete for the engines at once and the windows it may
+have to stop run legs of 8. With the small quantum below, N at the ready
+time is only a few iterations, so the guarantee covers short windows, and a
+window that needs more relies on the protection of running windows and on
+the order of dispatch.
 
 Dispatch
 ^^^^^^^^
@@ -779,26 +825,71 @@ while a window can be dispatched. Within the first two classes the earliest
 deadline wins, and the lowest stream number on ties. Within the third class
 the stream with the largest D (the smallest debt) wins, then the earliest
 deadline and the lowest stream number, so that engines that no eligible
-window can take go first to the streams furthest below their share. The window goes to the lowest free
-engine. A preempted window is restored into whichever engine is free, not
-necessarily the one that ran it.
+window can take go first to the streams furthest below their share.
+
+The window goes to the lowest idle engine. When no engine is idle, a new
+window may go to the lowest engine whose window is being saved and that has
+no other window loading beside its save. The context manager then loads the
+new window while the save reads the stopped engine, and starts it the cycle
+after the save has released the engine. A preempted window waits for an
+idle engine, since its restore could start only at the release anyway. A preempted window is restored into whichever
+engine it is given, not necessarily the one that ran it. An offer stands
+until the context manager takes it, so a window offered before its deadline
+can be taken after it, and it is then truncated as soon as it runs.
+
+An engine is never idle for more than the scheduler's decision latency
+while a window can be dispatched. The sharing runs measure the engine time
+spent idle beside a dispatchable window, and any such time past that
+latency is a defect.
 
 Preemption
 ^^^^^^^^^^
 
 When more windows of the first two classes can be dispatched than there are
-engines free, stopping (a stop request outstanding) or being saved, the
-scheduler asks one more engine to stop at its next leg boundary, at most one
-new request per cycle and each on a different engine. The candidates are
-the engines running a window that is not being truncated and has no stop
-request, of a stream whose overrun is more than Q when the best waiting
-window is eligible, or, when it is urgent, of a stream whose D is no more
-than the iterations left in the engine's current leg (so that the stream is
-over its share by the boundary). Among them the scheduler picks the engine
-with the fewest iterations left in its current leg, and the lowest engine
-number on ties. A request is outstanding until the engine stops or ends the
-window. Several engines whose leg boundaries fall close together can so be
-stopped for several urgent windows, instead of one per save.
+engines that will take them (idle engines, engines being saved with no
+window loading beside the save, and engines asked to stop), the scheduler
+asks one more engine to stop at its next leg boundary. It makes at most one
+new request per cycle, each on a different engine, so several engines whose
+leg boundaries fall close together can be stopped for several waiting
+windows. A request is outstanding until the engine stops or ends the window.
+
+The candidates are the engines running a window that is not being truncated
+and has no stop request, of a stream whose D is no more than the iterations
+left in the engine's current leg, so that the stream is over its share by
+the time the stop lands. A stream within its share is never stopped. The
+candidates fall into three groups, and a group is used only when the ones
+before it are empty:
+
+1. windows that can be stopped without harm;
+2. windows that would miss their deadline if they were stopped now;
+3. windows whose stream's balance covers the rest of the window
+   (B >= cap - done), which are so within their share over their recent
+   windows. These are stopped only for an urgent window.
+
+A window would miss its deadline if it were stopped now when the time left
+to its deadline is less than
+
+    70 n + 42 ceil(n / 8) + 556 + 70 L,  with n = cap - done,
+
+where L is the longest leg that any engine is running. The constant 556
+(``HB_SCHED_STOP_COST``) adds up the scan of its last pass (24), the initial
+pass and scan of the leg it waits for on another engine (42 + 24), that
+engine's save beside other clients of the context banks (197), its own
+restore beside them (181) and the final scan and hand-over (88). The leg it
+waits for is the 70 L. done, and the balance for group 3, are taken as they
+were 3 cycles before, as for the latest start. A covered window is never
+stopped for a window that is only eligible. Once stopped, its stream has no
+credit left (its D was no more than the leg's last iterations), so it would
+come back only after the other streams have used theirs, and its deadline
+would be at risk however early it was. A stream that takes every engine it
+can get has too small a balance to be covered, so a hard stream is stopped
+before a nominal window that has been running long.
+
+Within a group the scheduler picks the stop that lands first, that is the
+fewest iterations left in the current leg. Among stops that land in the
+same iteration it picks the stream furthest over its weighted share over
+its recent windows, which is the smallest B / w (compared as B_a w_b <
+B_b w_a), and then the lowest engine number.
 
 The engine completes the leg, scans its last pass and reports stopped. The
 context manager then saves the context and releases the engine, and the
@@ -806,6 +897,40 @@ window is preempted. Each stop counts once in the stream's ``PREEMPTIONS``
 counter. When the window ends in that leg (converged, at the cap, or
 truncated), the engine reports done instead and the request lapses without a
 count.
+
+Isolation
+^^^^^^^^^
+
+A window at the cap of 200 with legs of 8 takes 200 x 70 + 25 x 42 =
+15,050 cycles of iterations and initial passes. With the load of a new
+window (37 cycles alone, within the allowance of 200) and the final scan and
+hand-over (24, and 43 to 64), it needs 15,154 to 15,175 of its 16,000
+cycles at the minimum round period when it starts at once, so it can start
+825 to 846 cycles after its ready time. When it has to wait for an engine
+to be stopped, the worst wait comes from a victim stopped just after its leg
+starts: the initial pass (42), 8 iterations (560), the scan (24), the
+victim's save (80 alone, up to 197 beside other clients of the banks) and
+one cycle to the start, since the load runs beside the save. That is 707 to
+824 cycles, and about 10 more for the scheduler's decisions, against the 825
+to 846. A window that needs the cap is so on time behind a victim with legs
+of 8, unless the victim's save meets the worst contention on the banks and
+the window's own hand-over takes its full 64 cycles at the same time. A
+stream's windows are protected only from victims with legs of 8. A
+victim with legs of 64 makes the wait 42 + 64 x 70 + 24 + 80 + 1 = 4,627
+cycles, which no window at the cap can absorb, and a class with longer legs
+beside the nominal streams takes that protection away.
+
+A window that waits for an engine behind other windows, and not behind a
+stop, has no such bound. When more than four windows that may each need the
+cap of 200 become ready within a few hundred cycles of each other, the fifth
+one starts only when one of the first four ends or is stopped. If it needs
+200 iterations and starts more than about 850 cycles after its ready time,
+it misses its deadline, and stopping one of the windows ahead of it would
+cost that window its deadline in turn if it also needs the cap. The
+scheduler cannot know which window will run to the cap. The deadline run
+has such bursts: all sixteen streams run at the same round period, their
+rounds are sent back to back, and so the windows of all sixteen become
+ready within about 100 cycles of each other every 16,000 cycles.
 
 Truncation
 ^^^^^^^^^^
@@ -1172,7 +1297,57 @@ Verification reading of the targets
 A stream's share is its fraction of all engine iterations executed in an
 80,000-cycle interval, and its weighted share is w divided by the sum of the
 weights of the saturated streams. The target is read as the customer wrote
-it: each stream's share stays within 3% of its own weighted share. The
-fairness run also prints the deviation in percentage points. Both are
-measured over 2,000 windows by ``make perf-fairness`` and over three
-intervals by ``top_fairness`` in ``make test``.
+it: each stream's share stays within 3% of its own weighted share in every
+interval. The fairness run also prints the deviation in percentage points,
+each stream's share over the whole run, which must also be within 3%, and
+every interval in which a heavier stream got fewer iterations than a
+lighter one, which must never happen. It reports the engine time spent idle
+while a window could have been dispatched, which must be zero beyond the
+scheduler's decision latency. All of these are measured over 2,000 windows
+by ``make perf-fairness`` and over three intervals by ``top_fairness`` in
+``make test``.
+
+Whole legs put a floor under the per-interval deviation. A stream is served
+in legs of L = 8 iterations, so in a fixed interval it completes a whole
+number of legs, give or take the parts of the two legs that the interval
+boundaries cut, and those two parts add up to one leg only when the legs
+fall evenly. A stream due d iterations in an interval therefore cannot come
+closer to d in every interval than the distance from d to the nearest
+multiple of L. In the fairness run the engines complete about 3,600 to
+3,750 iterations per interval among weights that sum to 60, so d is about
+60 w to 62 w:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weight
+     - Due per interval
+     - Distance to whole legs
+     - Floor
+   * - 1
+     - 60 to 62
+     - 2 to 4
+     - 3.2% to 6.7%
+   * - 2
+     - 120 to 125
+     - 0 to 3
+     - 0 to 2.4%
+   * - 4
+     - 240 to 250
+     - 0 to 4
+     - 0 to 1.6%
+   * - 8
+     - 480 to 500
+     - 0 to 4
+     - 0 to 0.8%
+
+Only weight 1 has a floor near the 3% target. The deviations measured are
+compared with this floor, and a weight that misses the target is listed as
+a known issue with its best figure and this floor.
+
+The deadline target is read for the 15 streams at nominal load while one
+stream runs never-converging windows to its cap: no window of the 15 may be
+committed after its deadline, including a window that itself needs the cap,
+and the overloaded stream's ring must stay within 12 rounds. Both are
+measured over 2,000 windows by ``make perf-overload`` and over six windows a
+stream by ``top_overload``.
