@@ -219,8 +219,11 @@ context manager and commit unit a second draw added m31 to m38 for the
 eight rows whose lines were gone. The rewrite of the context path removed
 the lines of m17 (the 64-bit marginal read of the variable-node array) and
 m32 (the save FIFO), and a third draw over the rewritten tree added m39 to
-m42, so the table has 32 rows. m33 is killed by `top_code_128`, a
-128-qubit class whose frame sections end on a full output word.
+m42, so the table had 32 rows. The revised scheduler picks the engine of a
+dispatch in a loop over the engines, so the line of m42 (the fixed priority
+pick of a free engine) is gone and the table has 31 rows. m33 is killed by
+`top_code_128`, a 128-qubit class whose frame sections end on a full output
+word.
 
 In the run of `bash .ci/run` on a clean clone of this release, 25 of the 32
 rows had their verdict when the release was cut: 23 killed (m33 and m39
