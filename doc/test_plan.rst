@@ -711,12 +711,12 @@ covered by a run can be read there.
      - runs in ``make test``
    * - ``top_stop_lands_first``
      - A never-converging stream and three windows that need the cap hold the
-       engines, the three a few iterations into their legs and the
-       never-converging one at the start of its leg. A new window then waits.
-       The stop must go to the never-converging stream although a stop of
-       one of the three would land first, since their streams' balances
-       cover them, and all four windows checked frame by frame must be on
-       time (review entry 15).
+       engines. A new window becomes ready just before the top-up at which
+       the three are six iterations into their legs and the never-converging
+       one two. The stop must go to the never-converging stream although a
+       stop of one of the three would land first, since their streams'
+       balances cover them, and all four windows checked frame by frame
+       must be on time (review entry 15).
      - M: Preemption, Isolation
      - runs in ``make test``
    * - ``top_four_loads``
@@ -1177,8 +1177,9 @@ they do not wait for the top level. The test runs with the same seed as in
      - Meaning
    * - killed
      - The testbench printed a failure (a mismatch or its cycle watchdog),
-       an assertion failed, or the GF(2) check of the received frames
-       failed.
+       an assertion failed, the GF(2) check of the received frames failed,
+       or the sharing check of a sharing run printed a failure (the rule
+       replay, the frames, the counters, the shares or the rings).
    * - survived
      - Every verdict of the test passed.
    * - equivalent

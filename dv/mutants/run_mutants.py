@@ -145,8 +145,9 @@ def simulate(binary, copy, test, options):
     if "\nTIMEOUT after" in text:
         return "timeout", f"wall-clock time-out after {options.timeout} s"
 
-    # A kill is a verdict of the testbench, a failed assertion or the model's
-    # check of the received frames. A crash without a verdict is not.
+    # A kill is a verdict of the testbench, a failed assertion, the model's
+    # check of the received frames, or a FAIL line of the sharing check (rule
+    # replay, frames, counters, shares). A crash without a verdict is not.
     verdict = re.search(r"^FAIL .*$", text, re.M)
     assertion = re.search(r"Assertion failed in \S+", text)
     if verdict or assertion:
@@ -154,6 +155,12 @@ def simulate(binary, copy, test, options):
     frames = [result for result in failed if result.name.endswith("_gf2")]
     if frames:
         return "killed", f"{frames[0].name}: {frames[0].detail}"
+    share_log = bench_build / "logs" / f"{test}.share.log"
+    share_text = share_log.read_text(errors="replace") if share_log.exists() else ""
+    shared = [result for result in failed if result.name.startswith(f"{test}_") and
+              re.search(rf"^FAIL {re.escape(result.name)}: ", share_text, re.M)]
+    if shared:
+        return "killed", f"{shared[0].name}: {shared[0].detail}"[:160]
     return "error", f"{failed[0].name}: {failed[0].detail}"
 
 
