@@ -885,6 +885,13 @@ would be at risk however early it was. A stream that takes every engine it
 can get has too small a balance to be covered, so a hard stream is stopped
 before a nominal window that has been running long.
 
+Note that an urgent window that finds no candidate in the first two groups
+still stops a covered window. That window is then preempted with no credit,
+so it is neither eligible nor urgent, and it waits for the other streams to
+spend theirs before it can ask for an engine. It can so miss a deadline
+that it would have met unstopped. We keep the stop because the urgent
+window is within its own share too, and one of the two has to wait.
+
 Within a group the scheduler picks the stop that lands first, that is the
 fewest iterations left in the current leg. Among stops that land in the
 same iteration it picks the stream furthest over its weighted share over
@@ -903,22 +910,45 @@ Isolation
 
 A window at the cap of 200 with legs of 8 takes 200 x 70 + 25 x 42 =
 15,050 cycles of iterations and initial passes. With the load of a new
-window (37 cycles alone, within the allowance of 200) and the final scan and
-hand-over (24, and 43 to 64), it needs 15,154 to 15,175 of its 16,000
+window (37 cycles alone, within the allowance of 200) and the final scan
+and hand-over (24, and 43 to 64), it needs 15,154 to 15,175 of its 16,000
 cycles at the minimum round period when it starts at once, so it can start
-825 to 846 cycles after its ready time. When it has to wait for an engine
-to be stopped, the worst wait comes from a victim stopped just after its leg
-starts: the initial pass (42), 8 iterations (560), the scan (24), the
-victim's save (80 alone, up to 197 beside other clients of the banks) and
-one cycle to the start, since the load runs beside the save. That is 707 to
-824 cycles, and about 10 more for the scheduler's decisions, against the 825
-to 846. A window that needs the cap is so on time behind a victim with legs
-of 8, unless the victim's save meets the worst contention on the banks and
-the window's own hand-over takes its full 64 cycles at the same time. A
-stream's windows are protected only from victims with legs of 8. A
-victim with legs of 64 makes the wait 42 + 64 x 70 + 24 + 80 + 1 = 4,627
-cycles, which no window at the cap can absorb, and a class with longer legs
-beside the nominal streams takes that protection away.
+825 to 846 cycles after its ready time.
+
+When every engine is busy, such a window waits in two steps. Its stream
+holds no credit after an idle spell, so the window can ask for a stop only
+from the next top-up. That top-up comes once every active stream has spent
+its credit, which takes at most Q w iterations of each running window (w
+its weight), plus an initial pass where a leg boundary falls in between.
+With all streams at weight 1, as in the deadline run, that is at most
+2 x 70 + 42 = 182 cycles, and we measured 154 in ``top_stop_leg_start``.
+The stop then lands at the victim's next leg boundary. The longest wait
+comes from a victim whose leg has just started:
+
+* its initial pass and 8 iterations, 42 + 8 x 70 = 602 cycles;
+* its scan, 24 cycles;
+* its save, 80 cycles alone, 112 when two saves meet and 128 beside a
+  restore (measured at top level), and at most 197 beside three other
+  clients of the context banks;
+* one cycle to the start, since the new window loads beside the save.
+
+That is 707 to 824 cycles. Because the scheduler picks the stop that lands
+first, the victim has usually done part of its leg when the request goes
+out, and the wait for credit overlaps the victim's leg. In ``top_stop_leg_start``
+the window waited 154 cycles for credit, the victim had done 2 of its 8
+iterations, and the window started 667 cycles after its ready time. When
+all four victims start their legs just as the credit arrives, the two steps
+add up to about 1,000 cycles, more than the 825 to 846, and a window that
+needs the cap can then be late by up to about 180 cycles.
+
+The protection holds only against victims with legs of 8. A victim with
+legs of 64 makes the wait 42 + 64 x 70 + 24 + 80 + 1 = 4,627 cycles, which
+no window at the cap can absorb. The leg length of 8 to 64 is a class
+parameter, so a class with legs longer than 8 may run beside the nominal
+streams, but the nominal streams' windows are then not protected, and a
+window of theirs that needs the cap misses its deadline behind such a
+victim. The stop rules still use the longest leg that any engine runs, so
+a window that would miss its deadline behind such a leg is stopped last.
 
 A window that waits for an engine behind other windows, and not behind a
 stop, has no such bound. When more than four windows that may each need the
