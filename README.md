@@ -50,10 +50,13 @@ Built and tested:
   strengths, up to 4 kept solutions, the iteration cap, erasures, pinned and
   padding variables, and unused ports for qubits of degree 2.
 - Four engines shared by sixteen streams: a deficit per stream charged in
-  executed iterations and topped up by weight, latest-start urgency, three
-  dispatch classes (urgent, within share, any other) with earliest deadline
-  first, and stop requests at leg boundaries to engines of over-share
-  streams.
+  executed iterations and topped up by weight, kept across the hand-over
+  between two windows of a stream, latest-start urgency, three dispatch
+  classes (urgent, within share, any other) with earliest deadline first,
+  and stop requests at leg boundaries to engines of over-share streams.
+  Among the candidates the stop that lands first is taken, windows that
+  would then miss their deadline go last, and a window that its stream's
+  balance covers is stopped only for an urgent window.
 - Preemption through a wide context port (one marginal row of all twelve
   lanes, or one decision row, per cycle) into twelve lane-interleaved
   context banks, so a save takes 80 cycles and a restore 83 when alone.
@@ -65,9 +68,9 @@ Built and tested:
 - One load sequencer per engine, sharing the syndrome SRAM and the code
   tables. Engines cache the schedules of all eight class copies, filled by a
   broadcast when a written copy is committed, so a load writes only events
-  and parameters (37 cycles alone). The context manager also takes a new
-  window for an engine whose save is still running and starts it at the
-  release, although the scheduler of this release does not use that yet.
+  and parameters (37 cycles alone). When no engine is idle, the scheduler
+  offers a new window to an engine whose save is still running, and the
+  context manager loads it beside the save and starts it at the release.
 - Truncation at the deadline of running, preempted and never-dispatched
   windows, with the events of a never-dispatched window folded into the next
   carry.
@@ -130,14 +133,19 @@ of this release.
 | cycles from an engine's done to its window's commit (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
-| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +90.5% (+1.51 points) at weight 1, +14.6% (+0.49 points) at weight 2, +7.9% (+0.53 points) at weight 4, -8.4% (-1.12 points) at weight 8 |
-| engine time under saturation (`top_fairness`) | reported | 85.7% running, 11.2% idle, 1.5% stopped for a context save, 1.4% loading, 0.2% done |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +16.7% (+0.28 points) at weight 1, -15.0% (-0.50 points) at weight 2, +5.7% (+0.38 points) at weight 4; met at weight 8, -2.7% (-0.36 points) |
+| each stream's share over the whole of `top_fairness` | within 3% | 15 of 16; stream 0 (weight 1) +5.3%, one leg over its 187 due iterations |
+| a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
+| engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (993 engine cycles within the latency, 0.08% of engine time) |
+| engine time under saturation (`top_fairness`) | reported | 80.1% running, 11.5% idle, 4.7% stopped for a context save, 3.5% loading, 0.2% done |
+| saves of over-share windows and resumes on another engine (`top_preempt_resume`) | at least 2, at least 1 | 3 saves; stream 1 stopped on engine 1 and resumed on engine 3, stream 3 stopped on engine 3 and resumed on engine 2; frames bit-exact |
+| the stop goes to the never-converging stream although the nominal windows' stops would land first (`top_stop_lands_first`) | yes, nominal windows on time | yes: it had done 2 of its 8 iterations, the three nominal windows 6; all on time |
+| a window at the cap waiting behind a victim stopped within one iteration of its leg start (`top_stop_leg_start`) | on time | on time, but the victim had done 2 iterations of its leg (known issue) |
 
 The sharing runs also replay the scheduler's port trace through the
-dispatch and preemption rules of the specification. Since the wide context
-path, the scheduler's offers lag the replayed rules by a few cycles, and the
-replay differs in 3 decisions in `top_latest_start`, 6 in `top_overload`,
-45 in `top_weights` and 254 in `top_fairness` (see the known issues).
+dispatch and preemption rules of the specification. The trace carries every
+stream's deficit and balance at every dispatch, stop request and top-up,
+and the replay compares them with its own.
 
 The long runs `make perf-overload` and `make perf-fairness` were not
 repeated on this release. On the release before the context path was
@@ -278,15 +286,29 @@ their reasons in `dv/tests/known_issues.txt`.
   not been repeated on this release. The latest-start cost
   (`HB_SCHED_FIXED_COST`, 7,000 cycles) still carries the old save and
   restore times.
-- The scheduler's dispatch offers lag the replayed dispatch rules by a few
-  cycles now that the context manager takes a dispatch while other engines
-  load (254 differences in `top_fairness_sched`, 3 in
-  `top_latest_start_sched`, 6 in `top_overload_sched`, 45 in
-  `top_weights_sched`), and the trace does not carry the deficits, so the
-  differences are not traced to a top-up. The frames, counters
-  and shares of those runs still check. The scheduler does not yet dispatch
-  a new window to an engine whose save is running, which the context
-  manager supports.
+- A window of a stream that was idle holds no credit until the next
+  top-up, so a window that needs the cap waits for that top-up (154 cycles
+  in `top_stop_leg_start`) before it can ask for a stop. When all four
+  victims start legs of 8 just as the credit arrives, the wait comes to
+  about 1,000 cycles and such a window is late by up to about 180 cycles
+  (Isolation in the specification). No test forces that alignment, and
+  `top_stop_leg_start` does not reach a victim stopped within one iteration
+  of its leg start (see the known issues list).
+- A class with legs longer than 8 that runs beside the nominal streams
+  takes away their protection: a victim with legs of 64 makes a waiting
+  window's wait about 4,600 cycles, and a window of theirs that needs the
+  cap then misses its deadline. No test runs such a class beside a window
+  at the cap.
+- An urgent window that finds no other stop candidate stops a window that
+  its stream's balance covers. That window has no credit left once it is
+  saved, so it can miss a deadline that it would have met unstopped. No
+  directed test forces this case.
+- A window whose deadline passes while it is still loading (dispatched
+  but not started, for example beside a contended save) starts, runs its
+  first pass and is committed from the engine, so the events of its rounds
+  0 to 3 are not folded into the carry as they are for a window that was
+  never dispatched. The context manager offers no abort of a load that the
+  scheduler could ask for. No test forces this case.
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
 
