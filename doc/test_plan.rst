@@ -680,6 +680,15 @@ covered by a run can be read there.
        match the iteration ticks of the trace.
      - M: Deficit, I: Requests that meet
      - runs in ``make test``, ``top_weights_sched`` fails (known issue)
+   * - ``top_weight_boundary``
+     - Eight saturated streams of weight 1. The weight of stream 2 is written
+       to 8 while its third window runs, so the commit of that window is the
+       first sample of the new weight. Every top-up between that commit and
+       the stream's next dispatch must credit the stream's balance with 16,
+       the quantum at weight 8, and the replay checks every decision and
+       every deficit against the rules.
+     - M: Deficit
+     - runs in ``make test``
    * - ``top_fairness``
      - Sixteen streams of never-converging windows at weights 1, 2, 4 and 8
        (four streams each), cap 200, legs of 8, rounds every 4,000 cycles.
@@ -718,6 +727,33 @@ covered by a run can be read there.
        cover them, and all four windows checked frame by frame must be on
        time (review entry 15).
      - M: Preemption, Isolation
+     - runs in ``make test``
+   * - ``top_stop_covered``
+     - Three never-converging streams hold three engines with windows at the
+       cap of 200, which would miss their deadlines if they were stopped. A
+       fourth stream, idle until then so that its balance has grown past
+       100, runs a never-converging window at a cap of 100, and its period
+       register puts that window just clear of the same threshold. A
+       weight-8 window then waits. The stop must go to one of the three and
+       never to the covered window, which must be committed by its deadline,
+       bit-exact. From the trace the check confirms the premises at the
+       stop: the covered window's deficit made it a candidate, its balance
+       covered the iterations it had left, and it was clear of the
+       threshold by less than one leg, so only the balance rule kept it
+       from being stopped.
+     - M: Preemption
+     - runs in ``make test``
+   * - ``top_trunc_loading``
+     - Four never-converging streams hold the engines. A weight-8 window
+       with a short deadline stops one of them, is loaded beside the
+       victim's save and passes its deadline before it starts. The period
+       register of its stream is then set back, so its next window decodes
+       in full. The first window must be committed from its engine (late and
+       truncated, at least one leg), and both frames must equal the model's
+       decode of that path, which for the next window differs from the
+       decode after a never-dispatched commit with its events folded into
+       the carry.
+     - M: Truncation
      - runs in ``make test``
    * - ``top_four_loads``
      - Four streams of four classes with four different graphs. The host

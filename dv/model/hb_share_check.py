@@ -259,7 +259,7 @@ def ring_check(out, stream, period, ring_max):
     return problems, worst
 
 
-def weight_check(out, spec, verdicts):
+def weight_check(out, spec, verdicts, trace=None):
     """The written weight must be in force from the stream's next dispatch on."""
     change = spec["weight_change"]
     stream = change["stream"]
@@ -293,16 +293,238 @@ def weight_check(out, spec, verdicts):
     verdicts.say("weight", True, f"weight {change['weight']} written at cycle {written}, next "
                  f"dispatch at cycle {later[0]}, share {100 * before:.1f}% before and "
                  f"{100 * after:.1f}% after (decisions checked by the replay)")
+    if change.get("while_running"):
+        boundary_check(out, trace, change, written, verdicts)
 
 
-def stop_check(out, spec, feeds, verdicts):
+def boundary_check(out, trace, change, written, verdicts):
+    """A weight written while the stream's window runs is in force from the first commit or
+    dispatch of the stream after the write, so every later top-up credits the new weight."""
+    stream = change["stream"]
+    problems = []
+    running = [w for w in out.windows if w.stream == stream and w.first_dispatch is not None
+               and w.first_dispatch < written and w.committed is not None
+               and w.committed > written]
+    if not running:
+        verdicts.say("boundary", False, f"no window of stream {stream} ran across the write at "
+                     f"cycle {written}")
+        return
+    committed = running[0].committed
+    dispatches = [c for c, s, _, _, _, _ in out.dispatch_log if s == stream and c > written]
+    sample = min([committed] + dispatches[:1])
+    by_commit = sample == committed and not (dispatches and dispatches[0] == committed)
+    following = [c for c in dispatches if c > committed]
+    gap_end = following[0] if following else out.last_cycle
+    print(f"stream {stream}: weight {change['weight']} written at {written}, window "
+          f"{running[0].wseq} committed at {committed}, first sample by "
+          f"{'the commit' if by_commit else 'a dispatch'} at {sample}, next dispatch after the "
+          f"commit at {gap_end}")
+    if change.get("sample") == "commit" and not by_commit:
+        problems.append(f"the stream was dispatched at {sample}, before the commit at "
+                        f"{committed}, so the commit sample is not exercised")
+
+    # B steps by the credit less the stream's iterations between two records
+    ticks = {}
+    for cycle, s in out.iterations:
+        if s == stream:
+            ticks[cycle] = ticks.get(cycle, 0) + 1
+    later_writes = [c for c, s, _ in out.weight_writes if s == stream and c > written]
+    last = later_writes[0] if later_writes else out.last_cycle
+    credit = sm.QUANTUM * change["weight"]
+    records = []
+    for cycle, events in trace:
+        if cycle > last:
+            break
+        tags = {name: args for name, args in events}
+        if "BALANCES" in tags:
+            records.append((cycle, "TOPUP" in tags, tags["BALANCES"][stream]))
+    checked = 0
+    in_gap = 0
+    for (before_cycle, _, before), (cycle, topup, after) in zip(records, records[1:]):
+        if not topup or cycle <= sample:
+            continue
+        if max(before, after) >= sm.BALANCE_MAX or min(before, after) <= sm.DEFICIT_MIN:
+            continue
+        used = sum(n for c, n in ticks.items() if before_cycle < c <= cycle)
+        checked += 1
+        in_gap += int(committed < cycle < gap_end)
+        if after - before + used != credit:
+            problems.append(f"top-up at cycle {cycle} credits {after - before + used}, weight "
+                            f"{change['weight']} gives {credit}")
+    if not checked:
+        problems.append(f"no top-up after the first sample at {sample}")
+    if change.get("sample") == "commit" and not in_gap:
+        problems.append(f"no top-up between the commit at {committed} and the next dispatch at "
+                        f"{gap_end}")
+    for line in problems[:20]:
+        print(f"  {line}")
+    verdicts.say("boundary", not problems,
+                 f"{len(problems)} problems" if problems else
+                 f"{checked} top-ups from the first sample at cycle {sample} on credit weight "
+                 f"{change['weight']}, {in_gap} of them between the commit and the next dispatch")
+
+
+def trace_values(trace, tag, cycle):
+    """The last DEFICITS or BALANCES record of the trace at or before cycle."""
+    found = None
+    for when, events in trace:
+        if when > cycle:
+            break
+        for name, args in events:
+            if name == tag:
+                found = args
+    return found
+
+
+def covered_check(out, trace, cfg, stop, problems):
+    """The covered window was a stop candidate clear of the deadline threshold, and was left
+    alone."""
+    cycle, e, engines = stop
+    covered = cfg["covered"]
+    running = [w for w in out.windows if w.stream == covered and w.first_dispatch is not None
+               and w.first_dispatch <= cycle and (w.committed is None or w.committed > cycle)]
+    slot = next((i for i, (s, _, _) in enumerate(engines) if s == covered), None)
+    if not running or slot is None:
+        problems.append(f"stream {covered} runs no window at the stop in cycle {cycle}")
+        return
+    window = running[0]
+    _, leg_done, leglen = engines[slot]
+    deficits = trace_values(trace, "DEFICITS", cycle)
+    balances = trace_values(trace, "BALANCES", cycle - sm.URGENCY_LAG)
+    if deficits is None or balances is None:
+        problems.append("the trace gives no deficits or balances before the stop")
+        return
+    # iterations ticked on the window's engine, as the rules saw them URGENCY_LAG cycles ago
+    done = sum(1 for when, events in trace
+               if window.first_dispatch <= when < cycle - sm.URGENCY_LAG
+               for name, args in events if name == "ITER" and args[0] == slot)
+    left = window.cap - done
+    longest = max(length for s, _, length in engines if s is not None)
+    margin = (window.deadline - cycle) - (sm.work_cost(left) + sm.STOP_COST
+                                          + sm.ITER_COST * longest)
+    print(f"stream {covered} at the stop: {done} of {window.cap} iterations done, D "
+          f"{deficits[covered]} against {leglen - leg_done} left in its leg, B "
+          f"{balances[covered]} against {left} left in the window, {margin} cycles clear of "
+          f"the deadline threshold, engine {slot}")
+    # the premises that make the window a candidate that only its balance protects
+    if deficits[covered] > leglen - leg_done:
+        problems.append(f"stream {covered} is within its share at the stop (D "
+                        f"{deficits[covered]}), so the scenario does not test the balance rule")
+    if balances[covered] < left:
+        problems.append(f"stream {covered}'s balance {balances[covered]} does not cover the "
+                        f"{left} iterations left")
+    if not 0 <= margin < cfg.get("margin_max", 600):
+        problems.append(f"stream {covered} is {margin} cycles clear of the deadline threshold, "
+                        f"outside 0 to {cfg.get('margin_max', 600)}")
+    if e == slot:
+        problems.append(f"the stop went to stream {covered}, whose balance covers its window")
+    if window.stops:
+        problems.append(f"stream {covered} window {window.wseq} was stopped {window.stops} "
+                        "times")
+
+
+def path_frames(feed, iterations, never):
+    """Frames of the stream's windows with window 0 cut at its deadline, committed from its
+    engine after the given iterations or, with never set, as a never-dispatched window."""
+    model = hs.StreamModel(feed.stream, feed.code_class.m)
+    model.enable()
+    sspec = feed.spec
+    frames = []
+    for _, _, _, packet in feed.run.packets():
+        model.accept(packet)
+        for window in model.ready_windows():
+            if window.wseq == 0 and never:
+                beats, model.carry = never_dispatched(feed, window, model.carry)
+                model.released = max(model.released, hs.COMMIT_ROUNDS)
+                frames.append(beats)
+                continue
+            stop = iterations if window.wseq == 0 else None
+
+            def decoder(graph, cls, win, stop=stop):
+                return he.decode(graph, cls, win, stop_after=stop)
+
+            frame = hs.decode_window(model, window, feed.code_class, sspec.get("seed", 0),
+                                     sspec.get("solutions", 1), sspec.get("cap", 200), 0,
+                                     decoder=decoder)
+            frames.append(frame.beats)
+    return frames
+
+
+def same_frame(got, want):
+    return len(got) == len(want) and all(
+        (a & (TIMING_MASK if i == 0 else (1 << 64) - 1))
+        == (b & (TIMING_MASK if i == 0 else (1 << 64) - 1))
+        for i, (a, b) in enumerate(zip(got, want)))
+
+
+def loading_check(out, trace, cfg, problems, feeds=(), received=None):
+    """The watched window's deadline passed while it was loading, and it ran on its engine."""
+    watched = cfg["stream"]
+    window = next((w for w in out.windows if w.stream == watched), None)
+    if window is None or window.first_dispatch is None:
+        problems.append(f"stream {watched} window 0 was never dispatched")
+        return
+    dispatch = window.first_dispatch
+    engine = next(e for c, s, e, _, _, _ in out.dispatch_log if s == watched and c == dispatch)
+    state_at_dispatch = None
+    started = None
+    for when, events in trace:
+        for name, args in events:
+            if name != "ESTATE" or args[0] != engine:
+                continue
+            if when < dispatch:
+                state_at_dispatch = args[1]
+            elif when > dispatch and args[1] == sm.ESTATE_RUNNING and started is None:
+                started = when
+    beside = state_at_dispatch == sm.ESTATE_STOPPED
+    print(f"stream {watched} window 0: ready {window.ready}, dispatched at {dispatch} to engine "
+          f"{engine}{' beside its save' if beside else ''}, started at {started}, deadline "
+          f"{window.deadline}, committed at {window.committed}")
+    if cfg.get("beside_save") and not beside:
+        problems.append(f"engine {engine} was not being saved at the dispatch")
+    if started is None or not dispatch <= window.deadline < started:
+        problems.append(f"the deadline {window.deadline} does not fall between the dispatch at "
+                        f"{dispatch} and the start at {started}")
+
+    # A window truncated while it loads is committed from its engine, so its
+    # frame and carry differ from those of a window that never reached one.
+    feed = next(f for f in feeds if f.stream == watched)
+    got = (received or {}).get(watched, [])
+    if len(got) < 2:
+        problems.append(f"stream {watched}: {len(got)} frames, two needed")
+        return
+    fields = header_fields(got[0][0])
+    print(f"stream {watched} window 0 frame: iterations {fields['iterations']}, legs "
+          f"{fields['legs']}, late {fields['late']}, truncated {fields['truncated']}")
+    if not (fields["late"] and fields["truncated"]):
+        problems.append(f"stream {watched} window 0 is not flagged late and truncated")
+    if fields["legs"] == 0:
+        problems.append(f"stream {watched} window 0 was committed as never dispatched, not "
+                        "from its engine")
+    engine_path = path_frames(feed, fields["iterations"], never=False)
+    never_path = path_frames(feed, 0, never=True)
+    if same_frame(engine_path[1], never_path[1]):
+        problems.append(f"stream {watched} window 1 decodes the same after either path, so the "
+                        "scenario cannot tell them apart")
+    for wseq in (0, 1):
+        if not same_frame(got[wseq], engine_path[wseq]):
+            which = ("never-dispatched" if same_frame(got[wseq], never_path[wseq])
+                     else "neither")
+            problems.append(f"stream {watched} window {wseq} differs from the frame committed "
+                            f"from the engine (it matches {which} path)")
+
+
+def stop_check(out, spec, feeds, verdicts, trace=None, received=None):
     """The first stop after the watched window is ready goes where the stop rules say."""
     cfg = spec["stop_check"]
     watched = cfg["stream"]
     loose = {feed.stream for feed in feeds if feed.loose}
-    ready = min(c for c in out.win_cycles.get(watched, [0]))
+    # an earlier window of the watched stream may only set up its credit
+    first_window = cfg.get("from_window", 0)
+    cycles = sorted(out.win_cycles.get(watched, [0]))
+    ready = cycles[min(first_window, len(cycles) - 1)]
     stops = [entry for entry in out.stop_log if entry[0] >= ready]
-    windows = [w for w in out.windows if w.stream == watched]
+    windows = [w for w in out.windows if w.stream == watched and w.wseq >= first_window]
     problems = []
     if not stops:
         problems.append(f"no stop request after stream {watched} became ready at {ready}")
@@ -315,6 +537,8 @@ def stop_check(out, spec, feeds, verdicts):
             problems.append(f"the stop went to stream {stream}, which is not over its share")
         if cfg["kind"] == "leg_start" and done > 1:
             problems.append(f"the stopped engine had done {done} iterations of its leg")
+        if cfg["kind"] == "covered":
+            covered_check(out, trace, cfg, stops[0], problems)
         if cfg["kind"] == "lands_first":
             sooner = [(s, d, length) for s, d, length in engines
                       if s is not None and s not in loose and length - d < leglen - done]
@@ -322,8 +546,11 @@ def stop_check(out, spec, feeds, verdicts):
                 problems.append("no nominal window's stop would have landed first")
             else:
                 print(f"nominal windows whose stops would have landed first: {sooner}")
+    if cfg["kind"] == "trunc_loading":
+        loading_check(out, trace, cfg, problems, feeds, received)
     for stream in cfg.get("on_time", [watched]):
-        for window in (w for w in out.windows if w.stream == stream):
+        for window in (w for w in out.windows if w.stream == stream
+                       and (stream != watched or w.wseq >= first_window)):
             if window.committed is None or window.committed > window.deadline:
                 problems.append(f"stream {stream} window {window.wseq} committed at "
                                 f"{window.committed}, deadline {window.deadline}")
@@ -351,7 +578,8 @@ def main(argv=None):
     dumps = read_dumps(Path(args.log).read_text(errors="replace"))
 
     # scheduler decisions
-    out = st.replay(st.read_trace(args.trace))
+    trace = st.read_trace(args.trace)
+    out = st.replay(trace)
     print(f"trace: {out.dispatches} dispatches ({out.resumes} resumes; classes urgent "
           f"{out.classes[1]}, eligible {out.classes[2]}, other {out.classes[3]}), "
           f"{out.stops} stop requests, truncations {out.truncations}")
@@ -508,9 +736,9 @@ def main(argv=None):
                      "interval" if inversions else "no heavier weight got fewer iterations than "
                      "a lighter one in any interval")
     if "weight_change" in spec:
-        weight_check(out, spec, verdicts)
+        weight_check(out, spec, verdicts, trace)
     if "stop_check" in spec:
-        stop_check(out, spec, feeds, verdicts)
+        stop_check(out, spec, feeds, verdicts, trace, received)
     idle = load_report(out, out.first_cycle, out.last_cycle)
     print(f"engines idle {100 * idle:.1f}% of the run")
     engine_total = sum(out.engine_cycles.values()) or 1

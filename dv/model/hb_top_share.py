@@ -247,6 +247,10 @@ def scenario_weights(spec):
     at = (4 * change["after_window"] + 7) * period + ROUND_SPREAD + change.get("delay", 0)
 
     def write(tail):
+        if change.get("while_running"):
+            # the write lands while the window runs, so its commit is the first sample
+            tail.lines.append(f"WAIT_ENGINE RUN {stream} {change['after_window']} "
+                              f"{change.get('delay', 0)}")
         tail.write(tv.stream_reg(stream, tv.SREG_WEIGHT), change["weight"])
         dump(tail, tv.count_reg(stream, tv.CREG_ITERATIONS))
 

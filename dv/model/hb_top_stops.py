@@ -15,6 +15,11 @@ def scenario_stops(spec):
 
     The round period register stays at the scenario's period, so a window's
     deadline is its ready time plus four periods however fast its rounds came.
+    A stream may program a period register of its own, and may have it set
+    back to the scenario's period once its first window is ready, so that only
+    that window gets the short deadline. A stream's rounds may pause before a
+    given round, and the host may write one stream's weight once a given
+    window of it runs.
     """
     host = Host()
     tables = tv.ClassTables()
@@ -22,9 +27,13 @@ def scenario_stops(spec):
     _, feeds = ts.build_feeds(spec, host, tables)
     period = spec.get("period", ts.ROUND_PERIOD)
     for feed in feeds:
-        tv.configure_stream(host, feed.stream, feed.spec, period)
+        tv.configure_stream(host, feed.stream, feed.spec,
+                            feed.spec.get("period_register", period))
     for feed in feeds:
         tv.enable_stream(host, feed.stream, feed.model)
+    relaxed = [feed for feed in feeds if feed.spec.get("relax_period")]
+    if len(relaxed) > 1:
+        raise tv.ScenarioError("only one stream may have its period set back")
 
     # host waits after this point are counted from start
     start = host.latest() + SETTLE_CYCLES
@@ -32,11 +41,29 @@ def scenario_stops(spec):
     for feed in feeds:
         first = feed.spec.get("first", 0)
         spacing = feed.spec.get("spacing", period)
+        pause_round, pause = feed.spec.get("pause", [0, 0])
         for r, _, drop, packet in feed.run.packets():
             if not drop:
-                packets.append((start + first + r * spacing, feed.stream, packet))
+                delay = pause if pause_round and r >= pause_round else 0
+                packets.append((start + first + r * spacing + delay, feed.stream, packet))
     packets.sort(key=lambda item: (item[0], item[1]))
     last = packets[-1][0]
+
+    # the write lands after the first window is ready and before the second
+    for feed in relaxed:
+        rounds = [packet for _, _, drop, packet in feed.run.packets() if not drop]
+        if len(rounds) <= hs.ROUNDS:
+            raise tv.ScenarioError(f"stream {feed.stream} needs a window after the first")
+        beats = sum(len(packet.beats) for packet in rounds[:hs.ROUNDS])
+        host.lines.append(f"WAIT_BEATS {feed.stream} {beats}")
+        host.write(tv.stream_reg(feed.stream, tv.SREG_PERIOD), period)
+
+    # a weight written while one of the stream's windows runs
+    change = spec.get("weight_change")
+    if change:
+        host.lines.append(f"WAIT_ENGINE RUN {change['stream']} {change['after_window']} "
+                          f"{change.get('delay', 0)}")
+        host.write(tv.stream_reg(change["stream"], tv.SREG_WEIGHT), change["weight"])
 
     tail = Host()
     tail.wait(last + TAIL_CYCLES - start)
