@@ -675,18 +675,28 @@ covered by a run can be read there.
    * - ``top_weights``
      - Eight saturated streams of weight 1. The weight of stream 2 is written
        to 8 just after its third window is ready, while the others run. The
-       replay uses the weight sampled at each dispatch, so a weight applied
-       earlier shows as a different dispatch or stop. ``ITERATIONS`` must
-       match the iteration ticks of the trace.
+       replay uses the weight sampled at each dispatch and commit, so a
+       weight applied earlier shows as a different dispatch or stop.
+       ``ITERATIONS`` must match the iteration ticks of the trace.
      - M: Deficit, I: Requests that meet
-     - runs in ``make test``, ``top_weights_sched`` fails (known issue)
-   * - ``top_weight_boundary``
+     - runs in ``make test``
+   * - ``top_weight_running``
      - Eight saturated streams of weight 1. The weight of stream 2 is written
-       to 8 while its third window runs, so the commit of that window is the
-       first sample of the new weight. Every top-up between that commit and
-       the stream's next dispatch must credit the stream's balance with 16,
-       the quantum at weight 8, and the replay checks every decision and
-       every deficit against the rules.
+       to 8 while its third window runs. From the first commit or dispatch
+       of the stream after the write, every top-up must credit the stream's
+       balance with 16 (the quantum at weight 8) besides the iterations it
+       ran, and the replay checks every decision and every deficit against
+       the rules.
+     - M: Deficit
+     - runs in ``make test``
+   * - ``top_weight_boundary``
+     - Three never-converging streams run while stream 9 decodes a window at
+       a cap of 60 on the fourth engine. Its weight is written from 1 to 8
+       300 cycles after that window starts, and its next window comes only
+       after a pause of 8,000 cycles. No dispatch of the stream falls between
+       the write and the commit, so the commit is the first sample, and
+       every top-up between the commit and the next dispatch must credit
+       16.
      - M: Deficit
      - runs in ``make test``
    * - ``top_fairness``
@@ -709,13 +719,16 @@ covered by a run can be read there.
      - runs in ``make test``
    * - ``top_stop_leg_start``
      - Four never-converging weight-1 streams hold the engines with legs of
-       8 that start within a few cycles of each other. A weight-8 window
-       that needs the cap of 200 becomes ready just after their legs start,
-       so the engine that it gets is stopped right after its leg started.
-       The first stop after the window is ready must go to a never-converging
-       stream that had done at most one iteration of its leg, and the window
-       must be committed by its deadline, bit-exact and with the late flag
-       clear (review entry 14).
+       8 that start within a few cycles of each other. A waiting window only
+       becomes eligible at a top-up, and here the top-ups fall at the end of
+       one victim's leg and two iterations later, so the weight-8 stream gets
+       a window with a deadline 4 cycles after its ready time. That window is
+       committed as never dispatched while the stream keeps the credit of
+       the next top-up, and the window behind it, which needs the cap of
+       200, becomes the head just after the victims' legs start. The first
+       stop after it is ready must go to a never-converging stream that had
+       done at most one iteration of its leg, and the window must be
+       committed by its deadline (review entry 14).
      - M: Preemption, Isolation
      - runs in ``make test``
    * - ``top_stop_lands_first``

@@ -503,6 +503,9 @@ def loading_check(out, trace, cfg, problems, feeds=(), received=None):
                         "from its engine")
     engine_path = path_frames(feed, fields["iterations"], never=False)
     never_path = path_frames(feed, 0, never=True)
+    differ = [wseq for wseq in (0, 1) if not same_frame(engine_path[wseq], never_path[wseq])]
+    print(f"stream {watched}: the engine path and the never-dispatched path differ in windows "
+          f"{differ}")
     if same_frame(engine_path[1], never_path[1]):
         problems.append(f"stream {watched} window 1 decodes the same after either path, so the "
                         "scenario cannot tell them apart")
