@@ -751,9 +751,9 @@ covered by a run can be read there.
        never to the covered window, which must be committed by its deadline,
        bit-exact. From the trace the check confirms the premises at the
        stop: the covered window's deficit made it a candidate, its balance
-       covered the iterations it had left, and it was clear of the
-       threshold by less than one leg, so only the balance rule kept it
-       from being stopped.
+       covered the iterations it had left, it was clear of the threshold by
+       less than one leg, and the other three were past it, so only the
+       balance rule kept the stop off the covered window.
      - M: Preemption
      - runs in ``make test``
    * - ``top_trunc_loading``

@@ -394,14 +394,32 @@ def covered_check(out, trace, cfg, stop, problems):
     if deficits is None or balances is None:
         problems.append("the trace gives no deficits or balances before the stop")
         return
-    # iterations ticked on the window's engine, as the rules saw them URGENCY_LAG cycles ago
-    done = sum(1 for when, events in trace
-               if window.first_dispatch <= when < cycle - sm.URGENCY_LAG
-               for name, args in events if name == "ITER" and args[0] == slot)
-    left = window.cap - done
     longest = max(length for s, _, length in engines if s is not None)
-    margin = (window.deadline - cycle) - (sm.work_cost(left) + sm.STOP_COST
-                                          + sm.ITER_COST * longest)
+
+    def clearance(w):
+        """Cycles by which the window is clear of missing its deadline if stopped, and its
+        iterations left, as the rules saw them URGENCY_LAG cycles before the stop."""
+        done = sum(1 for when, s in out.iterations
+                   if s == w.stream and w.first_dispatch <= when < cycle - sm.URGENCY_LAG)
+        rest = w.cap - done
+        return (w.deadline - cycle) - (sm.work_cost(rest) + sm.STOP_COST
+                                       + sm.ITER_COST * longest), rest, done
+
+    margin, left, done = clearance(window)
+    # every other candidate would miss its deadline if stopped, so only the
+    # balance rule keeps the stop off the covered window
+    for other, _, _ in engines:
+        if other is None or other == covered:
+            continue
+        current = [w for w in out.windows if w.stream == other and w.first_dispatch is not None
+                   and w.first_dispatch <= cycle and (w.committed is None or w.committed > cycle)]
+        if not current:
+            continue
+        other_margin, _, _ = clearance(current[0])
+        print(f"stream {other} at the stop: {other_margin} cycles clear of the deadline threshold")
+        if other_margin >= 0:
+            problems.append(f"stream {other} could be stopped without harm, so the stop rules "
+                            "need not reach the balance rule")
     print(f"stream {covered} at the stop: {done} of {window.cap} iterations done, D "
           f"{deficits[covered]} against {leglen - leg_done} left in its leg, B "
           f"{balances[covered]} against {left} left in the window, {margin} cycles clear of "
