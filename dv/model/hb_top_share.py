@@ -248,7 +248,7 @@ def scenario_weights(spec):
 
     def write(tail):
         if change.get("while_running"):
-            # the write lands while the window runs, so its commit is the first sample
+            # the write lands while the window runs, so its commit or a resume samples it
             tail.lines.append(f"WAIT_ENGINE RUN {stream} {change['after_window']} "
                               f"{change.get('delay', 0)}")
         tail.write(tv.stream_reg(stream, tv.SREG_WEIGHT), change["weight"])
