@@ -921,7 +921,8 @@ from the next top-up. That top-up comes once every active stream has spent
 its credit, which takes at most Q w iterations of each running window (w
 its weight), plus an initial pass where a leg boundary falls in between.
 With all streams at weight 1, as in the deadline run, that is at most
-2 x 70 + 42 = 182 cycles, and we measured 154 in ``top_stop_leg_start``.
+2 x 70 + 42 = 182 cycles (35 cycles in ``top_stop_lands_first``, where the
+stop request followed 4 cycles after the top-up).
 The stop then lands at the victim's next leg boundary. The longest wait
 comes from a victim whose leg has just started:
 
@@ -934,12 +935,14 @@ comes from a victim whose leg has just started:
 
 That is 707 to 824 cycles. Because the scheduler picks the stop that lands
 first, the victim has usually done part of its leg when the request goes
-out, and the wait for credit overlaps the victim's leg. In ``top_stop_leg_start``
-the window waited 154 cycles for credit, the victim had done 2 of its 8
-iterations, and the window started 667 cycles after its ready time. When
-all four victims start their legs just as the credit arrives, the two steps
-add up to about 1,000 cycles, more than the 825 to 846, and a window that
-needs the cap can then be late by up to about 180 cycles.
+out, and the wait for credit overlaps the victim's leg. In
+``top_stop_leg_start`` the window's stream still holds credit from its
+previous window, the stop goes to a victim that has done none of its leg,
+and the window is dispatched 619 cycles after its ready time and committed
+155 cycles before its deadline. When all four victims start their legs
+just as the credit arrives, the two steps add up to about 1,000 cycles,
+more than the 825 to 846, and a window that needs the cap can then be late
+by up to about 180 cycles.
 
 The protection holds only against victims with legs of 8. A victim with
 legs of 64 makes the wait 42 + 64 x 70 + 24 + 80 + 1 = 4,627 cycles, which

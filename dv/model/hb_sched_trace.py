@@ -205,6 +205,11 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
             window = ref.head(s)
             key = id(window)
             trunc_due.setdefault(key, first)
+            # A commit without an engine waits for the one offer of the port,
+            # so its latency counts from when the port is free again.
+            if kind != "engine" and (trunc_offer is not None or not ready["TRUNC_READY"]):
+                trunc_due[key] = last
+                continue
             waited = last - trunc_due[key]
             if waited <= latency:
                 continue
@@ -464,6 +469,14 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 window = ref.truncate_commit(s)
                 if window is not None:
                     out.truncations["saved" if saved else "waiting"] += 1
+        # The event cycle itself, after its decisions: a cycle that carries an
+        # event (a top-up in every cycle, say) must not escape the checks of
+        # missing decisions.
+        if topup:
+            topup_since = None
+            reported["topup"] = False
+        hold(cycle, cycle, snapshot(cycle))
+        waste(cycle, cycle)
         out.last_cycle = cycle
         now = cycle + 1
         ref.clock = now

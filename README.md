@@ -140,7 +140,7 @@ of this release.
 | engine time under saturation (`top_fairness`) | reported | 80.1% running, 11.5% idle, 4.7% stopped for a context save, 3.5% loading, 0.2% done |
 | saves of over-share windows and resumes on another engine (`top_preempt_resume`) | at least 2, at least 1 | 3 saves; stream 1 stopped on engine 1 and resumed on engine 3, stream 3 stopped on engine 3 and resumed on engine 2; frames bit-exact |
 | the stop goes to the never-converging stream although the nominal windows' stops would land first (`top_stop_lands_first`) | yes, nominal windows on time | yes: it had done 2 of its 8 iterations, the three nominal windows 6; all on time |
-| a window at the cap waiting behind a victim stopped within one iteration of its leg start (`top_stop_leg_start`) | on time | on time, but the victim had done 2 iterations of its leg (known issue) |
+| a window at the cap waiting behind a victim stopped within one iteration of its leg start (`top_stop_leg_start`) | on time | victim stopped with 0 of 8 iterations done, window dispatched 619 cycles after it was ready and committed 155 cycles before its deadline |
 
 The sharing runs also replay the scheduler's port trace through the
 dispatch and preemption rules of the specification. The trace carries every
@@ -287,13 +287,11 @@ their reasons in `dv/tests/known_issues.txt`.
   (`HB_SCHED_FIXED_COST`, 7,000 cycles) still carries the old save and
   restore times.
 - A window of a stream that was idle holds no credit until the next
-  top-up, so a window that needs the cap waits for that top-up (154 cycles
-  in `top_stop_leg_start`) before it can ask for a stop. When all four
-  victims start legs of 8 just as the credit arrives, the wait comes to
-  about 1,000 cycles and such a window is late by up to about 180 cycles
-  (Isolation in the specification). No test forces that alignment, and
-  `top_stop_leg_start` does not reach a victim stopped within one iteration
-  of its leg start (see the known issues list).
+  top-up, so a window that needs the cap waits for that top-up (up to 182
+  cycles at weight 1) before it can ask for a stop. When all four victims
+  start legs of 8 just as the credit arrives, the wait comes to about 1,000
+  cycles and such a window is late by up to about 180 cycles (Isolation in
+  the specification). No test forces that alignment.
 - A class with legs longer than 8 that runs beside the nominal streams
   takes away their protection: a victim with legs of 64 makes a waiting
   window's wait about 4,600 cycles, and a window of theirs that needs the
