@@ -273,19 +273,20 @@ weakness that no committed test shows. The failing tests are listed with
 their reasons in `dv/tests/known_issues.txt`.
 
 - The fairness target (each stream within 3% of its own weighted share over
-  every 80,000 cycles at weights 1:2:4:8) is missed at every weight. The
-  figures from `top_fairness` in `make test` on this release are +90.5% at
-  weight 1, +14.6% at weight 2, +7.9% at weight 4 and -8.4% at weight 8. A
-  deficit quantum of 8 iterations serves a stream in bursts of about 8 w
-  iterations, which by the design review's estimate alone keeps a weight-1
-  stream about 11% from its share in a badly placed interval.
+  every 80,000 cycles at weights 1:2:4:8) is missed at weights 1, 2 and 4.
+  `top_fairness` in `make test` gives worst deviations of +16.7% at weight
+  1, -15.0% at weight 2, +5.7% at weight 4 and -2.7% at weight 8, and
+  stream 0 (weight 1) is 5.3% over its share over the three intervals.
+  Whole legs of 8 put a floor of about 3% to 7% under the deviation at
+  weight 1 and 0 to 2.4% at weight 2 (Verification reading of the targets
+  in the specification). The scheduler model of the 24-interval run gives
+  +33.7%, +17.4%, +6.4% and +4.0%.
 - The deadline target (no window of the 15 nominal streams late over 2,000
-  windows while one stream runs at its cap) was missed by `make perf-overload`
-  on the release before the context path was rewritten (8 late windows of
-  1,875, each a nominal window that needs the cap of 200), and the run has
-  not been repeated on this release. The latest-start cost
-  (`HB_SCHED_FIXED_COST`, 7,000 cycles) still carries the old save and
-  restore times.
+  windows while one stream runs at its cap) holds in `top_overload` (six
+  windows a stream). The scheduler model of the 2,000-window run leaves 4
+  of the 1,875 nominal windows late, each one that needs the cap and
+  becomes ready behind a burst of fifteen windows in one phase, which the
+  specification states it does not protect.
 - A window of a stream that was idle holds no credit until the next
   top-up, so a window that needs the cap waits for that top-up (up to 182
   cycles at weight 1) before it can ask for a stop. When all four victims
@@ -299,14 +300,16 @@ their reasons in `dv/tests/known_issues.txt`.
   at the cap.
 - An urgent window that finds no other stop candidate stops a window that
   its stream's balance covers. That window has no credit left once it is
-  saved, so it can miss a deadline that it would have met unstopped. No
-  directed test forces this case.
+  saved, so it can miss a deadline that it would have met unstopped.
+  `top_stop_covered` shows that an eligible window leaves a covered window
+  alone, but no test forces the urgent case.
 - A window whose deadline passes while it is still loading (dispatched
   but not started, for example beside a contended save) starts, runs its
   first pass and is committed from the engine, so the events of its rounds
   0 to 3 are not folded into the carry as they are for a window that was
   never dispatched. The context manager offers no abort of a load that the
-  scheduler could ask for. No test forces this case.
+  scheduler could ask for. `top_trunc_loading` runs this case and checks
+  the frame and the carry that the next window decodes with.
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
 
