@@ -779,7 +779,7 @@ covered by a run can be read there.
        four loads overlap in time, and every frame is bit-exact on the new
        copies.
      - M: Dispatch and load, Code tables
-     - runs in ``make test``, known issue
+     - runs in ``make test``
    * - ``top_save_beside_restore``
      - Twelve saturated streams of weights 1, 2, 4 and 8 with long windows
        (cap 100), so over-share windows are saved while others are
@@ -797,7 +797,8 @@ covered by a run can be read there.
        its window sequence, ``WINDOWS`` stays 0 and the stream halts, while
        the other streams stay bit-exact.
      - M: Context memory, Commit
-     - runs in ``make test``
+     - runs in ``make test``, fails (known issue: the revised stop rules
+       stop other windows instead of the target)
    * - ``top_disable_in_save``, ``top_disable_in_restore``
      - The stream of a preempted window is disabled while its context is
        being saved, and in the second test while it is being restored. The
