@@ -237,7 +237,10 @@ In the run of `bash .ci/run` on a clean clone of this release, 25 of the 32
 rows had their verdict when the release was cut: 23 killed (m33 and m39
 among them), m07 proved equivalent by eqy and m02 waived as equivalent.
 The other seven (m05, m18, m36, m37, m40, m41 and m42) were still running,
-so this release gives no verdict for them.
+so this release gives no verdict for them. With the revised scheduler, m40
+(the count of waiting windows of the first two classes turned into a count
+down) is killed by `top_overload`, whose rule replay finds 32 decisions
+that differ from the rules, so its entry left the known issues.
 
 ### Formal proofs
 
