@@ -117,7 +117,10 @@ CI runs `bash .ci/run`. Build output goes to `build/`.
 
 The figures in the first table were measured by `make test` on the
 scenarios in `dv/tests/cases`, in a run of `bash .ci/run` on a clean clone
-of this release.
+of the release before the revised scheduler. The rows of the sharing runs
+and the stop tests, from `top_overload` on, were measured with the revised
+scheduler by `make test` and by single runs of the same tests, not yet in
+a run of `bash .ci/run`.
 
 | Quantity | Target | Measured |
 |---|---|---|
@@ -147,14 +150,13 @@ dispatch and preemption rules of the specification. The trace carries every
 stream's deficit and balance at every dispatch, stop request and top-up,
 and the replay compares them with its own.
 
-The long runs `make perf-overload` and `make perf-fairness` were not
-repeated on this release. On the release before the context path was
-rewritten (saves of 580 cycles), `make perf-overload` committed 8 of the
-1,875 windows of the 15 nominal streams 72 to 135 cycles after their
-deadline, each a nominal window that needs the cap of 200, and stream 0's
-ring stayed within 12 rounds. `make perf-fairness` was last run before the
-scheduler changes of that release, with a worst deviation of +195.5% at
-weight 1, +77.5% at weight 2, -53.0% at weight 4 and +30.0% at weight 8.
+The long runs `make perf-overload` and `make perf-fairness` were run on the
+revised scheduler, but their checks had not finished when this release was
+cut, so they give no figure here. On the release before the context path
+was rewritten (saves of 580 cycles), `make perf-overload` committed 8 of
+the 1,875 windows of the 15 nominal streams 72 to 135 cycles after their
+deadline, and `make perf-fairness` was last run before the scheduler
+changes of that release.
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
 the 144-qubit code at 0.5% data and measurement error, as 200 streams of 10
