@@ -136,6 +136,7 @@ a run of `bash .ci/run`.
 | cycles from an engine's done to its window's commit (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
+| late windows of the 15 nominal streams over 2,000 windows while stream 0 runs at its cap (`make perf-overload`) | none | missed: 5 of 1,875, 73 to 133 cycles late; stream 0's ring at most 12 rounds |
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +16.7% (+0.28 points) at weight 1, -15.0% (-0.50 points) at weight 2, +5.7% (+0.38 points) at weight 4; met at weight 8, -2.7% (-0.36 points) |
 | each stream's share over the whole of `top_fairness` | within 3% | 15 of 16; stream 0 (weight 1) +5.3%, one leg over its 187 due iterations |
 | a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
@@ -150,13 +151,17 @@ dispatch and preemption rules of the specification. The trace carries every
 stream's deficit and balance at every dispatch, stop request and top-up,
 and the replay compares them with its own.
 
-The long runs `make perf-overload` and `make perf-fairness` were run on the
-revised scheduler, but their checks had not finished when this release was
-cut, so they give no figure here. On the release before the context path
-was rewritten (saves of 580 cycles), `make perf-overload` committed 8 of
-the 1,875 windows of the 15 nominal streams 72 to 135 cycles after their
-deadline, and `make perf-fairness` was last run before the scheduler
-changes of that release.
+`make perf-overload` ran on the revised scheduler: over 2,000 windows, 5
+of the 1,875 windows of the 15 nominal streams were committed 73 to 133
+cycles after their deadline, so the deadline target is missed. Each was
+first offered an engine 750 to 3,418 cycles after it was ready, behind the
+other windows of its burst, because all sixteen streams run in one phase,
+and four of them needed the cap of 200. Stream 0's ring stayed within 12
+rounds, the rule replay agreed with all 2,196 dispatches, 211 stop requests
+and 10,205 top-ups and with the deficits and balances at 25,212 points, and
+no engine sat idle beside a dispatchable window past the decision latency.
+`make perf-fairness` was also started on the revised scheduler, but its
+check had not finished when this release was cut.
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
 the 144-qubit code at 0.5% data and measurement error, as 200 streams of 10
@@ -287,11 +292,13 @@ their reasons in `dv/tests/known_issues.txt`.
   in the specification). The scheduler model of the 24-interval run gives
   +33.7%, +17.4%, +6.4% and +4.0%.
 - The deadline target (no window of the 15 nominal streams late over 2,000
-  windows while one stream runs at its cap) holds in `top_overload` (six
-  windows a stream). The scheduler model of the 2,000-window run leaves 4
-  of the 1,875 nominal windows late, each one that needs the cap and
-  becomes ready behind a burst of fifteen windows in one phase, which the
-  specification states it does not protect.
+  windows while one stream runs at its cap) is missed by `make
+  perf-overload`: 5 of the 1,875 nominal windows are 73 to 133 cycles late.
+  They wait behind the other windows of a burst of sixteen streams in one
+  phase, which the specification does not protect (a window that needs the
+  cap can start at most about 850 cycles after it is ready). The scheduler
+  model of the same run gives 4. `top_overload` (six windows a stream) has
+  none late.
 - A window of a stream that was idle holds no credit until the next
   top-up, so a window that needs the cap waits for that top-up (up to 182
   cycles at weight 1) before it can ask for a stop. When all four victims
