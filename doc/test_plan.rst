@@ -596,7 +596,8 @@ Tests
        and is committed from its context with the result it had at the stop,
        and the next window is bit-exact with its carry.
      - M: Truncation
-     - runs in ``make test``
+     - runs in ``make test``, fails (known issue: the revised stop rules
+       stop other windows instead of the target)
    * - ``top_truncate_waiting``
      - Four long windows hold every engine while a window with a 400-cycle
        deadline waits. It is committed without an engine with a zero
