@@ -599,8 +599,8 @@ Tests
      - runs in ``make test``, fails (known issue: the revised stop rules
        stop other windows instead of the target)
    * - ``top_truncate_waiting``
-     - Four long windows hold every engine while a window with a 400-cycle
-       deadline waits. It is committed without an engine with a zero
+     - Four long windows hold every engine while a window with a 64-cycle
+       deadline waits, too short for any stop to free an engine for it. It is committed without an engine with a zero
        correction, 0 iterations, legs and solutions, and the unconverged, late
        and truncated flags. Its rounds 0 to 3 events are folded into the
        carry, so the next window's frame is bit-exact (review entry 15).
