@@ -127,11 +127,11 @@ a run of `bash .ci/run`.
 | cycles per full-size iteration (`engine_iteration_time`, `top_iteration_time`) | at most 72 | 70 |
 | cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,103 |
 | engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, wide save and restore, truncation and abort) | all | 74 of 74 |
-| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (45 scenario files, two of them run again with a reset in mid-traffic) | all | 45 of 47, `top_deadline_edges` and `top_restore_old_copy` listed as known issues |
+| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (51 scenario files, two of them run again with a reset in mid-traffic), with the revised scheduler | all | 48 of 53; `top_deadline_edges`, `top_restore_old_copy`, `top_context_tag_handover`, `top_truncate_preempted` and `top_weight_running` listed as known issues. `top_fairness` passed alone but ran past the 900-second limit in `make test` on a machine at a load average of about 22 |
 | cycles of a new window's load, a save and a restore, each alone (`top_one_stream_144`, `top_preempt_resume`) | load within 200, save about 50 to 80, restore about 100 | 37, 80, 83 |
 | a save and a restore of two streams at the same time (`top_save_beside_restore`) | each within about twice its alone figure | save 128, restore 94 |
 | four new windows dispatched in consecutive cycles beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
-| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 123 (in `top_fairness`), 148 (in `top_weights`) |
+| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 192 (in `top_weights`), 175 (in `top_overload`) with the revised scheduler |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
 | cycles from an engine's done to its window's commit (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
