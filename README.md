@@ -324,6 +324,12 @@ their reasons in `dv/tests/known_issues.txt`.
   the frame and the carry that the next window decodes with.
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
+- While every active stream is in debt, a top-up happens in every cycle
+  until one of them has credit, and the scheduler holds every dispatch
+  offer meanwhile, because a top-up may reorder the third class. A free
+  engine can so stay idle beside dispatchable windows for as many cycles
+  as the least indebted stream needs top-ups (`top_weight_running`, stopped
+  by the scheduler checker after 13 cycles).
 
 - The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
   average about 12 iterations a window, so they load the engines less than
