@@ -137,6 +137,7 @@ a run of `bash .ci/run`.
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
 | late windows of the 15 nominal streams over 2,000 windows while stream 0 runs at its cap (`make perf-overload`) | none | missed: 5 of 1,875, 73 to 133 cycles late; stream 0's ring at most 12 rounds |
+| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`) | within 3% | missed: worst -38.9% at weight 1, +14.6% at weight 2, +8.3% at weight 4, -6.6% at weight 8; whole run within 3% for every stream; no heavier weight served less |
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +16.7% (+0.28 points) at weight 1, -15.0% (-0.50 points) at weight 2, +5.7% (+0.38 points) at weight 4; met at weight 8, -2.7% (-0.36 points) |
 | each stream's share over the whole of `top_fairness` | within 3% | 15 of 16; stream 0 (weight 1) +5.3%, one leg over its 187 due iterations |
 | a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
@@ -160,8 +161,18 @@ and four of them needed the cap of 200. Stream 0's ring stayed within 12
 rounds, the rule replay agreed with all 2,196 dispatches, 211 stop requests
 and 10,205 top-ups and with the deficits and balances at 25,212 points, and
 no engine sat idle beside a dispatchable window past the decision latency.
-`make perf-fairness` was also started on the revised scheduler, but its
-check had not finished when this release was cut.
+`make perf-fairness` on the revised scheduler missed the fairness target at
+every weight over its 24 intervals: worst -38.9% (-0.65 points) at weight
+1, +14.6% (+0.49 points) at weight 2, +8.3% (+0.55 points) at weight 4 and
+-6.6% (-0.88 points) at weight 8, against floors from whole legs of 8 of
+about 1.9% to 4.6%, 1.9%, 1.3% and 0.8% at 3,671 to 3,770 iterations per
+interval. Every stream was within 3% of its share over the whole run (the
+largest deviation +0.6%), no heavier weight got fewer iterations than a
+lighter one in any interval, the engines ran 88.2% of the time and spent
+9.3% of their time on saves and restores, and the 2,000 frames matched the
+model. The rule replay differs in 9 decisions, and 12 engine cycles were
+idle beside a dispatchable window past the decision latency (see the known
+issues).
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
 the 144-qubit code at 0.5% data and measurement error, as 200 streams of 10
@@ -283,14 +294,18 @@ weakness that no committed test shows. The failing tests are listed with
 their reasons in `dv/tests/known_issues.txt`.
 
 - The fairness target (each stream within 3% of its own weighted share over
-  every 80,000 cycles at weights 1:2:4:8) is missed at weights 1, 2 and 4.
-  `top_fairness` in `make test` gives worst deviations of +16.7% at weight
-  1, -15.0% at weight 2, +5.7% at weight 4 and -2.7% at weight 8, and
-  stream 0 (weight 1) is 5.3% over its share over the three intervals.
-  Whole legs of 8 put a floor of about 3% to 7% under the deviation at
-  weight 1 and 0 to 2.4% at weight 2 (Verification reading of the targets
-  in the specification). The scheduler model of the 24-interval run gives
-  +33.7%, +17.4%, +6.4% and +4.0%.
+  every 80,000 cycles at weights 1:2:4:8) is missed at every weight by
+  `make perf-fairness` (worst -38.9%, +14.6%, +8.3% and -6.6% at weights
+  1, 2, 4 and 8) and at weights 1, 2 and 4 by `top_fairness` (+16.7%,
+  -15.0%, +5.7%, with -2.7% at weight 8). Whole legs of 8 put a floor of
+  about 2% to 5% under the deviation at weight 1 and about 2% at weight 2
+  (Verification reading of the targets in the specification), so the
+  misses are well above the floor. The deficit is charged per iteration
+  but a stream is served in whole legs, and a stopped stream comes back
+  only after the others have spent their credit. In `top_fairness`,
+  stream 0 (weight 1) is also 5.3% over its share over the three
+  intervals. The long run's rule replay differs in 9 decisions and shows
+  12 engine cycles idle past the decision latency, not yet traced.
 - The deadline target (no window of the 15 nominal streams late over 2,000
   windows while one stream runs at its cap) is missed by `make
   perf-overload`: 5 of the 1,875 nominal windows are 73 to 133 cycles late.
