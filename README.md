@@ -300,9 +300,8 @@ their reasons in `dv/tests/known_issues.txt`.
   -15.0%, +5.7%, with -2.7% at weight 8). Whole legs of 8 put a floor of
   about 2% to 5% under the deviation at weight 1 and about 2% at weight 2
   (Verification reading of the targets in the specification), so the
-  misses are well above the floor. The deficit is charged per iteration
-  but a stream is served in whole legs, and a stopped stream comes back
-  only after the others have spent their credit. In `top_fairness`,
+  misses are well above the floor, and their cause beyond the whole legs
+  has not been traced. In `top_fairness`,
   stream 0 (weight 1) is also 5.3% over its share over the three
   intervals. The long run's rule replay differs in 9 decisions and shows
   12 engine cycles idle past the decision latency, not yet traced.
