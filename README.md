@@ -141,7 +141,7 @@ a run of `bash .ci/run`.
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +16.7% (+0.28 points) at weight 1, -15.0% (-0.50 points) at weight 2, +5.7% (+0.38 points) at weight 4; met at weight 8, -2.7% (-0.36 points) |
 | each stream's share over the whole of `top_fairness` | within 3% | 15 of 16; stream 0 (weight 1) +5.3%, one leg over its 187 due iterations |
 | a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
-| engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (993 engine cycles within the latency, 0.08% of engine time) |
+| engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (1,606 engine cycles within the latency, 0.13% of engine time) |
 | engine time under saturation (`top_fairness`) | reported | 80.1% running, 11.5% idle, 4.7% stopped for a context save, 3.5% loading, 0.2% done |
 | saves of over-share windows and resumes on another engine (`top_preempt_resume`) | at least 2, at least 1 | 3 saves; stream 1 stopped on engine 1 and resumed on engine 3, stream 3 stopped on engine 3 and resumed on engine 2; frames bit-exact |
 | the stop goes to the never-converging stream although the nominal windows' stops would land first (`top_stop_lands_first`) | yes, nominal windows on time | yes: it had done 2 of its 8 iterations, the three nominal windows 6; all on time |
