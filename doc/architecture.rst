@@ -838,7 +838,10 @@ until the context manager takes it, so a window offered before its deadline
 can be taken after it, and it is then truncated as soon as it runs.
 
 An engine is never idle for more than the scheduler's decision latency
-while a window can be dispatched. The sharing runs measure the engine time
+while a window can be dispatched. For that reason the offer does not wait
+for a top-up to reach the selection. While every active stream is in debt
+a top-up comes in every cycle until one of them has credit, and the order
+within the third class may then use debts up to two cycles old. The sharing runs measure the engine time
 spent idle beside a dispatchable window, and any such time past that
 latency is a defect.
 

@@ -313,33 +313,54 @@ module hb_sched_chk (
   else $error("%m: a stream banks credit while not backlogged");
 
   // Highest class first. In the third class the smaller debt (-D) goes
-  // first. Then the earliest deadline, then the lowest stream.
-  logic passed_over;
+  // first. Then the earliest deadline, then the lowest stream. The
+  // tournament sees the debts of two cycles before, and the offer does not
+  // wait for a top-up, so the third-class order is checked against the
+  // debts of this cycle and the two before it, and one of them must hold.
+  logic [191:0] deficit_q1;
+  logic [191:0] deficit_q2;
 
-  always_comb begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit_q1 <= '0;
+      deficit_q2 <= '0;
+    end else begin
+      deficit_q1 <= sched_deficit;
+      deficit_q2 <= deficit_q1;
+    end
+  end
+
+  function automatic logic passed_over_by(input logic [191:0] deficit);
     logic [31:0] lead;
     logic [1:0] class_pick;
     logic [1:0] class_other;
     int debt_pick;
     int debt_other;
-    passed_over = 1'b0;
+    logic found;
+    found = 1'b0;
     class_pick = sched_class[sel_stream_s2*2+:2];
     debt_pick = (class_pick == 2'd0) ?
-        -int'($signed(sched_deficit[sel_stream_s2*DeficitW+:DeficitW])) : 0;
+        -int'($signed(deficit[sel_stream_s2*DeficitW+:DeficitW])) : 0;
     if (debt_pick < 0) debt_pick = 0;
     for (int s = 0; s < Streams; s++) begin
       lead = sched_head_deadline[sel_stream_s2*32+:32] - sched_head_deadline[s*32+:32];
       class_other = sched_class[s*2+:2];
-      debt_other = (class_other == 2'd0) ? -int'($signed(sched_deficit[s*DeficitW+:DeficitW])) : 0;
+      debt_other = (class_other == 2'd0) ? -int'($signed(deficit[s*DeficitW+:DeficitW])) : 0;
       if (debt_other < 0) debt_other = 0;
       if (offer_fire && sched_cand[s] && (s != int'(sel_stream_s2)) &&
           ((class_other > class_pick) || ((class_other == class_pick) && ((debt_other < debt_pick) ||
           ((debt_other == debt_pick) && ((!lead[31] && (lead != 32'd0)) ||
           ((lead == 32'd0) && (s < int'(sel_stream_s2))))))))) begin
-        passed_over = 1'b1;
+        found = 1'b1;
       end
     end
-  end
+    return found;
+  endfunction
+
+  logic passed_over;
+
+  assign passed_over = passed_over_by(sched_deficit) && passed_over_by(deficit_q1) &&
+      passed_over_by(deficit_q2);
 
   a_dispatch_order :
   assert property (@(posedge clk) disable iff (!rst_n) !passed_over)

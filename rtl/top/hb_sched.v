@@ -316,10 +316,13 @@ module hb_sched (
   );
 
   // The pick reflects the candidates of two cycles ago. A stream that became a
-  // candidate or moved to a higher class since then may beat it, and so may
-  // one whose debt a top-up has just cut, so the offer waits until the
-  // tournament has seen the change. A pick that dropped out or
+  // candidate or moved to a higher class since then may beat it, so the offer
+  // waits until the tournament has seen the change. A pick that dropped out or
   // fell to a lower class is caught by checking it against its current state.
+  // A top-up is not waited for here. While every active stream is in debt a
+  // top-up comes in every cycle, and waiting for the tournament to catch up
+  // would keep the engines idle until one stream has credit. The third-class
+  // order may so lag the debts by two cycles.
   // A new head window, a finished save or a top-up reaches the candidates only
   // one or two cycles later. Until then we give no engine that went free in the
   // last two cycles to the pick, which predates the change. An engine free for
@@ -330,11 +333,10 @@ module hb_sched (
   reg [HB_NUM_STREAMS*ClassW-1:0] sel_class_q;
   reg sel_rise_q;
   reg sel_rise;
-  reg sel_replenish_q;
   integer rise;
 
   always @(*) begin
-    sel_rise = sel_replenish_q;
+    sel_rise = 1'b0;
     for (rise = 0; rise < HB_NUM_STREAMS; rise = rise + 1) begin
       if (sched_cand[rise] && (!sel_cand_q[rise] ||
           (sched_class[rise*ClassW+:ClassW] > sel_class_q[rise*ClassW+:ClassW]))) begin
@@ -348,9 +350,7 @@ module hb_sched (
       sel_cand_q <= {HB_NUM_STREAMS{1'b0}};
       sel_class_q <= {(HB_NUM_STREAMS * ClassW) {1'b0}};
       sel_rise_q <= 1'b0;
-      sel_replenish_q <= 1'b0;
     end else begin
-      sel_replenish_q <= sched_replenish;
       sel_cand_q <= sched_cand;
       sel_class_q <= sched_class;
       sel_rise_q <= sel_rise;
