@@ -152,7 +152,9 @@ dispatch and preemption rules of the specification. The trace carries every
 stream's deficit and balance at every dispatch, stop request and top-up,
 and the replay compares them with its own.
 
-`make perf-overload` ran on the revised scheduler: over 2,000 windows, 5
+`make perf-overload` ran on the revised scheduler, before the fix that
+lets a dispatch offer go while top-ups run in consecutive cycles: over
+2,000 windows, 5
 of the 1,875 windows of the 15 nominal streams were committed 73 to 133
 cycles after their deadline, so the deadline target is missed. Each was
 first offered an engine 750 to 3,418 cycles after it was ready, behind the
@@ -161,7 +163,7 @@ and four of them needed the cap of 200. Stream 0's ring stayed within 12
 rounds, the rule replay agreed with all 2,196 dispatches, 211 stop requests
 and 10,205 top-ups and with the deficits and balances at 25,212 points, and
 no engine sat idle beside a dispatchable window past the decision latency.
-`make perf-fairness` on the revised scheduler missed the fairness target at
+`make perf-fairness` on the same RTL missed the fairness target at
 every weight over its 24 intervals: worst -38.9% (-0.65 points) at weight
 1, +14.6% (+0.49 points) at weight 2, +8.3% (+0.55 points) at weight 4 and
 -6.6% (-0.88 points) at weight 8, against floors from whole legs of 8 of
@@ -338,12 +340,6 @@ their reasons in `dv/tests/known_issues.txt`.
   the frame and the carry that the next window decodes with.
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
-- While every active stream is in debt, a top-up happens in every cycle
-  until one of them has credit, and the scheduler holds every dispatch
-  offer meanwhile, because a top-up may reorder the third class. A free
-  engine can so stay idle beside dispatchable windows for as many cycles
-  as the least indebted stream needs top-ups (`top_weight_running`, stopped
-  by the scheduler checker after 13 cycles).
 
 - The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
   average about 12 iterations a window, so they load the engines less than
