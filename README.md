@@ -153,10 +153,10 @@ stream's deficit and balance at every dispatch, stop request and top-up,
 and the replay compares them with its own.
 
 `make perf-overload` ran on the revised scheduler, before the fix that
-lets a dispatch offer go while top-ups run in consecutive cycles: over
-2,000 windows, 5
-of the 1,875 windows of the 15 nominal streams were committed 73 to 133
-cycles after their deadline, so the deadline target is missed. Each was
+lets a dispatch offer go while top-ups run in consecutive cycles. Over
+2,000 windows, 5 of the 1,875 windows of the 15 nominal streams were
+committed 73 to 133 cycles after their deadline, so the deadline target is
+missed. Each was
 first offered an engine 750 to 3,418 cycles after it was ready, behind the
 other windows of its burst, because all sixteen streams run in one phase,
 and four of them needed the cap of 200. Stream 0's ring stayed within 12
