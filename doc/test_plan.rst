@@ -284,17 +284,27 @@ The monitor ``hb_sched_trace`` is bound into ``hb_sched``. In a sharing
 case it writes every scheduler input (configuration, windows with their lag,
 engine states and ticks, saves, commits, drops) and every decision (dispatch
 offers and transfers, stop, truncation and abort requests, commits without
-an engine) with its cycle. After the run the model replays the inputs
-through the scheduler rules and compares each decision: the stream, engine
-and resume flag of a dispatch, the engine of a stop request, and the cycle
-of a truncation against the window's deadline. The specification fixes the
-order of the decisions but not their latency, so we accept a decision that
-the rules made in any of the 8 cycles before it, and we fail one that is
-still missing 8 cycles after the rules call for it. Several stop requests
-may be outstanding, but two new ones in the same cycle fail. The deficit
-that the replay keeps is not in the trace, so when the scheduler's own
-deficit drifts from it the later decisions can only be compared, not
-explained.
+an engine, top-ups) with its cycle. In every cycle with a top-up, a dispatch
+transfer or a new stop request it also writes every stream's deficit and
+balance as they stand at the end of that cycle (``DEFICITS`` and
+``BALANCES``).
+
+After the run the model replays the inputs through the scheduler rules and
+compares each decision: the stream, engine and resume flag of a dispatch,
+the engine of a stop request, the cycle of a truncation against the
+window's deadline, and each top-up against the rule that calls for it. The
+specification fixes the order of the decisions but not their latency, so we
+accept a decision that the rules made in any of the 8 cycles before it, and
+we fail one that is still missing 8 cycles after the rules call for it.
+Several stop requests may be outstanding, but two new ones in the same cycle
+fail. The replay applies the traced top-ups and the traced iterations to its
+own deficits and balances, cycle by cycle as the specification defines them,
+and compares them exactly with every ``DEFICITS`` and ``BALANCES`` line. A
+difference is reported with the streams that differ, and the replay then
+carries on from the scheduler's values, so one cause is reported once. The
+replay also adds up the engine cycles in which an engine was idle while a
+window could have been dispatched, in all and past the 8-cycle decision
+latency.
 
 The frames of a stream whose outcome depends on timing (a window cut at its
 deadline or preempted) are compared in the testbench by window sequence and
@@ -607,10 +617,11 @@ Tests
        and is committed from its context with the result it had at the stop,
        and the next window is bit-exact with its carry.
      - M: Truncation
-     - runs in ``make test``
+     - runs in ``make test``, fails (known issue: the revised stop rules
+       stop other windows instead of the target)
    * - ``top_truncate_waiting``
-     - Four long windows hold every engine while a window with a 400-cycle
-       deadline waits. It is committed without an engine with a zero
+     - Four long windows hold every engine while a window with a 64-cycle
+       deadline waits, too short for any stop to free an engine for it. It is committed without an engine with a zero
        correction, 0 iterations, legs and solutions, and the unconverged, late
        and truncated flags. Its rounds 0 to 3 events are folded into the
        carry, so the next window's frame is bit-exact (review entry 15).
@@ -679,11 +690,30 @@ Tests
    * - ``top_weights``
      - Eight saturated streams of weight 1. The weight of stream 2 is written
        to 8 just after its third window is ready, while the others run. The
-       replay uses the weight sampled at each dispatch, so a weight applied
-       earlier shows as a different dispatch or stop. ``ITERATIONS`` must
-       match the iteration ticks of the trace.
+       replay uses the weight sampled at each dispatch and commit, so a
+       weight applied earlier shows as a different dispatch or stop.
+       ``ITERATIONS`` must match the iteration ticks of the trace.
      - M: Deficit, I: Requests that meet
-     - runs in ``make test``, ``top_weights_sched`` fails (known issue)
+     - runs in ``make test``
+   * - ``top_weight_running``
+     - Eight saturated streams of weight 1. The weight of stream 2 is written
+       to 8 while its third window runs. From the first commit or dispatch
+       of the stream after the write, every top-up must credit the stream's
+       balance with 16 (the quantum at weight 8) besides the iterations it
+       ran, and the replay checks every decision and every deficit against
+       the rules.
+     - M: Deficit
+     - runs in ``make test``
+   * - ``top_weight_boundary``
+     - Three never-converging streams run while stream 9 decodes a window at
+       a cap of 60 on the fourth engine. Its weight is written from 1 to 8
+       300 cycles after that window starts, and its next window comes only
+       after a pause of 8,000 cycles. No dispatch of the stream falls between
+       the write and the commit, so the commit is the first sample, and
+       every top-up between the commit and the next dispatch must credit
+       16.
+     - M: Deficit
+     - runs in ``make test``
    * - ``top_fairness``
      - Sixteen streams of never-converging windows at weights 1, 2, 4 and 8
        (four streams each), cap 200, legs of 8, rounds every 4,000 cycles.
@@ -692,7 +722,7 @@ Tests
        context bank load are printed (review entries 4, 11 and 18).
      - M: Verification reading of the targets
      - runs in ``make test``, ``top_fairness_share`` and
-       ``top_fairness_sched`` fail (known issues)
+       ``top_fairness_whole`` fail (known issues)
    * - ``top_overload``
      - Stream 0 fed never-converging windows at cap 200, streams 1 to 15 at
        0.5% error with S of 4, six windows each at the minimum round period.
@@ -701,6 +731,57 @@ Tests
        ``MISSES``, ``UNCONVERGED`` and the ``DEADLINE`` and ``UNCONV`` causes
        match the model (review entry 5).
      - M: Truncation, I: Correction output
+     - runs in ``make test``
+   * - ``top_stop_leg_start``
+     - Four never-converging weight-1 streams hold the engines with legs of
+       8 that start within a few cycles of each other. A waiting window only
+       becomes eligible at a top-up, and here the top-ups fall at the end of
+       one victim's leg and two iterations later, so the weight-8 stream gets
+       a window with a deadline 4 cycles after its ready time. That window is
+       committed as never dispatched while the stream keeps the credit of
+       the next top-up, and the window behind it, which needs the cap of
+       200, becomes the head just after the victims' legs start. The first
+       stop after it is ready must go to a never-converging stream that had
+       done at most one iteration of its leg, and the window must be
+       committed by its deadline (review entry 14).
+     - M: Preemption, Isolation
+     - runs in ``make test``
+   * - ``top_stop_lands_first``
+     - A never-converging stream and three windows that need the cap hold the
+       engines. A new window becomes ready just before the top-up at which
+       the three are six iterations into their legs and the never-converging
+       one two. The stop must go to the never-converging stream although a
+       stop of one of the three would land first, since their streams'
+       balances cover them, and all four windows checked frame by frame
+       must be on time (review entry 15).
+     - M: Preemption, Isolation
+     - runs in ``make test``
+   * - ``top_stop_covered``
+     - Three never-converging streams hold three engines with windows at the
+       cap of 200, which would miss their deadlines if they were stopped. A
+       fourth stream, idle until then so that its balance has grown past
+       100, runs a never-converging window at a cap of 100, and its period
+       register puts that window just clear of the same threshold. A
+       weight-8 window then waits. The stop must go to one of the three and
+       never to the covered window, which must be committed by its deadline,
+       bit-exact. From the trace the check confirms the premises at the
+       stop: the covered window's deficit made it a candidate, its balance
+       covered the iterations it had left, it was clear of the threshold by
+       less than one leg, and the other three were past it, so only the
+       balance rule kept the stop off the covered window.
+     - M: Preemption
+     - runs in ``make test``
+   * - ``top_trunc_loading``
+     - Four never-converging streams hold the engines. A weight-8 window
+       with a short deadline stops one of them, is loaded beside the
+       victim's save and passes its deadline before it starts. The period
+       register of its stream is then set back, so its next window decodes
+       in full. The first window must be committed from its engine (late and
+       truncated, at least one leg), and both frames must equal the model's
+       decode of that path, which for the next window differs from the
+       decode after a never-dispatched commit with its events folded into
+       the carry.
+     - M: Truncation
      - runs in ``make test``
    * - ``top_four_loads``
      - Four streams of four classes with four different graphs. The host
@@ -713,7 +794,7 @@ Tests
        four loads overlap in time, and every frame is bit-exact on the new
        copies.
      - M: Dispatch and load, Code tables
-     - runs in ``make test``, known issue
+     - runs in ``make test``
    * - ``top_save_beside_restore``
      - Twelve saturated streams of weights 1, 2, 4 and 8 with long windows
        (cap 100), so over-share windows are saved while others are
@@ -731,7 +812,8 @@ Tests
        its window sequence, ``WINDOWS`` stays 0 and the stream halts, while
        the other streams stay bit-exact.
      - M: Context memory, Commit
-     - runs in ``make test``
+     - runs in ``make test``, fails (known issue: the revised stop rules
+       stop other windows instead of the target)
    * - ``top_disable_in_save``, ``top_disable_in_restore``
      - The stream of a preempted window is disabled while its context is
        being saved, and in the second test while it is being restored. The
@@ -804,8 +886,14 @@ Tests
      - I: Correction output; M: Truncation
      - runs in ``make test``
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
-       ``top_fairness_share``, ``top_overload_overload``
+       ``top_*_stop``, ``top_fairness_share``, ``top_fairness_whole``,
+       ``top_fairness_order``, ``top_fairness_idle``, ``top_overload_overload``
      - The checks after each sharing run described under Scheduler trace.
+       ``_whole`` holds each stream's share over the whole run to 3% of its
+       weighted share, ``_order`` fails any interval in which a heavier
+       weight got fewer iterations than a lighter one, ``_idle`` fails any
+       engine time spent idle beside a dispatchable window past the decision
+       latency, and ``_stop`` checks the stop of the stop-rule tests.
      - M: Scheduler
      - runs in ``make test``
 
@@ -1526,8 +1614,9 @@ they do not wait for the top level. The test runs with the same seed as in
      - Meaning
    * - killed
      - The testbench printed a failure (a mismatch or its cycle watchdog),
-       an assertion failed, or the GF(2) check of the received frames
-       failed.
+       an assertion failed, the GF(2) check of the received frames failed,
+       or the sharing check of a sharing run printed a failure (the rule
+       replay, the frames, the counters, the shares or the rings).
    * - survived
      - Every verdict of the test passed.
    * - equivalent
@@ -1597,3 +1686,80 @@ checks of ``top_overload`` and ``top_fairness`` at full length
        logical operators that galois computes.
      - The design's logical failures are within 20% of the floating-point
        count, or within 5, whichever is larger.
+
+Quantum study
+~~~~~~~~~~~~~
+
+The quantum was chosen on the scheduler's timing model
+(``dv/model/hb_sched_study.py``), which runs the rules of the
+specification over the engines, the context banks and the commit unit with
+the measured figures: 70 cycles an iteration, 42 an initial pass, a load of
+37 cycles, a save of 80 and a restore of 91 alone, saves and restores
+slowed as the context manager measured them when they share the banks, and
+a new window loaded beside a save starting the cycle after the release. It
+takes the fairness run's 2,000 windows in a few minutes
+(``python3 dv/model/hb_sched_study.py dv/tests/cases/perf_fairness.json
+--quanta 1,2,4,8``). The table gives the worst deviation from the stream's
+own weighted share in any of the 24 intervals, at each weight, against the
+engine time spent on saves and restores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantum
+     - Weight 1
+     - Weight 2
+     - Weight 4
+     - Weight 8
+     - Worst whole-run deviation
+     - Engine time on saves and restores
+     - Engine time idle beside a dispatchable window
+   * - 1
+     - -24.1%
+     - +39.5%
+     - -14.8%
+     - +3.3%
+     - +0.8%
+     - 14.0%
+     - 0.00%
+   * - 2
+     - +33.7%
+     - +17.4%
+     - +6.4%
+     - +4.0%
+     - +1.0%
+     - 9.9%
+     - 0.00%
+   * - 4
+     - +61.0%
+     - -38.2%
+     - -25.2%
+     - +11.4%
+     - +0.5%
+     - 6.3%
+     - 0.00%
+   * - 8
+     - -77.7%
+     - -52.5%
+     - -31.6%
+     - +10.1%
+     - +1.6%
+     - 3.4%
+     - 0.00%
+
+No quantum meets 3% at any weight in every interval. The whole-run shares
+are within 2% at every quantum, so the deviations come from how the
+iterations fall into intervals, not from a bias. We took a quantum of 2,
+which is no worse than 1 at weights 2 and 4, close to it at weights 1 and 8,
+and spends four points less engine time on saves and restores. The floor
+that legs of 8 put under the deviation at each weight is derived in the
+specification (Verification reading of the targets).
+
+The same model gives the deadline run with one stream at its cap. With the
+rules of the specification, 4 of the 1,875 nominal windows are late. Each of
+them needs the cap of 200 and becomes ready in a burst of fifteen windows,
+behind enough others that it is dispatched 880 to 3,132 cycles after its
+ready time (slack at the cap is about 850). The same 4 windows are late when
+the overloaded stream's windows end at once, so the overloaded stream does
+not cause them. Under the rules before this revision and the old context
+path, the model gave the 8 late windows that the RTL run gave.

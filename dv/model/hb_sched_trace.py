@@ -15,8 +15,9 @@ INPUT_ORDER = ("RESET", "CFG_EN", "CFG_WEIGHT", "CFG_CAP", "CFG_PERIOD", "ENABLE
                "HALT", "WIN", "ESTATE", "LEGLEN", "ITER", "LEG", "EDONE", "SAVE_DONE", "DROP",
                "CMT_DONE", "LOAD_ABORT")
 OUTPUT_TAGS = ("DISP_OFFER", "DISP", "STOP_REQ", "TRUNC_REQ", "ABORT_REQ", "TRUNC_OFFER",
-               "TRUNC")
-INFO_TAGS = ("CNT_ITER", "CNT_PREEMPT", "LATE", "END", "DISP_READY", "TRUNC_READY")
+               "TRUNC", "TOPUP")
+INFO_TAGS = ("CNT_ITER", "CNT_PREEMPT", "LATE", "END", "DISP_READY", "TRUNC_READY", "DEFICITS",
+             "BALANCES")
 
 
 class TraceError(RuntimeError):
@@ -51,6 +52,7 @@ class Snapshot:
     stop: int
     truncations: list
     ranked: list
+    replenish: bool = False
 
 
 @dataclass
@@ -65,14 +67,19 @@ class Replay:
     dispatches: int = 0
     resumes: int = 0
     stops: int = 0
+    topups: int = 0
+    deficit_checks: int = 0
+    # engine cycles idle while a window could be dispatched, in all and past the latency
+    idle_waste: int = 0
+    idle_excess: int = 0
     lapsed_stops: int = 0
     truncations: dict = field(default_factory=lambda: {"engine": 0, "saved": 0, "waiting": 0})
     classes: dict = field(default_factory=lambda: {1: 0, 2: 0, 3: 0})
     dispatch_log: list = field(default_factory=list)      # (cycle, stream, engine, resume, class, D)
     weight_writes: list = field(default_factory=list)     # (cycle, stream, weight)
     engine_cycles: dict = field(default_factory=dict)     # state -> engine cycles
-    save_cycles: list = field(default_factory=lambda: [0] * 6)
-    restore_cycles: list = field(default_factory=lambda: [0] * 6)
+    save_cycles: int = 0                                  # engine cycles stopped for saves
+    restore_cycles: int = 0                               # engine cycles loading restores
     ctx_busy_cycles: int = 0
     first_cycle: int = 0
     last_cycle: int = 0
@@ -80,15 +87,13 @@ class Replay:
     # (cycle, engine, cycle the engine went idle, stream dispatched, candidates as
     # (class, deadline, stream, ready))
     free_dispatches: list = field(default_factory=list)
+    # (cycle, engine, the engines as (stream, iterations done in the leg, leg length))
+    stop_log: list = field(default_factory=list)
 
     def violate(self, cycle, text):
         self.violation_count += 1
         if len(self.violations) < MAX_REPORTED:
             self.violations.append(f"cycle {cycle}: {text}")
-
-
-def context_bank(stream):
-    return stream // 3
 
 
 def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
@@ -101,9 +106,11 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
     # The context manager may hold its ready low while a load runs, and the
     # scheduler need not offer meanwhile.
     ready = {"DISP_READY": 1, "TRUNC_READY": 1}
-    reported = {"idle": False, "stop": False}
+    reported = {"idle": False, "stop": False, "topup": False}
     idle_since = None
     stop_since = None
+    topup_since = None
+    waste_since = None
     trunc_due = {}              # id(window) -> first cycle due
     engine_since = [None] * engines
     engine_kind = [None] * engines
@@ -115,7 +122,8 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
 
     def snapshot(now):
         ranked = ref.ranked(now)
-        return Snapshot(ref.choice(now), ref.stop_pick(now), ref.truncations(now), ranked)
+        return Snapshot(ref.choice(now), ref.stop_pick(now), ref.truncations(now), ranked,
+                        ref.needs_replenish())
 
     def seen_in_window(now, test):
         for first, last, snap in spans:
@@ -148,9 +156,33 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 engine_kind[e] = kind
                 engine_since[e] = now
 
+    def waste(first, last):
+        """Idle engines beside dispatchable windows over cycles first..last."""
+        nonlocal waste_since
+        idle = sum(1 for engine in ref.engines if engine.state == sm.ESTATE_IDLE
+                   and engine.window is None and engine.incoming is None)
+        ready_count = sum(1 for s in range(sm.STREAMS) if ref.dispatchable(s, first)) if idle else 0
+        count = min(idle, ready_count)
+        if not count:
+            waste_since = None
+            return
+        waste_since = first if waste_since is None else waste_since
+        out.idle_waste += count * (last - first + 1)
+        excess = max(first, waste_since + latency + 1)
+        if excess <= last:
+            out.idle_excess += count * (last - excess + 1)
+
     def hold(first, last, snap):
         """Checks of decisions that must not stay missing, over cycles first..last."""
-        nonlocal idle_since, stop_since
+        nonlocal idle_since, stop_since, topup_since
+        if snap.replenish:
+            topup_since = first if topup_since is None else topup_since
+            if last - topup_since > latency and not reported["topup"]:
+                out.violate(topup_since, "no top-up while no active stream has credit")
+                reported["topup"] = True
+        else:
+            topup_since = None
+            reported["topup"] = False
         # one violation per episode, however long it lasts
         if snap.choice is not None and offer is None and ready["DISP_READY"]:
             idle_since = first if idle_since is None else idle_since
@@ -173,6 +205,11 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
             window = ref.head(s)
             key = id(window)
             trunc_due.setdefault(key, first)
+            # A commit without an engine waits for the one offer of the port,
+            # so its latency counts from when the port is free again.
+            if kind != "engine" and (trunc_offer is not None or not ready["TRUNC_READY"]):
+                trunc_due[key] = last
+                continue
             waited = last - trunc_due[key]
             if waited <= latency:
                 continue
@@ -201,15 +238,41 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
             while spans and spans[0][1] < nxt - 1 - 4 * latency:
                 spans.popleft()
             hold(now, nxt - 1, snap)
+            waste(now, nxt - 1)
+            # the span's first cycle, with no events and no top-up
+            ref.begin_cycle()
+            ref.end_cycle(False)
             now = nxt
             ref.clock = now
-            ref.settle_deficits()
+
+    def compare(cycle, events):
+        """Deficits and balances that the trace gives for the end of the cycle."""
+        for tag, args in events:
+            if tag not in ("DEFICITS", "BALANCES"):
+                continue
+            mine = [stream.deficit if tag == "DEFICITS" else stream.balance
+                    for stream in ref.streams]
+            out.deficit_checks += 1
+            if list(args) != mine:
+                differ = [f"stream {s} {a} against {m}" for s, (a, m) in
+                          enumerate(zip(args, mine)) if a != m]
+                out.violate(cycle, f"{tag.lower()} differ from the replay: "
+                            + ", ".join(differ[:4]))
+                # carry on from the scheduler's values, so one cause is reported once
+                for s, value in enumerate(args):
+                    if tag == "DEFICITS":
+                        ref.set_deficit(s, value)
+                    else:
+                        ref.set_balance(s, value)
 
     now = trace[0][0]
     for cycle, events in trace:
         advance(cycle)
         ref.clock = cycle
         account(cycle)
+        before = snapshot(cycle)
+        spans.append((cycle, cycle, before))
+        ref.begin_cycle()
         inputs = sorted((e for e in events if e[0] in INPUT_ORDER),
                         key=lambda e: INPUT_ORDER.index(e[0]))
         new_windows = []
@@ -248,10 +311,10 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                     save_since[e] = (cycle, window.stream)
                 if old == sm.ESTATE_STOPPED and e in save_since:
                     first, s = save_since.pop(e)
-                    out.save_cycles[context_bank(s)] += cycle - first
+                    out.save_cycles += cycle - first
                 if state == sm.ESTATE_RUNNING and e in restore_since:
                     first, s = restore_since.pop(e)
-                    out.restore_cycles[context_bank(s)] += cycle - first
+                    out.restore_cycles += cycle - first
                 if state == sm.ESTATE_DONE and stop_window.get(e) is window:
                     out.lapsed_stops += 1
                     stop_window.pop(e, None)
@@ -298,7 +361,13 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 out.counter_iterations[args[0]] += 1
             elif tag == "CNT_PREEMPT":
                 out.counter_preemptions[args[0]] += 1
-        ref.settle_deficits()
+        topup = any(tag == "TOPUP" for tag, _ in events)
+        if topup:
+            out.topups += 1
+            if not seen_in_window(cycle, lambda x: x.replenish):
+                out.violate(cycle, "top-up while an active stream has credit")
+        ref.end_cycle(topup)
+        compare(cycle, events)
         for window in new_windows:
             ref.note_ready(window)
         snap = snapshot(cycle)
@@ -322,9 +391,12 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 s, e, wseq, resume = args
                 if offer is None or offer[1:] != (s, e, wseq, resume):
                     out.violate(cycle, "dispatch transfer without its offer")
+                # An offer stands until the context manager takes it, so a window
+                # offered before its deadline may be taken after it.
+                offered = offer[0] if offer is not None else cycle
                 offer = None
                 head = ref.head(s)
-                if head is None or not ref.dispatchable(s, cycle):
+                if head is None or not ref.dispatchable(s, offered):
                     out.violate(cycle, f"stream {s} dispatched with no dispatchable window")
                     continue
                 if e not in ref.free_engines():
@@ -347,11 +419,17 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                                 f"{'was' if head.dispatched else 'never'} dispatched before")
                 ref.dispatch(s, e, cycle)
                 out.dispatches += 1
+                # a dispatch ends a wait beside a free engine, and the next one starts afresh
+                idle_since = None
+                waste_since = None
                 # a stop decided in the cycle of a dispatch sees that dispatch
                 spans.append((cycle, cycle, snapshot(cycle)))
             elif tag == "STOP_REQ":
                 e = args[0]
                 out.stops += 1
+                out.stop_log.append((cycle, e, [
+                    (engine.window.stream if engine.window is not None else None,
+                     engine.leg_done, engine.leglen) for engine in ref.engines]))
                 if not seen_in_window(cycle, lambda x, e=e: x.stop == e):
                     out.violate(cycle, f"stop request to engine {e}; the rules chose "
                                 f"{describe(cycle)}")
@@ -391,10 +469,17 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 window = ref.truncate_commit(s)
                 if window is not None:
                     out.truncations["saved" if saved else "waiting"] += 1
+        # The event cycle itself, after its decisions: a cycle that carries an
+        # event (a top-up in every cycle, say) must not escape the checks of
+        # missing decisions.
+        if topup:
+            topup_since = None
+            reported["topup"] = False
+        hold(cycle, cycle, snapshot(cycle))
+        waste(cycle, cycle)
         out.last_cycle = cycle
         now = cycle + 1
         ref.clock = now
-        ref.settle_deficits()
 
     account(out.last_cycle)
     for e in range(engines):

@@ -35,7 +35,10 @@ module hb_sched_chk (
     input logic [ 15:0] cnt_preempt_inc,
     input logic [  3:0] eng_reserved,
     input logic [ 15:0] eng_owner,
+    input logic [  3:0] eng_incoming,
+    input logic [ 15:0] eng_incoming_owner,
     input logic [  3:0] eng_free,
+    input logic [  3:0] eng_takeable,
     input logic [  1:0] offer_engine_next,
     input logic [  3:0] eng_stop_pending,
     input logic [ 15:0] sched_in_flight,
@@ -50,6 +53,10 @@ module hb_sched_chk (
     input logic [ 15:0] sched_preempted,
     input logic [ 15:0] sched_backlogged,
     input logic [191:0] sched_deficit,
+    input logic [191:0] sched_balance,
+    input logic [ 15:0] sched_covered,
+    input logic [  3:0] stop_pick_q,
+    input logic [  1:0] sel_class_s2,
     input logic [511:0] sched_head_deadline,
     input logic         offer_fire,
     input logic         offer_valid,
@@ -63,6 +70,8 @@ module hb_sched_chk (
   localparam int DeficitW = 12;
   localparam logic [1:0] EngineIdle = 2'd0;
   localparam logic [1:0] EngineRunning = 2'd1;
+  localparam logic [1:0] EngineStopped = 2'd3;
+  localparam logic [1:0] ClassUrgent = 2'd2;
   // Cycles a dispatchable window may wait beside a free engine. The selection
   // takes three, and every stream that becomes a candidate or moves to a higher
   // class in that time adds two, which the limit allows for three of.
@@ -86,6 +95,10 @@ module hb_sched_chk (
       if (eng_reserved[e] && (e != int'(disp_engine)) && (eng_owner[e*4+:4] == disp_stream)) begin
         dispatch_stream_busy = 1'b1;
       end
+      if (eng_incoming[e] && (e != int'(disp_engine)) &&
+          (eng_incoming_owner[e*4+:4] == disp_stream)) begin
+        dispatch_stream_busy = 1'b1;
+      end
       if ((eng_state[e*2+:2] != EngineIdle) && !eng_reserved[e]) begin
         engine_unreserved_busy = 1'b1;
       end
@@ -104,11 +117,25 @@ module hb_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !engine_unreserved_busy)
   else $error("%m: an engine runs without a reservation");
 
-  // dispatch handshake
+  // Dispatch handshake. A window may go to an engine that is being saved and
+  // load beside the save.
   a_dispatch_engine_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disp_valid |-> eng_state[disp_engine*2+:2] == EngineIdle)
-  else $error("%m: dispatch to an engine that is not idle");
+      disp_valid |-> eng_state[disp_engine*2+:2] inside {EngineIdle, EngineStopped})
+  else $error("%m: dispatch to an engine that is neither idle nor being saved");
+
+  logic [3:0] incoming_state_ok;
+
+  always_comb begin
+    for (int e = 0; e < Engines; e++) begin
+      incoming_state_ok[e] = !eng_incoming[e] ||
+          (eng_state[e*2+:2] inside {EngineIdle, EngineStopped});
+    end
+  end
+
+  a_incoming_beside_save :
+  assert property (@(posedge clk) disable iff (!rst_n) &incoming_state_ok)
+  else $error("%m: a window loads beside an engine that is not being saved");
 
   a_dispatch_held :
   assert property (@(posedge clk) disable iff (!rst_n) disp_valid && !disp_ready |=> disp_valid)
@@ -124,7 +151,8 @@ module hb_sched_chk (
 
   a_dispatch_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disp_valid |-> eng_reserved[disp_engine] && eng_owner[disp_engine*4+:4] == disp_stream)
+      disp_valid |-> (eng_reserved[disp_engine] && eng_owner[disp_engine*4+:4] == disp_stream) ||
+      (eng_incoming[disp_engine] && eng_incoming_owner[disp_engine*4+:4] == disp_stream))
   else $error("%m: dispatched engine is not reserved for the stream");
 
   a_dispatch_head :
@@ -285,33 +313,54 @@ module hb_sched_chk (
   else $error("%m: a stream banks credit while not backlogged");
 
   // Highest class first. In the third class the smaller debt (-D) goes
-  // first. Then the earliest deadline, then the lowest stream.
-  logic passed_over;
+  // first. Then the earliest deadline, then the lowest stream. The
+  // tournament sees the debts of two cycles before, and the offer does not
+  // wait for a top-up, so the third-class order is checked against the
+  // debts of this cycle and the two before it, and one of them must hold.
+  logic [191:0] deficit_q1;
+  logic [191:0] deficit_q2;
 
-  always_comb begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit_q1 <= '0;
+      deficit_q2 <= '0;
+    end else begin
+      deficit_q1 <= sched_deficit;
+      deficit_q2 <= deficit_q1;
+    end
+  end
+
+  function automatic logic passed_over_by(input logic [191:0] deficit);
     logic [31:0] lead;
     logic [1:0] class_pick;
     logic [1:0] class_other;
     int debt_pick;
     int debt_other;
-    passed_over = 1'b0;
+    logic found;
+    found = 1'b0;
     class_pick = sched_class[sel_stream_s2*2+:2];
     debt_pick = (class_pick == 2'd0) ?
-        -int'($signed(sched_deficit[sel_stream_s2*DeficitW+:DeficitW])) : 0;
+        -int'($signed(deficit[sel_stream_s2*DeficitW+:DeficitW])) : 0;
     if (debt_pick < 0) debt_pick = 0;
     for (int s = 0; s < Streams; s++) begin
       lead = sched_head_deadline[sel_stream_s2*32+:32] - sched_head_deadline[s*32+:32];
       class_other = sched_class[s*2+:2];
-      debt_other = (class_other == 2'd0) ? -int'($signed(sched_deficit[s*DeficitW+:DeficitW])) : 0;
+      debt_other = (class_other == 2'd0) ? -int'($signed(deficit[s*DeficitW+:DeficitW])) : 0;
       if (debt_other < 0) debt_other = 0;
       if (offer_fire && sched_cand[s] && (s != int'(sel_stream_s2)) &&
           ((class_other > class_pick) || ((class_other == class_pick) && ((debt_other < debt_pick) ||
           ((debt_other == debt_pick) && ((!lead[31] && (lead != 32'd0)) ||
           ((lead == 32'd0) && (s < int'(sel_stream_s2))))))))) begin
-        passed_over = 1'b1;
+        found = 1'b1;
       end
     end
-  end
+    return found;
+  endfunction
+
+  logic passed_over;
+
+  assign passed_over = passed_over_by(sched_deficit) && passed_over_by(deficit_q1) &&
+      passed_over_by(deficit_q2);
 
   a_dispatch_order :
   assert property (@(posedge clk) disable iff (!rst_n) !passed_over)
@@ -322,18 +371,21 @@ module hb_sched_chk (
   logic [3:0] free_q;
   logic [3:0] free_q2;
   logic [3:0] free_two_cycles;
+  logic [3:0] offerable;
+
+  assign offerable = eng_free | eng_takeable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_q  <= 4'b0;
       free_q2 <= 4'b0;
     end else begin
-      free_q  <= eng_free;
+      free_q  <= offerable;
       free_q2 <= free_q;
     end
   end
 
-  assign free_two_cycles = eng_free & free_q & free_q2;
+  assign free_two_cycles = offerable & free_q & free_q2;
 
   a_dispatch_sees_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -358,8 +410,10 @@ module hb_sched_chk (
     end
   end
 
+  // An engine released to a window loaded beside its save is not free.
   a_idle_engine_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (engine_went_idle & ~eng_free) == 4'b0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (engine_went_idle & ~eng_free & ~eng_incoming) == 4'b0)
   else $error("%m: an engine that went idle is not counted as free");
 
   // Work conservation: a dispatchable window never waits beside a free engine
@@ -376,6 +430,20 @@ module hb_sched_chk (
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n) idle_cycles <= IdleLimit)
   else $error("%m: a free engine stayed idle beside a dispatchable window");
+
+  // A window that its stream's balance covers is stopped only for an urgent window.
+  logic [3:0] stop_covered;
+
+  always_comb begin
+    for (int e = 0; e < Engines; e++) begin
+      stop_covered[e] = sched_covered[eng_owner[e*4+:4]];
+    end
+  end
+
+  a_covered_only_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stop_pick_q & $past(stop_covered)) != 4'b0 |-> $past(sel_class_s2 == ClassUrgent))
+  else $error("%m: a covered window asked to stop for a window that is not urgent");
 
   // a halted stream is not dispatched again until it is enabled
   logic [15:0] halted;

@@ -50,10 +50,13 @@ Built and tested:
   strengths, up to 4 kept solutions, the iteration cap, erasures, pinned and
   padding variables, and unused ports for qubits of degree 2.
 - Four engines shared by sixteen streams: a deficit per stream charged in
-  executed iterations and topped up by weight, latest-start urgency, three
-  dispatch classes (urgent, within share, any other) with earliest deadline
-  first, and stop requests at leg boundaries to engines of over-share
-  streams.
+  executed iterations and topped up by weight, kept across the hand-over
+  between two windows of a stream, latest-start urgency, three dispatch
+  classes (urgent, within share, any other) with earliest deadline first,
+  and stop requests at leg boundaries to engines of over-share streams.
+  Among the candidates the stop that lands first is taken, windows that
+  would then miss their deadline go last, and a window that its stream's
+  balance covers is stopped only for an urgent window.
 - Preemption through a wide context port (one marginal row of all twelve
   lanes, or one decision row, per cycle) into twelve lane-interleaved
   context banks, so a save takes 80 cycles and a restore 83 when alone.
@@ -65,9 +68,9 @@ Built and tested:
 - One load sequencer per engine, sharing the syndrome SRAM and the code
   tables. Engines cache the schedules of all eight class copies, filled by a
   broadcast when a written copy is committed, so a load writes only events
-  and parameters (37 cycles alone). The context manager also takes a new
-  window for an engine whose save is still running and starts it at the
-  release, although the scheduler of this release does not use that yet.
+  and parameters (37 cycles alone). When no engine is idle, the scheduler
+  offers a new window to an engine whose save is still running, and the
+  context manager loads it beside the save and starts it at the release.
 - Truncation at the deadline of running, preempted and never-dispatched
   windows, with the events of a never-dispatched window folded into the next
   carry.
@@ -114,39 +117,64 @@ CI runs `bash .ci/run`. Build output goes to `build/`.
 
 The figures in the first table were measured by `make test` on the
 scenarios in `dv/tests/cases`, in a run of `bash .ci/run` on a clean clone
-of this release.
+of the release before the revised scheduler. The rows of the sharing runs
+and the stop tests, from `top_overload` on, were measured with the revised
+scheduler by `make test` and by single runs of the same tests, not yet in
+a run of `bash .ci/run`.
 
 | Quantity | Target | Measured |
 |---|---|---|
 | cycles per full-size iteration (`engine_iteration_time`, `top_iteration_time`) | at most 72 | 70 |
 | cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,103 |
 | engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, wide save and restore, truncation and abort) | all | 74 of 74 |
-| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (45 scenario files, two of them run again with a reset in mid-traffic) | all | 45 of 47, `top_deadline_edges` and `top_restore_old_copy` listed as known issues |
+| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (51 scenario files, two of them run again with a reset in mid-traffic), with the revised scheduler | all | 48 of 53; `top_deadline_edges`, `top_restore_old_copy`, `top_context_tag_handover`, `top_truncate_preempted` and `top_weight_running` listed as known issues. `top_fairness` passed alone but ran past the 900-second limit in `make test` on a machine at a load average of about 22 |
 | cycles of a new window's load, a save and a restore, each alone (`top_one_stream_144`, `top_preempt_resume`) | load within 200, save about 50 to 80, restore about 100 | 37, 80, 83 |
 | a save and a restore of two streams at the same time (`top_save_beside_restore`) | each within about twice its alone figure | save 128, restore 94 |
 | four new windows dispatched in consecutive cycles beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
-| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 123 (in `top_fairness`), 148 (in `top_weights`) |
+| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 192 (in `top_weights`), 175 (in `top_overload`) with the revised scheduler |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
 | cycles from an engine's done to its window's commit (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
-| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +90.5% (+1.51 points) at weight 1, +14.6% (+0.49 points) at weight 2, +7.9% (+0.53 points) at weight 4, -8.4% (-1.12 points) at weight 8 |
-| engine time under saturation (`top_fairness`) | reported | 85.7% running, 11.2% idle, 1.5% stopped for a context save, 1.4% loading, 0.2% done |
+| late windows of the 15 nominal streams over 2,000 windows while stream 0 runs at its cap (`make perf-overload`) | none | missed: 5 of 1,875, 73 to 133 cycles late; stream 0's ring at most 12 rounds |
+| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`) | within 3% | missed: worst -38.9% at weight 1, +14.6% at weight 2, +8.3% at weight 4, -6.6% at weight 8; whole run within 3% for every stream; no heavier weight served less |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +16.7% (+0.28 points) at weight 1, -15.0% (-0.50 points) at weight 2, +5.7% (+0.38 points) at weight 4; met at weight 8, -2.7% (-0.36 points) |
+| each stream's share over the whole of `top_fairness` | within 3% | 15 of 16; stream 0 (weight 1) +5.3%, one leg over its 187 due iterations |
+| a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
+| engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (1,606 engine cycles within the latency, 0.13% of engine time) |
+| engine time under saturation (`top_fairness`) | reported | 80.1% running, 11.5% idle, 4.7% stopped for a context save, 3.5% loading, 0.2% done |
+| saves of over-share windows and resumes on another engine (`top_preempt_resume`) | at least 2, at least 1 | 3 saves; stream 1 stopped on engine 1 and resumed on engine 3, stream 3 stopped on engine 3 and resumed on engine 2; frames bit-exact |
+| the stop goes to the never-converging stream although the nominal windows' stops would land first (`top_stop_lands_first`) | yes, nominal windows on time | yes: it had done 2 of its 8 iterations, the three nominal windows 6; all on time |
+| a window at the cap waiting behind a victim stopped within one iteration of its leg start (`top_stop_leg_start`) | on time | victim stopped with 0 of 8 iterations done, window dispatched 619 cycles after it was ready and committed 155 cycles before its deadline |
 
 The sharing runs also replay the scheduler's port trace through the
-dispatch and preemption rules of the specification. Since the wide context
-path, the scheduler's offers lag the replayed rules by a few cycles, and the
-replay differs in 3 decisions in `top_latest_start`, 6 in `top_overload`,
-45 in `top_weights` and 254 in `top_fairness` (see the known issues).
+dispatch and preemption rules of the specification. The trace carries every
+stream's deficit and balance at every dispatch, stop request and top-up,
+and the replay compares them with its own.
 
-The long runs `make perf-overload` and `make perf-fairness` were not
-repeated on this release. On the release before the context path was
-rewritten (saves of 580 cycles), `make perf-overload` committed 8 of the
-1,875 windows of the 15 nominal streams 72 to 135 cycles after their
-deadline, each a nominal window that needs the cap of 200, and stream 0's
-ring stayed within 12 rounds. `make perf-fairness` was last run before the
-scheduler changes of that release, with a worst deviation of +195.5% at
-weight 1, +77.5% at weight 2, -53.0% at weight 4 and +30.0% at weight 8.
+`make perf-overload` ran on the revised scheduler, before the fix that
+lets a dispatch offer go while top-ups run in consecutive cycles. Over
+2,000 windows, 5 of the 1,875 windows of the 15 nominal streams were
+committed 73 to 133 cycles after their deadline, so the deadline target is
+missed. Each was
+first offered an engine 750 to 3,418 cycles after it was ready, behind the
+other windows of its burst, because all sixteen streams run in one phase,
+and four of them needed the cap of 200. Stream 0's ring stayed within 12
+rounds, the rule replay agreed with all 2,196 dispatches, 211 stop requests
+and 10,205 top-ups and with the deficits and balances at 25,212 points, and
+no engine sat idle beside a dispatchable window past the decision latency.
+`make perf-fairness` on the same RTL missed the fairness target at
+every weight over its 24 intervals: worst -38.9% (-0.65 points) at weight
+1, +14.6% (+0.49 points) at weight 2, +8.3% (+0.55 points) at weight 4 and
+-6.6% (-0.88 points) at weight 8, against floors from whole legs of 8 of
+about 1.9% to 4.6%, 1.9%, 1.3% and 0.8% at 3,671 to 3,770 iterations per
+interval. Every stream was within 3% of its share over the whole run (the
+largest deviation +0.6%), no heavier weight got fewer iterations than a
+lighter one in any interval, the engines ran 88.2% of the time and spent
+9.3% of their time on saves and restores, and the 2,000 frames matched the
+model. The rule replay differs in 9 decisions, and 12 engine cycles were
+idle beside a dispatchable window past the decision latency (see the known
+issues).
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
 the 144-qubit code at 0.5% data and measurement error, as 200 streams of 10
@@ -326,14 +354,20 @@ context manager and commit unit a second draw added m31 to m38 for the
 eight rows whose lines were gone. The rewrite of the context path removed
 the lines of m17 (the 64-bit marginal read of the variable-node array) and
 m32 (the save FIFO), and a third draw over the rewritten tree added m39 to
-m42, so the table has 32 rows. m33 is killed by `top_code_128`, a
-128-qubit class whose frame sections end on a full output word.
+m42, so the table had 32 rows. The revised scheduler picks the engine of a
+dispatch in a loop over the engines, so the line of m42 (the fixed priority
+pick of a free engine) is gone and the table has 31 rows. m33 is killed by
+`top_code_128`, a 128-qubit class whose frame sections end on a full output
+word.
 
 In the run of `bash .ci/run` on a clean clone of this release, 25 of the 32
 rows had their verdict when the release was cut: 23 killed (m33 and m39
 among them), m07 proved equivalent by eqy and m02 waived as equivalent.
 The other seven (m05, m18, m36, m37, m40, m41 and m42) were still running,
-so this release gives no verdict for them.
+so this release gives no verdict for them. With the revised scheduler, m40
+(the count of waiting windows of the first two classes turned into a count
+down) is killed by `top_overload`, whose rule replay finds 32 decisions
+that differ from the rules, so its entry left the known issues.
 
 ### Formal proofs
 
@@ -369,28 +403,48 @@ weakness that no committed test shows. The failing tests are listed with
 their reasons in `dv/tests/known_issues.txt`.
 
 - The fairness target (each stream within 3% of its own weighted share over
-  every 80,000 cycles at weights 1:2:4:8) is missed at every weight. The
-  figures from `top_fairness` in `make test` on this release are +90.5% at
-  weight 1, +14.6% at weight 2, +7.9% at weight 4 and -8.4% at weight 8. A
-  deficit quantum of 8 iterations serves a stream in bursts of about 8 w
-  iterations, which by the design review's estimate alone keeps a weight-1
-  stream about 11% from its share in a badly placed interval.
+  every 80,000 cycles at weights 1:2:4:8) is missed at every weight by
+  `make perf-fairness` (worst -38.9%, +14.6%, +8.3% and -6.6% at weights
+  1, 2, 4 and 8) and at weights 1, 2 and 4 by `top_fairness` (+16.7%,
+  -15.0%, +5.7%, with -2.7% at weight 8). Whole legs of 8 put a floor of
+  about 2% to 5% under the deviation at weight 1 and about 2% at weight 2
+  (Verification reading of the targets in the specification), so the
+  misses are well above the floor, and their cause beyond the whole legs
+  has not been traced. In `top_fairness`,
+  stream 0 (weight 1) is also 5.3% over its share over the three
+  intervals. The long run's rule replay differs in 9 decisions and shows
+  12 engine cycles idle past the decision latency, not yet traced.
 - The deadline target (no window of the 15 nominal streams late over 2,000
-  windows while one stream runs at its cap) was missed by `make perf-overload`
-  on the release before the context path was rewritten (8 late windows of
-  1,875, each a nominal window that needs the cap of 200), and the run has
-  not been repeated on this release. The latest-start cost
-  (`HB_SCHED_FIXED_COST`, 7,000 cycles) still carries the old save and
-  restore times.
-- The scheduler's dispatch offers lag the replayed dispatch rules by a few
-  cycles now that the context manager takes a dispatch while other engines
-  load (254 differences in `top_fairness_sched`, 3 in
-  `top_latest_start_sched`, 6 in `top_overload_sched`, 45 in
-  `top_weights_sched`), and the trace does not carry the deficits, so the
-  differences are not traced to a top-up. The frames, counters
-  and shares of those runs still check. The scheduler does not yet dispatch
-  a new window to an engine whose save is running, which the context
-  manager supports.
+  windows while one stream runs at its cap) is missed by `make
+  perf-overload`: 5 of the 1,875 nominal windows are 73 to 133 cycles late.
+  They wait behind the other windows of a burst of sixteen streams in one
+  phase, which the specification does not protect (a window that needs the
+  cap can start at most about 850 cycles after it is ready). The scheduler
+  model of the same run gives 4. `top_overload` (six windows a stream) has
+  none late.
+- A window of a stream that was idle holds no credit until the next
+  top-up, so a window that needs the cap waits for that top-up (up to 182
+  cycles at weight 1) before it can ask for a stop. When all four victims
+  start legs of 8 just as the credit arrives, the wait comes to about 1,000
+  cycles and such a window is late by up to about 180 cycles (Isolation in
+  the specification). No test forces that alignment.
+- A class with legs longer than 8 that runs beside the nominal streams
+  takes away their protection: a victim with legs of 64 makes a waiting
+  window's wait about 4,600 cycles, and a window of theirs that needs the
+  cap then misses its deadline. No test runs such a class beside a window
+  at the cap.
+- An urgent window that finds no other stop candidate stops a window that
+  its stream's balance covers. That window has no credit left once it is
+  saved, so it can miss a deadline that it would have met unstopped.
+  `top_stop_covered` shows that an eligible window leaves a covered window
+  alone, but no test forces the urgent case.
+- A window whose deadline passes while it is still loading (dispatched
+  but not started, for example beside a contended save) starts, runs its
+  first pass and is committed from the engine, so the events of its rounds
+  0 to 3 are not folded into the carry as they are for a window that was
+  never dispatched. The context manager offers no abort of a load that the
+  scheduler could ask for. `top_trunc_loading` runs this case and checks
+  the frame and the carry that the next window decodes with.
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
 
