@@ -9,9 +9,11 @@ Entries 19 to 24 were found in the same kind of review of the sharing design
 (deficit, latest start, preemption, context memory, truncation and the
 parallel commit) while its first RTL was being written. When the block then
 missed its isolation and fairness targets, the scheduler and the context
-path were revised and reviewed again with the measured figures, and entries
-25 to 27 are the findings of that review that concern the context path. A
-test marked *pending* does not exist yet and is listed in the Known issues
+path were revised and reviewed again with the measured figures. Entries
+25 to 30 are the findings of that review, and entries 31 to 38 come from a
+review of the revised scheduler's specification, held before its RTL was
+changed, by a reviewer who had only the requirements and that
+specification. A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
 
 .. list-table::
@@ -255,11 +257,11 @@ section of the project overview, *Humpback-BP*.
      - A wide engine context port and twelve lane-interleaved context banks
        (a save takes 80 cycles alone), engines that cache every copy's
        schedule so that a load takes 37 cycles, and a new window loaded
-       beside the victim's save, which the context manager supports and the
-       scheduler does not use yet.
-     - pending: the scheduler's use of the overlap, the test with a victim
-       stopped right after its leg starts, and ``make perf-overload`` on
-       this context path
+       beside the victim's save. The guarantee is stated per victim leg
+       length, and legs of 64 are stated as unprotected.
+     - ``top_stop_leg_start`` (a victim stopped right after its leg starts
+       while a cap-200 window waits) and ``make perf-overload``, whose late
+       windows all wait behind a same-phase burst (entry 32)
    * - 26
      - Banking the code tables by class puts both copies of a class in one
        single-port macro, and a restore on the old copy beside a new window
@@ -277,3 +279,97 @@ section of the project overview, *Humpback-BP*.
      - Restores and saves have priority over engine-less commits on the
        banks and the ring, and the remaining delay is stated.
      - ``top_ctxc_beside_restore`` (load allowance asserted)
+   * - 28
+     - Deficit round robin gives a nominal window that has run long the same
+       debt as the hard stream, so the stop that lands first can hit a
+       nominal window that needs the cap.
+     - serious
+     - A window that would miss its deadline if stopped is a candidate only
+       when no other exists. Among the rest, ties of landing iteration go to
+       the stream furthest over its weighted share by its balance over
+       recent windows.
+     - ``top_stop_lands_first``
+   * - 29
+     - Served in whole legs of 8 with a quantum of 8, a weight-1 stream due
+       about 67 iterations in an interval gets 64 or 72.
+     - serious
+     - The target stays. The quantum (2) comes from a model study of
+       deviation against context-switch time, and the specification derives
+       the floor that whole legs put under the deviation.
+     - ``top_fairness`` and ``make perf-fairness``, whose misses above the
+       floor are listed as known issues
+   * - 30
+     - The fairness reading said a lighter weight must never get a smaller
+       share than a heavier one, which every correct interval breaks.
+     - minor
+     - Reworded: a heavier weight never gets a smaller share than a lighter
+       one in an interval.
+     - the order check of ``top_fairness`` and ``make perf-fairness``
+   * - 31
+     - The hard stream's class runs legs of 64, which the interface allows.
+       A nominal window that needs the cap arrives as the hard stream starts
+       a leg, its stop lands 4,546 cycles later and the window ends about
+       3,770 cycles past its deadline.
+     - serious
+     - Leg lengths stay 8 to 64. The deadline test of a stop candidate
+       charges the longest leg that any engine runs, and the specification
+       states that windows are protected only from victims with legs of 8.
+     - no test, listed in the known issues
+   * - 32
+     - All sixteen streams share one round period and phase, so sixteen
+       windows become ready together. A nominal window of the third or
+       fourth wave that needs the cap cannot finish by its deadline under
+       any dispatch order.
+     - serious
+     - The target reading is unchanged. The specification states that a
+       window waiting behind other windows, rather than behind a stop, has
+       no bound, and that the deadline run has such bursts.
+     - ``make perf-overload`` (its late windows, listed as a known issue)
+   * - 33
+     - A window is stopped only when its deficit is within the rest of its
+       leg, so once stopped it is neither eligible nor urgent and comes back
+       too late, although it would have been on time unstopped.
+     - serious
+     - A window whose stream's balance covers the rest of the window is
+       stopped only for an urgent window, after every other candidate.
+     - ``top_stop_covered`` (a covered window beside three that would miss
+       their deadlines if stopped stays unstopped and on time). A covered
+       window stopped for an urgent one has no test.
+   * - 34
+     - The scheduler constants used the figures of the old context path, and
+       with four saves contending the latest-start cost exceeds its 1,000
+       cycles.
+     - minor
+     - Recomputed from the measured context figures (a save of at most 197
+       cycles and a restore of at most 181 beside other bank clients): a
+       latest-start cost of 930 and a stop cost of 556 plus 70 cycles per
+       iteration of the longest running leg.
+     - ``top_stop_leg_start`` and the rule replay of every sharing test
+   * - 35
+     - The latest start counted floor(N / 8) + 1 initial passes, 26 for 200
+       iterations.
+     - minor
+     - ceil(N / 8) initial passes.
+     - the rule replay of every sharing test
+   * - 36
+     - A window truncated while it loads runs one pass and commits from the
+       engine, so the events of its rounds 0 to 3 are not folded into the
+       carry as for a window truncated one cycle earlier.
+     - minor
+     - Not changed. The specification states that a window truncated while
+       it loads is committed from its engine like a running one.
+     - ``top_trunc_loading`` (frames against the engine path)
+   * - 37
+     - The fairness floor table excused misses at weights 2 to 8, whose due
+       counts are whole numbers of legs.
+     - minor
+     - The floor is derived from the distance of the due count to a whole
+       number of legs, and no miss is listed before it is measured.
+     - ``make perf-fairness``
+   * - 38
+     - A weight written at a window boundary is sampled only at the next
+       dispatch, so the wait before that dispatch is topped up at the old
+       weight.
+     - minor
+     - The weight is also sampled at the commit of the stream's window.
+     - ``top_weight_boundary`` and ``top_weight_running``
