@@ -1549,7 +1549,10 @@ and commit unit were rewritten, eight rows lost their line and left the
 table, and a second draw (``draw.py --add 8``, column ``draw`` = 2) brought
 it back to 30. The wide context path took two more lines away, and a
 third draw (``draw.py --add 4``) took four lines over the rewritten code
-before any of its rows had run. A draw takes at most three lines from a unit, half of them
+before any of its rows had run. The revised scheduler then removed the line
+of that draw's m42, and a fourth draw (``draw.py --add 1``) took one line
+over the revised scheduler before the row had run. The id m42 was free
+again, so the new row carries it. A draw takes at most three lines from a unit, half of them
 in control logic, and leaves reset branches out because they mostly clear
 registers that are written before use. A line counts as control logic when
 one of its names contains a word such as ``state``, ``valid``, ``ready``,
