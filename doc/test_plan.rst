@@ -613,12 +613,15 @@ Tests
      - M: Truncation
      - runs in ``make test``
    * - ``top_truncate_preempted``
-     - A window preempted by a weight-8 stream stays saved past its deadline
-       and is committed from its context with the result it had at the stop,
-       and the next window is bit-exact with its carry.
+     - A weight-1 window with a cap of 32 and a deadline 4,000 cycles after
+       it is ready is preempted for a weight-8 window, stays saved past its
+       deadline and is committed from its context with the result it had at
+       the stop (16 or 24 iterations). The next window is bit-exact with its
+       carry. The other three engines run weight-8 windows to a cap of 160
+       with a period of 3,200 cycles, so each of them would miss its deadline
+       if it were stopped, and the stop rules take the target first.
      - M: Truncation
-     - runs in ``make test``, fails (known issue: the revised stop rules
-       stop other windows instead of the target)
+     - runs in ``make test``
    * - ``top_truncate_waiting``
      - Four long windows hold every engine while a window with a 64-cycle
        deadline waits, too short for any stop to free an engine for it. It is committed without an engine with a zero
@@ -810,10 +813,10 @@ Tests
        record of its context is flipped in the cycle after the commit unit
        takes it. No frame may leave for it, ``TAG_MISMATCH`` is logged with
        its window sequence, ``WINDOWS`` stays 0 and the stream halts, while
-       the other streams stay bit-exact.
+       the other streams stay bit-exact. The streams and the stop are those
+       of ``top_truncate_preempted``.
      - M: Context memory, Commit
-     - runs in ``make test``, fails (known issue: the revised stop rules
-       stop other windows instead of the target)
+     - runs in ``make test``
    * - ``top_disable_in_save``, ``top_disable_in_restore``
      - The stream of a preempted window is disabled while its context is
        being saved, and in the second test while it is being restored. The
