@@ -649,14 +649,18 @@ Tests
        unless commits 2 and 1 cycles before, at, and 1 and 2 cycles after a
        deadline were all seen. Packets with a gap of four make two windows
        ready at once, and a first and a second window of such a pair each
-       meet their own deadline edge. When the first is committed at or after
-       the deadline they share, the second is committed as never dispatched.
-       Blockers then hold the engines while an older window with a later
-       deadline waits, and windows made ready just before a blocker's engine
-       goes idle must be dispatched in the order the replayed rules give.
+       meet their own deadline edge. The first pair carries one data error,
+       so its first window runs an iteration and is committed a cycle after
+       the deadline it shares with its second, which is then committed as
+       never dispatched. Three streams then run 40 iterations each beside a
+       weight-8 stream that keeps its credit, so they end in the same debt.
+       Their next windows wait in the third class behind blockers, with a
+       later deadline than the windows made ready just before a blocker's
+       engine goes idle, and those must be dispatched in the order the
+       replayed rules give. The first of them comes from one of the three
+       streams, so only the deadline orders it.
      - M: Scheduler, Truncation
-     - runs in ``make test``, ``top_deadline_edges`` and
-       ``top_deadline_edges_edf_edge`` fail (known issues)
+     - runs in ``make test``
    * - ``top_late``
      - ``PERIOD`` is 16, so every deadline passes 64 cycles after the window
        is ready, before any window can finish. Every frame must carry the

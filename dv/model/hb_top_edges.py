@@ -35,8 +35,8 @@ class TimedFeed:
 
 
 class GapFeed:
-    """Zero rounds in which every fourth round after the first window comes with a gap of
-    four, so one packet makes two windows ready."""
+    """Rounds in which every fourth round after the first window comes with a gap of four, so
+    one packet makes two windows ready. The rounds are zero but for the case's data errors."""
 
     def __init__(self, gspec, code_class, base):
         self.spec = gspec
@@ -55,21 +55,30 @@ class GapFeed:
         self.cut = set(gspec.get("second_never_dispatched", []))
         self.never = []
         self.pair = 0
-        zero = np.zeros(code_class.m, dtype=np.uint8)
+        # data errors as (packet index, qubit), held in every later round
+        h = np.asarray(code_class.code.h(), dtype=np.uint8)
+        errors = {}
+        for index, qubit in gspec.get("data_errors", []):
+            errors.setdefault(index, []).append(qubit)
+        self.raw = np.zeros(code_class.m, dtype=np.uint8)
+
+        def packet(seq):
+            for qubit in errors.get(len(self.packets), []):
+                self.raw ^= h[:, qubit]
+            return hs.round_packet(self.stream, seq % hs.SEQ_MOD, self.raw, code_class.m)
+
         cycle = base + gspec["start"]
         seq = gspec.get("first_seq", 0)
         for pair in range(len(gspec["periods"])):
             self.pair = pair
             count = hs.ROUNDS - 1 if pair == 0 else hs.COMMIT_ROUNDS - 1
             for _ in range(count):
-                self.add(hs.round_packet(self.stream, seq % hs.SEQ_MOD, zero, code_class.m),
-                         cycle)
+                self.add(packet(seq), cycle)
                 seq += 1
                 cycle += gspec["spacing"]
             seq += hs.MAX_GAP
             self.completing.append((len(self.packets), pair))
-            windows = self.add(hs.round_packet(self.stream, seq % hs.SEQ_MOD, zero,
-                                               code_class.m), cycle)
+            windows = self.add(packet(seq), cycle)
             if len(windows) != 2:
                 raise ScenarioError(f"gap pair {pair}: the packet makes {len(windows)} windows "
                                     "ready, not two")
@@ -222,7 +231,8 @@ def scenario_deadline_edges(spec):
         its = [f.result.iterations for f in item.feed.frames]
         summary.append(f"stream {item.stream}: {item.feed.window_count} windows, iterations {its}, "
                        f"windows ready at {[item.times[i] for i in item.window_packets()]}")
-    summary.append(f"gap stream {gap.stream}: {len(gap.frames)} windows, pairs ready at "
+    summary.append(f"gap stream {gap.stream}: {len(gap.frames)} windows, iterations "
+                   f"{[f.result.iterations for f in gap.frames]}, pairs ready at "
                    f"{[gap.times[i] for i, _ in gap.completing]}")
     return out, summary, frames
 
