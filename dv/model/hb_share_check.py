@@ -647,8 +647,14 @@ def main(argv=None):
                  f"timing-dependent frames match the model cut where they ended, {checked} "
                  "converged frames reproduce their events")
 
-    # a window ready in the two cycles before an engine frees, against an
-    # older one of its class with a later deadline
+    # A window ready in the two cycles before an engine frees, against an
+    # older one of its class with a later deadline. The third class orders by
+    # debt first, so there the two must owe the same.
+    def later_deadline(order, than):
+        if isinstance(order, tuple):
+            return order[0] == than[0] and order[1] > than[1]
+        return order > than
+
     if spec.get("edf_edge"):
         met = []
         for cycle, engine, freed, chosen, candidates in out.free_dispatches:
@@ -656,7 +662,7 @@ def main(argv=None):
                 if not freed - 2 <= ready < freed:
                     continue
                 older = [c for c in candidates if c[0] == cls and c[2] != stream
-                         and c[3] < ready and c[1] > deadline]
+                         and c[3] < ready and later_deadline(c[1], deadline)]
                 if older:
                     met.append(f"engine {engine} idle at {freed}, stream {stream} ready at "
                                f"{ready} (deadline {deadline}) against stream {older[0][2]} "

@@ -214,12 +214,16 @@ round of each window the host writes the stream's `PERIOD`, so the deadline
 (ready time plus four periods) can be put a cycle or two either side of the
 commit. The periods in the case file were placed from the commit times of an
 earlier run, while every late flag is judged against the deadline that the
-testbench traces in the same run. A second phase holds the engines with
-blockers that run to their caps, lets an older window with a later deadline
-wait, and makes other windows ready just before a blocker's engine goes idle.
-The blocker with the highest cap comes first and keeps credit until the
-others have ended, so no top-up puts the waiting windows into different
-classes.
+testbench traces in the same run. The first gap pair carries one data error (`data_errors`, as packet and
+qubit), so its first window runs an iteration and lands a cycle after the
+deadline it shares with its second. A second phase first runs three streams
+for 40 iterations beside a weight-8 stream that keeps its credit, so they
+end in the same debt. Blockers then hold the engines, the next windows of
+the three streams wait in the third class, and other windows are made ready
+just before a blocker's engine goes idle. The `PERIOD` writes and ready
+times of this phase were placed from the commit and idle times that an
+earlier RTL run traced, because the scheduler model is not cycle-exact
+here.
 
 | Record | Meaning |
 |---|---|
@@ -228,8 +232,9 @@ classes.
 
 With `"edf_edge": true`, `hb_share_check.py` fails unless some dispatch
 found a window ready in the two cycles before its engine went idle, beside
-an older window of the same class with a later deadline. The replay decides
-which of them had to go first.
+an older window of the same class with a later deadline (and, in the third
+class, which orders by debt first, the same debt). The replay decides which
+of them had to go first.
 
 ## Overlapping host accesses
 
