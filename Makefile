@@ -40,9 +40,11 @@ TOP_TB := $(TB_COMMON) $(TOP_CHECKERS) dv/tb/hb_top_if.sv dv/tb/hb_top_trace.sv 
 # because the lint target is where RTL warnings are judged.
 # Every generated class keeps its own C++ file (no output groups), so that the
 # compiler cache serves all files that a one-line change leaves alone.
+# SIM_EXTRA takes further Verilator options (the mutant copies use it).
 SIM_VLT := dv/tb/hb_sim.vlt
+SIM_EXTRA ?=
 SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1ps -Wno-fatal \
-             -j $(JOBS) --output-groups 0 -I$(RTL_INCLUDE) $(SIM_VLT)
+             -j $(JOBS) --output-groups 0 -I$(RTL_INCLUDE) $(SIM_EXTRA) $(SIM_VLT)
 
 # Compiler cache for the testbench builds, used when ccache is installed. The
 # base directory keeps cached objects valid in the mutant copies of the tree.

@@ -24,6 +24,12 @@ COPIED = ("Makefile", "rtl", "dv/tb", "dv/sva", "dv/lint")
 WAIVER_LIMIT = 2
 BUILD_TIMEOUT = 3600
 
+# Mutant copies build without Verilator's DFG optimizer, because it numbers
+# its temporaries across the whole design. A fault that adds or removes one
+# would renumber every unit's files and rebuild the whole model, where without
+# it only the mutated unit's files miss the cache of the base copy.
+MUTANT_FLAGS = "SIM_EXTRA=-fno-dfg"
+
 # exit codes of a simulator that stopped on its own: a verdict or $fatal
 BENCH_EXITS = (0, 1)
 
@@ -79,6 +85,8 @@ def make_copy(row, number, scratch):
             shutil.copytree(source, target)
         else:
             shutil.copy2(source, target)
+    if number is None:
+        return copy
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     before = lines[number - 1]
@@ -93,12 +101,15 @@ def engine_bench(test):
     return test.startswith("eng_")
 
 
-def build(copy, test, options):
-    target = "build/eng_tb/Vhb_eng_tb" if engine_bench(test) else "build/top_tb/Vhb_top_tb"
+def bench_target(test):
+    return "build/eng_tb/Vhb_eng_tb" if engine_bench(test) else "build/top_tb/Vhb_top_tb"
+
+
+def build(copy, targets, jobs, options):
     env = dict(os.environ)
     env["CCACHE_BASEDIR"] = str(copy)
-    command = ["make", "-C", str(copy), "BUILD=build", f"JOBS={options.build_jobs}",
-               f"CCACHE_DIR={options.ccache}", target]
+    command = ["make", "-C", str(copy), "BUILD=build", f"JOBS={jobs}", MUTANT_FLAGS,
+               f"CCACHE_DIR={options.ccache}"] + targets
     log = copy / "build.log"
     try:
         completed = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -107,7 +118,20 @@ def build(copy, test, options):
     except subprocess.TimeoutExpired:
         code, text = None, f"build time-out after {BUILD_TIMEOUT} s\n"
     log.write_text(text)
-    return (copy / target) if code == 0 and (copy / target).exists() else None
+    return code == 0 and all((copy / target).exists() for target in targets)
+
+
+def build_base(rows, options):
+    """Builds the testbenches of the selected rows once from an unmutated copy,
+    so that the cache holds every file that a mutant leaves alone."""
+    targets = sorted({bench_target(row["test"]) for row in rows})
+    if not targets:
+        return True, ""
+    copy = make_copy({"id": "base"}, None, options.scratch)
+    start = now()
+    built = build(copy, targets, options.jobs, options)
+    shutil.rmtree(copy / "build", ignore_errors=True)
+    return built, f"{now() - start:.0f} s"
 
 
 def vector_for(test, options):
@@ -173,9 +197,10 @@ def run_one(row, options):
         proved, detail = prove_equivalent(row, number, options)
         return row, "equivalent" if proved else "unproved", detail, now() - start
     copy = make_copy(row, number, options.scratch)
-    binary = build(copy, row["test"], options)
-    if binary is None:
+    target = bench_target(row["test"])
+    if not build(copy, [target], options.build_jobs, options):
         return row, "no build", f"see {copy / 'build.log'}", now() - start
+    binary = copy / target
     built = now()
     verdict, detail = simulate(binary, copy, row["test"], options)
     detail = f"{detail} (build {built - start:.0f} s, run {now() - built:.0f} s)"
@@ -282,6 +307,17 @@ def main():
     if len(waived) > WAIVER_LIMIT:
         print(f"FAIL more than {WAIVER_LIMIT} rows are waived: "
               f"{', '.join(row['id'] for row in waived)}")
+        problems += 1
+
+    # A failed base build leaves the mutants to build in full, so it is a
+    # problem but not a reason to stop.
+    built = [row for row in selected
+             if not row["resolution"].startswith("eqy ") and locate(row) is not None]
+    base_built, base_time = build_base(built, options)
+    if base_built:
+        print(f"base copy built in {base_time}")
+    else:
+        print(f"FAIL base copy did not build, see {options.scratch / 'base' / 'build.log'}")
         problems += 1
 
     outcome = {}
