@@ -1646,11 +1646,16 @@ fails. A unit's rows run once every test that its rows name has passed in
 the last ``make test``. Until then they fail as not run, because a check
 that cannot run is never a pass.
 
-A top-level mutant copy rebuilt in one to three minutes on a loaded machine
-because the testbench builds use ccache, and every unit that is instantiated
-once is kept out of line (``dv/tb/hb_sim.vlt``). A change in such a unit
-then alters only that unit's C++ files, unless it also changes the unit's
-set of variables, in which case the whole model recompiles. Verilator's
+A top-level mutant copy rebuilds in one to three minutes on a loaded
+machine, because the testbench builds use ccache and every unit that is
+instantiated once is kept out of line (``dv/tb/hb_sim.vlt``). A change in
+such a unit then alters only that unit's C++ files. Verilator's DFG
+optimizer would undo this, since it numbers its temporaries across the
+whole design and a fault that adds or removes one renumbers every unit. The
+mutant copies are therefore built with ``-fno-dfg`` (``SIM_EXTRA``), from a
+base copy of the unchanged tree that ``make mutants`` builds first to fill
+the cache. ``make test`` keeps the optimizer, which makes the top-level
+simulation about 40% faster. Verilator's
 hierarchical blocks would cut the rebuild further, but the top-level
 testbench reads engine signals and writes the V2C RAM through the hierarchy,
 and the unit checkers bind to internal signals with ``.*``. Neither works

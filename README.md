@@ -116,22 +116,21 @@ CI runs `bash .ci/run`. Build output goes to `build/`.
 ## Measured results
 
 The figures in the first table were measured by `make test` on the
-scenarios in `dv/tests/cases`, in a run of `bash .ci/run` on a clean clone
-of the release before the revised scheduler. The rows of the sharing runs
-and the stop tests, from `top_overload` on, were measured with the revised
-scheduler by `make test` and by single runs of the same tests, not yet in
-a run of `bash .ci/run`.
+scenarios in `dv/tests/cases` on this release, and the three scenarios
+that were re-timed for the revised stop rules (`top_truncate_preempted`,
+`top_context_tag_handover` and `top_deadline_edges`) by single runs of the
+same binary.
 
 | Quantity | Target | Measured |
 |---|---|---|
 | cycles per full-size iteration (`engine_iteration_time`, `top_iteration_time`) | at most 72 | 70 |
 | cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,103 |
 | engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, wide save and restore, truncation and abort) | all | 74 of 74 |
-| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (51 scenario files, two of them run again with a reset in mid-traffic), with the revised scheduler | all | 48 of 53; `top_deadline_edges`, `top_restore_old_copy`, `top_context_tag_handover`, `top_truncate_preempted` and `top_weight_running` listed as known issues. `top_fairness` passed alone but ran past the 900-second limit in `make test` on a machine at a load average of about 22 |
+| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (53 scenario files, two of them run again with a reset in mid-traffic) | all | 55 of 55 |
 | cycles of a new window's load, a save and a restore, each alone (`top_one_stream_144`, `top_preempt_resume`) | load within 200, save about 50 to 80, restore about 100 | 37, 80, 83 |
-| a save and a restore of two streams at the same time (`top_save_beside_restore`) | each within about twice its alone figure | save 128, restore 94 |
+| a save and a restore of two streams at the same time (`top_save_beside_restore`) | each within about twice its alone figure | save 121, restore 84 |
 | four new windows dispatched in consecutive cycles beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
-| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 192 (in `top_weights`), 175 (in `top_overload`) with the revised scheduler |
+| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 197 (in `top_fairness`), 175 (in `top_overload`) |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
 | cycles from an engine's done to its window's commit (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
@@ -145,25 +144,23 @@ a run of `bash .ci/run`.
 | engine time under saturation (`top_fairness`) | reported | 80.1% running, 11.5% idle, 4.7% stopped for a context save, 3.5% loading, 0.2% done |
 | saves of over-share windows and resumes on another engine (`top_preempt_resume`) | at least 2, at least 1 | 3 saves; stream 1 stopped on engine 1 and resumed on engine 3, stream 3 stopped on engine 3 and resumed on engine 2; frames bit-exact |
 | the stop goes to the never-converging stream although the nominal windows' stops would land first (`top_stop_lands_first`) | yes, nominal windows on time | yes: it had done 2 of its 8 iterations, the three nominal windows 6; all on time |
-| a window at the cap waiting behind a victim stopped within one iteration of its leg start (`top_stop_leg_start`) | on time | victim stopped with 0 of 8 iterations done, window dispatched 619 cycles after it was ready and committed 155 cycles before its deadline |
+| a window at the cap waiting behind a victim stopped within one iteration of its leg start (`top_stop_leg_start`) | on time | on time, the victim stopped with 0 of the 8 iterations of its leg done |
 
 The sharing runs also replay the scheduler's port trace through the
 dispatch and preemption rules of the specification. The trace carries every
 stream's deficit and balance at every dispatch, stop request and top-up,
 and the replay compares them with its own.
 
-`make perf-overload` ran on the revised scheduler, before the fix that
-lets a dispatch offer go while top-ups run in consecutive cycles. Over
-2,000 windows, 5 of the 1,875 windows of the 15 nominal streams were
-committed 73 to 133 cycles after their deadline, so the deadline target is
-missed. Each was
-first offered an engine 750 to 3,418 cycles after it was ready, behind the
+`make perf-overload` ran on this release. Over 2,000 windows, 5 of the
+1,875 windows of the 15 nominal streams were committed 73 to 133 cycles
+after their deadline, so the deadline target is missed. Each was first
+offered an engine 750 to 3,418 cycles after it was ready, behind the
 other windows of its burst, because all sixteen streams run in one phase,
 and four of them needed the cap of 200. Stream 0's ring stayed within 12
 rounds, the rule replay agreed with all 2,196 dispatches, 211 stop requests
 and 10,205 top-ups and with the deficits and balances at 25,212 points, and
 no engine sat idle beside a dispatchable window past the decision latency.
-`make perf-fairness` on the same RTL missed the fairness target at
+`make perf-fairness` on this release missed the fairness target at
 every weight over its 24 intervals: worst -38.9% (-0.65 points) at weight
 1, +14.6% (+0.49 points) at weight 2, +8.3% (+0.55 points) at weight 4 and
 -6.6% (-0.88 points) at weight 8, against floors from whole legs of 8 of
@@ -268,7 +265,9 @@ exclusions of `dv/cov/exclusions.txt`. Branches count every arm of an `if`,
 Port toggles reached 524 of 530 points of `hb_top` and 3,727 of 3,762 of
 `hb_eng`, and 186 of the 205 covergroup bins were hit. The test plan lists
 the lines, port bits and bins that no test reached, with the reasons. The
-`hb_sched` figures belong to the scheduler of this release.
+figures were measured on the release before the revised scheduler, and
+`make coverage` has not been run again since, so the `hb_sched` row belongs
+to the earlier scheduler.
 
 The run took 93 minutes wall clock (5,570 s by `/usr/bin/time`, 7,895 s of
 user CPU) from empty coverage build folders at a load average of 17 to 20
@@ -354,20 +353,26 @@ context manager and commit unit a second draw added m31 to m38 for the
 eight rows whose lines were gone. The rewrite of the context path removed
 the lines of m17 (the 64-bit marginal read of the variable-node array) and
 m32 (the save FIFO), and a third draw over the rewritten tree added m39 to
-m42, so the table had 32 rows. The revised scheduler picks the engine of a
-dispatch in a loop over the engines, so the line of m42 (the fixed priority
-pick of a free engine) is gone and the table has 31 rows. m33 is killed by
-`top_code_128`, a 128-qubit class whose frame sections end on a full output
-word.
+m42. The revised scheduler picks the engine of a dispatch in a loop over
+the engines, so the line of that m42 (the fixed-priority pick of a free
+engine) is gone, and a fourth draw took one line of the revised scheduler
+before it had run. It carries the free id m42, so the table has 32 rows.
+m33 is killed by `top_code_128`, a 128-qubit class whose frame sections end
+on a full output word. m40 (the count of waiting windows of the first two
+classes turned into a count down) is killed by `top_overload`, whose rule
+replay finds decisions that differ from the rules.
 
-In the run of `bash .ci/run` on a clean clone of this release, 25 of the 32
-rows had their verdict when the release was cut: 23 killed (m33 and m39
-among them), m07 proved equivalent by eqy and m02 waived as equivalent.
-The other seven (m05, m18, m36, m37, m40, m41 and m42) were still running,
-so this release gives no verdict for them. With the revised scheduler, m40
-(the count of waiting windows of the first two classes turned into a count
-down) is killed by `top_overload`, whose rule replay finds 32 decisions
-that differ from the rules, so its entry left the known issues.
+The new m42 sets the stop-sent flag of an engine's scheduler slot when the
+engine is released. It survived `top_one_stream_144`, `top_stop_covered`,
+`top_stop_lands_first` and `top_stop_leg_start`. The flag only counts while
+the engine runs, an engine runs only after a reservation, and every
+reservation clears the flag, so we waive the row as equivalent. eqy cannot
+show it on `hb_sched_engine` alone, where the engine state is a free input.
+m07 is proved equivalent by eqy, and m02 is waived as equivalent.
+
+Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
+builds first, so that a fault rebuilds only its own unit's files (see CI
+time).
 
 ### Formal proofs
 
@@ -382,19 +387,27 @@ plan lists each property with its depth, engine and time.
 
 ### CI time
 
-`bash .ci/run` on a clean clone of this release, with `JOBS=8` on the
-8-core machine while other builds and layouts kept it at a load average of
-about 18, ended `make test` 28 minutes after the start and `make formal`
-(101 s) about 32 minutes after it. The previous release's run took 29
-minutes in all on a quieter machine. A mutant whose fault changes its
-unit's set of variables recompiles the whole top-level model (712 s for m05
-in the previous release's run).
+CI must finish well inside its 2-hour limit on a machine with only two
+cores. `bash .ci/run` on a clean clone of the release before the revised
+scheduler, pinned to two cores (`taskset -c 6,7`) while other jobs kept the
+remaining six cores busy, took 5,501 s (91.7 minutes) and passed. Lint and
+`make test` took about 32 minutes, elaboration and `make formal` about 5,
+and `make mutants` about 55. This release has not been measured on two
+cores, and its test list is longer.
 
-The run was not measured on two cores for this release. On the tree before
-the scheduler, context manager and commit unit were first merged,
-`bash .ci/run` pinned to two cores (`taskset -c 0,1`) of the shared machine
-took 79 minutes wall clock and 91 CPU-minutes at load averages of 5 to 26,
-and this release's tests and formal proofs add to that.
+The mutants took most of that time because of how Verilator names its
+temporaries. The DFG optimizer numbers its variables (`__VdfgRegularize_*`)
+across the whole design, so a fault that adds or removes one renumbers
+them in every unit. m05, m18, m37 and the old m42 changed every generated
+header this way and rebuilt the whole top-level model, 700 to 812 s each on
+two cores, where ccache hits for other rows. Building with `-fno-dfg` keeps
+m05's rebuild to the two files of `hb_csr`, but it makes the top-level
+simulation 41% slower (45.5 s against 32.3 s of CPU for `top_four_engines`).
+So `make test` keeps the optimizer, and `make mutants` now builds a base
+copy of the unchanged tree with `-fno-dfg` first and the mutant copies with
+the same option. In a trial on this release with two compile jobs on the
+loaded machine, the base copy took 524 s and the copies of m05 and m37
+then rebuilt in 77 s and 91 s.
 
 ## Known issues
 
@@ -487,19 +500,26 @@ their reasons in `dv/tests/known_issues.txt`.
   engine port is not checked as a whole.
 - `make synth` took about 87 minutes on a loaded 8-core machine, longer than
   the hour aimed at. The engine's flat synthesis sets the pace.
-- `bash .ci/run` takes longer than 30 minutes on two cores, and it has not
-  been measured on two cores for this release (see CI time).
-  Verilator's hierarchical blocks would confine a mutant's rebuild, but the
-  top-level testbench reads engine signals and writes the V2C RAM through the
-  hierarchy, and the unit checkers bind to internal signals.
+- `bash .ci/run` misses the 90 minutes allowed on two cores. It took 91.7
+  minutes there on the release before the revised scheduler, and this
+  release, with more tests, has not been measured on two cores (see CI
+  time). Verilator's hierarchical blocks would confine a mutant's rebuild,
+  but the top-level testbench reads engine signals and writes the V2C RAM
+  through the hierarchy, and the unit checkers bind to internal signals.
+- `make coverage` is not part of CI, because it took 93 minutes on the
+  shared 8-core machine. Its figures were measured on the scheduler of the
+  release before this one and have not been measured again on the revised
+  scheduler.
 - The proof of the schedule check leans on supporting invariants that name
   the check's registers, and it leaves out the graph comparison with the
   active copies.
-- Mutant m02 is waived as equivalent, because eqy crashed on the flattened
-  `hb_emem`.
+- Mutants m02 and m42 are waived as equivalent, the most the table allows.
+  eqy crashed on the flattened `hb_emem` for m02, and m42 is equivalent
+  only in the block, not in its own module (see Mutants).
 - Four engines finishing in exactly one cycle is not forced by any test.
-  `top_four_finish` gets four engines to done within 41 cycles of each
-  other.
+  On the revised scheduler `top_four_finish` gets four engines to done
+  within 470 cycles of each other at the closest, and its stimulus has not
+  been re-timed.
 - `top_context_tag` switches every assertion off from its deliberate flip of
   an owner record until the record is cleared, because Verilator cannot
   switch off one assertion alone.
