@@ -815,10 +815,14 @@ Dispatch
 ^^^^^^^^
 
 A window can be dispatched when it is the head of an enabled stream that is
-not halted, it is waiting or preempted, and its deadline has not passed. The
-scheduler dispatches in three classes: urgent windows first, then windows of
-eligible streams, then any other window, so that an engine never stays idle
-while a window can be dispatched. Within the first two classes the earliest
+not halted, it is waiting or preempted, and its deadline has not passed. A
+window that becomes the head in cycle t (it is announced while its stream has
+no window, or the window ahead of it leaves) can be dispatched from cycle
+t + 2, because the scheduler checks the deadline of the registered head, and
+until then it does not make its stream active. The scheduler dispatches in
+three classes: urgent windows first, then windows of eligible streams, then
+any other window, so that an engine never stays idle while a window can be
+dispatched. Within the first two classes the earliest
 deadline wins, and the lowest stream number on ties. Within the third class
 the stream with the largest D (the smallest debt) wins, then the earliest
 deadline and the lowest stream number, so that engines that no eligible

@@ -178,6 +178,10 @@ QUEUE_DEPTH = 3
 # cycles between a deficit or iteration count change and the urgency or
 # protection that uses it
 URGENCY_LAG = 3
+# A window that becomes the head in cycle t can be dispatched from cycle
+# t + HEAD_LAG, because the scheduler checks its deadline from the registered
+# head.
+HEAD_LAG = 2
 
 # head window states
 WAITING = "waiting"
@@ -219,6 +223,7 @@ class ShareWindow:
     ready: int
     deadline: int
     erase: int = 0
+    head_from: int = None        # first cycle it can be dispatched as the head
     state: str = WAITING
     done: int = 0
     cap: int = None              # latched at the first dispatch
@@ -435,7 +440,8 @@ class ShareScheduler:
         window = self.head(s)
         return (stream.enabled and not stream.halted and window is not None
                 and not window.retiring and window.state in (WAITING, PREEMPTED)
-                and now <= window.deadline)
+                and now <= window.deadline
+                and (window.head_from is None or now >= window.head_from))
 
     def window_class(self, s, now):
         if not self.eligible(s):
@@ -577,6 +583,8 @@ class ShareScheduler:
                 continue
             if window.deadline >= now:
                 times.append(window.deadline + 1)
+            if window.head_from is not None and window.head_from > now:
+                times.append(window.head_from)
             if window.state in (WAITING, PREEMPTED) and self.eligible(s):
                 ls = self.latest(s, window, now)
                 if ls > now:
@@ -633,6 +641,8 @@ class ShareScheduler:
         stream = self.streams[s]
         window = ShareWindow(s, wseq, ready, ready + DEADLINE_ROUNDS * stream.period_reg, erase)
         stream.queue.append(window)
+        if len(stream.queue) == 1:
+            window.head_from = self.clock + HEAD_LAG
         return window
 
     def note_ready(self, window):
@@ -742,6 +752,8 @@ class ShareScheduler:
                 engine.window = None
             if engine.incoming is window:
                 engine.incoming = None
+        if stream.queue:
+            stream.queue[0].head_from = now + HEAD_LAG
         if not window.retiring:
             stream.finished.append(window)
             # the weight is sampled again at each commit

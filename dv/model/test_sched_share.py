@@ -47,9 +47,10 @@ class LatestStart(unittest.TestCase):
         ref = sm.ShareScheduler()
         ref.configure(0, weight=8, enabled=1)
         ref.enable(0)
-        ref.clock = 100
         # deadline 1,100, so past the latest start, but eligible only from cycle 101
+        ref.clock = 100 - sm.HEAD_LAG
         ref.window_ready(0, 0, 1100 - 16000)
+        ref.clock = 100
         self.assertTrue(ref.settle_deficits())
         self.assertEqual(ref.streams[0].deficit, sm.QUANTUM * 8)
         self.assertEqual(ref.window_class(0, 103), sm.ELIGIBLE)
@@ -89,6 +90,7 @@ class Deficit(unittest.TestCase):
         ref.window_ready(0, 0, 0)
         ref.window_ready(0, 1, 0)
         ref.window_ready(1, 0, 0)
+        ref.clock = sm.HEAD_LAG
         ref.settle_deficits()
         self.assertEqual((ref.streams[0].deficit, ref.streams[1].deficit), (Q, 2 * Q))
         # stream 0 commits its head with credit left, its next window queued behind
@@ -113,6 +115,7 @@ class Deficit(unittest.TestCase):
         stream_set(ref, {0: 1, 1: 1})
         ref.window_ready(0, 0, 0)
         ref.window_ready(1, 0, 0)
+        ref.clock = sm.HEAD_LAG
         ref.settle_deficits()
         ref.streams[0].halted = True
         ref.settle_deficits()
@@ -130,6 +133,7 @@ class Deficit(unittest.TestCase):
         self.assertEqual(ref.streams[0].deficit, -30)
         # a top-up made for stream 1 repays the idle stream at its weighted rate
         ref.window_ready(1, 0, 0)
+        ref.clock = sm.HEAD_LAG
         self.assertTrue(ref.settle_deficits())
         self.assertEqual(ref.streams[0].deficit, -30 + 2 * Q)
         ref.set_deficit(0, -1)
@@ -406,6 +410,47 @@ class DeficitTrace(unittest.TestCase):
                 break
         lines.insert(later, f"{cycle} TOPUP")
         self.assertGreater(replay_lines(lines).violation_count, 0)
+
+
+
+def configured(weights):
+    lines = []
+    for s, weight in weights.items():
+        lines += [f"0 CFG_EN {s} 1", f"0 CFG_WEIGHT {s} {weight}", f"0 ENABLE {s}"]
+    return lines
+
+
+def violations(lines):
+    return replay_lines(sorted(lines, key=lambda line: int(line.split()[0]))).violations
+
+
+class RegisteredDecisions(unittest.TestCase):
+    """Decisions that the scheduler's registers place a cycle or two after the rules."""
+
+    @staticmethod
+    def new_head_trace(commit):
+        # Stream 1 commits its head with credit left and its next window queued,
+        # in cycle commit. In cycle 90 the last other stream with credit finishes,
+        # and stream 0 runs on in debt.
+        lines = configured({0: 1, 1: 8, 2: 4})
+        lines += ["10 WIN 0 0 0 0", "10 WIN 1 0 0 0", "10 WIN 1 1 0 0", "10 WIN 2 0 0 0",
+                  "12 TOPUP"]
+        for e, s in enumerate((0, 1, 2)):
+            lines += [f"{13 + e} DISP_OFFER {s} {e} 0 0", f"{13 + e} DISP {s} {e} 0 0",
+                      f"20 ESTATE {e} 1"]
+        lines += ["30 ITER 0", "31 ITER 0", "50 ESTATE 1 2", f"{commit} CMT_DONE 1",
+                  "90 ESTATE 2 2", "91 TOPUP", f"{commit + 3} DISP_OFFER 1 3 1 0",
+                  f"{commit + 3} DISP 1 3 1 0"]
+        return lines
+
+    def test_top_up_beside_a_new_head(self):
+        # the new head can go only from cycle 92, so in cycle 91 no active stream
+        # has credit
+        self.assertEqual(violations(self.new_head_trace(90)), [])
+
+    def test_top_up_beside_a_settled_head_is_caught(self):
+        self.assertEqual(violations(self.new_head_trace(80)),
+                         ["cycle 91: top-up while an active stream has credit"])
 
 
 if __name__ == "__main__":
