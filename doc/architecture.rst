@@ -836,7 +836,9 @@ after the save has released the engine. A preempted window waits for an
 idle engine, since its restore could start only at the release anyway. A preempted window is restored into whichever
 engine it is given, not necessarily the one that ran it. An offer stands
 until the context manager takes it, so a window offered before its deadline
-can be taken after it, and it is then truncated as soon as it runs.
+can be taken after it, and it is then truncated as soon as it runs. The offer
+is registered, so a window picked in the cycle of its deadline is offered in
+the next cycle and is treated the same way.
 
 An engine is never idle for more than the scheduler's decision latency
 while a window can be dispatched. For that reason the offer does not wait

@@ -392,11 +392,14 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 if offer is None or offer[1:] != (s, e, wseq, resume):
                     out.violate(cycle, "dispatch transfer without its offer")
                 # An offer stands until the context manager takes it, so a window
-                # offered before its deadline may be taken after it.
+                # offered before its deadline may be taken after it. A registered
+                # offer shows the cycle after its pick, so the window may have been
+                # dispatchable in that cycle instead.
                 offered = offer[0] if offer is not None else cycle
                 offer = None
                 head = ref.head(s)
-                if head is None or not ref.dispatchable(s, offered):
+                if head is None or not (ref.dispatchable(s, offered)
+                                        or ref.dispatchable(s, offered - 1)):
                     out.violate(cycle, f"stream {s} dispatched with no dispatchable window")
                     continue
                 if e not in ref.free_engines():

@@ -452,6 +452,21 @@ class RegisteredDecisions(unittest.TestCase):
         self.assertEqual(violations(self.new_head_trace(80)),
                          ["cycle 91: top-up while an active stream has credit"])
 
+    @staticmethod
+    def deadline_trace(offer):
+        # the window becomes the head in cycle 48 and its deadline is cycle 50
+        lines = configured({0: 1})
+        lines += [f"48 WIN 0 0 {48 - (50 - 16000)} 0", "51 TOPUP",
+                  f"{offer} DISP_OFFER 0 0 0 0", f"{offer} DISP 0 0 0 0"]
+        return lines
+
+    def test_offer_the_cycle_after_a_pick_at_the_deadline(self):
+        self.assertEqual(violations(self.deadline_trace(51)), [])
+
+    def test_offer_of_a_pick_after_the_deadline_is_caught(self):
+        self.assertEqual(violations(self.deadline_trace(52)),
+                         ["cycle 52: stream 0 dispatched with no dispatchable window"])
+
 
 if __name__ == "__main__":
     unittest.main()
