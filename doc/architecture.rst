@@ -858,6 +858,9 @@ asks one more engine to stop at its next leg boundary. It makes at most one
 new request per cycle, each on a different engine, so several engines whose
 leg boundaries fall close together can be stopped for several waiting
 windows. A request is outstanding until the engine stops or ends the window.
+A request goes out in the cycle after its pick. The pick sees every request
+made up to its own cycle, but only the iterations that the engines completed
+before that cycle.
 
 The candidates are the engines running a window that is not being truncated
 and has no stop request, of a stream whose D is no more than the iterations

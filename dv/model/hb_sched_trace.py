@@ -272,6 +272,16 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
         account(cycle)
         before = snapshot(cycle)
         spans.append((cycle, cycle, before))
+        # A stop request shows the cycle after its pick, and the pick sees the
+        # requests already out but the engines' iterations of that cycle only
+        # from the next one. So the next request may come from the rules with
+        # this cycle's requests and none of its inputs.
+        requested = [args[0] for tag, args in events if tag == "STOP_REQ"]
+        if requested:
+            outstanding = set(ref.stop_engines)
+            ref.stop_engines.update(requested)
+            spans.append((cycle, cycle, snapshot(cycle)))
+            ref.stop_engines = outstanding
         ref.begin_cycle()
         inputs = sorted((e for e in events if e[0] in INPUT_ORDER),
                         key=lambda e: INPUT_ORDER.index(e[0]))

@@ -467,6 +467,31 @@ class RegisteredDecisions(unittest.TestCase):
         self.assertEqual(violations(self.deadline_trace(52)),
                          ["cycle 52: stream 0 dispatched with no dispatchable window"])
 
+    @staticmethod
+    def stop_trace(tick):
+        # Streams 4 and 5 wait with credit while engines 0, 1 and 3 run in debt and
+        # engine 2 is done. Engine 3 lands first, and engines 0 and 1 tie until
+        # engine 1 ends an iteration in cycle tick.
+        lines = configured({s: 1 for s in range(6)})
+        lines += [f"10 WIN {s} 0 0 0" for s in range(4)] + ["12 TOPUP"]
+        for s in range(4):
+            lines += [f"{13 + s} DISP_OFFER {s} {s} 0 0", f"{13 + s} DISP {s} {s} 0 0",
+                      f"20 ESTATE {s} 1"]
+        lines += ["25 ESTATE 2 2", "30 ITER 0", "32 ITER 0", "30 ITER 1", "32 ITER 1"]
+        lines += [f"{30 + k} ITER 3" for k in range(4)]
+        lines += ["33 WIN 4 0 0 0", "33 WIN 5 0 0 0", "34 TOPUP", "36 STOP_REQ 3",
+                  f"{tick} ITER 1", "37 STOP_REQ 0", "45 ESTATE 0 2", "45 ESTATE 3 2"]
+        return lines
+
+    def test_stop_pick_beside_an_iteration(self):
+        # the pick of cycle 36 sees the request to engine 3 but not the iteration
+        self.assertEqual(violations(self.stop_trace(36)), [])
+
+    def test_stop_pick_after_an_iteration_is_caught(self):
+        found = violations(self.stop_trace(35))
+        self.assertEqual(len(found), 1)
+        self.assertTrue(found[0].startswith("cycle 37: stop request to engine 0;"))
+
 
 if __name__ == "__main__":
     unittest.main()
