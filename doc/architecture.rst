@@ -815,10 +815,14 @@ Dispatch
 ^^^^^^^^
 
 A window can be dispatched when it is the head of an enabled stream that is
-not halted, it is waiting or preempted, and its deadline has not passed. The
-scheduler dispatches in three classes: urgent windows first, then windows of
-eligible streams, then any other window, so that an engine never stays idle
-while a window can be dispatched. Within the first two classes the earliest
+not halted, it is waiting or preempted, and its deadline has not passed. A
+window that becomes the head in cycle t (it is announced while its stream has
+no window, or the window ahead of it leaves) can be dispatched from cycle
+t + 2, because the scheduler checks the deadline of the registered head, and
+until then it does not make its stream active. The scheduler dispatches in
+three classes: urgent windows first, then windows of eligible streams, then
+any other window, so that an engine never stays idle while a window can be
+dispatched. Within the first two classes the earliest
 deadline wins, and the lowest stream number on ties. Within the third class
 the stream with the largest D (the smallest debt) wins, then the earliest
 deadline and the lowest stream number, so that engines that no eligible
@@ -832,7 +836,9 @@ after the save has released the engine. A preempted window waits for an
 idle engine, since its restore could start only at the release anyway. A preempted window is restored into whichever
 engine it is given, not necessarily the one that ran it. An offer stands
 until the context manager takes it, so a window offered before its deadline
-can be taken after it, and it is then truncated as soon as it runs.
+can be taken after it, and it is then truncated as soon as it runs. The offer
+is registered, so a window picked in the cycle of its deadline is offered in
+the next cycle and is treated the same way.
 
 An engine is never idle for more than the scheduler's decision latency
 while a window can be dispatched. For that reason the offer does not wait
@@ -852,6 +858,9 @@ asks one more engine to stop at its next leg boundary. It makes at most one
 new request per cycle, each on a different engine, so several engines whose
 leg boundaries fall close together can be stopped for several waiting
 windows. A request is outstanding until the engine stops or ends the window.
+A request goes out in the cycle after its pick. The pick sees every request
+made up to its own cycle, but only the iterations that the engines completed
+before that cycle.
 
 The candidates are the engines running a window that is not being truncated
 and has no stop request, of a stream whose D is no more than the iterations

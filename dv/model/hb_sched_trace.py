@@ -272,6 +272,16 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
         account(cycle)
         before = snapshot(cycle)
         spans.append((cycle, cycle, before))
+        # A stop request shows the cycle after its pick, and the pick sees the
+        # requests already out but the engines' iterations of that cycle only
+        # from the next one. So the next request may come from the rules with
+        # this cycle's requests and none of its inputs.
+        requested = [args[0] for tag, args in events if tag == "STOP_REQ"]
+        if requested:
+            outstanding = set(ref.stop_engines)
+            ref.stop_engines.update(requested)
+            spans.append((cycle, cycle, snapshot(cycle)))
+            ref.stop_engines = outstanding
         ref.begin_cycle()
         inputs = sorted((e for e in events if e[0] in INPUT_ORDER),
                         key=lambda e: INPUT_ORDER.index(e[0]))
@@ -392,11 +402,14 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 if offer is None or offer[1:] != (s, e, wseq, resume):
                     out.violate(cycle, "dispatch transfer without its offer")
                 # An offer stands until the context manager takes it, so a window
-                # offered before its deadline may be taken after it.
+                # offered before its deadline may be taken after it. A registered
+                # offer shows the cycle after its pick, so the window may have been
+                # dispatchable in that cycle instead.
                 offered = offer[0] if offer is not None else cycle
                 offer = None
                 head = ref.head(s)
-                if head is None or not ref.dispatchable(s, offered):
+                if head is None or not (ref.dispatchable(s, offered)
+                                        or ref.dispatchable(s, offered - 1)):
                     out.violate(cycle, f"stream {s} dispatched with no dispatchable window")
                     continue
                 if e not in ref.free_engines():

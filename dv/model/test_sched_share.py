@@ -47,9 +47,10 @@ class LatestStart(unittest.TestCase):
         ref = sm.ShareScheduler()
         ref.configure(0, weight=8, enabled=1)
         ref.enable(0)
-        ref.clock = 100
         # deadline 1,100, so past the latest start, but eligible only from cycle 101
+        ref.clock = 100 - sm.HEAD_LAG
         ref.window_ready(0, 0, 1100 - 16000)
+        ref.clock = 100
         self.assertTrue(ref.settle_deficits())
         self.assertEqual(ref.streams[0].deficit, sm.QUANTUM * 8)
         self.assertEqual(ref.window_class(0, 103), sm.ELIGIBLE)
@@ -89,6 +90,7 @@ class Deficit(unittest.TestCase):
         ref.window_ready(0, 0, 0)
         ref.window_ready(0, 1, 0)
         ref.window_ready(1, 0, 0)
+        ref.clock = sm.HEAD_LAG
         ref.settle_deficits()
         self.assertEqual((ref.streams[0].deficit, ref.streams[1].deficit), (Q, 2 * Q))
         # stream 0 commits its head with credit left, its next window queued behind
@@ -113,6 +115,7 @@ class Deficit(unittest.TestCase):
         stream_set(ref, {0: 1, 1: 1})
         ref.window_ready(0, 0, 0)
         ref.window_ready(1, 0, 0)
+        ref.clock = sm.HEAD_LAG
         ref.settle_deficits()
         ref.streams[0].halted = True
         ref.settle_deficits()
@@ -130,6 +133,7 @@ class Deficit(unittest.TestCase):
         self.assertEqual(ref.streams[0].deficit, -30)
         # a top-up made for stream 1 repays the idle stream at its weighted rate
         ref.window_ready(1, 0, 0)
+        ref.clock = sm.HEAD_LAG
         self.assertTrue(ref.settle_deficits())
         self.assertEqual(ref.streams[0].deficit, -30 + 2 * Q)
         ref.set_deficit(0, -1)
@@ -406,6 +410,87 @@ class DeficitTrace(unittest.TestCase):
                 break
         lines.insert(later, f"{cycle} TOPUP")
         self.assertGreater(replay_lines(lines).violation_count, 0)
+
+
+
+def configured(weights):
+    lines = []
+    for s, weight in weights.items():
+        lines += [f"0 CFG_EN {s} 1", f"0 CFG_WEIGHT {s} {weight}", f"0 ENABLE {s}"]
+    return lines
+
+
+def violations(lines):
+    return replay_lines(sorted(lines, key=lambda line: int(line.split()[0]))).violations
+
+
+class RegisteredDecisions(unittest.TestCase):
+    """Decisions that the scheduler's registers place a cycle or two after the rules."""
+
+    @staticmethod
+    def new_head_trace(commit):
+        # Stream 1 commits its head with credit left and its next window queued,
+        # in cycle commit. In cycle 90 the last other stream with credit finishes,
+        # and stream 0 runs on in debt.
+        lines = configured({0: 1, 1: 8, 2: 4})
+        lines += ["10 WIN 0 0 0 0", "10 WIN 1 0 0 0", "10 WIN 1 1 0 0", "10 WIN 2 0 0 0",
+                  "12 TOPUP"]
+        for e, s in enumerate((0, 1, 2)):
+            lines += [f"{13 + e} DISP_OFFER {s} {e} 0 0", f"{13 + e} DISP {s} {e} 0 0",
+                      f"20 ESTATE {e} 1"]
+        lines += ["30 ITER 0", "31 ITER 0", "50 ESTATE 1 2", f"{commit} CMT_DONE 1",
+                  "90 ESTATE 2 2", "91 TOPUP", f"{commit + 3} DISP_OFFER 1 3 1 0",
+                  f"{commit + 3} DISP 1 3 1 0"]
+        return lines
+
+    def test_top_up_beside_a_new_head(self):
+        # the new head can go only from cycle 92, so in cycle 91 no active stream
+        # has credit
+        self.assertEqual(violations(self.new_head_trace(90)), [])
+
+    def test_top_up_beside_a_settled_head_is_caught(self):
+        self.assertEqual(violations(self.new_head_trace(80)),
+                         ["cycle 91: top-up while an active stream has credit"])
+
+    @staticmethod
+    def deadline_trace(offer):
+        # the window becomes the head in cycle 48 and its deadline is cycle 50
+        lines = configured({0: 1})
+        lines += [f"48 WIN 0 0 {48 - (50 - 16000)} 0", "51 TOPUP",
+                  f"{offer} DISP_OFFER 0 0 0 0", f"{offer} DISP 0 0 0 0"]
+        return lines
+
+    def test_offer_the_cycle_after_a_pick_at_the_deadline(self):
+        self.assertEqual(violations(self.deadline_trace(51)), [])
+
+    def test_offer_of_a_pick_after_the_deadline_is_caught(self):
+        self.assertEqual(violations(self.deadline_trace(52)),
+                         ["cycle 52: stream 0 dispatched with no dispatchable window"])
+
+    @staticmethod
+    def stop_trace(tick):
+        # Streams 4 and 5 wait with credit while engines 0, 1 and 3 run in debt and
+        # engine 2 is done. Engine 3 lands first, and engines 0 and 1 tie until
+        # engine 1 ends an iteration in cycle tick.
+        lines = configured({s: 1 for s in range(6)})
+        lines += [f"10 WIN {s} 0 0 0" for s in range(4)] + ["12 TOPUP"]
+        for s in range(4):
+            lines += [f"{13 + s} DISP_OFFER {s} {s} 0 0", f"{13 + s} DISP {s} {s} 0 0",
+                      f"20 ESTATE {s} 1"]
+        lines += ["25 ESTATE 2 2", "30 ITER 0", "32 ITER 0", "30 ITER 1", "32 ITER 1"]
+        lines += [f"{30 + k} ITER 3" for k in range(4)]
+        lines += ["33 WIN 4 0 0 0", "33 WIN 5 0 0 0", "34 TOPUP", "36 STOP_REQ 3",
+                  f"{tick} ITER 1", "37 STOP_REQ 0", "45 ESTATE 0 2", "45 ESTATE 3 2"]
+        return lines
+
+    def test_stop_pick_beside_an_iteration(self):
+        # the pick of cycle 36 sees the request to engine 3 but not the iteration
+        self.assertEqual(violations(self.stop_trace(36)), [])
+
+    def test_stop_pick_after_an_iteration_is_caught(self):
+        found = violations(self.stop_trace(35))
+        self.assertEqual(len(found), 1)
+        self.assertTrue(found[0].startswith("cycle 37: stop request to engine 0;"))
 
 
 if __name__ == "__main__":
