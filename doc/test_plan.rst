@@ -1211,7 +1211,7 @@ ignored bins.
 Results
 ~~~~~~~
 
-``make coverage JOBS=3`` on this release merged 66 runs (every engine and
+``make coverage JOBS=3`` on this release merged 72 runs (every engine and
 top-level scenario of ``make test``, the two reset runs and the short
 accuracy run). Every test passed or failed only as a listed known issue, and
 every unit met the goal.
@@ -1235,10 +1235,10 @@ every unit met the goal.
      - 158 of 160
      - 98.8%
    * - ``hb_sched``
-     - 324 of 330
-     - 98.2%
-     - 134 of 137
-     - 97.8%
+     - 428 of 444
+     - 96.4%
+     - 170 of 178
+     - 95.5%
    * - ``hb_ctx``
      - 709 of 721
      - 98.3%
@@ -1290,9 +1290,6 @@ every unit met the goal.
      - 4 of 4
      - 100.0%
 
-The ``hb_sched`` figures are those of the scheduler of this release and will
-be taken again when its replacement lands.
-
 Port toggles reached 524 of 530 points of ``hb_top`` and 3,727 of 3,762 of
 ``hb_eng``. The bits that never rose or never fell are bits that the
 traffic does not move in that direction: the two low address bits of both
@@ -1333,37 +1330,53 @@ Lines that no test reached, after exclusions:
      - A drop from the context manager after the context lane has asked
        for its commit cycle. The drop follows a failed check of a word
        group, which no test injects at that point.
-   * - ``hb_sched_engine.v`` 89 and 90, ``hb_sched_stream.v`` 316 to 319
-     - Scheduler lines, left for the scheduler's replacement.
+   * - ``hb_sched.v`` 632 and 633
+     - A stop of a window that its stream's balance covers, asked for an
+       urgent window that finds no other candidate. No test makes every
+       running window a covered one while an urgent window waits (see the
+       README's known issues).
+   * - ``hb_sched_engine.v`` 110 and 111
+     - A load abort of a window that loads beside a save. No test disables
+       its stream or fails a check in the cycles of such a load.
+   * - ``hb_sched_engine.v`` 116 and 117
+     - An abort of a running window, sent when its stream is disabled. No
+       top-level test disables a stream while its window runs on an engine.
+       The engine testbench covers the abort itself (``eng_abort_running``).
+   * - ``hb_sched_stream.v`` 180 to 183
+     - The engine already in DONE or STOPPED when the scheduler sees the end
+       of its load. A window would have to end or be stopped within the
+       cycle that the load is cleared in.
+   * - ``hb_sched_stream.v`` 379 to 382 and 388 and 389
+     - The limits of the deficit and balance registers (2,047 and -2,048
+       iterations). No test holds a stream in credit or debt long enough to
+       reach them.
 
-Bins never hit, 19 of 205:
+Bins never hit, 18 of 205:
 
 - ``cg_cmt_banks``: two or more full output banks at once, held or
   flowing.
 - ``cg_cmt_finish``: three and four engines entering DONE in one cycle.
 - ``cg_cmt_lanes``: five lanes reading while the output is held.
 - ``cg_csr_errors``: two or more error sources in one cycle.
-- ``cg_ctx_overlap``: a load, a save and a context commit at once, and a
-  restore, a save and a context commit at once.
+- ``cg_ctx_overlap``: a restore, a save and a context commit at once.
 - ``cg_ctx_trunc``: a never-dispatched window truncated during a save.
 - ``cg_ing_error``: ``SYNC_LOST`` by a stale round number.
 - ``cg_ing_packet``: two syndrome words with the last one full.
 - ``cg_ing_ready``: a beat that waited four cycles for ``s_axis_tready``.
 - ``cg_relay_request_met``: a stop request overtaken by a cap end with a
   solution.
-- ``cg_sched_dispatch``: a dispatch of another class while some engines
-  are stopped.
+- ``cg_sched_dispatch``: an urgent dispatch while all four engines are
+  idle.
 - ``cg_sched_stop``: a stop request that ends in an abort, from either
   class.
 - ``cg_sched_trunc``: an abort of a running window.
 
-The run took 5,570 s wall clock (93 minutes), measured with
+The run took 3,540 s wall clock (59 minutes), measured with
 ``/usr/bin/time`` around ``make coverage JOBS=3`` from empty coverage build
-folders, with the compiler cache as earlier builds had left it. The engine
-testbench was built after 5 minutes, the top-level testbench after 66, and
-the runs and the report took the last 27 minutes. The run used 7,895 s of
-user CPU time, and the shared machine ran at a load average of 17 to 20
-throughout.
+folders, with the compiler cache as earlier builds had left it. It used
+8,811 s of user CPU time on the shared machine at a load average of about 6
+to 9. An earlier run on the release before the revised scheduler took 93
+minutes at a load average of 17 to 20.
 
 Planned tests
 -------------

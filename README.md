@@ -169,9 +169,10 @@ interval. Every stream was within 3% of its share over the whole run (the
 largest deviation +0.6%), no heavier weight got fewer iterations than a
 lighter one in any interval, the engines ran 88.2% of the time and spent
 9.3% of their time on saves and restores, and the 2,000 frames matched the
-model. The rule replay differs in 9 decisions, and 12 engine cycles were
-idle beside a dispatchable window past the decision latency (see the known
-issues).
+model. The rule replay agreed with all 5,178 dispatches, 4,894 stop
+requests and 778 top-ups and with the deficits and balances at 21,674
+points, and no engine sat idle beside a dispatchable window past the
+decision latency (12,105 engine cycles within it).
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
 the 144-qubit code at 0.5% data and measurement error, as 200 streams of 10
@@ -240,7 +241,7 @@ the engine is a class parameter held in a flop.
 
 ### Coverage
 
-`make coverage JOBS=3` on this release ran the 66 simulator runs of
+`make coverage JOBS=3` on this release ran the 72 simulator runs of
 `make test` on the coverage builds. Every test passed or failed only as a
 listed known issue, and every unit met the goal of 95% of lines after the
 exclusions of `dv/cov/exclusions.txt`. Branches count every arm of an `if`,
@@ -250,7 +251,7 @@ exclusions of `dv/cov/exclusions.txt`. Branches count every arm of an `if`,
 |---|---|---|---|---|
 | `hb_ing` | 243 of 243 | 100.0% | 110 of 111 | 99.1% |
 | `hb_ctab` | 413 of 416 | 99.3% | 158 of 160 | 98.8% |
-| `hb_sched` | 324 of 330 | 98.2% | 134 of 137 | 97.8% |
+| `hb_sched` | 428 of 444 | 96.4% | 170 of 178 | 95.5% |
 | `hb_ctx` | 709 of 721 | 98.3% | 316 of 325 | 97.2% |
 | `hb_cmt` | 322 of 324 | 99.4% | 145 of 146 | 99.3% |
 | `hb_csr` | 305 of 305 | 100.0% | 158 of 159 | 99.4% |
@@ -263,16 +264,12 @@ exclusions of `dv/cov/exclusions.txt`. Branches count every arm of an `if`,
 | `hb_top` | 7 of 7 | 100.0% | 4 of 4 | 100.0% |
 
 Port toggles reached 524 of 530 points of `hb_top` and 3,727 of 3,762 of
-`hb_eng`, and 186 of the 205 covergroup bins were hit. The test plan lists
-the lines, port bits and bins that no test reached, with the reasons. The
-figures were measured on the release before the revised scheduler, and
-`make coverage` has not been run again since, so the `hb_sched` row belongs
-to the earlier scheduler.
+`hb_eng`, and 187 of the 205 covergroup bins were hit. The test plan lists
+the lines, port bits and bins that no test reached, with the reasons.
 
-The run took 93 minutes wall clock (5,570 s by `/usr/bin/time`, 7,895 s of
-user CPU) from empty coverage build folders at a load average of 17 to 20
-on the shared machine. Building the top-level testbench took 61 of those
-minutes.
+The run took 59 minutes wall clock (3,540 s by `/usr/bin/time`, 8,811 s of
+user CPU) from empty coverage build folders on the shared machine at a load
+average of about 6 to 9.
 
 ### Layout
 
@@ -430,8 +427,7 @@ their reasons in `dv/tests/known_issues.txt`.
   misses are well above the floor, and their cause beyond the whole legs
   has not been traced. In `top_fairness`,
   stream 0 (weight 1) is also 5.3% over its share over the three
-  intervals. The long run's rule replay differs in 9 decisions and shows
-  12 engine cycles idle past the decision latency, not yet traced.
+  intervals.
 - The deadline target (no window of the 15 nominal streams late over 2,000
   windows while one stream runs at its cap) is missed by `make
   perf-overload`: 5 of the 1,875 nominal windows are 73 to 133 cycles late.
@@ -511,10 +507,11 @@ their reasons in `dv/tests/known_issues.txt`.
   time). Verilator's hierarchical blocks would confine a mutant's rebuild,
   but the top-level testbench reads engine signals and writes the V2C RAM
   through the hierarchy, and the unit checkers bind to internal signals.
-- `make coverage` is not part of CI, because it took 93 minutes on the
-  shared 8-core machine. Its figures were measured on the scheduler of the
-  release before this one and have not been measured again on the revised
-  scheduler.
+- `make coverage` is not part of CI, because it took 59 minutes on the
+  shared 8-core machine, more than CI can add on two cores.
+- No top-level test disables a stream while its window runs on an engine,
+  so the scheduler's abort of a running window is reached only on the
+  engine testbench.
 - The proof of the schedule check leans on supporting invariants that name
   the check's registers, and it leaves out the graph comparison with the
   active copies.
@@ -534,4 +531,4 @@ their reasons in `dv/tests/known_issues.txt`.
   disable into a running truncation commit, so those lines of `hb_ctx` and
   the context lane's drop after its commit request in `hb_cmt` are not
   reached by `make coverage`. The test plan's Coverage section lists them
-  with the 19 covergroup bins that no test hits.
+  with the 18 covergroup bins that no test hits.
