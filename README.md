@@ -398,15 +398,17 @@ plan lists each property with its depth, engine and time.
 ### CI time
 
 CI must finish well inside its 2-hour limit on a machine with only two
-cores. `bash .ci/run` on a clean clone of the release before the revised
-scheduler, pinned to two cores (`taskset -c 6,7`) while other jobs kept the
-remaining six cores busy, took 5,501 s (91.7 minutes) and passed. Lint and
-`make test` took about 32 minutes, elaboration and `make formal` about 5,
-and `make mutants` about 55. This release has not been measured on two
-cores, and its test list is longer.
+cores. `bash .ci/run` on a clean clone of this release, as it stood before
+the last corrections to the rule replay and the documents (the RTL, the
+testbenches and the test list as released), pinned to two cores
+(`taskset -c 6,7`) while other jobs kept the remaining six cores busy, took
+4,810 s (80 minutes) and passed. Lint and `make test` took 37.5 minutes,
+elaboration and `make formal` 5 (the proofs 213 s), and `make mutants`
+37.5, of which the base copy took 10. The release before the revised
+scheduler took 91.7 minutes in the same way, with 55 minutes of mutants.
 
-The mutants took most of that time because of how Verilator names its
-temporaries. The DFG optimizer numbers its variables (`__VdfgRegularize_*`)
+In that earlier run the mutants took most of the time because of how
+Verilator names its temporaries. The DFG optimizer numbers its variables (`__VdfgRegularize_*`)
 across the whole design, so a fault that adds or removes one renumbers
 them in every unit. m05, m18, m37 and the old m42 changed every generated
 header this way and rebuilt the whole top-level model, 700 to 812 s each on
@@ -515,12 +517,11 @@ their reasons in `dv/tests/known_issues.txt`.
   engine port is not checked as a whole.
 - `make synth` took about 87 minutes on a loaded 8-core machine, longer than
   the hour aimed at. The engine's flat synthesis sets the pace.
-- `bash .ci/run` misses the 90 minutes allowed on two cores. It took 91.7
-  minutes there on the release before the revised scheduler, and this
-  release, with more tests, has not been measured on two cores (see CI
-  time). Verilator's hierarchical blocks would confine a mutant's rebuild,
-  but the top-level testbench reads engine signals and writes the V2C RAM
-  through the hierarchy, and the unit checkers bind to internal signals.
+- `bash .ci/run` took 80 minutes on two cores (see CI time), inside the 90
+  minutes allowed but with little room for more tests. Verilator's
+  hierarchical blocks would confine a mutant's rebuild further, but the
+  top-level testbench reads engine signals and writes the V2C RAM through
+  the hierarchy, and the unit checkers bind to internal signals.
 - `make coverage` is not part of CI, because it took 59 minutes on the
   shared 8-core machine, more than CI can add on two cores.
 - No top-level test disables a stream while its window runs on an engine,
