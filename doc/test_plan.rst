@@ -1783,6 +1783,11 @@ and spends four points less engine time on saves and restores. The floor
 that legs of 8 put under the deviation at each weight is derived in the
 specification (Verification reading of the targets).
 
+The study ran before the model learned that a window which becomes a
+stream's head can be dispatched only two cycles later, as the scheduler
+does while it registers the head's deadline. The table has not been taken
+again since, so its figures may move slightly.
+
 The same model gives the deadline run with one stream at its cap. With the
 rules of the specification, 4 of the 1,875 nominal windows are late. Each of
 them needs the cap of 200 and becomes ready in a burst of fifteen windows,
