@@ -586,7 +586,9 @@ module hb_sched (
   reg [HB_LEGLEN_W-1:0] victim_left [0:HB_NUM_ENGINES-1];
   reg [HB_DEFICIT_W-1:0] victim_balance [0:HB_NUM_ENGINES-1];
   reg [HB_WEIGHT_CFG_W-1:0] victim_weight [0:HB_NUM_ENGINES-1];
+  reg [HB_NUM_ENGINES-1:0] victim_ahead [0:HB_NUM_ENGINES-1];
   integer victim;
+  integer other;
   integer group;
 
   always @(*) begin
@@ -603,6 +605,21 @@ module hb_sched (
           sched_miss[victim_stream] ? GroupMiss : GroupPlain;
     end
 
+    // Every ordered pair is compared in parallel, so that the scan below
+    // chains only these bits and not the products behind them.
+    for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
+      for (other = 0; other < HB_NUM_ENGINES; other = other + 1) begin
+        victim_ahead[victim][other] = ahead(
+            victim_left[victim],
+            victim_balance[victim],
+            victim_weight[victim],
+            victim_left[other],
+            victim_balance[other],
+            victim_weight[other]
+        );
+      end
+    end
+
     // best candidate of each group
     group_best  = {(Groups * HB_ENGINE_W) {1'b0}};
     group_found = {Groups{1'b0}};
@@ -610,14 +627,7 @@ module hb_sched (
       for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
         best = group_best[group*HB_ENGINE_W+:HB_ENGINE_W];
         if (stop_cand[victim] && (stop_group[victim*GroupW+:GroupW] == group[GroupW-1:0]) &&
-            (!group_found[group] || ahead(
-                victim_left[victim],
-                victim_balance[victim],
-                victim_weight[victim],
-                victim_left[best],
-                victim_balance[best],
-                victim_weight[best]
-            ))) begin
+            (!group_found[group] || victim_ahead[victim][best])) begin
           group_best[group*HB_ENGINE_W+:HB_ENGINE_W] = victim[HB_ENGINE_W-1:0];
           group_found[group] = 1'b1;
         end
