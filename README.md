@@ -140,7 +140,7 @@ same binary.
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +16.7% (+0.28 points) at weight 1, -15.0% (-0.50 points) at weight 2, +5.7% (+0.38 points) at weight 4; met at weight 8, -2.7% (-0.36 points) |
 | each stream's share over the whole of `top_fairness` | within 3% | 15 of 16; stream 0 (weight 1) +5.3%, one leg over its 187 due iterations |
 | a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
-| engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (1,606 engine cycles within the latency, 0.13% of engine time) |
+| engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (1,598 engine cycles within the latency, 0.13% of engine time) |
 | engine time under saturation (`top_fairness`) | reported | 80.1% running, 11.5% idle, 4.7% stopped for a context save, 3.5% loading, 0.2% done |
 | saves of over-share windows and resumes on another engine (`top_preempt_resume`) | at least 2, at least 1 | 3 saves; stream 1 stopped on engine 1 and resumed on engine 3, stream 3 stopped on engine 3 and resumed on engine 2; frames bit-exact |
 | the stop goes to the never-converging stream although the nominal windows' stops would land first (`top_stop_lands_first`) | yes, nominal windows on time | yes: it had done 2 of its 8 iterations, the three nominal windows 6; all on time |
@@ -212,33 +212,32 @@ this release (wide context port and schedule cache included; the revised
 scheduler left the engine alone). It took 63 minutes on the shared 8-core
 machine. The shared-part figures come from a shared run on this release's
 RTL (`syn/run_syn.sh hb_top <work> synth` with `FLOW_VARIANT=shared`,
-`HB_EXCLUDE_PATTERN='*u_eng/*'` and `NUM_CORES=2`), which took 41 minutes
-on the same machine at a load average of about 9. Its 12,303 stub cells
-are left out. The `hb_top` row adds four engine rows and the shared row
+`HB_EXCLUDE_PATTERN='*u_eng/*'` and `NUM_CORES=2`), which took 29 minutes
+on the same machine. Its 12,303 stub cells are left out. The `hb_top` row adds four engine rows and the shared row
 for cells and areas, and takes the worse of the two blocks for each slack.
 
 | Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
 |---|---|---|---|---|---|---|
 | `hb_eng` (one engine) | 316,554 | 4.66 | 154 | 7.82 | +4.96 / +7.13 | -0.81 / -0.34 |
-| shared part of `hb_top` | 245,467 | 4.68 | 19 | 4.39 | -2.17 / +6.23 | -0.81 / -0.34 |
-| `hb_top` (4 engines and the shared part) | 1,511,683 | 23.32 | 635 | 35.67 | -2.17 / +6.23 | -0.81 / -0.34 |
+| shared part of `hb_top` | 245,115 | 4.69 | 19 | 4.39 | +2.92 / +7.58 | -0.81 / -0.34 |
+| `hb_top` (4 engines and the shared part) | 1,511,331 | 23.33 | 635 | 35.67 | +2.92 / +7.13 | -0.81 / -0.34 |
 
 Cells and cell areas are counted after buffering, so they include the
 buffers that `repair_design` adds (the engine has 278,941 cells in 4.19 mm2
-without its 37,613 buffers). The shared part fails setup at the slow
-corner on four paths, all in the revised scheduler's stop pick, from the
-owner register of an engine's scheduler slot into `stop_pick_q`
-(-2.17 ns, 14.2 ns of logic against a 12.5 ns period). In one cycle the
-pick selects each engine's owner stream, its balance and weight, multiplies
-each balance by another engine's weight and ranks the candidates in a chain
-of comparisons, one group after another. It has to be split over two
-cycles, or its products registered, before the block meets 80 MHz (see the
-known issues). The worst engine paths run from the variable
-types of the read network into the marginal sum of the variable-node array
-(`vnu_in_types` to `vnu_marg_s4`) and through the weight sum
-(`vnu_pinned_s4` to `vnu_out_weight`). The worst hold paths end at SRAM
-data inputs (the V2C banks in the engine, the banks of the context manager
-in the shared part).
+without its 37,613 buffers). No path has negative setup slack in this
+view. The worst engine paths run from the variable types of the read
+network into the marginal sum of the variable-node array (`vnu_in_types` to
+`vnu_marg_s4`) and through the weight sum (`vnu_pinned_s4` to
+`vnu_out_weight`), and the worst shared path is the read of the 2048x64
+code-table macro. The worst hold paths end at SRAM data inputs (the V2C
+banks in the engine, the banks of the context manager in the shared part).
+
+The revised scheduler's stop pick first failed this check by 2.17 ns at the
+slow corner (four endpoints into `stop_pick_q`, 14.2 ns of logic), because
+its scan over the engines compared each candidate with the best so far,
+products of balance and weight included, one step after another. It now
+compares every ordered pair of candidates in parallel and scans only the
+comparison bits, which gives the same pick and the figures above.
 
 `hb_cnu` is also placed alone (global and detailed placement, the flow's
 buffering, placement parasitics), with the port budgets of
@@ -507,12 +506,6 @@ their reasons in `dv/tests/known_issues.txt`.
   syndrome ingest, where its macro's data inputs end with +0.24 ns of hold
   at the slow corner after clock tree synthesis. The engine's macros have
   not been through it.
-- The shared part misses 80 MHz by 2.17 ns at the slow corner after
-  synthesis, on the revised scheduler's stop pick (four endpoints into
-  `stop_pick_q`, see the synthesis figures). The release before the revised
-  scheduler met setup with +2.92 ns. The pick has not been pipelined yet,
-  because a change of its timing needs the rule replay and the sharing runs
-  again.
 - The engine and the shared part are timed apart, so a path that crosses an
   engine port is not checked as a whole.
 - `make synth` took about 87 minutes on a loaded 8-core machine, longer than
