@@ -116,10 +116,7 @@ CI runs `bash .ci/run`. Build output goes to `build/`.
 ## Measured results
 
 The figures in the first table were measured by `make test` on the
-scenarios in `dv/tests/cases` on this release, and the three scenarios
-that were re-timed for the revised stop rules (`top_truncate_preempted`,
-`top_context_tag_handover` and `top_deadline_edges`) by single runs of the
-same binary.
+scenarios in `dv/tests/cases` on this release.
 
 | Quantity | Target | Measured |
 |---|---|---|
