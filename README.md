@@ -394,14 +394,15 @@ plan lists each property with its depth, engine and time.
 ### CI time
 
 CI must finish well inside its 2-hour limit on a machine with only two
-cores. `bash .ci/run` on a clean clone of this release, as it stood before
-the last corrections to the rule replay and the documents (the RTL, the
-testbenches and the test list as released), pinned to two cores
-(`taskset -c 6,7`) while other jobs kept the remaining six cores busy, took
-4,810 s (80 minutes) and passed. Lint and `make test` took 37.5 minutes,
-elaboration and `make formal` 5 (the proofs 213 s), and `make mutants`
-37.5, of which the base copy took 10. The release before the revised
-scheduler took 91.7 minutes in the same way, with 55 minutes of mutants.
+cores. We timed `bash .ci/run` on a clean clone of the tree just before the
+stop pick was restructured for timing (a change inside one `always` block
+of `hb_sched.v`, with no new test), pinned to two cores (`taskset -c 6,7`)
+while other jobs kept the remaining six cores busy. It took 4,382 s (73
+minutes) and passed. Lint and `make test` took 32 minutes, elaboration and
+`make formal` 5 (the proofs 197 s), and `make mutants` 36, of which the
+base copy took 10. The release itself has not been timed on two cores. The
+release before the revised scheduler took 91.7 minutes in the same way,
+with 55 minutes of mutants.
 
 In that earlier run the mutants took most of the time because of how
 Verilator names its temporaries. The DFG optimizer numbers its variables (`__VdfgRegularize_*`)
@@ -507,8 +508,9 @@ their reasons in `dv/tests/known_issues.txt`.
   engine port is not checked as a whole.
 - `make synth` took about 87 minutes on a loaded 8-core machine, longer than
   the hour aimed at. The engine's flat synthesis sets the pace.
-- `bash .ci/run` took 80 minutes on two cores (see CI time), inside the 90
-  minutes allowed but with little room for more tests. Verilator's
+- `bash .ci/run` took 73 minutes on two cores (see CI time), inside the 90
+  minutes allowed but with little room for more tests, and that figure
+  comes from the tree just before the stop pick's restructure. Verilator's
   hierarchical blocks would confine a mutant's rebuild further, but the
   top-level testbench reads engine signals and writes the V2C RAM through
   the hierarchy, and the unit checkers bind to internal signals.
