@@ -371,10 +371,12 @@ reservation clears the flag, so we waive the row as equivalent. eqy cannot
 show it on `hb_sched_engine` alone, where the engine state is a free input.
 m07 is proved equivalent by eqy, and m02 is waived as equivalent.
 
-`make mutants JOBS=3` on this release killed 29 of the 32 rows, proved m07
-equivalent and accepted the two waived survivors, with no problem. It took
-24 minutes wall clock on the shared machine at a load average of about 8,
-the base copy included, and no mutant copy took longer than 243 s to build.
+In a run of `bash .ci/run` on a clean clone of this release (six cores of
+the shared machine, 36 minutes in all), `make mutants` killed 29 of the 32
+rows, proved m07 equivalent and accepted the two waived survivors, with no
+problem. An earlier `make mutants JOBS=3` on the tree before the stop
+pick's restructure gave the same verdicts in 24 minutes, and no mutant copy
+took longer than 243 s to build there.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
