@@ -1211,7 +1211,8 @@ ignored bins.
 Results
 ~~~~~~~
 
-``make coverage JOBS=3`` on this release merged 72 runs (every engine and
+``make coverage JOBS=3`` on the tree just before the stop pick of
+``hb_sched.v`` was restructured for timing merged 72 runs (every engine and
 top-level scenario of ``make test``, the two reset runs and the short
 accuracy run). Every test passed or failed only as a listed known issue, and
 every unit met the goal.

@@ -245,8 +245,9 @@ the engine is a class parameter held in a flop.
 
 ### Coverage
 
-`make coverage JOBS=3` on this release ran the 72 simulator runs of
-`make test` on the coverage builds. Every test passed or failed only as a
+`make coverage JOBS=3` on the tree just before the stop pick's restructure
+(see the synthesis figures) ran the 72 simulator runs of `make test` on the
+coverage builds. Every test passed or failed only as a
 listed known issue, and every unit met the goal of 95% of lines after the
 exclusions of `dv/cov/exclusions.txt`. Branches count every arm of an `if`,
 `case` and `?:`.
