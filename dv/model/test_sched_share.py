@@ -412,11 +412,19 @@ class DeficitTrace(unittest.TestCase):
         self.assertGreater(replay_lines(lines).violation_count, 0)
 
 
-
 def configured(weights):
     lines = []
     for s, weight in weights.items():
         lines += [f"0 CFG_EN {s} 1", f"0 CFG_WEIGHT {s} {weight}", f"0 ENABLE {s}"]
+    return lines
+
+
+def started(streams):
+    # stream s dispatched to engine s in cycle 13 + s, all running from cycle 20
+    lines = []
+    for s in streams:
+        lines += [f"{13 + s} DISP_OFFER {s} {s} 0 0", f"{13 + s} DISP {s} {s} 0 0",
+                  f"20 ESTATE {s} 1"]
     return lines
 
 
@@ -435,9 +443,7 @@ class RegisteredDecisions(unittest.TestCase):
         lines = configured({0: 1, 1: 8, 2: 4})
         lines += ["10 WIN 0 0 0 0", "10 WIN 1 0 0 0", "10 WIN 1 1 0 0", "10 WIN 2 0 0 0",
                   "12 TOPUP"]
-        for e, s in enumerate((0, 1, 2)):
-            lines += [f"{13 + e} DISP_OFFER {s} {e} 0 0", f"{13 + e} DISP {s} {e} 0 0",
-                      f"20 ESTATE {e} 1"]
+        lines += started((0, 1, 2))
         lines += ["30 ITER 0", "31 ITER 0", "50 ESTATE 1 2", f"{commit} CMT_DONE 1",
                   "90 ESTATE 2 2", "91 TOPUP", f"{commit + 3} DISP_OFFER 1 3 1 0",
                   f"{commit + 3} DISP 1 3 1 0"]
@@ -474,9 +480,7 @@ class RegisteredDecisions(unittest.TestCase):
         # engine 1 ends an iteration in cycle tick.
         lines = configured({s: 1 for s in range(6)})
         lines += [f"10 WIN {s} 0 0 0" for s in range(4)] + ["12 TOPUP"]
-        for s in range(4):
-            lines += [f"{13 + s} DISP_OFFER {s} {s} 0 0", f"{13 + s} DISP {s} {s} 0 0",
-                      f"20 ESTATE {s} 1"]
+        lines += started(range(4))
         lines += ["25 ESTATE 2 2", "30 ITER 0", "32 ITER 0", "30 ITER 1", "32 ITER 1"]
         lines += [f"{30 + k} ITER 3" for k in range(4)]
         lines += ["33 WIN 4 0 0 0", "33 WIN 5 0 0 0", "34 TOPUP", "36 STOP_REQ 3",
