@@ -18,16 +18,28 @@ set port_driver_cell sg13g2_buf_2
 set port_driver_pin X
 set port_load 0.01
 
+# The flops that drive and capture the ports sit on the same clock tree as
+# the block's own, so port delays are taken against a virtual clock that
+# carries the tree's insertion delay. The hb_cnu layout of make pnr has 1.33 ns
+# at the fast corner and 1.83 ns at the slow one; the early and late values
+# below bound both, so that port paths after clock tree synthesis are timed
+# against a launch or capture edge no kinder than the real one.
+set io_latency_early 1.2
+set io_latency_late 2.0
+
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
-set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
-set_clock_uncertainty -hold $clk_hold_uncertainty [get_clocks clk]
+create_clock -name clk_io -period $clk_period
+set_clock_latency -source -early $io_latency_early [get_clocks clk_io]
+set_clock_latency -source -late $io_latency_late [get_clocks clk_io]
+set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold $clk_hold_uncertainty [get_clocks {clk clk_io}]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk_io $data_inputs
+set_input_delay -min $input_delay_min -clock clk_io $data_inputs
+set_output_delay -max $output_delay_max -clock clk_io [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
 
 set_driving_cell -lib_cell $port_driver_cell -pin $port_driver_pin $data_inputs
 set_load $port_load [all_outputs]
