@@ -8,7 +8,7 @@ module hb_ctab (
     input wire clk,
     input wire rst_n,
 
-    // host access to shadow copies, decoded by the register file
+    // host access to shadow copies
     input  wire        host_req_valid,
     output wire        host_req_ready,
     input  wire        host_req_write,
@@ -24,7 +24,7 @@ module hb_ctab (
     output wire        commit_ready,
     output wire [31:0] class_status,
 
-    // stream selections for the graph checks
+    // stream selections
     input  wire [15:0] cfg_enabled,
     input  wire [31:0] cfg_class,
     output wire [15:0] same_graph,
@@ -88,7 +88,7 @@ module hb_ctab (
   // and the register file moves it to bit 8 of CLASS_STATUS.
   localparam integer CLS_SHADOW_REF_BIT = 3;
 
-  // parameter block registers, by word index within the block
+  // parameter block words
   localparam [PARAM_INDEX_W-1:0] PARAM_SIZE = 4'd0;
   localparam [PARAM_INDEX_W-1:0] PARAM_OFFSET = 4'd1;
   localparam [PARAM_INDEX_W-1:0] PARAM_GAMMA0 = 4'd2;
@@ -97,7 +97,7 @@ module hb_ctab (
   localparam [PARAM_INDEX_W-1:0] PARAM_GAMMA_TABLE = 4'd8;
   localparam [PARAM_INDEX_W-1:0] PARAM_UNMAPPED = 4'd12;
 
-  // address windows seen through the host port
+  // host address windows
   localparam [15:0] CLASS_BLOCK_END = HB_REG_CLASS_BASE + {HB_REG_CLASS_STRIDE[15-HB_CLASS_W:0], {HB_CLASS_W{1'b0}}};
   localparam [15:0] SCHED_END = HB_REG_SCHED_BASE + {HB_REG_SCHED_CLASS_STRIDE[15-HB_CLASS_W:0], {HB_CLASS_W{1'b0}}};
   localparam [6:0] SCHED_ROWS = HB_VAR_CYCLES[6:0];
@@ -232,7 +232,7 @@ module hb_ctab (
       .check_rd_data_s2   (ram_data_s2)
   );
 
-  // sizes of the shadow copy under check
+  // shadow copy sizes
   wire [M_W-1:0] shadow_m = copy_m_q[M_W*commit_shadow_copy+:M_W];
   wire [N_W-1:0] shadow_n = copy_n_q[N_W*commit_shadow_copy+:N_W];
   wire [LEGLEN_W-1:0] shadow_leglen = copy_leglen_q[LEGLEN_W*commit_shadow_copy+:LEGLEN_W];
@@ -240,7 +240,7 @@ module hb_ctab (
       (shadow_m[1:0] != 2'd0) || (shadow_m < M_MIN) || (shadow_m > M_MAX) ||
       (shadow_leglen < LEGLEN_MIN) || (shadow_leglen > LEGLEN_MAX);
 
-  // graph equality with each class's active copy, sizes included
+  // graph equality, sizes included
   reg [HB_NUM_CLASSES-1:0] graph_equal;
   reg [HB_NUM_CLASSES-1:0] class_in_use;
   integer graph_class, use_stream;
@@ -270,7 +270,7 @@ module hb_ctab (
     else commit_result = HB_COMMIT_OK;
   end
 
-  // the committed class's row and column of same_graph
+  // same_graph row and column
   reg [HB_NUM_CLASSES*HB_NUM_CLASSES-1:0] same_graph_next;
   integer pair_class;
   always @(*) begin
@@ -393,7 +393,7 @@ module hb_ctab (
   );
 
   // parameter read data
-  // four gamma entries of the addressed GAMMA_TABLE word
+  // gamma entries of the addressed word
   reg [31:0] gamma_read;
   integer read_entry;
   always @(*) begin
@@ -427,7 +427,7 @@ module hb_ctab (
     endcase
   end
 
-  // four gamma entries of one GAMMA_TABLE word
+  // one GAMMA_TABLE word
   reg [4*HB_GAMMA_W-1:0] gamma_write;
   integer write_entry;
   always @(*) begin
@@ -436,7 +436,7 @@ module hb_ctab (
     end
   end
 
-  // SRAM port: engine loads, then the check pass or the broadcast, then the host
+  // SRAM port
   wire host_ram_request = (host_state_q == HOST_SRAM);
   wire host_ram_grant = host_ram_request && !tab_sram_read && !check_rd_valid && !bcast_rd_valid;
 

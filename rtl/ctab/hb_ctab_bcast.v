@@ -52,7 +52,7 @@ module hb_ctab_bcast (
     end
   end
 
-  // read tags follow the SRAM and the shared read register
+  // read tags
   reg                    tag_valid_s1;
   reg [WORD_INDEX_W-1:0] tag_word_s1;
   reg                    tag_valid_s2;

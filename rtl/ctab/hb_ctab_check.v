@@ -47,7 +47,7 @@ module hb_ctab_check (
   wire                    issue_last_read = (issue_read_q == LAST_READ);
   wire                    issue_last_word = (issue_word_q == LAST_WORD);
 
-  // read 0 is the shadow copy, read 1 + c the active copy of class c
+  // read 0 shadow, read 1 + c active
   reg  [   HB_COPY_W-1:0] issue_copy;
   always @(*) begin
     if (issue_read_q == {READ_W{1'b0}}) issue_copy = check_shadow_copy;
@@ -82,7 +82,7 @@ module hb_ctab_check (
   assign check_rd_valid = issue_valid;
   assign check_rd_addr  = {issue_copy, issue_word_q};
 
-  // read tags follow the SRAM and its output register
+  // read tags
   reg                    tag_valid_s1;
   reg [      READ_W-1:0] tag_read_s1;
   reg [WORD_INDEX_W-1:0] tag_word_s1;
@@ -128,7 +128,7 @@ module hb_ctab_check (
     end
   end
 
-  // graph comparison with the active copies
+  // graph comparison
   wire [HB_WORD_W-1:0] compare_mask = (rsp_part == 2'd3) ? LAST_WORD_GRAPH_MASK : {HB_WORD_W{1'b1}};
   wire [HB_WORD_W-1:0] shadow_word = row_q[HB_WORD_W*rsp_part+:HB_WORD_W];
   wire word_differs = |((check_rd_data_s2 ^ shadow_word) & compare_mask);
@@ -184,7 +184,7 @@ module hb_ctab_check (
           (lanes[HB_LANE_W+:HB_LANE_W] == lanes[3*HB_LANE_W+:HB_LANE_W]) ||
           (lanes[2*HB_LANE_W+:HB_LANE_W] == lanes[3*HB_LANE_W+:HB_LANE_W]);
 
-      // words of this slot named by the row
+      // words named by the row
       for (g_lane = 0; g_lane < HB_CHECK_LANES; g_lane = g_lane + 1) begin : g_cover_lane
         for (g_addr = 0; g_addr < HB_CHECK_CYCLES; g_addr = g_addr + 1) begin : g_cover_addr
           wire [MEMBERS-1:0] hit;

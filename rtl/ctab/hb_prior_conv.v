@@ -26,7 +26,7 @@ module hb_prior_conv (
   localparam [SIGNIF_W-1:0] SIGNIF_ONE = 24'h80_0000;
   localparam integer COUNT_W = 6;
 
-  // stage 1: classify and fold the upper half
+  // stage 1: classify and fold
   wire in_sign = conv_in_bits[FLOAT_W-1];
   wire [MAG_W-1:0] in_mag = conv_in_bits[MAG_W-1:0];
   wire [EXP_W-1:0] in_exp = conv_in_bits[MAG_W-1:FRAC_W];
@@ -77,7 +77,7 @@ module hb_prior_conv (
     end
   end
 
-  // stage 2: compare against every threshold
+  // stage 2: threshold compares
   reg [HB_PRIOR_THRESHOLDS-1:0] below;
   integer threshold_index;
   always @(*) begin

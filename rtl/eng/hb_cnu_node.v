@@ -45,7 +45,7 @@ module hb_cnu_node (
     end
   end
 
-  // merge tree, left operand holds the lower indices
+  // merge tree, lower indices left
   wire [KEY_W*PAIRS-1:0] pair_min1_s0;
   wire [KEY_W*PAIRS-1:0] pair_min2_s0;
   wire [PAIRS-1:0] pair_index_s0;
@@ -111,7 +111,7 @@ module hb_cnu_node (
     end
   end
 
-  // correction, zero unless both minima exist
+  // correction, zero without two minima
   wire cnu_has_min1_s1 = ~cnu_min1_s1[HB_MAG_W];
   wire cnu_has_min2_s1 = ~cnu_min2_s1[HB_MAG_W];
   wire [HB_MAG_W-1:0] cnu_mag1_s1 = cnu_min1_s1[HB_MAG_W-1:0];

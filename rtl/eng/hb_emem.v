@@ -40,13 +40,13 @@ module hb_emem (
     input  wire [ 511:0] vnu_out_meas_v2c,
     input  wire [  95:0] vnu_out_dec,
 
-    // parity updates, one per bank, in the cycle of the V2C write
+    // parity updates
     output wire         par_valid,
     output wire [ 47:0] par_en,
     output wire [239:0] par_addr,
     output wire [383:0] par_bits,
 
-    // schedule cache: slot of the window and broadcast writes
+    // schedule cache
     input wire [ 2:0] sched_slot,
     input wire        sc_wr_valid,
     input wire [ 2:0] sc_wr_copy,
@@ -121,7 +121,7 @@ module hb_emem (
     end
   end
 
-  // schedule cache and variable phase issue
+  // variable phase issue
   wire emem_var_valid_s0;
   wire [HB_VCYC_W-1:0] emem_var_b_s0;
   wire emem_var_init_s0;
@@ -151,7 +151,7 @@ module hb_emem (
   assign var_issue_valid = emem_var_valid_s0;
   assign var_issue_b = emem_var_b_s0;
 
-  // C2V read address per bank from the issued row
+  // C2V read addresses
   wire [RowPortsW-1:0] emem_ports_s0 = emem_row_s0[RowPortsW-1:0];
   reg [HB_BANKS-1:0] emem_c2v_rd;
   reg [HB_BANKS*HB_ADDR_W-1:0] emem_c2v_rd_addr;
@@ -255,7 +255,7 @@ module hb_emem (
     end
   end
 
-  // schedule fields travel with the row
+  // schedule fields
   reg [RowPortsW-1:0] emem_ports_s1;
   reg [RowPortsW-1:0] emem_ports_s2;
   reg [RowPortsW-1:0] emem_ports_s3;
@@ -338,8 +338,8 @@ module hb_emem (
     end
   endgenerate
 
-  // Macro outputs are registered before anything else looks at them because
-  // the 64x64 macro gives its data late in the cycle.
+  // The 64x64 macro gives its data late in the cycle, so we register the macro
+  // outputs before anything looks at them.
   always @(posedge clk) begin
     emem_v2c_data_s2 <= emem_v2c_dout;
     emem_c2v_data_s2 <= emem_c2v_dout;

@@ -1,4 +1,4 @@
-// Variable-phase read network: registered C2V bank words to the variable-node inputs
+// Variable-phase read network of the edge memory
 module hb_emem_rdnet (
     input wire clk,
     input wire rst_n,
@@ -24,7 +24,7 @@ module hb_emem_rdnet (
   localparam integer LeftLanes = HB_DATA_LANES / 2;
   localparam integer RouteW = HB_LANE_W + 1;
 
-  // data ports: one of six lanes on the port's slot
+  // data ports
   reg [HB_DPORT_BUS_W-1:0] emem_data_c2v_s2;
   integer position;
   integer port;
@@ -78,7 +78,7 @@ module hb_emem_rdnet (
     end
   end
 
-  // registered variable-node inputs, zero in an initial pass
+  // variable-node inputs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vnu_in_valid <= 1'b0;

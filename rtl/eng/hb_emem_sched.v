@@ -22,7 +22,7 @@ module hb_emem_sched (
     input wire [ 1:0] sc_wr_word,
     input wire [63:0] sc_wr_data,
 
-    // issued row, combinational in the issue cycle
+    // issued row
     output wire         emem_issue_valid,
     output wire [  5:0] emem_issue_b,
     output wire         emem_issue_init,
@@ -95,7 +95,7 @@ module hb_emem_sched (
       (emem_need_row0 || emem_need_row1);
   wire [HB_VCYC_W-1:0] emem_prefetch_row_s0 = emem_need_row0 ? {HB_VCYC_W{1'b0}} : SecondRow;
 
-  // cache slots, one macro per 64-bit word of a row
+  // cache slots
   wire emem_sched_rd = emem_fetch_rd || emem_prefetch_rd;
   wire [HB_VCYC_W-1:0] emem_rd_row_s0 = emem_fetch_rd ? emem_fetch_row_s0 : emem_prefetch_row_s0;
 
@@ -142,7 +142,7 @@ module hb_emem_sched (
     end
   endgenerate
 
-  // read tags and the selected row
+  // read tags and row select
   wire [RowW-1:0] emem_row_data_s2 = emem_slot_data_s2[RowW*emem_slot_s2+:RowW];
   reg  [RowW-1:0] emem_prefetch_row0;
   reg  [RowW-1:0] emem_prefetch_row1;

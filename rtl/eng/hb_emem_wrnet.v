@@ -1,4 +1,4 @@
-// Variable-phase write network: variable-node outputs to V2C bank writes and parity updates
+// Variable-phase write network of the edge memory
 module hb_emem_wrnet (
     input wire clk,
     input wire rst_n,
@@ -117,7 +117,7 @@ module hb_emem_wrnet (
     end
   end
 
-  // registered bank writes and parity
+  // bank writes and parity
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       emem_wr_en_s6 <= {HB_BANKS{1'b0}};

@@ -63,9 +63,10 @@ module hb_eng (
   localparam [RowKindW-1:0] RowSol = HB_ECX_DEC_SOL[HB_ECX_ROW_W-1:HB_VCYC_W];
   localparam [RowKindW-1:0] RowUnc = HB_ECX_DEC_UNC[HB_ECX_ROW_W-1:HB_VCYC_W];
 
-  // Port gating: writes while idle, reads once finished. The next window's
-  // events and parameters may also be written while a stopped window is
-  // being saved, because none of them is part of a context.
+  // port gating
+  // Writes while idle, reads once finished. We also take the next window's
+  // events and parameters while a stopped window is saved, because none of
+  // them is part of a context.
   wire [HB_ESTATE_W-1:0] rly_state;
   wire eng_idle = rly_state == HB_ESTATE_IDLE;
   wire eng_stopped = rly_state == HB_ESTATE_STOPPED;
@@ -75,7 +76,7 @@ module hb_eng (
   wire acc_rd_valid = eng_rd_valid && eng_readable;
   wire [HB_WORD_W-1:0] acc_wdata = eng_wr_data;
 
-  // wide context rows: marginals, best solution, best unconverged
+  // wide context rows
   wire cx_wr_valid = eng_cx_wr_valid && eng_idle;
   wire cx_rd_valid = eng_cx_rd_valid && eng_readable;
   wire [HB_ECX_ROW_W-1:0] cx_row = cx_wr_valid ? eng_cx_wr_row : eng_cx_rd_row;
@@ -86,7 +87,7 @@ module hb_eng (
   wire cx_dec = cx_in_range && (cx_kind == RowSol || cx_kind == RowUnc);
   wire cx_unc = cx_kind == RowUnc;
 
-  // window and class parameter registers
+  // window and class parameters
   reg [HB_WORD_W-1:0] eng_win0;
   reg [HB_SEED_W-1:0] rly_seed;
   reg [PriorsW-1:0] vnu_priors;
@@ -143,7 +144,7 @@ module hb_eng (
   // next window's slot, which the prefetch of rows 0 and 1 then serves.
   wire [HB_COPY_W-1:0] sched_slot = eng_win0[HB_WIN0_COPY_LSB+:HB_COPY_W];
 
-  // read data returns a fixed latency after every request on either port
+  // fixed read latency
   reg [HB_EACC_RD_LAT-1:0] eng_rd_pipe;
   reg [HB_ECX_RD_LAT-1:0] eng_cx_rd_pipe;
 

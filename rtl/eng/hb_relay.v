@@ -1,4 +1,4 @@
-// Leg sequencer of one engine: phases, scans, stop rules and decision memory
+// Leg sequencer and decision memory of one engine
 module hb_relay (
     input wire clk,
     input wire rst_n,
@@ -32,7 +32,7 @@ module hb_relay (
     output wire [31:0] vnu_leg_key,
     output wire        vnu_marg_swap,
 
-    // syndrome for the check-node array, same cycle as its V2C input
+    // syndrome for the check nodes
     input  wire        cnu_in_valid,
     input  wire [ 4:0] cnu_in_addr,
     output wire [47:0] cnu_syn,
@@ -49,7 +49,7 @@ module hb_relay (
     input wire [383:0] par_bits,
     input wire         integrity_err,
 
-    // access port: syndrome, relay state, committed decision
+    // access port
     input  wire        acc_wr_valid,
     input  wire        load_wr_valid,
     input  wire [10:0] acc_wr_addr,
@@ -58,7 +58,7 @@ module hb_relay (
     input  wire [10:0] acc_rd_addr,
     output wire [63:0] acc_rdata,
 
-    // wide context port: kept decision rows
+    // wide context port
     input  wire        cx_rd_valid,
     input  wire        cx_wr_valid,
     input  wire        cx_unc,
@@ -86,7 +86,7 @@ module hb_relay (
   wire [63:0] rly_state_rdata;
   wire [63:0] rly_dec_rdata;
 
-  // syndrome words 0x0A0 to 0x0B7, also taken while stopped for the next window
+  // syndrome words, also taken while stopped
   wire rly_syn_hit = acc_wr_addr[HB_EACC_ADDR_W-1:SynSelW] == HB_EA_SYN[HB_EACC_ADDR_W-1:SynSelW]
                      && acc_wr_addr[SynSelW-1:0] < HB_CHECK_CYCLES[SynSelW-1:0];
   wire rly_syn_wr = load_wr_valid & rly_syn_hit;

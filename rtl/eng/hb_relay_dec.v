@@ -8,7 +8,7 @@ module hb_relay_dec (
     input wire clk,
     input wire rst_n,
 
-    // decisions of the pass in flight
+    // pass decisions
     input wire        rly_pass_active,
     input wire        rly_pass_parity,
     input wire        vnu_out_valid,
@@ -20,16 +20,16 @@ module hb_relay_dec (
     input wire rly_promote_unc,
     input wire rly_have_sol,
 
-    // port gates: reads once the engine is done or stopped, writes while idle
+    // port gates
     input wire rly_acc_rd_open,
     input wire rly_acc_wr_open,
 
-    // access port reads of the committed decision
+    // committed decision reads
     input  wire        acc_rd_valid,
     input  wire [10:0] acc_rd_addr,
     output wire [63:0] rly_dec_rdata,
 
-    // wide context port: one row of a kept region
+    // wide context port
     input  wire        cx_rd_valid,
     input  wire        cx_wr_valid,
     input  wire        cx_unc,
@@ -79,7 +79,7 @@ module hb_relay_dec (
     end
   end
 
-  // access decode: committed decision, split or packed
+  // access decode
   wire [WindowW-1:0] rly_acc_offset = acc_rd_addr[WindowW-1:0];
   wire rly_acc_in_window = rly_acc_offset < WindowWords[WindowW-1:0];
   wire rly_acc_commit = acc_rd_addr[HB_EACC_ADDR_W-1:WindowW]
@@ -95,7 +95,7 @@ module hb_relay_dec (
   wire rly_acc_rd_split = acc_rd_valid & rly_acc_rd_open & rly_acc_in_window & rly_acc_commit;
   wire rly_acc_rd_packed = acc_rd_valid & rly_acc_rd_open & rly_acc_packed;
 
-  // wide rows of the best solution or the best unconverged region
+  // wide rows of the kept regions
   wire rly_cx_rd = cx_rd_valid & rly_acc_rd_open;
   wire rly_cx_wr = cx_wr_valid & rly_acc_wr_open;
   wire rly_cx = rly_cx_rd | rly_cx_wr;
@@ -103,7 +103,7 @@ module hb_relay_dec (
 
   wire rly_acc_rd = rly_acc_rd_split | rly_acc_rd_packed;
 
-  // RAM port: the pass writes while running, the two context ports otherwise
+  // RAM port, pass or context ports
   wire rly_pass_wr = vnu_out_valid & rly_pass_active;
   wire [RamAddrW-1:0] rly_ram_addr = rly_pass_wr ? {rly_region_pass, vnu_out_b} :
       rly_cx ? {rly_cx_region, cx_b} : {rly_acc_region, rly_acc_word};

@@ -16,7 +16,7 @@ module hb_relay_parity (
     input  wire [ 4:0] cnu_in_addr,
     output wire [47:0] cnu_syn,
 
-    // parity updates of the decision pass in flight
+    // parity updates
     input wire         rly_pass_active,
     input wire         rly_pass_parity,
     input wire         par_valid,
@@ -62,7 +62,7 @@ module hb_relay_parity (
   // syndrome to the check-node array
   assign cnu_syn = cnu_in_valid ? rly_syn[cnu_in_addr*WordW+:WordW] : {WordW{1'b0}};
 
-  // parity flips of this cycle, per accumulator word
+  // parity flips per word
   reg     [FlopW-1:0] rly_par_flip;
   integer             lane;
   integer             slot;

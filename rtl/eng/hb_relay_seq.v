@@ -36,7 +36,7 @@ module hb_relay_seq (
     output wire [31:0] vnu_leg_key,
     output wire        vnu_marg_swap,
 
-    // weight of the pass in flight
+    // pass weight
     input wire        vnu_out_valid,
     input wire [12:0] vnu_out_weight,
     input wire        vnu_out_any,
@@ -167,7 +167,7 @@ module hb_relay_seq (
 
   wire rly_phase_end = rly_seq == SeqPhase && phase_done;
 
-  // stop rules, evaluated when a scan ends
+  // stop rules at scan end
   wire rly_rule_clean = rly_scan_unsat == {HB_UNSAT_W{1'b0}};
   wire rly_rule_zero = rly_rule_clean & ~rly_pass_any;
   wire rly_rule_lighter = ~rly_have_sol_r | (rly_pass_weight < rly_best_weight);
@@ -185,9 +185,9 @@ module hb_relay_seq (
   // A later initial pass dropped because the window ended never counts as a leg.
   wire rly_drop_leg = rly_scan_done & rly_beside == BesideInit & rly_rule_end_window;
 
-  // end of a decision pass: its scan starts now unless the window is over
-  // A later initial pass right after a pass starts one cycle late, in the cycle
-  // after vnu_marg_swap, because hb_vnu reads the read copy in the issue cycle.
+  // end of a decision pass
+  // A later initial pass right after a pass starts one cycle late, after
+  // vnu_marg_swap, because hb_vnu reads the read copy in the issue cycle.
   wire rly_pass_end = rly_phase_end & rly_is_pass;
   wire [HB_ITER_W-1:0] rly_iter_after = rly_iter + {{(HB_ITER_W - 1) {1'b0}}, rly_kind_var};
   wire [HB_LEGLEN_W-1:0] rly_leg_iter_after = rly_leg_iter
@@ -206,9 +206,9 @@ module hb_relay_seq (
   wire [ReasonW-1:0] rly_pe_reason = rly_cap_hit ? ReasonCap
                                    : rly_trunc_pend ? ReasonTrunc : ReasonStop;
 
-  // end of a check phase or a later initial pass, once the scan beside is over
-  // The scan ends one cycle before a check phase does, so SeqHold is only
-  // reached when a phase ends earlier than the pipeline contract says.
+  // end of a check phase or later initial pass
+  // The scan ends one cycle before a check phase does, so we only reach
+  // SeqHold if a phase ends earlier than its pipeline allows.
   wire rly_other_end = rly_phase_end & ~rly_is_pass;
   wire rly_od = (rly_other_end | rly_seq == SeqHold) & ~rly_scan_busy;
   wire rly_od_hold = rly_other_end & rly_scan_busy;
@@ -225,7 +225,7 @@ module hb_relay_seq (
   wire rly_od_init_trunc = rly_od_next & ~rly_kind_check & rly_trunc_pend;
   wire rly_od_check = rly_od_next & ~rly_kind_check & ~rly_trunc_pend;
 
-  // final scan with nothing beside it
+  // lone final scan
   wire rly_fv = rly_seq == SeqFinal && rly_scan_done;
   wire rly_fv_abort = rly_fv & rly_abort_pend;
   wire rly_fv_cap = rly_reason == ReasonCap;
@@ -255,7 +255,7 @@ module hb_relay_seq (
   wire rly_launch_pass = rly_launch_first | rly_launch_var;
   wire rly_launch = rly_launch_init | rly_launch_check | rly_launch_var;
 
-  // leg key: three xorshift rounds over the seed, window and leg number
+  // leg key, three xorshift rounds
   function automatic [KeyW-1:0] leg_key;
     input [KeyW-1:0] seed;
     input [HB_WSEQ_W-1:0] wseq;
@@ -364,7 +364,7 @@ module hb_relay_seq (
     end
   end
 
-  // requests, held until the window ends
+  // requests, held to window end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rly_stop_r      <= 1'b0;
@@ -401,7 +401,7 @@ module hb_relay_seq (
     end
   end
 
-  // weight of the pass in flight
+  // pass weight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rly_pass_weight <= {HB_WEIGHT_W{1'b0}};
@@ -416,7 +416,7 @@ module hb_relay_seq (
     end
   end
 
-  // access to the relay state words
+  // relay state word access
   wire rly_st_wr_hit = acc_wr_addr[HB_EACC_ADDR_W-1:StateSelW]
                        == HB_EA_STATE[HB_EACC_ADDR_W-1:StateSelW];
   wire rly_st_rd_hit = acc_rd_addr[HB_EACC_ADDR_W-1:StateSelW]
@@ -519,7 +519,7 @@ module hb_relay_seq (
     end
   end
 
-  // state word read, HB_EACC_RD_LAT cycles
+  // state word read
   reg                 rly_st_rd_s1;
   reg                 rly_st_rd_s2;
   reg [StateSelW-1:0] rly_st_sel_s1;

@@ -23,18 +23,18 @@ module hb_vnu (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire        vnu_marg_swap,
 
-    // issue cycle, same cycle as the C2V read issue
+    // issue cycle
     input wire       var_issue_valid,
     input wire [5:0] var_issue_b,
 
-    // C2V words, HB_VAR_RD_LAT cycles after issue
+    // C2V words
     input wire          vnu_in_valid,
     input wire [   5:0] vnu_in_b,
     input wire [1535:0] vnu_in_data_c2v,
     input wire [ 511:0] vnu_in_meas_c2v,
     input wire [  23:0] vnu_in_types,
 
-    // V2C words, decisions and weight, HB_VNU_LAT cycles later
+    // V2C words, decisions and weight
     output wire          vnu_out_valid,
     output wire [   5:0] vnu_out_b,
     output wire [1535:0] vnu_out_data_v2c,
@@ -45,7 +45,7 @@ module hb_vnu (
 
     output wire vnu_integrity_err,
 
-    // wide context port: one variable cycle of all lanes, read copy
+    // wide context port
     input  wire         cx_wr_valid,
     input  wire         cx_rd_valid,
     input  wire [  5:0] cx_b,
@@ -367,7 +367,7 @@ module hb_vnu (
   assign vnu_out_any = vnu_any_s5;
   assign vnu_integrity_err = vnu_invalid_s5;
 
-  // context read data, zero outside its cycle
+  // context read data
   reg [HB_ECX_DATA_W-1:0] cx_rdata_s3;
 
   always @(posedge clk or negedge rst_n) begin

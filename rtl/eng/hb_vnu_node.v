@@ -27,7 +27,7 @@ module hb_vnu_node #(
   `include "hb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // value widths, all in LSB of the message
+  // value widths in message LSBs
   localparam integer VALUE_W = HB_MAG_W + 1;
   localparam integer PRIOR_VALUE_W = HB_PRIOR_MAG_W + 1;
   localparam integer COMP_W = HB_GAMMA_W + 1;
@@ -54,7 +54,7 @@ module hb_vnu_node #(
     end
   end
 
-  // stage 3: gamma * M_prev and 32 - gamma
+  // stage 3: gamma products
   reg signed [MIX_W-1:0] vnu_memory_s3;
   reg [COMP_W-1:0] vnu_keep_s3;
 
@@ -88,7 +88,7 @@ module hb_vnu_node #(
   wire signed [SUM_W-1:0] vnu_lam_s3 = node_first_s3 ?
       {{(SUM_W - PRIOR_VALUE_W) {prior_value_s3[PRIOR_VALUE_W-1]}}, prior_value_s3} : vnu_mixed_s3;
 
-  // C2V values, an infinity counts as 31
+  // C2V values, infinity as 31
   integer in_edge;
   reg signed [VALUE_W*EDGES-1:0] vnu_value_s3;
   reg signed [MARG_FULL_W-1:0] vnu_c2v_sum_s3;

@@ -99,7 +99,7 @@ localparam integer HB_PERIOD_W = 24;
 localparam integer HB_TIME_W = 32;
 localparam integer HB_WEIGHT_CFG_W = 4;
 
-// scheduler: deficit and balance, latest start, protection and the ready lag
+// scheduler
 localparam integer HB_DEFICIT_W = 12;
 localparam integer HB_SCHED_QUANTUM = 2;
 localparam integer HB_SCHED_LINGER = 4;
@@ -127,14 +127,14 @@ localparam integer HB_SYN_SLOT_WORDS = 4;
 localparam integer HB_CTAB_ADDR_W = 11;
 localparam integer HB_CTAB_COPY_WORDS = 256;
 
-// engine state seen by the shared units
+// engine states
 localparam integer HB_ESTATE_W = 2;
 localparam [1:0] HB_ESTATE_IDLE = 2'd0;
 localparam [1:0] HB_ESTATE_RUNNING = 2'd1;
 localparam [1:0] HB_ESTATE_DONE = 2'd2;
 localparam [1:0] HB_ESTATE_STOPPED = 2'd3;
 
-// engine phases issued by the relay
+// engine phases
 localparam integer HB_PHASE_W = 2;
 localparam [1:0] HB_PHASE_INIT = 2'd0;
 localparam [1:0] HB_PHASE_CHECK = 2'd1;
@@ -156,7 +156,7 @@ localparam integer HB_DEC_W = 96;
 localparam integer HB_SYN_BITS_W = 48;
 localparam integer HB_PASS_WEIGHT_W = 13;
 
-// fixed pipeline latencies inside the engine, in cycles
+// engine pipeline latencies
 localparam integer HB_CNU_LAT = 2;
 localparam integer HB_VAR_RD_LAT = 3;
 localparam integer HB_VNU_LAT = 2;
@@ -177,8 +177,7 @@ localparam integer HB_CTAB_CLS_WORD = 144;
 localparam [10:0] HB_EA_PACKED = 11'h5C0;
 localparam integer HB_PACKED_W = 48;
 
-// wide context port of an engine: one row per cycle, reads while done or
-// stopped, writes while idle
+// engine wide context port
 localparam integer HB_ECX_ROW_W = 8;
 localparam integer HB_ECX_DATA_W = 768;
 localparam integer HB_ECX_RD_LAT = 3;
@@ -186,8 +185,7 @@ localparam [7:0] HB_ECX_MARG = 8'h00;
 localparam [7:0] HB_ECX_DEC_SOL = 8'h40;
 localparam [7:0] HB_ECX_DEC_UNC = 8'h80;
 
-// schedule cache of an engine: one slot per class copy, written by the code
-// tables' broadcast
+// engine schedule cache
 localparam integer HB_SC_SLOTS = HB_NUM_COPIES;
 localparam integer HB_SC_WORD_W = 2;
 
@@ -209,8 +207,7 @@ localparam integer HB_CTX_REC_RESULT = 6;
 localparam integer HB_CTX_REC_TAG = 7;
 localparam integer HB_CTX_TAG_EPOCH_LSB = 8;
 
-// context bank accesses: one marginal row, one decision row, a group of six
-// decision rows or the record
+// context bank access kinds
 localparam integer HB_CTX_KIND_W = 2;
 localparam [1:0] HB_CTX_KIND_MARG = 2'd0;
 localparam [1:0] HB_CTX_KIND_DROW = 2'd1;
@@ -259,13 +256,13 @@ localparam integer HB_FRM_ERASE_ROUNDS_LSB = 56;
 localparam integer HB_FRM_TRUNC_BIT = 51;
 localparam integer HB_FRAME_MAX_BEATS = 33;
 
-// commit lanes: one per engine and one for the context manager
+// commit lanes
 localparam integer HB_CMT_LANES = 5;
 localparam integer HB_CMT_LANE_W = 3;
 localparam integer HB_CMT_SLOTS = 4;
 localparam integer HB_HANDOVER_MAX = 64;
 
-// error codes in the error log
+// error log codes
 localparam integer HB_ERR_CODE_W = 5;
 localparam [4:0] HB_ERR_BAD_TDEST = 5'd1;
 localparam [4:0] HB_ERR_BAD_LENGTH = 5'd2;

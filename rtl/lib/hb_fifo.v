@@ -1,4 +1,4 @@
-// Small synchronous FIFO with flop storage and a registered occupancy count
+// Small synchronous FIFO in flops
 module hb_fifo #(
     parameter integer WIDTH  = 8,
     parameter integer DEPTH  = 4,
@@ -23,7 +23,7 @@ module hb_fifo #(
   reg [ADDR_W:0] fifo_level;
 
   wire fifo_do_pop = fifo_pop && !fifo_empty;
-  // a full FIFO takes a push in a cycle that pops
+  // push while full only with a pop
   wire fifo_do_push = fifo_push && (!fifo_full || fifo_do_pop);
 
   // pointers and level

@@ -121,7 +121,7 @@ module hb_ram_1p #(
       );
     end else begin : g_no_macro
       // A size with no macro in the PDK is built from flops. The flow refuses
-      // this above 4,096 bits, which is what we want.
+      // that above 4,096 bits, which is what we want.
       reg [WIDTH-1:0] flop_mem[0:WORDS-1];
       reg [WIDTH-1:0] flop_rdata;
 
@@ -141,7 +141,7 @@ module hb_ram_1p #(
 
 `else
 
-  // behavioral model, read data registered like the macro output
+  // behavioral model
   reg [WIDTH-1:0] mem      [0:WORDS-1];
   reg [WIDTH-1:0] ram_dout;
 

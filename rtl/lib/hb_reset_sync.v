@@ -1,4 +1,4 @@
-// Reset synchronizer: asynchronous assertion, release after two clock edges
+// Reset synchronizer, asynchronous assertion
 module hb_reset_sync (
     input  wire clk,
     input  wire rst_n,

@@ -76,7 +76,7 @@ module hb_cmt (
   localparam integer BANK_ADDR_W = 8;
   localparam integer CTX_LANE = HB_NUM_ENGINES;
 
-  // lane buses, lane l in field l
+  // lane buses
   wire [HB_CMT_LANES-1:0] lane_req;
   wire [HB_CMT_LANES-1:0] lane_discard;
   wire [HB_CMT_LANES-1:0] lane_dropped;
@@ -92,7 +92,7 @@ module hb_cmt (
   wire [HB_CMT_LANES*SLOT_W-1:0] lane_slot;
   wire [HB_CMT_LANES-1:0] lane_done;
   wire [HB_CMT_LANES-1:0] lane_framed;
-  // lane_slot_free is only looked at by the bound checker
+  // read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HB_CMT_LANES-1:0] lane_slot_free;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -247,7 +247,7 @@ module hb_cmt (
       .cmt_err_detail   (cmt_err_detail)
   );
 
-  // output-buffer banks: lane writes, then the header, then the reader
+  // output-buffer banks
   wire [HB_CMT_LANES-1:0] bank_busy;
   wire rd_valid;
   wire [HB_CMT_LANE_W-1:0] rd_lane;
@@ -288,7 +288,7 @@ module hb_cmt (
           .ram_rdata(bank_rdata)
       );
 
-      // the macro's read data is late, so it is registered before the select
+      // registered macro output
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           bank_rd_s1 <= 1'b0;
@@ -308,7 +308,7 @@ module hb_cmt (
   endgenerate
 
   // output reader
-  // order_full and the FIFO flags are only looked at by the bound checker
+  // read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire order_full;
   wire out_push;

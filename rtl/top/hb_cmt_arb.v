@@ -9,7 +9,7 @@ module hb_cmt_arb (
     input wire clk,
     input wire rst_n,
 
-    // lane requests, lane l in field l
+    // lane requests
     input  wire [  4:0] lane_req,
     input  wire [  4:0] lane_discard,
     input  wire [  4:0] lane_dropped,
@@ -184,7 +184,7 @@ module hb_cmt_arb (
       {(HB_FRM_ERASE_ROUNDS_LSB - HB_FRM_TRUNC_BIT - 1) {1'b0}};
   assign header[HB_FRM_ERASE_ROUNDS_LSB+:HB_ROUNDS] = arb_erase_s2;
 
-  // carry of the checks below m
+  // carry below m
   wire [HB_MAX_CHECKS-1:0] carry_mask;
 
   genvar g;

@@ -5,7 +5,7 @@
 module hb_cmt_frame (
     input wire clk,
 
-    // packed word b of the frame
+    // packed word b
     input wire        frame_wr_valid,
     input wire [ 5:0] frame_wr_b,
     input wire [ 6:0] frame_wr_right,
@@ -13,7 +13,7 @@ module hb_cmt_frame (
     input wire        frame_wr_meas_real,
     input wire [47:0] frame_wr_word,
 
-    // beat slice, before the n or m mask
+    // beat slice before masking
     input  wire [ 1:0] frame_sel_round,
     input  wire        frame_sel_meas,
     input  wire [ 2:0] frame_sel_word,

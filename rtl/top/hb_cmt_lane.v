@@ -78,7 +78,7 @@ module hb_cmt_lane (
   wire [HB_CLASS_W-1:0] win_class = cfg_class[lane_stream_q*HB_CLASS_W+:HB_CLASS_W];
   wire eng_done = (eng_state == HB_ESTATE_DONE);
 
-  // read issue and the engine's fixed latency
+  // read issue and latency
   reg [WORD_W-1:0] lane_issue_b;
   reg [HB_EACC_RD_LAT-1:0] lane_rd_pipe;
   wire issue = (lane_state == ST_READ) && (lane_issue_b != HB_VAR_CYCLES[WORD_W-1:0]);
@@ -134,7 +134,7 @@ module hb_cmt_lane (
           end
         end
 
-        // waits here for a slot, and a disable while waiting retires it
+        // wait for a slot, retire on disable
         ST_CHECK: begin
           if (discard) begin
             lane_discard_q <= 1'b1;

@@ -54,7 +54,7 @@ module hb_cmt_out (
   wire order_empty;
   wire order_pop;
   wire [ORDER_W-1:0] order_head;
-  // the queue holds every slot, so its level is never needed
+  // level unused, room for every slot
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ORDER_ADDR_W:0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -84,7 +84,7 @@ module hb_cmt_out (
   reg out_fill_sel;
   reg out_send_sel;
 
-  // fill: one read per cycle unless the lane writes its bank
+  // fill, yielding to lane writes
   reg out_filling;
   reg [HB_CMT_LANE_W-1:0] out_fill_lane;
   reg [SLOT_W-1:0] out_fill_slot;
@@ -134,7 +134,7 @@ module hb_cmt_out (
   assign lane_frame_read = issue_last ?
       ({{(HB_CMT_LANES - 1) {1'b0}}, 1'b1} << out_fill_lane) : {HB_CMT_LANES{1'b0}};
 
-  // read pipeline: RAM, bank register, select, expansion write
+  // read pipeline
   reg out_rd_valid_s1;
   reg [HB_CMT_LANE_W-1:0] out_rd_lane_s1;
   reg [WORD_W-1:0] out_rd_word_s1;
@@ -162,7 +162,7 @@ module hb_cmt_out (
 
   wire [HB_WORD_W-1:0] rd_data_s2 = bank_rdata_q[out_rd_lane_s2*HB_WORD_W+:HB_WORD_W];
 
-  // expansion write decode, one stage after the select
+  // expansion write decode
   reg out_wr_valid_s3;
   reg out_wr_header_s3;
   reg out_wr_last_s3;
@@ -202,8 +202,9 @@ module hb_cmt_out (
     end
   end
 
-  // Sizes and header of each buffer. The fill's n and m stay put until the
-  // last word is written, because the next pop waits for the fill to end.
+  // sizes and header per buffer
+  // The fill's n and m hold until its last word is written, because the next
+  // pop waits for the fill to end.
   reg [HB_WORD_W-1:0] out_buf_header[0:BUFFERS-1];
   reg [HB_QUBIT_W-1:0] out_buf_n[0:BUFFERS-1];
   reg [HB_CHECK_W-1:0] out_buf_m[0:BUFFERS-1];
@@ -216,8 +217,7 @@ module hb_cmt_out (
     end
   end
 
-  // beat sequence: header, then per round the data beats and the
-  // measurement beats
+  // beat sequence
   reg out_sending;
   reg out_seq_header;
   reg [1:0] out_seq_round;
@@ -307,7 +307,7 @@ module hb_cmt_out (
     end
   endgenerate
 
-  // bits at or above n (data) or m (measurement) are zero
+  // zero at or above n or m
   wire [ HB_QUBIT_W:0] limit = out_seq_meas ? {2'b00, send_m} : {1'b0, send_n};
   wire [ HB_QUBIT_W:0] word_base = {1'b0, out_seq_word, 6'd0};
   wire [ HB_QUBIT_W:0] slice_bits = limit - word_base;

@@ -7,7 +7,7 @@ module hb_cmt_slot (
     input wire clk,
     input wire rst_n,
 
-    // packed words of the lane's window
+    // lane's packed words
     input wire        slot_restart,
     input wire        slot_arrive,
     input wire [47:0] slot_data,
@@ -51,7 +51,7 @@ module hb_cmt_slot (
     end
   end
 
-  // captured word, written into the bank at word 1 + b
+  // captured word
   reg [WORD_W-1:0] slot_arrive_word;
   reg slot_cap_valid_s1;
   reg [WORD_W-1:0] slot_cap_word_s1;

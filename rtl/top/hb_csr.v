@@ -77,7 +77,7 @@ module hb_csr (
     input wire        ev_sync_lost,
     input wire        ev_integrity,
 
-    // error sources: ingest, code tables, context manager, commit
+    // error sources
     input wire [ 3:0] err_valid,
     input wire [19:0] err_code,
     input wire [15:0] err_stream,
@@ -223,7 +223,7 @@ module hb_csr (
 
   // decode of the captured access
   wire [     ADDR_W-1:0] word_addr = {acc_addr_q[ADDR_W-1:2], 2'b00};
-  // word offsets inside the stream and counter blocks: stream, then register
+  // block word offsets
   wire [            6:0] stream_offset = acc_addr_q[8:2] - HB_REG_STREAM_BASE[8:2];
   wire [            6:0] count_offset = acc_addr_q[8:2] - HB_REG_COUNT_BASE[8:2];
 
@@ -306,7 +306,7 @@ module hb_csr (
   wire log_overflow;
   wire log_pop;
 
-  // status of the selected stream and class
+  // selected stream and class
   wire [HB_CLASS_W-1:0] sel_class = class_q[HB_CLASS_W*dec_stream_q+:HB_CLASS_W];
   wire [HB_CLASS_W-1:0] new_class = acc_data_q[HB_CLASS_W-1:0];
   wire sel_enabled = enabled_q[dec_stream_q];

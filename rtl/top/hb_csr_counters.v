@@ -1,4 +1,4 @@
-// Per-stream event counters of the register file, 32 bits and wrapping
+// Per-stream event counters, 32 bits and wrapping
 module hb_csr_counters (
     input  wire        clk,
     input  wire        rst_n,
@@ -43,7 +43,7 @@ module hb_csr_counters (
     end
   endgenerate
 
-  // indices above the last kind read as zero
+  // unused indices read zero
   wire [KIND_W-1:0] last_kind = KINDS[KIND_W-1:0] - 1'b1;
   assign cnt_rd_data = (cnt_rd_index > last_kind) ? {COUNT_W{1'b0}} :
       count[{cnt_rd_index, cnt_rd_stream}];

@@ -32,7 +32,7 @@ module hb_csr_errlog (
   genvar g_src;
   generate
     for (g_src = 0; g_src < SOURCES; g_src = g_src + 1) begin : g_source
-      // the level of a source queue is only watched by the bound checker
+      // read by the checker only
       /* verilator lint_off UNUSEDSIGNAL */
       wire [QUEUE_LEVEL_W-1:0] level;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -56,8 +56,8 @@ module hb_csr_errlog (
   endgenerate
 
   // round robin from the pointer
-  // The sum gets one spare bit, because pointer plus offset reaches 2 x SOURCES - 2
-  // and would wrap in SOURCE_W bits, skipping a source for good.
+  // The sum gets a spare bit because pointer plus offset reaches
+  // 2 x SOURCES - 2, and a wrap in SOURCE_W bits would skip a source for good.
   reg                    pick_valid;
   reg     [SOURCE_W-1:0] pick;
   reg     [  SOURCE_W:0] candidate;

@@ -1,4 +1,4 @@
-// Error queue with flop storage, used per error source and for the log itself.
+// Error queue in flops, per source and for the log
 module hb_csr_errq #(
     parameter integer WIDTH   = 25,
     parameter integer DEPTH   = 4,
@@ -24,7 +24,7 @@ module hb_csr_errq #(
 
   wire                  full = (level_q == DEPTH[LEVEL_W-1:0]);
   wire                  do_pop = errq_pop && (level_q != {LEVEL_W{1'b0}});
-  // a push into a full queue is taken when the same cycle pops
+  // push while full only with a pop
   wire                  do_push = errq_push && (!full || do_pop);
 
   integer               slot;

@@ -94,7 +94,7 @@ module hb_ctx (
     output wire          ctx_drop_valid,
     output wire [   3:0] ctx_drop_stream,
 
-    // commits from a context or without an engine
+    // context commits
     output wire        ctxc_valid,
     input  wire        ctxc_ready,
     output wire [ 3:0] ctxc_stream,
@@ -107,7 +107,7 @@ module hb_ctx (
     output wire [47:0] ctxc_word,
     output wire        ctxc_drop,
 
-    // a load aborted by a tag mismatch or a disable
+    // load aborts
     output wire [15:0] ctx_halt_set,
     output wire [ 3:0] ctx_load_abort,
 
@@ -138,7 +138,7 @@ module hb_ctx (
   integer unit;
   integer clearer;
 
-  // window of a dispatch, built once for the engine that takes it
+  // dispatched window
   wire [HB_CLASS_W-1:0] disp_class = cfg_class[disp_stream*HB_CLASS_W+:HB_CLASS_W];
   wire [HB_COPY_W-1:0] disp_copy = {disp_class, ctab_active_index[disp_class]};
   wire [HB_EPOCH_W-1:0] disp_epoch = cfg_epoch[disp_stream*HB_EPOCH_W+:HB_EPOCH_W];
@@ -160,7 +160,7 @@ module hb_ctx (
     disp_stream
   };
 
-  // per-engine wiring of the sequencers and saves
+  // per-engine wiring
   wire [             HB_NUM_ENGINES-1:0] eng_idle;
   wire [             HB_NUM_ENGINES-1:0] eng_stopped;
   wire [             HB_NUM_ENGINES-1:0] sv_port_open;
@@ -207,7 +207,7 @@ module hb_ctx (
   wire [        Engines*TabPayloadW-1:0] tab_req_payload;
   wire [             HB_NUM_ENGINES-1:0] tab_rsp_client;
 
-  // carry reads: one per sequencer and one for the engine-less commits
+  // carry reads
   wire [    (Engines+1)*HB_STREAM_W-1:0] carry_rd_stream;
   wire [  (Engines+1)*HB_MAX_CHECKS-1:0] carry_rd_data;
   wire                                   tr_fold_valid;
@@ -236,7 +236,7 @@ module hb_ctx (
   wire [                HB_STREAM_W-1:0] tr_rep_stream;
   wire [            HB_ERR_DETAIL_W-1:0] tr_rep_detail;
 
-  // read by the bound checker only
+  // read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                  Reporters-1:0] rep_valid;
   wire [               HB_CTX_BANKS-1:0] mem_bank_en;
@@ -260,7 +260,7 @@ module hb_ctx (
   assign ref_set_stream = disp_stream;
   assign ref_set_copy = disp_copy;
 
-  // sequencers and saves, one of each per engine
+  // sequencers and saves
   genvar e;
   generate
     for (e = 0; e < Engines; e = e + 1) begin : g_engine
@@ -500,7 +500,7 @@ module hb_ctx (
       .mem_bank_en   (mem_bank_en)
   );
 
-  // syndrome ring, engine-less commits below every load
+  // syndrome ring, loads first
   assign syn_req_valid = {tr_rd_valid, seq_rd_valid};
   assign syn_req_payload[Engines*SynPayloadW+:SynPayloadW] = {
     tr_stream, tr_epoch, tr_rd_slot, tr_rd_word
@@ -528,7 +528,7 @@ module hb_ctx (
       .arb_overrun    (syn_overrun)
   );
 
-  // class words of the code tables
+  // code table class words
   wire [TabPayloadW-1:0] tab_payload;
 
   hb_ctx_portarb #(

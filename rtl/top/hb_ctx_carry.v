@@ -7,19 +7,19 @@ module hb_ctx_carry (
     input wire [ 15:0] cfg_enable_pulse,
     input wire [127:0] cfg_epoch,
 
-    // carry written by the commit unit
+    // writes from the commit unit
     input wire         carry_wr_valid,
     input wire [  3:0] carry_wr_stream,
     input wire [  7:0] carry_wr_epoch,
     input wire [143:0] carry_wr_data,
 
-    // carry of a never-dispatched window with its rounds 0 to 3 folded in
+    // folds of never-dispatched windows
     input wire         carry_fold_valid,
     input wire [  3:0] carry_fold_stream,
     input wire [  7:0] carry_fold_epoch,
     input wire [143:0] carry_fold_data,
 
-    // reads by the load sequencers and the engine-less commits
+    // carry reads
     input  wire [ 19:0] carry_rd_stream,
     output wire [719:0] carry_rd_data
 );

@@ -6,14 +6,14 @@ module hb_ctx_mem (
     input wire clk,
     input wire rst_n,
 
-    // accesses of saves (0 to 3), restores (4 to 7) and the engine-less commit (8)
+    // accesses: saves 0 to 3, restores 4 to 7, commit 8
     input wire [   8:0] mem_exe_valid,
     input wire [ 107:0] mem_exe_mask,
     input wire [  53:0] mem_exe_offset,
     input wire [  35:0] mem_exe_stream,
     input wire [3071:0] mem_exe_wdata,
 
-    // read data, three cycles after the access is presented
+    // read data, three cycles later
     output wire [767:0] mem_rdata,
 
     // bank use, for the checker
@@ -34,7 +34,7 @@ module hb_ctx_mem (
   integer                     lane_in;
   integer                     lane_out;
 
-  // bank inputs, an AND-OR of the one client that owns each bank
+  // bank inputs, AND-OR of the owner
   always @(*) begin
     bank_en_next    = {HB_CTX_BANKS{1'b0}};
     bank_we_next    = {HB_CTX_BANKS{1'b0}};

@@ -50,7 +50,7 @@ module hb_ctx_portarb #(
   wire                   fire;
   wire    [ CLIENTS-1:0] sel_hot;
 
-  // round robin pick, first requester at or after the pointer
+  // round robin from the pointer
   always @(*) begin
     pick_valid  = 1'b0;
     pick_client = arb_ptr;

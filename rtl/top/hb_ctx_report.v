@@ -3,13 +3,13 @@ module hb_ctx_report (
     input wire clk,
     input wire rst_n,
 
-    // load sequencers: an abort, with or without a tag error
+    // load aborts
     input wire [ 3:0] seq_rep_valid,
     input wire [ 3:0] seq_rep_err,
     input wire [15:0] seq_rep_stream,
     input wire [63:0] seq_rep_detail,
 
-    // saves: done or dropped, with or without a tag error
+    // save outcomes
     input wire [ 3:0] sv_rep_valid,
     input wire [ 3:0] sv_rep_done,
     input wire [ 3:0] sv_rep_drop,
@@ -18,7 +18,7 @@ module hb_ctx_report (
     input wire [31:0] sv_rep_epoch,
     input wire [63:0] sv_rep_detail,
 
-    // engine-less commits: dropped before the hand-over, or an error after it
+    // engine-less commit outcomes
     input wire        tr_rep_valid,
     input wire        tr_rep_drop,
     input wire        tr_rep_err,

@@ -13,14 +13,14 @@ module hb_ctx_save (
     input wire [ 15:0] cfg_disable_pulse,
     input wire [127:0] cfg_epoch,
 
-    // engine and the window loaded into it
+    // engine and its window
     input  wire        sv_stopped,
     input  wire [63:0] sv_rec_win0,
     input  wire [31:0] sv_rec_seed,
     input  wire [23:0] sv_eng_result,
     output wire        sv_port_open,
 
-    // relay state words through the 64-bit port
+    // relay state words
     output wire        sv_rd_valid,
     output wire [10:0] sv_rd_addr,
     input  wire        sv_rd_data_valid,
@@ -114,7 +114,7 @@ module hb_ctx_save (
   reg [HB_EACC_ADDR_W-1:0] st_rd_addr;
   wire st_issue;
 
-  // row bids: 36 marginal rows, 36 decision rows in groups of six, the record
+  // row bids
   reg [ItemW-1:0] item;
   reg [RowW-1:0] item_row;
   reg [GroupW-1:0] item_group;
@@ -123,7 +123,7 @@ module hb_ctx_save (
   wire granted;
   wire [HB_CTX_KIND_W-1:0] item_kind;
 
-  // grant pipeline, stage 1 issues the engine read and the last stage writes
+  // grant pipeline
   reg [ExePipe:1] pipe_valid;
   reg [HB_CTX_KIND_W-1:0] pipe_kind[1:ExePipe];
   reg [RowW-1:0] pipe_row[1:ExePipe];
@@ -188,7 +188,8 @@ module hb_ctx_save (
     end
   end
 
-  // relay state words, read first so an overlapped load can use the port after
+  // relay state words
+  // They are read first so that an overlapped load can have the port after.
   assign st_issue = (sv_state == SvCopy) && !sv_stop && (st_issued != StateWords);
 
   always @(posedge clk or negedge rst_n) begin
@@ -222,7 +223,7 @@ module hb_ctx_save (
     end
   end
 
-  // row bids, with the record held until the state words are in
+  // row bids, record after the state words
   assign item_kind = (item < ItemDecFirst) ? HB_CTX_KIND_MARG :
       (item < ItemRecord) ? HB_CTX_KIND_DROW : HB_CTX_KIND_REC;
   assign bid = (sv_state == SvCopy) && !sv_stop && (item != ItemsTotal) &&
@@ -272,7 +273,7 @@ module hb_ctx_save (
     end
   end
 
-  // bank writes, in the cycle the engine's read data arrives
+  // bank writes on read data
   reg [BankDataW-1:0] exe_wdata;
   reg [HB_CTX_BANKS-1:0] exe_mask;
   reg [HB_CTX_OFFSET_W-1:0] exe_offset;

@@ -34,7 +34,7 @@ module hb_ctx_seq (
     input  wire         seq_rsp_tag_err,
     input  wire [143:0] seq_carry,
 
-    // class words from the code tables
+    // class words
     output wire        seq_tab_valid,
     output wire [ 2:0] seq_tab_copy,
     output wire [ 7:0] seq_tab_word,
@@ -63,7 +63,7 @@ module hb_ctx_seq (
     output wire         seq_start,
     output wire         seq_resume,
 
-    // window in the engine, for its save and the scheduler
+    // window in the engine
     output wire [63:0] seq_rec_win0,
     output wire [31:0] seq_rec_seed,
     output wire [ 6:0] seq_rec_leglen,
@@ -75,7 +75,7 @@ module hb_ctx_seq (
     output wire [15:0] seq_rep_detail,
     input  wire        seq_rep_ack,
 
-    // window and state, for routing and the checker
+    // window and state
     output wire [3:0] seq_stream,
     output wire [7:0] seq_epoch,
     output wire       seq_restore,
@@ -181,7 +181,7 @@ module hb_ctx_seq (
       .ev_tag_err    (ev_tag_err)
   );
 
-  // class words, read once the copy is known
+  // class words
   reg tab_valid_q;
   reg [TabW-1:0] tab_issued;
   reg [TabW-1:0] tab_received;
@@ -225,8 +225,7 @@ module hb_ctx_seq (
     end
   end
 
-  // context bank bids of a restore: the record, then decision groups whenever
-  // the row buffer will have room, and marginal rows in every other cycle
+  // restore bank bids
   reg rec_granted;
   reg rec_in;
   reg [GroupW-1:0] groups_granted;
@@ -247,11 +246,9 @@ module hb_ctx_seq (
   wire bank_reads_done = rec_granted && (groups_granted == GroupsTotal) &&
       (rows_granted == RowsTotal);
   wire pipe_empty = pipe_valid == {DataPipe{1'b0}};
-  // Drain horizon of the row buffer: the cycles, counted from this one, until
-  // every decision row granted so far is written, with the marginal rows that
-  // take the wide port in between. A group granted now lands in the buffer at
-  // the end of the last pipeline stage, so it may go once the horizon ends by
-  // then, and the next group can follow six cycles later without a bubble.
+  // Drain horizon: cycles until every decision row granted so far is written,
+  // with the marginal rows in between. A group granted now may go once the
+  // horizon ends by its capture, so groups follow each other every six cycles.
   reg [HorizonW-1:0] dec_horizon;
   wire dgrp_room = dec_horizon <= HorizonCapture;
 
@@ -305,7 +302,7 @@ module hb_ctx_seq (
     end
   end
 
-  // context data, DataPipe cycles after the grant
+  // context data
   wire arrive = pipe_valid[DataPipe] && !pipe_err[DataPipe];
   wire arrive_rec = arrive && (pipe_kind[DataPipe] == HB_CTX_KIND_REC);
   wire arrive_marg = arrive && (pipe_kind[DataPipe] == HB_CTX_KIND_MARG);
@@ -363,7 +360,7 @@ module hb_ctx_seq (
     end
   end
 
-  // window words: taken at dispatch, or from the record of a restore
+  // window words
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_restore   <= 1'b0;
@@ -516,7 +513,7 @@ module hb_ctx_seq (
     end
   end
 
-  // start or resume once every word and row is written
+  // start or resume
   reg [HB_LEGLEN_W-1:0] rec_leglen;
   reg [  HB_WORD_W-1:0] rec_win0;
   reg [  HB_SEED_W-1:0] rec_seed;

@@ -114,7 +114,7 @@ module hb_ctx_trunc (
   localparam [StateW-1:0] TrDrain = 3'd5;
   localparam [StateW-1:0] TrReport = 3'd6;
 
-  // kept decision row to the packed commit format
+  // row to packed format
   function automatic [HB_PACKED_W-1:0] pack_row;
     input [HB_DEC_W-1:0] row;
     integer j;
@@ -141,7 +141,7 @@ module hb_ctx_trunc (
   reg                                      tr_handed;
   wire                                     take;
 
-  // bank accesses: the record, then the six decision groups after the hand-over
+  // bank accesses
   reg                                      rec_granted;
   reg  [                       GroupW-1:0] groups_granted;
   reg  [                       GroupW-1:0] exe_group;
@@ -169,7 +169,7 @@ module hb_ctx_trunc (
   wire                                     words_done;
   wire [                       GroupW-1:0] word_index = GroupRows - words_left;
 
-  // ring reads of a never-dispatched window
+  // ring reads
   reg                                      ring_valid_q;
   reg  [                        ReadW-1:0] ring_issued;
   reg  [                        ReadW-1:0] ring_received;
@@ -207,8 +207,7 @@ module hb_ctx_trunc (
     end
   end
 
-  // bank bids: the record once, then a decision group every six cycles, each
-  // packed into six commit words that leave one per cycle
+  // bank bids
   assign bid_record = (tr_state == TrRecord) && !rec_granted && !tr_error && !tr_quiet_q;
   assign bid = bid_record || ((tr_state == TrWords) && tr_saved && !tr_error && !bid_stop &&
       (groups_granted != GroupsTotal) && (group_gap == {GapW{1'b0}}));
@@ -270,7 +269,7 @@ module hb_ctx_trunc (
     end
   endgenerate
 
-  // ring reads, rounds 0 to 3, three words each, folded into the carry
+  // ring reads folded into the carry
   assign ring_fire = ring_valid_q && tr_rd_ready;
   assign ring_done = (tr_state == TrRing) && (ring_received == ReadsTotal) && !tr_error;
   assign ring_drained = !ring_valid_q && (ring_received == ring_issued);
@@ -396,7 +395,7 @@ module hb_ctx_trunc (
     end
   end
 
-  // commit words and the drop after a failed check
+  // commit words and drops
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       words_left   <= {GroupW{1'b0}};
@@ -434,7 +433,7 @@ module hb_ctx_trunc (
     end
   end
 
-  // owner record release once the context is read or abandoned, and the fold
+  // owner record release and fold
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_clr_q <= 1'b0;

@@ -22,7 +22,7 @@ module hb_ing (
     input wire [ 31:0] cfg_class,
     input wire [ 31:0] ctab_active_m,
 
-    // stream halt on a tag or integrity error
+    // stream halt
     input  wire [15:0] halt_set,
     output wire [15:0] ing_halted,
 
@@ -78,10 +78,10 @@ module hb_ing (
   localparam [HB_WIN_LAG_W-1:0] LAG_BASE = 3'd2;
   localparam [HB_WIN_LAG_W-1:0] AGE_MAX = 3'd5;
 
-  // SRAM arbitration. Ring reads of the loads may take up to three port
-  // cycles in a row while a beat waits, then the beat goes, so four loads
-  // started together finish their reads within the load allowance even under
-  // a saturated input, and a beat never waits more than three cycles.
+  // SRAM arbitration
+  // Ring reads may take three port cycles in a row while a beat waits, then
+  // the beat goes. Four loads started together still finish within the load
+  // allowance under a saturated input.
   localparam integer ReadRunW = 2;
   localparam [ReadRunW-1:0] ReadRunMax = 2'd3;
 
@@ -150,7 +150,7 @@ module hb_ing (
   wire [HB_NUM_STREAMS*HB_WSEQ_W-1:0] st_announced;
   wire [HB_NUM_STREAMS*HB_WIN_LAG_W-1:0] st_age;
   wire [HB_NUM_STREAMS-1:0] announce_wait;
-  // announce_two is only looked at by the bound checker
+  // read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HB_NUM_STREAMS-1:0] announce_two;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -172,7 +172,7 @@ module hb_ing (
   wire hdr_room = ({1'b0, hdr_count} + {3'd0, hdr_gap_small}) < 6'd16;
   wire [HB_RING_W-1:0] hdr_slot = hdr_round[HB_RING_W-1:0] + {1'b0, hdr_gap_small};
 
-  // packet context, latched at the header
+  // packet context
   reg ing_pkt_disabled;
   reg [HB_SEQ_W-1:0] ing_pkt_gap;
   reg ing_pkt_gap_ok;
@@ -221,7 +221,7 @@ module hb_ing (
     end
   end
 
-  // packet context seen by the last beat
+  // last-beat context
   wire                 pkt_disabled = ing_header_s1 ? stream_off : ing_pkt_disabled;
   wire [ HB_SEQ_W-1:0] pkt_gap = ing_header_s1 ? hdr_gap : ing_pkt_gap;
   wire                 pkt_gap_ok = ing_header_s1 ? hdr_gap_ok : ing_pkt_gap_ok;
@@ -288,7 +288,7 @@ module hb_ing (
   wire accept = ing_last_s1 && dec_accept;
   wire lost = ing_last_s1 && dec_lost;
 
-  // ring slots of an accepted packet, missing rounds first
+  // ring slots, missing rounds first
   wire [HB_RING_ROUNDS-1:0] fill_run = ~({HB_RING_ROUNDS{1'b1}} << ({1'b0, pkt_gap_small} + 4'd1));
   wire [HB_RING_ROUNDS-1:0] miss_run = ~({HB_RING_ROUNDS{1'b1}} << pkt_gap_small);
   wire [HB_RING_W:0] rotate_back = 5'd16 - {1'b0, pkt_round[HB_RING_W-1:0]};
@@ -370,7 +370,7 @@ module hb_ing (
         end
       end
 
-      // previous raw syndrome, zero after enable
+      // previous raw syndrome
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           prev <= {RAW_W{1'b0}};
@@ -435,7 +435,7 @@ module hb_ing (
   assign ing_drop = ing_drop_q;
   assign ing_sync_lost = ing_sync_lost_q;
 
-  // window announcement, lowest waiting stream first
+  // window announcement
   reg                       announce_any;
   reg     [HB_STREAM_W-1:0] announce_stream;
   integer                   w;
@@ -454,7 +454,7 @@ module hb_ing (
   assign announce_pick = announce_any ? ({{(HB_NUM_STREAMS - 1) {1'b0}}, 1'b1} << announce_stream) :
       {HB_NUM_STREAMS{1'b0}};
 
-  // erasure flags of window w: slot groups w and w + 1
+  // erasure flags
   wire [HB_WSEQ_W-1:0] announce_wseq = st_announced[announce_stream*HB_WSEQ_W+:HB_WSEQ_W];
   wire [HB_RING_ROUNDS-1:0] announce_missing =
       st_missing[announce_stream*HB_RING_ROUNDS+:HB_RING_ROUNDS];
@@ -498,7 +498,7 @@ module hb_ing (
   assign win_erase  = ing_win_erase_q;
   assign win_lag    = ing_win_lag_q;
 
-  // ring reads, tag checked at the request
+  // ring reads
   wire [HB_RING_ROUNDS-1:0] rd_stored = st_stored[syn_rd_stream*HB_RING_ROUNDS+:HB_RING_ROUNDS];
   wire [HB_RING_ROUNDS-1:0] rd_missing = st_missing[syn_rd_stream*HB_RING_ROUNDS+:HB_RING_ROUNDS];
   wire [HB_CLASS_W-1:0] rd_class = cfg_class[syn_rd_stream*HB_CLASS_W+:HB_CLASS_W];
@@ -556,7 +556,7 @@ module hb_ing (
   assign syn_rsp_data    = ing_rsp_data_s3 & {HB_WORD_W{ing_rsp_keep_s3}};
   assign syn_rsp_tag_err = ing_rsp_valid_s3 && ing_rsp_tag_err_s3;
 
-  // SRAM port: the arbiter never grants a read and a beat in one cycle
+  // SRAM port
   assign synram_en    = ing_rd_valid_s1 || ing_wr_s1;
   assign synram_we    = !ing_rd_valid_s1 && ing_wr_s1;
   assign synram_addr  = ing_rd_valid_s1 ? ing_rd_addr_s1 : ing_wr_addr_s1;

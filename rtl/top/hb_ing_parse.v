@@ -80,7 +80,7 @@ module hb_ing_parse (
   wire        [            2:0] data_beats_full = {1'b0, pkt_m[7:6]} + {2'd0, (pkt_m[5:0] != 6'd0)};
   wire        [    BEATS_W-1:0] data_beats = {5'd0, data_beats_full};
 
-  // data word of this beat and its valid-bit mask
+  // data word and mask
   wire        [    BEATS_W-1:0] word_index = index - 1'b1;
   wire                          data_beat = ing_in_valid_s1 && !header;
   wire                          word_in_ring = (word_index < HB_SYN_WORDS[BEATS_W-1:0]);
@@ -101,7 +101,7 @@ module hb_ing_parse (
   wire [HB_WORD_W-1:0] raw = ing_in_data_s1 & word_mask;
   wire                 store_word = data_beat && word_in_ring;
 
-  // raw syndrome of the packet with this beat merged
+  // raw syndrome so far
   reg  [    RAW_W-1:0] raw_pkt;
 
   always @(*) begin

@@ -24,7 +24,7 @@ module hb_sched (
     input wire [ 7:0] win_erase,
     input wire [ 2:0] win_lag,
 
-    // dispatch and resume to the context manager
+    // dispatch and resume
     output wire        disp_valid,
     input  wire        disp_ready,
     output wire [ 3:0] disp_stream,
@@ -33,7 +33,7 @@ module hb_sched (
     output wire [ 7:0] disp_erase,
     output wire        disp_resume,
 
-    // commit without an engine, to the context manager
+    // commit without an engine
     output wire        trunc_valid,
     input  wire        trunc_ready,
     output wire [ 3:0] trunc_stream,
@@ -58,10 +58,10 @@ module hb_sched (
     input wire        ctx_drop_valid,
     input wire [ 3:0] ctx_drop_stream,
 
-    // stream halted on a tag or integrity error
+    // stream halts
     input wire [15:0] sched_halt_set,
 
-    // window committed or discarded by the commit unit
+    // window retirements
     input wire       cmt_done_valid,
     input wire [3:0] cmt_done_stream,
 
@@ -85,7 +85,7 @@ module hb_sched (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HB_NUM_ENGINES-1:0] sched_unused_done = eng_done;
 
-  // read by the bound checker only
+  // read by the checker only
   wire [HB_NUM_STREAMS-1:0] sched_queue_full;
   wire [HB_NUM_STREAMS*HB_TIME_W-1:0] sched_head_deadline;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -97,7 +97,7 @@ module hb_sched (
   wire [HB_NUM_STREAMS-1:0] sched_miss;
   reg [14:0] stop_extra_q;
 
-  // read by the bound checker and the trace only
+  // read by the checker and trace
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_deficit_next;
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_balance_next;
@@ -172,7 +172,7 @@ module hb_sched (
   wire trunc_fire;
   reg [HB_STREAM_W-1:0] trunc_pick;
 
-  // iteration ticks of each stream's window
+  // iteration ticks per stream
   reg [HB_NUM_STREAMS-1:0] sched_iter_tick;
   reg [HB_NUM_STREAMS-1:0] sched_ref_clr_q;
   reg [HB_NUM_STREAMS-1:0] cnt_iter_q;
@@ -315,20 +315,10 @@ module hb_sched (
       .pick_class (sel_class_s2)
   );
 
-  // The pick reflects the candidates of two cycles ago. A stream that became a
-  // candidate or moved to a higher class since then may beat it, so the offer
-  // waits until the tournament has seen the change. A pick that dropped out or
-  // fell to a lower class is caught by checking it against its current state.
-  // A top-up is not waited for here. While every active stream is in debt a
-  // top-up comes in every cycle, and waiting for the tournament to catch up
-  // would keep the engines idle until one stream has credit. The third-class
-  // order may so lag the debts by two cycles.
-  // A new head window, a finished save or a top-up reaches the candidates only
-  // one or two cycles later. Until then we give no engine that went free in the
-  // last two cycles to the pick, which predates the change. An engine free for
-  // longer may take the pick, because the pick was the right choice while the
-  // engine was already free, and holding it too would let a run of arrivals
-  // keep every engine idle.
+  // The pick shows the candidates of two cycles ago, so we wait while a stream
+  // has since become a candidate or moved up a class, and check the pick
+  // against its current class. Top-ups are not waited for, because while
+  // every stream is in debt they come every cycle and would idle the engines.
   reg [HB_NUM_STREAMS-1:0] sel_cand_q;
   reg [HB_NUM_STREAMS*ClassW-1:0] sel_class_q;
   reg sel_rise_q;
@@ -360,12 +350,9 @@ module hb_sched (
   wire sel_current = !sel_rise && !sel_rise_q;
   wire [ClassW-1:0] sel_class_now = sched_class[sel_stream_s2*ClassW+:ClassW];
 
-  // Dispatch offer to the lowest idle engine, else, for a new window, to the
-  // lowest engine being saved with no window loading beside its save. A
-  // resume waits for an idle engine, since its restore could start only at the
-  // release anyway. The offer is made only while the context manager is
-  // ready, so the pick is as fresh as the load it starts, and it is held until
-  // it is taken.
+  // Dispatch offer to the lowest idle engine, else for a new window to the
+  // lowest engine being saved with nothing loading beside it. A resume waits
+  // for an idle engine, because its restore cannot start before the release.
   reg [HB_ENGINE_W-1:0] offer_engine_pick;
   integer pick;
 
@@ -387,6 +374,11 @@ module hb_sched (
   end
 
   assign offer_engine_next = offer_engine_pick;
+
+  // A new head, a finished save or a top-up reaches the candidates one or two
+  // cycles late, so an engine that went free in the last two cycles does not
+  // take the older pick. One free for longer may, or a run of arrivals could
+  // keep every engine idle.
   wire sel_arrival_hold = ((|sched_arriving) || sched_replenish) && !eng_settled[offer_engine_next];
 
   assign offer_fire = sel_valid_s2 && sel_current && !sel_arrival_hold &&
@@ -413,8 +405,7 @@ module hb_sched (
     end
   end
 
-  // Truncation offer: the lowest stream whose waiting or preempted head has
-  // passed its deadline goes to the context manager, held until it is taken.
+  // truncation offer, lowest late stream
   integer need;
 
   always @(*) begin
@@ -509,15 +500,10 @@ module hb_sched (
     end
   end
 
-  // Preemption. While more windows of the first two classes can be dispatched
-  // than engines will take them (idle, being saved with no window loading
-  // beside the save, or asked to stop), one more running engine is asked to
-  // stop, at most one per cycle. A candidate's stream is over its share by the
-  // time the stop lands (D no more than the iterations left in the leg). A
-  // window that would miss its deadline is taken only when no other candidate
-  // exists, and a window whose balance covers it only for an urgent window and
-  // after all others. The stop that lands first wins, then the smallest
-  // balance per unit of weight, then the lower engine.
+  // Preemption. While more windows of the first two classes wait than engines
+  // will take them, we ask one more running engine to stop, at most one per
+  // cycle. A window that would miss its deadline is stopped only when no
+  // other candidate exists, and a covered one only for an urgent window.
   localparam integer WaitCountW = 5;
   localparam integer ProductW = HB_DEFICIT_W + HB_WEIGHT_CFG_W + 1;
 
@@ -620,7 +606,7 @@ module hb_sched (
       end
     end
 
-    // best candidate of each group
+    // best per group
     group_best  = {(Groups * HB_ENGINE_W) {1'b0}};
     group_found = {Groups{1'b0}};
     for (group = 0; group < Groups; group = group + 1) begin

@@ -23,7 +23,7 @@ module hb_sched_engine (
     input wire [15:0] stream_retire,
     input wire [15:0] stream_late,
 
-    // stop request picked by the scheduler
+    // stop request
     input wire stop_issue,
 
     output wire       reserved,
@@ -153,7 +153,7 @@ module hb_sched_engine (
   assign takeable = reserved_q && is_stopped && !incoming_q;
   assign settled = (free || takeable) && (&offer_history);
 
-  // offerable in each of the last two cycles
+  // offerable for two cycles
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_history <= 2'b00;

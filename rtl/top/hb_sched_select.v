@@ -1,7 +1,8 @@
 // Dispatch selection over the sixteen stream heads, as a two-stage tournament.
 // A candidate of a higher class wins, then the smaller debt (zero outside the
-// lowest class), then the smaller slack to the deadline, then the lower stream. Stage 1 picks one of each group of four streams and
-// stage 2 one of the four group winners, so the pick is two cycles old.
+// lowest class), then the smaller slack to the deadline, then the lower
+// stream. Stage 1 picks one of each group of four streams and stage 2 one of
+// the four group winners, so the pick is two cycles old.
 module hb_sched_select (
     input wire clk,
     input wire rst_n,
@@ -24,7 +25,7 @@ module hb_sched_select (
   localparam integer DebtW = HB_DEFICIT_W;
   localparam integer OrderW = DebtW + SlackW;
 
-  // pick record: valid, class, stream, debt and slack
+  // pick record
   localparam integer PickW = 1 + ClassW + HB_STREAM_W + OrderW;
   localparam integer PickStreamLsb = OrderW;
   localparam integer PickClassLsb = OrderW + HB_STREAM_W;
@@ -46,7 +47,7 @@ module hb_sched_select (
     end
   endfunction
 
-  // stage 1: four groups of four streams
+  // stage 1: groups of four
   reg [HB_NUM_STREAMS*PickW-1:0] leaf;
   reg [Groups*PickW-1:0] group_pick;
   reg [PickW-1:0] pair_lo;
@@ -81,7 +82,7 @@ module hb_sched_select (
     end
   end
 
-  // stage 2: the four group winners
+  // stage 2: group winners
   wire [PickW-1:0] top_lo = pick_first(group_pick_s1[0+:PickW], group_pick_s1[PickW+:PickW]);
   wire [PickW-1:0] top_hi = pick_first(
       group_pick_s1[2*PickW+:PickW], group_pick_s1[3*PickW+:PickW]

@@ -23,7 +23,7 @@ module hb_sched_stream (
     input wire [15:0] win_wseq,
     input wire [ 7:0] win_erase,
 
-    // scheduler and unit events for this stream
+    // events for this stream
     input wire       dispatch,
     input wire [1:0] dispatch_engine,
     input wire       dispatch_taken,
@@ -291,12 +291,10 @@ module hb_sched_stream (
     end
   end
 
-  // Slack of the head deadline for the next cycle. A deadline lies at most
-  // 4 x (2^24 - 1) cycles ahead, so a slack that is not negative fits in 26
-  // bits, and the sign of the 32-bit difference tells a passed deadline. The
-  // slack is taken from the registered head, to keep the pop decode out of the
-  // subtract, so it is stale for one cycle after the head changes and the head
-  // is held back from dispatch, truncation and the late flag in that cycle.
+  // Slack for the next cycle. A deadline lies at most 4 x (2^24 - 1) cycles
+  // ahead, so a slack that is not negative fits in 26 bits. We take it from
+  // the registered head to keep the pop decode out of the subtract, so the
+  // head is held back for one cycle after it changes.
   wire [HB_TIME_W-1:0] slack_full = entry0[EntryDeadlineLsb+:HB_TIME_W] - now_next;
   wire head_change = (push && (slot == 2'd0)) || pop;
   wire head_arrive = (push && (slot == 2'd0)) || (pop && (count > 2'd1));
@@ -311,7 +309,7 @@ module hb_sched_stream (
   reg urgent_q;
   reg [CostW-1:0] cost_q;
 
-  // done iterations, cap and weight of the dispatched window
+  // dispatched window figures
   reg [HB_ITER_W-1:0] done_q;
   reg [HB_ITER_W-1:0] cap_q;
   reg [HB_WEIGHT_CFG_W-1:0] weight_q;
@@ -409,14 +407,11 @@ module hb_sched_stream (
 
   wire deficit_positive = !deficit_q[HB_DEFICIT_W-1] && (deficit_q != {HB_DEFICIT_W{1'b0}});
 
-  // Latest start, as slack <= 72 N + 42 (N / 8 + 1) + fixed cost with
-  // N = min(cap - done, D). N is registered and the cost after it, so a change
-  // of N shows in the urgency two cycles later, and a stream that has just
-  // become eligible is not urgent before its cost has passed both stages. The
-  // compare itself uses the slack of the cycle it is registered for, so a
-  // window with a steady N is urgent from exactly the cycle in which the time
-  // reaches its latest start.
-  // 70 n + 42 ceil(n / 8), the cycles of n iterations and their initial passes
+  // Latest start, as slack <= 70 N + 42 ceil(N / 8) + fixed cost with
+  // N = min(cap - done, D). N and the cost are registered in turn, so a
+  // change of N shows in the urgency two cycles later, and the compare uses
+  // the slack of the cycle it is registered for.
+  // cost of n iterations
   function automatic [CostW-1:0] work_cost;
     input [HB_ITER_W-1:0] iterations;
     reg [CostW-1:0] passes;

@@ -1,4 +1,4 @@
-// Humpback-BP top level: shared units, four engines and the shared SRAMs
+// Humpback-BP top level
 module hb_top (
     input wire clk,
     input wire rst_n,
@@ -95,7 +95,7 @@ module hb_top (
   wire [                     HB_WORD_W-1:0] tab_rsp_data;
   wire                                      tab_rsp_tag_err;
 
-  // schedule broadcast to every engine's cache
+  // schedule broadcast
   wire                                      ctab_sc_wr_valid;
   wire [                     HB_COPY_W-1:0] ctab_sc_wr_copy;
   wire [                     HB_VCYC_W-1:0] ctab_sc_wr_row;
@@ -206,7 +206,7 @@ module hb_top (
   wire [                HB_NUM_STREAMS-1:0] cnt_miss_inc;
   wire [                HB_NUM_STREAMS-1:0] cnt_unconv_inc;
 
-  // error sources in the order ingest, code tables, context manager, commit
+  // error sources
   wire                                      ing_err_valid;
   wire [                 HB_ERR_CODE_W-1:0] ing_err_code;
   wire [                   HB_STREAM_W-1:0] ing_err_stream;
