@@ -34,9 +34,9 @@ module hb_axil_chk (
   logic [31:0] ar_count;
   logic [31:0] r_count;
 
-  // Flops cleared through the reset synchronizer see no reset edge at power-up
-  // when they start at zero in simulation, so they clear on the first clock
-  // edge of the reset instead. The checks in reset start from its second edge.
+  // In simulation the synchronized flops start at zero and see no reset edge,
+  // so they clear on the first clock edge of the reset. We check reset from
+  // its second edge.
   logic reset_held = 1'b0;
 
   always_ff @(posedge clk) reset_held <= !rst_n;
@@ -101,7 +101,7 @@ module hb_axil_chk (
   assert property (@(posedge clk) !rst_n && reset_held |-> !bvalid && !rvalid && !irq)
   else $error("%m: BVALID, RVALID or irq during reset");
 
-  // one write and one read at a time, responses only after their requests
+  // one write and one read at a time
   a_b_after_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       bvalid |-> aw_count > b_count && w_count > b_count)

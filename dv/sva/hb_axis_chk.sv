@@ -20,9 +20,9 @@ module hb_axis_chk #(
   logic       in_packet;
   logic [3:0] packet_dest;
 
-  // Flops cleared through the reset synchronizer see no reset edge at power-up
-  // when they start at zero in simulation, so they clear on the first clock
-  // edge of the reset instead. The checks in reset start from its second edge.
+  // In simulation the synchronized flops start at zero and see no reset edge,
+  // so they clear on the first clock edge of the reset. We check reset from
+  // its second edge.
   logic       reset_held = 1'b0;
 
   always_ff @(posedge clk) reset_held <= !rst_n;

@@ -1,4 +1,4 @@
-// Assertions bound into hb_cmt
+// Bound checker of hb_cmt
 module hb_cmt_chk (
     input logic         clk,
     input logic         rst_n,
@@ -77,7 +77,7 @@ module hb_cmt_chk (
       m_axis_tdest
   ));
 
-  // commit order queue and prefetch FIFO
+  // order queue and prefetch FIFO
   a_order_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(order_push && order_full));
 
@@ -87,7 +87,7 @@ module hb_cmt_chk (
   a_fifo_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(out_pop && out_empty));
 
-  // one window leaves per cycle, and only a lane that asked
+  // one window per cycle, only when asked
   a_done_one_lane :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_done));
 
@@ -97,14 +97,14 @@ module hb_cmt_chk (
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cmt_done_valid == (lane_done != 5'd0));
 
-  // a lane writing its bank never meets the header write there
+  // lane writes never meet the header
   for (genvar l = 0; l < 5; l++) begin : g_bank
     a_bank_one_writer :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(lane_wr_valid[l] && hdr_wr_valid && (hdr_wr_lane == l)));
   end
 
-  // engine access only while the engine is done, and the data comes back
+  // engine reads only while done
   for (genvar e = 0; e < 4; e++) begin : g_engine
     a_read_done_engine :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -185,10 +185,9 @@ module hb_cmt_chk (
   a_ctxc_word_due :
   assert property (@(posedge clk) disable iff (!rst_n) ctxc_word_valid |-> ctxc_words_due != 6'd0);
 
-  // Drops: only for a window the context lane holds, up to its commit cycle.
-  // A dropped window leaves the lane within a few cycles and never as a
-  // frame, so its slot is written again and never reaches the output, and
-  // its commit cycle has no effect besides the reference release.
+  // Drops come only for a window the context lane holds, up to its commit
+  // cycle. A dropped window never becomes a frame, and its commit cycle only
+  // releases the reference.
   logic       ctxc_held;
   logic       ctxc_drop_seen;
   logic [3:0] drop_wait;
@@ -233,13 +232,13 @@ module hb_cmt_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ctxc_valid && ctxc_ready |-> (ctxc_words_due == 6'd0) || ctxc_drop_seen);
 
-  // a commit is for an enabled stream in the window's own epoch
+  // enabled stream, own epoch
   a_commit_stream_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> cfg_enabled[release_stream] &&
       (cfg_epoch[release_stream*8+:8] == release_epoch));
 
-  // commits of one stream and epoch in window order
+  // window order per stream
   logic        seen             [16];
   logic [ 7:0] seen_epoch       [16];
   logic [15:0] seen_wseq        [16];

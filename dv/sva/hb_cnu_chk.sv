@@ -1,4 +1,4 @@
-// Bound checker for the check-node array
+// Bound checker of hb_cnu
 module hb_cnu_chk (
     input logic          clk,
     input logic          rst_n,
@@ -24,7 +24,7 @@ module hb_cnu_chk (
     return found;
   endfunction
 
-  // zero is all-zero, infinity has no magnitude, a normal value is nonzero
+  // canonical encodings
   function automatic logic bus_canonical(input logic [HB_BANK_BUS_W-1:0] bus);
     logic ok = 1'b1;
     for (int message = 0; message < MESSAGES; message++) begin

@@ -42,9 +42,9 @@ module hb_csr_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  // No port accepts a transfer while in reset or before the ready enable.
-  // The check starts on the second edge of a reset, because a reset held from
-  // time zero has no falling edge and the first edge still sees initial values.
+  // No port accepts a transfer in reset or before the ready enable. We check
+  // from the second edge of a reset, because a reset held from time zero has
+  // no falling edge.
   // verilog_format: off
   a_no_ready_in_reset :
   assert property (!rst_n && $past(!rst_n)
@@ -85,7 +85,7 @@ module hb_csr_chk (
   a_slverr_read_zero :
   assert property (disable iff (!rst_n) s_axil_rvalid && s_axil_rresp == 2'b10 |-> s_axil_rdata == 32'd0);
 
-  // an error dropped at a full queue or a full log is flagged
+  // overflow flagged on a drop
   for (genvar g_src = 0; g_src < 5; g_src++) begin : g_queue
     a_queue_no_silent_drop :
     assert property (disable iff (!rst_n) queue_push[g_src] && queue_full[g_src] && !queue_pop[g_src]

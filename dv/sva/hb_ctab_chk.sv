@@ -46,7 +46,7 @@ module hb_ctab_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  // a mask bit falls only with ref_clr of its stream
+  // mask bits fall on ref_clr
   for (genvar g_copy = 0; g_copy < 8; g_copy++) begin : g_copy_chk
     for (genvar g_stream = 0; g_stream < 16; g_stream++) begin : g_stream_chk
       a_mask_cleared_by_ref_clr :
@@ -98,7 +98,7 @@ module hb_ctab_chk (
   a_no_sram_write_during_commit :
   assert property (disable iff (!rst_n) commit_busy |-> !(tabram_en && tabram_we));
 
-  // fixed read latency, one host access at a time
+  // fixed host read latency
   a_tab_rd_latency :
   assert property (disable iff (!rst_n) tab_rd_valid |-> ##2 tab_rsp_valid);
   a_tab_rsp_requested :
@@ -107,7 +107,7 @@ module hb_ctab_chk (
   assert property (disable iff (!rst_n) host_rsp_valid |-> !$past(host_idle));
   a_host_req_when_idle :
   assert property (disable iff (!rst_n) host_req_valid && host_req_ready |-> host_idle);
-  // a commit never ends beside a host access, so their errors never meet
+  // commit ends apart from host access
   a_commit_end_host_idle :
   assert property (disable iff (!rst_n) commit_end |-> host_idle);
 

@@ -52,7 +52,7 @@ module hb_ctx_chk (
     input logic         ctx_err_valid,
     input logic [  3:0] ctx_err_stream,
 
-    // owner records, bank arbitration and the units
+    // internal signals
     input logic [ 15:0] ctx_owner_valid_q,
     input logic [  7:0] ctx_owner_epoch_q[16],
     input logic [ 15:0] own_clr,
@@ -119,7 +119,7 @@ module hb_ctx_chk (
     return longint'($floor($realtime / 12.5));
   endfunction
 
-  // requests from the scheduler and to the commit unit are held until taken
+  // held requests
   // verilog_format: off
   a_disp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -153,7 +153,7 @@ module hb_ctx_chk (
       syn_rd_valid |-> syn_rd_epoch == cfg_epoch[syn_rd_stream*8+:8])
   else $error("%m: ring read with a stale epoch");
 
-  // response routing FIFOs of the ring and code-table ports
+  // response routing FIFOs
   a_port_fifos :
   assert property (@(posedge clk) disable iff (!rst_n) !syn_overrun && !tab_overrun)
   else $error("%m: port response without a request, or request into a full owner FIFO");
@@ -205,7 +205,7 @@ module hb_ctx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) mem_bank_en == $past(exe_banks))
   else $error("%m: bank enabled without a granted access");
 
-  // engine ports, each only in the state that takes it
+  // engine port use by state
   generate
     for (genvar e = 0; e < Engines; e++) begin : g_engine
       logic [ 1:0] estate;
@@ -261,7 +261,7 @@ module hb_ctx_chk (
           (eng_start[e] || eng_resume[e]) |-> win0_recent == '0)
       else $error("%m: start or resume less than %0d cycles after the WIN0 write", PrefetchCycles);
 
-      // writes of one load, counted from its dispatch
+      // writes of one load
       int           writes;
       int           rows;
       longint       load_from;
@@ -344,7 +344,7 @@ module hb_ctx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) disp_take |-> !seq_busy[disp_engine])
   else $error("%m: dispatch taken by a busy load sequencer");
 
-  // hand-over and packed words: 36 words, or fewer followed by one drop
+  // hand-over and packed words
   int     words_due;
   longint trunc_from;
   int     trunc_stream_q;
@@ -386,7 +386,7 @@ module hb_ctx_chk (
       (!ctxc_carry_done || ctxc_result == ((24'd1 << TruncBit) | (24'd1 << UnconvBit))))
   else $error("%m: hand-over without the truncated flag or with counts for a fresh window");
 
-  // outcome reports, one a cycle, each error with the halt of its stream
+  // outcome reports and halts
   a_report_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       rep_ack

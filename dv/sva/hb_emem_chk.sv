@@ -21,7 +21,7 @@ module hb_emem_chk (
     input logic       par_valid,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // used bits and measurement addresses are not checked here
+    // not checked here
     input logic [215:0] issue_ports,
     input logic [ 31:0] issue_meas,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -98,7 +98,7 @@ module hb_eng_chk (
       eng_cx_rd_valid, HB_ECX_RD_LAT
   ));
 
-  // the decision memory has one port for both context ports
+  // one decision memory port
   a_dec_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n) !(dec_cx_rd && dec_acc_rd));
 

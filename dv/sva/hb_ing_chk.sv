@@ -1,4 +1,4 @@
-// Assertions bound into hb_ing
+// Bound checker of hb_ing
 module hb_ing_chk (
     input logic         clk,
     input logic         rst_n,
@@ -69,7 +69,7 @@ module hb_ing_chk (
       s_axis_tdest
   ));
 
-  // an input beat waits at most three cycles for the syndrome SRAM
+  // beat wait for the SRAM
   logic [2:0] beat_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,7 +126,7 @@ module hb_ing_chk (
         !cfg_enable_pulse[s] |-> st_count[s*5+:5] >= 5'd4);
   end
 
-  // windows of one stream in order from 0 after enable
+  // window order after enable
   logic [15:0] next_wseq     [16];
   logic        win_order_bad;
 
@@ -204,7 +204,7 @@ module hb_ing_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       accept |-> !stream_off_now && (ing_header_s1 || !pkt_disturbed));
 
-  // every dropped packet is logged, and never as a gap
+  // dropped packets logged
   a_drop_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_drop |-> ing_err_valid && (ing_err_code != ERR_GAP));

@@ -36,7 +36,7 @@ module hb_relay_chk (
   localparam logic [1:0] BesideLast = 2'd2;
   localparam logic [1:0] ReasonLast = 2'd2;
 
-  // phase in flight and the kind of the last one
+  // phase in flight and last kind
   logic chk_busy;
   logic chk_seen;
   logic [1:0] chk_last_kind;
@@ -115,7 +115,7 @@ module hb_relay_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       phase_start |-> phase_kind != 2'd3 && vnu_mode != 2'd3);
 
-  // marginal swap after every phase that wrote marginals, never into a later initial pass
+  // marginal swaps
   a_swap_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) chk_wrote_end |=> vnu_marg_swap);
   a_swap_only_after_write :
@@ -136,7 +136,7 @@ module hb_relay_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rly_scan_busy |-> rly_pass_parity == rly_scan_sel);
 
-  // region roles stay a permutation of 0..3
+  // region roles stay a permutation
   a_regions_permute :
   assert property (@(posedge clk) disable iff (!rst_n)
       rly_region_even != rly_region_odd && rly_region_even != rly_region_sol

@@ -1,4 +1,4 @@
-// Assertions bound into hb_sched
+// Bound checker of hb_sched
 module hb_sched_chk (
     input logic         clk,
     input logic         rst_n,
@@ -81,7 +81,7 @@ module hb_sched_chk (
   logic dispatch_stream_busy;
   logic engine_unreserved_busy;
 
-  // two reserved engines never hold one stream
+  // one engine per stream
   always_comb begin
     shared_stream = 1'b0;
     dispatch_stream_busy = 1'b0;
@@ -224,7 +224,7 @@ module hb_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_load_abort & ~eng_reserved) == 4'b0)
   else $error("%m: load abort for an engine that is not reserved");
 
-  // engine requests: only to a running engine, one cycle each
+  // engine requests
   logic [3:0] running;
 
   always_comb begin
@@ -312,11 +312,10 @@ module hb_sched_chk (
   )) == 16'b0)
   else $error("%m: a stream banks credit while not backlogged");
 
-  // Highest class first. In the third class the smaller debt (-D) goes
-  // first. Then the earliest deadline, then the lowest stream. The
-  // tournament sees the debts of two cycles before, and the offer does not
-  // wait for a top-up, so the third-class order is checked against the
-  // debts of this cycle and the two before it, and one of them must hold.
+  // Highest class first, then the smaller debt in the third class, then the
+  // earliest deadline and the lowest stream. The tournament sees debts two
+  // cycles old and the offer does not wait for a top-up, so the third-class
+  // order must hold against the debts of one of the last three cycles.
   logic [191:0] deficit_q1;
   logic [191:0] deficit_q2;
 
@@ -445,7 +444,7 @@ module hb_sched_chk (
       (stop_pick_q & $past(stop_covered)) != 4'b0 |-> $past(sel_class_s2 == ClassUrgent))
   else $error("%m: a covered window asked to stop for a window that is not urgent");
 
-  // a halted stream is not dispatched again until it is enabled
+  // no dispatch while halted
   logic [15:0] halted;
 
   always_ff @(posedge clk or negedge rst_n) begin

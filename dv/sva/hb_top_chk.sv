@@ -1,4 +1,4 @@
-// Assertions bound into hb_top, across the scheduler, loads and engines
+// Bound checker of hb_top across units
 module hb_top_chk (
     input logic         clk,
     input logic         rst_sync_n,
@@ -53,7 +53,7 @@ module hb_top_chk (
     end
   end
 
-  // at most one window of a stream in the engines
+  // one window per stream
   a_one_window_per_stream :
   assert property (@(posedge clk) disable iff (!rst_sync_n) !shared_stream)
   else $error("%m: two busy engines hold windows of one stream");
@@ -74,13 +74,13 @@ module hb_top_chk (
   assert property (@(posedge clk) disable iff (!rst_sync_n) !start_busy_engine)
   else $error("%m: start of a busy engine");
 
-  // a ring read carries the epoch its stream has now
+  // ring reads carry the stream's epoch
   a_ring_epoch :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       syn_rd_valid |-> syn_rd_epoch == cfg_epoch[syn_rd_stream*8+:8])
   else $error("%m: ring read with a stale epoch");
 
-  // no port is ready in the two cycles after the internal reset ends
+  // no ready right after reset
   a_not_ready_early :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       !top_ready_en |-> !s_axis_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready)

@@ -1,4 +1,4 @@
-// Bound checker for the variable-node array
+// Bound checker of hb_vnu
 module hb_vnu_chk (
     input logic          clk,
     input logic          rst_n,
@@ -79,7 +79,7 @@ module hb_vnu_chk (
   endclocking
   default disable iff (!rst_n);
 
-  // alignment with the edge memory and latency
+  // alignment and latency
   a_in_follows_issue :
   assert property (var_issue_valid |-> ##HB_VAR_RD_LAT vnu_in_valid);
   a_in_has_issue :
