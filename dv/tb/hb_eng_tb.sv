@@ -671,9 +671,8 @@ module hb_eng_tb;
     end
   end
 
-  // What the testbench last broadcast into each schedule slot. A copy is
-  // broadcast only when its slot does not hold those rows yet, as the code
-  // tables broadcast a copy only after the host has rewritten it, and a reset
+  // What the testbench last broadcast into each schedule slot. As in the code
+  // tables, a copy goes out only when its slot lacks the rows, and a reset
   // forgets every slot.
   bit [HB_SC_SLOTS-1:0] slot_cached;
   logic [63:0] slot_words[HB_SC_SLOTS][SCHED_WORDS];
@@ -800,7 +799,7 @@ module hb_eng_tb;
     write_words(load.addrs, load.data);
   endtask
 
-  // access-port reads, one per cycle; the monitor collects the data
+  // access-port reads
   task automatic read_words(input logic [10:0] addrs[$]);
     foreach (addrs[i]) begin
       @(posedge clk);
@@ -879,9 +878,8 @@ module hb_eng_tb;
     eng_abort_req <= 1'b0;
   endtask
 
-  // An abort ends the window at its next iteration boundary. What the engine
-  // shows afterwards is not specified, so it may go idle at once or through
-  // DONE and a release.
+  // An abort ends the window at its next iteration boundary, and the engine
+  // may then go idle at once or through DONE and a release.
   task automatic finish_abort(input engine_case_t entry, output bit passed);
     string failures[$];
     bit idle;
@@ -931,11 +929,10 @@ module hb_eng_tb;
     logic [63:0]              state[HB_EA_STATE_WORDS];
   } context_t;
 
-  // Save through the wide port in the documented order: marginal rows 0 to
-  // 35, then rows 0 to 35 of the committable decision region, one row per
-  // cycle, with the relay state words read on the access port beside the
-  // first rows. The region is the best solution unless the result says
-  // unconverged. Gives the cycles from the first request to the last data.
+  // Save through the wide port, marginal rows 0 to 35 and then rows 0 to 35
+  // of the committable decision region, with the relay state words read on
+  // the access port beside the first rows. Gives the cycles from the first
+  // request to the last data.
   task automatic save_wide(output context_t saved, output int cycles, output bit complete,
                            ref string failures[$]);
     longint first;

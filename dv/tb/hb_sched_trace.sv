@@ -1,4 +1,4 @@
-// Dispatch and preemption trace of hb_sched, written when +sched_trace=<file> is given
+// Dispatch and preemption trace of hb_sched (+sched_trace=<file>)
 module hb_sched_trace (
     input wire clk,
     input wire rst_n,

@@ -1,4 +1,4 @@
-// Vector-file parsing helpers shared by the testbenches
+// Vector-file parsing for the testbenches
 package hb_tb_pkg;
 
   // split a record into whitespace-separated tokens

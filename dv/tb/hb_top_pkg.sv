@@ -1057,12 +1057,9 @@ package hb_top_pkg;
       end
     endtask
 
-    // Overlapping writes and reads with independent channels. One loop drives
-    // all five channels so that an address and its data can be offered in the
-    // same cycle. Order A waits for the address handshake before the data, D
-    // the other way round, S offers both together and R leaves them free.
-    // Each channel offers its next request as soon as the previous one was
-    // taken, so the slave sees a second write or read while one is open.
+    // Overlapping writes and reads. One loop drives all five channels, so an
+    // address and its data can go in one cycle. Order A sends the address
+    // first, D the data first, S both together and R leaves them free.
     function bit write_may_offer(input hb_host_op op, input bit address, input int index,
                                  input int aw_next, input int w_next);
       case (op.order)

@@ -82,11 +82,9 @@ module hb_top_tb;
     end
   end
 
-  // engine status for the host thread, and V2C corruption on request
-  //
-  // The corruption writes the bank's array through the hierarchy, so the
-  // simulator reports each V2C array as driven from two blocks. That warning
-  // is expected here.
+  // engine status and V2C corruption
+  // The corruption writes the bank array through the hierarchy, so the
+  // simulator's warning of a second driver is expected.
   for (genvar e = 0; e < HB_NUM_ENGINES; e++) begin : g_probe
     assign probe_if.eng_state[e] = u_dut.g_eng[e].u_eng.eng_state;
     assign probe_if.eng_win[e]   = u_dut.g_eng[e].u_eng.eng_win;
@@ -282,9 +280,7 @@ module hb_top_tb;
     return best;
   endfunction
 
-  // Load, restore and save figures of the pass, the overlaps a scenario asks
-  // for, a disable placed in a save or a restore, and an owner-record flip
-  // armed for a hand-over.
+  // context-path checks of the pass
   task automatic context_path_checks();
     int saves[$];
     foreach (hb_trace_pkg::save_cycles[i]) saves.push_back(int'(hb_trace_pkg::save_cycles[i]));

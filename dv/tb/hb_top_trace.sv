@@ -286,13 +286,11 @@ endmodule
 bind hb_sched hb_sched_deadline_trace u_hb_sched_deadline_trace (.*);
 bind hb_cmt hb_cmt_trace u_hb_cmt_trace (.*);
 
-// White-box fault injection: flips bit 0 of a stream's owner-record epoch in
-// the context manager while its window is preempted. The record is written
-// through an upward reference, so the simulator sees a second driver of it.
-// The context checker asserts that a valid record holds the stream's epoch,
-// which the flip breaks on purpose, so assertions are off from the flip until
-// the record is cleared. The simulator ignores a scope given to $assertoff,
-// so none is given.
+// Owner-record fault injection. We flip bit 0 of a stream's record epoch
+// while its window is preempted, which the context checker flags, so
+// assertions are off until the record is cleared. The record is written
+// through an upward reference, so the simulator's second-driver warning is
+// expected, and $assertoff gets no scope because the simulator ignores one.
 module hb_ctx_owner_flip (
     input logic       clk,
     input logic       rst_n,
