@@ -1,5 +1,4 @@
-// Formal harness of hb_cmt_arb: one commit cycle at a time, and every asking
-// lane served within the round-robin bound
+// Formal harness of hb_cmt_arb
 module hb_cmt_arb_fv (
     input logic         clk,
     input logic         rst_n,
@@ -22,9 +21,8 @@ module hb_cmt_arb_fv (
 );
 
   localparam int LANES = 5;
-  // Round robin over five lanes: a lane that asks waits for at most the four
-  // others, each picked once, and is picked itself by its fifth cycle of
-  // asking. Its commit cycle is the cycle after the pick.
+  // A lane that asks waits for at most the four others, so its commit cycle
+  // comes by the cycle after its fifth cycle of asking.
   localparam int COMMIT_WAIT_MAX = LANES;
 
   logic [  4:0] lane_done;

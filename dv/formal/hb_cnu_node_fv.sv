@@ -1,5 +1,4 @@
-// Formal harness of hb_cnu_node against the check-node update of the
-// microarchitecture specification
+// Formal harness of hb_cnu_node against a reference update
 module hb_cnu_node_fv (
     input logic        clk,
     input logic        rst_n,

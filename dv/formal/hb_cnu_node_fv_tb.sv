@@ -1,5 +1,4 @@
-// Random messages for the hb_cnu_node harness, and a check of the tabled
-// correction against its definition
+// Random messages for the hb_cnu_node harness
 module hb_cnu_node_fv_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;

@@ -1,5 +1,4 @@
-// Formal harness of hb_ctab_check: the commit check of a schedule against the
-// rules of the code tables, at full size
+// Formal harness of hb_ctab_check at full size
 module hb_ctab_check_fv (
     input logic        clk,
     input logic        rst_n,
@@ -22,8 +21,7 @@ module hb_ctab_check_fv (
   localparam int SLOTS = 6;
   localparam int SLOT_WORDS = LANES * ADDRS;
   localparam int COVER_WORDS = SLOTS * SLOT_WORDS;
-  // every schedule word is read from the shadow copy, then from the four
-  // active copies
+  // shadow read and four active reads
   localparam int READS = 5;
 
   logic        check_done;
@@ -99,7 +97,7 @@ module hb_ctab_check_fv (
     return found;
   endfunction
 
-  // words named by a row, word (slot, lane, address) at 144 slot + 24 lane + address
+  // words named by a row
   function automatic logic [COVER_WORDS-1:0] row_words(input logic [ROW_W-1:0] row);
     logic [COVER_WORDS-1:0] words = '0;
     for (int field = 0; field < FIELDS; field++) begin

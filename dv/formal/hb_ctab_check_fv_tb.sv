@@ -1,5 +1,4 @@
-// Random schedules, good and with one planted rule break each, for the
-// hb_ctab_check harness
+// Random schedules for the hb_ctab_check harness
 module hb_ctab_check_fv_tb;
   localparam int ROWS = 36;
   localparam int SLOTS = 6;

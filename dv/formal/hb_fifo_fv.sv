@@ -1,4 +1,4 @@
-// Formal harness of hb_fifo: occupancy against a counting reference and one tracked word
+// Formal harness of hb_fifo
 module hb_fifo_fv #(
     parameter int WIDTH  = 8,
     parameter int DEPTH  = 4,

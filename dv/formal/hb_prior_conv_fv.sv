@@ -1,5 +1,4 @@
-// Formal harness of hb_prior_conv against the prior conversion rule of the
-// microarchitecture specification, for every binary32 input
+// Formal harness of hb_prior_conv over every binary32 input
 module hb_prior_conv_fv (
     input logic        clk,
     input logic        rst_n,
@@ -37,8 +36,8 @@ module hb_prior_conv_fv (
     return FIXED_W'({1'b1, fraction}) << exponent;
   endfunction
 
-  // The thresholds are the committed table, which the specification
-  // defines as its constant.
+  // The reference takes the generated thresholds as given, and the random run
+  // checks them against the logarithm.
   typedef logic [FIXED_W-1:0] threshold_values_t[HB_PRIOR_THRESHOLDS];
 
   function automatic threshold_values_t threshold_values();

@@ -1,5 +1,4 @@
-// Random binary32 inputs for the hb_prior_conv harness, and a check of the
-// reference against the logarithm away from rounding ties
+// Random binary32 inputs for the hb_prior_conv harness
 module hb_prior_conv_fv_tb;
   /* verilator lint_off UNUSEDPARAM */
   `include "hb_prior_thresholds.vh"

@@ -1,8 +1,4 @@
-// Dispatch order of the specification, included into the selection harness.
-// Urgent windows (class 2) go first, then those of eligible streams (class 1),
-// then any other (class 0). The earliest deadline wins in the two upper
-// classes. In the lowest class the smallest debt (the largest deficit) wins,
-// then the earliest deadline, and the lowest stream number breaks every tie.
+// Dispatch order, included into the selection harness
 localparam logic [1:0] SCHED_CLASS_OTHER = 2'd0;
 
 function automatic logic sched_goes_first(

@@ -1,5 +1,4 @@
-// Formal harness of hb_sched_select: the pick goes before every other
-// candidate of two cycles earlier under the dispatch rules
+// Formal harness of hb_sched_select
 module hb_sched_select_fv (
     input logic         clk,
     input logic         rst_n,
