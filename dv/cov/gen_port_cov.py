@@ -1,13 +1,9 @@
 #!/usr/bin/env python3
 """Writes the port toggle cover points of one RTL module for make coverage."""
 
-# Verilator's own toggle coverage instruments every signal of the design, which
-# makes the top-level coverage build several times larger than the plain one.
-# We count toggles of the ports alone instead: one small module per port, bound
-# into the RTL module, records which bits rose and fell between clock edges and
-# reports each bit as a rise_<bit> and a fall_<bit> cover point in its final
-# block. The module name hb_port_cov_<module>_<port> tells the report which port
-# a point belongs to.
+# Verilator's toggle coverage instruments every signal and makes the top-level
+# build several times larger, so we count port toggles only. Each port gets a
+# bound module hb_port_cov_<module>_<port> with rise_<bit> and fall_<bit> points.
 
 import argparse
 import re

@@ -12,10 +12,8 @@ int run_with_coverage(int argc, char** argv) {
     context->threads(1);
     context->commandArgs(argc, argv);
 
-    // A failing test ends in $fatal. We let $fatal end the run instead of
-    // exiting at once, so that the run still writes its coverage and a test
-    // listed as a known issue keeps its share of the data. Final blocks then
-    // run after a failure too.
+    // A failing test ends in $fatal. We let it end the run normally, so the run
+    // still writes its coverage and its final blocks run.
     context->fatalOnError(false);
 
     const std::unique_ptr<Top> top{new Top{context.get(), ""}};

@@ -1,6 +1,4 @@
-// Context manager cover points: loads, restores, saves and context commits that
-// overlap, sampled at the ports of hb_ctx. A restore writes through both engine
-// ports and a save reads through both.
+// Context manager cover points at the ports of hb_ctx
 module hb_ctx_cov (
     input logic       clk,
     input logic       rst_n,

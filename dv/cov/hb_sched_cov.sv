@@ -1,6 +1,4 @@
-// Scheduler cover points: dispatch class against engine state and stop
-// requests, stop outcomes and truncation kinds. The class of the pick and the
-// offer that takes it are the internal inputs, connected in hb_sched_cov_bind.sv.
+// Scheduler cover points
 module hb_sched_cov (
     input logic       clk,
     input logic       rst_n,
@@ -147,7 +145,7 @@ module hb_sched_cov (
         cov_dispatch.sample();
       end
 
-      // stop requests and their outcome; the request follows the pick by a cycle
+      // stop requests and outcomes
       for (int e = 0; e < Engines; e++) begin
         logic [1:0] state;
         state = eng_state[e*StateW+:StateW];
