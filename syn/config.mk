@@ -1,4 +1,4 @@
-# OpenROAD flow setup for Humpback-BP (hb_top, or one engine with DESIGN_NAME=hb_eng)
+# OpenROAD flow setup for Humpback-BP
 
 HB_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 HB_ROOT := $(abspath $(HB_SYN_DIR)/..)

@@ -18,12 +18,10 @@ set port_driver_cell sg13g2_buf_2
 set port_driver_pin X
 set port_load 0.01
 
-# The flops that drive and capture the ports sit on the same clock tree as
-# the block's own, so port delays are taken against a virtual clock that
-# carries the tree's insertion delay. The hb_cnu layout of make pnr has 1.33 ns
-# at the fast corner and 1.83 ns at the slow one; the early and late values
-# below bound both, so that port paths after clock tree synthesis are timed
-# against a launch or capture edge no kinder than the real one.
+# The port flops sit on the block's own clock tree, so port delays are taken
+# against a virtual clock with the tree's insertion delay. The hb_cnu layout
+# has 1.33 ns at the fast corner and 1.83 ns at the slow one, and the early
+# and late values below bound both.
 set io_latency_early 1.2
 set io_latency_late 2.0
 

@@ -1,8 +1,6 @@
-// Engine timing stub for the shared variant: inputs end in flops and outputs
-// leave from flops, so the shared units can be synthesized and timed without
-// the four engines. It has the port list of hb_eng and no engine behaviour.
-// It keeps its own hierarchy so that its cells can be left out of the shared
-// figure.
+// Engine timing stub for the shared variant, with flops on every port
+
+// Kept as its own hierarchy, so its cells can be left out of the shared figure.
 (* keep_hierarchy *)
 module hb_eng (
     input wire clk,

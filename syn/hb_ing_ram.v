@@ -1,5 +1,4 @@
-// Syndrome ingest with its syndrome SRAM, as hb_top connects them, laid out
-// as one block by make pnr
+// Syndrome ingest with its SRAM, one layout block of make pnr
 module hb_ing_ram (
     input wire clk,
     input wire rst_n,

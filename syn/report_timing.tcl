@@ -1,5 +1,4 @@
-# Cell, area and timing summary of one flow run at the slow and fast corners
-# (HB_STAGE synth, place, cts, grt or route)
+# Cell, area and timing report of one flow stage
 
 source $::env(SCRIPTS_DIR)/load.tcl
 

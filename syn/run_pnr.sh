@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Lay out one block with the OpenROAD flow, from synthesis to GDS, and report it.
-# Usage: syn/run_pnr.sh BLOCK WORK_DIR
+# Layout of one block with the OpenROAD flow (run_pnr.sh BLOCK WORK_DIR)
 set -euo pipefail
 
 block=${1:?block}

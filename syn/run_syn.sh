@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# Run the OpenROAD flow on one top up to synthesis or placement and report timing.
-# Usage: syn/run_syn.sh TOP WORK_DIR [synth|place]
-# FLOW_VARIANT=shared with hb_top leaves the engines as stubs.
+# One top through synthesis or placement (run_syn.sh TOP WORK_DIR [synth|place])
 set -euo pipefail
 
 top=${1:?top module}

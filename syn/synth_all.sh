@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# make synth: the engine and the shared part synthesized apart, units placed alone, one summary.
-# Usage: syn/synth_all.sh WORK_DIR
+# Synthesis runs and summary of make synth (synth_all.sh WORK_DIR)
 set -euo pipefail
 
 work=$(mkdir -p "${1:?work folder}" && cd "$1" && pwd)
