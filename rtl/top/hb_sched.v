@@ -337,13 +337,13 @@ module hb_sched (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_cand_q <= {HB_NUM_STREAMS{1'b0}};
+      sel_cand_q  <= {HB_NUM_STREAMS{1'b0}};
       sel_class_q <= {(HB_NUM_STREAMS * ClassW) {1'b0}};
-      sel_rise_q <= 1'b0;
+      sel_rise_q  <= 1'b0;
     end else begin
-      sel_cand_q <= sched_cand;
+      sel_cand_q  <= sched_cand;
       sel_class_q <= sched_class;
-      sel_rise_q <= sel_rise;
+      sel_rise_q  <= sel_rise;
     end
   end
 
@@ -569,10 +569,10 @@ module hb_sched (
   reg [Groups-1:0] group_found;
   reg [HB_STREAM_W-1:0] victim_stream;
   reg [HB_ENGINE_W-1:0] best;
-  reg [HB_LEGLEN_W-1:0] victim_left [0:HB_NUM_ENGINES-1];
-  reg [HB_DEFICIT_W-1:0] victim_balance [0:HB_NUM_ENGINES-1];
-  reg [HB_WEIGHT_CFG_W-1:0] victim_weight [0:HB_NUM_ENGINES-1];
-  reg [HB_NUM_ENGINES-1:0] victim_ahead [0:HB_NUM_ENGINES-1];
+  reg [HB_LEGLEN_W-1:0] victim_left[0:HB_NUM_ENGINES-1];
+  reg [HB_DEFICIT_W-1:0] victim_balance[0:HB_NUM_ENGINES-1];
+  reg [HB_WEIGHT_CFG_W-1:0] victim_weight[0:HB_NUM_ENGINES-1];
+  reg [HB_NUM_ENGINES-1:0] victim_ahead[0:HB_NUM_ENGINES-1];
   integer victim;
   integer other;
   integer group;
@@ -596,12 +596,12 @@ module hb_sched (
     for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
       for (other = 0; other < HB_NUM_ENGINES; other = other + 1) begin
         victim_ahead[victim][other] = ahead(
-            victim_left[victim],
-            victim_balance[victim],
-            victim_weight[victim],
-            victim_left[other],
-            victim_balance[other],
-            victim_weight[other]
+          victim_left[victim],
+          victim_balance[victim],
+          victim_weight[victim],
+          victim_left[other],
+          victim_balance[other],
+          victim_weight[other]
         );
       end
     end

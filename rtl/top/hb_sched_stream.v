@@ -24,17 +24,17 @@ module hb_sched_stream (
     input wire [ 7:0] win_erase,
 
     // events for this stream
-    input wire       dispatch,
-    input wire [1:0] dispatch_engine,
-    input wire       dispatch_taken,
-    input wire       trunc_offer,
-    input wire [7:0] eng_state,
-    input wire [3:0] ctx_load_abort,
-    input wire       iter_tick,
-    input wire       save_done,
-    input wire       ctx_drop,
-    input wire       cmt_done,
-    input wire       replenish,
+    input wire        dispatch,
+    input wire [ 1:0] dispatch_engine,
+    input wire        dispatch_taken,
+    input wire        trunc_offer,
+    input wire [ 7:0] eng_state,
+    input wire [ 3:0] ctx_load_abort,
+    input wire        iter_tick,
+    input wire        save_done,
+    input wire        ctx_drop,
+    input wire        cmt_done,
+    input wire        replenish,
     input wire [14:0] stop_extra,
 
     // head window
@@ -468,8 +468,9 @@ module hb_sched_stream (
   reg miss_q;
 
   wire [HB_ITER_W-1:0] left_now = (cap_q > done_q) ? (cap_q - done_q) : {HB_ITER_W{1'b0}};
-  wire cover_now = !balance_q[HB_DEFICIT_W-1] &&
-      (balance_q >= $signed({{(HB_DEFICIT_W - HB_ITER_W) {1'b0}}, left_now}));
+  wire cover_now = !balance_q[HB_DEFICIT_W-1] && (balance_q >= $signed(
+      {{(HB_DEFICIT_W - HB_ITER_W) {1'b0}}, left_now}
+  ));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
