@@ -504,6 +504,8 @@ module hb_sched (
   // will take them, we ask one more running engine to stop, at most one per
   // cycle. A window that would miss its deadline is stopped only when no
   // other candidate exists, and a covered one only for an urgent window.
+  // The stop that lands first wins, then the smallest balance per unit of
+  // weight, then the lower engine.
   localparam integer WaitCountW = 5;
   localparam integer ProductW = HB_DEFICIT_W + HB_WEIGHT_CFG_W + 1;
 
