@@ -3,11 +3,9 @@ Humpback-BP interface
 
 Humpback-BP takes syndrome rounds on one AXI4-Stream input, gives
 corrections on one AXI4-Stream output and is configured by a host over
-AXI4-Lite. All ports are synchronous to ``clk``, and everything needed to
-verify the block is visible at these ports and in the registers. Field
-positions are also localparams in ``rtl/include/hb_defs.vh`` and
-``rtl/include/hb_regs.vh``, and the C header ``sw/hb_regs.h`` is generated
-from the latter.
+AXI4-Lite. All ports are synchronous to ``clk``. Field positions are also
+localparams in ``rtl/include/hb_defs.vh`` and ``rtl/include/hb_regs.vh``, and
+the C header ``sw/hb_regs.h`` is generated from the latter.
 
 Ports
 -----
@@ -255,21 +253,22 @@ consumer's frame stays right. Any of these without a kept solution also has
 the unconverged flag. A truncated window counts in ``MISSES`` and logs
 ``DEADLINE``. When the boundary at which a truncation would end a running
 window is also where the window ends on its own (its scan there ends it
-converged, with S solutions or at its cap), the own end wins. The
+converged, with S solutions or at its cap), the window's own end wins. The
 frame then carries the flags of that end, with the unconverged flag only when
 the window ended at its cap without a solution, the truncated flag clear, and
-the late flag as the commit cycle decides. A converged frame's
-corrections reproduce the window's committed events: for every real check c
-and round t = 0..3, the parity of the data corrections of round t on the
-check's qubits, XOR the measurement flips (c, t) and (c, t-1) (the carry for
-t = 0), equals e(c, t).
+the late flag as the commit cycle decides.
+
+A converged frame's corrections reproduce the window's committed events. For
+every real check c and round t = 0..3, the parity of the data corrections of
+round t on the check's qubits, XOR the measurement flips (c, t) and (c, t-1)
+(the carry for t = 0), equals e(c, t).
 
 Registers
 ---------
 
 Every register is 32 bits, and address bits 1 and 0 are ignored. A
 write-only register reads 0 with OKAY. Only full-word accesses are
-supported, so a write with ``wstrb`` other than ``4'hF`` is refused. A
+supported, so a write with ``wstrb`` other than ``4'hF`` is refused. Every
 refused write returns SLVERR and changes nothing. A read of an unmapped
 address returns SLVERR and 0, and a write to an unmapped or read-only
 address returns SLVERR. The slave takes one write and one read at a time,
@@ -402,8 +401,8 @@ A value outside the stated range is refused with SLVERR and logged as
 ``CLASS`` write that names a class without a valid active copy is refused
 with ``CLASS_REFUSED`` even while the stream is disabled. Class, cap, S and
 seed are read by a window at its dispatch, and the weight at each dispatch
-and each commit of the stream's window. The period sets the deadline of windows that become ready after
-the write.
+and each commit of the stream's window. The period sets the deadline of
+windows that become ready after the write.
 
 Per-stream counters
 ~~~~~~~~~~~~~~~~~~~
@@ -514,15 +513,16 @@ passed commit then sends the copy's schedule to the engines if the host has
 written the copy since reset or since its last passed commit, whichever is
 later. ``CLASS_STATUS[c].busy`` therefore reads 1 for 724 cycles from the
 cycle after the code tables take the request, or for 871 cycles when the
-schedule is sent. While a commit runs, host
-accesses to the class registers and writes to ``ENABLE`` and ``CLASS`` are
-held (their response comes after the commit) rather than refused, so a
-stream can never be enabled on a class in the cycle its graph changes. A
-commit request while a commit is busy is refused with SLVERR and is not
-logged. The class registers reset to 0, so a shadow copy must be written
-before it can be committed.
-The schedule window is SRAM and a reset does not clear it, so a schedule
-word reads an undefined value until it is first written after the reset.
+schedule is sent. While a commit runs, host accesses to the class registers
+and writes to ``ENABLE`` and ``CLASS`` are held (their response comes after
+the commit) rather than refused, so a stream can never be enabled on a class
+in the cycle its graph changes. A commit request while a commit is busy is
+refused with SLVERR and is not logged.
+
+The class registers reset to 0, so a shadow copy must be written before it
+can be committed. The schedule window is SRAM and a reset does not clear it,
+so a schedule word reads an undefined value until it is first written after
+the reset.
 
 Errors
 ------
@@ -531,14 +531,16 @@ Every error pushes one entry into a 16-entry log and sets
 ``IRQ_STATUS.ERROR``. An error raised by a host access holds the stream of
 the register in its stream field for a per-stream register and 0 for any
 other, and the byte address in its detail. ``COMMIT_REFUSED`` has stream 0
-and the result code as its detail. Every refused write also returns SLVERR.
+and the result code as its detail. A window committed with the unconverged
+flag sets ``IRQ_STATUS.UNCONV``, and one committed late sets
+``IRQ_STATUS.DEADLINE``. Reading ``ERRLOG`` pops the oldest entry, and a
+read of an empty log returns 0.
+
 Each source of errors has a 4-entry queue in front of the log, and an entry
-that finds its queue full is counted as a log overflow. The overflow flag
-clears when the host writes 1 to ``IRQ_STATUS.LOG_OVERFLOW``. A window
-committed with the unconverged flag sets ``IRQ_STATUS.UNCONV``, and one
-committed late sets ``IRQ_STATUS.DEADLINE``. A push into a full log is
-dropped and sets the overflow flag and ``IRQ_STATUS.LOG_OVERFLOW``. Reading
-``ERRLOG`` pops the oldest entry, and a read of an empty log returns 0.
+that finds its queue full is counted as a log overflow. A push into a full
+log is dropped and sets the overflow flag and ``IRQ_STATUS.LOG_OVERFLOW``.
+The overflow flag clears when the host writes 1 to
+``IRQ_STATUS.LOG_OVERFLOW``.
 
 .. list-table::
    :header-rows: 1
@@ -605,11 +607,11 @@ Streams
 
 Writing 1 to ``ENABLE`` of a disabled stream advances its epoch, clears its
 ring, previous syndrome, carry and sequence, and enables it. Writing 0
-disables it at once: its input is dropped and its window is retired, a
+disables it at once. Its input is then dropped and its window is retired, a
 running one at its next iteration boundary, a preempted or waiting one at
-once, and one being saved when its save ends.
-Frames already in the output buffer still leave. An enable is refused until
-the old window is retired (``SSTATUS[2]``, window in flight, reads 0).
+once, and one being saved when its save ends. Frames already in the output
+buffer still leave. An enable is refused until the old window is retired
+(``SSTATUS[2]``, window in flight, reads 0).
 
 While a stream is enabled, its class may change only to a class whose active
 copy has the same graph, and the change applies from the next window
@@ -644,8 +646,8 @@ Requests that meet
      - both take effect, and a push into a full log with a pop in the same
        cycle is kept
    * - two engines finishing in one cycle
-     - both frames are committed in either order, each within 64 cycles
-       while a frame slot is free
+     - both frames are committed in either order, each within the bound
+       given under Correction output
    * - disable of a stream whose window is being truncated
      - a disable before the commit cycle retires the window without a
        frame, and a frame committed before the disable still leaves
