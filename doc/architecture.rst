@@ -62,7 +62,7 @@ split into exception tag, sign and magnitude from the FPLibrary formats
      - 4
      - unsigned, LSB 1/4, 0 to 15
 
-A sign bit of 1 means negative. Messages are canonical: every finite value of
+A sign bit of 1 means negative. Messages are canonical. Every finite value of
 zero is written as ``8'b00_0_00000`` and every nonzero finite value has exn 01.
 An infinite message has magnitude field 0. The value of a message in LSB is
 ``(-1)^sign * magnitude`` for exn 00 and 01. The invalid tag is never produced
@@ -585,9 +585,9 @@ at once, word j of row b being bits ``[64j+63:64j]`` of the row (table word
 The engine reads the slot that WIN0 names, and WIN0 cannot change while the
 window runs, so a window reads the slot chosen at its start or resume until
 it ends. A broadcast must never write the slot of the window that an engine
-holds (running, done or stopped), which the code tables guarantee because
-they broadcast only a copy that no window references. Each slot has its own
-macros, so a broadcast into one slot never delays a read of another.
+holds (running, done or stopped). The code tables ensure this, as described
+under Code tables. Each slot has its own macros, so a broadcast into one slot
+never delays a read of another.
 
 While no phase runs, the engine prefetches rows 0 and 1 of the slot that
 WIN0 names, so every variable phase issues row 0 in its first cycle. A WIN0
@@ -630,9 +630,8 @@ Each copy has a mask of the streams whose windows reference it (dispatched
 and not yet committed). A host write to a copy with a non-empty mask is
 refused.
 
-Every engine keeps the schedules of all eight copies in its schedule cache,
-one slot per copy id, and the code tables keep those slots current with a
-broadcast. A copy is kept in the code tables in the engine's formats, as
+The code tables keep the slots of the engines' schedule caches current with
+a broadcast. A copy is kept in the code tables in the engine's formats, as
 table words 0 to 143 for the schedule rows (row b word j at 4b + j) and 144
 to 146 for CLS0 to CLS2. Each copy has a cached bit, which reset clears and
 every accepted host write to the copy clears. When the check of a commit
@@ -679,9 +678,8 @@ backpressure, in the order row 0 word 0, row 0 word 1, and so on.
 
 The schedules sit in one single-port 2048x64 SRAM, 256 words per copy. Its
 port serves the commit's check pass or its broadcast (which never run
-together) ahead of the host, which is held while a commit runs. Loads read
-no schedule words, because every engine caches the schedules of all copies. The table read
-port of the context manager (``tab_rd``) never stalls. Every read is
+together) ahead of the host, which is held while a commit runs. The table
+read port of the context manager (``tab_rd``) never stalls. Every read is
 answered exactly two cycles after its request, and the class words come from
 flops without using the SRAM. A load therefore never waits for a commit.
 
@@ -738,8 +736,8 @@ is enabled and not halted (c = 0 otherwise):
   in the cycle, and then held within -2048 to 2047;
 * B becomes B + c - k, held within -2048 to 2047.
 
-Q is the quantum of 2 iterations (``HB_SCHED_QUANTUM``, see
-below) and w the stream's weight. The status used (backlogged, enabled,
+Q is the quantum of 2 iterations (``HB_SCHED_QUANTUM``, see below) and w
+the stream's weight. The status used (backlogged, enabled,
 halted, weight) is that of the cycle itself, which port events of earlier
 cycles have set. A stream that is idle so never banks credit in D, and it
 repays a debt at its weighted rate, as it would have done backlogged. Its
@@ -753,10 +751,11 @@ stream's window (a new window or a resume) and at each commit of its
 window, and the sampled weight is used for the stream's top-ups until the
 next of these, so a weight written between two windows applies from the
 commit or the dispatch that follows the write, whichever comes first.
-Before the first dispatch after enable the register value is used. Class, seed, S and cap, unlike the weight, apply from the
-next new window only: a resume keeps the copy and the parameters that its
-WIN0 and WIN1 words name, so it stays bit-identical to an uninterrupted
-run.
+Before the first dispatch after enable the register value is used.
+
+Class, seed, S and cap, unlike the weight, apply from the next new window
+only. A resume keeps the copy and the parameters that its WIN0 and WIN1
+words name, so it stays bit-identical to an uninterrupted run.
 
 The quantum sets how much credit a top-up hands out. A small quantum spreads
 each stream's credit over many short turns, which brings every stream's
@@ -822,8 +821,8 @@ t + 2, because the scheduler checks the deadline of the registered head, and
 until then it does not make its stream active. The scheduler dispatches in
 three classes: urgent windows first, then windows of eligible streams, then
 any other window, so that an engine never stays idle while a window can be
-dispatched. Within the first two classes the earliest
-deadline wins, and the lowest stream number on ties. Within the third class
+dispatched. Within the first two classes the earliest deadline wins, and the
+lowest stream number on ties. Within the third class
 the stream with the largest D (the smallest debt) wins, then the earliest
 deadline and the lowest stream number, so that engines that no eligible
 window can take go first to the streams furthest below their share.
@@ -833,8 +832,9 @@ window may go to the lowest engine whose window is being saved and that has
 no other window loading beside its save. The context manager then loads the
 new window while the save reads the stopped engine, and starts it the cycle
 after the save has released the engine. A preempted window waits for an
-idle engine, since its restore could start only at the release anyway. A preempted window is restored into whichever
-engine it is given, not necessarily the one that ran it. An offer stands
+idle engine, since its restore could start only at the release anyway. It is
+restored into whichever engine it is given, not necessarily the one that ran
+it. An offer stands
 until the context manager takes it, so a window offered before its deadline
 can be taken after it, and it is then truncated as soon as it runs. The offer
 is registered, so a window picked in the cycle of its deadline is offered in
@@ -844,9 +844,9 @@ An engine is never idle for more than the scheduler's decision latency
 while a window can be dispatched. For that reason the offer does not wait
 for a top-up to reach the selection. While every active stream is in debt
 a top-up comes in every cycle until one of them has credit, and the order
-within the third class may then use debts up to two cycles old. The sharing runs measure the engine time
-spent idle beside a dispatchable window, and any such time past that
-latency is a defect.
+within the third class may then use debts up to two cycles old. The sharing
+runs measure the engine time spent idle beside a dispatchable window, and
+any such time past that latency is a defect.
 
 Preemption
 ^^^^^^^^^^
@@ -970,9 +970,9 @@ one starts only when one of the first four ends or is stopped. If it needs
 it misses its deadline, and stopping one of the windows ahead of it would
 cost that window its deadline in turn if it also needs the cap. The
 scheduler cannot know which window will run to the cap. The deadline run
-has such bursts: all sixteen streams run at the same round period, their
-rounds are sent back to back, and so the windows of all sixteen become
-ready within about 100 cycles of each other every 16,000 cycles.
+has such bursts. All sixteen streams run at the same round period and their
+rounds are sent back to back, so the windows of all sixteen become ready
+within about 100 cycles of each other every 16,000 cycles.
 
 Truncation
 ^^^^^^^^^^
@@ -991,12 +991,12 @@ A window still unfinished when its deadline passes is truncated.
   and 0 solutions. The events of its rounds 0 to 3 are folded into the carry
   per check (carry' = carry XOR e(c, 0) XOR e(c, 1) XOR e(c, 2) XOR e(c, 3)),
   so that the next window's round-0 syndrome still accounts for them.
-  Only the head window is truncated: a window queued behind a committing
+  Only the head window is truncated. A window queued behind a committing
   head is truncated once it becomes the head, after its predecessor's carry
   is written, so the fold never meets an older carry write and frames of
   one stream stay in window order.
-* A halted or disabled stream's windows are dropped without frames, as
-  before, and are not truncated.
+* A halted or disabled stream's windows are dropped without frames and are
+  not truncated.
 
 A truncated window always carries the late and truncated flags, counts in
 ``MISSES``, logs ``DEADLINE`` and raises the ``DEADLINE`` interrupt cause.
@@ -1009,12 +1009,12 @@ Dispatch and load
 
 Every engine has its own load sequencer in the context manager, so windows
 dispatched to different engines load at the same time. A new window is
-written through the engine's access port: the 24 syndrome words (the 8
-rounds of events transposed from rounds to checks, with the carry folded
-into round 0), WIN0 (stream, epoch, window sequence, cap, S, copy id and
-erasure flags latched at dispatch), WIN1 (the seed) and the class words CLS0
-to CLS2 of the copy, 29 words in all. Then the sequencer pulses start. No
-schedule row is written, because the engines cache every copy's schedule.
+written through the engine's access port as 29 words. These are the 24
+syndrome words (the 8 rounds of events transposed from rounds to checks,
+with the carry folded into round 0), WIN0 (stream, epoch, window sequence,
+cap, S, copy id and erasure flags latched at dispatch), WIN1 (the seed) and
+the class words CLS0 to CLS2 of the copy. Then the sequencer pulses start.
+No schedule row is written (see Code tables).
 Every request to the syndrome SRAM and the code tables carries the stream
 tag of its window, and the owner of the region is checked.
 
@@ -1091,7 +1091,7 @@ Each stream has an owner record (valid, epoch) in flops. A save writes the
 stream's context and sets the record, and a restore or a commit from the
 context reads it and clears the record. Every access carries the stream and
 epoch of its window and is checked against the record before it reaches a
-bank: a read needs a valid record of its epoch, and a save's write needs a
+bank. A read needs a valid record of its epoch, and a save's write needs a
 free record. A mismatch suppresses the access, aborts the window without a
 frame, logs ``TAG_MISMATCH`` with the window sequence as detail, raises the
 interrupt and halts the stream. A restore or a commit also checks that the
@@ -1264,7 +1264,7 @@ The commit unit has five lanes, one per engine and one for the context
 manager, each with its own output-buffer bank of four frame slots (five
 single-port 256x64 macros). A lane reads the committed decision of rounds 0
 to 3 in the packed format, one word per variable cycle b (36 words, engine
-words 0x5C0 + b, bit 4 j + t holding position j in round t), writes it and
+words 0x5C0 + b), writes it and
 the header into a free slot of its bank and releases its engine after the
 last word. The commit effects of a window (carry, ring release, reference
 release, counters and interrupt causes) take effect in one commit cycle,
@@ -1338,8 +1338,9 @@ Verification reading of the targets
 A stream's share is its fraction of all engine iterations executed in an
 80,000-cycle interval, and its weighted share is w divided by the sum of the
 weights of the saturated streams. The target is read literally, so each
-stream's share stays within 3% of its own weighted share in every interval. The fairness run also prints the deviation in percentage points,
-each stream's share over the whole run, which must also be within 3%, and
+stream's share stays within 3% of its own weighted share in every interval.
+The fairness run also prints the deviation in percentage points, each
+stream's share over the whole run, which must also be within 3%, and
 every interval in which a heavier stream got fewer iterations than a
 lighter one, which must never happen. It reports the engine time spent idle
 while a window could have been dispatched, which must be zero beyond the
@@ -1386,7 +1387,7 @@ compared with this floor, and a weight that misses the target is listed as
 a known issue with its best figure and this floor.
 
 The deadline target is read for the 15 streams at nominal load while one
-stream runs never-converging windows to its cap: no window of the 15 may be
+stream runs never-converging windows to its cap. No window of the 15 may be
 committed after its deadline, including a window that itself needs the cap,
 and the overloaded stream's ring must stay within 12 rounds. Both are
 measured over 2,000 windows by ``make perf-overload`` and over six windows a
