@@ -1,19 +1,17 @@
 Design review
 =============
 
-Each entry below is a case that broke an earlier version of the design, the
-fix that went into the microarchitecture and interface documents and then
-the RTL, and the test or run that shows it. Entries 1 to 18 were found in a
-review of the design against the requirements before any RTL was written.
-Entries 19 to 24 were found in the same kind of review of the sharing design
-(deficit, latest start, preemption, context memory, truncation and the
-parallel commit) while its first RTL was being written. When the block then
-missed its isolation and fairness targets, the scheduler and the context
-path were revised and reviewed again with the measured figures. Entries
-25 to 30 are the findings of that review, and entries 31 to 38 come from a
-review of the revised scheduler's specification, held before its RTL was
-changed, by a reviewer who had only the requirements and that
-specification. A test marked *pending* does not exist yet and is listed in the Known issues
+Each entry below is a case that broke an earlier version of the design,
+with the fix that the microarchitecture, the interface and the RTL carry and
+the test or run that shows it. Entries 1 to 18 come from a review of the
+design against the requirements. Entries 19 to 24 come from the same kind of
+review of the sharing design (deficit, latest start, preemption, context
+memory, truncation and the parallel commit). Entries 25 to 30 come from a
+review of the scheduler and the context path against measured isolation and
+fairness figures that missed their targets, and entries 31 to 38 from a
+review of the scheduler's specification against the requirements alone.
+
+A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
 
 .. list-table::
@@ -55,7 +53,7 @@ section of the project overview, *Humpback-BP*.
      - serious
      - Leg length at least 8 and the window budget stated. The schedule
        reload was skipped when the engine held the copy, and the engines'
-       schedule cache later removed schedule loads altogether (see the class
+       schedule cache removes schedule loads altogether (see the class
        banking entry).
      - engine case ``eng_budget_cap200`` (cycles from start to done at cap
        200 with legs of 8)
@@ -63,9 +61,8 @@ section of the project overview, *Humpback-BP*.
      - Read as 3% of each stream's own share, the fairness target allows a
        weight-1 stream about 2 iterations of error per 80,000 cycles.
      - serious
-     - The review's percentage-point reading was later found to accept a
-       starved stream (entry 18), so the target stays as written and the run
-       reports both deviations.
+     - A percentage-point reading accepts a starved stream (entry 18), so
+       the target stays as written and the run reports both deviations.
      - ``top_fairness`` (three intervals) and ``make perf-fairness``
        (24 intervals), each printing both deviations per stream and interval
    * - 5
@@ -294,16 +291,17 @@ section of the project overview, *Humpback-BP*.
        about 67 iterations in an interval gets 64 or 72.
      - serious
      - The target stays. The quantum (2) comes from a model study of
-       deviation against context-switch time, and the specification derives
-       the floor that whole legs put under the deviation.
+       deviation against context-switch time, and *Humpback-BP
+       microarchitecture* derives the floor that whole legs put under the
+       deviation.
      - ``top_fairness`` and ``make perf-fairness``, whose misses above the
        floor are listed as known issues
    * - 30
      - The fairness reading said a lighter weight must never get a smaller
        share than a heavier one, which every correct interval breaks.
      - minor
-     - Reworded: a heavier weight never gets a smaller share than a lighter
-       one in an interval.
+     - The reading is that a heavier weight never gets a smaller share than
+       a lighter one in an interval.
      - the order check of ``top_fairness`` and ``make perf-fairness``
    * - 31
      - The hard stream's class runs legs of 64, which the interface allows.
@@ -312,8 +310,8 @@ section of the project overview, *Humpback-BP*.
        3,770 cycles past its deadline.
      - serious
      - Leg lengths stay 8 to 64. The deadline test of a stop candidate
-       charges the longest leg that any engine runs, and the specification
-       states that windows are protected only from victims with legs of 8.
+       charges the longest leg that any engine runs, and windows are
+       protected only from victims with legs of 8.
      - no test, listed in the known issues
    * - 32
      - All sixteen streams share one round period and phase, so sixteen
@@ -321,9 +319,9 @@ section of the project overview, *Humpback-BP*.
        fourth wave that needs the cap cannot finish by its deadline under
        any dispatch order.
      - serious
-     - The target reading is unchanged. The specification states that a
-       window waiting behind other windows, rather than behind a stop, has
-       no bound, and that the deadline run has such bursts.
+     - The target reading is unchanged. A window waiting behind other
+       windows, rather than behind a stop, has no bound, and the deadline run
+       has such bursts.
      - ``make perf-overload`` (its late windows, listed as a known issue)
    * - 33
      - A window is stopped only when its deficit is within the rest of its
@@ -341,9 +339,9 @@ section of the project overview, *Humpback-BP*.
        cycles.
      - minor
      - Recomputed from the measured context figures (a save of at most 197
-       cycles and a restore of at most 181 beside other bank clients): a
-       latest-start cost of 930 and a stop cost of 556 plus 70 cycles per
-       iteration of the longest running leg.
+       cycles and a restore of at most 181 beside other bank clients), which
+       gives a latest-start cost of 930 and a stop cost of 556 plus 70 cycles
+       per iteration of the longest running leg.
      - ``top_stop_leg_start`` and the rule replay of every sharing test
    * - 35
      - The latest start counted floor(N / 8) + 1 initial passes, 26 for 200
@@ -356,8 +354,8 @@ section of the project overview, *Humpback-BP*.
        engine, so the events of its rounds 0 to 3 are not folded into the
        carry as for a window truncated one cycle earlier.
      - minor
-     - Not changed. The specification states that a window truncated while
-       it loads is committed from its engine like a running one.
+     - Not changed. A window truncated while it loads is committed from its
+       engine like a running one.
      - ``top_trunc_loading`` (frames against the engine path)
    * - 37
      - The fairness floor table excused misses at weights 2 to 8, whose due
