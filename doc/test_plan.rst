@@ -624,10 +624,11 @@ Tests
      - runs in ``make test``
    * - ``top_truncate_waiting``
      - Four long windows hold every engine while a window with a 64-cycle
-       deadline waits, too short for any stop to free an engine for it. It is committed without an engine with a zero
-       correction, 0 iterations, legs and solutions, and the unconverged, late
-       and truncated flags. Its rounds 0 to 3 events are folded into the
-       carry, so the next window's frame is bit-exact (review entry 15).
+       deadline waits, too short for any stop to free an engine for it. It
+       is committed without an engine with a zero correction, 0 iterations,
+       legs and solutions, and the unconverged, late and truncated flags.
+       Its rounds 0 to 3 events are folded into the carry, so the next
+       window's frame is bit-exact (review entry 15).
      - M: Truncation
      - runs in ``make test``
    * - ``top_epoch_preempted``
@@ -681,7 +682,6 @@ Tests
        committed before the commit unit saw the stream disabled.
      - I: Requests that meet, Streams
      - runs in ``make test``
-
    * - ``top_latest_start``
      - One weight-8 stream (cap 64) against fifteen weight-1 streams (cap 8),
        legs of 64, windows that run to their caps, all ready at once. Every
@@ -915,8 +915,8 @@ covered by a run can be read there.
 Cover points
 ------------
 
-These points were planned with the tests that are written to reach them.
-The covergroups of ``make coverage`` (see Coverage below) count most of them,
+Each cover point is listed with the tests meant to reach it. The
+covergroups of ``make coverage`` (see Coverage below) count most of them,
 and its report tells which are reached.
 
 .. list-table::
@@ -1005,8 +1005,7 @@ and its report tells which are reached.
      - ``top_four_engines_reset``
 
 The vector format has no field for ``wstrb``, so the partial-write case needs
-a directed check in the top-level testbench. A push and a pop of the error
-log in one cycle are not reached by any scenario yet.
+a directed check in the top-level testbench.
 
 Coverage
 --------
@@ -1014,14 +1013,14 @@ Coverage
 ``make coverage`` builds the engine and top-level testbenches again with
 Verilator's line and user coverage (``--coverage-line --coverage-user``)
 into ``build/cov_eng_tb`` and ``build/cov_top_tb``, with the covergroups of
-``dv/cov`` and the port toggle points bound into the units. It runs every scenario of ``make test`` on these builds through
-``dv/run_tests.py --coverage``, so every verdict is checked as in ``make
-test`` and every simulator run writes its own data file into
-``build/cov/data``. ``dv/cov/cov_report.py`` merges the files with
-``verilator_coverage``, prints the figures per unit and writes the full
-report, with every bin and every line not reached, to
-``build/cov/coverage_report.txt`` and annotated sources to
-``build/cov/annotated``.
+``dv/cov`` and the port toggle points bound into the units. It runs every
+scenario of ``make test`` on these builds through ``dv/run_tests.py
+--coverage``, so every verdict is checked as in ``make test`` and every
+simulator run writes its own data file into ``build/cov/data``.
+``dv/cov/cov_report.py`` merges the files with ``verilator_coverage``,
+prints the figures per unit and writes the full report, with every bin and
+every line not reached, to ``build/cov/coverage_report.txt`` and annotated
+sources to ``build/cov/annotated``.
 
 The coverage builds have their own simulation loop
 (``dv/cov/hb_cov_main.h``). It lets ``$fatal`` end a failing run instead of
@@ -1352,32 +1351,47 @@ Lines that no test reached, after exclusions:
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
 
-Bins never hit, 18 of 205:
+Of the 205 bins, 18 were never hit.
 
-- ``cg_cmt_banks``: two or more full output banks at once, held or
-  flowing.
-- ``cg_cmt_finish``: three and four engines entering DONE in one cycle.
-- ``cg_cmt_lanes``: five lanes reading while the output is held.
-- ``cg_csr_errors``: two or more error sources in one cycle.
-- ``cg_ctx_overlap``: a restore, a save and a context commit at once.
-- ``cg_ctx_trunc``: a never-dispatched window truncated during a save.
-- ``cg_ing_error``: ``SYNC_LOST`` by a stale round number.
-- ``cg_ing_packet``: two syndrome words with the last one full.
-- ``cg_ing_ready``: a beat that waited four cycles for ``s_axis_tready``.
-- ``cg_relay_request_met``: a stop request overtaken by a cap end with a
-  solution.
-- ``cg_sched_dispatch``: an urgent dispatch while all four engines are
-  idle.
-- ``cg_sched_stop``: a stop request that ends in an abort, from either
-  class.
-- ``cg_sched_trunc``: an abort of a running window.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Covergroup
+     - Bins never hit
+   * - ``cg_cmt_banks``
+     - two or more full output banks at once, held or flowing
+   * - ``cg_cmt_finish``
+     - three and four engines entering DONE in one cycle
+   * - ``cg_cmt_lanes``
+     - five lanes reading while the output is held
+   * - ``cg_csr_errors``
+     - two or more error sources in one cycle
+   * - ``cg_ctx_overlap``
+     - a restore, a save and a context commit at once
+   * - ``cg_ctx_trunc``
+     - a never-dispatched window truncated during a save
+   * - ``cg_ing_error``
+     - ``SYNC_LOST`` by a stale round number
+   * - ``cg_ing_packet``
+     - two syndrome words with the last one full
+   * - ``cg_ing_ready``
+     - a beat that waited four cycles for ``s_axis_tready``
+   * - ``cg_relay_request_met``
+     - a stop request overtaken by a cap end with a solution
+   * - ``cg_sched_dispatch``
+     - an urgent dispatch while all four engines are idle
+   * - ``cg_sched_stop``
+     - a stop request that ends in an abort, from either class
+   * - ``cg_sched_trunc``
+     - an abort of a running window
 
 The run took 3,540 s wall clock (59 minutes), measured with
 ``/usr/bin/time`` around ``make coverage JOBS=3`` from empty coverage build
 folders, with the compiler cache as earlier builds had left it. It used
 8,811 s of user CPU time on the shared machine at a load average of about 6
-to 9. An earlier run on the release before the revised scheduler took 93
-minutes at a load average of 17 to 20.
+to 9. An earlier run, on the tree before the scheduler's present rules,
+took 93 minutes at a load average of 17 to 20.
 
 Planned tests
 -------------
@@ -1420,9 +1434,9 @@ The harnesses assume the following.
   counting the words ahead of it.
 * ``hb_cmt_arb`` sees lanes that keep asking until their commit cycle and
   drop the request in the cycle after it, as ``hb_cmt_lane`` and
-  ``hb_cmt_ctxl`` do. The specification gave no bound for the commit cycle,
-  so we derived one of five cycles and added it (M: Commit). The cover run
-  shows that every lane can wait exactly that long.
+  ``hb_cmt_ctxl`` do. The commit cycle comes at most five cycles after a
+  lane first asks (M: Commit), and the cover run shows that every lane can
+  wait exactly that long.
 * ``hb_cnu_node`` is compared for every input without the invalid tag, whose
   outputs are undefined (M: Check-node update). The harness writes G out from
   its definition (M: Check-node correction), and the random run checks it
@@ -1565,17 +1579,19 @@ only ever applied to a copy of the tree.
 
 ``dv/mutants/draw.py`` draws the lines with ``shuf`` over every RTL file of
 ``rtl/hb_top.f``, with a fixed random source so that a draw can be
-repeated. The first draw took 30 lines. When the scheduler, context manager
-and commit unit were rewritten, eight rows lost their line and left the
-table, and a second draw (``draw.py --add 8``, column ``draw`` = 2) brought
-it back to 30. The wide context path took two more lines away, and a
-third draw (``draw.py --add 4``) took four lines over the rewritten code
-before any of its rows had run. The revised scheduler then removed the line
-of that draw's m42, and a fourth draw (``draw.py --add 1``) took one line
-over the revised scheduler before the row had run. The id m42 was free
-again, so the new row carries it. A draw takes at most three lines from a unit, half of them
-in control logic, and leaves reset branches out because they mostly clear
-registers that are written before use. A line counts as control logic when
+repeated. The column ``draw`` numbers the draw of each row. The first draw
+took 30 lines. Eight of its rows lost their line in changes to the
+scheduler, context manager and commit unit and left the table, and a second
+draw (``draw.py --add 8``, column ``draw`` = 2) brought it back to 30. The
+wide context path took two more lines away, and a third draw
+(``draw.py --add 4``) took four lines over the changed code before any of
+its rows had run. A later change to the scheduler removed the line of that draw's m42,
+and a fourth draw (``draw.py --add 1``) took one line over the new
+scheduler code before the row had run. That row carries the free id m42.
+
+A draw takes at most three lines from a unit, half of them in control
+logic, and leaves reset branches out because they mostly clear registers
+that are written before use. A line counts as control logic when
 one of its names contains a word such as ``state``, ``valid``, ``ready``,
 ``count``, ``stop`` or ``leg``. The fault of each line is picked from a
 fixed list of operators:
@@ -1669,8 +1685,8 @@ whole design and a fault that adds or removes one renumbers every unit. The
 mutant copies are therefore built with ``-fno-dfg`` (``SIM_EXTRA``), from a
 base copy of the unchanged tree that ``make mutants`` builds first to fill
 the cache. ``make test`` keeps the optimizer, which makes the top-level
-simulation about 40% faster. Verilator's
-hierarchical blocks would cut the rebuild further, but the top-level
+simulation about 40% faster. Verilator's hierarchical blocks would cut the
+rebuild further, but the top-level
 testbench reads engine signals and writes the V2C RAM through the hierarchy,
 and the unit checkers bind to internal signals with ``.*``. Neither works
 across a hierarchical block boundary.
@@ -1784,10 +1800,9 @@ and spends four points less engine time on saves and restores. The floor
 that legs of 8 put under the deviation at each weight is derived in the
 specification (Verification reading of the targets).
 
-The study ran before the model learned that a window which becomes a
-stream's head can be dispatched only two cycles later, as the scheduler
-does while it registers the head's deadline. The table has not been taken
-again since, so its figures may move slightly.
+The table was taken before the model dispatched a window only two cycles
+after it becomes its stream's head, as the scheduler does while it
+registers the head's deadline, so its figures may move slightly.
 
 The same model gives the deadline run with one stream at its cap. With the
 rules of the specification, 4 of the 1,875 nominal windows are late. Each of
@@ -1795,5 +1810,5 @@ them needs the cap of 200 and becomes ready in a burst of fifteen windows,
 behind enough others that it is dispatched 880 to 3,132 cycles after its
 ready time (slack at the cap is about 850). The same 4 windows are late when
 the overloaded stream's windows end at once, so the overloaded stream does
-not cause them. Under the rules before this revision and the old context
-path, the model gave the 8 late windows that the RTL run gave.
+not cause them. With the earlier scheduler rules and context path, the
+model gave the same 8 late windows as the RTL run of that design.
