@@ -64,9 +64,9 @@ what the case is meant to show (`iterations`, `legs`, `min_legs`,
 `solutions`, `unconverged`, `zero_exit`, `iterations_at_cap`,
 `solution_at_leg_end`, `erasure_changes_decode`), and the generator fails
 when the model disagrees. With `--search N` it prints the first noise seed
-from the case's own that meets `expect`, which is how the seeds of
+from the case's own that meets `expect`. The seeds of
 `eng_cap_solution.json`, `eng_budget_cap200.json` and `eng_erasure.json`
-were found.
+come from such a search.
 
 `erasure_changes_decode` decodes the same syndrome again without the
 erasure flags and compares the iteration count and the committed decision,
@@ -159,13 +159,18 @@ These scenarios use records on top of the ones the model always writes:
 
 | Record | Meaning |
 |---|---|
-| `STALL <cycles dec>` | inside the beat list of `PKT` or `ROUND`, before a beat: `s_axis_tvalid` stays low for that many cycles first |
+| `STALL <cycles dec>` | inside the beat list of `PKT` or `ROUND`, before a beat, holds `s_axis_tvalid` low for that many cycles first |
 | `REG_WSTRB <addr hex4> <data hex8> <wstrb hex1> <resp dec>` | host write with the given strobes |
 | `WAIT_BEATS <stream dec> <beats dec>` | the host waits until the testbench has sent that many beats of packets whose header beat has `s_axis_tdest` = stream |
 | `WAIT_ENGINE <RUN or DONE> <stream dec> <wseq dec> <cycles dec>` | the host waits until an engine enters RUNNING (or DONE) with that window in its WIN0, then waits the given cycles |
 | `CORRUPT_V2C <stream dec> <wseq dec> <lane dec> <slot dec> <addr dec> <round dec>` | the host waits as for `WAIT_ENGINE RUN`, then the testbench writes exn `2'b11` into byte `round` of that V2C word in every cycle while the engine still runs the window |
 | `CHECK_LATE` | header bit 50 is compared too, for every frame of the scenario |
-| `DISABLE_EDGE <stream dec> <wseq dec> <FRAME or NONE>` | the side of the commit edge the disable must reach: with `FRAME` the window's commit comes before the cycle in which the commit unit sees the stream disabled, with `NONE` the window leaves no frame and the disable came at most 64 cycles after its engine reported done |
+| `DISABLE_EDGE <stream dec> <wseq dec> <FRAME or NONE>` | the side of the commit edge the disable must reach. With `FRAME` the window's commit comes before the cycle in which the commit unit sees the stream disabled, and with `NONE` the window leaves no frame and the disable came at most 64 cycles after its engine reported done. |
+
+The `CORRUPT_V2C` write is repeated because the variable phase rewrites
+every V2C word of a used edge in each iteration. It stops as soon as the
+engine leaves RUNNING, and the next window on that engine overwrites the
+word in its first initial pass.
 
 The sharing scenarios add three more:
 
@@ -174,11 +179,6 @@ The sharing scenarios add three more:
 | `LOOSE <stream dec> <first wseq dec> <count dec> <beats dec>` | the stream's frames depend on timing, so the scoreboard compares only the window sequence and the length, and `hb_share_check.py` checks the content after the run |
 | `ERR_OPTIONAL <code dec> <stream dec>` | log entries of that code and stream may appear any number of times |
 | `DUMP_R <addr hex4>` | host read whose value the testbench prints as `DUMP <addr> <data> <resp>` for the checks after the run |
-
-The corruption is repeated because the variable phase rewrites every V2C
-word of a used edge in each iteration. It stops as soon as the engine leaves
-RUNNING, and the next window on that engine overwrites the word in its first
-initial pass.
 
 ## Sharing runs
 
@@ -214,9 +214,9 @@ round of each window the host writes the stream's `PERIOD`, so the deadline
 (ready time plus four periods) can be put a cycle or two either side of the
 commit. The periods in the case file were placed from the commit times of an
 earlier run, while every late flag is judged against the deadline that the
-testbench traces in the same run. The first gap pair carries one data error (`data_errors`, as packet and
-qubit), so its first window runs an iteration and lands a cycle after the
-deadline it shares with its second. A second phase first runs three streams
+testbench traces in the same run. The first gap pair carries one data error
+(`data_errors`, as packet and qubit), so its first window runs an iteration
+and lands a cycle after the deadline it shares with its second. A second phase first runs three streams
 for 40 iterations beside a weight-8 stream that keeps its credit, so they
 end in the same debt. Blockers then hold the engines, the next windows of
 the three streams wait in the third class, and other windows are made ready
