@@ -750,7 +750,7 @@ Tests
        200, becomes the head just after the victims' legs start. The first
        stop after it is ready must go to a never-converging stream that had
        done at most one iteration of its leg, and the window must be
-       committed by its deadline (review entry 14).
+       committed by its deadline (review entries 25 and 34).
      - M: Preemption, Isolation
      - runs in ``make test``
    * - ``top_stop_lands_first``
@@ -760,7 +760,7 @@ Tests
        one two. The stop must go to the never-converging stream although a
        stop of one of the three would land first, since their streams'
        balances cover them, and all four windows checked frame by frame
-       must be on time (review entry 15).
+       must be on time (review entry 28).
      - M: Preemption, Isolation
      - runs in ``make test``
    * - ``top_stop_covered``
