@@ -1737,12 +1737,15 @@ Quantum study
 
 The quantum was chosen on the scheduler's timing model
 (``dv/model/hb_sched_study.py``), which runs the rules of the
-specification over the engines, the context banks and the commit unit with
-the measured figures: 70 cycles an iteration, 42 an initial pass, a load of
-37 cycles, a save of 80 and a restore of 91 alone, saves and restores
-slowed as the context manager measured them when they share the banks, and
-a new window loaded beside a save starting the cycle after the release. It
-takes the fairness run's 2,000 windows in a few minutes
+specification over the engines, the context banks and the commit unit. The
+model charges 70 cycles an iteration, 42 an initial pass, a load of 37
+cycles, a save of 80 and a restore of 91 alone. Saves and restores that
+share the banks are slowed as the context manager measured them, and a new
+window loaded beside a save starts the cycle after the release. The
+restore figure is the one set in the model (``Costs`` in
+``dv/model/hb_sched_model.py``), 8 cycles more than the restore alone
+measured on this design (*Humpback-BP microarchitecture*, Cycle counts). The study takes the
+fairness run's 2,000 windows in a few minutes
 (``python3 dv/model/hb_sched_study.py dv/tests/cases/perf_fairness.json
 --quanta 1,2,4,8``). The table gives the worst deviation from the stream's
 own weighted share in any of the 24 intervals, at each weight, against the
