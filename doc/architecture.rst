@@ -764,7 +764,8 @@ stops, saves and restores. We chose Q = 2 from a study on the scheduler
 model of the fairness run at quanta of 1, 2, 4 and 8, whose table is in the
 test plan (section Long runs). No quantum brings any weight within 3% in
 every interval. Against Q = 1, Q = 2 has the smaller worst deviation at
-weights 2 and 4 and a slightly larger one at weights 1 and 8, and it spends
+weights 2 and 4, a slightly larger one at weight 8 and a clearly larger one
+at weight 1 (about ten points more), and it spends
 about 10% of the engine time on saves and restores instead of 14%. Larger
 quanta are worse at every weight. Note that a small quantum also keeps D
 small, so the latest start below protects only the iterations that a

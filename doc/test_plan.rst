@@ -1798,8 +1798,9 @@ engine time spent on saves and restores.
 No quantum meets 3% at any weight in every interval. The whole-run shares
 are within 2% at every quantum, so the deviations come from how the
 iterations fall into intervals, not from a bias. We took a quantum of 2,
-which is no worse than 1 at weights 2 and 4, close to it at weights 1 and 8,
-and spends four points less engine time on saves and restores. The floor
+which is better than 1 at weights 2 and 4, slightly worse at weight 8 and
+about ten points worse at weight 1, and spends four points less engine time
+on saves and restores. The floor
 that legs of 8 put under the deviation at each weight is derived in the
 specification (Verification reading of the targets).
 
