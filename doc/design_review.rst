@@ -215,7 +215,10 @@ section of the project overview, *Humpback-BP*.
        save slowed by a restore in the same bank and a final scan before
        done, so an urgent window with no competition is 31 cycles late.
      - serious
-     - The constant is 7,000 cycles (6,918 summed).
+     - The constant was raised to 7,000 cycles (6,918 summed), which still
+       allowed for a victim with legs of 64. Since only victims with legs
+       of 8 are protected and the context path was rebuilt (entries 25, 31
+       and 34), it is 930 cycles (``HB_SCHED_FIXED_COST``).
      - ``top_latest_start`` (every window within its share on time). The
        tight case with no slack has no directed test.
    * - 22
@@ -334,9 +337,9 @@ section of the project overview, *Humpback-BP*.
        their deadlines if stopped stays unstopped and on time). A covered
        window stopped for an urgent one has no test.
    * - 34
-     - The scheduler constants used the figures of the old context path, and
-       with four saves contending the latest-start cost exceeds its 1,000
-       cycles.
+     - The scheduler constants used the figures of the old context path. The
+       latest-start constant was then 1,000 cycles, and with four saves
+       contending the cost it covers exceeded that.
      - minor
      - Recomputed from the measured context figures (a save of at most 197
        cycles and a restore of at most 181 beside other bank clients), which
