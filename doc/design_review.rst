@@ -121,7 +121,10 @@ section of the project overview, *Humpback-BP*.
      - One context port under saturation keeps engines idle about 19% of the
        time.
      - minor
-     - Context SRAM banked by stream, preemption only past one quantum.
+     - Preemption only past one quantum, and a context memory of several
+       banks. The banks were planned by stream and are now twelve banks
+       interleaved by marginal lane, in which each stream owns the same 64
+       words of every bank (entry 25).
      - ``top_fairness`` and ``make perf-fairness`` print engine idle time
        and the save and restore load of each context bank
    * - 12
