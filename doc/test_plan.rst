@@ -685,8 +685,12 @@ Tests
    * - ``top_latest_start``
      - One weight-8 stream (cap 64) against fifteen weight-1 streams (cap 8),
        legs of 64, windows that run to their caps, all ready at once. Every
-       window is within the share of one replenishment, so every window must
-       finish by its deadline: late flag compared, ``MISSES`` 0, frames
+       window needs at most one leg of 8 for each unit of its stream's
+       weight (min(cap, 8 w), which is the cap here) and has its latest
+       start at or after its ready time. The scenario reads this as within
+       the share, since a stream holds no credit at its ready time and a
+       top-up credits only 2 w. Every window
+       must finish by its deadline: late flag compared, ``MISSES`` 0, frames
        bit-exact, dispatch order as the rules decide (review entries 2 and
        16). No window becomes urgent here, because the fifteen short windows
        clear the engines well before the weight-8 window's latest start, so

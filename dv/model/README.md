@@ -360,9 +360,10 @@ Where the text allows more than one reading, the model takes the one below.
   window is urgent.
 - A stream that is not backlogged holds no credit, so of several windows
   made ready a cycle apart only the first finds its stream eligible at its
-  ready time. `latest_start` scenarios therefore hold every window to the
-  share of one replenishment from zero, min(cap, 8 w) iterations, with its
-  latest start at or after its ready time.
+  ready time, and one replenishment credits only Q x w = 2 w iterations.
+  `latest_start` scenarios therefore hold every window to one leg of 8 for
+  each unit of weight, min(cap, 8 w) iterations, with its latest start at
+  or after its ready time.
 - A window truncated at a leg boundary may count the next leg as started
   when that leg's initial pass completed before the engine ended. The pass
   writes no decision, so the frame check accepts either legs count.
