@@ -139,9 +139,10 @@ section of the project overview, *Humpback-BP*.
        whole-frame comparison fails a correct design.
      - minor
      - The late flag is a timing flag, left out of bit-identical comparisons.
-     - The top-level scoreboard masks the late and truncated flags in every
-       test. The preemption and truncation tests compare both flags against
-       the model and the late flag against a traced deadline.
+     - The top-level scoreboard masks the late and truncated flags unless a
+       scenario asks for them. The preemption and truncation tests compare
+       both flags against the model and the late flag against a traced
+       deadline.
    * - 14
      - An idle engine keeps a schedule of copy A while the host rewrites and
        commits copy A. A later window of that class is sent to the engine,

@@ -76,7 +76,8 @@ devices:
   rate the scenario may set, and occasional long stalls.
 
 The scoreboard compares each stream's frames in order against the scenario,
-with the late and truncated bits (header bits 50 and 51) masked. At the end
+with the late and truncated bits (header bits 50 and 51) masked unless the
+scenario asks for them (``CHECK_LATE``, ``CHECK_TRUNC``). At the end
 the testbench drains ``ERRLOG`` and compares the entries with the expected
 ones as a multiset. The received frames are written to a file, and the model
 checks every converged one over GF(2) against the scenario's own events,
@@ -133,6 +134,8 @@ The top-level testbench traces unit ports for these tests through
 
    * - Record
      - Meaning
+   * - ``CHECK_LATE``
+     - header bit 50 is compared too, for every frame
    * - ``CHECK_TRUNC``
      - header bit 51 is compared too, for every frame
    * - ``CHECK_DEADLINES``

@@ -131,7 +131,7 @@ Top-level vectors (`.tvec`) hold one scenario:
 | `TIMING <stream dec> <period dec> <jitter dec>` | round period and uniform jitter of a stream in the readout controller |
 | `ROUND <stream dec> <round dec> <drop 0/1> <beats dec> <tlast beat dec> <tdest hex>:<data hex16> ...` | one round, sent in stream order at the stream's period, skipped when dropped |
 | `PKT <cycle dec> <beats dec> <tlast beat dec> <tdest hex>:<data hex16> ...` | one packet offered no earlier than that cycle after reset |
-| `FRAME <stream dec> <beats dec> <beat hex16> ...` | expected frame, in order per stream, late bit masked |
+| `FRAME <stream dec> <beats dec> <beat hex16> ...` | expected frame, in order per stream, with the late and truncated bits (header bits 50 and 51) masked unless `CHECK_LATE` or `CHECK_TRUNC` is given |
 | `ERR <code dec> <stream dec> <detail hex4 or *>` | expected error-log entry, compared as a multiset at the end |
 | `DONE_AFTER <cycles dec>` | the scenario ends when every frame has arrived and at least this many cycles have passed |
 
@@ -165,6 +165,7 @@ These scenarios use records on top of the ones the model always writes:
 | `WAIT_ENGINE <RUN or DONE> <stream dec> <wseq dec> <cycles dec>` | the host waits until an engine enters RUNNING (or DONE) with that window in its WIN0, then waits the given cycles |
 | `CORRUPT_V2C <stream dec> <wseq dec> <lane dec> <slot dec> <addr dec> <round dec>` | the host waits as for `WAIT_ENGINE RUN`, then the testbench writes exn `2'b11` into byte `round` of that V2C word in every cycle while the engine still runs the window |
 | `CHECK_LATE` | header bit 50 is compared too, for every frame of the scenario |
+| `CHECK_TRUNC` | header bit 51 is compared too, for every frame of the scenario |
 | `DISABLE_EDGE <stream dec> <wseq dec> <FRAME or NONE>` | the side of the commit edge the disable must reach. With `FRAME` the window's commit comes before the cycle in which the commit unit sees the stream disabled, and with `NONE` the window leaves no frame and the disable came at most 64 cycles after its engine reported done. |
 
 The `CORRUPT_V2C` write is repeated because the variable phase rewrites
