@@ -116,7 +116,7 @@ section of the project overview, *Humpback-BP*.
        with a degree-2 qubit was refused.
      - minor
      - An unused port reads zero and writes a pinned +infinity into its word.
-     - engine case ``eng_deg2``
+     - engine case ``eng_deg2_basic``
    * - 11
      - One context port under saturation keeps engines idle about 19% of the
        time.
@@ -182,7 +182,7 @@ section of the project overview, *Humpback-BP*.
      - serious
      - An unused port contributes nothing to the parity. Its word may belong
        to an empty slot of a real check.
-     - engine case ``eng_deg2`` (toric code, qubit degree 2)
+     - engine case ``eng_deg2_basic`` (toric code, qubit degree 2)
    * - 18
      - Read as 3 percentage points, the fairness target passes a weight-1
        stream that gets no iterations at all.
