@@ -789,8 +789,8 @@ Isolation below):
 
 * the victim's leg and scan, 42 + 8 x 70 + 24 = 626 cycles;
 * the load allowance of 200 cycles, which also covers the victim's save
-  (197 cycles at most beside other clients of the context banks) and the
-  start one cycle after its release;
+  (197 cycles as the constants assume, see Cycle counts) and the start
+  one cycle after its release;
 * the final scan and hand-over to commit, 24 + 64 = 88 cycles;
 * 16 cycles for the scheduler's own decisions: 4 from the latest start to
   the stop request, and at most 5 from the stopped state to the dispatch
@@ -884,8 +884,9 @@ to its deadline is less than
 where L is the longest leg that any engine is running. The constant 556
 (``HB_SCHED_STOP_COST``) adds up the scan of its last pass (24), the initial
 pass and scan of the leg it waits for on another engine (42 + 24), that
-engine's save beside other clients of the context banks (197), its own
-restore beside them (181) and the final scan and hand-over (88). The leg it
+engine's save (197) and its own restore (181), the figures beside other
+clients of the context banks that the constants assume (see Cycle counts),
+and the final scan and hand-over (88). The leg it
 waits for is the 70 L. done, and the balance for group 3, are taken as they
 were 3 cycles before, as for the latest start. A covered window is never
 stopped for a window that is only eligible. Once stopped, its stream has no
@@ -939,8 +940,8 @@ comes from a victim whose leg has just started:
 * its initial pass and 8 iterations, 42 + 8 x 70 = 602 cycles;
 * its scan, 24 cycles;
 * its save, 80 cycles alone, 112 when two saves meet and 128 beside a
-  restore (measured at top level), and at most 197 beside three other
-  clients of the context banks;
+  restore (measured at top level), and 197 beside other clients of the
+  context banks as the constants assume (see Cycle counts);
 * one cycle to the start, since the new window loads beside the save.
 
 That is 707 to 824 cycles. Because the scheduler picks the stop that lands
@@ -1220,6 +1221,15 @@ load therefore meets the 200-cycle allowance, whatever the other engines
 do. A save has 73 accesses and waits in the same way, so beside three other
 clients its last grant comes by cycle 292, and with at most eight cycles in
 the report queue it is released by cycle 307.
+
+The bounds of 187 and 307 cycles are what the arbitration allows, not what
+the scheduler constants assume. ``HB_SCHED_FIXED_COST`` and
+``HB_SCHED_STOP_COST`` were computed from a save of 197 cycles and a
+restore of 181, figures measured beside other bank clients when the
+constants were set. They are not bounds. A save or a restore longer than
+these makes an urgent or a stopped window later than its constant allows,
+and a save at its bound adds 110 cycles to the wait behind a victim in
+Isolation.
 
 The overlapped cases were measured by the tests named below.
 

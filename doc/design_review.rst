@@ -345,10 +345,11 @@ section of the project overview, *Humpback-BP*.
        latest-start constant was then 1,000 cycles, and with four saves
        contending the cost it covers exceeded that.
      - minor
-     - Recomputed from the measured context figures (a save of at most 197
-       cycles and a restore of at most 181 beside other bank clients), which
-       gives a latest-start cost of 930 and a stop cost of 556 plus 70 cycles
-       per iteration of the longest running leg.
+     - Recomputed from a save of 197 cycles and a restore of 181 beside
+       other bank clients, as measured at the time. These are not the
+       arbitration bounds of 307 and 187 (*Humpback-BP microarchitecture*,
+       Cycle counts). The result is a latest-start cost of 930 and a stop
+       cost of 556 plus 70 cycles per iteration of the longest running leg.
      - ``top_stop_leg_start`` and the rule replay of every sharing test
    * - 35
      - The latest start counted floor(N / 8) + 1 initial passes, 26 for 200
