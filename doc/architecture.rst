@@ -765,8 +765,8 @@ model of the fairness run at quanta of 1, 2, 4 and 8, whose table is in the
 test plan (section Long runs). No quantum brings any weight within 3% in
 every interval. Against Q = 1, Q = 2 has the smaller worst deviation at
 weights 2 and 4, a slightly larger one at weight 8 and a clearly larger one
-at weight 1 (about ten points more), and it spends
-about 10% of the engine time on saves and restores instead of 14%. Larger
+at weight 1 (about ten points more), and it spends about 10% of the engine
+time on saves and restores instead of 14%. Larger
 quanta are worse at every weight. Note that a small quantum also keeps D
 small, so the latest start below protects only the iterations that a
 stream has been credited, a few per top-up.
@@ -886,9 +886,9 @@ where L is the longest leg that any engine is running. The constant 556
 pass and scan of the leg it waits for on another engine (42 + 24), that
 engine's save (197) and its own restore (181), the figures beside other
 clients of the context banks that the constants assume (see Cycle counts),
-and the final scan and hand-over (88). The leg it
-waits for is the 70 L. done, and the balance for group 3, are taken as they
-were 3 cycles before, as for the latest start. A covered window is never
+and the final scan and hand-over (88). The leg it waits for is the 70 L.
+done, and the balance for group 3, are taken as they were 3 cycles before,
+as for the latest start. A covered window is never
 stopped for a window that is only eligible. Once stopped, its stream has no
 credit left (its D was no more than the leg's last iterations), so it would
 come back only after the other streams have used theirs, and its deadline

@@ -692,13 +692,13 @@ Tests
        weight (min(cap, 8 w), which is the cap here) and has its latest
        start at or after its ready time. The scenario reads this as within
        the share, since a stream holds no credit at its ready time and a
-       top-up credits only 2 w. Every window
-       must finish by its deadline: late flag compared, ``MISSES`` 0, frames
-       bit-exact, dispatch order as the rules decide (review entries 2 and
-       16). No window becomes urgent here, because the fifteen short windows
-       clear the engines well before the weight-8 window's latest start, so
-       urgent dispatch and its preemptions are checked in ``top_fairness``
-       and ``top_weights``.
+       top-up credits only 2 w. Every window must finish by its deadline:
+       late flag compared, ``MISSES`` 0, frames bit-exact, dispatch order
+       as the rules decide (review entries 2 and 16). No window becomes
+       urgent here, because the fifteen short windows clear the engines
+       well before the weight-8 window's latest start, so urgent dispatch
+       and its preemptions are checked in ``top_fairness`` and
+       ``top_weights``.
      - M: Latest start, Dispatch
      - runs in ``make test``
    * - ``top_weights``
@@ -1751,8 +1751,8 @@ share the banks are slowed as the context manager measured them, and a new
 window loaded beside a save starts the cycle after the release. The
 restore figure is the one set in the model (``Costs`` in
 ``dv/model/hb_sched_model.py``), 8 cycles more than the restore alone
-measured on this design (*Humpback-BP microarchitecture*, Cycle counts). The study takes the
-fairness run's 2,000 windows in a few minutes
+measured on this design (*Humpback-BP microarchitecture*, Cycle counts).
+The study takes the fairness run's 2,000 windows in a few minutes
 (``python3 dv/model/hb_sched_study.py dv/tests/cases/perf_fairness.json
 --quanta 1,2,4,8``). The table gives the worst deviation from the stream's
 own weighted share in any of the 24 intervals, at each weight, against the
@@ -1807,9 +1807,9 @@ are within 2% at every quantum, so the deviations come from how the
 iterations fall into intervals, not from a bias. We took a quantum of 2,
 which is better than 1 at weights 2 and 4, slightly worse at weight 8 and
 about ten points worse at weight 1, and spends four points less engine time
-on saves and restores. The floor
-that legs of 8 put under the deviation at each weight is derived in the
-specification (Verification reading of the targets).
+on saves and restores. The floor that legs of 8 put under the deviation at
+each weight is derived in the specification (Verification reading of the
+targets).
 
 The table was taken before the model dispatched a window only two cycles
 after it becomes its stream's head, as the scheduler does while it
