@@ -1,19 +1,17 @@
 Design review
 =============
 
-Each entry below is a case that broke an earlier version of the design, the
-fix that went into the microarchitecture and interface documents and then
-the RTL, and the test or run that shows it. Entries 1 to 18 were found in a
-review of the design against the requirements before any RTL was written.
-Entries 19 to 24 were found in the same kind of review of the sharing design
-(deficit, latest start, preemption, context memory, truncation and the
-parallel commit) while its first RTL was being written. When the block then
-missed its isolation and fairness targets, the scheduler and the context
-path were revised and reviewed again with the measured figures. Entries
-25 to 30 are the findings of that review, and entries 31 to 38 come from a
-review of the revised scheduler's specification, held before its RTL was
-changed, by a reviewer who had only the requirements and that
-specification. A test marked *pending* does not exist yet and is listed in the Known issues
+Each entry below is a case that broke an earlier version of the design,
+with the fix that the microarchitecture, the interface and the RTL carry and
+the test or run that shows it. Entries 1 to 18 come from a review of the
+design against the requirements. Entries 19 to 24 come from the same kind of
+review of the sharing design (deficit, latest start, preemption, context
+memory, truncation and the parallel commit). Entries 25 to 30 come from a
+review of the scheduler and the context path against measured isolation and
+fairness figures that missed their targets, and entries 31 to 38 from a
+review of the scheduler's specification against the requirements alone.
+
+A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
 
 .. list-table::
@@ -55,7 +53,7 @@ section of the project overview, *Humpback-BP*.
      - serious
      - Leg length at least 8 and the window budget stated. The schedule
        reload was skipped when the engine held the copy, and the engines'
-       schedule cache later removed schedule loads altogether (see the class
+       schedule cache removes schedule loads altogether (see the class
        banking entry).
      - engine case ``eng_budget_cap200`` (cycles from start to done at cap
        200 with legs of 8)
@@ -63,9 +61,8 @@ section of the project overview, *Humpback-BP*.
      - Read as 3% of each stream's own share, the fairness target allows a
        weight-1 stream about 2 iterations of error per 80,000 cycles.
      - serious
-     - The review's percentage-point reading was later found to accept a
-       starved stream (entry 18), so the target stays as written and the run
-       reports both deviations.
+     - A percentage-point reading accepts a starved stream (entry 18), so
+       the target stays as written and the run reports both deviations.
      - ``top_fairness`` (three intervals) and ``make perf-fairness``
        (24 intervals), each printing both deviations per stream and interval
    * - 5
@@ -119,12 +116,15 @@ section of the project overview, *Humpback-BP*.
        with a degree-2 qubit was refused.
      - minor
      - An unused port reads zero and writes a pinned +infinity into its word.
-     - engine case ``eng_deg2``
+     - engine case ``eng_deg2_basic``
    * - 11
      - One context port under saturation keeps engines idle about 19% of the
        time.
      - minor
-     - Context SRAM banked by stream, preemption only past one quantum.
+     - Preemption only past one quantum, and a context memory of several
+       banks. The banks were planned by stream and are now twelve banks
+       interleaved by marginal lane, in which each stream owns the same 64
+       words of every bank (entry 25).
      - ``top_fairness`` and ``make perf-fairness`` print engine idle time
        and the save and restore load of each context bank
    * - 12
@@ -139,9 +139,10 @@ section of the project overview, *Humpback-BP*.
        whole-frame comparison fails a correct design.
      - minor
      - The late flag is a timing flag, left out of bit-identical comparisons.
-     - The top-level scoreboard masks the late and truncated flags in every
-       test. The preemption and truncation tests compare both flags against
-       the model and the late flag against a traced deadline.
+     - The top-level scoreboard masks the late and truncated flags unless a
+       scenario asks for them. The preemption and truncation tests compare
+       both flags against the model and the late flag against a traced
+       deadline.
    * - 14
      - An idle engine keeps a schedule of copy A while the host rewrites and
        commits copy A. A later window of that class is sent to the engine,
@@ -181,7 +182,7 @@ section of the project overview, *Humpback-BP*.
      - serious
      - An unused port contributes nothing to the parity. Its word may belong
        to an empty slot of a real check.
-     - engine case ``eng_deg2`` (toric code, qubit degree 2)
+     - engine case ``eng_deg2_basic`` (toric code, qubit degree 2)
    * - 18
      - Read as 3 percentage points, the fairness target passes a weight-1
        stream that gets no iterations at all.
@@ -218,7 +219,10 @@ section of the project overview, *Humpback-BP*.
        save slowed by a restore in the same bank and a final scan before
        done, so an urgent window with no competition is 31 cycles late.
      - serious
-     - The constant is 7,000 cycles (6,918 summed).
+     - The constant was raised to 7,000 cycles (6,918 summed), which still
+       allowed for a victim with legs of 64. Since only victims with legs
+       of 8 are protected and the context path was rebuilt (entries 25, 31
+       and 34), it is 930 cycles (``HB_SCHED_FIXED_COST``).
      - ``top_latest_start`` (every window within its share on time). The
        tight case with no slack has no directed test.
    * - 22
@@ -294,16 +298,17 @@ section of the project overview, *Humpback-BP*.
        about 67 iterations in an interval gets 64 or 72.
      - serious
      - The target stays. The quantum (2) comes from a model study of
-       deviation against context-switch time, and the specification derives
-       the floor that whole legs put under the deviation.
+       deviation against context-switch time, and *Humpback-BP
+       microarchitecture* derives the floor that whole legs put under the
+       deviation.
      - ``top_fairness`` and ``make perf-fairness``, whose misses above the
        floor are listed as known issues
    * - 30
      - The fairness reading said a lighter weight must never get a smaller
        share than a heavier one, which every correct interval breaks.
      - minor
-     - Reworded: a heavier weight never gets a smaller share than a lighter
-       one in an interval.
+     - The reading is that a heavier weight never gets a smaller share than
+       a lighter one in an interval.
      - the order check of ``top_fairness`` and ``make perf-fairness``
    * - 31
      - The hard stream's class runs legs of 64, which the interface allows.
@@ -312,8 +317,8 @@ section of the project overview, *Humpback-BP*.
        3,770 cycles past its deadline.
      - serious
      - Leg lengths stay 8 to 64. The deadline test of a stop candidate
-       charges the longest leg that any engine runs, and the specification
-       states that windows are protected only from victims with legs of 8.
+       charges the longest leg that any engine runs, and windows are
+       protected only from victims with legs of 8.
      - no test, listed in the known issues
    * - 32
      - All sixteen streams share one round period and phase, so sixteen
@@ -321,9 +326,9 @@ section of the project overview, *Humpback-BP*.
        fourth wave that needs the cap cannot finish by its deadline under
        any dispatch order.
      - serious
-     - The target reading is unchanged. The specification states that a
-       window waiting behind other windows, rather than behind a stop, has
-       no bound, and that the deadline run has such bursts.
+     - The target reading is unchanged. A window waiting behind other
+       windows, rather than behind a stop, has no bound, and the deadline run
+       has such bursts.
      - ``make perf-overload`` (its late windows, listed as a known issue)
    * - 33
      - A window is stopped only when its deficit is within the rest of its
@@ -336,14 +341,15 @@ section of the project overview, *Humpback-BP*.
        their deadlines if stopped stays unstopped and on time). A covered
        window stopped for an urgent one has no test.
    * - 34
-     - The scheduler constants used the figures of the old context path, and
-       with four saves contending the latest-start cost exceeds its 1,000
-       cycles.
+     - The scheduler constants used the figures of the old context path. The
+       latest-start constant was then 1,000 cycles, and with four saves
+       contending the cost it covers exceeded that.
      - minor
-     - Recomputed from the measured context figures (a save of at most 197
-       cycles and a restore of at most 181 beside other bank clients): a
-       latest-start cost of 930 and a stop cost of 556 plus 70 cycles per
-       iteration of the longest running leg.
+     - Recomputed from a save of 197 cycles and a restore of 181 beside
+       other bank clients, as measured at the time. These are not the
+       arbitration bounds of 307 and 187 (*Humpback-BP microarchitecture*,
+       Cycle counts). The result is a latest-start cost of 930 and a stop
+       cost of 556 plus 70 cycles per iteration of the longest running leg.
      - ``top_stop_leg_start`` and the rule replay of every sharing test
    * - 35
      - The latest start counted floor(N / 8) + 1 initial passes, 26 for 200
@@ -356,8 +362,8 @@ section of the project overview, *Humpback-BP*.
        engine, so the events of its rounds 0 to 3 are not folded into the
        carry as for a window truncated one cycle earlier.
      - minor
-     - Not changed. The specification states that a window truncated while
-       it loads is committed from its engine like a running one.
+     - Not changed. A window truncated while it loads is committed from its
+       engine like a running one.
      - ``top_trunc_loading`` (frames against the engine path)
    * - 37
      - The fairness floor table excused misses at weights 2 to 8, whose due
