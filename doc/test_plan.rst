@@ -1306,7 +1306,8 @@ AXI4-Lite channels (every access is a whole word), bit 0 of ``BRESP`` and
 ``eng_rd_addr[10:8]``, bits 63 to 48 of ``eng_rd_data``,
 ``eng_wr_data[55]`` and ``eng_result[18]``.
 
-Lines that no test reached, after exclusions:
+Lines that no test reached, after exclusions, with their line numbers in
+the files of this release:
 
 .. list-table::
    :header-rows: 1
@@ -1322,22 +1323,22 @@ Lines that no test reached, after exclusions:
      - A failed tag check on a context memory access during a save's copy.
        ``top_context_tag`` flips an owner record, but not while a save of
        that stream runs.
-   * - ``hb_ctx_trunc.v`` 342 and 343
+   * - ``hb_ctx_trunc.v`` 341 and 342
      - A disable of the stream while the truncation commit of its window is
        already running. The tests disable a stream before the truncation is
        taken.
-   * - ``hb_ctx_trunc.v`` 354 to 358
+   * - ``hb_ctx_trunc.v`` 353 to 357
      - A failed check of a preempted window's saved record during its
        truncation, and a disable during that record read. No test injects
        a tag fault or times a disable into those cycles.
-   * - ``hb_ctx_trunc.v`` 364 to 366
+   * - ``hb_ctx_trunc.v`` 363 to 365
      - A tag error on the ring read for a never-dispatched window's
        truncation, which also needs an injected fault.
    * - ``hb_cmt_ctxl.v`` 138 and 139
      - A drop from the context manager after the context lane has asked
        for its commit cycle. The drop follows a failed check of a word
        group, which no test injects at that point.
-   * - ``hb_sched.v`` 632 and 633
+   * - ``hb_sched.v`` 630 and 631
      - A stop of a window that its stream's balance covers, asked for an
        urgent window that finds no other candidate. No test makes every
        running window a covered one while an urgent window waits (see the
@@ -1353,7 +1354,7 @@ Lines that no test reached, after exclusions:
      - The engine already in DONE or STOPPED when the scheduler sees the end
        of its load. A window would have to end or be stopped within the
        cycle that the load is cleared in.
-   * - ``hb_sched_stream.v`` 379 to 382 and 388 and 389
+   * - ``hb_sched_stream.v`` 377 to 380 and 386 and 387
      - The limits of the deficit and balance registers (2,047 and -2,048
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
