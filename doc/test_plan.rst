@@ -146,6 +146,9 @@ The top-level testbench traces unit ports for these tests through
    * - ``EXPECT_HANDOVER <cycles>``
      - every window from an engine is committed at most this many cycles
        after the engine enters DONE
+   * - ``EXPECT_DONE_SPREAD <cycles>``
+     - four engines must enter DONE within that many cycles of each other at
+       least once in the test
    * - ``WAIT_PREEMPTED <stream> ...``
      - the host waits until one of the streams has a saved window
    * - ``CORRUPT_CTX_TAG <stream>``
@@ -639,9 +642,14 @@ Tests
      - runs in ``make test``
    * - ``top_four_finish``
      - Four streams of pinned windows, with caps staggered against the load
-       order so that four engines reach DONE within 41 cycles of each other,
-       while the consumer holds back. Every frame is bit-exact, and each is
-       committed at most 64 cycles after its engine reports done.
+       order, while the consumer holds back. The first windows are made
+       ready apart by the differences of their running times, so each loads
+       alone and the four engines reach DONE together. Every frame is
+       bit-exact, each is committed at most 64 cycles after its engine
+       reports done, and the test fails unless four engines reach DONE
+       within 4 cycles of each other, so that all four lanes ask for their
+       commit cycles together. The four engines reach DONE in one cycle,
+       and the last of them is committed 46 cycles later.
      - I: Correction output
      - runs in ``make test``
    * - ``top_deadline_edges``
@@ -999,7 +1007,7 @@ and its report tells which are reached.
      - ``top_four_engines``
    * - commit
      - two engines finishing in one cycle
-     - ``top_four_engines``
+     - ``top_four_engines``, ``top_four_finish`` (all four)
    * - reset
      - ``rst_n`` during a packet, a frame and an engine load
      - ``top_four_engines_reset``

@@ -502,18 +502,35 @@ def scenario_epoch_preempted(spec):
 
 
 def scenario_four_finish(spec):
-    """Four engines finishing together while the consumer holds back."""
+    """Four engines finishing together while the consumer holds back.
+
+    Each stream's window 0 loads alone on a free engine, so it ends a fixed
+    time after it is ready plus its iterations and initial passes. The
+    streams' offsets make those ends meet, and the testbench then asserts
+    how close the engines really came.
+    """
     host, _, _, streams, _ = setup(spec)
     start = host.latest() + SETTLE_CYCLES
     lines, last = play(streams, start)
+    spread = spec["done_spread_max"]
+    ends = []
+    for stream in streams:
+        (_, ready), frame = stream.windows[0], stream.feed.frames[0]
+        ends.append(ready + ITERATION_MIN * frame.result.iterations
+                    + sm.INIT_PASS_CYCLES * frame.result.legs)
+    if max(ends) - min(ends) > spread:
+        raise ScenarioError(f"window 0 of the streams would end in cycles {ends}, more than "
+                            f"{spread} cycles apart")
     end = run_end(streams, last)
     tail = Host()
     tail.wait(end - start)
     final_reads(tail, streams)
     out, frames = finish(spec.get("title", "four engines finish together"), host, lines, tail,
-                         streams, [], end, [f"EXPECT_HANDOVER {HANDOVER_MAX}"])
+                         streams, [], end,
+                         [f"EXPECT_HANDOVER {HANDOVER_MAX}", f"EXPECT_DONE_SPREAD {spread}"])
     summary = [f"{len(frames)} frames, iterations "
-               f"{[f.result.iterations for f in frames]}"]
+               f"{[f.result.iterations for f in frames]}, window 0 planned to end at "
+               f"{[e - min(ends) for e in ends]} cycles from the first"]
     return out, summary, frames
 
 

@@ -221,6 +221,8 @@ package hb_top_pkg;
     bit          check_trunc;
     bit          check_deadlines;
     longint      handover_max = -1;
+    // four engines must reach DONE within this many cycles of each other
+    longint      done_spread_max = -1;
     hb_trunc_window   trunc_windows[$];
     hb_preempt_expect preempt_expects[$];
     hb_beside_expect beside_expects[$];
@@ -610,6 +612,11 @@ package hb_top_pkg;
           "EXPECT_HANDOVER": begin
             good = tokens.size() == 2 && parse_dec(tokens[1], values[0]);
             if (good) handover_max = values[0];
+          end
+
+          "EXPECT_DONE_SPREAD": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]);
+            if (good) done_spread_max = values[0];
           end
 
           "TRUNC_WINDOW": begin

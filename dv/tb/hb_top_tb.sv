@@ -222,8 +222,21 @@ module hb_top_tb;
       end
       if (measured == 0) failures.push_back("no hand-over from an engine to a commit was traced");
       $display(
-          "%s: %0d hand-overs, longest %0d cycles from done to commit, four engines done within %0d cycles at the closest",
-          test_name, measured, worst, hb_trace_pkg::closest_four());
+          "%s: %0d hand-overs, longest %0d cycles from done to commit, four engines done within %0d cycles at the closest, at most %0d in one cycle",
+          test_name, measured, worst, hb_trace_pkg::closest_four(),
+          hb_trace_pkg::most_in_one_cycle());
+    end
+    if (scenario.done_spread_max >= 0) begin
+      longint spread;
+      spread = hb_trace_pkg::closest_four();
+      if (spread < 0)
+        failures.push_back("fewer than four engines reached DONE, so no spread was measured");
+      else if (spread > scenario.done_spread_max)
+        failures.push_back($sformatf(
+                           "four engines reached DONE within %0d cycles at the closest, limit %0d",
+                           spread,
+                           scenario.done_spread_max
+                           ));
     end
     if (hb_trace_pkg::flip_done)
       $display(

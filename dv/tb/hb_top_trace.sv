@@ -205,6 +205,19 @@ package hb_trace_pkg;
     return best;
   endfunction
 
+  // the most engines that entered DONE in one cycle
+  function automatic int most_in_one_cycle();
+    int count[longint];
+    int most;
+    most = 0;
+    foreach (finish_cycles[i]) begin
+      if (!count.exists(finish_cycles[i])) count[finish_cycles[i]] = 0;
+      count[finish_cycles[i]]++;
+      if (count[finish_cycles[i]] > most) most = count[finish_cycles[i]];
+    end
+    return most;
+  endfunction
+
 endpackage
 
 // ready times, deadlines and saves at the scheduler's ports

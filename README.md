@@ -129,7 +129,7 @@ scenarios in `dv/tests/cases` on this release.
 | four new windows dispatched in consecutive cycles beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
 | longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 197 (in `top_fairness`), 175 (in `top_overload`) |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
-| cycles from an engine's done to its window's commit (`top_four_finish`) | at most 64 | longest 43, and the commit checker asserts the bound on every window of every test |
+| cycles from an engine's done to its window's commit (`top_four_finish`, four engines done in one cycle) | at most 64 | longest 46, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
 | late windows of the 15 nominal streams over 2,000 windows while stream 0 runs at its cap (`make perf-overload`) | none | missed: 5 of 1,875, 73 to 133 cycles late; stream 0's ring at most 12 rounds |
@@ -528,10 +528,9 @@ their reasons in `dv/tests/known_issues.txt`.
 - Mutants m02 and m42 are waived as equivalent, the most the table allows.
   eqy crashed on the flattened `hb_emem` for m02, and m42 is equivalent
   only in the block, not in its own module (see Mutants).
-- Four engines finishing in exactly one cycle is not forced by any test.
-  On the revised scheduler `top_four_finish` gets four engines to done
-  within 470 cycles of each other at the closest, and its stimulus has not
-  been re-timed.
+- `top_four_finish` fails when four engines reach DONE more than 4 cycles
+  apart. It reaches DONE on all four in one cycle, but a load that moves by
+  a cycle would keep it passing with fewer engines in that cycle.
 - `top_context_tag` switches every assertion off from its deliberate flip of
   an owner record until the record is cleared, because Verilator cannot
   switch off one assertion alone.
