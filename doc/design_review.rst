@@ -333,8 +333,9 @@ section of the project overview, *Humpback-BP*.
      - A window whose stream's balance covers the rest of the window is
        stopped only for an urgent window, after every other candidate.
      - ``top_stop_covered`` (a covered window beside three that would miss
-       their deadlines if stopped stays unstopped and on time). A covered
-       window stopped for an urgent one has no test.
+       their deadlines if stopped stays unstopped and on time) and
+       ``top_stop_covered_urgent`` (an urgent window stops the covered
+       window whose stop lands first and is on time).
    * - 34
      - The scheduler constants used the figures of the old context path, and
        with four saves contending the latest-start cost exceeds its 1,000

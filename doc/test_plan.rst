@@ -786,6 +786,23 @@ Tests
        balance rule kept the stop off the covered window.
      - M: Preemption
      - runs in ``make test``
+   * - ``top_stop_covered_urgent``
+     - A never-converging stream runs 200 iterations alone while four idle
+       streams build balances of about 200. These four then hold the
+       engines with never-converging windows at a cap of 100, so each
+       stream's balance covers the rest of its window. A weight-8 window
+       whose period register is 500 becomes urgent at the first top-up
+       after it is ready. The stop must go to the covered window whose stop
+       lands first (then the smallest B / w, then the lowest engine), the
+       urgent window must be committed by its deadline, and every frame is
+       bit-exact. From the trace the check confirms that the waiting window
+       was urgent at the stop and was dispatched as urgent, that every
+       engine ran a covered window and that at least two of them were
+       candidates. The stop went to the window with 2 iterations left in
+       its leg (the others had 4, 6 and 8), and the urgent window was
+       committed 1,523 cycles before its deadline.
+     - M: Preemption
+     - runs in ``make test``
    * - ``top_trunc_loading``
      - Four never-converging streams hold the engines. A weight-8 window
        with a short deadline stops one of them, is loaded beside the

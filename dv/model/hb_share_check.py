@@ -5,6 +5,7 @@ import argparse
 import json
 import re
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
@@ -441,6 +442,73 @@ def covered_check(out, trace, cfg, stop, problems):
                         "times")
 
 
+def covered_urgent_check(out, trace, cfg, stop, weights, problems):
+    """The watched window was urgent at the stop, every engine ran a window that its stream's
+    balance covered, and the stop went to the covered window whose stop lands first."""
+    cycle, e, engines = stop
+    watched = cfg["stream"]
+    deficits = trace_values(trace, "DEFICITS", cycle)
+    lagged = trace_values(trace, "DEFICITS", cycle - sm.URGENCY_LAG)
+    balances = trace_values(trace, "BALANCES", cycle - sm.URGENCY_LAG)
+    if deficits is None or lagged is None or balances is None:
+        problems.append("the trace gives no deficits or balances before the stop")
+        return
+
+    def current(stream):
+        return next((w for w in out.windows if w.stream == stream
+                     and w.first_dispatch is not None and w.first_dispatch <= cycle
+                     and (w.committed is None or w.committed > cycle)), None)
+
+    # the waiting window was urgent, and was dispatched as urgent
+    window = next((w for w in out.windows if w.stream == watched), None)
+    if window is None:
+        problems.append(f"stream {watched} has no window")
+        return
+    latest = sm.latest_start(window.deadline, window.cap or cfg.get("cap", 200), 0,
+                             lagged[watched])
+    print(f"stream {watched} at the stop: D {lagged[watched]} {sm.URGENCY_LAG} cycles before, "
+          f"latest start {latest}; window 0 ready at {window.ready}, dispatched at "
+          f"{window.first_dispatch}, committed at {window.committed}, deadline {window.deadline}")
+    if lagged[watched] <= 0 or cycle < latest:
+        problems.append(f"stream {watched} was not urgent at the stop in cycle {cycle}")
+    classes = [cls for when, s, _, resume, cls, _ in out.dispatch_log
+               if s == watched and not resume]
+    if classes[:1] != [sm.URGENT]:
+        problems.append(f"stream {watched} was dispatched in class {classes[:1]}, not as urgent")
+
+    # every running window covered, and the stop that lands first among the candidates
+    candidates = []
+    for slot, (stream, leg_done, leglen) in enumerate(engines):
+        running = current(stream) if stream is not None else None
+        if running is None:
+            problems.append(f"engine {slot} runs no window at the stop, so no stop was needed")
+            continue
+        done = sum(1 for when, s in out.iterations
+                   if s == stream and running.first_dispatch <= when < cycle - sm.URGENCY_LAG)
+        left = running.cap - done
+        covered = balances[stream] >= left
+        candidate = deficits[stream] <= leglen - leg_done
+        print(f"engine {slot}: stream {stream}, {leg_done} of {leglen} iterations of its leg "
+              f"done, D {deficits[stream]}, B {balances[stream]} against {left} left in the "
+              f"window, {'covered' if covered else 'not covered'}"
+              f"{', a candidate' if candidate else ''}")
+        if not covered:
+            problems.append(f"stream {stream}'s balance does not cover its window, so the stop "
+                            "need not reach the covered group")
+        if candidate:
+            candidates.append((leglen - leg_done,
+                               Fraction(balances[stream], max(1, weights[stream])), slot))
+    if len(candidates) < 2:
+        problems.append(f"{len(candidates)} stop candidates, so the pick among covered windows "
+                        "is not tested")
+    elif e != min(candidates)[2]:
+        problems.append(f"the stop went to engine {e}, the rules pick engine {min(candidates)[2]}")
+    stopped = current(engines[e][0]) if engines[e][0] is not None else None
+    if stopped is None or stopped.stops != 1:
+        problems.append(f"the stopped window was saved {stopped.stops if stopped else 0} times, "
+                        "once expected")
+
+
 def path_frames(feed, iterations, never):
     """Frames of the stream's windows with window 0 cut at its deadline, committed from its
     engine after the given iterations or, with never set, as a never-dispatched window."""
@@ -554,12 +622,15 @@ def stop_check(out, spec, feeds, verdicts, trace=None, received=None):
         stream, done, leglen = engines[e]
         print(f"first stop after cycle {ready}: engine {e} (stream {stream}, {done} of {leglen} "
               f"iterations of its leg done) at cycle {cycle}; engines {engines}")
-        if stream not in loose:
+        if stream not in loose and cfg["kind"] != "covered_urgent":
             problems.append(f"the stop went to stream {stream}, which is not over its share")
         if cfg["kind"] == "leg_start" and done > 1:
             problems.append(f"the stopped engine had done {done} iterations of its leg")
         if cfg["kind"] == "covered":
             covered_check(out, trace, cfg, stops[0], problems)
+        if cfg["kind"] == "covered_urgent":
+            weights = {feed.stream: feed.spec.get("weight", 1) for feed in feeds}
+            covered_urgent_check(out, trace, cfg, stops[0], weights, problems)
         if cfg["kind"] == "lands_first":
             sooner = [(s, d, length) for s, d, length in engines
                       if s is not None and s not in loose and length - d < leglen - done]

@@ -460,8 +460,9 @@ their reasons in `dv/tests/known_issues.txt`.
 - An urgent window that finds no other stop candidate stops a window that
   its stream's balance covers. That window has no credit left once it is
   saved, so it can miss a deadline that it would have met unstopped.
-  `top_stop_covered` shows that an eligible window leaves a covered window
-  alone, but no test forces the urgent case.
+  `top_stop_covered_urgent` forces this stop, but its victim resumes on the
+  engine that the urgent window frees at once, so no test shows the late
+  victim.
 - A window whose deadline passes while it is still loading (dispatched
   but not started, for example beside a contended save) starts, runs its
   first pass and is committed from the engine, so the events of its rounds
