@@ -149,6 +149,9 @@ The top-level testbench traces unit ports for these tests through
    * - ``EXPECT_HANDOVER <cycles>``
      - every window from an engine is committed at most this many cycles
        after the engine enters DONE
+   * - ``EXPECT_DONE_SPREAD <cycles>``
+     - four engines must enter DONE within that many cycles of each other at
+       least once in the test
    * - ``WAIT_PREEMPTED <stream> ...``
      - the host waits until one of the streams has a saved window
    * - ``CORRUPT_CTX_TAG <stream>``
@@ -643,9 +646,14 @@ Tests
      - runs in ``make test``
    * - ``top_four_finish``
      - Four streams of pinned windows, with caps staggered against the load
-       order so that four engines reach DONE within 41 cycles of each other,
-       while the consumer holds back. Every frame is bit-exact, and each is
-       committed at most 64 cycles after its engine reports done.
+       order, while the consumer holds back. The first windows are made
+       ready apart by the differences of their running times, so each loads
+       alone and the four engines reach DONE together. Every frame is
+       bit-exact, each is committed at most 64 cycles after its engine
+       reports done, and the test fails unless four engines reach DONE
+       within 4 cycles of each other, so that all four lanes ask for their
+       commit cycles together. The four engines reach DONE in one cycle,
+       and the last of them is committed 46 cycles later.
      - I: Correction output
      - runs in ``make test``
    * - ``top_deadline_edges``
@@ -783,6 +791,23 @@ Tests
        covered the iterations it had left, it was clear of the threshold by
        less than one leg, and the other three were past it, so only the
        balance rule kept the stop off the covered window.
+     - M: Preemption
+     - runs in ``make test``
+   * - ``top_stop_covered_urgent``
+     - A never-converging stream runs 200 iterations alone while four idle
+       streams build balances of about 200. These four then hold the
+       engines with never-converging windows at a cap of 100, so each
+       stream's balance covers the rest of its window. A weight-8 window
+       whose period register is 500 becomes urgent at the first top-up
+       after it is ready. The stop must go to the covered window whose stop
+       lands first (then the smallest B / w, then the lowest engine), the
+       urgent window must be committed by its deadline, and every frame is
+       bit-exact. From the trace the check confirms that the waiting window
+       was urgent at the stop and was dispatched as urgent, that every
+       engine ran a covered window and that at least two of them were
+       candidates. The stop went to the window with 2 iterations left in
+       its leg (the others had 4, 6 and 8), and the urgent window was
+       committed 1,523 cycles before its deadline.
      - M: Preemption
      - runs in ``make test``
    * - ``top_trunc_loading``
@@ -1006,7 +1031,7 @@ and its report tells which are reached.
      - ``top_four_engines``
    * - commit
      - two engines finishing in one cycle
-     - ``top_four_engines``
+     - ``top_four_engines``, ``top_four_finish`` (all four)
    * - reset
      - ``rst_n`` during a packet, a frame and an engine load
      - ``top_four_engines_reset``
