@@ -19,11 +19,17 @@ set port_driver_pin X
 set port_load 0.01
 
 # The port flops sit on the block's own clock tree, so port delays are taken
-# against a virtual clock with the tree's insertion delay. The hb_cnu layout
-# has 1.33 ns at the fast corner and 1.83 ns at the slow one, and the early
-# and late values below bound both.
-set io_latency_early 1.2
-set io_latency_late 2.0
+# against a virtual clock with that tree's insertion delay. The early and late
+# values bound what the layouts of make pnr measured, 1.33 ns (fast corner)
+# and 1.83 ns (slow corner) in hb_cnu and 0.90 ns and 1.30 ns in hb_ing_ram.
+# Other tops take the hb_cnu values.
+if { [current_design] eq "hb_ing_ram" } {
+  set io_latency_early 0.8
+  set io_latency_late 1.4
+} else {
+  set io_latency_early 1.2
+  set io_latency_late 2.0
+}
 
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 create_clock -name clk_io -period $clk_period
