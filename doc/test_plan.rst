@@ -157,11 +157,20 @@ The top-level testbench traces unit ports for these tests through
      - the host waits as for ``WAIT_PREEMPTED`` and arms the flip, which
        lands in the cycle after the commit unit takes the stream's window
        from the context manager
-   * - ``DISABLE_IN <SAVE or RESTORE> <stream>``
-     - the host writes 0 to ``ENABLE`` as soon as an engine is stopped with
-       the stream's window, or a restore of it is dispatched, and the test
-       fails unless the disable reaches the commit unit inside that save or
-       restore
+   * - ``DISABLE_IN <kind> <stream> [<cycles>]``
+     - The host writes 0 to ``ENABLE`` once the stream's window is in the
+       activity of that kind: ``SAVE`` (an engine stopped with it),
+       ``RESTORE`` (a restore dispatched), ``RUN`` (an engine running it for
+       more than the given cycles), ``LOAD`` (a new window dispatched to an
+       engine whose save still runs), ``CTXC`` or ``FOLD`` (a commit without
+       an engine taken, from the context or of a never-dispatched window).
+       After any kind but ``RUN`` the host first waits the given cycles. The
+       test fails unless the disable reaches the commit unit inside that
+       activity. A load must then also be beside the save of its engine, and
+       a run must have begun at least 72 cycles before, end without a done
+       pulse and without a stop, and complete at most one iteration after
+       the disable, not counting the 8 cycles of the scheduler's decision
+       latency.
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
@@ -827,6 +836,37 @@ Tests
        window leaves no frame and no log entry, ``SSTATUS`` shows it retired,
        and after the enable the new sequence decodes from a zero carry.
      - I: Streams, Requests that meet; M: Context memory
+     - runs in ``make test``
+   * - ``top_disable_running``
+     - A stream is disabled 1,500 cycles into the run of a window that would
+       run to its cap of 200, with no stop or deadline near. The engine must
+       leave RUNNING within one more iteration, without a done pulse or a
+       stop, the window leaves no frame and no log entry, ``SSTATUS`` shows
+       it retired 400 cycles later, and the new sequence after the enable
+       decodes from a zero carry. The model checks that the carry the old
+       window would leave changes the new frame, and the frames of two other
+       streams are bit-exact.
+     - I: Streams, Requests that meet
+     - runs in ``make test``, fails (known issue: an iteration tick in the
+       cycle the aborted engine reads idle)
+   * - ``top_disable_load_beside_save``
+     - Four long windows hold the engines when a weight-8 window becomes
+       ready, so one of them is stopped and the new window is loaded beside
+       its save. The new window's stream is disabled during that load, which
+       the trace must show beside the save. The window leaves no frame and
+       no log entry, the stopped window resumes and is bit-exact, and the new
+       sequence decodes from a zero carry.
+     - I: Streams; M: Dispatch and load
+     - runs in ``make test``
+   * - ``top_disable_trunc_commit``
+     - A preempted window stays saved past its deadline, and its stream is
+       disabled 12 cycles after the commit from its context is taken, which
+       the trace must show inside that commit. The window leaves no frame,
+       ``WINDOWS``, ``UNCONVERGED`` and ``MISSES`` do not count it, and its
+       ``DEADLINE`` entry is optional. The new sequence decodes from a zero
+       carry, which the kept decision at either possible stop would change.
+       The streams and the stop are those of ``top_truncate_preempted``.
+     - I: Requests that meet; M: Engine-less commits
      - runs in ``make test``
    * - ``top_restore_old_copy``
      - An over-share window of class 1 is saved, and the host then commits

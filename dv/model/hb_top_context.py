@@ -6,8 +6,9 @@ import hb_engine as he
 import hb_stream as hs
 import hb_top_vectors as tv
 from hb_top_faults import SETTLE_CYCLES, _status, beats_through
-from hb_top_preempt import (IRQ_DEADLINE, SSTATUS_MASK, decode_result, final_reads, finish,
-                            play, relax_period, run_end, setup, truncated_range, window_frame)
+from hb_top_preempt import (IRQ_DEADLINE, ITERATION_MIN, SSTATUS_MASK, decode_result,
+                            final_reads, finish, play, relax_period, run_end, setup,
+                            truncated_range, window_frame)
 from hb_top_vectors import Host, ScenarioError
 
 # window in flight in SSTATUS
@@ -386,14 +387,43 @@ def scenario_tag_after_handover(spec):
     return out, summary, frames
 
 
-def scenario_disable_in(spec):
-    """A disable that lands in the middle of a save or of a restore of the target's window.
+# activities a disable can be placed in, by their DISABLE_IN keyword
+DISABLE_ACTIVITIES = {
+    "SAVE": "save",
+    "RESTORE": "restore",
+    "RUN": "run on an engine",
+    "LOAD": "load beside a save",
+    "CTXC": "commit from its context",
+    "FOLD": "commit without an engine",
+}
+# a window disabled while it runs must still run this long past the disable
+RUN_MARGIN = 2000
 
-    The old window leaves no frame and no log entry, the stream is retired
-    once the save or restore is over, and after the enable the new sequence
-    decodes from a zero carry, so nothing of the old window reached the new
-    epoch.
+
+def carry_changes_frame(stream, window, carry, frame):
+    """True when the window decodes to another frame from the given carry."""
+    cls = stream.code_class
+    spec = stream.spec
+    win = hs.engine_window(window, carry, cls, spec.get("seed", 0), spec.get("solutions", 1),
+                           spec.get("cap", 200), stream.feed.model.epoch, 0)
+    result = he.decode(cls.graph, cls.params, win)
+    return (result.iterations != frame.result.iterations
+            or not np.array_equal(result.committed, frame.result.committed))
+
+
+def scenario_disable_in(spec):
+    """A disable that lands in one activity of the target's only window.
+
+    The activity is a save or a restore of the preempted window, the run on
+    an engine, a load beside another window's save, or a commit without an
+    engine from the context or of a window never dispatched. The old window
+    leaves no frame, the stream is retired once the activity is over, and
+    after the enable the new sequence decodes from a zero carry, so nothing
+    of the old window reached the new epoch.
     """
+    during = spec["during"]
+    if during not in DISABLE_ACTIVITIES:
+        raise ScenarioError(f"no disable in {during}")
     host, _, _, streams, by_id = setup(spec)
     target = by_id[spec["target"]]
     restart = spec["restart_rounds"]
@@ -401,26 +431,80 @@ def scenario_disable_in(spec):
     if len(target.packets) < hs.ROUNDS + restart:
         raise ScenarioError("the target needs the rounds of its new sequence")
     target.packets = old_packets
+    truncated = during in ("CTXC", "FOLD")
+    leaked = []
 
     def special(stream, window, _):
         if stream is not target:
             return False
         if window.wseq != 0:
             raise ScenarioError("the old sequence must make exactly one window")
+        if during == "RUN":
+            # the window must still be running well after the host's wait
+            natural = decode_result(stream.feed, window)
+            busy = ITERATION_MIN * natural.iterations
+            if not natural.unconverged or busy < spec["disable_cycles"] + RUN_MARGIN:
+                raise ScenarioError(f"the target's window ends after {natural.iterations} "
+                                    "iterations, too soon for the disable")
+        if "carry_check" in spec:
+            # The carries the old window would leave had it been committed:
+            # the fold of its events, the decision kept at each leg boundary
+            # where it may stop, or its uninterrupted decision.
+            cls = stream.code_class
+            decisions = []
+            if during == "FOLD":
+                carry = stream.feed.model.carry ^ np.bitwise_xor.reduce(
+                    window.events[:, :hs.COMMIT_ROUNDS], axis=1)
+                leaked.append(carry.astype(np.uint8))
+            elif "stop_range" in spec:
+                low, high = spec["stop_range"]
+                for count in range(low, high + 1):
+                    if count % cls.params.leglen:
+                        continue
+                    stop = decode_result(stream.feed, window, stop_request=count).stop
+                    if stop is None or stop.iterations != count:
+                        raise ScenarioError(f"no leg boundary at iteration {count}")
+                    decisions.append(stop.best_solution if stop.best_solution is not None
+                                     else stop.best_unconverged)
+            else:
+                decisions.append(decode_result(stream.feed, window).committed)
+            for decision in decisions:
+                _, meas = hs.split_decision(decision, cls.n, cls.m)
+                leaked.append(meas[:, hs.COMMIT_ROUNDS - 1].astype(np.uint8))
         return True
 
     start = host.latest() + SETTLE_CYCLES
     lines, last = play(streams, start, special)
     epoch = target.feed.model.epoch
     target.raws = target.raws[hs.ROUNDS:]
+    old_frames = len(target.feed.frames)
     end = new_sequence(target, spec["restart_seq"], restart, start + spec["restart_after"], lines)
-    if not target.feed.frames:
+    if len(target.feed.frames) == old_frames:
         raise ScenarioError("the new sequence must give a frame")
+    if leaked:
+        first = target.feed.frames[old_frames]
+        model = hs.StreamModel(target.stream, target.code_class.m)
+        model.enable()
+        for r in range(hs.ROUNDS):
+            packet = hs.round_packet(target.stream, (spec["restart_seq"] + r) % hs.SEQ_MOD,
+                                     target.raws[r], target.code_class.m)
+            model.accept(packet)
+        new_window = model.ready_windows()[0]
+        for carry in leaked:
+            if not carry.any() or not carry_changes_frame(target, new_window, carry, first):
+                raise ScenarioError("a carry the old window could leave would not change the "
+                                    "new epoch's first frame")
 
-    host.lines.append(f"DISABLE_IN {spec['during']} {target.stream}")
+    disable = f"DISABLE_IN {during} {target.stream}"
+    if "disable_cycles" in spec:
+        disable += f" {spec['disable_cycles']}"
+    host.lines.append(disable)
     host.wait(RETIRE_WAIT)
     host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(0, 0, epoch),
               SSTATUS_MASK | SSTATUS_ACTIVE)
+    if "relax_period" in spec:
+        # the new sequence runs without a deadline
+        host.write(tv.stream_reg(target.stream, tv.SREG_PERIOD), tv.MAX_PERIOD)
     host.write(tv.stream_reg(target.stream, tv.SREG_ENABLE), 1)
     host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(1, 0, epoch + 1),
               SSTATUS_MASK)
@@ -432,13 +516,30 @@ def scenario_disable_in(spec):
     target.spec["count_iterations"] = False
     final_reads(tail, streams)
     # A save cut short by the disable may never report its end, so only a
-    # restore needs a finished save.
-    extra = [f"EXPECT_PREEMPT 1 0 {target.stream}"] if spec["during"] == "RESTORE" else []
-    out, frames = finish(spec.get("title", f"disable during a {spec['during'].lower()}"), host,
-                         lines, tail, streams, [], end, extra)
-    summary = [f"stream {target.stream}: old window disabled during its "
-               f"{spec['during'].lower()}, {len(target.feed.frames)} frames of epoch "
-               f"{epoch + 1}, {len(frames)} frames in all"]
+    # restore needs a finished save, and a commit from the context needs one
+    # too. A window dropped in its truncation commit may or may not have
+    # logged its deadline, so the log level and the ERROR and DEADLINE
+    # causes are left to the drained log.
+    extra = []
+    if during in ("RESTORE", "CTXC"):
+        extra.append(f"EXPECT_PREEMPT 1 0 {target.stream}")
+    errors = []
+    activity = DISABLE_ACTIVITIES[during]
+    title = spec.get("title", f"disable during a {activity}")
+    if truncated:
+        extra.append(f"ERR_OPTIONAL {hs.ERR_DEADLINE} {target.stream}")
+        frames = [frame for stream in streams for frame in stream.feed.frames]
+        checked = tv.IRQ_CHECKED & ~tv.IRQ_ERROR
+        tail.read(tv.REG_IRQ_STATUS, tv.irq_expected(errors, frames) & checked, checked)
+        out = [f"# {title}", "CHECK_LATE", "CHECK_TRUNC", "CHECK_DEADLINES"] + extra
+        out += host.lines + lines + tail.lines
+        out += [tv.frame_line(frame) for frame in frames]
+        out.append(f"DONE_AFTER {end + SETTLE_CYCLES}")
+    else:
+        out, frames = finish(title, host, lines, tail, streams, errors, end, extra)
+    summary = [f"stream {target.stream}: old window disabled during its {activity}, "
+               f"{len(target.feed.frames)} frames of epoch {epoch + 1}, {len(frames)} frames "
+               "in all"]
     return out, summary, frames
 
 

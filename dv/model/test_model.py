@@ -802,6 +802,19 @@ class ContextScenarios(unittest.TestCase):
         received = [frame.beats for frame in mine[:5] + mine[old:]]
         self.assertEqual(len(tv.matched_frames(mine, received)), len(received))
 
+    def test_disable_in_activities(self):
+        for name, during, target in (("top_disable_running", "RUN", 5),
+                                     ("top_disable_load_beside_save", "LOAD", 8),
+                                     ("top_disable_trunc_commit", "CTXC", 1)):
+            records, frames = self.scenario(name)
+            placed = [record for record in records if record[0] == "DISABLE_IN"]
+            self.assertEqual([record[1:3] for record in placed], [[during, str(target)]])
+            # only the new epoch's window leaves a frame, and its sequence
+            # restarts at window 0
+            self.assertEqual([frame.wseq for frame in frames if frame.stream == target], [0])
+            optional = [record for record in records if record[0] == "ERR_OPTIONAL"]
+            self.assertEqual(len(optional), int(during == "CTXC"))
+
     def test_meets_end_pairs(self):
         records, _ = self.scenario("top_trunc_meets_end")
         pairs = [record for record in records if record[0] == "TRUNC_MEETS_END"]

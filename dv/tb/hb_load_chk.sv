@@ -21,7 +21,9 @@ module hb_load_chk (
     input logic        ctxc_ready,
     input logic [ 3:0] ctxc_stream,
     input logic        ctxc_word_valid,
-    input logic        ctxc_drop
+    input logic        ctxc_drop,
+    input logic        ctx_drop_valid,
+    input logic [ 3:0] ctx_drop_stream
 );
   import hb_trace_pkg::*;
 
@@ -90,6 +92,8 @@ module hb_load_chk (
           load_restore[e] = disp_resume;
           load_begin[e] = now();
           if (disp_resume) restore_open[disp_stream] = 1;
+          else if (save_busy[e] || eng_state[2*e+:2] == StateStopped)
+            beside_save_open[disp_stream] = 1;
         end
 
         // saves
@@ -98,6 +102,7 @@ module hb_load_chk (
           save_begin[e] = now();
         end
         if (save_busy[e] && ctx_eng_release[e]) begin
+          if (load_busy[e] && !load_restore[e]) beside_save_open[load_stream[e]] = 0;
           record_interval(KindSave, running_stream[e], e, save_begin[e], now());
           save_cycles.push_back(now() - save_begin[e]);
           $display("%0d: save of stream %0d on engine %0d took %0d cycles from the stop to the release",
@@ -115,8 +120,12 @@ module hb_load_chk (
 
       // commits without an engine
       if (commit_busy && commit_handed && ctxc_word_valid) commit_words++;
-      if (commit_busy && ((commit_handed && commit_words == CommitWords) || ctxc_drop)) begin
+      // A commit that leaves before its hand-over ends with a drop to the
+      // scheduler rather than to the commit unit.
+      if (commit_busy && ((commit_handed && commit_words == CommitWords) || ctxc_drop ||
+                          (ctx_drop_valid && int'(ctx_drop_stream) == commit_stream))) begin
         record_commit();
+        commit_open_kind[commit_stream] = -1;
         commit_busy = 0;
       end
       if (ctxc_valid && ctxc_ready) commit_handed = 1;
@@ -127,6 +136,7 @@ module hb_load_chk (
         commit_stream = int'(trunc_stream);
         commit_saved = trunc_saved;
         commit_begin = now();
+        commit_open_kind[commit_stream] = trunc_saved ? KindContextCommit : KindFoldCommit;
       end
     end
   end
@@ -138,6 +148,7 @@ module hb_load_chk (
     ending = "last word";
     if (commit_saved) what = "commit from the context";
     if (ctxc_drop) ending = "drop";
+    else if (!commit_handed) ending = "drop before the hand-over";
     record_interval(commit_saved ? KindContextCommit : KindFoldCommit, commit_stream, -1,
                     commit_begin, now());
     $display("%0d: %s of stream %0d took %0d cycles from its request to its %s", now(), what,
@@ -159,6 +170,7 @@ module hb_load_chk (
     end
     cycles = int'(now() - load_begin[engine]);
     restore_open[load_stream[engine]] = 0;
+    if (!load_restore[engine]) beside_save_open[load_stream[engine]] = 0;
     if (aborted) begin
       record_interval(kind, load_stream[engine], engine, load_begin[engine], now(), 1);
       $display("%0d: %s of stream %0d on engine %0d aborted after %0d cycles", now(), what,
@@ -232,5 +244,7 @@ bind hb_ctx hb_load_chk u_hb_load_chk (
     .ctxc_ready     (ctxc_ready),
     .ctxc_stream    (ctxc_stream),
     .ctxc_word_valid(ctxc_word_valid),
-    .ctxc_drop      (ctxc_drop)
+    .ctxc_drop      (ctxc_drop),
+    .ctx_drop_valid (ctx_drop_valid),
+    .ctx_drop_stream(ctx_drop_stream)
 );

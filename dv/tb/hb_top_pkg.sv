@@ -115,8 +115,8 @@ package hb_top_pkg;
     int          word;
     int          round;
     int          streams[$];
-    // a disable placed inside a save or a restore, and a consumer hold
-    bit          in_restore;
+    // the activity a disable is placed in (a trace kind), and a consumer hold
+    int          during;
     bit          hold;
 
     // concurrent groups: channel order of a write, second accepted read value
@@ -747,11 +747,14 @@ package hb_top_pkg;
             op = new();
             op.kind = HOST_DISABLE_IN;
             op.line = line_number;
-            good = tokens.size() == 3 && (tokens[1] == "SAVE" || tokens[1] == "RESTORE") &&
-                   parse_dec(tokens[2], values[0]) && values[0] < longint'(NUM_STREAMS);
+            op.during = hb_trace_pkg::kind_of(tokens[1]);
+            values[1] = 0;
+            good = (tokens.size() == 3 || tokens.size() == 4) && op.during >= 0 &&
+                   parse_dec(tokens[2], values[0]) && values[0] < longint'(NUM_STREAMS) &&
+                   (tokens.size() == 3 || parse_dec(tokens[3], values[1]));
             if (good) begin
-              op.in_restore = tokens[1] == "RESTORE";
               op.stream = int'(values[0]);
+              op.cycles = int'(values[1]);
               host_ops.push_back(op);
             end
           end
@@ -1351,25 +1354,44 @@ package hb_top_pkg;
       else $display("line %0d: %s", op.line, hb_trace_pkg::flip_note);
     endtask
 
-    // Waits until the stream's save or restore is running, then disables the
-    // stream with one write. A save runs while an engine is stopped with the
-    // stream's window, a restore from its dispatch to its resume.
+    // Waits until the activity of the stream's window is under way, then
+    // disables the stream with one write. A save runs while an engine is
+    // stopped with the stream's window, a restore from its dispatch to its
+    // resume, a load beside a save from a new window's dispatch to a stopped
+    // engine until the save's release, and a commit without an engine from
+    // its request to its last word. A run must have lasted the given cycles,
+    // and after any other activity the host waits those cycles.
     task disable_in(input hb_host_op op);
       int cycles;
+      int running[HB_NUM_ENGINES];
       logic [1:0] resp;
       bit ok;
       bit found;
       string what;
-      what = op.in_restore ? "restore" : "save";
+      what = hb_trace_pkg::kind_name(op.during);
       cycles = 0;
       found = 0;
+      foreach (running[e]) running[e] = 0;
       while (!found) begin
-        if (op.in_restore) found = hb_trace_pkg::restore_open[op.stream];
-        else
+        case (op.during)
+          hb_trace_pkg::KindRestore: found = hb_trace_pkg::restore_open[op.stream];
+          hb_trace_pkg::KindLoad: found = hb_trace_pkg::beside_save_open[op.stream];
+          hb_trace_pkg::KindContextCommit, hb_trace_pkg::KindFoldCommit:
+          found = hb_trace_pkg::commit_open_kind[op.stream] == op.during;
+          hb_trace_pkg::KindRun:
+          for (int e = 0; e < HB_NUM_ENGINES; e++) begin
+            if (probe.eng_state[e] == HB_ESTATE_RUNNING &&
+                probe.eng_win[e][HB_WIN0_STREAM_LSB+:HB_STREAM_W] == 4'(op.stream))
+              running[e]++;
+            else running[e] = 0;
+            if (running[e] > op.cycles) found = 1;
+          end
+          default:
           for (int e = 0; e < HB_NUM_ENGINES; e++)
           if (probe.eng_state[e] == HB_ESTATE_STOPPED &&
               probe.eng_win[e][HB_WIN0_STREAM_LSB+:HB_STREAM_W] == 4'(op.stream))
             found = 1;
+        endcase
         if (found) break;
         @(posedge vif.clk);
         if (state.abort) return;
@@ -1379,10 +1401,14 @@ package hb_top_pkg;
           return;
         end
       end
+      if (op.during != hb_trace_pkg::KindRun)
+        repeat (op.cycles) begin
+          @(posedge vif.clk);
+          if (state.abort) return;
+        end
       hb_trace_pkg::disable_in_stream = op.stream;
-      hb_trace_pkg::disable_in_kind = op.in_restore ? hb_trace_pkg::KindRestore :
-          hb_trace_pkg::KindSave;
-      $display("line %0d: %s of stream %0d seen at cycle %0d, disabling", op.line, what,
+      hb_trace_pkg::disable_in_kind = op.during;
+      $display("line %0d: %s of stream %0d seen, disabling at cycle %0d", op.line, what,
                op.stream, hb_trace_pkg::now());
       write(HB_REG_STREAM_BASE + 16'(HB_REG_STREAM_STRIDE * op.stream) + HB_SREG_ENABLE, 32'd0,
             4'hF, resp, ok);

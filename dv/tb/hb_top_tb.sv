@@ -8,6 +8,12 @@ module hb_top_tb;
   localparam integer RESET_CYCLES = 5;
   localparam integer PROBE_TIMEOUT = 64;
   localparam integer DEFAULT_READY_PERCENT = 75;
+  // cycles the scheduler may take to act on a disable, as in the replay of
+  // its decisions
+  localparam integer DECISION_LATENCY = 8;
+  // a disable placed in a run must find the window at least a full iteration
+  // into it, so that it cannot be taken for a disable in the load
+  localparam integer RUN_BEFORE_DISABLE = 72;
 
   // A transfer offered right after rst_n rises can complete on the fifth
   // rising edge at the earliest, because the ports are ready from the fourth.
@@ -103,9 +109,13 @@ module hb_top_tb;
     end
   end
 
-  // engine stops, resumes and finishes for the unit-port traces
+  // engine stops, resumes, finishes, runs and iterations for the unit-port
+  // traces
   for (genvar e = 0; e < HB_NUM_ENGINES; e++) begin : g_trace
     logic [HB_ESTATE_W-1:0] state_before = HB_ESTATE_IDLE;
+    longint run_first;
+    int run_stream;
+    bit run_done;
 
     always @(posedge clk) begin
       if (!rst_n) state_before = HB_ESTATE_IDLE;
@@ -114,6 +124,18 @@ module hb_top_tb;
         int stream;
         state_now = u_dut.g_eng[e].u_eng.eng_state;
         stream = int'(u_dut.g_eng[e].u_eng.eng_win[HB_WIN0_STREAM_LSB+:HB_STREAM_W]);
+        // a done pulse is taken in any cycle of the run or of its end
+        if (state_now == HB_ESTATE_RUNNING && state_before != HB_ESTATE_RUNNING) begin
+          run_first  = hb_trace_pkg::now();
+          run_stream = stream;
+          run_done   = 0;
+        end
+        if (u_dut.g_eng[e].u_eng.eng_done) run_done = 1;
+        if (state_now != HB_ESTATE_RUNNING && state_before == HB_ESTATE_RUNNING)
+          hb_trace_pkg::record_interval(hb_trace_pkg::KindRun, run_stream, e, run_first,
+                                        hb_trace_pkg::now(), 0, int'(state_now), run_done);
+        if (u_dut.g_eng[e].u_eng.eng_iter_tick)
+          hb_trace_pkg::iteration_ticks[e].push_back(hb_trace_pkg::now());
         if (state_now == HB_ESTATE_STOPPED && state_before != HB_ESTATE_STOPPED)
           hb_trace_pkg::engine_stopped(stream, e);
         if (state_now == HB_ESTATE_DONE && state_before != HB_ESTATE_DONE)
@@ -282,8 +304,84 @@ module hb_top_tb;
     return best;
   endfunction
 
+  // The disable must reach the commit unit inside the activity it was placed
+  // in. A load must also be beside the save of its engine at that cycle. A
+  // run must leave RUNNING without a done pulse or a stop, and with at most
+  // one iteration completed after the disable, because the window is retired
+  // at its next iteration boundary. The scheduler's decision latency is
+  // allowed on top, so ticks in that many cycles after the disable are not
+  // counted.
+  task automatic disable_in_check();
+    int stream;
+    int kind;
+    longint disabled;
+    bit landed;
+    string seen;
+    stream = hb_trace_pkg::disable_in_stream;
+    kind = hb_trace_pkg::disable_in_kind;
+    disabled = hb_trace_pkg::disable_cycle[stream];
+    landed = 0;
+    seen = "";
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t a;
+      a = hb_trace_pkg::intervals[i];
+      if (a.kind != kind || a.stream != stream) continue;
+      seen = {seen, $sformatf(" %0d..%0d", a.first, a.last)};
+      if (a.aborted) seen = {seen, " (aborted)"};
+      if (disabled < a.first || disabled > a.last) continue;
+      landed = 1;
+      if (kind == hb_trace_pkg::KindLoad) beside_save_check(a, disabled);
+      if (kind == hb_trace_pkg::KindRun) run_end_check(a, disabled);
+    end
+    $display("%s: stream %0d disabled at cycle %0d, %s of the stream at%s", test_name, stream,
+             disabled, hb_trace_pkg::kind_name(kind), seen.len() != 0 ? seen : " no cycle");
+    if (!landed)
+      failures.push_back($sformatf("the disable of stream %0d at cycle %0d is not inside its %s",
+                                   stream, disabled, hb_trace_pkg::kind_name(kind)));
+  endtask
+
+  task automatic beside_save_check(input hb_trace_pkg::interval_t load, input longint disabled);
+    bit beside;
+    beside = 0;
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t a;
+      a = hb_trace_pkg::intervals[i];
+      if (a.kind != hb_trace_pkg::KindSave || a.engine != load.engine) continue;
+      if (disabled < a.first || disabled > a.last) continue;
+      beside = 1;
+      $display("%s: the load on engine %0d (cycles %0d to %0d, aborted %0d) was beside the save of stream %0d (cycles %0d to %0d) at the disable",
+               test_name, load.engine, load.first, load.last, load.aborted, a.stream, a.first,
+               a.last);
+    end
+    if (!beside)
+      failures.push_back($sformatf("the disable at cycle %0d is not inside a save on engine %0d beside the load",
+                                   disabled, load.engine));
+  endtask
+
+  task automatic run_end_check(input hb_trace_pkg::interval_t run, input longint disabled);
+    int after;
+    after = 0;
+    foreach (hb_trace_pkg::iteration_ticks[run.engine][i]) begin
+      longint tick;
+      tick = hb_trace_pkg::iteration_ticks[run.engine][i];
+      if (tick > disabled + longint'(DECISION_LATENCY) && tick <= run.last) after++;
+    end
+    $display("%s: engine %0d ran the window from %0d to %0d, left RUNNING %0d cycles after the disable for state %0d, done pulse %0d, %0d iterations completed past the decision latency",
+             test_name, run.engine, run.first, run.last, run.last - disabled, run.ending,
+             run.finished, after);
+    if (disabled - run.first < longint'(RUN_BEFORE_DISABLE))
+      failures.push_back($sformatf("the run began only %0d cycles before the disable",
+                                   disabled - run.first));
+    if (after > 1)
+      failures.push_back($sformatf("the engine completed %0d iterations after the disable before it left RUNNING",
+                                   after));
+    if (run.finished || run.ending == int'(HB_ESTATE_STOPPED))
+      failures.push_back($sformatf("the disabled window left RUNNING %s",
+                                   run.finished ? "with a done pulse" : "stopped"));
+  endtask
+
   // Load, restore and save figures of the pass, the overlaps a scenario asks
-  // for, a disable placed in a save or a restore, and an owner-record flip
+  // for, a disable placed in an activity of a window, and an owner-record flip
   // armed for a hand-over.
   task automatic context_path_checks();
     int saves[$];
@@ -383,31 +481,7 @@ module hb_top_tb;
       end
     end
 
-    if (hb_trace_pkg::disable_in_stream >= 0) begin
-      int stream;
-      longint disabled;
-      bit landed;
-      string seen;
-      stream = hb_trace_pkg::disable_in_stream;
-      disabled = hb_trace_pkg::disable_cycle[stream];
-      landed = 0;
-      seen = "";
-      foreach (hb_trace_pkg::intervals[i]) begin
-        hb_trace_pkg::interval_t a;
-        a = hb_trace_pkg::intervals[i];
-        if (a.kind != hb_trace_pkg::disable_in_kind || a.stream != stream) continue;
-        seen = {seen, $sformatf(" %0d..%0d", a.first, a.last)};
-        if (a.aborted) seen = {seen, " (aborted)"};
-        if (disabled >= a.first && disabled <= a.last) landed = 1;
-      end
-      $display("%s: stream %0d disabled at cycle %0d, %s of the stream at%s", test_name, stream,
-               disabled, hb_trace_pkg::kind_name(hb_trace_pkg::disable_in_kind),
-               seen.len() != 0 ? seen : " no cycle");
-      if (!landed)
-        failures.push_back($sformatf("the disable of stream %0d at cycle %0d is not inside its %s",
-                                     stream, disabled,
-                                     hb_trace_pkg::kind_name(hb_trace_pkg::disable_in_kind)));
-    end
+    if (hb_trace_pkg::disable_in_stream >= 0) disable_in_check();
 
     if (hb_trace_pkg::flip_after_handover && !hb_trace_pkg::flip_done)
       failures.push_back($sformatf("the owner record of stream %0d was never flipped at a hand-over",

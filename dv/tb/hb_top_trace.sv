@@ -51,8 +51,12 @@ package hb_trace_pkg;
   localparam int KindSave = 2;
   localparam int KindContextCommit = 3;
   localparam int KindFoldCommit = 4;
-  localparam int Kinds = 5;
+  localparam int KindRun = 5;
+  localparam int Kinds = 6;
 
+  // A run keeps the state the engine enters when it leaves RUNNING, and
+  // finished is set by a done pulse during the run or in that cycle. Other
+  // kinds keep -1 and 0.
   typedef struct {
     int     kind;
     int     stream;
@@ -60,6 +64,8 @@ package hb_trace_pkg;
     longint first;
     longint last;
     bit     aborted;
+    int     ending;
+    bit     finished;
   } interval_t;
 
   interval_t intervals[$];
@@ -77,11 +83,18 @@ package hb_trace_pkg;
     return truncated_windows[stream].exists(wseq);
   endfunction
 
-  // a restore between its dispatch and its resume, by stream
+  // a restore between its dispatch and its resume, a new window loading
+  // beside the save of its engine, and a commit without an engine from its
+  // request to its last word, by stream
   bit restore_open[Streams];
+  bit beside_save_open[Streams];
+  int commit_open_kind[Streams];
 
-  // a disable placed in a save or a restore, and the window a full output
-  // bank holds in its engine
+  // iteration ticks of every engine in the pass
+  longint iteration_ticks[Engines][$];
+
+  // a disable placed in an activity of the stream's window, and the window
+  // a full output bank holds in its engine
   int disable_in_stream;
   int disable_in_kind;
   int held_wseq[Streams];
@@ -106,6 +119,7 @@ package hb_trace_pkg;
       KindSave: return "SAVE";
       KindContextCommit: return "CTXC";
       KindFoldCommit: return "FOLD";
+      KindRun: return "RUN";
       default: return "?";
     endcase
   endfunction
@@ -117,9 +131,10 @@ package hb_trace_pkg;
 
   function automatic void record_interval(input int kind, input int stream, input int engine,
                                           input longint first, input longint last,
-                                          input bit aborted = 0);
+                                          input bit aborted = 0, input int ending = -1,
+                                          input bit finished = 0);
     interval_t entry;
-    entry = '{kind, stream, engine, first, last, aborted};
+    entry = '{kind, stream, engine, first, last, aborted, ending, finished};
     intervals.push_back(entry);
   endfunction
 
@@ -153,6 +168,8 @@ package hb_trace_pkg;
       moved_resume_count[s] = 0;
       engine_log[s] = "";
       restore_open[s] = 0;
+      beside_save_open[s] = 0;
+      commit_open_kind[s] = -1;
       truncated_windows[s].delete();
       dispatch_cycle[s].delete();
       start_cycle[s].delete();
@@ -166,6 +183,7 @@ package hb_trace_pkg;
     for (int e = 0; e < Engines; e++) begin
       copy_cycle[e].delete();
       copy_id[e].delete();
+      iteration_ticks[e].delete();
     end
     flip_request = 0;
     flip_after_handover = 0;

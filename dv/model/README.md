@@ -296,10 +296,19 @@ load of every test.
 | `four_loads` | Four classes of four graphs get new priors in their shadow copies. Once seven rounds of each stream are in, the host commits the four classes and the last rounds follow right after. | every frame on the new copies, and at least one first frame that the old copy would decode otherwise |
 | `context_overlap` | Over-share windows are stopped for eligible ones, optionally with a class commit once a window of it is saved (`class_commit`) and targets saved past their deadline (`truncated`). | frames of the uninterrupted decode, windows of `new_streams` on the new copy, targets committed from the state at a leg boundary in `stop_range` |
 | `tag_after_handover` | the owner record of a saved window is flipped right after the commit unit takes it at its deadline | no frame for the window, `TAG_MISMATCH` with its sequence, the stream halted |
-| `disable_in` | a disable while the target's context is saved (`during` = `SAVE`) or restored (`RESTORE`), then an enable and a new sequence | no frame and no entry for the old window, the new epoch from a zero carry |
+| `disable_in` | a disable while the target's context is saved (`during` = `SAVE`) or restored (`RESTORE`), while its window runs (`RUN`), loads beside another window's save (`LOAD`) or is committed without an engine (`CTXC`, `FOLD`), then an enable and a new sequence | no frame and no entry for the old window (a `DEADLINE` entry is optional after a commit without an engine), the new epoch from a zero carry |
 | `epoch_full_buffer` | the consumer holds every frame until the target's finished window waits in its engine, then a disable, an enable and a new sequence | the old frames before the held window, none from it on, the new epoch from a zero carry |
 | `class_switch` | the target's weight and class (same graph, other priors) are written while its window `after` runs | windows up to `after` on the old class, later ones on the new class, and at least one frame that the new class changes |
 | `trunc_meets_end` | pinned windows run to their cap with deadlines placed across the last iteration | the cap's frame with the truncated flag clear, or a cut with it set |
+
+A `disable_in` case gives the cycles of its `DISABLE_IN` record as
+`disable_cycles`. With `carry_check` the generator fails unless every carry
+the old window could leave (its uninterrupted decision, the decision kept at
+each leg boundary of `stop_range`, or the fold of its events for `FOLD`)
+would change the new epoch's first frame, so the test can tell a carry that
+leaked into the new epoch. For `RUN` the window must need its cap and run
+at least 2,000 cycles past the disable. `relax_period` writes the largest
+`PERIOD` before the enable, so the new sequence has no deadline.
 
 A frame that may or may not leave (an old epoch's window from the earliest
 possible hold on) is marked optional, and the GF(2) check of received
@@ -310,7 +319,7 @@ left.
 |---|---|
 | `EXPECT_BESIDE <kind>:<stream or *> <kind>:<stream or *> [OTHER_COPY or WITHIN_TWICE]` | Two activities of different streams overlap in time. A kind is `LOAD`, `RESTORE`, `SAVE`, `CTXC` (commit from a context) or `FOLD` (commit of a never-dispatched window). `OTHER_COPY` asks for the two copies of one class, and `WITHIN_TWICE` for each of the pair in at most twice the cycles of the shortest activity of its kind. |
 | `CORRUPT_CTX_TAG_HANDOVER <stream>` | as `CORRUPT_CTX_TAG`, with the flip in the cycle after the commit unit takes the stream's window |
-| `DISABLE_IN <SAVE or RESTORE> <stream>` | the host disables the stream as soon as its save or restore is seen, and the disable must land inside it |
+| `DISABLE_IN <kind> <stream> [<cycles>]` | the host disables the stream as soon as its window's save, restore, run (`RUN`, once it has run more than the cycles), load beside a save (`LOAD`) or commit without an engine (`CTXC`, `FOLD`) is seen, waiting the cycles first for any kind but `RUN`, and the disable must land inside it |
 | `CONSUMER_HOLD`, `CONSUMER_GO` | the consumer takes no beat until the host lets it go |
 | `WAIT_HELD <stream> <cycles>` | the host waits until an engine has held the stream's finished window in DONE that long |
 | `EPOCH_CUT <stream> <frames>` | the first frames of the stream are its old epoch's, and from the held window on they must not leave |
