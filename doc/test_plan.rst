@@ -868,6 +868,16 @@ Tests
        The streams and the stop are those of ``top_truncate_preempted``.
      - I: Requests that meet; M: Engine-less commits
      - runs in ``make test``
+   * - ``top_disable_fold_commit``
+     - Four long windows hold the engines while a window with a 64-cycle
+       deadline waits, and its stream is disabled 12 cycles after the commit
+       of the never-dispatched window is taken, inside that commit. The
+       window leaves no frame and the counters do not count it, its
+       ``DEADLINE`` entry is optional, and the new sequence decodes from a
+       zero carry, which the fold of the old window's events would change.
+       The streams are those of ``top_truncate_waiting``.
+     - I: Requests that meet; M: Truncation
+     - runs in ``make test``
    * - ``top_restore_old_copy``
      - An over-share window of class 1 is saved, and the host then commits
        new priors into class 1. A new window of the class, ready once the

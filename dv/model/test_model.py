@@ -805,7 +805,8 @@ class ContextScenarios(unittest.TestCase):
     def test_disable_in_activities(self):
         for name, during, target in (("top_disable_running", "RUN", 5),
                                      ("top_disable_load_beside_save", "LOAD", 8),
-                                     ("top_disable_trunc_commit", "CTXC", 1)):
+                                     ("top_disable_trunc_commit", "CTXC", 1),
+                                     ("top_disable_fold_commit", "FOLD", 5)):
             records, frames = self.scenario(name)
             placed = [record for record in records if record[0] == "DISABLE_IN"]
             self.assertEqual([record[1:3] for record in placed], [[during, str(target)]])
@@ -813,7 +814,7 @@ class ContextScenarios(unittest.TestCase):
             # restarts at window 0
             self.assertEqual([frame.wseq for frame in frames if frame.stream == target], [0])
             optional = [record for record in records if record[0] == "ERR_OPTIONAL"]
-            self.assertEqual(len(optional), int(during == "CTXC"))
+            self.assertEqual(len(optional), int(during in ("CTXC", "FOLD")))
 
     def test_meets_end_pairs(self):
         records, _ = self.scenario("top_trunc_meets_end")
