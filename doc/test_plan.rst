@@ -1350,6 +1350,13 @@ AXI4-Lite channels (every access is a whole word), bit 0 of ``BRESP`` and
 ``eng_rd_addr[10:8]``, bits 63 to 48 of ``eng_rd_data``,
 ``eng_wr_data[55]`` and ``eng_result[18]``.
 
+The four disable tests that came after that run (``top_disable_running``,
+``top_disable_load_beside_save``, ``top_disable_trunc_commit`` and
+``top_disable_fold_commit``) were run alone on a coverage build of a later
+tree, in which ``hb_sched_engine.v`` and ``hb_ctx_trunc.v`` are unchanged.
+The lines and the bin that they reach are left out of the lists below, while
+the unit figures above are still those of the full run.
+
 Lines that no test reached, after exclusions:
 
 .. list-table::
@@ -1366,10 +1373,6 @@ Lines that no test reached, after exclusions:
      - A failed tag check on a context memory access during a save's copy.
        ``top_context_tag`` flips an owner record, but not while a save of
        that stream runs.
-   * - ``hb_ctx_trunc.v`` 342 and 343
-     - A disable of the stream while the truncation commit of its window is
-       already running. The tests disable a stream before the truncation is
-       taken.
    * - ``hb_ctx_trunc.v`` 354 to 358
      - A failed check of a preempted window's saved record during its
        truncation, and a disable during that record read. No test injects
@@ -1387,12 +1390,10 @@ Lines that no test reached, after exclusions:
        running window a covered one while an urgent window waits (see the
        README's known issues).
    * - ``hb_sched_engine.v`` 110 and 111
-     - A load abort of a window that loads beside a save. No test disables
-       its stream or fails a check in the cycles of such a load.
-   * - ``hb_sched_engine.v`` 116 and 117
-     - An abort of a running window, sent when its stream is disabled. No
-       top-level test disables a stream while its window runs on an engine.
-       The engine testbench covers the abort itself (``eng_abort_running``).
+     - A load abort of a window that loads beside a save. In
+       ``top_disable_load_beside_save`` the stream is disabled during such
+       a load, but the load still completes, and the scheduler aborts the
+       window once it runs. No test fails a check in those cycles.
    * - ``hb_sched_stream.v`` 180 to 183
      - The engine already in DONE or STOPPED when the scheduler sees the end
        of its load. A window would have to end or be stopped within the
@@ -1402,7 +1403,7 @@ Lines that no test reached, after exclusions:
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
 
-Bins never hit, 18 of 205:
+Bins never hit, 17 of 205:
 
 - ``cg_cmt_banks``: two or more full output banks at once, held or
   flowing.
@@ -1420,7 +1421,6 @@ Bins never hit, 18 of 205:
   idle.
 - ``cg_sched_stop``: a stop request that ends in an abort, from either
   class.
-- ``cg_sched_trunc``: an abort of a running window.
 
 The run took 3,540 s wall clock (59 minutes), measured with
 ``/usr/bin/time`` around ``make coverage JOBS=3`` from empty coverage build
