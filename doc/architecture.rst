@@ -417,7 +417,10 @@ Engine access port
 
 The engine's state output reads idle, running, done or stopped, and its done
 output pulses once in the cycle a window ends and the state turns to done. A
-stop or an abort gives no done pulse.
+stop or an abort gives no done pulse. The iteration tick follows the end of
+each variable pass by one cycle. An abort taken at the end of a variable pass
+turns the state to idle in the cycle of that tick, and the scheduler still
+charges the iteration.
 
 The shared units reach an engine through three ports. The 64-bit access
 port carries a window's events and parameters, the relay state words and

@@ -163,11 +163,20 @@ The top-level testbench traces unit ports for these tests through
      - the host waits as for ``WAIT_PREEMPTED`` and arms the flip, which
        lands in the cycle after the commit unit takes the stream's window
        from the context manager
-   * - ``DISABLE_IN <SAVE or RESTORE> <stream>``
-     - the host writes 0 to ``ENABLE`` as soon as an engine is stopped with
-       the stream's window, or a restore of it is dispatched, and the test
-       fails unless the disable reaches the commit unit inside that save or
-       restore
+   * - ``DISABLE_IN <kind> <stream> [<cycles>]``
+     - The host writes 0 to ``ENABLE`` once the stream's window is in the
+       activity of that kind: ``SAVE`` (an engine stopped with it),
+       ``RESTORE`` (a restore dispatched), ``RUN`` (an engine running it for
+       more than the given cycles), ``LOAD`` (a new window dispatched to an
+       engine whose save still runs), ``CTXC`` or ``FOLD`` (a commit without
+       an engine taken, from the context or of a never-dispatched window).
+       After any kind but ``RUN`` the host first waits the given cycles. The
+       test fails unless the disable reaches the commit unit inside that
+       activity. A load must then also be beside the save of its engine, and
+       a run must have begun at least 72 cycles before, end without a done
+       pulse and without a stop, and complete at most one iteration after
+       the disable, not counting the 8 cycles of the scheduler's decision
+       latency.
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
@@ -860,6 +869,46 @@ Tests
        and after the enable the new sequence decodes from a zero carry.
      - I: Streams, Requests that meet; M: Context memory
      - runs in ``make test``
+   * - ``top_disable_running``
+     - A stream is disabled 1,500 cycles into the run of a window that would
+       run to its cap of 200, with no stop or deadline near. The engine must
+       leave RUNNING within one more iteration, without a done pulse or a
+       stop, the window leaves no frame and no log entry, ``SSTATUS`` shows
+       it retired 400 cycles later, and the new sequence after the enable
+       decodes from a zero carry. The model checks that the carry the old
+       window would leave changes the new frame, and the frames of two other
+       streams are bit-exact.
+     - I: Streams, Requests that meet
+     - runs in ``make test``
+   * - ``top_disable_load_beside_save``
+     - Four long windows hold the engines when a weight-8 window becomes
+       ready, so one of them is stopped and the new window is loaded beside
+       its save. The new window's stream is disabled during that load, which
+       the trace must show beside the save. The window leaves no frame and
+       no log entry, the stopped window resumes and is bit-exact, and the new
+       sequence decodes from a zero carry.
+     - I: Streams; M: Dispatch and load
+     - runs in ``make test``
+   * - ``top_disable_trunc_commit``
+     - A preempted window stays saved past its deadline, and its stream is
+       disabled 12 cycles after the commit from its context is taken, which
+       the trace must show inside that commit. The window leaves no frame,
+       ``WINDOWS``, ``UNCONVERGED`` and ``MISSES`` do not count it, and its
+       ``DEADLINE`` entry is optional. The new sequence decodes from a zero
+       carry, which the kept decision at either possible stop would change.
+       The streams and the stop are those of ``top_truncate_preempted``.
+     - I: Requests that meet; M: Engine-less commits
+     - runs in ``make test``
+   * - ``top_disable_fold_commit``
+     - Four long windows hold the engines while a window with a 64-cycle
+       deadline waits, and its stream is disabled 12 cycles after the commit
+       of the never-dispatched window is taken, inside that commit. The
+       window leaves no frame and the counters do not count it, its
+       ``DEADLINE`` entry is optional, and the new sequence decodes from a
+       zero carry, which the fold of the old window's events would change.
+       The streams are those of ``top_truncate_waiting``.
+     - I: Requests that meet; M: Truncation
+     - runs in ``make test``
    * - ``top_restore_old_copy``
      - An over-share window of class 1 is saved, and the host then commits
        new priors into class 1. A new window of the class, ready once the
@@ -1331,6 +1380,13 @@ AXI4-Lite channels (every access is a whole word), bit 0 of ``BRESP`` and
 ``eng_rd_addr[10:8]``, bits 63 to 48 of ``eng_rd_data``,
 ``eng_wr_data[55]`` and ``eng_result[18]``.
 
+The four disable tests that came after that run (``top_disable_running``,
+``top_disable_load_beside_save``, ``top_disable_trunc_commit`` and
+``top_disable_fold_commit``) were run alone on a coverage build of a later
+tree, in which ``hb_sched_engine.v`` and ``hb_ctx_trunc.v`` are unchanged.
+The lines and the bin that they reach are left out of the lists below, while
+the unit figures above are still those of the full run.
+
 Lines that no test reached, after exclusions, with their line numbers in
 the files of this release:
 
@@ -1348,10 +1404,6 @@ the files of this release:
      - A failed tag check on a context memory access during a save's copy.
        ``top_context_tag`` flips an owner record, but not while a save of
        that stream runs.
-   * - ``hb_ctx_trunc.v`` 341 and 342
-     - A disable of the stream while the truncation commit of its window is
-       already running. The tests disable a stream before the truncation is
-       taken.
    * - ``hb_ctx_trunc.v`` 353 to 357
      - A failed check of a preempted window's saved record during its
        truncation, and a disable during that record read. No test injects
@@ -1365,16 +1417,14 @@ the files of this release:
        group, which no test injects at that point.
    * - ``hb_sched.v`` 630 and 631
      - A stop of a window that its stream's balance covers, asked for an
-       urgent window that finds no other candidate. No test makes every
-       running window a covered one while an urgent window waits (see the
-       README's known issues).
+       urgent window that finds no other candidate. The coverage run came
+       before ``top_stop_covered_urgent``, whose trace check shows this
+       stop, and that test has not been run on a coverage build.
    * - ``hb_sched_engine.v`` 110 and 111
-     - A load abort of a window that loads beside a save. No test disables
-       its stream or fails a check in the cycles of such a load.
-   * - ``hb_sched_engine.v`` 116 and 117
-     - An abort of a running window, sent when its stream is disabled. No
-       top-level test disables a stream while its window runs on an engine.
-       The engine testbench covers the abort itself (``eng_abort_running``).
+     - A load abort of a window that loads beside a save. In
+       ``top_disable_load_beside_save`` the stream is disabled during such
+       a load, but the load still completes, and the scheduler aborts the
+       window once it runs. No test fails a check in those cycles.
    * - ``hb_sched_stream.v`` 180 to 183
      - The engine already in DONE or STOPPED when the scheduler sees the end
        of its load. A window would have to end or be stopped within the
@@ -1384,7 +1434,7 @@ the files of this release:
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
 
-Of the 205 bins, 18 were never hit.
+Of the 205 bins, 17 were never hit.
 
 .. list-table::
    :header-rows: 1
@@ -1395,7 +1445,9 @@ Of the 205 bins, 18 were never hit.
    * - ``cg_cmt_banks``
      - two or more full output banks at once, held or flowing
    * - ``cg_cmt_finish``
-     - three and four engines entering DONE in one cycle
+     - three and four engines entering DONE in one cycle (the re-timed
+       ``top_four_finish`` puts four engines into DONE in one cycle, but it
+       has not been run on a coverage build)
    * - ``cg_cmt_lanes``
      - five lanes reading while the output is held
    * - ``cg_csr_errors``
@@ -1416,8 +1468,6 @@ Of the 205 bins, 18 were never hit.
      - an urgent dispatch while all four engines are idle
    * - ``cg_sched_stop``
      - a stop request that ends in an abort, from either class
-   * - ``cg_sched_trunc``
-     - an abort of a running window
 
 The run took 3,540 s wall clock (59 minutes), measured with
 ``/usr/bin/time`` around ``make coverage JOBS=3`` from empty coverage build

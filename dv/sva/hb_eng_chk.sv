@@ -136,9 +136,16 @@ module hb_eng_chk (
       eng_sc_wr_valid && (eng_start || eng_resume) |->
       eng_sc_wr_copy != eng_win[HB_WIN0_COPY_LSB+:HB_COPY_W]);
 
+  // An abort taken at the end of a variable pass sends the engine to IDLE in
+  // the cycle of that pass's tick. The iteration ran, so the tick stands.
   a_tick_running :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eng_iter_tick || eng_leg_tick |-> eng_state == HB_ESTATE_RUNNING);
+      eng_iter_tick |-> eng_state == HB_ESTATE_RUNNING
+      || (eng_state == HB_ESTATE_IDLE && $past(eng_state) == HB_ESTATE_RUNNING));
+
+  a_leg_tick_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_leg_tick |-> eng_state == HB_ESTATE_RUNNING);
 
   // Every edge word must be written after the window (or the resumed leg)
   // starts before any phase reads it, or stale data of the previous window
