@@ -1,6 +1,6 @@
 # Humpback-BP
 
-Humpback-BP is a shared real-time belief-propagation decoder for CSS quantum
+This is release 1.0 of Humpback-BP, a shared real-time belief-propagation decoder for CSS quantum
 LDPC codes of up to 288 data qubits, written in Verilog-2005 for the digital
 core of a control ASIC (IHP SG13G2, one 80 MHz clock). Four iterative engines
 serve sixteen syndrome streams (eight code blocks, X and Z bases) with
@@ -104,7 +104,7 @@ reasonable time.
 | `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out `hb_cnu` and the syndrome ingest with its ring SRAM (`hb_ing_ram`, with a power grid that joins the macro supply pins) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block (work folder `PNR_WORK`) |
-| `make gls` | the routed `hb_cnu` netlist in Icarus with the PDK cell models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first) |
+| `make gls` | the routed netlists of `hb_cnu` and `hb_ing_ram` in Icarus with the PDK cell and SRAM models, started from X through reset, against their RTL on seeded random inputs, cycle by cycle (needs `make pnr` first; `GLS_BLOCKS` picks the blocks) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
@@ -115,8 +115,8 @@ CI runs `bash .ci/run`. Build output goes to `build/`.
 
 ## Measured results
 
-The figures in the first table were measured by `make test` on the
-scenarios in `dv/tests/cases` on this release.
+The figures in the first table were measured by one `make test` run of
+release 1.0 on the scenarios in `dv/tests/cases`.
 
 | Quantity | Target | Measured |
 |---|---|---|
@@ -148,7 +148,7 @@ dispatch and preemption rules of the specification. The trace carries every
 stream's deficit and balance at every dispatch, stop request and top-up,
 and the replay compares them with its own.
 
-`make perf-overload` ran on this release. Over 2,000 windows, 5 of the
+`make perf-overload` ran on the release RTL. Over 2,000 windows, 5 of the
 1,875 windows of the 15 nominal streams were committed 73 to 133 cycles
 after their deadline, so the deadline target is missed. Each was first
 offered an engine 750 to 3,418 cycles after it was ready, behind the
@@ -157,7 +157,7 @@ and four of them needed the cap of 200. Stream 0's ring stayed within 12
 rounds, the rule replay agreed with all 2,196 dispatches, 211 stop requests
 and 10,205 top-ups and with the deficits and balances at 25,212 points, and
 no engine sat idle beside a dispatchable window past the decision latency.
-`make perf-fairness` on this release missed the fairness target at
+`make perf-fairness` on the release RTL missed the fairness target at
 every weight over its 24 intervals: worst -38.9% (-0.65 points) at weight
 1, +14.6% (+0.49 points) at weight 2, +8.3% (+0.55 points) at weight 4 and
 -6.6% (-0.88 points) at weight 8, against floors from whole legs of 8 of
@@ -193,55 +193,56 @@ Iterations per window of the design in the same run:
 |---|---|---|---|---|---|---|---|---|
 | Windows | 3 | 1,970 | 15 | 6 | 2 | 1 | 0 | 3 |
 
-The figures below were measured by `make synth` and are reproduced with
-`make synth SYN_WORK=<folder>` (with `FLOW_HOME` and `PDK_ROOT` set). We do
-not synthesize `hb_top` flat. One engine is synthesized on its own, and the
-shared part is synthesized with a flop stub in place of each engine, whose
-cells are left out of its figure. The `hb_top` row is four engines plus the
-shared part. Blocks are timed with an ideal clock after `repair_design` has
-built the fanout trees and before placement, so there are no wire
-parasitics, and only data pins are timed because resets are not buffered
-yet. Both checks are made at the slow corner (1.08 V, 125 C) and at the fast
-corner (1.32 V, -55 C). Every port has its own minimum and maximum delay.
+The figures below were measured by one `make synth` run on the release
+RTL and constraints (`make synth SYN_WORK=<folder>` with `FLOW_HOME` and
+`PDK_ROOT` set), which took 76 minutes on the shared 8-core machine beside
+the layout runs. We do not synthesize `hb_top` flat. One engine is
+synthesized on its own, and the shared part is synthesized with a flop stub
+in place of each engine, whose 12,303 cells are left out of its figure. The
+`hb_top` row adds four engine rows and the shared row for cells and areas,
+and takes the worse of the two blocks for each slack. Blocks are timed with
+an ideal clock after `repair_design` has built the fanout trees and before
+placement, so there are no wire parasitics, and only data pins are timed
+because resets are not buffered yet. Both checks are made at the slow
+corner (1.08 V, 125 C) and at the fast corner (1.32 V, -55 C).
 
-The engine figures come from `make synth`'s engine run on the engine of
-this release (wide context port and schedule cache included; the revised
-scheduler left the engine alone). It took 63 minutes on the shared 8-core
-machine. The shared-part figures come from a shared run on this release's
-RTL (`syn/run_syn.sh hb_top <work> synth` with `FLOW_VARIANT=shared`,
-`HB_EXCLUDE_PATTERN='*u_eng/*'` and `NUM_CORES=2`), which took 29 minutes
-on the same machine. Its 12,303 stub cells are left out. The `hb_top` row adds four engine rows and the shared row
-for cells and areas, and takes the worse of the two blocks for each slack.
+Port delays are taken against a virtual clock (`clk_io` in
+`syn/constraint.sdc`) that carries the insertion delay of the block's own
+clock tree, 1.2 ns early and 2.0 ns late, because inside the chip the flops
+on the other side of a port sit on the same tree. Before clock tree
+synthesis the block's own flops see an ideal clock with no latency, so in
+these views every input path is charged up to 2.0 ns that a real tree
+would give back.
 
 | Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
 |---|---|---|---|---|---|---|
-| `hb_eng` (one engine) | 316,554 | 4.66 | 154 | 7.82 | +4.96 / +7.13 | -0.81 / -0.34 |
-| shared part of `hb_top` | 245,115 | 4.69 | 19 | 4.39 | +2.92 / +7.58 | -0.81 / -0.34 |
-| `hb_top` (4 engines and the shared part) | 1,511,331 | 23.33 | 635 | 35.67 | +2.92 / +7.13 | -0.81 / -0.34 |
+| `hb_eng` (one engine) | 316,554 | 4.66 | 154 | 7.82 | +3.28 / +5.13 | -0.81 / -0.34 |
+| shared part of `hb_top` | 245,115 | 4.69 | 19 | 4.39 | +2.92 / +5.71 | -0.81 / -0.34 |
+| `hb_top` (4 engines and the shared part) | 1,511,331 | 23.32 | 635 | 35.65 | +2.92 / +5.13 | -0.81 / -0.34 |
 
 Cells and cell areas are counted after buffering, so they include the
 buffers that `repair_design` adds (the engine has 278,941 cells in 4.19 mm2
 without its 37,613 buffers). No path has negative setup slack in this
-view. The worst engine paths run from the variable types of the read
-network into the marginal sum of the variable-node array (`vnu_in_types` to
-`vnu_marg_s4`) and through the weight sum (`vnu_pinned_s4` to
-`vnu_out_weight`), and the worst shared path is the read of the 2048x64
-code-table macro. The worst hold paths end at SRAM data inputs (the V2C
-banks in the engine, the banks of the context manager in the shared part).
+view. The worst engine path runs from the schedule-cache copy port
+(`eng_sc_wr_copy`) to the enables of the C2V banks, and the worst shared
+path is the read of the 2048x64 code-table macro. The worst hold paths end
+at SRAM data inputs (the V2C banks in the engine, the banks of the context
+manager in the shared part), because the macros ask for a long hold time.
+Hold is repaired only after clock tree synthesis, which these views do not
+reach.
 
-The revised scheduler's stop pick first failed this check by 2.17 ns at the
-slow corner (four endpoints into `stop_pick_q`, 14.2 ns of logic), because
-its scan over the engines compared each candidate with the best so far,
-products of balance and weight included, one step after another. It now
-compares every ordered pair of candidates in parallel and scans only the
-comparison bits, which gives the same pick and the figures above.
+The scheduler's stop pick compares every ordered pair of stop candidates
+in parallel and scans only the comparison bits. A scan that compared each
+candidate with the best so far, products of balance and weight included,
+missed 80 MHz by 2.17 ns at the slow corner.
 
 `hb_cnu` is also placed alone (global and detailed placement, the flow's
-buffering, placement parasitics), with the port budgets of
-`syn/constraint.sdc` on its ports. It has 65,133 cells in 0.78 mm2, +0.17 ns
-of setup slack at the slow corner and +0.01 ns of hold slack at the fast
-corner. Its worst setup paths start at the `cnu_offset` port, which inside
-the engine is a class parameter held in a flop.
+buffering, placement parasitics, ideal clock). It has 66,475 cells in 0.79
+mm2, -0.84 ns of setup slack at the slow corner and +0.07 ns of hold slack
+at the fast corner. Every failing path starts at a `cnu_in_v2c` port, which
+this view charges the virtual clock's 2.0 ns against a capture clock with no
+latency. After clock tree synthesis in the layout below, the same block
+meets setup by +0.92 ns.
 
 ### Coverage
 
@@ -349,35 +350,24 @@ valid outputs, 67 of them with the integrity flag. The run took 10 minutes.
 ### Mutants
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
-tree and runs the test the row names. Every row is a deliberate test bug.
-The first draw took 30 lines, and after the first rewrite of the scheduler,
-context manager and commit unit a second draw added m31 to m38 for the
-eight rows whose lines were gone. The rewrite of the context path removed
-the lines of m17 (the 64-bit marginal read of the variable-node array) and
-m32 (the save FIFO), and a third draw over the rewritten tree added m39 to
-m42. The revised scheduler picks the engine of a dispatch in a loop over
-the engines, so the line of that m42 (the fixed-priority pick of a free
-engine) is gone, and a fourth draw took one line of the revised scheduler
-before it had run. It carries the free id m42, so the table has 32 rows.
-m33 is killed by `top_code_128`, a 128-qubit class whose frame sections end
-on a full output word. m40 (the count of waiting windows of the first two
-classes turned into a count down) is killed by `top_overload`, whose rule
-replay finds decisions that differ from the rules.
+tree and runs the test the row names. Every row is a deliberate test bug, a
+one-line fault drawn by `dv/mutants/draw.py`. The table has 32 rows from four
+draws. A row leaves the table only when its line is gone from the RTL, and a
+later draw then adds rows, so the ids run from m01 to m42 with gaps.
 
-The new m42 sets the stop-sent flag of an engine's scheduler slot when the
-engine is released. It survived `top_one_stream_144`, `top_stop_covered`,
-`top_stop_lands_first` and `top_stop_leg_start`. The flag only counts while
-the engine runs, an engine runs only after a reservation, and every
-reservation clears the flag, so we waive the row as equivalent. eqy cannot
-show it on `hb_sched_engine` alone, where the engine state is a free input.
-m07 is proved equivalent by eqy, and m02 is waived as equivalent.
+29 rows are killed by their tests. m07 survives and is proved equivalent by
+eqy on `hb_emem_rdnet`. m02 and m42 survive and are waived as equivalent,
+the two waivers the table allows (see Waivers). m42 sets the stop-sent flag
+of an engine's scheduler slot when the engine is released. The flag counts
+only while the engine runs, an engine runs only after a reservation, and
+every reservation clears the flag, so the fault cannot be seen from outside
+the scheduler. eqy cannot show this on `hb_sched_engine` alone, where the
+engine state is a free input.
 
-In a run of `bash .ci/run` on a clean clone of this release (six cores of
-the shared machine, 36 minutes in all), `make mutants` killed 29 of the 32
-rows, proved m07 equivalent and accepted the two waived survivors, with no
-problem. An earlier `make mutants JOBS=3` on the tree before the stop
-pick's restructure gave the same verdicts in 24 minutes, and no mutant copy
-took longer than 243 s to build there.
+In a run of `bash .ci/run` on a clean clone of the tree before the release's
+comment and test changes (six cores, 36 minutes in all), `make mutants` gave
+these verdicts with no problem, and the release run of `.ci/run` (see CI
+time) gave them again.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
@@ -420,6 +410,19 @@ copy of the unchanged tree with `-fno-dfg` first and the mutant copies with
 the same option. In a trial on this release with two compile jobs on the
 loaded machine, the base copy took 524 s and the copies of m05 and m37
 then rebuilt in 77 s and 91 s.
+
+## Waivers
+
+Every check that is waived, excluded or allowed to fail is listed here.
+
+| Check | Waiver | Reason |
+|---|---|---|
+| Verilator lint | `UNUSEDPARAM` on names with the `HB_` prefix (`dv/lint/hb_waivers.vlt`) | every module includes the shared localparam files whole and uses a few of their names |
+| Verilator lint | inline `UNUSEDPARAM` pragmas around the include of `hb_defs.vh` in 14 engine files, and inline `UNUSEDSIGNAL` pragmas in 19 places | the same includes, and signals that only the bound checkers and the scheduler trace read |
+| `make coverage` | six RTL lines or arms and one port range in `dv/cov/exclusions.txt` | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero; each has its reason in the file, and the report fails if a run reaches an excluded line |
+| `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy | see Mutants |
+| `make test` | the tests in `dv/tests/known_issues.txt` are reported as KNOWN | the fairness and deadline misses listed under Known issues |
+| timing | `set_false_path -from rst_n` when `hb_top` is timed | the reset port only reaches the two-flop synchronizer, whose release is timed |
 
 ## Known issues
 
