@@ -233,28 +233,50 @@ pnr:
 	$(PYTHON) syn/summarize_pnr.py $(PNR_WORK) $(PNR_BLOCKS) || status=1; \
 	exit $$status
 
-# gate-level test of the routed hb_cnu against its RTL, after make pnr
+# gate-level tests of the routed blocks against their RTL, after make pnr
 
 GLS_WORK := $(BUILD)/gls
-GLS_NETLIST ?= $(PNR_WORK)/hb_cnu/results/ihp-sg13g2/hb_cnu/base/6_final.v
+GLS_BLOCKS ?= hb_cnu hb_ing_ram
 GLS_CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
-GLS_ARGS := dv/tests/cases/gls_cnu.args
+GLS_SRAM_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 IVERILOG ?= iverilog
 VVP ?= vvp
 
+# per block: netlist (GLS_NETLIST_<block> overrides it), testbench, arguments,
+# RTL and further compile options
+gls_netlist = $(or $(GLS_NETLIST_$(1)),$(PNR_WORK)/$(1)/results/ihp-sg13g2/$(1)/base/6_final.v)
+GLS_TB_hb_cnu := hb_cnu_gls_tb
+GLS_ARGS_hb_cnu := dv/tests/cases/gls_cnu.args
+GLS_RTL_hb_cnu := rtl/eng/hb_cnu.v rtl/eng/hb_cnu_node.v
+GLS_FLAGS_hb_cnu := -Irtl/eng
+GLS_TB_hb_ing_ram := hb_ing_gls_tb
+GLS_ARGS_hb_ing_ram := dv/tests/cases/gls_ing.args
+# the RTL uses the SRAM macro too
+GLS_RTL_hb_ing_ram := syn/hb_ing_ram.v $(wildcard rtl/top/hb_ing*.v) $(wildcard rtl/lib/*.v) \
+  $(GLS_SRAM_MODELS)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
+  $(GLS_SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+GLS_FLAGS_hb_ing_ram := -DHB_SRAM_MACROS
+
 gls:
-	@test -f $(GLS_NETLIST) || { echo "gls: no routed netlist $(GLS_NETLIST), run make pnr"; exit 1; }
+	@status=0; \
+	for block in $(GLS_BLOCKS); do \
+	  $(MAKE) --no-print-directory gls-$$block || { echo "gls: $$block failed"; status=1; }; \
+	done; \
+	exit $$status
+
+# The netlist module is renamed, so that the block's RTL can sit beside it.
+gls-%:
+	@test -f $(call gls_netlist,$*) || { echo "gls: no netlist $(call gls_netlist,$*) for $*, run make pnr"; exit 1; }
 	@test -f $(GLS_CELL_MODELS)/sg13g2_stdcell.v || { echo "gls: no cell models, set PDK_ROOT"; exit 1; }
 	@mkdir -p $(GLS_WORK)
-	@# the netlist module is renamed, so that the RTL of hb_cnu can sit beside it
-	sed 's/^module hb_cnu\b/module hb_cnu_routed/' $(GLS_NETLIST) > $(GLS_WORK)/hb_cnu_routed.v
-	@grep -q '^module hb_cnu_routed' $(GLS_WORK)/hb_cnu_routed.v \
-	  || { echo "gls: no module hb_cnu in $(GLS_NETLIST)"; exit 1; }
-	$(IVERILOG) -g2012 -gno-specify -I$(RTL_INCLUDE) -Irtl/eng -s hb_cnu_gls_tb -o $(GLS_WORK)/hb_cnu_gls \
-	  dv/tb/hb_cnu_gls_tb.sv rtl/eng/hb_cnu.v rtl/eng/hb_cnu_node.v $(GLS_WORK)/hb_cnu_routed.v \
+	sed 's/^module $*\b/module $*_routed/' $(call gls_netlist,$*) > $(GLS_WORK)/$*_routed.v
+	@grep -q '^module $*_routed' $(GLS_WORK)/$*_routed.v \
+	  || { echo "gls: no module $* in $(call gls_netlist,$*)"; exit 1; }
+	$(IVERILOG) -g2012 -gno-specify -I$(RTL_INCLUDE) $(GLS_FLAGS_$*) -s $(GLS_TB_$*) -o $(GLS_WORK)/$*_gls \
+	  dv/tb/$(GLS_TB_$*).sv $(GLS_RTL_$*) $(GLS_WORK)/$*_routed.v \
 	  $(GLS_CELL_MODELS)/sg13g2_stdcell.v $(GLS_CELL_MODELS)/sg13g2_udp.v
-	$(VVP) -n $(GLS_WORK)/hb_cnu_gls $$(cat $(GLS_ARGS)) | tee $(GLS_WORK)/gls.log
-	@grep -q '^gls: PASS$$' $(GLS_WORK)/gls.log
+	$(VVP) -n $(GLS_WORK)/$*_gls $$(cat $(GLS_ARGS_$*)) | tee $(GLS_WORK)/$*.log
+	@grep -q '^gls: PASS$$' $(GLS_WORK)/$*.log
 
 $(BUILD)/lint $(BUILD)/elab:
 	mkdir -p $@
