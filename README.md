@@ -104,7 +104,7 @@ reasonable time.
 | `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out `hb_cnu` and the syndrome ingest with its ring SRAM (`hb_ing_ram`, with a power grid that joins the macro supply pins) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block (work folder `PNR_WORK`) |
-| `make gls` | the routed `hb_cnu` netlist in Icarus with the PDK cell models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first) |
+| `make gls` | the routed netlist of each block in `GLS_BLOCKS` (`hb_cnu` and `hb_ing_ram`) in Icarus with the PDK cell and SRAM models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
@@ -290,7 +290,8 @@ routing and after routing. `python3 syn/summarize_pnr.py <work> <blocks>`
 prints the routed figures and fails for a block that has no routed view,
 giving its last view instead. The netlist after clock tree synthesis is
 written as `4_cts.odb.v` beside the flow's results, so `make gls` can run
-before routing ends (`make gls GLS_NETLIST=<work>/hb_cnu/results/ihp-sg13g2/hb_cnu/base/4_cts.odb.v`).
+before routing ends (`make gls GLS_NETLIST_hb_cnu=<work>/hb_cnu/results/ihp-sg13g2/hb_cnu/base/4_cts.odb.v`,
+and likewise `GLS_NETLIST_hb_ing_ram`).
 
 No layout finished routing in this release, so there are no routed
 figures, DRC or antenna counts. The table gives the last view each block
@@ -345,6 +346,23 @@ synthesis and hold repair, since the routed netlist does not exist yet. The
 netlist with the PDK's cell models in Icarus matched the RTL in every one of
 2,000 cycles from seed 1729, after an X start through reset, with 1,522
 valid outputs, 67 of them with the integrity flag. The run took 10 minutes.
+
+The syndrome ingest was simulated the same way on its netlist after clock
+tree synthesis, with the SRAM macro's model below both the netlist and the
+RTL. The testbench streams packets to six streams on classes of one, two
+and three data beats, with gaps, bad lengths, bad TDEST, stale numbers and
+packets for disabled streams among them. It enables, disables and halts
+streams as the register file and the error paths would, and loads and
+releases every window that is announced. The netlist matched the RTL in
+every cycle from seed 1729, and the run took 4 minutes.
+
+| Count | Value |
+|---|---|
+| cycles compared | 30,000 |
+| packets, beats accepted | 3,516, 10,818 |
+| windows ready, with erasures | 720, 435 |
+| syndrome responses, with tag errors | 17,249, 889 |
+| error log entries | 935 |
 
 ### Mutants
 
@@ -498,10 +516,9 @@ their reasons in `dv/tests/known_issues.txt`.
   `cnu_in_v2c` ports. The port budgets take the input delays against an
   ideal clock, so hold repair pads the input paths until setup fails (see
   Layout).
-- `make gls` has run only on the `hb_cnu` netlist after clock tree
-  synthesis, where it passes. The repair after global routing still
-  resizes cells and adds buffers, and the routed netlist has not been
-  simulated.
+- `make gls` has run only on the netlists after clock tree synthesis,
+  where both blocks pass. The repair after global routing still resizes
+  cells and adds buffers, and the routed netlists have not been simulated.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine and in the shared part), because the macros ask for a long hold
   time. The flow's hold repair has been run only in the layout of the
