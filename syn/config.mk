@@ -75,7 +75,14 @@ export MAKE_TRACKS = $(HB_SYN_DIR)/make_tracks.tcl
 # floorplan and placement
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# hb_cnu has 6,211 ports. Packed one track apart they crowd one edge, and the
+# global router finds too little horizontal room beside it, so we keep them
+# two tracks apart.
+ifeq ($(DESIGN_NAME),hb_cnu)
+  export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+else
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 # The platform's power grid leaves the macro supply pins open, so a block
 # with SRAM gets its own.

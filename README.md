@@ -123,9 +123,9 @@ release 1.0 on the scenarios in `dv/tests/cases`.
 | cycles per full-size iteration (`engine_iteration_time`, `top_iteration_time`) | at most 72 | 70 |
 | cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,103 |
 | engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, wide save and restore, truncation and abort) | all | 74 of 74 |
-| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (53 scenario files, two of them run again with a reset in mid-traffic) | all | 55 of 55 |
+| top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (58 scenario files, two of them run again with a reset in mid-traffic) | all | 60 of 60 |
 | cycles of a new window's load, a save and a restore, each alone (`top_one_stream_144`, `top_preempt_resume`) | load within 200, save about 50 to 80, restore about 100 | 37, 80, 83 |
-| a save and a restore of two streams at the same time (`top_save_beside_restore`) | each within about twice its alone figure | save 121, restore 84 |
+| saves beside restores of other streams (`top_save_beside_restore`, 32 saves and 32 restores) | each within about twice its alone figure (160 and 166) | longest save 152, longest restore 91 |
 | four new windows dispatched in consecutive cycles beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
 | longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 197 (in `top_fairness`), 175 (in `top_overload`) |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
@@ -246,9 +246,12 @@ meets setup by +0.92 ns.
 
 ### Coverage
 
-`make coverage JOBS=3` on the tree just before the stop pick's restructure
-(see the synthesis figures) ran the 72 simulator runs of `make test` on the
-coverage builds. Every test passed or failed only as a
+`make coverage JOBS=3` ran on a tree from before the stop pick's present
+form (see the synthesis figures) and before the five newest top-level tests
+(`top_disable_running`, `top_disable_load_beside_save`,
+`top_disable_trunc_commit`, `top_disable_fold_commit` and
+`top_stop_covered_urgent`) and the re-timing of `top_four_finish`. It ran
+the 72 simulator runs of that tree's `make test` on the coverage builds. Every test passed or failed only as a
 listed known issue, and every unit met the goal of 95% of lines after the
 exclusions of `dv/cov/exclusions.txt`. Branches count every arm of an `if`,
 `case` and `?:`.
