@@ -35,10 +35,11 @@ for stage in synth floorplan place cts grt route finish; do
         RUN_LOG_NAME_STEM="hb_timing_$stage"
       ;;
   esac
-  # the netlist after clock tree synthesis, for a gate-level test before routing ends
-  if [ "$stage" = cts ]; then
-    "${flow[@]}" 4_cts.odb.v
-  fi
+  # netlists for a gate-level test before routing ends
+  case $stage in
+    cts) "${flow[@]}" 4_cts.odb.v ;;
+    grt) "${flow[@]}" 5_1_grt.odb.v ;;
+  esac
 done
 
 echo "pnr: routed timing, power and checks of $block"
