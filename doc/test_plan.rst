@@ -328,6 +328,23 @@ stopped after the iteration count in the header when the truncated flag is
 set, and compares the whole frame. The counters are read back and compared
 with the trace, the received frames and the replayed deadlines.
 
+Gate-level tests
+~~~~~~~~~~~~~~~~
+
+``make gls`` runs a layout netlist of ``hb_cnu`` and of ``hb_ing_ram`` (the
+syndrome ingest with its ring SRAM) in Icarus with the PDK's cell models,
+beside the block's RTL, and compares every output port in every cycle. Both
+start with every input at X and go through reset. ``hb_cnu_gls_tb`` drives
+seeded random check-node inputs for 2,000 cycles. ``hb_ing_gls_tb`` drives
+mostly well-formed syndrome packets with gaps and deliberate faults (bad
+length, bad TDEST, sequence gaps, stale numbers, disabled streams), enables,
+disables and halts streams, and loads and releases every window it is
+offered, with the SRAM macro's model below both sides. It compares a data
+port of the ingest's error output only while its valid is high, and it
+fails unless the run reaches a minimum of cycles, windows, syndrome
+responses and error events and every error kind it injects. The seeds and
+minimums are in ``dv/tests/cases/gls_cnu.args`` and ``gls_ing.args``.
+
 Running the tests
 ~~~~~~~~~~~~~~~~~
 

@@ -85,7 +85,9 @@ Built and tested:
 - Registers, counters, error log and interrupt over AXI4-Lite, and a C header.
 - Stream and epoch tags checked on every shared-memory access.
 
-`make pnr` is built, but no layout has finished yet.
+`make pnr` takes `hb_cnu` and the syndrome ingest with its SRAM through
+global routing at 80 MHz, but detailed routing does not finish (see Known
+issues).
 
 ## Running the checks
 
@@ -297,76 +299,79 @@ written as `4_cts.odb.v` beside the flow's results, so `make gls` can run
 before routing ends (`make gls GLS_NETLIST_hb_cnu=<work>/hb_cnu/results/ihp-sg13g2/hb_cnu/base/4_cts.odb.v`,
 and likewise `GLS_NETLIST_hb_ing_ram`).
 
-No layout finished routing in this release, so there are no routed
-figures, DRC or antenna counts. The table gives the last view each block
-reached. Slack is in ns at the slow corner (1.08 V, 125 C) and the fast
-corner (1.32 V, -40 C for the cells, -55 C for the SRAM), with reset
-recovery and removal included, and power uses the flow's default activity.
+No layout finished detailed routing, so there are no routed slack, DRC or
+antenna figures and no GDS. The table gives the last view of each block, from
+the `make pnr` runs on the release RTL and constraints. Slack is in ns at the
+slow corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for the cells,
+-55 C for the SRAM), with reset recovery and removal included, and power uses
+the flow's default activity. Both blocks meet setup and hold at 80 MHz at
+both corners in that view.
 
-| Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Setup slack, slow / fast | Hold slack, slow / fast | Power, slow / fast (mW) |
-|---|---|---|---|---|---|---|---|
-| `hb_cnu` | after clock tree synthesis and hold repair, placement parasitics | 75,466 | 0.958 | none | -0.155 / +5.289 | +0.099 / -0.134 | 76.84 / 121.44 |
-| `hb_ing_ram` | after global routing and its repair, global route parasitics | 30,472 | 0.542 | 1 (0.264) | +0.219 / +3.693 | +0.323 / +0.204 | 32.73 / 51.81 |
+| Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Power, slow / fast (mW) |
+|---|---|---|---|---|---|---|---|---|
+| `hb_cnu` | after global routing and its repair, global route parasitics | 80,495 | 1.030 | none | 26% of a 2.03 mm square die | +0.240 / +4.394 | +0.279 / +0.210 | 94.0 / 148.5 |
+| `hb_ing_ram` | after global routing and its repair, global route parasitics | 30,818 | 0.554 | 1 (0.264) | 38% | +0.019 / +4.141 | +0.201 / +0.206 | 32.8 / 51.9 |
 
-The syndrome ingest meets setup and hold at both corners in its global
-routing view, the macro's data inputs included (+0.32 ns of hold at the slow
-corner). Global routing left no overflow and used 9.4% of the routing
-resources.
+Global routing left no overflow in either block. It used 15.4% of the
+routing resources in `hb_cnu` and 9.5% in the syndrome ingest, nearly all of
+it on Metal2 and Metal3. The worst setup path of the ingest runs from the
+`cfg_class` port into the stream state, and that of `hb_cnu` from a
+`cnu_in_v2c` port into the first stage of a check node. Hold repair after
+clock tree synthesis and after global routing ends every path with at least
++0.2 ns, the SRAM data inputs included. It is costly, though. In `hb_cnu`
+6,098 endpoints started below the margin (worst -0.84 ns, at a
+`cnu_out_c2v` port) and took 12,797 delay cells, and in the ingest 3,794
+endpoints (worst -0.57 ns, at an `ing_err_code` port) took 4,050. The hold
+check of an output port captures at the virtual clock's late latency, which
+lies 0.7 ns after the fast corner's real tree in `hb_cnu`, so the bound that
+keeps the port paths safe at both corners also pads them at the fast one.
 
-`hb_cnu` misses setup by 0.155 ns at the slow corner (24 endpoints) and hold
-by 0.134 ns at the fast corner (10 endpoints) after clock tree synthesis.
-Every failing path runs from a `cnu_in_v2c` port into the first stage of a
-check node (`cnu_min1_s1`, `cnu_min2_s1`). The port's minimum input delay of
-0.5 ns is taken against an ideal clock, while the flops that capture it see
-a clock tree latency of 1.33 ns at the fast corner (1.83 ns at the slow
-corner). Hold repair therefore fills the short branches of the minimum
-search with delay cells, nine of them (5.8 ns) on the worst setup path, and
-the long branches then run out of time. Inside the engine these ports are
-driven by flops on the same clock tree, so the port budgets of
-`syn/constraint.sdc` need that latency before the figures can be trusted
-either way.
+The port delays are taken against the virtual clock `clk_io` (see the
+synthesis figures). Its latencies bound the block's own clock tree, 1.2 ns
+early and 2.0 ns late for `hb_cnu` (whose tree has 1.33 ns at the fast
+corner and 1.83 ns at the slow one) and 0.8 ns and 1.4 ns for the ingest
+(0.90 ns and 1.30 ns). With the `hb_cnu` values the ingest missed setup by
+0.059 ns after global routing on the same `cfg_class` paths. Before the
+virtual clock, the port delays were taken against an ideal clock, and hold
+repair padded the `cnu_in_v2c` input paths of `hb_cnu` until they missed
+setup.
 
-The layouts are slow in pin access and detailed routing. The platform's
-track script puts the Metal2 and Metal4 tracks at 0.42 um and the Metal3
-and Metal5 tracks at 0.48 um, the other way round from the technology LEF,
-so the tracks miss the 0.48 um site and the 3.78 um row. Pin access then
-sees 1,952 unique instances in the syndrome ingest instead of 99.
-`syn/make_tracks.tcl` lays the tracks on the LEF pitches. With it, the
-syndrome ingest went from its synthesized netlist to the detailed router in
-51 minutes, and its pin access before global routing took 15 CPU minutes
-(13.5 minutes on the loaded machine). A run of the same block with the
-platform's tracks, started beside it, was still in that pin access after
-63 minutes, and the same step took 43 CPU minutes in the previous release.
-The detailed router of the syndrome ingest ended its first iteration after
-49 minutes (75 CPU minutes) with 17,572 violations, mostly Metal2 shorts
-and spacing, and was at 60% of its second iteration with 12,776 when this
-release was cut. The machine was shared with other builds at a load of
-about 20 on its six cores, so each of the router's three threads got
-between a fifth and two fifths of a core. The `hb_cnu` run in the table
-still used the platform's tracks, because it was started before the change.
+`hb_cnu` has 6,211 ports. With the ports one track apart, the pin placer
+put them along one edge, and global routing failed with horizontal overflow
+beside that edge after 30 extra iterations. Two tracks apart the ports
+spread over the die's edges, and global routing finished without extra
+iterations.
 
-`make gls` ran on the netlist of the `hb_cnu` run after clock tree
-synthesis and hold repair, since the routed netlist does not exist yet. The
-netlist with the PDK's cell models in Icarus matched the RTL in every one of
-2,000 cycles from seed 1729, after an X start through reset, with 1,522
-valid outputs, 67 of them with the integrity flag. The run took 10 minutes.
+The detailed router is the step that does not finish. On the ingest its
+first iteration took 25 minutes (58 CPU minutes on three threads) and left
+18,138 violations, 12,828 of them Metal2 shorts and spacing. The second
+iteration brought them to 8,450, and the third was at 8,300 halfway through
+when that run was stopped for the run in the table, which was still in its
+second iteration when the release was cut. `hb_cnu` reached the detailed
+router 11 minutes before the cut. `syn/make_tracks.tcl` lays the routing
+tracks on the pitches of the technology LEF, because the platform's track
+script puts the Metal2 and Metal4 tracks at 0.42 um and the Metal3 and
+Metal5 tracks at 0.48 um, so the tracks miss the 0.48 um site and the
+3.78 um row and pin access took 43 to 58 CPU minutes a block.
 
-The syndrome ingest was simulated the same way on its netlist after clock
-tree synthesis, with the SRAM macro's model below both the netlist and the
-RTL. The testbench streams packets to six streams on classes of one, two
-and three data beats, with gaps, bad lengths, bad TDEST, stale numbers and
-packets for disabled streams among them. It enables, disables and halts
-streams as the register file and the error paths would, and loads and
-releases every window that is announced. The netlist matched the RTL in
-every cycle from seed 1729, and the run took 4 minutes.
+`make gls` ran on the netlists after global routing and its repair. Detailed
+routing changes a netlist only by antenna diodes and fill cells, so these
+are the cells of the final netlist up to those. The `hb_cnu` netlist with the
+PDK's cell models in Icarus matched the RTL in every one of 2,000 cycles
+from seed 1729, after an X start through reset, with 1,522 valid outputs, 67
+of them with the integrity flag, in 6 minutes 16 seconds.
 
-| Count | Value |
-|---|---|
-| cycles compared | 30,000 |
-| packets, beats accepted | 3,516, 10,818 |
-| windows ready, with erasures | 720, 435 |
-| syndrome responses, with tag errors | 17,249, 889 |
-| error log entries | 935 |
+The syndrome ingest was simulated the same way, with the SRAM macro's model
+below both the netlist and the RTL. The testbench streams packets to six
+streams on classes of one, two and three data beats, with gaps, bad lengths,
+bad TDEST, stale numbers and packets for disabled streams among them. It
+enables, disables and halts streams as the register file and the error paths
+would, and loads and releases every window that is announced. The netlist
+matched the RTL in all 30,000 cycles from seed 1729, over 3,516 packets,
+720 windows, 17,249 syndrome responses (889 of them tag errors) and 935
+error events, in 4 minutes 24 seconds. A one-gate fault in a copy of the
+netlist after clock tree synthesis (an AND on `syn_rsp_data[5]` or on
+`syn_rsp_tag_err` turned into an OR) was reported as a mismatch.
 
 ### Mutants
 
@@ -408,29 +413,19 @@ plan lists each property with its depth, engine and time.
 ### CI time
 
 CI must finish well inside its 2-hour limit on a machine with only two
-cores. We timed `bash .ci/run` on a clean clone of the tree just before the
-stop pick was restructured for timing (a change inside one `always` block
-of `hb_sched.v`, with no new test), pinned to two cores (`taskset -c 6,7`)
-while other jobs kept the remaining six cores busy. It took 4,382 s (73
-minutes) and passed. Lint and `make test` took 32 minutes, elaboration and
-`make formal` 5 (the proofs 197 s), and `make mutants` 36, of which the
-base copy took 10. The release itself has not been timed on two cores. The
-release before the revised scheduler took 91.7 minutes in the same way,
-with 55 minutes of mutants.
+cores. We timed `bash .ci/run` on a clean clone of the release, pinned to
+two cores (`taskset -c 6,7`) while layout runs kept the other six cores
+busy. CI_TIME_TEXT
 
-In that earlier run the mutants took most of the time because of how
-Verilator names its temporaries. The DFG optimizer numbers its variables (`__VdfgRegularize_*`)
-across the whole design, so a fault that adds or removes one renumbers
-them in every unit. m05, m18, m37 and the old m42 changed every generated
-header this way and rebuilt the whole top-level model, 700 to 812 s each on
-two cores, where ccache hits for other rows. Building with `-fno-dfg` keeps
-m05's rebuild to the two files of `hb_csr`, but it makes the top-level
-simulation 41% slower (45.5 s against 32.3 s of CPU for `top_four_engines`).
-So `make test` keeps the optimizer, and `make mutants` now builds a base
-copy of the unchanged tree with `-fno-dfg` first and the mutant copies with
-the same option. In a trial on this release with two compile jobs on the
-loaded machine, the base copy took 524 s and the copies of m05 and m37
-then rebuilt in 77 s and 91 s.
+Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
+its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
+that adds or removes one renumbers them in every unit, and the copy then
+misses the compiler cache for the whole top-level model (700 to 812 s on two
+cores for four such rows). Without the optimizer a fault rebuilds only its
+own unit's files, but the top-level simulation is 41% slower (45.5 s against
+32.3 s of CPU for `top_four_engines`). So `make test` keeps the optimizer,
+and `make mutants` builds a base copy of the unchanged tree with `-fno-dfg`
+first and the mutant copies with the same option.
 
 ## Waivers
 
@@ -505,47 +500,57 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- No layout has finished routing, so there are no routed slack, DRC,
-  antenna or utilization figures and no GDS. The syndrome ingest (second
-  attempt, with the tracks on the LEF pitches) was in its second detailed
-  routing iteration (12,776 violations at 60%, from 17,572 after the first)
-  when the release was cut, and its best view is after global routing,
-  where it meets setup and hold. `hb_cnu`
-  (first attempt, with the platform's tracks) was in the pin access before
-  global routing, and its best view is after clock tree synthesis. The
-  router is slow on SG13G2 cells: one pin access of `hb_cnu` with the
-  platform's tracks took 58 CPU minutes in the previous release (the flow
-  runs it twice), and the first detailed routing iteration of the syndrome
-  ingest took 75 CPU minutes, on a machine shared with other builds.
-- `hb_cnu` misses setup by 0.155 ns at the slow corner and hold by 0.134 ns
-  at the fast corner after clock tree synthesis, on paths from the
-  `cnu_in_v2c` ports. The port budgets take the input delays against an
-  ideal clock, so hold repair pads the input paths until setup fails (see
-  Layout).
-- `make gls` has run only on the netlists after clock tree synthesis,
-  where both blocks pass. The repair after global routing still resizes
-  cells and adds buffers, and the routed netlists have not been simulated.
+- No layout finished detailed routing, so there are no routed slack, DRC,
+  antenna or utilization figures, no GDS, and no gate-level test of a routed
+  netlist. Each block has had four attempts, two of them on the release RTL.
+  The best views are after global routing and its repair, where both
+  blocks meet setup and hold at 80 MHz at both corners (`hb_cnu` +0.240 ns
+  of setup at the slow corner, the ingest +0.019 ns), and `make gls` passes
+  on those netlists (see Layout). The detailed router leaves thousands of
+  Metal2 shorts and spacing violations per iteration on SG13G2 (18,138
+  after the first iteration on the ingest, 8,450 after the second) at about
+  25 minutes an iteration. Global routing keeps nearly all wiring on Metal2
+  and Metal3, and the platform's global routing script derates every layer
+  by only 5%. Whether a larger derating of Metal2 and Metal3 lets the
+  detailed router converge has not been tried.
+- The port delays of the layouts are taken against a virtual clock whose
+  early and late latencies bound the block's own clock tree at both
+  corners. Hold repair then pads port paths at the fast corner (12,797
+  delay cells in `hb_cnu`, 4,050 in the ingest), because the late latency
+  lies well after the fast corner's tree. In the views before clock tree
+  synthesis the same latency is charged to every input path against an
+  ideal capture clock, so `make synth`'s placed `hb_cnu` shows -0.84 ns of
+  setup on its `cnu_in_v2c` paths, which meet setup by +0.24 ns after
+  global routing.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine and in the shared part), because the macros ask for a long hold
   time. The flow's hold repair has been run only in the layout of the
-  syndrome ingest, where its macro's data inputs end with +0.24 ns of hold
-  at the slow corner after clock tree synthesis. The engine's macros have
-  not been through it.
+  syndrome ingest, where every path, the macro's data inputs included, ends
+  with at least +0.2 ns. The engine's macros have not been through it.
 - The engine and the shared part are timed apart, so a path that crosses an
   engine port is not checked as a whole.
-- `make synth` took about 87 minutes on a loaded 8-core machine, longer than
-  the hour aimed at. The engine's flat synthesis sets the pace.
-- `bash .ci/run` took 73 minutes on two cores (see CI time), inside the 90
-  minutes allowed but with little room for more tests, and that figure
-  comes from the tree just before the stop pick's restructure. Verilator's
-  hierarchical blocks would confine a mutant's rebuild further, but the
-  top-level testbench reads engine signals and writes the V2C RAM through
-  the hierarchy, and the unit checkers bind to internal signals.
+- `make synth` took 76 minutes on the shared 8-core machine beside the
+  layout runs, longer than the hour aimed at. The engine's flat synthesis
+  sets the pace.
+- CI_TIME_ITEM
 - `make coverage` is not part of CI, because it took 59 minutes on the
-  shared 8-core machine, more than CI can add on two cores.
-- No top-level test disables a stream while its window runs on an engine,
-  so the scheduler's abort of a running window is reached only on the
-  engine testbench.
+  shared 8-core machine, more than CI can add on two cores. It was run
+  before the five newest top-level tests and the re-timing of
+  `top_four_finish`, which are not in its figures.
+- Saves take longer beside other context traffic than the figures the
+  scheduler's constants were set from. `HB_SCHED_FIXED_COST` (930 cycles)
+  and `HB_SCHED_STOP_COST` (556) assume a save of 197 cycles and a restore
+  of 181 (Cycle counts in the microarchitecture), but in `make test` the
+  longest save took 245 cycles in `top_overload` (13 of its 77 saves over
+  197) and 214 in `top_fairness` (6 of 622). The restores stayed within 175.
+  A window that starts at its latest start behind such a save has up to
+  about 48 cycles less slack than the rules assume. No test shows a late
+  window from it, and the load-time checker does not time saves.
+- A window whose stream is disabled while it loads beside a save is not
+  aborted during the load. It starts when the save releases the engine and
+  is aborted then, which spends about 45 engine cycles
+  (`top_disable_load_beside_save`). The interface rules of a disable do not
+  name a loading window.
 - The proof of the schedule check leans on supporting invariants that name
   the check's registers, and it leaves out the graph comparison with the
   active copies.
@@ -560,8 +565,8 @@ their reasons in `dv/tests/known_issues.txt`.
   switch off one assertion alone.
 - No test checks a counter read or a counter clear in the cycle the counter
   increments, or two errors raised in one cycle.
-- No test injects a tag fault into a save's copy or into a truncation, or a
-  disable into a running truncation commit, so those lines of `hb_ctx` and
-  the context lane's drop after its commit request in `hb_cmt` are not
-  reached by `make coverage`. The test plan's Coverage section lists them
-  with the 18 covergroup bins that no test hits.
+- No test injects a tag fault into a save's copy or into a truncation, or
+  a disable into the record read of a preempted window's truncation, so
+  those lines of `hb_ctx` and the context lane's drop after its commit
+  request in `hb_cmt` are not reached. The test plan's Coverage section
+  lists them with the 17 covergroup bins that no test hits.
