@@ -1,13 +1,20 @@
 # Humpback-BP
 
-This is release 1.0 of Humpback-BP, a shared real-time belief-propagation decoder for CSS quantum
-LDPC codes of up to 288 data qubits, written in Verilog-2005 for the digital
-core of a control ASIC (IHP SG13G2, one 80 MHz clock). Four iterative engines
+This is release 1.0 of Humpback-BP, a shared real-time belief-propagation
+decoder for CSS quantum LDPC codes of up to 288 data qubits, written in
+Verilog-2005 for the digital core of a control ASIC (IHP SG13G2, one 80 MHz
+clock). Four iterative engines
 serve sixteen syndrome streams (eight code blocks, X and Z bases) with
 deficit-weighted sharing, preemption at leg boundaries and truncation at the
 deadline. Each stream is decoded in sliding windows of 8 syndrome rounds that
 commit 4 rounds and carry the measurement flips of the last committed round
 into the next window.
+
+Release 1.0 has every feature of the specification built and tested. It
+does not meet every target: the fairness and deadline targets of the long
+sharing runs are missed, and no layout finishes detailed routing, so the
+release does not yet pass `make pnr` sign-off. The measured figures are
+below and each miss is in Known issues.
 
 ```
  syndromes        +--------+   +---------------+   +--------+   +--------+       corrections
@@ -529,6 +536,10 @@ their reasons in `dv/tests/known_issues.txt`.
   with at least +0.2 ns. The engine's macros have not been through it.
 - The engine and the shared part are timed apart, so a path that crosses an
   engine port is not checked as a whole.
+- No top-level test runs on a synthesized netlist of `hb_top` (about 1.5
+  million cells). The gate-level tests run on the layout netlists of
+  `hb_cnu` and `hb_ing_ram` only, and both leave reset from an X start with
+  every control output known and equal to the RTL.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
