@@ -353,13 +353,17 @@ The detailed router is the step that does not finish. On the ingest its
 first iteration took 25 minutes (58 CPU minutes on three threads) and left
 18,138 violations, 12,828 of them Metal2 shorts and spacing. The second
 iteration brought them to 8,450, and the third was at 8,300 halfway through
-when that run was stopped for the run in the table, which was still in its
-second iteration when the release was cut. `hb_cnu` reached the detailed
-router 11 minutes before the cut. `syn/make_tracks.tcl` lays the routing
-tracks on the pitches of the technology LEF, because the platform's track
-script puts the Metal2 and Metal4 tracks at 0.42 um and the Metal3 and
-Metal5 tracks at 0.48 um, so the tracks miss the 0.48 um site and the
-3.78 um row and pin access took 43 to 58 CPU minutes a block.
+when that run was stopped for the run in the table. That run had 7,896
+violations after its second iteration and was in its third when the release
+was cut. The `hb_cnu` run reached the detailed router and was stopped in its
+first iteration, because it could not finish before the cut and its cores
+were needed for the release runs.
+
+`syn/make_tracks.tcl` lays the routing tracks on the pitches of the
+technology LEF. The platform's track script puts the Metal2 and Metal4
+tracks at 0.42 um and the Metal3 and Metal5 tracks at 0.48 um, so the tracks
+miss the 0.48 um site and the 3.78 um row, and pin access then took 43 to 58
+CPU minutes a block.
 
 `make gls` ran on the netlists after global routing and its repair. Detailed
 routing changes a netlist only by antenna diodes and fill cells, so these
