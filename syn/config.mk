@@ -84,6 +84,9 @@ else
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# layer capacities for global routing
+export PRE_GLOBAL_ROUTE_TCL = $(HB_SYN_DIR)/grt_layers.tcl
+
 # The platform's power grid leaves the macro supply pins open, so a block
 # with SRAM gets its own.
 ifneq ($(filter $(DESIGN_NAME),$(HB_LAYOUT_BLOCKS)),)
