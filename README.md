@@ -301,14 +301,18 @@ synthesis and again after global routing, and `syn/run_pnr.sh` reports
 timing and power at both corners after clock tree synthesis, after global
 routing and after routing. `python3 syn/summarize_pnr.py <work> <blocks>`
 prints the routed figures and fails for a block that has no routed view,
-giving its last view instead. The netlist after clock tree synthesis is
-written as `4_cts.odb.v` beside the flow's results, so `make gls` can run
-before routing ends (`make gls GLS_NETLIST_hb_cnu=<work>/hb_cnu/results/ihp-sg13g2/hb_cnu/base/4_cts.odb.v`,
+giving its last view instead. The netlists after clock tree synthesis and
+after global routing are written as `4_cts.odb.v` and `5_1_grt.odb.v` beside
+the flow's results, so `make gls` can run before routing ends (`make gls
+GLS_NETLIST_hb_cnu=<work>/hb_cnu/results/ihp-sg13g2/hb_cnu/base/5_1_grt.odb.v`,
 and likewise `GLS_NETLIST_hb_ing_ram`).
 
-No layout finished detailed routing, so there are no routed slack, DRC or
-antenna figures and no GDS. The table gives the last view of each block, from
-the `make pnr` runs on the release RTL and constraints. Slack is in ns at the
+No layout finished the flow, so there are no routed slack, DRC or antenna
+figures and no GDS. The table gives the last view of each block on the
+release RTL and constraints. The `hb_cnu` row comes from a `make pnr` run
+made before `syn/grt_layers.tcl` was added. The ingest's row comes from the
+clock-tree view of a `make pnr` run, taken on through global and detailed
+routing with that script. Slack is in ns at the
 slow corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for the cells,
 -55 C for the SRAM), with reset recovery and removal included, and power uses
 the flow's default activity. Both blocks meet setup and hold at 80 MHz at
@@ -316,12 +320,15 @@ both corners in that view.
 
 | Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Power, slow / fast (mW) |
 |---|---|---|---|---|---|---|---|---|
-| `hb_cnu` | after global routing and its repair, global route parasitics | 80,495 | 1.030 | none | 26% of a 2.03 mm square die | +0.240 / +4.394 | +0.279 / +0.210 | 94.0 / 148.5 |
-| `hb_ing_ram` | after global routing and its repair, global route parasitics | 30,818 | 0.554 | 1 (0.264) | 38% | +0.019 / +4.141 | +0.201 / +0.206 | 32.8 / 51.9 |
+| `hb_cnu` | after global routing and its repair, global route parasitics, Metal2 and Metal3 derated by 5% | 80,495 | 1.030 | none | 26% of a 2.03 mm square die | +0.240 / +4.394 | +0.279 / +0.210 | 94.0 / 148.5 |
+| `hb_ing_ram` | after global routing and its repair, global route parasitics, Metal2 and Metal3 derated by 50% | 30,841 | 0.554 | 1 (0.264) | 38% of a 1.51 mm square die | +0.005 / +4.281 | +0.227 / +0.200 | 32.6 / 51.6 |
 
-Global routing left no overflow in either block. It used 15.4% of the
-routing resources in `hb_cnu` and 9.5% in the syndrome ingest, nearly all of
-it on Metal2 and Metal3. The worst setup path of the ingest runs from the
+Global routing left no overflow in either block. In `hb_cnu`, routed with
+the platform's derating of 5% on every layer, it used 15.4% of the routing
+resources and put 88% of its wiring demand on Metal2 and Metal3. With
+`syn/grt_layers.tcl`, which halves the capacity of those two layers, the
+ingest's global routing moved a quarter of its demand to Metal4 and Metal5
+(it had put 97% on Metal2 and Metal3 with the platform's derating). The worst setup path of the ingest runs from the
 `cfg_class` port into the stream state, and that of `hb_cnu` from a
 `cnu_in_v2c` port into the first stage of a check node. Hold repair after
 clock tree synthesis and after global routing ends every path with at least
@@ -349,15 +356,19 @@ beside that edge after 30 extra iterations. Two tracks apart the ports
 spread over the die's edges, and global routing finished without extra
 iterations.
 
-The detailed router is the step that does not finish. On the ingest its
-first iteration took 25 minutes (58 CPU minutes on three threads) and left
-18,138 violations, 12,828 of them Metal2 shorts and spacing. The second
-iteration brought them to 8,450, and the third was at 8,300 halfway through
-when that run was stopped for the run in the table. That run had 7,896
-violations after its second iteration and was in its third when the release
-was cut. The `hb_cnu` run reached the detailed router and was stopped in its
-first iteration, because it could not finish before the cut and its cores
-were needed for the release runs.
+The detailed router is the step that does not finish. With the platform's
+derating of 5% on every layer, its first iteration on the ingest took 25
+minutes (58 CPU minutes on three threads) and left 18,138 violations, 12,828
+of them Metal2 shorts and spacing, and the next two iterations brought them
+only to about 8,000. With Metal2 and Metal3 derated by 50%
+(`syn/grt_layers.tcl`), the run in the table left 8,591 violations after the
+first iteration, in 11 minutes, 1,754 after the second, 1,606 after the
+third and none after the fourth, about 35 minutes after the router started.
+The flow's antenna repair then inserts diodes and routes again, and it was
+still clearing the last antenna violation when the release was cut, so the
+run has no final netlist, extraction or GDS yet. The `hb_cnu` run, made with the platform's derating, reached the
+detailed router and was stopped in its first iteration, because it could not
+finish before the cut and its cores were needed for the release runs.
 
 `syn/make_tracks.tcl` lays the routing tracks on the pitches of the
 technology LEF. The platform's track script puts the Metal2 and Metal4
@@ -380,7 +391,7 @@ enables, disables and halts streams as the register file and the error paths
 would, and loads and releases every window that is announced. The netlist
 matched the RTL in all 30,000 cycles from seed 1729, over 3,516 packets,
 720 windows, 17,249 syndrome responses (889 of them tag errors) and 935
-error events, in 4 minutes 24 seconds. A one-gate fault in a copy of the
+error events, in 4 minutes 48 seconds. A one-gate fault in a copy of the
 netlist after clock tree synthesis (an AND on `syn_rsp_data[5]` or on
 `syn_rsp_tag_err` turned into an OR) was reported as a mismatch.
 
@@ -401,10 +412,8 @@ every reservation clears the flag, so the fault cannot be seen from outside
 the scheduler. eqy cannot show this on `hb_sched_engine` alone, where the
 engine state is a free input.
 
-In a run of `bash .ci/run` on a clean clone of the tree before the release's
-comment and test changes (six cores, 36 minutes in all), `make mutants` gave
-these verdicts with no problem, and the release run of `.ci/run` (see CI
-time) gave them again.
+The release run of `bash .ci/run` (see CI time) gave these verdicts, with
+no row left unrun and no problem.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
@@ -426,7 +435,11 @@ plan lists each property with its depth, engine and time.
 CI must finish well inside its 2-hour limit on a machine with only two
 cores. We timed `bash .ci/run` on a clean clone of the release, pinned to
 two cores (`taskset -c 6,7`) while layout runs kept the other six cores
-busy. CI_TIME_TEXT
+busy. It passed in 4,463 s (74 minutes, 186% of a core on average). Lint and
+`make test` took 34 minutes, elaboration and `make formal` 5, and `make
+mutants` 36, of which the base copy took 9. The clone was taken before the
+last changes to the README, the test plan and the layout scripts, which
+CI does not read.
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
@@ -516,14 +529,14 @@ their reasons in `dv/tests/known_issues.txt`.
   netlist. Each block has had four attempts, two of them on the release RTL.
   The best views are after global routing and its repair, where both
   blocks meet setup and hold at 80 MHz at both corners (`hb_cnu` +0.240 ns
-  of setup at the slow corner, the ingest +0.019 ns), and `make gls` passes
-  on those netlists (see Layout). The detailed router leaves thousands of
-  Metal2 shorts and spacing violations per iteration on SG13G2 (18,138
-  after the first iteration on the ingest, 8,450 after the second) at about
-  25 minutes an iteration. Global routing keeps nearly all wiring on Metal2
-  and Metal3, and the platform's global routing script derates every layer
-  by only 5%. Whether a larger derating of Metal2 and Metal3 lets the
-  detailed router converge has not been tried.
+  of setup at the slow corner, the ingest +0.005 ns), and `make gls` passes
+  on those netlists (see Layout). With the platform's global routing the
+  detailed router left about 8,000 Metal2 shorts and spacing violations on
+  the ingest after three iterations of about 25 minutes each. With Metal2
+  and Metal3 derated by half it left 1,754 after two iterations and none
+  after the fourth, but the release was cut while the flow's antenna repair
+  was still routing around its diodes. `hb_cnu` has not been through
+  detailed routing with that derating.
 - The port delays of the layouts are taken against a virtual clock whose
   early and late latencies bound the block's own clock tree at both
   corners. Hold repair then pads port paths at the fast corner (12,797
@@ -547,7 +560,11 @@ their reasons in `dv/tests/known_issues.txt`.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
-- CI_TIME_ITEM
+- `bash .ci/run` took 74 minutes on two cores (see CI time), inside the 90
+  minutes allowed but with little room for more tests. Verilator's
+  hierarchical blocks would confine a mutant's rebuild further, but the
+  top-level testbench reads engine signals and writes the V2C RAM through
+  the hierarchy, and the unit checkers bind to internal signals.
 - `make coverage` is not part of CI, because it took 59 minutes on the
   shared 8-core machine, more than CI can add on two cores. It was run
   before the five newest top-level tests and the re-timing of
