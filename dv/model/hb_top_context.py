@@ -528,15 +528,8 @@ def scenario_disable_in(spec):
     title = spec.get("title", f"disable during a {activity}")
     if truncated:
         extra.append(f"ERR_OPTIONAL {hs.ERR_DEADLINE} {target.stream}")
-        frames = [frame for stream in streams for frame in stream.feed.frames]
-        checked = tv.IRQ_CHECKED & ~tv.IRQ_ERROR
-        tail.read(tv.REG_IRQ_STATUS, tv.irq_expected(errors, frames) & checked, checked)
-        out = [f"# {title}", "CHECK_LATE", "CHECK_TRUNC", "CHECK_DEADLINES"] + extra
-        out += host.lines + lines + tail.lines
-        out += [tv.frame_line(frame) for frame in frames]
-        out.append(f"DONE_AFTER {end + SETTLE_CYCLES}")
-    else:
-        out, frames = finish(title, host, lines, tail, streams, errors, end, extra)
+    out, frames = finish(title, host, lines, tail, streams, errors, end, extra,
+                         log_optional=truncated)
     summary = [f"stream {target.stream}: old window disabled during its {activity}, "
                f"{len(target.feed.frames)} frames of epoch {epoch + 1}, {len(frames)} frames "
                "in all"]

@@ -184,16 +184,24 @@ def final_reads(tail, streams, iterations=True):
                       sum(f.result.iterations for f in frames))
 
 
-def finish(title, host, lines, tail, streams, errors, end, extra=(), irq=0):
+def finish(title, host, lines, tail, streams, errors, end, extra=(), irq=0,
+           log_optional=False):
+    """Closing reads and the scenario file. With log_optional the error log is
+    left to the drain, so its level and the ERROR and DEADLINE causes are not
+    read."""
     frames = [frame for stream in streams for frame in stream.feed.frames]
     if len(errors) > tv.MAX_LOG:
         raise ScenarioError("more log entries than the log holds")
-    tail.read(tv.REG_ERRLOG_LEVEL, len(errors), 0x11F)
-    checked = tv.IRQ_CHECKED | IRQ_DEADLINE
-    expected_irq = tv.irq_expected(errors, frames) | irq
-    if any((frame.beats[0] >> LATE_BIT) & 1 for frame in frames):
-        expected_irq |= IRQ_DEADLINE
-    tail.read(tv.REG_IRQ_STATUS, expected_irq, checked)
+    if log_optional:
+        checked = tv.IRQ_CHECKED & ~tv.IRQ_ERROR
+        tail.read(tv.REG_IRQ_STATUS, (tv.irq_expected(errors, frames) | irq) & checked, checked)
+    else:
+        tail.read(tv.REG_ERRLOG_LEVEL, len(errors), 0x11F)
+        checked = tv.IRQ_CHECKED | IRQ_DEADLINE
+        expected_irq = tv.irq_expected(errors, frames) | irq
+        if any((frame.beats[0] >> LATE_BIT) & 1 for frame in frames):
+            expected_irq |= IRQ_DEADLINE
+        tail.read(tv.REG_IRQ_STATUS, expected_irq, checked)
     out = [f"# {title}", "CHECK_LATE", "CHECK_TRUNC", "CHECK_DEADLINES"] + list(extra)
     out += host.lines + lines + tail.lines
     out += [tv.frame_line(frame) for frame in frames]
