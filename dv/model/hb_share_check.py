@@ -377,18 +377,29 @@ def trace_values(trace, tag, cycle):
     return found
 
 
+def running_window(out, stream, cycle):
+    """The stream's window that was dispatched by the cycle and not yet committed, if any."""
+    return next((w for w in out.windows if w.stream == stream and w.first_dispatch is not None
+                 and w.first_dispatch <= cycle and (w.committed is None or w.committed > cycle)),
+                None)
+
+
+def iterations_seen(out, window, cycle):
+    """Iterations of the window as the rules saw them URGENCY_LAG cycles before the cycle."""
+    return sum(1 for when, s in out.iterations
+               if s == window.stream and window.first_dispatch <= when < cycle - sm.URGENCY_LAG)
+
+
 def covered_check(out, trace, cfg, stop, problems):
     """The covered window was a stop candidate clear of the deadline threshold, and was left
     alone."""
     cycle, e, engines = stop
     covered = cfg["covered"]
-    running = [w for w in out.windows if w.stream == covered and w.first_dispatch is not None
-               and w.first_dispatch <= cycle and (w.committed is None or w.committed > cycle)]
+    window = running_window(out, covered, cycle)
     slot = next((i for i, (s, _, _) in enumerate(engines) if s == covered), None)
-    if not running or slot is None:
+    if window is None or slot is None:
         problems.append(f"stream {covered} runs no window at the stop in cycle {cycle}")
         return
-    window = running[0]
     _, leg_done, leglen = engines[slot]
     deficits = trace_values(trace, "DEFICITS", cycle)
     balances = trace_values(trace, "BALANCES", cycle - sm.URGENCY_LAG)
@@ -400,8 +411,7 @@ def covered_check(out, trace, cfg, stop, problems):
     def clearance(w):
         """Cycles by which the window is clear of missing its deadline if stopped, and its
         iterations left, as the rules saw them URGENCY_LAG cycles before the stop."""
-        done = sum(1 for when, s in out.iterations
-                   if s == w.stream and w.first_dispatch <= when < cycle - sm.URGENCY_LAG)
+        done = iterations_seen(out, w, cycle)
         rest = w.cap - done
         return (w.deadline - cycle) - (sm.work_cost(rest) + sm.STOP_COST
                                        + sm.ITER_COST * longest), rest, done
@@ -412,11 +422,10 @@ def covered_check(out, trace, cfg, stop, problems):
     for other, _, _ in engines:
         if other is None or other == covered:
             continue
-        current = [w for w in out.windows if w.stream == other and w.first_dispatch is not None
-                   and w.first_dispatch <= cycle and (w.committed is None or w.committed > cycle)]
-        if not current:
+        current = running_window(out, other, cycle)
+        if current is None:
             continue
-        other_margin, _, _ = clearance(current[0])
+        other_margin, _, _ = clearance(current)
         print(f"stream {other} at the stop: {other_margin} cycles clear of the deadline threshold")
         if other_margin >= 0:
             problems.append(f"stream {other} could be stopped without harm, so the stop rules "
@@ -454,11 +463,6 @@ def covered_urgent_check(out, trace, cfg, stop, weights, problems):
         problems.append("the trace gives no deficits or balances before the stop")
         return
 
-    def current(stream):
-        return next((w for w in out.windows if w.stream == stream
-                     and w.first_dispatch is not None and w.first_dispatch <= cycle
-                     and (w.committed is None or w.committed > cycle)), None)
-
     # the waiting window was urgent, and was dispatched as urgent
     window = next((w for w in out.windows if w.stream == watched), None)
     if window is None:
@@ -479,13 +483,11 @@ def covered_urgent_check(out, trace, cfg, stop, weights, problems):
     # every running window covered, and the stop that lands first among the candidates
     candidates = []
     for slot, (stream, leg_done, leglen) in enumerate(engines):
-        running = current(stream) if stream is not None else None
+        running = running_window(out, stream, cycle) if stream is not None else None
         if running is None:
             problems.append(f"engine {slot} runs no window at the stop, so no stop was needed")
             continue
-        done = sum(1 for when, s in out.iterations
-                   if s == stream and running.first_dispatch <= when < cycle - sm.URGENCY_LAG)
-        left = running.cap - done
+        left = running.cap - iterations_seen(out, running, cycle)
         covered = balances[stream] >= left
         candidate = deficits[stream] <= leglen - leg_done
         print(f"engine {slot}: stream {stream}, {leg_done} of {leglen} iterations of its leg "
@@ -503,7 +505,7 @@ def covered_urgent_check(out, trace, cfg, stop, weights, problems):
                         "is not tested")
     elif e != min(candidates)[2]:
         problems.append(f"the stop went to engine {e}, the rules pick engine {min(candidates)[2]}")
-    stopped = current(engines[e][0]) if engines[e][0] is not None else None
+    stopped = running_window(out, engines[e][0], cycle) if engines[e][0] is not None else None
     if stopped is None or stopped.stops != 1:
         problems.append(f"the stopped window was saved {stopped.stops if stopped else 0} times, "
                         "once expected")
