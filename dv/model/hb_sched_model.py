@@ -2,8 +2,10 @@
 
 import heapq
 import math
+import re
 from fractions import Fraction
 from dataclasses import dataclass, field
+from pathlib import Path
 
 ENGINES = 4
 DEADLINE_ROUNDS = 4
@@ -153,21 +155,98 @@ def ring_peak(jobs_by_stream, arrivals):
 
 # Weighted-fair sharing, latest start, preemption and truncation
 
-QUANTUM = 2
+DEFS_PATH = Path(__file__).resolve().parents[2] / "rtl" / "include" / "hb_defs.vh"
+
+
+def read_defs(path=DEFS_PATH):
+    """Integer localparams of the include file, by name."""
+    pattern = r"localparam\s+integer\s+(\w+)\s*=\s*(-?\d+)\s*;"
+    return {name: int(value) for name, value in re.findall(pattern, Path(path).read_text())}
+
+
+GUARD_NAMES = ("HB_SCHED_QUANTUM", "HB_ITER_COST", "HB_LEG_COST", "HB_CHECK_CYCLES",
+               "HB_HANDOVER_MAX", "HB_SCHED_FIXED_COST", "HB_SCHED_STOP_COST",
+               "HB_SCHED_REQ_LAT", "HB_CTX_ABORT_LAT", "HB_CTX_SAVE_BOUND",
+               "HB_CTX_RESTORE_BOUND", "HB_CTX_LOAD_BOUND", "HB_SCHED_EL_COMMIT",
+               "HB_SCHED_GUARD_RUN", "HB_SCHED_GUARD_EL", "HB_SCHED_GUARD_ABORT",
+               "HB_SCHED_STOP_GUARD", "HB_SCHED_DISPATCH_CUT", "HB_SCHED_RESUME_CUT")
+# the scheduler's own decisions between a latest start and the dispatch offer
+DECISION_CYCLES = 16
+# legs of the victims that the latest start protects against
+VICTIM_LEG = 8
+
+
+def derived_constants(defs):
+    """Every guard constant computed from the cycle counts and bounds it rests on."""
+    scan = defs["HB_CHECK_CYCLES"]
+    iteration = defs["HB_ITER_COST"]
+    initial = defs["HB_LEG_COST"]
+    request = defs["HB_SCHED_REQ_LAT"]
+    save = defs["HB_CTX_SAVE_BOUND"]
+    restore = defs["HB_CTX_RESTORE_BOUND"]
+    lane = defs["HB_SCHED_GUARD_EL"]
+    # a new window may be loaded beside a save and starts the cycle after its release
+    start_new = max(defs["HB_CTX_LOAD_BOUND"], save + 1)
+    return {
+        "HB_SCHED_GUARD_RUN": request + iteration + scan + defs["HB_HANDOVER_MAX"],
+        "HB_SCHED_GUARD_EL": request + 2 * defs["HB_SCHED_EL_COMMIT"],
+        "HB_SCHED_GUARD_ABORT": request + defs["HB_CTX_ABORT_LAT"],
+        "HB_SCHED_STOP_GUARD": scan + save + lane,
+        "HB_SCHED_DISPATCH_CUT": start_new + initial + iteration,
+        "HB_SCHED_RESUME_CUT": restore + initial + iteration,
+        "HB_SCHED_FIXED_COST": (initial + VICTIM_LEG * iteration + scan + start_new
+                                + scan + defs["HB_HANDOVER_MAX"] + DECISION_CYCLES),
+        "HB_SCHED_STOP_COST": (scan + initial + scan + save + restore + scan
+                               + defs["HB_HANDOVER_MAX"]),
+    }
+
+
+def guard_defs(path=DEFS_PATH):
+    """The include file's scheduler constants, refused when one is missing or does not follow
+    from the others."""
+    defs = read_defs(path)
+    missing = [name for name in GUARD_NAMES if name not in defs]
+    if missing:
+        raise RuntimeError(f"{Path(path).name} has no {', '.join(missing)}")
+    wrong = [f"{name} = {defs[name]}, derived {value}"
+             for name, value in derived_constants(defs).items() if defs[name] != value]
+    if wrong:
+        raise RuntimeError(f"{Path(path).name}: " + "; ".join(wrong))
+    return defs
+
+
+DEFS = guard_defs()
+QUANTUM = DEFS["HB_SCHED_QUANTUM"]
 DEFICIT_MIN = -2048
 DEFICIT_MAX = 2047
-ITER_COST = 70
-LEG_COST = 42
-# Latest start: the victim's leg and scan with legs of 8 (42 + 8 x 70 + 24),
-# the load allowance, which also covers the victim's save and the start one
-# cycle after its release (200), the final scan and hand-over (24 + 64), and
-# 16 cycles of decision latency.
-FIXED_COST = 930
-# A stopped window also needs its scan (24), the wait for another engine's
-# leg (42 + 70 L + 24, with L the longest leg running), that engine's save
-# beside other bank clients (197), its own restore (181) and the final scan
-# and hand-over (88). STOP_COST is all of it but the 70 L.
-STOP_COST = 556
+ITER_COST = DEFS["HB_ITER_COST"]
+LEG_COST = DEFS["HB_LEG_COST"]
+SCAN_CYCLES = DEFS["HB_CHECK_CYCLES"]
+# Latest start: the victim's leg and scan with legs of 8, its save at the
+# arbitration bound with the new window loaded beside it and started the
+# cycle after the release, the final scan and hand-over, and 16 cycles of
+# decision latency.
+FIXED_COST = DEFS["HB_SCHED_FIXED_COST"]
+# A stopped window also needs its scan, the initial pass and scan of the leg
+# it waits for on another engine, that engine's save and its own restore at
+# their bounds, and the final scan and hand-over. The 70 L of that leg is
+# added where L is known.
+STOP_COST = DEFS["HB_SCHED_STOP_COST"]
+
+# deadline guard
+LANE_COMMIT = DEFS["HB_SCHED_EL_COMMIT"]
+GUARD_RUN = DEFS["HB_SCHED_GUARD_RUN"]
+GUARD_LANE = DEFS["HB_SCHED_GUARD_EL"]
+GUARD_ABORT = DEFS["HB_SCHED_GUARD_ABORT"]
+STOP_GUARD = DEFS["HB_SCHED_STOP_GUARD"]
+DISPATCH_CUT = DEFS["HB_SCHED_DISPATCH_CUT"]
+RESUME_CUT = DEFS["HB_SCHED_RESUME_CUT"]
+# at most this many lane commits ahead of a window: 15 other streams, each
+# with a second window, and its own second window
+MOST_AHEAD = 2 * (16 - 1) + 1
+# No truncation point or dispatch limit lies further than this before a
+# deadline, so the rank need not be computed earlier.
+HORIZON = GUARD_LANE + LANE_COMMIT * MOST_AHEAD + GUARD_ABORT + DISPATCH_CUT
 # cycles a stream keeps its deficit after its last window is committed
 LINGER_CYCLES = 4
 # The balance is a second deficit that every enabled stream is topped up in,
@@ -241,6 +320,11 @@ class ShareWindow:
     committed: int = None
     truncated: bool = False
     stops: int = 0
+    restoring: bool = False      # the load under way is a resume
+    abort_requested: bool = False
+    aborted: bool = False        # a load of it was aborted at its truncation point
+    own_end: bool = False        # it ended on its own where a truncation would have ended it
+    cut: str = None              # where a truncated window was committed from
     done_log: list = field(default_factory=lambda: [(0, 0)])
 
     def count(self, cycle, done):
@@ -287,6 +371,9 @@ class ShareEngine:
     incoming: ShareWindow = None
     leg_done: int = 0
     leglen: int = 8
+    # cycle at which the current leg's initial pass began, while it runs
+    leg_start: int = None
+    last_tick: int = 0
 
 
 class ShareScheduler:
@@ -310,6 +397,7 @@ class ShareScheduler:
         self.balance_log = [[(0, 0)] for _ in range(STREAMS)]
         self.ticks = [0] * STREAMS
         self.before = None
+        self.backlogged_last = [False] * STREAMS
 
     # stream status
 
@@ -390,7 +478,9 @@ class ShareScheduler:
         self.clock += 1
         for s, stream in enumerate(self.streams):
             backlogged, open_, weight = self.before[s]
-            credit = self.quantum * weight if topup and open_ else 0
+            # a stream back from an idle spell with no debt gets its quantum at once
+            fresh = backlogged and not self.backlogged_last[s] and stream.deficit == 0
+            credit = self.quantum * weight if (topup or fresh) and open_ else 0
             total = stream.deficit + credit - self.ticks[s]
             if not backlogged and total > 0:
                 total = 0
@@ -398,6 +488,7 @@ class ShareScheduler:
             self.set_balance(s, max(DEFICIT_MIN, min(BALANCE_MAX,
                                                      stream.balance + credit - self.ticks[s])))
         self.clock -= 1
+        self.backlogged_last = [entry[0] for entry in self.before]
         self.ticks = [0] * STREAMS
         if topup:
             self.replenishments += 1
@@ -441,7 +532,88 @@ class ShareScheduler:
         return (stream.enabled and not stream.halted and window is not None
                 and not window.retiring and window.state in (WAITING, PREEMPTED)
                 and now <= window.deadline
-                and (window.head_from is None or now >= window.head_from))
+                and (window.head_from is None or now >= window.head_from)
+                and now <= self.dispatch_limit(s, now))
+
+    # deadline guard
+
+    def behind(self, s):
+        """1 while the stream holds a second window behind its head."""
+        return int(sum(1 for w in self.streams[s].queue if not w.retiring) > 1)
+
+    def lane_bound(self, s):
+        """The stream's head may still be committed without an engine."""
+        stream = self.streams[s]
+        window = self.head(s)
+        if window is None or window.retiring or not stream.enabled or stream.halted:
+            return False
+        if window.state in (WAITING, PREEMPTED, SAVING):
+            return True
+        return window.state == LOADING and not window.restoring
+
+    def rank(self, s):
+        """Windows ahead of the head of stream s on the commit lane: the lane-bound heads of
+        other streams with an earlier deadline (lower stream on ties), twice for a stream
+        with a second window."""
+        key = (self.head(s).deadline, s)
+        return sum(1 + self.behind(j) for j in range(STREAMS)
+                   if j != s and self.lane_bound(j) and (self.head(j).deadline, j) < key)
+
+    def points(self, s):
+        """Truncation points of the stream's head: (running, lane, loading)."""
+        window = self.head(s)
+        extra = LANE_COMMIT * self.behind(s)
+        run = window.deadline - GUARD_RUN - extra
+        lane = window.deadline - GUARD_LANE - LANE_COMMIT * self.rank(s) - extra
+        return run, lane, min(run, lane - GUARD_ABORT)
+
+    def dispatch_limit(self, s, now=None):
+        """Last cycle in which the head may be offered an engine."""
+        if now is not None and now < self.head(s).deadline - HORIZON:
+            return now
+        run, _, loading = self.points(s)
+        if self.head(s).dispatched:
+            return run - RESUME_CUT
+        return loading - DISPATCH_CUT
+
+    def land(self, e):
+        """Latest cycle at which a stop of engine e lands, from its last tick or leg start."""
+        engine = self.engines[e]
+        if engine.leg_start is not None:
+            return engine.leg_start + LEG_COST + ITER_COST * engine.leglen
+        return engine.last_tick + ITER_COST * max(0, engine.leglen - engine.leg_done)
+
+    def stop_in_time(self, e):
+        """A stop of engine e can still land, scan, save and be committed from its context by
+        the window's deadline."""
+        window = self.engines[e].window
+        s = window.stream
+        land = self.land(e)
+        if land + STOP_GUARD + LANE_COMMIT * MOST_AHEAD <= window.deadline:
+            return True
+        spacing = LANE_COMMIT * (self.rank(s) + self.behind(s))
+        return land + STOP_GUARD + spacing <= window.deadline
+
+    def conversions(self):
+        """Engines whose outstanding stop request must turn into a truncation."""
+        found = []
+        for e in sorted(self.stop_engines):
+            engine = self.engines[e]
+            window = engine.window
+            if engine.state != ESTATE_RUNNING or window is None or window.state != RUNNING:
+                continue
+            if window.truncating or window.retiring:
+                continue
+            if not self.stop_in_time(e):
+                found.append(e)
+        return found
+
+    def lane_pick(self, now):
+        """The window the commit lane takes next: the earliest deadline among the heads past
+        their lane truncation point."""
+        due = [(self.head(s).deadline, s) for s, kind in self.truncations(now)
+               if kind in ("saved", "waiting")]
+        return min(due)[1] if due else None
 
     def window_class(self, s, now):
         if not self.eligible(s):
@@ -537,6 +709,9 @@ class ShareScheduler:
                 continue
             if window.state != RUNNING or window.retiring:
                 continue
+            # a stop that could not be committed from its context by the deadline
+            if not self.stop_in_time(e):
+                continue
             deficit = self.streams[window.stream].deficit
             left = max(0, engine.leglen - engine.leg_done)
             # over its share by the time the stop lands
@@ -555,20 +730,29 @@ class ShareScheduler:
         return min(picks)[2] if picks else None
 
     def truncations(self, now):
-        """Heads past their deadline: (stream, kind) with kind engine, saved or waiting."""
+        """Heads past their truncation point: (stream, kind), kind engine (ask the engine to
+        truncate), abort (abort the load), saved or waiting (commit without an engine)."""
         due = []
         for s in range(STREAMS):
             window = self.head(s)
-            if window is None or window.retiring or now <= window.deadline:
+            if window is None or window.retiring:
                 continue
             # a halted or disabled stream's windows are dropped, not truncated
             if not self.streams[s].enabled or self.streams[s].halted:
                 continue
-            if window.state == RUNNING and not window.truncating:
+            if window.state not in (RUNNING, LOADING, PREEMPTED, WAITING):
+                continue
+            if now < window.deadline - HORIZON:
+                continue
+            run, lane, loading = self.points(s)
+            if window.state == RUNNING and not window.truncating and now >= run:
                 due.append((s, "engine"))
-            elif window.state == PREEMPTED:
+            elif (window.state == LOADING and not window.restoring
+                  and not window.abort_requested and now >= loading):
+                due.append((s, "abort"))
+            elif window.state == PREEMPTED and now >= lane:
                 due.append((s, "saved"))
-            elif window.state == WAITING:
+            elif window.state == WAITING and now >= lane:
                 due.append((s, "waiting"))
         return due
 
@@ -583,6 +767,14 @@ class ShareScheduler:
                 continue
             if window.deadline >= now:
                 times.append(window.deadline + 1)
+            if now < window.deadline - HORIZON:
+                times.append(window.deadline - HORIZON)
+            elif self.streams[s].enabled and not self.streams[s].halted:
+                run, lane, loading = self.points(s)
+                times += [point for point in (run, lane, loading) if point > now]
+                edge = self.dispatch_limit(s) + 1
+                if edge > now:
+                    times.append(edge)
             if window.head_from is not None and window.head_from > now:
                 times.append(window.head_from)
             if window.state in (WAITING, PREEMPTED) and self.eligible(s):
@@ -658,9 +850,11 @@ class ShareScheduler:
     def dispatch(self, s, e, now):
         stream = self.streams[s]
         window = self.head(s)
+        window.restoring = window.dispatched
         if not window.dispatched:
             window.cap = stream.cap_reg
-            window.first_dispatch = now
+            if window.first_dispatch is None:
+                window.first_dispatch = now
         window.dispatched = True
         window.state = LOADING
         window.engine = e
@@ -693,7 +887,10 @@ class ShareScheduler:
             return
         if state == ESTATE_RUNNING and window.state == LOADING:
             window.state = RUNNING
+            # a start wins over a load abort requested in the same cycle
+            window.abort_requested = False
             engine.leg_done = 0
+            engine.leg_start = self.clock
         elif state == ESTATE_DONE:
             window.state = COMMITTING
         elif state == ESTATE_STOPPED:
@@ -708,11 +905,14 @@ class ShareScheduler:
         # the count holds from the next cycle, as the stream's iteration register
         window.count(self.clock + 1, window.done + 1)
         engine.leg_done += 1
+        engine.leg_start = None
+        engine.last_tick = self.clock
         self.ticks[window.stream] += 1
         return window.stream
 
     def leg(self, e):
         self.engines[e].leg_done = 0
+        self.engines[e].leg_start = self.clock
 
     def save_done(self, s):
         window = self.head(s)
@@ -731,11 +931,13 @@ class ShareScheduler:
         if window is not None:
             window.truncating = True
             window.truncated = True
+            window.cut = "engine"
         return window
 
     def truncate_commit(self, s):
         window = self.head(s)
         if window is not None:
+            window.cut = "context" if window.state == PREEMPTED else "fold"
             window.state = COMMITTING
             window.truncated = True
         return window
@@ -762,6 +964,12 @@ class ShareScheduler:
                 stream.linger_until = now + LINGER_CYCLES
         return window
 
+    def load_request(self, s):
+        """The scheduler asks for the head's load to be aborted."""
+        window = self.head(s)
+        window.abort_requested = True
+        return window
+
     def load_abort(self, e, now):
         engine = self.engines[e]
         window = engine.incoming if engine.incoming is not None else engine.window
@@ -769,11 +977,24 @@ class ShareScheduler:
             engine.incoming = None
         else:
             engine.window = None
-        if window is not None:
-            self.streams[window.stream].halted = True
-            if self.head(window.stream) is window:
-                window.retiring = True
-                self.retire(window.stream, now)
+        if window is None:
+            return None
+        stream = self.streams[window.stream]
+        if window.abort_requested and stream.enabled and not window.retiring:
+            # back to a window that never reached an engine, committed without one
+            window.state = WAITING
+            window.engine = None
+            window.dispatched = False
+            window.restoring = False
+            window.abort_requested = False
+            window.aborted = True
+            window.cap = None
+            return window
+        stream.halted = True
+        if self.head(window.stream) is window:
+            window.retiring = True
+            self.retire(window.stream, now)
+        return window
 
 
 # Timing model of engines, context manager and commit around the rules
@@ -788,7 +1009,11 @@ class Costs:
     restore: int = 91
     scan: int = 24
     handover: int = 43
-    trunc_commit: int = 80
+    # commits without an engine, request to commit cycle, alone
+    trunc_commit: int = 60
+    trunc_fold: int = 61
+    # load abort request to the context manager's answer
+    abort: int = 4
     # a window is announced this many cycles after its ready time
     announce: int = 2
     # cycles between two dispatches, as the selection pipeline allows
@@ -874,14 +1099,12 @@ class ShareSim:
         self.events = []
         self.sequence = 0
         self.banks = ContextBanks(self)
-        self.trunc_queue = []
         self.trunc_busy_until = 0
         self.next_dispatch = 0
         self.token = [0] * engines
         self.iterations = []          # (cycle, stream)
         self.log = []
         self.trace = []               # port events in the format of the RTL trace
-        self.trunc_offer = None
         self.engine_since = [0] * engines
         self.engine_kind = ["idle"] * engines
         self.engine_cycles = {}
@@ -891,6 +1114,9 @@ class ShareSim:
         self.resumes = 0
         self.save_cycles = 0
         self.restore_cycles = 0
+        self.conversions = 0
+        self.aborts = 0
+        self.lane_ready = True
 
     def emit(self, now, tag, *args):
         self.trace.append(f"{now} {tag}" + "".join(f" {a}" for a in args))
@@ -993,14 +1219,24 @@ class ShareSim:
 
     def decide(self, now):
         ref = self.ref
+        for e in ref.conversions():
+            # the stop could no longer be committed from its context in time
+            self.emit(now, "STOP_DROP", e)
+            self.emit(now, "TRUNC_REQ", e)
+            ref.stop_engines.discard(e)
+            ref.truncate_request(e)
+            self.early_end(now, e)
+            self.conversions += 1
         for s, kind in ref.truncations(now):
             window = ref.head(s)
             if kind == "engine":
                 self.emit(now, "TRUNC_REQ", window.engine)
                 ref.truncate_request(window.engine)
-            elif not getattr(window, "trunc_queued", False):
-                window.trunc_queued = True
-                self.trunc_queue.append(window)
+                self.early_end(now, window.engine)
+            elif kind == "abort":
+                self.emit(now, "LOAD_ABORT_REQ", window.engine)
+                ref.load_request(s)
+                self.push(now + self.costs.abort, "abort_answer", window.engine, window)
         self.serve_trunc_path(now)
         self.serve_dispatch(now)
         pick = ref.stop_pick(now)
@@ -1013,24 +1249,40 @@ class ShareSim:
             # another engine may be asked in the next cycle
             self.push(now + 1, "tick")
 
+    def early_end(self, now, e):
+        """A truncation in an initial pass ends the window when that pass ends."""
+        engine = self.ref.engines[e]
+        window = engine.window
+        end = getattr(window, "initial_end", None)
+        if engine.state != ESTATE_RUNNING or end is None or now >= end:
+            return
+        self.token[e] += 1
+        first = window.leg_index == 0 and window.in_leg == 0 and not window.restoring
+        self.push(end + (self.costs.scan if first else 0), "finish", e, window, self.token[e])
+
     def serve_trunc_path(self, now):
+        """The lane takes the earliest deadline past its truncation point, and is offered a
+        window only while it is free."""
         ref = self.ref
-        if self.trunc_queue and self.trunc_offer is not self.trunc_queue[0]:
-            window = self.trunc_queue[0]
-            self.emit(now, "TRUNC_OFFER", window.stream, window.wseq,
-                      int(window.state == PREEMPTED))
-            self.trunc_offer = window
-        if self.trunc_queue and self.trunc_busy_until <= now:
-            window = self.trunc_queue.pop(0)
-            saved = int(window.state == PREEMPTED)
-            self.emit(now, "TRUNC", window.stream, window.wseq, saved)
-            self.trunc_offer = None
-            ref.truncate_commit(window.stream)
-            self.trunc_busy_until = now + self.costs.trunc_commit
-            self.push(self.trunc_busy_until, "commit", window.stream)
-            self.push(self.trunc_busy_until, "tick")
-            if self.trunc_queue:
-                self.serve_trunc_path(now)
+        if self.trunc_busy_until > now:
+            return
+        if not self.lane_ready:
+            self.emit(now, "TRUNC_READY", 1)
+            self.lane_ready = True
+        s = ref.lane_pick(now)
+        if s is None:
+            return
+        window = ref.head(s)
+        saved = int(window.state == PREEMPTED)
+        self.emit(now, "TRUNC_OFFER", s, window.wseq, saved)
+        self.emit(now, "TRUNC", s, window.wseq, saved)
+        ref.truncate_commit(s)
+        self.emit(now, "TRUNC_READY", 0)
+        self.lane_ready = False
+        self.trunc_busy_until = now + (self.costs.trunc_commit if saved
+                                       else self.costs.trunc_fold)
+        self.push(self.trunc_busy_until, "commit", s)
+        self.push(self.trunc_busy_until, "tick")
 
     def serve_dispatch(self, now):
         ref = self.ref
@@ -1092,6 +1344,14 @@ class ShareSim:
         window.loaded = True
         self.try_start(now, e, window)
 
+    def on_abort_answer(self, now, e, window):
+        # a start in the meantime wins, and the window runs on
+        if window.state != LOADING or not window.abort_requested:
+            return
+        self.emit(now, "LOAD_ABORT", e)
+        self.ref.load_abort(e, now)
+        self.aborts += 1
+
     def try_start(self, now, e, window):
         engine = self.ref.engines[e]
         if not window.loaded or not window.released or engine.window is not window:
@@ -1109,6 +1369,7 @@ class ShareSim:
         self.token[e] += 1
         window.target = min(window.need, window.cap)
         costs = self.costs
+        window.initial_end = now + costs.initial_pass
         if window.done >= window.target:
             self.push(now + costs.initial_pass + costs.scan, "finish", e, window, self.token[e])
         else:
@@ -1128,6 +1389,7 @@ class ShareSim:
         leg_over = (window.in_leg >= window.legs[window.leg_index]
                     if window.leg_index < len(window.legs) else True)
         if window.done >= window.target or window.truncating:
+            window.own_end = window.done >= window.target
             self.push(now + costs.scan, "finish", e, window, token)
         elif leg_over:
             window.leg_index += 1
@@ -1137,6 +1399,7 @@ class ShareSim:
             else:
                 ref.leg(e)
                 self.emit(now, "LEG", e)
+                window.initial_end = now + costs.initial_pass
                 self.push(now + costs.initial_pass + costs.iteration, "iteration", e, window,
                           token)
         else:

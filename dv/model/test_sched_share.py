@@ -32,16 +32,17 @@ def replay_lines(lines):
 
 class LatestStart(unittest.TestCase):
     def test_formula(self):
-        # N = 64: 70 x 64 + 42 x 8 + 930 = 5,746 cycles before the deadline
-        self.assertEqual(sm.latest_start(16000, 200, 0, 64), 16000 - 5746)
+        # N = 64: 70 x 64 + 42 x 8 + 1087 = 5,903 cycles before the deadline
+        self.assertEqual(sm.latest_start(16000, 200, 0, 64), 16000 - 5903)
         # N is limited by the iterations left under the cap
-        self.assertEqual(sm.latest_start(16000, 10, 4, 64), 16000 - (70 * 6 + 42 + 930))
+        self.assertEqual(sm.latest_start(16000, 10, 4, 64), 16000 - (70 * 6 + 42 + 1087))
         # N = 9 takes two initial passes
-        self.assertEqual(sm.latest_start(0, 200, 0, 9), -(630 + 84 + 930))
+        self.assertEqual(sm.latest_start(0, 200, 0, 9), -(630 + 84 + 1087))
 
-    def test_window_at_the_cap_fits(self):
-        # a window within a share of 200 may start as late as 20 cycles after its ready time
-        self.assertEqual(sm.latest_start(16000, 200, 0, 200), 20)
+    def test_window_at_the_cap_starts_before_its_ready_time(self):
+        # with the victim's save at its bound, a share of 200 is urgent 137 cycles
+        # before the window is ready
+        self.assertEqual(sm.latest_start(16000, 200, 0, 200), -137)
 
     def test_deficit_reaches_urgency_three_cycles_late(self):
         ref = sm.ShareScheduler()
@@ -107,8 +108,11 @@ class Deficit(unittest.TestCase):
         ref.window_ready(0, 0, 0)
         ref.window_ready(0, 1, 0)
         ref.head(0).state = sm.COMMITTING
+        # the quantum it gets as it becomes backlogged is no top-up
         self.assertFalse(ref.settle_deficits())
-        self.assertEqual(ref.streams[0].deficit, 0)
+        self.assertEqual(ref.streams[0].deficit, Q)
+        self.assertFalse(ref.settle_deficits())
+        self.assertEqual(ref.streams[0].deficit, Q)
 
     def test_halted_stream_holds_no_credit(self):
         ref = sm.ShareScheduler()
@@ -441,8 +445,7 @@ class RegisteredDecisions(unittest.TestCase):
         # in cycle commit. In cycle 90 the last other stream with credit finishes,
         # and stream 0 runs on in debt.
         lines = configured({0: 1, 1: 8, 2: 4})
-        lines += ["10 WIN 0 0 0 0", "10 WIN 1 0 0 0", "10 WIN 1 1 0 0", "10 WIN 2 0 0 0",
-                  "12 TOPUP"]
+        lines += ["10 WIN 0 0 0 0", "10 WIN 1 0 0 0", "10 WIN 1 1 0 0", "10 WIN 2 0 0 0"]
         lines += started((0, 1, 2))
         lines += ["30 ITER 0", "31 ITER 0", "50 ESTATE 1 2", f"{commit} CMT_DONE 1",
                   "90 ESTATE 2 2", "91 TOPUP", f"{commit + 3} DISP_OFFER 1 3 1 0",
@@ -460,16 +463,19 @@ class RegisteredDecisions(unittest.TestCase):
 
     @staticmethod
     def deadline_trace(offer):
-        # the window becomes the head in cycle 48 and its deadline is cycle 50
+        # The window becomes the head in cycle 48, with its deadline 631 cycles
+        # after cycle 50. So 50 is the last cycle in which it may be offered an
+        # engine (its running guard of 162, then the start of a new window at
+        # its bound, an initial pass and an iteration).
         lines = configured({0: 1})
-        lines += [f"48 WIN 0 0 {48 - (50 - 16000)} 0", "51 TOPUP",
+        lines += [f"48 WIN 0 0 {48 - (681 - 16000)} 0",
                   f"{offer} DISP_OFFER 0 0 0 0", f"{offer} DISP 0 0 0 0"]
         return lines
 
-    def test_offer_the_cycle_after_a_pick_at_the_deadline(self):
+    def test_offer_the_cycle_after_a_pick_at_the_dispatch_limit(self):
         self.assertEqual(violations(self.deadline_trace(51)), [])
 
-    def test_offer_of_a_pick_after_the_deadline_is_caught(self):
+    def test_offer_of_a_pick_after_the_dispatch_limit_is_caught(self):
         self.assertEqual(violations(self.deadline_trace(52)),
                          ["cycle 52: stream 0 dispatched with no dispatchable window"])
 
@@ -479,11 +485,11 @@ class RegisteredDecisions(unittest.TestCase):
         # engine 2 is done. Engine 3 lands first, and engines 0 and 1 tie until
         # engine 1 ends an iteration in cycle tick.
         lines = configured({s: 1 for s in range(6)})
-        lines += [f"10 WIN {s} 0 0 0" for s in range(4)] + ["12 TOPUP"]
+        lines += [f"10 WIN {s} 0 0 0" for s in range(4)]
         lines += started(range(4))
         lines += ["25 ESTATE 2 2", "30 ITER 0", "32 ITER 0", "30 ITER 1", "32 ITER 1"]
         lines += [f"{30 + k} ITER 3" for k in range(4)]
-        lines += ["33 WIN 4 0 0 0", "33 WIN 5 0 0 0", "34 TOPUP", "36 STOP_REQ 3",
+        lines += ["33 WIN 4 0 0 0", "33 WIN 5 0 0 0", "36 STOP_REQ 3",
                   f"{tick} ITER 1", "37 STOP_REQ 0", "45 ESTATE 0 2", "45 ESTATE 3 2"]
         return lines
 
