@@ -14,8 +14,8 @@ MAX_REPORTED = 30
 INPUT_ORDER = ("RESET", "CFG_EN", "CFG_WEIGHT", "CFG_CAP", "CFG_PERIOD", "ENABLE", "DISABLE",
                "HALT", "WIN", "ESTATE", "LEGLEN", "ITER", "LEG", "EDONE", "SAVE_DONE", "DROP",
                "CMT_DONE", "LOAD_ABORT")
-OUTPUT_TAGS = ("DISP_OFFER", "DISP", "STOP_REQ", "TRUNC_REQ", "ABORT_REQ", "TRUNC_OFFER",
-               "TRUNC", "TOPUP")
+OUTPUT_TAGS = ("DISP_OFFER", "DISP", "STOP_REQ", "STOP_DROP", "TRUNC_REQ", "ABORT_REQ",
+               "LOAD_ABORT_REQ", "TRUNC_OFFER", "TRUNC", "TOPUP")
 INFO_TAGS = ("CNT_ITER", "CNT_PREEMPT", "LATE", "END", "DISP_READY", "TRUNC_READY", "DEFICITS",
              "BALANCES")
 
@@ -53,6 +53,8 @@ class Snapshot:
     truncations: list
     ranked: list
     replenish: bool = False
+    lane: int = None            # the stream the commit lane takes next
+    conversions: list = field(default_factory=list)
 
 
 @dataclass
@@ -74,6 +76,8 @@ class Replay:
     idle_excess: int = 0
     lapsed_stops: int = 0
     truncations: dict = field(default_factory=lambda: {"engine": 0, "saved": 0, "waiting": 0})
+    conversions: int = 0
+    load_aborts: int = 0
     classes: dict = field(default_factory=lambda: {1: 0, 2: 0, 3: 0})
     dispatch_log: list = field(default_factory=list)      # (cycle, stream, engine, resume, class, D)
     weight_writes: list = field(default_factory=list)     # (cycle, stream, weight)
@@ -123,7 +127,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
     def snapshot(now):
         ranked = ref.ranked(now)
         return Snapshot(ref.choice(now), ref.stop_pick(now), ref.truncations(now), ranked,
-                        ref.needs_replenish())
+                        ref.needs_replenish(), ref.lane_pick(now), ref.conversions())
 
     def seen_in_window(now, test):
         for first, last, snap in spans:
@@ -205,21 +209,34 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
             window = ref.head(s)
             key = id(window)
             trunc_due.setdefault(key, first)
-            # A commit without an engine waits for the one offer of the port,
-            # so its latency counts from when the port is free again.
-            if kind != "engine" and (trunc_offer is not None or not ready["TRUNC_READY"]):
+            # A commit without an engine waits while the lane is busy and while
+            # a window with an earlier deadline goes first.
+            if kind in ("saved", "waiting") and (trunc_offer is not None
+                                                 or not ready["TRUNC_READY"] or s != snap.lane):
                 trunc_due[key] = last
                 continue
             waited = last - trunc_due[key]
             if waited <= latency:
                 continue
             if kind == "engine":
-                out.violate(trunc_due[key], f"stream {s} window {window.wseq} past its deadline "
-                            f"{window.deadline} and not asked to truncate")
+                out.violate(trunc_due[key], f"stream {s} window {window.wseq} past its running "
+                            "truncation point and not asked to truncate")
                 window.truncating = True
-            elif trunc_offer is None and ready["TRUNC_READY"]:
+            elif kind == "abort":
+                out.violate(trunc_due[key], f"stream {s} window {window.wseq} past its loading "
+                            "truncation point and its load not aborted")
+                window.abort_requested = True
+            else:
                 out.violate(trunc_due[key], f"stream {s} window {window.wseq} ({kind}) past its "
-                            f"deadline {window.deadline} and not offered for commit")
+                            "truncation point and not offered for commit")
+                trunc_due[key] = last
+        for e in snap.conversions:
+            key = ("stop", e)
+            trunc_due.setdefault(key, first)
+            if last - trunc_due[key] > latency:
+                out.violate(trunc_due[key], f"stop request to engine {e} outstanding past the "
+                            "point where it can be committed from its context, not turned into "
+                            "a truncation")
                 trunc_due[key] = last
 
     def advance(until):
@@ -448,19 +465,52 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                                 f"{describe(cycle)}")
                 ref.stop_request(e)
                 stop_window[e] = ref.engines[e].window
+            elif tag == "STOP_DROP":
+                e = args[0]
+                if e not in ref.stop_engines:
+                    out.violate(cycle, f"stop request to engine {e} withdrawn, none outstanding")
+                    continue
+                if not seen_in_window(cycle, lambda x, e=e: e in x.conversions):
+                    out.violate(cycle, f"stop request to engine {e} withdrawn while it could "
+                                "still be committed from its context")
+                if ("TRUNC_REQ", [e]) not in events:
+                    out.violate(cycle, f"stop request to engine {e} withdrawn without a "
+                                "truncation request")
+                ref.stop_engines.discard(e)
+                stop_window.pop(e, None)
+                trunc_due.pop(("stop", e), None)
+                out.conversions += 1
             elif tag == "TRUNC_REQ":
                 e = args[0]
                 window = ref.engines[e].window
                 if window is None:
                     out.violate(cycle, f"truncation request to engine {e} with no window")
                     continue
-                if cycle <= window.deadline:
-                    out.violate(cycle, f"truncation request for stream {window.stream} window "
-                                f"{window.wseq} before its deadline {window.deadline}")
+                converted = ("STOP_DROP", [e]) in events
+                s = window.stream
+                if not converted and not seen_in_window(
+                        cycle, lambda x, s=s: (s, "engine") in x.truncations):
+                    out.violate(cycle, f"truncation request for stream {s} window "
+                                f"{window.wseq} before its running truncation point")
                 if ref.engines[e].state != sm.ESTATE_RUNNING:
                     out.violate(cycle, f"truncation request to engine {e} while not running")
                 ref.truncate_request(e)
                 out.truncations["engine"] += 1
+            elif tag == "LOAD_ABORT_REQ":
+                e = args[0]
+                engine = ref.engines[e]
+                window = engine.incoming if engine.incoming is not None else engine.window
+                if window is None or window.state != sm.LOADING or window.restoring:
+                    out.violate(cycle, f"load abort request to engine {e}, which loads no new "
+                                "window")
+                    continue
+                s = window.stream
+                if not seen_in_window(cycle, lambda x, s=s: (s, "abort") in x.truncations):
+                    out.violate(cycle, f"load abort request for stream {s} window "
+                                f"{window.wseq} before its loading truncation point")
+                ref.load_request(s)
+                trunc_due.pop(id(window), None)
+                out.load_aborts += 1
             elif tag == "TRUNC_OFFER":
                 s, wseq, saved = args
                 trunc_offer = (cycle, s, wseq, saved)
@@ -469,9 +519,10 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                     out.violate(cycle, f"commit without an engine for stream {s} window {wseq}, "
                                 "which is not its head")
                     continue
-                if cycle <= window.deadline:
-                    out.violate(cycle, f"commit without an engine for stream {s} window {wseq} "
-                                f"before its deadline {window.deadline}")
+                if not seen_in_window(cycle, lambda x, s=s: x.lane == s):
+                    out.violate(cycle, f"commit without an engine for stream {s} window {wseq}; "
+                                f"the lane takes {snap.lane} (truncation points "
+                                f"{ref.points(s)}, deadline {window.deadline})")
                 expected = window.state == sm.PREEMPTED
                 if window.state not in (sm.PREEMPTED, sm.WAITING) or saved != int(expected):
                     out.violate(cycle, f"commit without an engine for stream {s} window {wseq} "
