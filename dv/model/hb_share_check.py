@@ -108,8 +108,6 @@ def check_one(feed, model, window, beats, cut):
     fields = header_fields(beats[0])
     if fields["unconverged"]:
         cut["unconverged"] += 1
-    if fields["truncated"] and not fields["late"]:
-        problems.append(f"stream {feed.stream} window {window.wseq}: truncated but not late")
     if fields["truncated"] and fields["legs"] == 0:
         cut["never"] += 1
         expected, model.carry = never_dispatched(feed, window, model.carry)
@@ -546,7 +544,9 @@ def same_frame(got, want):
 
 
 def loading_check(out, trace, cfg, problems, feeds=(), received=None):
-    """The watched window's deadline passed while it was loading, and it ran on its engine."""
+    """The watched window's loading truncation point passed while it loaded: the load was
+    aborted and the window committed as one that never ran, or the start met the abort
+    request and won, and either way the frame left by the deadline."""
     watched = cfg["stream"]
     window = next((w for w in out.windows if w.stream == watched), None)
     if window is None or window.first_dispatch is None:
@@ -555,27 +555,44 @@ def loading_check(out, trace, cfg, problems, feeds=(), received=None):
     dispatch = window.first_dispatch
     engine = next(e for c, s, e, _, _, _ in out.dispatch_log if s == watched and c == dispatch)
     state_at_dispatch = None
-    started = None
+    started = requested = aborted = None
     for when, events in trace:
         for name, args in events:
-            if name != "ESTATE" or args[0] != engine:
+            if not args or args[0] != engine:
                 continue
-            if when < dispatch:
+            if name == "ESTATE" and when < dispatch:
                 state_at_dispatch = args[1]
-            elif when > dispatch and args[1] == sm.ESTATE_RUNNING and started is None:
+            elif when < dispatch:
+                continue
+            elif name == "ESTATE" and args[1] == sm.ESTATE_RUNNING and started is None:
                 started = when
+            elif name == "LOAD_ABORT_REQ" and requested is None:
+                requested = when
+            elif name == "LOAD_ABORT" and aborted is None:
+                aborted = when
     beside = state_at_dispatch == sm.ESTATE_STOPPED
     print(f"stream {watched} window 0: ready {window.ready}, dispatched at {dispatch} to engine "
-          f"{engine}{' beside its save' if beside else ''}, started at {started}, deadline "
+          f"{engine}{' beside its save' if beside else ''}, load abort requested at "
+          f"{requested}, aborted at {aborted}, started at {started}, deadline "
           f"{window.deadline}, committed at {window.committed}")
     if cfg.get("beside_save") and not beside:
         problems.append(f"engine {engine} was not being saved at the dispatch")
-    if started is None or not dispatch <= window.deadline < started:
-        problems.append(f"the deadline {window.deadline} does not fall between the dispatch at "
-                        f"{dispatch} and the start at {started}")
+    if requested is None:
+        problems.append("no load abort was requested")
+        return
+    start_won = started is not None and (aborted is None or started < aborted)
+    if start_won and started > requested + sm.DEFS["HB_CTX_ABORT_LAT"]:
+        problems.append(f"the start at {started} came {started - requested} cycles after the "
+                        f"abort request, past the answer bound of "
+                        f"{sm.DEFS['HB_CTX_ABORT_LAT']}")
+    if not start_won and aborted is None:
+        problems.append("the load abort request was never answered")
+    if window.committed is None or window.committed > window.deadline:
+        problems.append(f"stream {watched} window 0 committed at {window.committed}, after its "
+                        f"deadline {window.deadline}")
 
-    # A window truncated while it loads is committed from its engine, so its
-    # frame and carry differ from those of a window that never reached one.
+    # The two paths leave different frames and carries, so the next window
+    # tells them apart.
     feed = next(f for f in feeds if f.stream == watched)
     got = (received or {}).get(watched, [])
     if len(got) < 2:
@@ -583,26 +600,21 @@ def loading_check(out, trace, cfg, problems, feeds=(), received=None):
         return
     fields = header_fields(got[0][0])
     print(f"stream {watched} window 0 frame: iterations {fields['iterations']}, legs "
-          f"{fields['legs']}, late {fields['late']}, truncated {fields['truncated']}")
-    if not (fields["late"] and fields["truncated"]):
-        problems.append(f"stream {watched} window 0 is not flagged late and truncated")
-    if fields["legs"] == 0:
-        problems.append(f"stream {watched} window 0 was committed as never dispatched, not "
-                        "from its engine")
+          f"{fields['legs']}, late {fields['late']}, truncated {fields['truncated']}; "
+          f"{'the start won' if start_won else 'the load was aborted'}")
+    if not fields["truncated"] or fields["late"]:
+        problems.append(f"stream {watched} window 0 has truncated {fields['truncated']} and "
+                        f"late {fields['late']}, expected truncated and not late")
     engine_path = path_frames(feed, fields["iterations"], never=False)
     never_path = path_frames(feed, 0, never=True)
-    differ = [wseq for wseq in (0, 1) if not same_frame(engine_path[wseq], never_path[wseq])]
-    print(f"stream {watched}: the engine path and the never-dispatched path differ in windows "
-          f"{differ}")
     if same_frame(engine_path[1], never_path[1]):
         problems.append(f"stream {watched} window 1 decodes the same after either path, so the "
                         "scenario cannot tell them apart")
+    expected = engine_path if start_won else never_path
     for wseq in (0, 1):
-        if not same_frame(got[wseq], engine_path[wseq]):
-            which = ("never-dispatched" if same_frame(got[wseq], never_path[wseq])
-                     else "neither")
-            problems.append(f"stream {watched} window {wseq} differs from the frame committed "
-                            f"from the engine (it matches {which} path)")
+        if not same_frame(got[wseq], expected[wseq]):
+            problems.append(f"stream {watched} window {wseq} differs from the frame of the "
+                            f"{'engine' if start_won else 'never-dispatched'} path")
 
 
 def stop_check(out, spec, feeds, verdicts, trace=None, received=None):
@@ -697,13 +709,13 @@ def main(argv=None):
             found, cut = check_loose_frames(feed, got)
             cuts[feed.stream] = cut
             if spec.get("all_truncated"):
-                # every deadline passes before the window can finish
+                # every deadline passes before the window can finish (the late
+                # flag is checked against the commit cycles below)
                 for beats in got:
                     fields = header_fields(beats[0])
-                    if not (fields["late"] and fields["truncated"]):
-                        found.append(f"stream {feed.stream} window {fields['wseq']}: late "
-                                     f"{fields['late']} truncated {fields['truncated']}, "
-                                     "both expected")
+                    if not fields["truncated"]:
+                        found.append(f"stream {feed.stream} window {fields['wseq']}: not "
+                                     "truncated")
         else:
             found, count = check_exact_frames(feed, got)
             checked += count
@@ -752,7 +764,7 @@ def main(argv=None):
     problems = []
     late_trace, borderline = st.late_windows(out, LATE_MARGIN)
     trace_iterations = st.iteration_counts(out)
-    any_late = False
+    any_miss = False
     any_unconverged = False
     for feed in feeds:
         s = feed.stream
@@ -765,8 +777,10 @@ def main(argv=None):
                 problems.append(f"stream {s}: no read of {label}")
             values[label] = dumps.get(addr)
         late_flags = sum(f["late"] for f in fields)
+        # a window misses its deadline when it is truncated or committed late
+        misses = sum(1 for f in fields if f["late"] or f["truncated"])
         unconverged = sum(f["unconverged"] for f in fields)
-        any_late |= late_flags > 0
+        any_miss |= misses > 0
         any_unconverged |= unconverged > 0
         header_iterations = sum(f["iterations"] for f in fields)
         mine_late = sum(1 for w in late_trace if w.stream == s)
@@ -775,9 +789,14 @@ def main(argv=None):
             "WINDOWS": [len(got)],
             "ITERATIONS": [trace_iterations[s]],
             "PREEMPTIONS": [out.preemptions[s]],
-            "MISSES": list(range(mine_late, mine_late + mine_border + 1)),
+            "MISSES": [misses],
             "UNCONVERGED": [unconverged],
         }
+        # the late flag says only whether the commit came after the deadline
+        if late_flags not in range(mine_late, mine_late + mine_border + 1):
+            problems.append(f"stream {s}: {late_flags} frames carry the late flag, the trace "
+                            f"commits {mine_late} windows after their deadline ({mine_border} "
+                            f"within {LATE_MARGIN} cycles of it)")
         for label, allowed in expect.items():
             if values[label] is not None and values[label] not in allowed:
                 problems.append(f"stream {s}: {label} reads {values[label]}, expected "
@@ -791,9 +810,6 @@ def main(argv=None):
         if out.counter_preemptions[s] != out.preemptions[s]:
             problems.append(f"stream {s}: cnt_preempt_inc pulsed {out.counter_preemptions[s]} "
                             f"times for {out.preemptions[s]} saves")
-        if values["MISSES"] is not None and values["MISSES"] != late_flags:
-            problems.append(f"stream {s}: MISSES reads {values['MISSES']}, {late_flags} frames "
-                            "carry the late flag")
         print(f"stream {s}: windows {values['WINDOWS']}, iterations {values['ITERATIONS']}, "
               f"preemptions {values['PREEMPTIONS']}, misses {values['MISSES']}, unconverged "
               f"{values['UNCONVERGED']}")
@@ -801,9 +817,9 @@ def main(argv=None):
     if irq is None:
         problems.append("no read of IRQ_STATUS")
     else:
-        if bool(irq & IRQ_DEADLINE) != any_late:
+        if bool(irq & IRQ_DEADLINE) != any_miss:
             problems.append(f"IRQ_STATUS {irq:#x}: DEADLINE cause {bool(irq & IRQ_DEADLINE)}, "
-                            f"late frames {any_late}")
+                            f"truncated or late frames {any_miss}")
         if bool(irq & IRQ_UNCONV) != any_unconverged:
             problems.append(f"IRQ_STATUS {irq:#x}: UNCONV cause {bool(irq & IRQ_UNCONV)}, "
                             f"unconverged frames {any_unconverged}")
@@ -867,14 +883,24 @@ def main(argv=None):
         cfg = spec["overload"]
         problems, worst = ring_check(out, cfg["stream"], spec.get("period", ts.ROUND_PERIOD),
                                      cfg["ring_max"])
-        others = [w for w in late_trace if w.stream != cfg["stream"]]
-        problems += [f"stream {w.stream} window {w.wseq} committed "
-                     f"{w.committed - w.deadline} cycles after its deadline" for w in others]
-        for line in problems[:20]:
+        # every nominal window truncated or committed late is a miss
+        misses = []
+        for feed in feeds:
+            if feed.stream == cfg["stream"]:
+                continue
+            for beats in received.get(feed.stream, []):
+                fields = header_fields(beats[0])
+                if fields["late"] or fields["truncated"]:
+                    misses.append(fields)
+        problems += [f"stream {f['stream']} window {f['wseq']}: "
+                     f"{'truncated' if f['truncated'] else 'not truncated'}"
+                     f"{' and late' if f['late'] else ''} after {f['iterations']} iterations"
+                     for f in misses]
+        for line in problems[:40]:
             print(f"  {line}")
         mine = sum(1 for w in late_trace if w.stream == cfg["stream"])
         verdicts.say("overload", not problems,
-                     f"{len(others)} windows of the other streams late, stream "
+                     f"{len(misses)} windows of the other streams truncated or late, stream "
                      f"{cfg['stream']} late in {mine} of "
                      f"{sum(1 for w in out.windows if w.stream == cfg['stream'])} windows, "
                      f"its ring peaks at {worst} rounds")
