@@ -154,20 +154,48 @@ def fairness(sim, spec, streams, report):
     report.figures["inversions"] = len(inversions)
 
 
+def nominal_misses(sim, overloaded):
+    """Windows of the other streams truncated short of their own end or committed late."""
+    found = []
+    for w in sim.windows():
+        if w.stream == overloaded or w.retiring:
+            continue
+        late = w.committed > w.deadline
+        cut = w.truncated and not w.own_end
+        if late or cut:
+            found.append(w)
+    return found
+
+
+def miss_line(w):
+    how = {"engine": "truncated on its engine", "context": "truncated, committed from its "
+           "context", "fold": "truncated, never ran"}.get(w.cut, "late")
+    if w.own_end:
+        how = "late"
+    dispatch = ("never dispatched" if w.first_dispatch is None
+                else f"first dispatch +{w.first_dispatch - w.ready}")
+    return (f"  stream {w.stream} window {w.wseq}: {w.done} of {w.need} iterations, {how}, "
+            f"ready {w.ready}, {dispatch}, {w.stops} stops, committed "
+            f"{w.committed - w.deadline:+d} against its deadline"
+            + (", its load aborted" if w.aborted else ""))
+
+
 def overload(sim, spec, report):
     cfg = spec["overload"]
     period = spec.get("period", ts.ROUND_PERIOD)
     windows = sim.windows()
     hard = [w for w in windows if w.stream == cfg["stream"]]
-    late = [w for w in windows if w.stream != cfg["stream"] and w.committed > w.deadline]
+    nominal = len(windows) - len(hard)
+    misses = nominal_misses(sim, cfg["stream"])
+    late = [w for w in misses if w.committed > w.deadline]
     ring = max(8 + (w.committed - w.ready) // period for w in hard) if hard else 0
-    report.say(f"overload: {len(late)} of {len(windows) - len(hard)} nominal windows late, "
-               f"stream {cfg['stream']} late in {sum(w.committed > w.deadline for w in hard)} "
-               f"of {len(hard)}, its ring at most {ring} rounds")
-    for w in late[:12]:
-        report.say(f"  stream {w.stream} window {w.wseq}: needs {w.need}, ready {w.ready}, "
-                   f"first dispatch +{w.first_dispatch - w.ready}, {w.stops} stops, committed "
-                   f"{w.committed - w.deadline} after its deadline")
+    report.say(f"overload: {len(misses)} of {nominal} nominal windows miss their deadline "
+               f"({len(misses) - len(late)} truncated, {len(late)} committed late), stream "
+               f"{cfg['stream']} late in {sum(w.committed > w.deadline for w in hard)} of "
+               f"{len(hard)}, its ring at most {ring} rounds")
+    for w in misses:
+        report.say(miss_line(w))
+    report.figures["misses"] = [(w.stream, w.wseq) for w in misses]
     report.figures["late"] = len(late)
     report.figures["ring"] = ring
 
@@ -204,6 +232,9 @@ def main(argv=None):
     parser.add_argument("--quanta", help="comma-separated quanta to compare in one table")
     parser.add_argument("--windows", type=int, default=None,
                         help="keep only this many windows per stream")
+    parser.add_argument("--compare", action="store_true",
+                        help="repeat the deadline run with the overloaded stream's windows "
+                        "ending at once")
     args = parser.parse_args(argv)
     spec, streams = load_legs(args.case, args.cache)
     if args.windows is not None:
@@ -218,7 +249,29 @@ def main(argv=None):
         costs.quantum = args.quantum
     sim = sm.ShareSim(config, plans, costs=costs).run()
     report = study_report(sim, spec, streams)
-    print("\n".join(report.lines))
+    print("\n".join(report.lines), flush=True)
+    if "overload" in spec and args.compare:
+        return compare_overload(spec, streams, costs, report)
+    return 0
+
+
+def compare_overload(spec, streams, costs, report):
+    """The same run with the overloaded stream's windows ending at once: the misses that the
+    bursts cause alone, and those that the overloaded stream adds."""
+    overloaded = spec["overload"]["stream"]
+    quiet = {s: dict(v) for s, v in streams.items()}
+    quiet[overloaded]["windows"] = [[0] for _ in streams[overloaded]["windows"]]
+    config, plans = plan_windows(spec, quiet)
+    sim = sm.ShareSim(config, plans, costs=sm.Costs(quantum=costs.quantum)).run()
+    alone = study_report(sim, spec, quiet)
+    print(f"with stream {overloaded}'s windows ending at once:")
+    print("\n".join(alone.lines))
+    both = set(report.figures["misses"])
+    burst = set(alone.figures["misses"])
+    added = sorted(both - burst)
+    print(f"misses in both runs (the bursts alone): {len(both & burst)}; only with stream "
+          f"{overloaded} overloaded: {len(added)} {added}; only with it quiet: "
+          f"{len(burst - both)} {sorted(burst - both)}")
     return 0
 
 
