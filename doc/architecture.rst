@@ -739,6 +739,13 @@ is enabled and not halted (c = 0 otherwise):
   in the cycle, and then held within -2048 to 2047;
 * B becomes B + c - k, held within -2048 to 2047.
 
+A stream that becomes backlogged with D = 0 (it was not backlogged in the
+cycle before) also gets c = Q x w in that cycle when it is enabled and not
+halted, with or without a top-up, and never more than Q x w in one cycle. A
+window of a stream back from an idle spell so has credit two cycles after
+it is announced and can ask for a stop at once, instead of waiting up to
+about 180 cycles for the next top-up.
+
 Q is the quantum of 2 iterations (``HB_SCHED_QUANTUM``, see below) and w
 the stream's weight. The status used (backlogged, enabled,
 halted, weight) is that of the cycle itself, which port events of earlier
@@ -781,35 +788,42 @@ For a waiting or preempted window of an eligible stream let N = min(cap -
 done, D), where done is the number of iterations the window has completed.
 Its latest start is
 
-    LS = deadline - (70 N + 42 ceil(N / 8) + 930)
+    LS = deadline - (70 N + 42 ceil(N / 8) + 1087)
 
 in cycles. 70 is the engine's iteration time and 42 its initial pass, and a
 window with legs of at least 8 needs at most ceil(N / 8) initial passes for
-N iterations (computed as (N + 7) shifted right by 3). The constant 930
+N iterations (computed as (N + 7) shifted right by 3). The constant 1087
 (``HB_SCHED_FIXED_COST``) covers what an urgent window may wait for beyond
 its own iterations when the engines it may stop run legs of 8 (see
 Isolation below):
 
 * the victim's leg and scan, 42 + 8 x 70 + 24 = 626 cycles;
-* the load allowance of 200 cycles, which also covers the victim's save
-  (197 cycles as the constants assume, see Cycle counts) and the start
-  one cycle after its release;
+* the victim's save at its arbitration bound of 356 cycles (see Cycle
+  counts), beside which the new window is loaded within its own bound of
+  204, and the start one cycle after the release, 357 cycles;
 * the final scan and hand-over to commit, 24 + 64 = 88 cycles;
 * 16 cycles for the scheduler's own decisions: 4 from the latest start to
   the stop request, and at most 5 from the stopped state to the dispatch
   offer.
 
+The deadline guard below adds nothing to this cost. A truncation requested
+at the running truncation point ends the window at the end of the iteration
+in progress, so a window whose last iteration ends by 88 cycles before its
+deadline still completes it.
+
 The window is urgent from the cycle in which the time reaches LS. The
 scheduler computes the cost term in two registered stages, so the LS it
 compares with the time in cycle t uses N as it was in cycle t - 3, and a
 stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
-A window at the cap of 200 with N = 200 has LS = ready time + 20.
+A window at the cap of 200 with N = 200 has LS = ready time - 137, so a
+window that needs the cap no longer fits behind a victim whose save runs
+to its bound.
 
 A window is within its stream's share when its stream is eligible at its
 ready time and the window needs at most N iterations with LS at or after its
 ready time. Such a window finishes by its deadline as long as no more than
 four urgent windows compete for the engines at once and the windows it may
-have to stop run legs of 8. With the small quantum below, N at the ready
+have to stop run legs of 8. With the small quantum above, N at the ready
 time is only a few iterations, so the guarantee covers short windows, and a
 window that needs more relies on the protection of running windows and on
 the order of dispatch.
@@ -818,10 +832,11 @@ Dispatch
 ^^^^^^^^
 
 A window can be dispatched when it is the head of an enabled stream that is
-not halted, it is waiting or preempted, and its deadline has not passed. A
+not halted, it is waiting or preempted, and the time has not passed its
+dispatch limit (see Deadline guard). A
 window that becomes the head in cycle t (it is announced while its stream has
 no window, or the window ahead of it leaves) can be dispatched from cycle
-t + 2, because the scheduler checks the deadline of the registered head, and
+t + 2, because the scheduler checks the limit of the registered head, and
 until then it does not make its stream active. The scheduler dispatches in
 three classes: urgent windows first, then windows of eligible streams, then
 any other window, so that an engine never stays idle while a window can be
@@ -838,11 +853,11 @@ new window while the save reads the stopped engine, and starts it the cycle
 after the save has released the engine. A preempted window waits for an
 idle engine, since its restore could start only at the release anyway. It is
 restored into whichever engine it is given, not necessarily the one that ran
-it. An offer stands
-until the context manager takes it, so a window offered before its deadline
-can be taken after it, and it is then truncated as soon as it runs. The offer
-is registered, so a window picked in the cycle of its deadline is offered in
-the next cycle and is treated the same way.
+it. An offer stands until the context manager takes it, so a window offered
+in the last cycle before its limit can be taken after it. The offer is
+registered, so a window picked in the last cycle of its limit is offered in
+the next cycle and is treated the same way. Its truncation points still
+apply from then on.
 
 An engine is never idle for more than the scheduler's decision latency
 while a window can be dispatched. For that reason the offer does not wait
@@ -861,7 +876,8 @@ window loading beside the save, and engines asked to stop), the scheduler
 asks one more engine to stop at its next leg boundary. It makes at most one
 new request per cycle, each on a different engine, so several engines whose
 leg boundaries fall close together can be stopped for several waiting
-windows. A request is outstanding until the engine stops or ends the window.
+windows. A request is outstanding until the engine stops or ends the window,
+or until it turns into a truncation (see Deadline guard).
 A request goes out in the cycle after its pick. The pick sees every request
 made up to its own cycle, but only the iterations that the engines completed
 before that cycle.
@@ -869,7 +885,9 @@ before that cycle.
 The candidates are the engines running a window that is not being truncated
 and has no stop request, of a stream whose D is no more than the iterations
 left in the engine's current leg, so that the stream is over its share by
-the time the stop lands. A stream within its share is never stopped. The
+the time the stop lands, and whose stop can still be committed from its
+context by its deadline (the stop cut-off in Deadline guard). A stream
+within its share is never stopped. The
 candidates fall into three groups, and a group is used only when the ones
 before it are empty:
 
@@ -882,14 +900,14 @@ before it are empty:
 A window would miss its deadline if it were stopped now when the time left
 to its deadline is less than
 
-    70 n + 42 ceil(n / 8) + 556 + 70 L,  with n = cap - done,
+    70 n + 42 ceil(n / 8) + 1003 + 70 L,  with n = cap - done,
 
-where L is the longest leg that any engine is running. The constant 556
+where L is the longest leg that any engine is running. The constant 1003
 (``HB_SCHED_STOP_COST``) adds up the scan of its last pass (24), the initial
 pass and scan of the leg it waits for on another engine (42 + 24), that
-engine's save (197) and its own restore (181), the figures beside other
-clients of the context banks that the constants assume (see Cycle counts),
-and the final scan and hand-over (88). The leg it waits for is the 70 L.
+engine's save (356) and its own restore (469), both at their arbitration
+bounds (see Cycle counts), and the final scan and hand-over (88). The leg it
+waits for is the 70 L.
 done, and the balance for group 3, are taken as they were 3 cycles before,
 as for the latest start. A covered window is never
 stopped for a window that is only eligible. Once stopped, its stream has no
@@ -919,6 +937,190 @@ counter. When the window ends in that leg (converged, at the cap, or
 truncated), the engine reports done instead and the request lapses without a
 count.
 
+Deadline guard
+^^^^^^^^^^^^^^
+
+Every frame is committed by its deadline D, so a window that has not ended
+on its own in time is truncated at a truncation point TP = D - G. The guard
+G covers what must still happen between the point and the commit cycle, and
+it depends on the window's state, on the windows ahead of it on the commit
+lane and on whether its stream holds a second ready window.
+
+Windows committed without an engine share one lane in the context manager.
+The rank r of a stream's head counts the heads of other streams that may
+still be committed that way and have an earlier deadline (the lower stream
+number first on equal deadlines). These are windows that never ran,
+preempted windows, windows being saved and new windows still loading. A
+stream that also holds a second ready window counts twice. x is 1 while the
+window's own stream holds a second ready window and 0 otherwise, because the
+second window can be folded only after the first one's carry is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head window
+     - Guard G (cycles)
+     - At its truncation point
+   * - running
+     - 162 + 68 x
+     - asked to truncate (``eng_trunc_req``)
+   * - resuming, before its resume pulse
+     - 162 + 68 x
+     - asked to truncate once it runs
+   * - new window loading, before its start pulse
+     - max(162, 152 + 68 r) + 68 x
+     - its load is aborted (``load_abort_req``)
+   * - being saved
+     - none while the save runs
+     - preempted at the save's end, and committed from its context at once
+       if its point as a preempted window has passed
+   * - preempted
+     - 140 + 68 (r + x)
+     - committed from its saved context
+   * - waiting, never dispatched
+     - 140 + 68 (r + x)
+     - committed with a zero correction, its events folded into the carry
+
+The guards are built from the figures below. The two latencies are budgets
+that the scheduler and the context manager must meet, and the bounds are
+those of Cycle counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Made of
+   * - ``HB_SCHED_REQ_LAT``
+     - 4
+     - the scheduler, from the cycle a point is reached to its request on
+       the port, using ranks up to three cycles old
+   * - ``HB_CTX_ABORT_LAT``
+     - 8
+     - the context manager, from ``load_abort_req`` to ``ctx_load_abort``
+   * - ``HB_SCHED_EL_COMMIT``
+     - 68
+     - one commit without an engine, request to commit cycle, at its bound
+       (Cycle counts)
+   * - ``HB_SCHED_GUARD_RUN``
+     - 162
+     - 4, the rest of the iteration (70), the final scan (24) and the
+       hand-over (64)
+   * - ``HB_SCHED_GUARD_EL``
+     - 140
+     - 4, the window's own commit and one already on the lane (2 x 68)
+   * - ``HB_SCHED_GUARD_ABORT``
+     - 12
+     - 4 + 8, before the aborted window asks for the lane
+   * - ``HB_SCHED_STOP_GUARD``
+     - 520
+     - the scan (24), the save at its bound (356) and the commit from the
+       context at rank 0 (140)
+   * - ``HB_SCHED_DISPATCH_CUT``
+     - 469
+     - the start of a new window at its bound (357, the larger of the load
+       bound 204 and the save bound 356 + 1), an initial pass and an
+       iteration
+   * - ``HB_SCHED_RESUME_CUT``
+     - 581
+     - the restore at its bound (469), an initial pass and an iteration
+
+A running window asked to truncate ends at its next iteration boundary, or
+at the end of a later leg's initial pass when the request comes during that
+pass, and is committed from its engine. 70 + 24 + 64 so covers the rest of
+the window whatever it is doing. A loading window whose point passes is
+aborted in the load and becomes a window that never ran. It then asks for
+the lane at once, since its point as such a window has passed too, and
+``max(162, 152 + 68 r)`` is the larger of the running guard and the abort
+followed by the lane (12 + 140 + 68 r). When the start pulse comes before
+the context manager answers the abort, or in the same cycle, the start wins.
+The request is dropped and the window is a running one with its running
+point.
+
+*The commit lane.* Every commit without an engine is requested at its point,
+so every request on the lane is past its point. The scheduler offers a
+commit only while the context manager is ready to take it, and then offers
+the earliest deadline among the heads past their points (the lower stream
+number on ties), so no offer stands while an earlier deadline falls due. A
+commit on the lane goes ahead of loads, saves and restores on the context
+banks and ahead of loads and restores on the ring. With the points spaced by
+68 cycles in deadline order, a window of rank r waits for at most one commit
+already on the lane and the r commits ahead of it, so it is committed by its
+deadline. For example, three windows that never ran with deadlines 10,000,
+10,010 and 10,020 and nothing else on the lane have their points at 9,860,
+9,802 and 9,744. The third asks at 9,748 and is committed by 9,816, the
+second by 9,884 and the first by 9,952 at the latest.
+
+The spacing assumes that no window joins the lane's windows ahead of one
+whose point has passed. A window that does so can delay a window already
+requested by one commit (68 cycles). The stop cut-off and the loading guard
+keep a stopped or loading window from joining after its own point, but a
+window that becomes ready with an earlier deadline than windows already on
+the lane (a stream with a much shorter round period) can still do so.
+
+*Stop cut-off.* A running window is a stop candidate only while
+
+    LAND + 520 + 68 (r + x) <= D,
+
+where LAND is the latest cycle at which a stop of its engine lands: the cycle
+of the engine's last iteration tick plus 70 for each iteration left in its
+leg, or, while a leg's initial pass runs, the cycle the leg began plus
+42 + 70 L. A stop request that is still outstanding when the test fails
+turns into a truncation: in that cycle ``eng_stop_req`` falls and
+``eng_trunc_req`` rises. LAND does not move within a leg, so this happens
+only when the rank rises or when the leg ends before the request reached
+the engine and the stop would land a leg later.
+
+*Dispatch limit.* A new window is offered an engine only while its loading
+point is at least 469 cycles away, and a preempted window only while its
+running point is at least 581 cycles away. With r = x = 0 that is 631 and
+743 cycles before the deadline. A window past its limit is never given an
+engine. It is committed without one at its point and spends no engine time.
+
+*Second ready window.* A packet with a gap can complete two windows of a
+stream a few cycles apart. The second can be folded only after the first
+one's carry is written, so while it waits every guard of the first window
+grows by 68 (x = 1), and it counts twice in the ranks of other streams.
+
+Truncation
+^^^^^^^^^^
+
+At its truncation point a window is ended as follows.
+
+* A running window ends at its next iteration boundary, or at the end of a
+  later leg's initial pass, and is committed from the engine as usual, with
+  its best decision (the kept solution of lowest weight, else the best
+  unconverged decision with the unconverged flag).
+* A new window that is still loading is aborted in the load and becomes a
+  window that never ran, unless its start pulse comes first.
+* A window being saved completes its save and is then treated as preempted.
+* A preempted window is committed from its saved context without an
+  engine, with the result it had when it stopped.
+* A waiting head window that was never dispatched is committed without an
+  engine, with a zero correction, the unconverged flag, 0 iterations, 0 legs
+  and 0 solutions. The events of its rounds 0 to 3 are folded into the carry
+  per check (carry' = carry XOR e(c, 0) XOR e(c, 1) XOR e(c, 2) XOR e(c, 3)),
+  so that the next window's round-0 syndrome still accounts for them.
+  Only the head window is truncated. A window queued behind a committing
+  head is truncated once it becomes the head, after its predecessor's carry
+  is written, so the fold never meets an older carry write and frames of
+  one stream stay in window order.
+* A halted or disabled stream's windows are dropped without frames and are
+  not truncated. A disable during any load of a new window, beside a save
+  or not, aborts the load and drops the window.
+
+A truncated window carries the truncated flag. The late flag is set only
+when the window's commit cycle comes after its deadline, which with the
+guard happens only when a full output buffer holds the commit under
+backpressure. A truncated window has not ended on its own by its deadline,
+so it counts as a deadline miss in ``MISSES``, logs ``DEADLINE`` and raises
+the ``DEADLINE`` interrupt cause whether it is late or not, and so does a
+late window. Its rounds 0 to 3 are released at the commit, so the stream's
+next window starts on time and its ring never holds more than 12 rounds
+when rounds arrive at the programmed period. Overload in one stream so costs
+that stream accuracy, and its truncated commits take their place on the
+lane by deadline like any other.
+
 Isolation
 ^^^^^^^^^
 
@@ -927,36 +1129,40 @@ A window at the cap of 200 with legs of 8 takes 200 x 70 + 25 x 42 =
 window (37 cycles alone, within the allowance of 200) and the final scan
 and hand-over (24, and 43 to 64), it needs 15,154 to 15,175 of its 16,000
 cycles at the minimum round period when it starts at once, so it can start
-825 to 846 cycles after its ready time.
+825 to 846 cycles after its ready time. The running guard does not shorten
+this, because its last iteration only has to end 88 cycles before the
+deadline (see Latest start).
 
-When every engine is busy, such a window waits in two steps. Its stream
-holds no credit after an idle spell, so the window can ask for a stop only
-from the next top-up. That top-up comes once every active stream has spent
-its credit, which takes at most Q w iterations of each running window (w
-its weight), plus an initial pass where a leg boundary falls in between.
-With all streams at weight 1, as in the deadline run, that is at most
-2 x 70 + 42 = 182 cycles (35 cycles in ``top_stop_lands_first``, where the
-stop request followed 4 cycles after the top-up).
-The stop then lands at the victim's next leg boundary. The longest wait
-comes from a victim whose leg has just started:
+When every engine is busy, such a window waits for a stop. Its stream
+receives its quantum in the cycle it becomes backlogged, so it can ask for
+a stop within the scheduler's 16 cycles of decisions. The stop lands at the
+victim's next leg boundary. The longest wait comes from a victim whose leg
+has just started:
 
 * its initial pass and 8 iterations, 42 + 8 x 70 = 602 cycles;
 * its scan, 24 cycles;
 * its save, 80 cycles alone, 112 when two saves meet and 128 beside a
-  restore (measured at top level), and 197 beside other clients of the
-  context banks as the constants assume (see Cycle counts);
-* one cycle to the start, since the new window loads beside the save.
+  restore (measured at top level), and 356 at its arbitration bound;
+* one cycle to the start, since the new window loads beside the save;
+* the scheduler's decisions, 16 cycles.
 
-That is 707 to 824 cycles. Because the scheduler picks the stop that lands
-first, the victim has usually done part of its leg when the request goes
-out, and the wait for credit overlaps the victim's leg. In
-``top_stop_leg_start`` the window's stream still holds credit from its
-previous window, the stop goes to a victim that has done none of its leg,
-and the window is dispatched 619 cycles after its ready time and committed
-155 cycles before its deadline. When all four victims start their legs
-just as the credit arrives, the two steps add up to about 1,000 cycles,
-more than the 825 to 846, and a window that needs the cap can then be late
-by up to about 180 cycles.
+That is 723 cycles with the save alone and 771 with the longest save
+measured, inside the 825 with 102 and 54 cycles to spare. The arithmetic
+closes for any save of up to 182 cycles. With the save at its bound of 356
+it does not close: the wait is 999 cycles, 174 more than the 825 (153 more
+than the 846). The bound needs three other saves and a run of commits from
+contexts on the banks at once, and a window that needs the cap behind such
+a save is truncated up to 3 iterations short of it and misses its deadline.
+
+The stop goes to a victim only if one is a candidate. A window whose stream
+is covered by its balance is stopped only for an urgent window, and with
+the small quantum a window that needs the cap is not urgent at its ready
+time. When every running window is covered, the window waits for an engine
+to free, as behind a burst below. A stream that takes every engine it can
+get has too small a balance to be covered only while the other streams keep
+the top-ups rare. Under light load the top-ups come whenever that stream
+has spent its quantum, so its balance does not fall, and it can be covered
+too.
 
 The protection holds only against victims with legs of 8. A victim with
 legs of 64 makes the wait 42 + 64 x 70 + 24 + 80 + 1 = 4,627 cycles, which
@@ -972,42 +1178,14 @@ stop, has no such bound. When more than four windows that may each need the
 cap of 200 become ready within a few hundred cycles of each other, the fifth
 one starts only when one of the first four ends or is stopped. If it needs
 200 iterations and starts more than about 850 cycles after its ready time,
-it misses its deadline, and stopping one of the windows ahead of it would
-cost that window its deadline in turn if it also needs the cap. The
-scheduler cannot know which window will run to the cap. The deadline run
-has such bursts. All sixteen streams run at the same round period and their
-rounds are sent back to back, so the windows of all sixteen become ready
-within about 100 cycles of each other every 16,000 cycles.
-
-Truncation
-^^^^^^^^^^
-
-A window still unfinished when its deadline passes is truncated.
-
-* A running or loading window is asked to truncate. The engine ends at its
-  next iteration boundary and the window is committed from the engine as
-  usual, with its best decision (the kept solution of lowest weight, else
-  the best unconverged decision with the unconverged flag).
-* A window being saved completes its save and is then treated as preempted.
-* A preempted window is committed from its saved context without an
-  engine, with the result it had when it stopped.
-* A waiting head window that was never dispatched is committed without an
-  engine, with a zero correction, the unconverged flag, 0 iterations, 0 legs
-  and 0 solutions. The events of its rounds 0 to 3 are folded into the carry
-  per check (carry' = carry XOR e(c, 0) XOR e(c, 1) XOR e(c, 2) XOR e(c, 3)),
-  so that the next window's round-0 syndrome still accounts for them.
-  Only the head window is truncated. A window queued behind a committing
-  head is truncated once it becomes the head, after its predecessor's carry
-  is written, so the fold never meets an older carry write and frames of
-  one stream stay in window order.
-* A halted or disabled stream's windows are dropped without frames and are
-  not truncated.
-
-A truncated window always carries the late and truncated flags, counts in
-``MISSES``, logs ``DEADLINE`` and raises the ``DEADLINE`` interrupt cause.
-Its rounds 0 to 3 are released at the commit, so the stream's next window
-starts on time and its ring never holds more than 12 rounds when rounds
-arrive at the programmed period.
+it is truncated short of its cap and misses its deadline, and stopping one
+of the windows ahead of it would cost that window its deadline in turn if it
+also needs the cap. The scheduler cannot know which window will run to the
+cap, so such a burst cannot be protected. The deadline run has such bursts.
+All sixteen streams run at the same round period and their rounds are sent
+back to back, so the windows of all sixteen become ready within about 100
+cycles of each other every 16,000 cycles. The deadline target is missed
+whenever a burst holds such a window, and these misses are listed.
 
 Dispatch and load
 ~~~~~~~~~~~~~~~~~
@@ -1211,30 +1389,57 @@ decision words are granted every six cycles from cycle 10, so the 36 words
 leave in cycles 18 to 53. A commit of a never-dispatched window reads 12
 ring words instead and takes 54 cycles.
 
-When clients overlap, each waits only for the grants of the others. A
-restore has 43 bank accesses, so beside at most three other bank clients
-that bid in every cycle its last grant comes by cycle 4 x 43 = 172. Its
-last row is written at most 13 cycles after that, and it resumes by cycle
-187. A decision word can also wait up to five cycles for the row buffer,
-but only after marginal rows granted in consecutive cycles, which puts the
-restore well ahead of that bound. Four loads started in consecutive cycles
-make 96 ring reads, which take at most 128 cycles even when an input beat
-waits in every cycle, so each new window starts within 140 cycles. Every
-load therefore meets the 200-cycle allowance, whatever the other engines
-do. A save has 73 accesses and waits in the same way, so beside three other
-clients its last grant comes by cycle 292, and with at most eight cycles in
-the report queue it is released by cycle 307.
+When clients overlap, the arbitration decides who waits. The banks go
+first to the commit without an engine (there is one lane, so at most one),
+then to the saves and then to the restores, round robin within the saves
+and within the restores. The ring goes first to the reads of a commit
+without an engine, then to loads and restores, and an input beat still gets
+one cycle in four. An access is reserved for the cycle in which it reaches
+the banks when it is granted, so nothing granted earlier can collide with a
+later grant. The bounds below follow from this order, and
+``rtl/include/hb_defs.vh`` carries them for the scheduler.
 
-The bounds of 187 and 307 cycles are what the arbitration allows, not what
-the scheduler constants assume. ``HB_SCHED_FIXED_COST`` and
-``HB_SCHED_STOP_COST`` were computed from a save of 197 cycles and a
-restore of 181, figures measured beside other bank clients when the
-constants were set. They are not bounds. A save or a restore longer than
-these makes an urgent or a stopped window later than its constant allows,
-and a save at its bound adds 110 cycles to the wait behind a victim in
-Isolation.
+*Commit without an engine, 60 and 68 cycles.* With the banks first, a
+commit from a context is granted as if it were alone (53 cycles), and its
+commit cycle comes at most 7 cycles after its last word (the third cycle at
+the earliest, and four more while the other lanes go first), so it takes at
+most 60 cycles from its request to its commit cycle. A fold loses one cycle
+in four of its 12 ring reads to input beats (4 cycles) and waits for ring
+reads already queued, since the port answers in request order (3 cycles),
+so it takes at most 54 + 4 + 3 + 7 = 68 cycles (``HB_SCHED_EL_COMMIT``).
 
-The overlapped cases were measured by the tests named below.
+*Save, 356 cycles.* A save has 73 accesses. Beside three other saves it
+waits for at most one grant of each per access, so without commits its last
+grant comes by cycle 4 x 73 = 292. A commit from a context takes 7 bank
+grants and the lane starts one at most every 53 cycles, so within T cycles
+at most floor(T / 53) + 1 commits take grants. T = 292 + 7 (floor(T / 53) +
+1) gives T = 341, and with the write and the report queue the save is
+released by cycle 356 (``HB_CTX_SAVE_BOUND``).
+
+*Restore, 469 cycles.* A restore has 43 accesses, and every save grant goes
+ahead of it. Each other engine saves at most once during a restore, because
+its next stop needs a whole leg of at least 602 cycles, and after its save it
+may restore beside ours, which costs us at most one grant per access. That
+gives T = 43 + 3 x 73 + 3 x 43 + 7 (floor(T / 53) + 1) = 454 for the last
+grant, and the restore resumes by cycle 469 (``HB_CTX_RESTORE_BOUND``). Note
+that a restore can so take longer than the 200 cycles of the load
+allowance.
+
+*New window, 204 cycles.* Four loads started in consecutive cycles make 96
+ring reads. Within T cycles at most floor(T / 54) + 1 folds read 12 words
+each ahead of them, and the ring reads get three cycles in four beside input
+beats, so (96 + 12 x 4) x 4 / 3 + 12 = 204 cycles is the start of the last
+load when four folds run back to back (``HB_CTX_LOAD_BOUND``). This is 4
+cycles over the 200-cycle allowance in that corner. Without folds each new
+window starts within 140 cycles, as before.
+
+Release 1.0 granted the banks round robin among all saves and restores,
+with the commits without an engine last. Its bounds were 307 cycles for a
+save and 187 for a restore, and its scheduler constants used a save of 197
+and a restore of 181 as measured then. The constants are now computed from
+the bounds above (see Deadline guard).
+
+The overlapped cases were measured by the tests named below on release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -1266,10 +1471,9 @@ The overlapped cases were measured by the tests named below.
      - commit 87, restore 83
      - ``top_ctxc_beside_restore``
 
-With one save beside one restore, each waits for at most one grant of the
-other per access, so the restore resumes by cycle 2 x 43 + 15 = 101 and the
-save is released by cycle 2 x 73 + 7 = 153. Both stay within twice their
-alone figures.
+These figures were measured on release 1.0, with round-robin banks. With
+the saves ahead of the restores, a save beside one restore is never delayed
+by it, and the restore resumes by cycle 43 + 73 + 15 = 131.
 
 Commit
 ~~~~~~
@@ -1401,8 +1605,21 @@ compared with this floor, and a weight that misses the target is listed as
 a known issue with its best figure and this floor.
 
 The deadline target is read for the 15 streams at nominal load while one
-stream runs never-converging windows to its cap. No window of the 15 may be
-committed after its deadline, including a window that itself needs the cap,
-and the overloaded stream's ring must stay within 12 rounds. Both are
-measured over 2,000 windows by ``make perf-overload`` and over six windows a
-stream by ``top_overload``.
+stream runs never-converging windows to its cap. A window of the 15 misses
+its deadline when it is truncated (it has not ended on its own by its
+deadline) or when its frame is committed after its deadline, and none may
+miss, including a window that itself needs the cap. The overloaded stream's
+ring must stay within 12 rounds. Reading a miss as a late commit alone
+would not do, because with the guard only backpressure makes a frame late,
+and a within-share window truncated short of its cap in a burst would pass.
+
+The deadline run lists every nominal miss with the iterations the window
+had done, and repeats with the overloaded stream's windows ending at once.
+That second run is a diagnosis, not a pass. The misses it shares with the
+first are those that the one-phase bursts cause alone, and they are counted
+and listed as a known issue. A miss found only with the stream overloaded
+is one that the overloaded stream adds, and the target allows none. The
+misses and the ring are measured over 2,000 windows by ``make
+perf-overload`` and over six windows a stream by ``top_overload``. The run
+with the overloaded stream's windows ending at once is made on the
+scheduler's timing model (``dv/model/hb_sched_study.py --compare``).
