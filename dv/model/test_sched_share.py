@@ -1,5 +1,6 @@
 """Self-tests of the sharing rules, their timing model and the trace replay."""
 
+import re
 import sys
 import tempfile
 import unittest
@@ -501,6 +502,312 @@ class RegisteredDecisions(unittest.TestCase):
         found = violations(self.stop_trace(35))
         self.assertEqual(len(found), 1)
         self.assertTrue(found[0].startswith("cycle 37: stop request to engine 0;"))
+
+
+class GuardConstants(unittest.TestCase):
+    def write_defs(self, change):
+        text = sm.DEFS_PATH.read_text()
+        for name, value in change.items():
+            text = re.sub(rf"(localparam integer {name} = )-?\d+;", rf"\g<1>{value};", text)
+        handle = tempfile.NamedTemporaryFile("w", suffix=".vh", delete=False)
+        handle.write(text)
+        handle.close()
+        self.addCleanup(Path(handle.name).unlink)
+        return handle.name
+
+    def test_include_file_values(self):
+        # the figures that the specification derives
+        expected = {"HB_SCHED_GUARD_RUN": 162, "HB_SCHED_GUARD_EL": 140,
+                    "HB_SCHED_GUARD_ABORT": 12, "HB_SCHED_STOP_GUARD": 520,
+                    "HB_SCHED_DISPATCH_CUT": 469, "HB_SCHED_RESUME_CUT": 581,
+                    "HB_SCHED_FIXED_COST": 1087, "HB_SCHED_STOP_COST": 1003}
+        for name, value in expected.items():
+            self.assertEqual(sm.DEFS[name], value, name)
+
+    def test_bound_not_carried_through_is_refused(self):
+        path = self.write_defs({"HB_CTX_SAVE_BOUND": 400})
+        with self.assertRaisesRegex(RuntimeError, "HB_SCHED_STOP_GUARD = 520, derived 564"):
+            sm.guard_defs(path)
+
+    def test_missing_constant_is_refused(self):
+        text = sm.DEFS_PATH.read_text().replace("HB_SCHED_EL_COMMIT", "HB_SCHED_EL_GONE")
+        handle = tempfile.NamedTemporaryFile("w", suffix=".vh", delete=False)
+        handle.write(text)
+        handle.close()
+        self.addCleanup(Path(handle.name).unlink)
+        with self.assertRaisesRegex(RuntimeError, "has no HB_SCHED_EL_COMMIT"):
+            sm.guard_defs(handle.name)
+
+
+def waiting(ref, s, deadline):
+    ref.window_ready(s, 0, deadline - 16000)
+    return ref.head(s)
+
+
+class TruncationPoints(unittest.TestCase):
+    def setUp(self):
+        self.ref = sm.ShareScheduler()
+        stream_set(self.ref, {s: 1 for s in range(8)})
+
+    def test_running_window(self):
+        ref = self.ref
+        window = running(ref, 0, 0, 3, deadline_from=0)
+        self.assertEqual(ref.points(0)[0], 16000 - 162)
+        self.assertEqual(ref.truncations(16000 - 163), [])
+        self.assertEqual(ref.truncations(16000 - 162), [(0, "engine")])
+        # a second ready window moves every point of the first by one commit
+        ref.window_ready(0, 1, 10)
+        self.assertEqual(ref.points(0)[0], 16000 - 162 - 68)
+        window.truncating = True
+        self.assertEqual(ref.truncations(16000), [])
+
+    def test_commit_lane_in_deadline_order(self):
+        # the example of the specification: three windows that never ran
+        ref = self.ref
+        for s, deadline in ((0, 10000), (1, 10010), (2, 10020)):
+            waiting(ref, s, deadline)
+        self.assertEqual([ref.points(s)[1] for s in range(3)], [9860, 9802, 9744])
+        self.assertEqual(ref.truncations(9744), [(2, "waiting")])
+        self.assertEqual(ref.lane_pick(9860), 0)
+        # equal deadlines go by stream number
+        waiting(ref, 3, 10000)
+        self.assertEqual(ref.rank(0), 0)
+        self.assertEqual(ref.rank(3), 1)
+
+    def test_rank_counts_lane_bound_heads_only(self):
+        ref = self.ref
+        waiting(ref, 1, 10000)
+        running(ref, 0, 2, 0, deadline_from=10000 - 16000 - 50)
+        later = waiting(ref, 3, 10100)
+        # the running head of stream 2 will not need the lane
+        self.assertEqual(ref.rank(3), 1)
+        # a stream with a second window counts twice
+        ref.window_ready(1, 1, 0)
+        self.assertEqual(ref.rank(3), 2)
+        self.assertEqual(ref.points(3)[1], later.deadline - 140 - 2 * 68)
+        # a preempted window and one being saved count, a halted stream does not
+        ref.head(2).state = sm.SAVING
+        self.assertEqual(ref.rank(3), 3)
+        ref.streams[2].halted = True
+        self.assertEqual(ref.rank(3), 2)
+
+    def test_loading_window_is_aborted(self):
+        ref = self.ref
+        window = waiting(ref, 0, 20000)
+        ref.clock = 5
+        ref.dispatch(0, 0, 5)
+        # rank 0: the running point comes first
+        self.assertEqual(ref.points(0)[2], 20000 - 162)
+        self.assertEqual(ref.truncations(20000 - 162), [(0, "abort")])
+        # rank 2: the abort and then the lane, 12 + 140 + 2 x 68
+        waiting(ref, 1, 19000)
+        waiting(ref, 2, 19500)
+        self.assertEqual(ref.points(0)[2], 20000 - 288)
+        ref.load_request(0)
+        self.assertEqual(ref.truncations(20000), [(1, "waiting"), (2, "waiting")])
+        ref.load_abort(0, 20000 - 280)
+        self.assertEqual(window.state, sm.WAITING)
+        self.assertFalse(window.dispatched)
+        self.assertFalse(ref.streams[0].halted)
+        self.assertIsNone(ref.engines[0].window)
+        # its lane point comes 12 cycles after its loading point
+        self.assertNotIn((0, "waiting"), ref.truncations(20000 - 277))
+        self.assertIn((0, "waiting"), ref.truncations(20000 - 276))
+
+    def test_start_wins_over_an_abort(self):
+        ref = self.ref
+        window = waiting(ref, 0, 20000)
+        ref.dispatch(0, 0, 5)
+        ref.load_request(0)
+        ref.engine_state(0, sm.ESTATE_RUNNING)
+        self.assertEqual(window.state, sm.RUNNING)
+        self.assertFalse(window.abort_requested)
+        self.assertEqual(ref.truncations(20000 - 162), [(0, "engine")])
+
+    def test_disable_during_a_load_drops_the_window(self):
+        ref = self.ref
+        waiting(ref, 0, 20000)
+        ref.dispatch(0, 0, 5)
+        ref.disable(0)
+        ref.load_abort(0, 50)
+        self.assertIsNone(ref.head(0))
+
+
+class DispatchLimit(unittest.TestCase):
+    def test_new_window_and_resume(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 1, 1: 1})
+        window = waiting(ref, 0, 20000)
+        ref.set_deficit(0, 4)
+        self.assertTrue(ref.dispatchable(0, 20000 - 631))
+        self.assertFalse(ref.dispatchable(0, 20000 - 630))
+        window.dispatched = True
+        window.state = sm.PREEMPTED
+        self.assertTrue(ref.dispatchable(0, 20000 - 743))
+        self.assertFalse(ref.dispatchable(0, 20000 - 742))
+        # a lane-bound window ahead moves only the new window's limit
+        waiting(ref, 1, 19000)
+        self.assertFalse(ref.dispatchable(0, 20000 - 743 + 1))
+        window.dispatched = False
+        window.state = sm.WAITING
+        self.assertEqual(ref.dispatch_limit(0), 20000 - 12 - 140 - 68 - 469)
+
+
+class StopCutoff(unittest.TestCase):
+    def setUp(self):
+        self.ref = ref = sm.ShareScheduler()
+        stream_set(ref, {s: 1 for s in range(6)})
+        ref.clock = 1000
+        for e in range(4):
+            running(ref, e, e, 0, deadline_from=-16000 + 100000)
+            ref.engines[e].leg_start = None
+            ref.engines[e].last_tick = 990
+            ref.set_deficit(e, -5)
+            ref.set_balance(e, -5)
+        ref.window_ready(4, 0, 0)
+        ref.set_deficit(4, 4)
+
+    def test_stop_that_cannot_be_committed_in_time_is_no_candidate(self):
+        ref = self.ref
+        # engine 2 is the only stream over its share
+        for s in (0, 1, 3):
+            ref.set_deficit(s, 50)
+        # engine 2 lands at 990 + 70 x 2; with its scan, save and commit at
+        # rank 0 that is 520 more
+        ref.engines[2].leg_done = 6
+        self.assertEqual(ref.land(2), 1130)
+        ref.head(2).deadline = 1130 + 520
+        self.assertTrue(ref.stop_in_time(2))
+        self.assertEqual(ref.stop_pick(1002), 2)
+        ref.head(2).deadline -= 1
+        self.assertFalse(ref.stop_in_time(2))
+        self.assertIsNone(ref.stop_pick(1002))
+
+    def test_outstanding_stop_turns_into_a_truncation(self):
+        ref = self.ref
+        ref.engines[2].leg_done = 6
+        ref.head(2).deadline = 1130 + 520 + 68
+        ref.stop_request(2)
+        self.assertEqual(ref.conversions(), [])
+        # a window that never ran, with an earlier deadline, joins the lane
+        ref.window_ready(5, 0, 1500 - 16000)
+        self.assertEqual(ref.rank(2), 1)
+        self.assertEqual(ref.conversions(), [])
+        ref.window_ready(5, 1, 0)
+        self.assertEqual(ref.conversions(), [2])
+
+    def test_initial_pass_counts_toward_the_landing(self):
+        ref = self.ref
+        ref.clock = 2000
+        ref.leg(1)
+        self.assertEqual(ref.land(1), 2000 + 42 + 8 * 70)
+
+
+class QuantumAtOnce(unittest.TestCase):
+    def test_stream_back_from_idle(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 3, 1: 1})
+        cycle(ref, 10)
+        ref.window_ready(0, 0, 10)
+        # backlogged from the next cycle, which credits Q x w without a top-up
+        self.assertFalse(cycle(ref, 11))
+        self.assertEqual(ref.streams[0].deficit, Q * 3)
+        self.assertEqual(ref.streams[0].balance, Q * 3)
+        self.assertFalse(cycle(ref, 12))
+        self.assertEqual(ref.streams[0].deficit, Q * 3)
+
+    def test_no_quantum_for_a_stream_in_debt(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 1})
+        ref.set_deficit(0, -3)
+        cycle(ref, 10)
+        ref.window_ready(0, 0, 10)
+        cycle(ref, 11, topup=False)
+        self.assertEqual(ref.streams[0].deficit, -3)
+
+    def test_once_beside_a_top_up(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 2})
+        cycle(ref, 10)
+        ref.window_ready(0, 0, 10)
+        cycle(ref, 11, topup=True)
+        self.assertEqual(ref.streams[0].deficit, Q * 2)
+
+
+def lane_run():
+    """Four engines held by cap-200 windows, and three windows of short-period streams that
+    can never be dispatched in time, so they take the commit lane."""
+    config = {s: {"weight": 1, "cap": 200, "period": 4000} for s in range(4)}
+    config.update({s: {"weight": 1, "cap": 200, "period": 120} for s in (4, 5, 6)})
+    plans = [sm.PlannedWindow(s, 0, 100 + s, 200, 8) for s in range(4)]
+    plans += [sm.PlannedWindow(s, 0, 400 + 5 * s, 5, 8) for s in (6, 5, 4)]
+    return sm.ShareSim(config, plans).run()
+
+
+class CommitLane(unittest.TestCase):
+    @classmethod
+    def setUpClass(cls):
+        cls.sim = lane_run()
+
+    def test_committed_by_their_deadlines_in_deadline_order(self):
+        lane = sorted((w for w in self.sim.windows() if w.stream >= 4),
+                      key=lambda w: w.committed)
+        self.assertEqual([w.stream for w in lane], [6, 5, 4])
+        for w in lane:
+            self.assertEqual(w.cut, "fold")
+            self.assertLessEqual(w.committed, w.deadline)
+
+    def test_replay_agrees(self):
+        out = replay_lines(self.sim.trace)
+        self.assertEqual(out.violations, [])
+        self.assertEqual(out.truncations["waiting"], 3)
+
+    def test_early_offer_is_caught(self):
+        lines = list(self.sim.trace)
+        index = next(i for i, line in enumerate(lines) if " TRUNC_OFFER " in line)
+        cycle_, rest = lines[index].split(" ", 1)
+        early = int(cycle_) - 20
+        moved = [f"{early} {rest}", f"{early} {lines[index + 1].split(' ', 1)[1]}"]
+        lines = lines[:index] + lines[index + 2:]
+        lines = sorted(lines + moved, key=lambda line: int(line.split()[0]))
+        found = replay_lines(lines).violations
+        self.assertTrue(any("commit without an engine" in v for v in found), found)
+
+
+def overrun_run():
+    """A window that runs to its running truncation point on a free engine."""
+    config = {0: {"weight": 8, "cap": 200, "period": 1500}}
+    plans = [sm.PlannedWindow(0, 0, 100, 200, 8)]
+    return sm.ShareSim(config, plans).run()
+
+
+class RunningTruncation(unittest.TestCase):
+    @classmethod
+    def setUpClass(cls):
+        cls.sim = overrun_run()
+
+    def test_committed_by_the_deadline(self):
+        window = self.sim.windows()[0]
+        self.assertEqual(window.cut, "engine")
+        self.assertLessEqual(window.committed, window.deadline)
+        request = next(int(line.split()[0]) for line in self.sim.trace if " TRUNC_REQ " in line)
+        self.assertEqual(request, window.deadline - 162)
+
+    def test_replay_agrees(self):
+        self.assertEqual(replay_lines(self.sim.trace).violations, [])
+
+    def test_early_truncation_request_is_caught(self):
+        lines = [line for line in self.sim.trace if " TRUNC_REQ " not in line]
+        request = next(line for line in self.sim.trace if " TRUNC_REQ " in line)
+        cycle_ = int(request.split()[0]) - 100
+        lines = sorted(lines + [f"{cycle_} TRUNC_REQ 0"], key=lambda line: int(line.split()[0]))
+        found = replay_lines(lines).violations
+        self.assertTrue(any("before its running truncation point" in v for v in found), found)
+
+    def test_missing_truncation_request_is_caught(self):
+        lines = [line for line in self.sim.trace if " TRUNC_REQ " not in line]
+        found = replay_lines(lines).violations
+        self.assertTrue(any("not asked to truncate" in v for v in found), found)
 
 
 if __name__ == "__main__":
