@@ -10,6 +10,9 @@ memory, truncation and the parallel commit). Entries 25 to 30 come from a
 review of the scheduler and the context path against measured isolation and
 fairness figures that missed their targets, and entries 31 to 38 from a
 review of the scheduler's specification against the requirements alone.
+Entries 39 to 43 come from a review of the deadline guard. Release 1.0
+asked for a truncation only at the deadline itself, so the deadline run
+still committed 5 of 1,875 nominal windows 73 to 133 cycles late.
 
 A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
@@ -380,3 +383,79 @@ section of the project overview, *Humpback-BP*.
      - minor
      - The weight is also sampled at the commit of the stream's window.
      - ``top_weight_boundary`` and ``top_weight_running``
+   * - 39
+     - Late in a burst an urgent window asks a running window W to stop. W's
+       leg ends 170 cycles before its deadline, ahead of its running
+       truncation point. W stops 146 cycles before the deadline, its save
+       meets another save and takes 112 cycles, and its commit from the
+       context (53 cycles) ends 19 cycles after the deadline.
+     - serious
+     - A running window is a stop candidate only while its stop can land,
+       scan, be saved at the save bound and be committed from its context
+       at its rank by its deadline. A stop request that is still
+       outstanding when that no longer holds turns into a truncation.
+     - model self-tests ``StopCutoff``, the rule replay of every sharing
+       test, and ``top_guard_stop_cutoff`` (*pending*)
+   * - 40
+     - Commits without an engine had a fixed guard but the lowest priority
+       on their one lane. A commit from a context beside a restore ended 34
+       cycles late, a fold behind four loads 128 cycles late, and a
+       preempted window of the overloaded stream held the lane while a
+       nominal window due 30 cycles later ended 23 cycles late.
+     - serious
+     - Every such commit is requested at its own truncation point, and the
+       points are spaced by one commit (68 cycles) in deadline order by the
+       window's rank. The lane takes the earliest deadline past its point
+       and goes ahead of loads, saves and restores on the banks and of loads
+       and restores on the ring. The load, save and restore bounds are
+       restated with it ahead (204, 356 and 469 cycles). A new window still
+       loading at its point is aborted in the load and joins the lane,
+       which reverses entry 36, and a window past its dispatch limit is
+       never given an engine.
+     - model self-tests ``CommitLane``, ``TruncationPoints`` and
+       ``DispatchLimit``, and ``top_guard_commit_restore``,
+       ``top_guard_fold_loads``, ``top_guard_overload_pair``,
+       ``top_guard_load_abort`` and ``top_guard_too_late`` (*pending*)
+   * - 41
+     - A stream back from an idle spell has D = 0 and can ask for a stop
+       only after the next top-up, up to about 182 cycles later. Its window
+       that needs the cap then waits 905 to 937 cycles against 825 of slack
+       and is truncated at iteration 198 or 199, while with the overloaded
+       stream's windows ending at once the same window reaches 200, so the
+       overloaded stream adds a miss.
+     - serious
+     - A stream that becomes backlogged with D = 0 gets its quantum in that
+       cycle. The isolation arithmetic is closed again with the save at its
+       arbitration bound. It closes for saves of up to 182 cycles and misses
+       by 174 cycles at the bound of 356. Soft syndrome input is not built
+       in this design, so its load figures are not closed.
+     - model self-tests ``QuantumAtOnce``, ``top_guard_idle_cap``
+       (*pending*) and ``make perf-overload``. On the timing model the
+       overloaded stream still adds one miss, because its balance can cover
+       its window under light load (*Humpback-BP microarchitecture*,
+       Isolation).
+   * - 42
+     - Reading a deadline miss as a commit after the deadline cannot fail
+       once the guard holds, because only backpressure then makes a frame
+       late, and it passes a nominal window that is truncated short of its
+       cap in a burst.
+     - serious
+     - A truncated nominal window counts as a miss, as ``MISSES`` already
+       counts it. The late flag is set only for a commit after the
+       deadline. The run with the overloaded stream's windows ending at once
+       is a diagnosis, and misses that one-phase bursts cause alone are
+       listed as a known issue with their count.
+     - ``make perf-overload`` and ``top_overload`` (misses listed with
+       their iterations), ``hb_sched_study.py --compare`` on the model, and
+       ``top_late_backpressure`` (*pending*)
+   * - 43
+     - A gap of four rounds gives one stream two ready windows with
+       deadlines a few cycles apart. The second can be folded only after
+       the first is committed, so it is committed from the ring after its
+       deadline.
+     - minor
+     - While a stream holds a second ready window, every truncation point
+       of its first window moves 68 cycles earlier and the stream counts
+       twice in the other streams' ranks.
+     - model self-test ``TruncationPoints`` and ``top_guard_gap_pair``
+       (*pending*)
