@@ -800,7 +800,7 @@ Isolation below):
 * the victim's leg and scan, 42 + 8 x 70 + 24 = 626 cycles;
 * the victim's save at its arbitration bound of 356 cycles (see Cycle
   counts), beside which the new window is loaded within its own bound of
-  204, and the start one cycle after the release, 357 cycles;
+  206, and the start one cycle after the release, 357 cycles;
 * the final scan and hand-over to commit, 24 + 64 = 88 cycles;
 * 16 cycles for the scheduler's own decisions: 4 from the latest start to
   the stop request, and at most 5 from the stopped state to the dispatch
@@ -900,12 +900,12 @@ before it are empty:
 A window would miss its deadline if it were stopped now when the time left
 to its deadline is less than
 
-    70 n + 42 ceil(n / 8) + 1003 + 70 L,  with n = cap - done,
+    70 n + 42 ceil(n / 8) + 1028 + 70 L,  with n = cap - done,
 
-where L is the longest leg that any engine is running. The constant 1003
+where L is the longest leg that any engine is running. The constant 1028
 (``HB_SCHED_STOP_COST``) adds up the scan of its last pass (24), the initial
 pass and scan of the leg it waits for on another engine (42 + 24), that
-engine's save (356) and its own restore (469), both at their arbitration
+engine's save (356) and its own restore (494), both at their arbitration
 bounds (see Cycle counts), and the final scan and hand-over (88). The leg it
 waits for is the 70 L.
 done, and the balance for group 3, are taken as they were 3 cycles before,
@@ -962,23 +962,23 @@ second window can be folded only after the first one's carry is written.
      - Guard G (cycles)
      - At its truncation point
    * - running
-     - 162 + 68 x
+     - 162 + 66 x
      - asked to truncate (``eng_trunc_req``)
    * - resuming, before its resume pulse
-     - 162 + 68 x
+     - 162 + 66 x
      - asked to truncate once it runs
    * - new window loading, before its start pulse
-     - max(162, 152 + 68 r) + 68 x
+     - max(162, 157 + 66 r) + 66 x
      - its load is aborted (``load_abort_req``)
    * - being saved
      - none while the save runs
      - preempted at the save's end, and committed from its context at once
        if its point as a preempted window has passed
    * - preempted
-     - 140 + 68 (r + x)
+     - 136 + 66 (r + x)
      - committed from its saved context
    * - waiting, never dispatched
-     - 140 + 68 (r + x)
+     - 136 + 66 (r + x)
      - committed with a zero correction, its events folded into the carry
 
 The guards are built from the figures below. The two latencies are budgets
@@ -996,34 +996,36 @@ those of Cycle counts.
      - the scheduler, from the cycle a point is reached to its request on
        the port, using ranks up to three cycles old
    * - ``HB_CTX_ABORT_LAT``
-     - 8
+     - 17
      - the context manager, from ``load_abort_req`` to ``ctx_load_abort``
-   * - ``HB_SCHED_EL_COMMIT``
-     - 68
-     - one commit without an engine, request to commit cycle, at its bound
-       (Cycle counts)
+   * - ``HB_SCHED_COMMIT_COST``
+     - 66
+     - one commit without an engine, request to commit cycle: the longer
+       of ``HB_CTX_COMMIT_BOUND`` (53) and ``HB_CTX_FOLD_BOUND`` (59) to the
+       last word, and 7 to the commit cycle (Cycle counts)
    * - ``HB_SCHED_GUARD_RUN``
      - 162
      - 4, the rest of the iteration (70), the final scan (24) and the
        hand-over (64)
    * - ``HB_SCHED_GUARD_EL``
-     - 140
-     - 4, the window's own commit and one already on the lane (2 x 68)
+     - 136
+     - 4, the window's own commit and one already on the lane (2 x 66)
    * - ``HB_SCHED_GUARD_ABORT``
-     - 12
-     - 4 + 8, before the aborted window asks for the lane
+     - 21
+     - 4 + 17, before the aborted window asks for the lane
    * - ``HB_SCHED_STOP_GUARD``
-     - 520
-     - the scan (24), the save at its bound (356) and the commit from the
-       context at rank 0 (140)
+     - 380
+     - the scan (24) and the save at its bound (356)
+   * - ``HB_SCHED_START_MARGIN``
+     - 112
+     - one initial pass and one iteration, 42 + 70
    * - ``HB_SCHED_DISPATCH_CUT``
      - 469
      - the start of a new window at its bound (357, the larger of the load
-       bound 204 and the save bound 356 + 1), an initial pass and an
-       iteration
+       bound 206 and the save bound 356 + 1) and the start margin
    * - ``HB_SCHED_RESUME_CUT``
-     - 581
-     - the restore at its bound (469), an initial pass and an iteration
+     - 606
+     - the restore at its bound (494) and the start margin
 
 A running window asked to truncate ends at its next iteration boundary, or
 at the end of a later leg's initial pass when the request comes during that
@@ -1031,8 +1033,8 @@ pass, and is committed from its engine. 70 + 24 + 64 so covers the rest of
 the window whatever it is doing. A loading window whose point passes is
 aborted in the load and becomes a window that never ran. It then asks for
 the lane at once, since its point as such a window has passed too, and
-``max(162, 152 + 68 r)`` is the larger of the running guard and the abort
-followed by the lane (12 + 140 + 68 r). When the start pulse comes before
+``max(162, 157 + 66 r)`` is the larger of the running guard and the abort
+followed by the lane (21 + 136 + 66 r). When the start pulse comes before
 the context manager answers the abort, or in the same cycle, the start wins.
 The request is dropped and the window is a running one with its running
 point.
@@ -1044,43 +1046,46 @@ the earliest deadline among the heads past their points (the lower stream
 number on ties), so no offer stands while an earlier deadline falls due. A
 commit on the lane goes ahead of loads, saves and restores on the context
 banks and ahead of loads and restores on the ring. With the points spaced by
-68 cycles in deadline order, a window of rank r waits for at most one commit
+66 cycles in deadline order, a window of rank r waits for at most one commit
 already on the lane and the r commits ahead of it, so it is committed by its
 deadline. For example, three windows that never ran with deadlines 10,000,
-10,010 and 10,020 and nothing else on the lane have their points at 9,860,
-9,802 and 9,744. The third asks at 9,748 and is committed by 9,816, the
-second by 9,884 and the first by 9,952 at the latest.
+10,010 and 10,020 and nothing else on the lane have their points at 9,864,
+9,808 and 9,752. The third asks by 9,756 and is committed by 9,822, the
+second by 9,888 and the first by 9,954 at the latest.
 
 The spacing assumes that no window joins the lane's windows ahead of one
 whose point has passed. A window that does so can delay a window already
-requested by one commit (68 cycles). The stop cut-off and the loading guard
+requested by one commit (66 cycles). The stop cut-off and the loading guard
 keep a stopped or loading window from joining after its own point, but a
 window that becomes ready with an earlier deadline than windows already on
 the lane (a stream with a much shorter round period) can still do so.
 
 *Stop cut-off.* A running window is a stop candidate only while
 
-    LAND + 520 + 68 (r + x) <= D,
+    LAND + 380 + 136 + 66 (r + x) <= D,
 
 where LAND is the latest cycle at which a stop of its engine lands: the cycle
 of the engine's last iteration tick plus 70 for each iteration left in its
 leg, or, while a leg's initial pass runs, the cycle the leg began plus
-42 + 70 L. A stop request that is still outstanding when the test fails
-turns into a truncation: in that cycle ``eng_stop_req`` falls and
-``eng_trunc_req`` rises. LAND does not move within a leg, so this happens
+42 + 70 L. 380 is the scan and the save at its bound, and 136 + 66 (r + x)
+the commit from its context. A stop request that is still outstanding when
+the test fails turns into a truncation: the scheduler raises
+``eng_trunc_req`` on that engine and drops the stop, and since a pending
+truncation wins over a pending stop at the leg boundary, the engine reports
+done and not stopped. LAND does not move within a leg, so this happens
 only when the rank rises or when the leg ends before the request reached
 the engine and the stop would land a leg later.
 
 *Dispatch limit.* A new window is offered an engine only while its loading
 point is at least 469 cycles away, and a preempted window only while its
-running point is at least 581 cycles away. With r = x = 0 that is 631 and
-743 cycles before the deadline. A window past its limit is never given an
+running point is at least 606 cycles away. With r = x = 0 that is 631 and
+768 cycles before the deadline. A window past its limit is never given an
 engine. It is committed without one at its point and spends no engine time.
 
 *Second ready window.* A packet with a gap can complete two windows of a
 stream a few cycles apart. The second can be folded only after the first
 one's carry is written, so while it waits every guard of the first window
-grows by 68 (x = 1), and it counts twice in the ranks of other streams.
+grows by 66 (x = 1), and it counts twice in the ranks of other streams.
 
 Truncation
 ^^^^^^^^^^
@@ -1399,45 +1404,70 @@ the banks when it is granted, so nothing granted earlier can collide with a
 later grant. The bounds below follow from this order, and
 ``rtl/include/hb_defs.vh`` carries them for the scheduler.
 
-*Commit without an engine, 60 and 68 cycles.* With the banks first, a
-commit from a context is granted as if it were alone (53 cycles), and its
-commit cycle comes at most 7 cycles after its last word (the third cycle at
-the earliest, and four more while the other lanes go first), so it takes at
-most 60 cycles from its request to its commit cycle. A fold loses one cycle
-in four of its 12 ring reads to input beats (4 cycles) and waits for ring
-reads already queued, since the port answers in request order (3 cycles),
-so it takes at most 54 + 4 + 3 + 7 = 68 cycles (``HB_SCHED_EL_COMMIT``).
+*Commit without an engine, 53 and 59 cycles.* With the banks first, a
+commit from a context is granted in the first cycle it bids, so it takes 53
+cycles as alone (``HB_CTX_COMMIT_BOUND``), as long as its lane has a free
+frame slot. A fold's 12 ring reads go first on the ring, but an input beat
+still takes one cycle after every three ring reads and a load's read
+already on the port goes first, so its 12th read comes by cycle 17 instead
+of 12 and it takes at most 59 cycles (``HB_CTX_FOLD_BOUND``). The lane then
+has its commit cycle at most 7 cycles after the last word (the third cycle
+at the earliest, and four more while the other lanes go first), so the
+scheduler counts 59 + 7 = 66 cycles from request to commit cycle
+(``HB_SCHED_COMMIT_COST``). The context manager takes the next request no
+earlier than the cycle after the previous commit's last word, so commits
+are at least 54 cycles apart, and a commit from a context makes at most 7
+bank grants in any 54 cycles. Folds make none.
+
+The round-robin pointer of the saves, and that of the restores, moves past
+a client only when that client is granted. When a commit, or for the
+restores a save, takes the banks, the pointer holds, so one commit grant
+costs a waiting save one cycle and not four.
 
 *Save, 356 cycles.* A save has 73 accesses. Beside three other saves it
 waits for at most one grant of each per access, so without commits its last
-grant comes by cycle 4 x 73 = 292. A commit from a context takes 7 bank
-grants and the lane starts one at most every 53 cycles, so within T cycles
-at most floor(T / 53) + 1 commits take grants. T = 292 + 7 (floor(T / 53) +
-1) gives T = 341, and with the write and the report queue the save is
-released by cycle 356 (``HB_CTX_SAVE_BOUND``).
+grant comes by cycle 4 x 73 = 292 and it is released by 307, as in release
+1.0. The commits without an engine add their grants in the save's span L,
+at most 7 ceil(L / 54). L = 292 + 7 ceil(L / 54) gives L = 341, and the
+save is released by cycle 356 (``HB_CTX_SAVE_BOUND``). Restores never
+delay a save.
 
-*Restore, 469 cycles.* A restore has 43 accesses, and every save grant goes
-ahead of it. Each other engine saves at most once during a restore, because
-its next stop needs a whole leg of at least 602 cycles, and after its save it
-may restore beside ours, which costs us at most one grant per access. That
-gives T = 43 + 3 x 73 + 3 x 43 + 7 (floor(T / 53) + 1) = 454 for the last
-grant, and the restore resumes by cycle 469 (``HB_CTX_RESTORE_BOUND``). Note
-that a restore can so take longer than the 200 cycles of the load
-allowance.
+*Restore, 494 cycles.* A restore has 43 accesses and bids in every cycle
+until its marginal rows are granted. After that each decision word may wait
+up to 5 cycles for room in the six-row buffer, 25 cycles for the last five.
+Beside three other restores it waits for at most one grant of each per
+access, and every grant of a save or a commit on its banks goes ahead of
+it. Each other engine saves at most once during a restore, because its next
+stop comes at least an initial pass and a leg of 8 (42 + 560 cycles) after
+the release of its previous save. With a save on each of the three other
+engines, each of them restoring after its save, and commits from contexts
+back to back, the last grant comes by L = 43 + 3 x 43 + 25 + 3 x 73 + 7
+ceil(L / 54) = 479, and the restore resumes by cycle 494
+(``HB_CTX_RESTORE_BOUND``). Beside three restores and the commits alone it
+resumes by 247. Note that a restore can so take longer than the 200 cycles
+of the load allowance.
 
-*New window, 204 cycles.* Four loads started in consecutive cycles make 96
-ring reads. Within T cycles at most floor(T / 54) + 1 folds read 12 words
-each ahead of them, and the ring reads get three cycles in four beside input
-beats, so (96 + 12 x 4) x 4 / 3 + 12 = 204 cycles is the start of the last
-load when four folds run back to back (``HB_CTX_LOAD_BOUND``). This is 4
-cycles over the 200-cycle allowance in that corner. Without folds each new
-window starts within 140 cycles, as before.
+*New window, 206 cycles.* Four loads started in consecutive cycles make 96
+ring reads and take at most 140 cycles beside a saturated input, as before.
+When the lane runs folds back to back, one every 54 cycles with its 12 reads
+first on the ring, the last ring read of the four loads comes by cycle 193
+and the last of them starts by cycle 206 (``HB_CTX_LOAD_BOUND``). This is 6
+cycles over the 200-cycle allowance in that corner, which needs four folds
+back to back, four loads and an input beat waiting in every cycle.
+
+*Load abort.* A sequencer asked to abort a new window's load stops issuing
+in the next cycle, drains the reads in flight and reports through the
+one-a-cycle report queue, so ``ctx_load_abort`` comes within 17 cycles of
+the request (``HB_CTX_ABORT_LAT``). When the load finishes in the cycle in
+which the request is first seen, the start pulse follows in the next cycle
+and no abort answer comes.
 
 Release 1.0 granted the banks round robin among all saves and restores,
 with the commits without an engine last. Its bounds were 307 cycles for a
 save and 187 for a restore, and its scheduler constants used a save of 197
 and a restore of 181 as measured then. The constants are now computed from
-the bounds above (see Deadline guard).
+the bounds above (see Deadline guard). The bounds are derived by hand from
+the arbitration and are not yet measured in simulation.
 
 The overlapped cases were measured by the tests named below on release 1.0.
 
@@ -1473,7 +1503,7 @@ The overlapped cases were measured by the tests named below on release 1.0.
 
 These figures were measured on release 1.0, with round-robin banks. With
 the saves ahead of the restores, a save beside one restore is never delayed
-by it, and the restore resumes by cycle 43 + 73 + 15 = 131.
+by it, and the restore resumes by cycle 43 + 73 + 25 + 15 = 156.
 
 Commit
 ~~~~~~

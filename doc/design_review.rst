@@ -404,11 +404,11 @@ section of the project overview, *Humpback-BP*.
        nominal window due 30 cycles later ended 23 cycles late.
      - serious
      - Every such commit is requested at its own truncation point, and the
-       points are spaced by one commit (68 cycles) in deadline order by the
+       points are spaced by one commit (66 cycles) in deadline order by the
        window's rank. The lane takes the earliest deadline past its point
        and goes ahead of loads, saves and restores on the banks and of loads
        and restores on the ring. The load, save and restore bounds are
-       restated with it ahead (204, 356 and 469 cycles). A new window still
+       restated with it ahead (206, 356 and 494 cycles). A new window still
        loading at its point is aborted in the load and joins the lane,
        which reverses entry 36, and a window past its dispatch limit is
        never given an engine.
@@ -455,7 +455,7 @@ section of the project overview, *Humpback-BP*.
        deadline.
      - minor
      - While a stream holds a second ready window, every truncation point
-       of its first window moves 68 cycles earlier and the stream counts
+       of its first window moves 66 cycles earlier and the stream counts
        twice in the other streams' ranks.
      - model self-test ``TruncationPoints`` and ``top_guard_gap_pair``
        (*pending*)

@@ -166,14 +166,18 @@ def read_defs(path=DEFS_PATH):
 
 GUARD_NAMES = ("HB_SCHED_QUANTUM", "HB_ITER_COST", "HB_LEG_COST", "HB_CHECK_CYCLES",
                "HB_HANDOVER_MAX", "HB_SCHED_FIXED_COST", "HB_SCHED_STOP_COST",
-               "HB_SCHED_REQ_LAT", "HB_CTX_ABORT_LAT", "HB_CTX_SAVE_BOUND",
-               "HB_CTX_RESTORE_BOUND", "HB_CTX_LOAD_BOUND", "HB_SCHED_EL_COMMIT",
-               "HB_SCHED_GUARD_RUN", "HB_SCHED_GUARD_EL", "HB_SCHED_GUARD_ABORT",
-               "HB_SCHED_STOP_GUARD", "HB_SCHED_DISPATCH_CUT", "HB_SCHED_RESUME_CUT")
+               "HB_SCHED_REQ_LAT", "HB_CTX_ABORT_LAT", "HB_CTX_COMMIT_BOUND",
+               "HB_CTX_FOLD_BOUND", "HB_CTX_SAVE_BOUND", "HB_CTX_RESTORE_BOUND",
+               "HB_CTX_LOAD_BOUND", "HB_SCHED_COMMIT_COST", "HB_SCHED_GUARD_RUN",
+               "HB_SCHED_GUARD_EL", "HB_SCHED_GUARD_ABORT", "HB_SCHED_STOP_GUARD",
+               "HB_SCHED_START_MARGIN", "HB_SCHED_DISPATCH_CUT", "HB_SCHED_RESUME_CUT")
 # the scheduler's own decisions between a latest start and the dispatch offer
 DECISION_CYCLES = 16
 # legs of the victims that the latest start protects against
 VICTIM_LEG = 8
+# a lane's commit cycle after its last word: the third cycle at the earliest,
+# and four more while the other lanes go first
+COMMIT_CYCLE_AFTER = 7
 
 
 def derived_constants(defs):
@@ -184,16 +188,19 @@ def derived_constants(defs):
     request = defs["HB_SCHED_REQ_LAT"]
     save = defs["HB_CTX_SAVE_BOUND"]
     restore = defs["HB_CTX_RESTORE_BOUND"]
-    lane = defs["HB_SCHED_GUARD_EL"]
+    commit = max(defs["HB_CTX_COMMIT_BOUND"], defs["HB_CTX_FOLD_BOUND"]) + COMMIT_CYCLE_AFTER
+    margin = initial + iteration
     # a new window may be loaded beside a save and starts the cycle after its release
     start_new = max(defs["HB_CTX_LOAD_BOUND"], save + 1)
     return {
+        "HB_SCHED_COMMIT_COST": commit,
         "HB_SCHED_GUARD_RUN": request + iteration + scan + defs["HB_HANDOVER_MAX"],
-        "HB_SCHED_GUARD_EL": request + 2 * defs["HB_SCHED_EL_COMMIT"],
+        "HB_SCHED_GUARD_EL": request + 2 * commit,
         "HB_SCHED_GUARD_ABORT": request + defs["HB_CTX_ABORT_LAT"],
-        "HB_SCHED_STOP_GUARD": scan + save + lane,
-        "HB_SCHED_DISPATCH_CUT": start_new + initial + iteration,
-        "HB_SCHED_RESUME_CUT": restore + initial + iteration,
+        "HB_SCHED_STOP_GUARD": scan + save,
+        "HB_SCHED_START_MARGIN": margin,
+        "HB_SCHED_DISPATCH_CUT": start_new + margin,
+        "HB_SCHED_RESUME_CUT": restore + margin,
         "HB_SCHED_FIXED_COST": (initial + VICTIM_LEG * iteration + scan + start_new
                                 + scan + defs["HB_HANDOVER_MAX"] + DECISION_CYCLES),
         "HB_SCHED_STOP_COST": (scan + initial + scan + save + restore + scan
@@ -234,7 +241,7 @@ FIXED_COST = DEFS["HB_SCHED_FIXED_COST"]
 STOP_COST = DEFS["HB_SCHED_STOP_COST"]
 
 # deadline guard
-LANE_COMMIT = DEFS["HB_SCHED_EL_COMMIT"]
+LANE_COMMIT = DEFS["HB_SCHED_COMMIT_COST"]
 GUARD_RUN = DEFS["HB_SCHED_GUARD_RUN"]
 GUARD_LANE = DEFS["HB_SCHED_GUARD_EL"]
 GUARD_ABORT = DEFS["HB_SCHED_GUARD_ABORT"]
@@ -589,10 +596,10 @@ class ShareScheduler:
         window = self.engines[e].window
         s = window.stream
         land = self.land(e)
-        if land + STOP_GUARD + LANE_COMMIT * MOST_AHEAD <= window.deadline:
+        if land + STOP_GUARD + GUARD_LANE + LANE_COMMIT * MOST_AHEAD <= window.deadline:
             return True
         spacing = LANE_COMMIT * (self.rank(s) + self.behind(s))
-        return land + STOP_GUARD + spacing <= window.deadline
+        return land + STOP_GUARD + GUARD_LANE + spacing <= window.deadline
 
     def conversions(self):
         """Engines whose outstanding stop request must turn into a truncation."""

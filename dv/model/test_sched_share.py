@@ -517,25 +517,26 @@ class GuardConstants(unittest.TestCase):
 
     def test_include_file_values(self):
         # the figures that the specification derives
-        expected = {"HB_SCHED_GUARD_RUN": 162, "HB_SCHED_GUARD_EL": 140,
-                    "HB_SCHED_GUARD_ABORT": 12, "HB_SCHED_STOP_GUARD": 520,
-                    "HB_SCHED_DISPATCH_CUT": 469, "HB_SCHED_RESUME_CUT": 581,
-                    "HB_SCHED_FIXED_COST": 1087, "HB_SCHED_STOP_COST": 1003}
+        expected = {"HB_SCHED_COMMIT_COST": 66, "HB_SCHED_GUARD_RUN": 162,
+                    "HB_SCHED_GUARD_EL": 136, "HB_SCHED_GUARD_ABORT": 21,
+                    "HB_SCHED_STOP_GUARD": 380, "HB_SCHED_START_MARGIN": 112,
+                    "HB_SCHED_DISPATCH_CUT": 469, "HB_SCHED_RESUME_CUT": 606,
+                    "HB_SCHED_FIXED_COST": 1087, "HB_SCHED_STOP_COST": 1028}
         for name, value in expected.items():
             self.assertEqual(sm.DEFS[name], value, name)
 
     def test_bound_not_carried_through_is_refused(self):
         path = self.write_defs({"HB_CTX_SAVE_BOUND": 400})
-        with self.assertRaisesRegex(RuntimeError, "HB_SCHED_STOP_GUARD = 520, derived 564"):
+        with self.assertRaisesRegex(RuntimeError, "HB_SCHED_STOP_GUARD = 380, derived 424"):
             sm.guard_defs(path)
 
     def test_missing_constant_is_refused(self):
-        text = sm.DEFS_PATH.read_text().replace("HB_SCHED_EL_COMMIT", "HB_SCHED_EL_GONE")
+        text = sm.DEFS_PATH.read_text().replace("HB_SCHED_COMMIT_COST", "HB_SCHED_GONE")
         handle = tempfile.NamedTemporaryFile("w", suffix=".vh", delete=False)
         handle.write(text)
         handle.close()
         self.addCleanup(Path(handle.name).unlink)
-        with self.assertRaisesRegex(RuntimeError, "has no HB_SCHED_EL_COMMIT"):
+        with self.assertRaisesRegex(RuntimeError, "has no HB_SCHED_COMMIT_COST"):
             sm.guard_defs(handle.name)
 
 
@@ -557,7 +558,7 @@ class TruncationPoints(unittest.TestCase):
         self.assertEqual(ref.truncations(16000 - 162), [(0, "engine")])
         # a second ready window moves every point of the first by one commit
         ref.window_ready(0, 1, 10)
-        self.assertEqual(ref.points(0)[0], 16000 - 162 - 68)
+        self.assertEqual(ref.points(0)[0], 16000 - 162 - 66)
         window.truncating = True
         self.assertEqual(ref.truncations(16000), [])
 
@@ -566,9 +567,10 @@ class TruncationPoints(unittest.TestCase):
         ref = self.ref
         for s, deadline in ((0, 10000), (1, 10010), (2, 10020)):
             waiting(ref, s, deadline)
-        self.assertEqual([ref.points(s)[1] for s in range(3)], [9860, 9802, 9744])
-        self.assertEqual(ref.truncations(9744), [(2, "waiting")])
-        self.assertEqual(ref.lane_pick(9860), 0)
+        self.assertEqual([ref.points(s)[1] for s in range(3)], [9864, 9808, 9752])
+        self.assertEqual(ref.truncations(9751), [])
+        self.assertEqual(ref.truncations(9752), [(2, "waiting")])
+        self.assertEqual(ref.lane_pick(9864), 0)
         # equal deadlines go by stream number
         waiting(ref, 3, 10000)
         self.assertEqual(ref.rank(0), 0)
@@ -584,7 +586,7 @@ class TruncationPoints(unittest.TestCase):
         # a stream with a second window counts twice
         ref.window_ready(1, 1, 0)
         self.assertEqual(ref.rank(3), 2)
-        self.assertEqual(ref.points(3)[1], later.deadline - 140 - 2 * 68)
+        self.assertEqual(ref.points(3)[1], later.deadline - 136 - 2 * 66)
         # a preempted window and one being saved count, a halted stream does not
         ref.head(2).state = sm.SAVING
         self.assertEqual(ref.rank(3), 3)
@@ -599,10 +601,10 @@ class TruncationPoints(unittest.TestCase):
         # rank 0: the running point comes first
         self.assertEqual(ref.points(0)[2], 20000 - 162)
         self.assertEqual(ref.truncations(20000 - 162), [(0, "abort")])
-        # rank 2: the abort and then the lane, 12 + 140 + 2 x 68
+        # rank 2: the abort and then the lane, 21 + 136 + 2 x 66
         waiting(ref, 1, 19000)
         waiting(ref, 2, 19500)
-        self.assertEqual(ref.points(0)[2], 20000 - 288)
+        self.assertEqual(ref.points(0)[2], 20000 - 289)
         ref.load_request(0)
         self.assertEqual(ref.truncations(20000), [(1, "waiting"), (2, "waiting")])
         ref.load_abort(0, 20000 - 280)
@@ -610,9 +612,9 @@ class TruncationPoints(unittest.TestCase):
         self.assertFalse(window.dispatched)
         self.assertFalse(ref.streams[0].halted)
         self.assertIsNone(ref.engines[0].window)
-        # its lane point comes 12 cycles after its loading point
-        self.assertNotIn((0, "waiting"), ref.truncations(20000 - 277))
-        self.assertIn((0, "waiting"), ref.truncations(20000 - 276))
+        # its lane point comes 21 cycles after its loading point
+        self.assertNotIn((0, "waiting"), ref.truncations(20000 - 269))
+        self.assertIn((0, "waiting"), ref.truncations(20000 - 268))
 
     def test_start_wins_over_an_abort(self):
         ref = self.ref
@@ -643,14 +645,14 @@ class DispatchLimit(unittest.TestCase):
         self.assertFalse(ref.dispatchable(0, 20000 - 630))
         window.dispatched = True
         window.state = sm.PREEMPTED
-        self.assertTrue(ref.dispatchable(0, 20000 - 743))
-        self.assertFalse(ref.dispatchable(0, 20000 - 742))
+        self.assertTrue(ref.dispatchable(0, 20000 - 768))
+        self.assertFalse(ref.dispatchable(0, 20000 - 767))
         # a lane-bound window ahead moves only the new window's limit
         waiting(ref, 1, 19000)
-        self.assertFalse(ref.dispatchable(0, 20000 - 743 + 1))
+        self.assertTrue(ref.dispatchable(0, 20000 - 768))
         window.dispatched = False
         window.state = sm.WAITING
-        self.assertEqual(ref.dispatch_limit(0), 20000 - 12 - 140 - 68 - 469)
+        self.assertEqual(ref.dispatch_limit(0), 20000 - 21 - 136 - 66 - 469)
 
 
 class StopCutoff(unittest.TestCase):
@@ -673,10 +675,10 @@ class StopCutoff(unittest.TestCase):
         for s in (0, 1, 3):
             ref.set_deficit(s, 50)
         # engine 2 lands at 990 + 70 x 2; with its scan, save and commit at
-        # rank 0 that is 520 more
+        # rank 0 that is 380 + 136 more
         ref.engines[2].leg_done = 6
         self.assertEqual(ref.land(2), 1130)
-        ref.head(2).deadline = 1130 + 520
+        ref.head(2).deadline = 1130 + 516
         self.assertTrue(ref.stop_in_time(2))
         self.assertEqual(ref.stop_pick(1002), 2)
         ref.head(2).deadline -= 1
@@ -686,7 +688,7 @@ class StopCutoff(unittest.TestCase):
     def test_outstanding_stop_turns_into_a_truncation(self):
         ref = self.ref
         ref.engines[2].leg_done = 6
-        ref.head(2).deadline = 1130 + 520 + 68
+        ref.head(2).deadline = 1130 + 516 + 66
         ref.stop_request(2)
         self.assertEqual(ref.conversions(), [])
         # a window that never ran, with an earlier deadline, joins the lane
