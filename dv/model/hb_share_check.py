@@ -54,6 +54,17 @@ def header_fields(header):
     }
 
 
+def missed(fields):
+    """A window misses its deadline when it is truncated or committed after it."""
+    return bool(fields["late"] or fields["truncated"])
+
+
+def nominal_misses(received, overloaded):
+    """Header fields of every frame of the other streams that missed its deadline."""
+    return [fields for stream, frames in sorted(received.items()) if stream != overloaded
+            for fields in (header_fields(beats[0]) for beats in frames) if missed(fields)]
+
+
 def read_dumps(log_text):
     dumps = {}
     for match in re.finditer(r"^DUMP ([0-9a-fA-F]{4}) ([0-9a-fA-F]{8}) (\d)", log_text, re.M):
@@ -777,8 +788,7 @@ def main(argv=None):
                 problems.append(f"stream {s}: no read of {label}")
             values[label] = dumps.get(addr)
         late_flags = sum(f["late"] for f in fields)
-        # a window misses its deadline when it is truncated or committed late
-        misses = sum(1 for f in fields if f["late"] or f["truncated"])
+        misses = sum(1 for f in fields if missed(f))
         unconverged = sum(f["unconverged"] for f in fields)
         any_miss |= misses > 0
         any_unconverged |= unconverged > 0
@@ -883,15 +893,7 @@ def main(argv=None):
         cfg = spec["overload"]
         problems, worst = ring_check(out, cfg["stream"], spec.get("period", ts.ROUND_PERIOD),
                                      cfg["ring_max"])
-        # every nominal window truncated or committed late is a miss
-        misses = []
-        for feed in feeds:
-            if feed.stream == cfg["stream"]:
-                continue
-            for beats in received.get(feed.stream, []):
-                fields = header_fields(beats[0])
-                if fields["late"] or fields["truncated"]:
-                    misses.append(fields)
+        misses = nominal_misses(received, cfg["stream"])
         problems += [f"stream {f['stream']} window {f['wseq']}: "
                      f"{'truncated' if f['truncated'] else 'not truncated'}"
                      f"{' and late' if f['late'] else ''} after {f['iterations']} iterations"
