@@ -914,8 +914,9 @@ stopped for a window that is only eligible. Once stopped, its stream has no
 credit left (its D was no more than the leg's last iterations), so it would
 come back only after the other streams have used theirs, and its deadline
 would be at risk however early it was. A stream that takes every engine it
-can get has too small a balance to be covered, so a hard stream is stopped
-before a nominal window that has been running long.
+can get has too small a balance to be covered while the engines are
+contended, so a hard stream is stopped before a nominal window that has
+been running long (see Isolation for light load).
 
 Note that an urgent window that finds no candidate in the first two groups
 still stops a covered window. That window is then preempted with no credit,
@@ -1167,7 +1168,14 @@ to free, as behind a burst below. A stream that takes every engine it can
 get has too small a balance to be covered only while the other streams keep
 the top-ups rare. Under light load the top-ups come whenever that stream
 has spent its quantum, so its balance does not fall, and it can be covered
-too.
+too. The deadline run on the scheduler's timing model shows this. The
+overloaded stream's window is truncated at its guard and committed before
+the stream's next window is ready, so the stream becomes backlogged afresh
+with D = 0 and gets its quantum at once. Its window is then the earliest
+eligible deadline of each burst and takes an engine first. Its balance
+grows by about 2 iterations a window and covers the window from about its
+85th window on, so from then on a nominal window that needs the cap and
+comes fifth in the burst cannot stop it.
 
 The protection holds only against victims with legs of 8. A victim with
 legs of 64 makes the wait 42 + 64 x 70 + 24 + 80 + 1 = 4,627 cycles, which

@@ -210,6 +210,12 @@ def engine_time(sim, report):
     report.say(f"  {sim.stops} stop requests, {sim.saves} saves, {sim.resumes} resumes, "
                f"saves {100 * sim.save_cycles / total:.1f}% and restores "
                f"{100 * sim.restore_cycles / total:.1f}% of engine time")
+    cuts = {}
+    for w in sim.windows():
+        if w.truncated and not w.own_end:
+            cuts[w.cut] = cuts.get(w.cut, 0) + 1
+    report.say(f"  truncations {dict(sorted(cuts.items()))}, {sim.conversions} stop requests "
+               f"turned into truncations, {sim.aborts} loads aborted")
     report.figures["idle_waste"] = sim.idle_waste / total
     report.figures["switch"] = (sim.save_cycles + sim.restore_cycles) / total
 
