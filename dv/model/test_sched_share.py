@@ -812,5 +812,69 @@ class RunningTruncation(unittest.TestCase):
         self.assertTrue(any("not asked to truncate" in v for v in found), found)
 
 
+def conversion_run():
+    """Stream 0's window runs near its deadline on engine 1 and is asked to stop for stream
+    4. Two windows with earlier deadlines join the lane, so the stop could no longer be
+    committed from its context in time and turns into a truncation."""
+    config = {0: {"weight": 1, "cap": 200, "period": 300}}
+    config.update({s: {"weight": 8, "cap": 200, "period": 4000} for s in (1, 2, 3)})
+    config.update({4: {"weight": 1, "cap": 200, "period": 4000}})
+    config.update({s: {"weight": 1, "cap": 200, "period": 250} for s in (5, 6)})
+    plans = [sm.PlannedWindow(0, 0, 4, 200, 8)]
+    plans += [sm.PlannedWindow(s, 0, s, 200, 8) for s in (1, 2, 3)]
+    plans += [sm.PlannedWindow(4, 0, 30, 20, 8)]
+    plans += [sm.PlannedWindow(5, 0, 100, 3, 8), sm.PlannedWindow(6, 0, 150, 3, 8)]
+    return sm.ShareSim(config, plans).run()
+
+
+def abort_run():
+    """A load that takes longer than the window's slack (a timing model figure chosen to
+    reach the loading truncation point) is aborted and the window folded."""
+    config = {0: {"weight": 1, "cap": 200, "period": 300}}
+    plans = [sm.PlannedWindow(0, 0, 10, 20, 8)]
+    return sm.ShareSim(config, plans, costs=sm.Costs(load=1100)).run()
+
+
+class GuardReplay(unittest.TestCase):
+    @classmethod
+    def setUpClass(cls):
+        cls.conversion = conversion_run()
+        cls.abort = abort_run()
+
+    def test_stop_turned_into_a_truncation(self):
+        sim = self.conversion
+        self.assertEqual(sim.conversions, 1)
+        window = next(w for w in sim.windows() if w.stream == 0)
+        self.assertEqual((window.cut, window.stops), ("engine", 0))
+        self.assertLessEqual(window.committed, window.deadline)
+        out = replay_lines(sim.trace)
+        self.assertEqual(out.violations, [])
+        self.assertEqual(out.conversions, 1)
+
+    def test_missing_stop_withdrawal_is_caught(self):
+        lines = [line for line in self.conversion.trace if " STOP_DROP " not in line]
+        found = replay_lines(lines).violations
+        self.assertTrue(any("before its running truncation point" in v for v in found), found)
+
+    def test_load_aborted_and_folded(self):
+        sim = self.abort
+        self.assertEqual(sim.aborts, 1)
+        window = sim.windows()[0]
+        self.assertTrue(window.aborted)
+        self.assertEqual(window.cut, "fold")
+        self.assertLessEqual(window.committed, window.deadline)
+        request = next(int(line.split()[0]) for line in sim.trace if "LOAD_ABORT_REQ" in line)
+        self.assertEqual(request, window.deadline - 162)
+        out = replay_lines(sim.trace)
+        self.assertEqual(out.violations, [])
+        self.assertEqual((out.load_aborts, out.truncations["waiting"]), (1, 1))
+
+    def test_missing_load_abort_is_caught(self):
+        lines = [line for line in self.abort.trace
+                 if "LOAD_ABORT" not in line and " TRUNC" not in line]
+        found = replay_lines(lines).violations
+        self.assertTrue(any("its load not aborted" in v for v in found), found)
+
+
 if __name__ == "__main__":
     unittest.main()
