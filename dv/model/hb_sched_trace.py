@@ -230,6 +230,9 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 out.violate(trunc_due[key], f"stream {s} window {window.wseq} ({kind}) past its "
                             "truncation point and not offered for commit")
                 trunc_due[key] = last
+        for e in range(engines):
+            if e not in snap.conversions:
+                trunc_due.pop(("stop", e), None)
         for e in snap.conversions:
             key = ("stop", e)
             trunc_due.setdefault(key, first)
