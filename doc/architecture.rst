@@ -719,11 +719,14 @@ protect running windows when an engine has to be stopped.
 
 A stream is backlogged while it is enabled, not halted and has a window in
 any state, committing included, and also in the 4 cycles after the cycle in
-which its last window is committed (``HB_SCHED_LINGER``). A window that
-becomes ready while its predecessor commits, or within those cycles, so
-finds its stream still backlogged, and credit is never forfeited between two
-windows of one stream. A stream is active when it is backlogged and its head
-window can be dispatched or is loading, running or saving.
+which its last window is committed (``HB_SCHED_LINGER``). When that window
+was truncated, the 4 cycles count from its deadline instead if that comes
+later, because the deadline guard commits it early and the stream's next
+window becomes ready only at that deadline. A window that becomes ready
+while its predecessor commits, or within those cycles, so finds its stream
+still backlogged, and credit is never forfeited between two windows of one
+stream. A stream is active when it is backlogged and its head window can be
+dispatched or is loading, running or saving.
 
 A top-up happens in every cycle in which at least one stream is active and
 no active stream has D > 0. Only active streams decide it, so a stream that

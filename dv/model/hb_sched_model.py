@@ -968,7 +968,11 @@ class ShareScheduler:
             # the weight is sampled again at each commit
             stream.weight_sampled = stream.weight_reg
             if not stream.queue:
-                stream.linger_until = now + LINGER_CYCLES
+                # A truncated window leaves before its deadline, and the stream's
+                # next window is ready only at that deadline, so the stream stays
+                # backlogged until then.
+                end = max(now, window.deadline) if window.truncated else now
+                stream.linger_until = end + LINGER_CYCLES
         return window
 
     def load_request(self, s):

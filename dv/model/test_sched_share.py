@@ -178,6 +178,24 @@ class Deficit(unittest.TestCase):
         cycle(ref, 12 + sm.LINGER_CYCLES, topup=False)
         self.assertEqual(ref.streams[0].deficit, 0)
 
+    def test_credit_kept_until_the_deadline_of_a_truncated_window(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 4, 1: 1})
+        window = waiting(ref, 0, 20000)
+        ref.window_ready(1, 0, 0)
+        cycle(ref, 10)
+        credit = ref.streams[0].deficit
+        self.assertGreater(credit, 0)
+        # committed without an engine at its point, 136 cycles before its deadline
+        ref.truncate_commit(0)
+        ref.retire(0, 20000 - 136)
+        for now in (20000 - 135, 20000, 20000 + sm.LINGER_CYCLES):
+            cycle(ref, now, topup=False)
+            self.assertEqual(ref.streams[0].deficit, credit)
+        self.assertTrue(window.truncated)
+        cycle(ref, 20000 + sm.LINGER_CYCLES + 1, topup=False)
+        self.assertEqual(ref.streams[0].deficit, 0)
+
     def test_balance_grows_while_idle(self):
         ref = sm.ShareScheduler()
         stream_set(ref, {0: 1, 1: 3})
