@@ -1170,15 +1170,8 @@ time. When every running window is covered, the window waits for an engine
 to free, as behind a burst below. A stream that takes every engine it can
 get has too small a balance to be covered only while the other streams keep
 the top-ups rare. Under light load the top-ups come whenever that stream
-has spent its quantum, so its balance does not fall, and it can be covered
-too. The deadline run on the scheduler's timing model shows this. The
-overloaded stream's window is truncated at its guard and committed before
-the stream's next window is ready, so the stream becomes backlogged afresh
-with D = 0 and gets its quantum at once. Its window is then the earliest
-eligible deadline of each burst and takes an engine first. Its balance
-grows by about 2 iterations a window and covers the window from about its
-85th window on, so from then on a nominal window that needs the cap and
-comes fifth in the burst cannot stop it.
+has spent its quantum, so its balance need not fall, and it can be covered
+too. It then keeps its engine against an eligible window.
 
 The protection holds only against victims with legs of 8. A victim with
 legs of 64 makes the wait 42 + 64 x 70 + 24 + 80 + 1 = 4,627 cycles, which
