@@ -49,6 +49,8 @@ rtl/top/hb_ing.v
 rtl/top/hb_ing_parse.v
 rtl/top/hb_sched.v
 rtl/top/hb_sched_engine.v
+rtl/top/hb_sched_rank.v
 rtl/top/hb_sched_select.v
+rtl/top/hb_sched_stop.v
 rtl/top/hb_sched_stream.v
 rtl/top/hb_top.v

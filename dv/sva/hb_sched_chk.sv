@@ -62,7 +62,18 @@ module hb_sched_chk (
     input logic         offer_valid,
     input logic [  3:0] sel_stream_s2,
     input logic         trunc_fire,
-    input logic [  3:0] trunc_pick
+    input logic [  3:0] trunc_pick,
+    input logic [ 31:0] sched_now,
+    input logic [ 15:0] sched_retire,
+    input logic [ 15:0] sched_head_bound,
+    input logic [ 15:0] sched_second_valid,
+    input logic [ 79:0] sched_rank,
+    input logic [ 15:0] sched_start_closed,
+    input logic [ 15:0] sched_engineless_due,
+    input logic [  3:0] load_abort_req,
+    input logic [  3:0] eng_iter_tick,
+    input logic [  3:0] eng_leg_tick,
+    input logic [ 27:0] ctx_eng_leglen
 );
 
   localparam int Engines = 4;
@@ -72,6 +83,9 @@ module hb_sched_chk (
   localparam logic [1:0] EngineRunning = 2'd1;
   localparam logic [1:0] EngineStopped = 2'd3;
   localparam logic [1:0] ClassUrgent = 2'd2;
+  localparam int RankW = 5;
+  `include "hb_defs.vh"
+
   // Cycles a dispatchable window may wait beside a free engine. The selection
   // takes three, and every stream that becomes a candidate or moves to a higher
   // class in that time adds two, which the limit allows for three of.
@@ -157,9 +171,9 @@ module hb_sched_chk (
 
   a_dispatch_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      offer_fire |-> !sched_late[sel_stream_s2] &&
+      offer_fire |-> !sched_start_closed[sel_stream_s2] &&
       (sched_waiting[sel_stream_s2] || sched_preempted[sel_stream_s2]))
-  else $error("%m: dispatch of a head that is not waiting, or past its deadline");
+  else $error("%m: dispatch of a head that is not waiting, or past its dispatch cut-off");
 
   logic offer_preempted;
   logic trunc_preempted;
@@ -186,11 +200,11 @@ module hb_sched_chk (
   else $error("%m: truncation payload changed while waiting");
   // verilog_format: on
 
-  a_trunc_late_head :
+  a_trunc_due_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trunc_fire |-> sched_late[trunc_pick] &&
+      trunc_fire |-> sched_engineless_due[trunc_pick] &&
       (sched_waiting[trunc_pick] || sched_preempted[trunc_pick]))
-  else $error("%m: truncation of a head that is not late, or not waiting or preempted");
+  else $error("%m: truncation of a head that is not due, or not waiting or preempted");
 
   a_trunc_saved :
   assert property (@(posedge clk) disable iff (!rst_n) trunc_fire |=> trunc_saved == $past(
@@ -253,20 +267,316 @@ module hb_sched_chk (
   )) == 4'b0)
   else $error("%m: truncate request longer than one cycle");
 
-  logic trunc_owner_late;
+  // Deadline guard. The slack is the deadline less the time of this cycle,
+  // and every point is recomputed here from the guard constants, with the
+  // rank and second-window flag that the scheduler's registered compares had.
+  function automatic int slack_of(input logic [3:0] stream);
+    logic [31:0] lead;
+    lead = sched_head_deadline[stream*32+:32] - sched_now;
+    return int'($signed(lead));
+  endfunction
+
+  function automatic int second_cost(input logic second);
+    return second ? HB_SCHED_EL_COMMIT : 0;
+  endfunction
+
+  function automatic int rank_cost(input logic [79:0] rank, input logic [3:0] stream);
+    return HB_SCHED_EL_COMMIT * int'(rank[stream*RankW+:RankW]);
+  endfunction
+
+  function automatic int load_guard(input logic [79:0] rank, input logic [15:0] second,
+                                    input logic [3:0] stream);
+    int guard;
+    guard = HB_SCHED_GUARD_ABORT + HB_SCHED_GUARD_EL + rank_cost(rank, stream);
+    if (guard < HB_SCHED_GUARD_RUN) guard = HB_SCHED_GUARD_RUN;
+    return guard + second_cost(second[stream]);
+  endfunction
+
+  logic [15:0] second_q;
+  logic [15:0] second_q2;
+  logic [79:0] rank_q;
+  logic [79:0] rank_q2;
+  logic [15:0] preempted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q    <= '0;
+      second_q2   <= '0;
+      rank_q      <= '0;
+      rank_q2     <= '0;
+      preempted_q <= '0;
+    end else begin
+      second_q    <= sched_second_valid;
+      second_q2   <= second_q;
+      rank_q      <= sched_rank;
+      rank_q2     <= rank_q;
+      preempted_q <= sched_preempted;
+    end
+  end
+
+  // The rank of a head counts the other streams whose engine-less-bound head
+  // comes first in deadline order, twice when that stream holds a second
+  // ready window, from the state two cycles before.
+  function automatic int rank_of(input int stream, input logic [511:0] deadline,
+                                 input logic [15:0] bound, input logic [15:0] second);
+    int count;
+    logic [31:0] lead;
+    count = 0;
+    for (int t = 0; t < Streams; t++) begin
+      lead = deadline[t*32+:32] - deadline[stream*32+:32];
+      if ((t != stream) && bound[t] && (lead[31] || ((lead == 32'd0) && (t < stream)))) begin
+        count += second[t] ? 2 : 1;
+      end
+    end
+    return count;
+  endfunction
+
+  logic [511:0] deadline_q1;
+  logic [511:0] deadline_q2;
+  logic [15:0] bound_q1;
+  logic [15:0] bound_q2;
+  logic [1:0] rank_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_q1  <= '0;
+      deadline_q2  <= '0;
+      bound_q1     <= '0;
+      bound_q2     <= '0;
+      rank_history <= '0;
+    end else begin
+      deadline_q1  <= sched_head_deadline;
+      deadline_q2  <= deadline_q1;
+      bound_q1     <= sched_head_bound;
+      bound_q2     <= bound_q1;
+      rank_history <= {rank_history[0], 1'b1};
+    end
+  end
+
+  logic [15:0] rank_wrong;
 
   always_comb begin
-    trunc_owner_late = 1'b1;
+    for (int s = 0; s < Streams; s++) begin
+      rank_wrong[s] = rank_history[1] && (int'(sched_rank[s*RankW+:RankW]) !=
+          rank_of(s, deadline_q2, bound_q2, second_q2));
+    end
+  end
+
+  a_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) rank_wrong == 16'b0)
+  else $error("%m: engine-less rank differs from the deadline order");
+
+  // Latest landing of a stop on each engine, kept from the engine's own
+  // ticks: a new leg lands after its initial pass and all its iterations, and
+  // an iteration tick leaves the iterations still to do in the leg.
+  logic [31:0] land[Engines];
+  logic [6:0] leg_count[Engines];
+  logic [3:0] running_q;
+  logic [3:0] leg_begins;
+
+  always_comb begin
     for (int e = 0; e < Engines; e++) begin
-      if (eng_trunc_req[e] && !sched_late[eng_owner[e*4+:4]]) begin
-        trunc_owner_late = 1'b0;
+      leg_begins[e] = (running[e] && !running_q[e]) || eng_leg_tick[e];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= '0;
+      for (int e = 0; e < Engines; e++) begin
+        land[e] <= '0;
+        leg_count[e] <= '0;
+      end
+    end else begin
+      running_q <= running;
+      for (int e = 0; e < Engines; e++) begin
+        int length;
+        int rest;
+        length = int'(ctx_eng_leglen[e*7+:7]);
+        if (leg_begins[e]) begin
+          leg_count[e] <= '0;
+          land[e] <= sched_now + 32'(HB_LEG_COST + HB_ITER_COST * length);
+        end else if (eng_iter_tick[e]) begin
+          leg_count[e] <= leg_count[e] + 7'd1;
+          rest = length - (int'(leg_count[e]) + 1);
+          if (rest < 0) rest = 0;
+          land[e] <= sched_now + 32'(HB_ITER_COST * rest);
+        end
       end
     end
   end
 
-  a_trunc_after_deadline :
-  assert property (@(posedge clk) disable iff (!rst_n) trunc_owner_late)
-  else $error("%m: truncate request before the window's deadline");
+  // The cut-off compare sees the landing and the owner's rank of two cycles
+  // before, and no stop goes out in the three cycles after a leg begins.
+  logic [31:0] land_q1[Engines];
+  logic [31:0] land_q2[Engines];
+  logic [3:0] leg_begins_q1;
+  logic [3:0] leg_begins_q2;
+  logic [3:0] leg_begins_q3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < Engines; e++) begin
+        land_q1[e] <= '0;
+        land_q2[e] <= '0;
+      end
+      leg_begins_q1 <= '0;
+      leg_begins_q2 <= '0;
+      leg_begins_q3 <= '0;
+    end else begin
+      for (int e = 0; e < Engines; e++) begin
+        land_q1[e] <= land[e];
+        land_q2[e] <= land_q1[e];
+      end
+      leg_begins_q1 <= leg_begins;
+      leg_begins_q2 <= leg_begins_q1;
+      leg_begins_q3 <= leg_begins_q2;
+    end
+  end
+
+  logic [3:0] cutoff_passed;
+
+  always_comb begin
+    for (int e = 0; e < Engines; e++) begin
+      logic [3:0] owner;
+      logic [31:0] margin;
+      owner = eng_owner[e*4+:4];
+      margin = deadline_q2[owner*32+:32] - land_q2[e];
+      cutoff_passed[e] = int'($signed(margin)) < HB_SCHED_STOP_GUARD +
+          HB_SCHED_EL_COMMIT * (int'(rank_q2[owner*RankW+:RankW]) + int'(second_q2[owner]));
+    end
+  end
+
+  a_stop_cutoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eng_stop_req & (cutoff_passed | leg_begins | leg_begins_q1 | leg_begins_q2 |
+      leg_begins_q3)) == 4'b0)
+  else $error("%m: stop request past its cut-off");
+
+  // A stop still outstanding at its cut-off turns into a truncation in that
+  // cycle.
+  logic [3:0] stop_outstanding;
+  logic stop_past_cutoff;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stop_outstanding <= 4'b0;
+    else stop_outstanding <= (stop_outstanding | eng_stop_req) & ~eng_trunc_req & running;
+  end
+
+  always_comb begin
+    stop_past_cutoff = 1'b0;
+    for (int e = 0; e < Engines; e++) begin
+      if (stop_outstanding[e] && running[e] && cutoff_passed[e] && !eng_trunc_req[e] &&
+          !sched_retire[eng_owner[e*4+:4]]) begin
+        stop_past_cutoff = 1'b1;
+      end
+    end
+  end
+
+  a_stop_outstanding_cutoff :
+  assert property (@(posedge clk) disable iff (!rst_n) !stop_past_cutoff)
+  else $error("%m: a stop request still outstanding past its cut-off");
+
+  // A truncation request goes out at or after its point: the running point,
+  // or the cut-off of a stop still outstanding.
+  logic trunc_early;
+
+  always_comb begin
+    logic [3:0] owner;
+    trunc_early = 1'b0;
+    for (int e = 0; e < Engines; e++) begin
+      owner = eng_owner[e*4+:4];
+      if (eng_trunc_req[e] && !(stop_outstanding[e] && cutoff_passed[e]) &&
+          (slack_of(owner) > HB_SCHED_GUARD_RUN + second_cost(second_q[owner]))) begin
+        trunc_early = 1'b1;
+      end
+    end
+  end
+
+  a_trunc_at_point :
+  assert property (@(posedge clk) disable iff (!rst_n) !trunc_early)
+  else $error("%m: truncate request before the window's truncation point");
+
+  a_engineless_at_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trunc_fire |-> slack_of(trunc_pick) <= HB_SCHED_GUARD_EL + rank_cost(rank_q, trunc_pick) +
+      second_cost(second_q[trunc_pick]))
+  else $error("%m: engine-less commit before its truncation point");
+
+  // Engine-less commits go out in deadline order, lowest stream on ties.
+  logic trunc_order_broken;
+
+  always_comb begin
+    logic [31:0] lead;
+    trunc_order_broken = 1'b0;
+    for (int s = 0; s < Streams; s++) begin
+      lead = sched_head_deadline[s*32+:32] - sched_head_deadline[trunc_pick*32+:32];
+      if (trunc_fire && (s != int'(trunc_pick)) && sched_engineless_due[s] &&
+          (sched_waiting[s] || sched_preempted[s]) && !sched_stalled[s] &&
+          !sched_retire[s] && cfg_enabled[s] && !cfg_disable_pulse[s] && !sched_halt_set[s] &&
+          (lead[31] || ((lead == 32'd0) && (s < int'(trunc_pick))))) begin
+        trunc_order_broken = 1'b1;
+      end
+    end
+  end
+
+  a_engineless_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !trunc_order_broken)
+  else $error("%m: engine-less commit passed over an earlier deadline");
+
+  // no dispatch or resume past the cut-off
+  a_dispatch_cutoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_fire |-> slack_of(sel_stream_s2) >= (preempted_q[sel_stream_s2] ?
+      HB_SCHED_GUARD_RUN + second_cost(second_q[sel_stream_s2]) + HB_SCHED_RESUME_CUT :
+      load_guard(rank_q, second_q, sel_stream_s2) + HB_SCHED_DISPATCH_CUT))
+  else $error("%m: dispatch past the window's dispatch cut-off");
+
+  // Load abort: only after the dispatch handshake of a new window and before
+  // its start, for a window past its loading point, and held until the
+  // answer or the start.
+  logic [3:0] abort_early;
+  logic [3:0] taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) taken <= 4'b0;
+    else taken <= (taken | ((disp_valid && disp_ready) ? (4'b1 << disp_engine) : 4'b0)) &
+        ~(running | ctx_load_abort);
+  end
+
+  always_comb begin
+    logic [3:0] owner;
+    for (int e = 0; e < Engines; e++) begin
+      owner = eng_incoming[e] ? eng_incoming_owner[e*4+:4] : eng_owner[e*4+:4];
+      abort_early[e] = load_abort_req[e] &&
+          (slack_of(owner) > load_guard(rank_q, second_q, owner));
+    end
+  end
+
+  a_load_abort_at_point :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_early == 4'b0)
+  else $error("%m: load abort requested before the window's loading point");
+
+  a_load_abort_not_running :
+  assert property (@(posedge clk) disable iff (!rst_n) (load_abort_req & running) == 4'b0)
+  else $error("%m: load abort requested for a running engine");
+
+  a_load_abort_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (load_abort_req & ~taken) == 4'b0)
+  else $error("%m: load abort requested before the dispatch was taken");
+
+  for (genvar e = 0; e < Engines; e++) begin : g_load_abort
+    logic [3:0] loading_stream;
+
+    assign loading_stream = eng_incoming[e] ? eng_incoming_owner[e*4+:4] : eng_owner[e*4+:4];
+
+    a_load_abort_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load_abort_req[e] && !ctx_load_abort[e] && !sched_retire[loading_stream] &&
+        !cfg_disable_pulse[loading_stream] && !sched_halt_set[loading_stream] |=>
+        load_abort_req[e] || (eng_state[e*2+:2] == EngineRunning))
+    else $error("%m: load abort withdrawn before the answer or the start");
+  end
 
   a_stop_running :
   assert property (@(posedge clk) disable iff (!rst_n) (eng_stop_req & ~running) == 4'b0)

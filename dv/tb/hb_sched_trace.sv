@@ -36,6 +36,8 @@ module hb_sched_trace (
     input wire [3:0] eng_stop_req,
     input wire [3:0] eng_trunc_req,
     input wire [3:0] eng_abort_req,
+    input wire [3:0] load_abort_req,
+    input wire [3:0] eng_stop_drop,
 
     input wire [ 3:0] ctx_load_abort,
     input wire [27:0] ctx_eng_leglen,
@@ -73,6 +75,7 @@ module hb_sched_trace (
   logic            [  3:0] last_stop;
   logic            [  3:0] last_trunc;
   logic            [  3:0] last_abort;
+  logic            [  3:0] last_load_abort;
   logic            [ 15:0] last_late;
   bit                      last_disp_offer;
   logic            [ 22:0] last_disp_payload;
@@ -174,6 +177,9 @@ module hb_sched_trace (
           $fdisplay(file, "%0d TRUNC_REQ %0d", cycle, e);
         if (eng_abort_req[e] && !(started && last_abort[e]))
           $fdisplay(file, "%0d ABORT_REQ %0d", cycle, e);
+        if (load_abort_req[e] && !(started && last_load_abort[e]))
+          $fdisplay(file, "%0d LOAD_ABORT_REQ %0d", cycle, e);
+        if (eng_stop_drop[e]) $fdisplay(file, "%0d STOP_DROP %0d", cycle, e);
       end
 
       // Top-ups, and every stream's deficit and balance as they stand at the
@@ -210,6 +216,7 @@ module hb_sched_trace (
     last_stop <= eng_stop_req;
     last_trunc <= eng_trunc_req;
     last_abort <= eng_abort_req;
+    last_load_abort <= load_abort_req;
     last_late <= stream_late;
     last_disp_offer <= disp_valid && !disp_ready;
     last_disp_payload <= {disp_stream, disp_engine, disp_wseq, disp_resume};
@@ -252,6 +259,8 @@ bind hb_sched hb_sched_trace u_sched_trace (
     .eng_stop_req     (eng_stop_req),
     .eng_trunc_req    (eng_trunc_req),
     .eng_abort_req    (eng_abort_req),
+    .load_abort_req   (load_abort_req),
+    .eng_stop_drop    (eng_stop_drop),
     .ctx_load_abort   (ctx_load_abort),
     .ctx_eng_leglen   (ctx_eng_leglen),
     .save_done_valid  (save_done_valid),

@@ -1,10 +1,11 @@
 // Window scheduler. Each stream queues up to three ready windows, and its head
-// window is dispatched, resumed, preempted or truncated at its deadline. A
-// two-stage tournament picks urgent heads first, then heads of streams with
-// credit left in their deficit, then any other, and earliest deadline within a
-// class. A stop request goes to one running engine of a stream over its share
-// when a window of the first two classes finds no engine, the stop that lands
-// first and, among those, the stream with the smallest balance per weight.
+// window is dispatched, resumed, preempted or truncated at its truncation point
+// ahead of the deadline. A two-stage tournament picks urgent heads first, then
+// heads of streams with credit left in their deficit, then any other, and
+// earliest deadline within a class. A stop request goes to one running engine
+// of a stream over its share when a window of the first two classes finds no
+// engine, the stop that lands first and, among those, the stream with the
+// smallest balance per weight. Engine-less commits go out in deadline order.
 module hb_sched (
     input wire clk,
     input wire rst_n,
@@ -49,6 +50,7 @@ module hb_sched (
     output wire [3:0] eng_stop_req,
     output wire [3:0] eng_trunc_req,
     output wire [3:0] eng_abort_req,
+    output wire [3:0] load_abort_req,
 
     // context manager events
     input wire [ 3:0] ctx_load_abort,
@@ -87,15 +89,16 @@ module hb_sched (
 
   // read by the checker only
   wire [HB_NUM_STREAMS-1:0] sched_queue_full;
-  wire [HB_NUM_STREAMS*HB_TIME_W-1:0] sched_head_deadline;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [HB_NUM_STREAMS*HB_TIME_W-1:0] sched_head_deadline;
 
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_deficit;
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_balance;
   wire [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] sched_weight;
   wire [HB_NUM_STREAMS-1:0] sched_covered;
   wire [HB_NUM_STREAMS-1:0] sched_miss;
-  reg [14:0] stop_extra_q;
+  wire [14:0] stop_extra;
 
   // read by the checker and trace
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,6 +134,16 @@ module hb_sched (
   wire [HB_NUM_STREAMS-1:0] sched_trunc_need;
   wire sched_replenish;
 
+  // deadline guard per stream
+  wire [HB_NUM_STREAMS-1:0] sched_run_due;
+  wire [HB_NUM_STREAMS-1:0] sched_engineless_due;
+  wire [HB_NUM_STREAMS-1:0] sched_start_closed;
+  wire [HB_NUM_STREAMS-1:0] sched_abort_load;
+  wire [HB_NUM_STREAMS-1:0] sched_head_bound;
+  wire [HB_NUM_STREAMS-1:0] sched_second_valid;
+  wire [HB_NUM_STREAMS*HB_NUM_STREAMS-1:0] sched_head_before;
+  wire [HB_NUM_STREAMS*HB_SCHED_RANK_W-1:0] sched_rank;
+
   // per-engine view
   wire [HB_NUM_ENGINES-1:0] eng_reserved;
   wire [HB_NUM_ENGINES-1:0] eng_held;
@@ -147,7 +160,15 @@ module hb_sched (
   wire [HB_NUM_ENGINES-1:0] eng_stop_pending;
   wire [HB_NUM_ENGINES-1:0] eng_truncating;
   wire [HB_NUM_ENGINES*HB_LEGLEN_W-1:0] eng_leg_left;
-  reg [HB_NUM_ENGINES-1:0] stop_pick_q;
+  wire [HB_NUM_ENGINES-1:0] eng_load_abort;
+  wire [HB_NUM_ENGINES-1:0] eng_stop_closed;
+
+  // read by the trace
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HB_NUM_ENGINES-1:0] eng_stop_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [HB_NUM_ENGINES-1:0] stop_pick_q;
 
   // selection and dispatch offer
   wire sel_valid_s2;
@@ -171,6 +192,7 @@ module hb_sched (
   reg trunc_offer_saved;
   wire trunc_fire;
   reg [HB_STREAM_W-1:0] trunc_pick;
+  reg trunc_pick_valid;
 
   // iteration ticks per stream
   reg [HB_NUM_STREAMS-1:0] sched_iter_tick;
@@ -238,7 +260,8 @@ module hb_sched (
           .ctx_drop         (ctx_drop_valid && (ctx_drop_stream == s)),
           .cmt_done         (cmt_done_valid && (cmt_done_stream == s)),
           .replenish        (sched_replenish),
-          .stop_extra       (stop_extra_q),
+          .stop_extra       (stop_extra),
+          .rank             (sched_rank[s*HB_SCHED_RANK_W+:HB_SCHED_RANK_W]),
           .head_waiting     (sched_waiting[s]),
           .head_preempted   (sched_preempted[s]),
           .head_running     (sched_running[s]),
@@ -250,6 +273,8 @@ module hb_sched (
           .head_slack       (sched_head_slack[s*SlackW+:SlackW]),
           .head_urgent      (sched_urgent[s]),
           .head_arriving    (sched_arriving[s]),
+          .second_valid     (sched_second_valid[s]),
+          .head_bound       (sched_head_bound[s]),
           .retire           (sched_retire[s]),
           .stalled          (sched_stalled[s]),
           .queue_full       (sched_queue_full[s]),
@@ -264,7 +289,11 @@ module hb_sched (
           .balance_next     (sched_balance_next[s*HB_DEFICIT_W+:HB_DEFICIT_W]),
           .weight_used      (sched_weight[s*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W]),
           .covered          (sched_covered[s]),
-          .would_miss       (sched_miss[s])
+          .would_miss       (sched_miss[s]),
+          .run_due          (sched_run_due[s]),
+          .engineless_due   (sched_engineless_due[s]),
+          .start_closed     (sched_start_closed[s]),
+          .abort_load       (sched_abort_load[s])
       );
 
       // A stream whose previous window still holds an engine waits for the
@@ -288,9 +317,9 @@ module hb_sched (
 
       assign sched_eligible[s] = sched_backlogged[s] && sched_positive[s];
       assign sched_cand[s] = (sched_waiting[s] || sched_preempted[s]) && stream_open &&
-          !sched_late[s] && !engine_held;
+          !sched_start_closed[s] && !engine_held;
       assign sched_trunc_need[s] = (sched_waiting[s] || sched_preempted[s]) && stream_open &&
-          !sched_stalled[s] && sched_late[s];
+          !sched_stalled[s] && sched_engineless_due[s];
       assign sched_class[s*ClassW+:ClassW] = sched_urgent[s] ? ClassUrgent :
           sched_eligible[s] ? ClassEligible : ClassOther;
 
@@ -301,6 +330,17 @@ module hb_sched (
           {HB_DEFICIT_W{1'b0}} : (~sched_deficit[s*HB_DEFICIT_W+:HB_DEFICIT_W] + 1'b1);
     end
   endgenerate
+
+  // deadline order of the engine-less-bound windows
+  hb_sched_rank u_rank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head_deadline(sched_head_deadline),
+      .head_bound   (sched_head_bound),
+      .second_valid (sched_second_valid),
+      .head_before  (sched_head_before),
+      .rank         (sched_rank)
+  );
 
   // dispatch selection
   hb_sched_select u_select (
@@ -405,19 +445,33 @@ module hb_sched (
     end
   end
 
-  // truncation offer, lowest late stream
+  // Engine-less commit offer, earliest deadline first. A window past its
+  // point is waiting or preempted, so its order against the other heads has
+  // been registered for at least a cycle and no wide compare is needed here.
+  reg [HB_NUM_STREAMS-1:0] trunc_first;
   integer need;
+  integer rival;
 
   always @(*) begin
+    for (need = 0; need < HB_NUM_STREAMS; need = need + 1) begin
+      trunc_first[need] = sched_trunc_need[need];
+      for (rival = 0; rival < HB_NUM_STREAMS; rival = rival + 1) begin
+        if (sched_trunc_need[rival] && sched_head_before[need*HB_NUM_STREAMS+rival]) begin
+          trunc_first[need] = 1'b0;
+        end
+      end
+    end
     trunc_pick = {HB_STREAM_W{1'b0}};
+    trunc_pick_valid = 1'b0;
     for (need = HB_NUM_STREAMS - 1; need >= 0; need = need - 1) begin
-      if (sched_trunc_need[need]) begin
+      if (trunc_first[need]) begin
         trunc_pick = need[HB_STREAM_W-1:0];
+        trunc_pick_valid = 1'b1;
       end
     end
   end
 
-  assign trunc_fire = (|sched_trunc_need) && !trunc_offer_valid;
+  assign trunc_fire = trunc_pick_valid && !trunc_offer_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -442,205 +496,72 @@ module hb_sched (
   generate
     for (e = 0; e < HB_NUM_ENGINES; e = e + 1) begin : g_engine
       hb_sched_engine u_engine (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .estate        (eng_state[e*HB_ESTATE_W+:HB_ESTATE_W]),
-          .iter_tick     (eng_iter_tick[e]),
-          .leg_tick      (eng_leg_tick[e]),
-          .leglen        (ctx_eng_leglen[e*HB_LEGLEN_W+:HB_LEGLEN_W]),
-          .load_abort    (ctx_load_abort[e]),
-          .reserve       (offer_fire && (offer_engine_next == e)),
-          .reserve_stream(sel_stream_s2),
-          .stream_retire (sched_retire),
-          .stream_late   (sched_late),
-          .stop_issue    (stop_pick_q[e]),
-          .reserved      (eng_reserved[e]),
-          .held          (eng_held[e]),
-          .owner         (eng_owner[e*HB_STREAM_W+:HB_STREAM_W]),
-          .incoming      (eng_incoming[e]),
-          .incoming_owner(eng_incoming_owner[e*HB_STREAM_W+:HB_STREAM_W]),
-          .free          (eng_free[e]),
-          .takeable      (eng_takeable[e]),
-          .settled       (eng_settled[e]),
-          .running       (eng_running[e]),
-          .abort_now     (eng_abort_now[e]),
-          .trunc_now     (eng_trunc_now[e]),
-          .stop_now      (eng_stop_now[e]),
-          .stop_pending  (eng_stop_pending[e]),
-          .truncating    (eng_truncating[e]),
-          .leg_left      (eng_leg_left[e*HB_LEGLEN_W+:HB_LEGLEN_W])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .now              (sched_now),
+          .estate           (eng_state[e*HB_ESTATE_W+:HB_ESTATE_W]),
+          .iter_tick        (eng_iter_tick[e]),
+          .leg_tick         (eng_leg_tick[e]),
+          .leglen           (ctx_eng_leglen[e*HB_LEGLEN_W+:HB_LEGLEN_W]),
+          .load_abort       (ctx_load_abort[e]),
+          .reserve          (offer_fire && (offer_engine_next == e)),
+          .reserve_stream   (sel_stream_s2),
+          .stream_retire    (sched_retire),
+          .stream_run_due   (sched_run_due),
+          .stream_abort_load(sched_abort_load),
+          .stream_deadline  (sched_head_deadline),
+          .stream_rank      (sched_rank),
+          .stream_second    (sched_second_valid),
+          .stop_issue       (stop_pick_q[e]),
+          .reserved         (eng_reserved[e]),
+          .held             (eng_held[e]),
+          .owner            (eng_owner[e*HB_STREAM_W+:HB_STREAM_W]),
+          .incoming         (eng_incoming[e]),
+          .incoming_owner   (eng_incoming_owner[e*HB_STREAM_W+:HB_STREAM_W]),
+          .free             (eng_free[e]),
+          .takeable         (eng_takeable[e]),
+          .settled          (eng_settled[e]),
+          .running          (eng_running[e]),
+          .abort_now        (eng_abort_now[e]),
+          .trunc_now        (eng_trunc_now[e]),
+          .stop_now         (eng_stop_now[e]),
+          .stop_pending     (eng_stop_pending[e]),
+          .truncating       (eng_truncating[e]),
+          .stop_closed      (eng_stop_closed[e]),
+          .stop_drop        (eng_stop_drop[e]),
+          .load_abort_req   (eng_load_abort[e]),
+          .leg_left         (eng_leg_left[e*HB_LEGLEN_W+:HB_LEGLEN_W])
       );
     end
   endgenerate
 
-  // A stopped window may wait for the longest leg that any engine runs, so the
-  // stop cost of every stream takes that leg: STOP_COST + 70 L.
-  localparam integer StopCostW = 15;
-  localparam [StopCostW-1:0] StopCost = HB_SCHED_STOP_COST[StopCostW-1:0];
-  localparam [StopCostW-1:0] IterCost = HB_ITER_COST[StopCostW-1:0];
-
-  reg [HB_LEGLEN_W-1:0] leg_longest;
-  integer longest;
-
-  always @(*) begin
-    leg_longest = HB_LEGLEN_MIN[HB_LEGLEN_W-1:0];
-    for (longest = 0; longest < HB_NUM_ENGINES; longest = longest + 1) begin
-      if (eng_running[longest] &&
-          (ctx_eng_leglen[longest*HB_LEGLEN_W+:HB_LEGLEN_W] > leg_longest)) begin
-        leg_longest = ctx_eng_leglen[longest*HB_LEGLEN_W+:HB_LEGLEN_W];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stop_extra_q <= {StopCostW{1'b0}};
-    end else begin
-      stop_extra_q <= StopCost + {{(StopCostW - HB_LEGLEN_W) {1'b0}}, leg_longest} * IterCost;
-    end
-  end
-
-  // Preemption. While more windows of the first two classes wait than engines
-  // will take them, we ask one more running engine to stop, at most one per
-  // cycle. A window that would miss its deadline is stopped only when no
-  // other candidate exists, and a covered one only for an urgent window.
-  // The stop that lands first wins, then the smallest balance per unit of
-  // weight, then the lower engine.
-  localparam integer WaitCountW = 5;
-  localparam integer ProductW = HB_DEFICIT_W + HB_WEIGHT_CFG_W + 1;
-
-  reg [WaitCountW-1:0] high_waiting;
-  reg [WaitCountW-1:0] engines_serving;
-  integer high;
-
-  always @(*) begin
-    high_waiting = {WaitCountW{1'b0}};
-    for (high = 0; high < HB_NUM_STREAMS; high = high + 1) begin
-      high_waiting = high_waiting + {{(WaitCountW - 1) {1'b0}},
-          sched_cand[high] && (sched_class[high*ClassW+:ClassW] != ClassOther)};
-    end
-    engines_serving = {WaitCountW{1'b0}};
-    for (high = 0; high < HB_NUM_ENGINES; high = high + 1) begin
-      engines_serving = engines_serving + {{(WaitCountW - 1) {1'b0}},
-          eng_free[high] || eng_stop_pending[high] || eng_takeable[high]};
-    end
-  end
-
-  wire stop_wanted = sel_valid_s2 && (sel_class_s2 != ClassOther) &&
-      (high_waiting > engines_serving);
-
-  // D no more than the iterations left, so the stream is over its share by the
-  // leg boundary
-  function automatic runs_out;
-    input [HB_DEFICIT_W-1:0] deficit;
-    input [HB_LEGLEN_W-1:0] left;
-    begin
-      runs_out = deficit[HB_DEFICIT_W-1] ||
-          ({{(HB_DEFICIT_W - HB_LEGLEN_W) {1'b0}}, left} >= deficit);
-    end
-  endfunction
-
-  // engine a before engine b: its stop lands first, or in the same iteration
-  // with a smaller balance per unit of weight (B_a w_b < B_b w_a)
-  function automatic ahead;
-    input [HB_LEGLEN_W-1:0] left_a;
-    input [HB_DEFICIT_W-1:0] balance_a;
-    input [HB_WEIGHT_CFG_W-1:0] weight_a;
-    input [HB_LEGLEN_W-1:0] left_b;
-    input [HB_DEFICIT_W-1:0] balance_b;
-    input [HB_WEIGHT_CFG_W-1:0] weight_b;
-    reg signed [ProductW-1:0] scaled_a;
-    reg signed [ProductW-1:0] scaled_b;
-    begin
-      scaled_a = $signed(balance_a) * $signed({1'b0, weight_b});
-      scaled_b = $signed(balance_b) * $signed({1'b0, weight_a});
-      ahead = (left_a < left_b) || ((left_a == left_b) && (scaled_a < scaled_b));
-    end
-  endfunction
-
-  localparam integer GroupW = 2;
-  localparam [GroupW-1:0] GroupPlain = 2'd0;
-  localparam [GroupW-1:0] GroupMiss = 2'd1;
-  localparam [GroupW-1:0] GroupCovered = 2'd2;
-  localparam integer Groups = 3;
-
-  reg [HB_NUM_ENGINES-1:0] stop_cand;
-  reg [HB_NUM_ENGINES*GroupW-1:0] stop_group;
-  reg [HB_NUM_ENGINES-1:0] stop_pick;
-  reg [Groups*HB_ENGINE_W-1:0] group_best;
-  reg [Groups-1:0] group_found;
-  reg [HB_STREAM_W-1:0] victim_stream;
-  reg [HB_ENGINE_W-1:0] best;
-  reg [HB_LEGLEN_W-1:0] victim_left[0:HB_NUM_ENGINES-1];
-  reg [HB_DEFICIT_W-1:0] victim_balance[0:HB_NUM_ENGINES-1];
-  reg [HB_WEIGHT_CFG_W-1:0] victim_weight[0:HB_NUM_ENGINES-1];
-  reg [HB_NUM_ENGINES-1:0] victim_ahead[0:HB_NUM_ENGINES-1];
-  integer victim;
-  integer other;
-  integer group;
-
-  always @(*) begin
-    for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
-      victim_stream = eng_owner[victim*HB_STREAM_W+:HB_STREAM_W];
-      victim_left[victim] = eng_leg_left[victim*HB_LEGLEN_W+:HB_LEGLEN_W];
-      victim_balance[victim] = sched_balance[victim_stream*HB_DEFICIT_W+:HB_DEFICIT_W];
-      victim_weight[victim] = sched_weight[victim_stream*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
-      stop_cand[victim] = eng_running[victim] && !eng_truncating[victim] &&
-          !eng_stop_pending[victim] && sched_running[victim_stream] &&
-          !sched_retire[victim_stream] &&
-          runs_out(sched_deficit[victim_stream*HB_DEFICIT_W+:HB_DEFICIT_W], victim_left[victim]);
-      stop_group[victim*GroupW+:GroupW] = sched_covered[victim_stream] ? GroupCovered :
-          sched_miss[victim_stream] ? GroupMiss : GroupPlain;
-    end
-
-    // Every ordered pair is compared in parallel, so that the scan below
-    // chains only these bits and not the products behind them.
-    for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
-      for (other = 0; other < HB_NUM_ENGINES; other = other + 1) begin
-        victim_ahead[victim][other] = ahead(
-          victim_left[victim],
-          victim_balance[victim],
-          victim_weight[victim],
-          victim_left[other],
-          victim_balance[other],
-          victim_weight[other]
-        );
-      end
-    end
-
-    // best per group
-    group_best  = {(Groups * HB_ENGINE_W) {1'b0}};
-    group_found = {Groups{1'b0}};
-    for (group = 0; group < Groups; group = group + 1) begin
-      for (victim = 0; victim < HB_NUM_ENGINES; victim = victim + 1) begin
-        best = group_best[group*HB_ENGINE_W+:HB_ENGINE_W];
-        if (stop_cand[victim] && (stop_group[victim*GroupW+:GroupW] == group[GroupW-1:0]) &&
-            (!group_found[group] || victim_ahead[victim][best])) begin
-          group_best[group*HB_ENGINE_W+:HB_ENGINE_W] = victim[HB_ENGINE_W-1:0];
-          group_found[group] = 1'b1;
-        end
-      end
-    end
-
-    stop_pick = {HB_NUM_ENGINES{1'b0}};
-    if (group_found[GroupPlain]) begin
-      stop_pick[group_best[GroupPlain*HB_ENGINE_W+:HB_ENGINE_W]] = 1'b1;
-    end else if (group_found[GroupMiss]) begin
-      stop_pick[group_best[GroupMiss*HB_ENGINE_W+:HB_ENGINE_W]] = 1'b1;
-    end else if (group_found[GroupCovered] && (sel_class_s2 == ClassUrgent)) begin
-      stop_pick[group_best[GroupCovered*HB_ENGINE_W+:HB_ENGINE_W]] = 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stop_pick_q <= {HB_NUM_ENGINES{1'b0}};
-    end else if (stop_wanted) begin
-      stop_pick_q <= stop_pick;
-    end else begin
-      stop_pick_q <= {HB_NUM_ENGINES{1'b0}};
-    end
-  end
+  // preemption
+  hb_sched_stop u_stop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cand            (sched_cand),
+      .cand_class      (sched_class),
+      .pick_valid      (sel_valid_s2),
+      .pick_class      (sel_class_s2),
+      .stream_running  (sched_running),
+      .stream_retire   (sched_retire),
+      .stream_deficit  (sched_deficit),
+      .stream_balance  (sched_balance),
+      .stream_weight   (sched_weight),
+      .stream_covered  (sched_covered),
+      .stream_miss     (sched_miss),
+      .eng_leglen      (ctx_eng_leglen),
+      .eng_owner       (eng_owner),
+      .eng_free        (eng_free),
+      .eng_takeable    (eng_takeable),
+      .eng_running     (eng_running),
+      .eng_truncating  (eng_truncating),
+      .eng_stop_pending(eng_stop_pending),
+      .eng_stop_closed (eng_stop_closed),
+      .eng_leg_left    (eng_leg_left),
+      .stop_extra      (stop_extra),
+      .stop_issue      (stop_pick_q)
+  );
 
   // registered pulses
   always @(posedge clk or negedge rst_n) begin
@@ -669,6 +590,7 @@ module hb_sched (
   assign eng_stop_req = eng_stop_now;
   assign eng_trunc_req = eng_trunc_now;
   assign eng_abort_req = eng_abort_now;
+  assign load_abort_req = eng_load_abort;
   assign stream_active = sched_in_flight;
   assign stream_late = sched_late;
   assign sched_ref_clr = sched_ref_clr_q;

@@ -1,27 +1,33 @@
 // Scheduler view of one engine: the reservation made at dispatch, the owner
-// stream, the iterations left in the current leg and the stop, truncate and
-// abort requests sent to it. An engine that is being saved can take a second
-// reservation, for a window that loads beside the save and owns the engine
-// once the save has released it. Every request is decoded from the engine
-// state of this cycle, so none reaches an engine that is not running.
+// stream, the iterations left in the current leg and the stop, truncate,
+// abort and load-abort requests sent for it. An engine that is being saved
+// can take a second reservation, for a window that loads beside the save and
+// owns the engine once the save has released it. Every engine request is
+// decoded from the engine state of this cycle, so none reaches an engine that
+// is not running.
 module hb_sched_engine (
     input wire clk,
     input wire rst_n,
 
-    // engine status
-    input wire [1:0] estate,
-    input wire       iter_tick,
-    input wire       leg_tick,
-    input wire [6:0] leglen,
-    input wire       load_abort,
+    // time and engine status
+    input wire [31:0] now,
+    input wire [ 1:0] estate,
+    input wire        iter_tick,
+    input wire        leg_tick,
+    input wire [ 6:0] leglen,
+    input wire        load_abort,
 
     // reservation at dispatch
     input wire       reserve,
     input wire [3:0] reserve_stream,
 
     // owner stream status
-    input wire [15:0] stream_retire,
-    input wire [15:0] stream_late,
+    input wire [ 15:0] stream_retire,
+    input wire [ 15:0] stream_run_due,
+    input wire [ 15:0] stream_abort_load,
+    input wire [511:0] stream_deadline,
+    input wire [ 79:0] stream_rank,
+    input wire [ 15:0] stream_second,
 
     // stop request
     input wire stop_issue,
@@ -40,6 +46,9 @@ module hb_sched_engine (
     output wire       stop_now,
     output wire       stop_pending,
     output wire       truncating,
+    output wire       stop_closed,
+    output wire       stop_drop,
+    output wire       load_abort_req,
     output wire [6:0] leg_left
 );
   `include "hb_defs.vh"
@@ -60,16 +69,23 @@ module hb_sched_engine (
   wire is_running = estate == HB_ESTATE_RUNNING;
   wire is_stopped = estate == HB_ESTATE_STOPPED;
   wire owner_retire = stream_retire[owner_q];
-  wire owner_late = stream_late[owner_q];
+  wire owner_run_due = stream_run_due[owner_q];
+  reg stop_closed_q;
+  reg [2:0] land_settle;
+  wire stop_barred;
 
   // A load abort during a save belongs to the window loading beside it.
   wire incoming_abort = incoming_q && load_abort;
   wire release_engine = reserved_q && ((started && is_idle) || (load_abort && !incoming_q));
   wire hand_over = release_engine && incoming_q && !incoming_abort;
 
+  // A stop still outstanding at its cut-off is dropped and becomes a
+  // truncation, and no new one goes out past the cut-off.
+  wire trunc_due = owner_run_due || (stop_sent && stop_closed_q);
+
   assign abort_now = reserved_q && is_running && owner_retire && !abort_sent;
-  assign trunc_now = reserved_q && is_running && owner_late && !owner_retire && !trunc_sent;
-  assign stop_now  = reserved_q && is_running && stop_issue && !stop_sent;
+  assign trunc_now = reserved_q && is_running && trunc_due && !owner_retire && !trunc_sent;
+  assign stop_now  = reserved_q && is_running && stop_issue && !stop_sent && !stop_barred;
 
   // reservation and requests sent
   always @(posedge clk or negedge rst_n) begin
@@ -121,23 +137,91 @@ module hb_sched_engine (
       end
       if (stop_now) begin
         stop_sent <= 1'b1;
+      end else if (trunc_now) begin
+        stop_sent <= 1'b0;
       end
     end
   end
 
   // Iterations in the current leg. The count restarts when the engine starts
   // or resumes and at every later leg, as the relay's own leg count does.
+  wire leg_start = (is_running && !running_q) || leg_tick;
+
+  assign stop_barred = stop_closed_q || leg_start || (|land_settle);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
       leg_iter  <= {HB_LEGLEN_W{1'b0}};
     end else begin
       running_q <= is_running;
-      if ((is_running && !running_q) || leg_tick) begin
+      if (leg_start) begin
         leg_iter <= {HB_LEGLEN_W{1'b0}};
       end else if (iter_tick) begin
         leg_iter <= leg_iter + 1'b1;
       end
+    end
+  end
+
+  // Latest cycle at which a stop can land: the end of the current leg, with
+  // a whole iteration counted for the one in progress.
+  localparam integer LandW = 14;
+  localparam [LandW-1:0] IterCost = HB_ITER_COST[LandW-1:0];
+  localparam [LandW-1:0] LegCost = HB_LEG_COST[LandW-1:0];
+
+  reg [HB_TIME_W-1:0] land_q;
+  wire [HB_LEGLEN_W-1:0] leg_done = leg_iter + 1'b1;
+  wire [HB_LEGLEN_W-1:0] leg_rest = (leglen > leg_done) ? (leglen - leg_done) : {HB_LEGLEN_W{1'b0}};
+  wire [LandW-1:0] leg_span = LegCost + {{(LandW - HB_LEGLEN_W) {1'b0}}, leglen} * IterCost;
+  wire [LandW-1:0] rest_span = {{(LandW - HB_LEGLEN_W) {1'b0}}, leg_rest} * IterCost;
+
+  // A new leg moves the landing a whole leg on, and the cut-off takes three
+  // cycles to follow, so no stop is asked for meanwhile.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_settle <= 3'b000;
+    end else begin
+      land_settle <= {land_settle[1:0], leg_start};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_q <= {HB_TIME_W{1'b0}};
+    end else if (leg_start) begin
+      land_q <= now + {{(HB_TIME_W - LandW) {1'b0}}, leg_span};
+    end else if (iter_tick) begin
+      land_q <= now + {{(HB_TIME_W - LandW) {1'b0}}, rest_span};
+    end
+  end
+
+  // Stop cut-off: the stop must land, then the scan, the save at its bound
+  // and the commit from the context must fit before the deadline. The margin
+  // and the guard are registered apart, so the compare sees both one cycle on.
+  localparam integer MarginW = 16;
+  localparam [MarginW-1:0] StopGuard = HB_SCHED_STOP_GUARD[MarginW-1:0];
+  localparam [MarginW-1:0] CommitCost = HB_SCHED_EL_COMMIT[MarginW-1:0];
+
+  wire [HB_TIME_W-1:0] margin_full = stream_deadline[owner_q*HB_TIME_W+:HB_TIME_W] - land_q;
+  wire [HB_SCHED_RANK_W:0] owner_weight = {1'b0, stream_rank[owner_q*HB_SCHED_RANK_W+:HB_SCHED_RANK_W]} +
+      {{HB_SCHED_RANK_W{1'b0}}, stream_second[owner_q]};
+  reg margin_negative_q;
+  reg [MarginW-1:0] margin_q;
+  reg [MarginW-1:0] stop_guard_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      margin_negative_q <= 1'b0;
+      margin_q          <= {MarginW{1'b0}};
+      stop_guard_q      <= {MarginW{1'b0}};
+      stop_closed_q     <= 1'b0;
+    end else begin
+      margin_negative_q <= margin_full[HB_TIME_W-1];
+      margin_q          <= (margin_full[HB_TIME_W-1:MarginW] != {(HB_TIME_W - MarginW) {1'b0}}) ?
+          {MarginW{1'b1}} : margin_full[MarginW-1:0];
+      stop_guard_q      <= StopGuard +
+          CommitCost * {{(MarginW - HB_SCHED_RANK_W - 1) {1'b0}}, owner_weight};
+      stop_closed_q <= margin_negative_q || (margin_q < stop_guard_q);
     end
   end
 
@@ -162,8 +246,18 @@ module hb_sched_engine (
     end
   end
   assign running = reserved_q && is_running;
-  assign stop_pending = (stop_sent || stop_issue) && is_running;
-  assign truncating = trunc_sent || owner_late;
+  assign stop_pending = (stop_sent || stop_now) && is_running && !trunc_now;
+  assign stop_closed = stop_barred;
+  assign stop_drop = trunc_now && stop_sent;
+  assign truncating = trunc_sent || owner_run_due;
+
+  // Load abort for a new window past its truncation point, held until the
+  // context manager answers. It falls when the engine starts, because the
+  // start wins and the window is then truncated as a running one.
+  wire owner_loading = reserved_q && !incoming_q && !started && is_idle;
+
+  assign load_abort_req = (owner_loading && stream_abort_load[owner_q]) ||
+      (incoming_q && stream_abort_load[incoming_owner_q]);
   assign leg_left = (leglen > leg_iter) ? (leglen - leg_iter) : {HB_LEGLEN_W{1'b0}};
 
 endmodule

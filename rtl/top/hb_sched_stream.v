@@ -1,9 +1,10 @@
 // One stream of the scheduler: its queue of ready windows, the state of the
-// head window, the deficit and balance, the urgency of a waiting head and the
-// protection of a running one. The head goes from wait through load and run to
-// commit, or through save to preempted and back to load on a resume. The slack
-// to the head deadline is registered for the current cycle, so the late flag,
-// the urgency and the protection need no wide subtract.
+// head window, the deficit and balance, the urgency of a waiting head, the
+// protection of a running one and the truncation points of the deadline guard.
+// The head goes from wait through load and run to commit, or through save to
+// preempted and back to load on a resume. The slack to the head deadline is
+// registered for the current cycle, so the late flag, the urgency, the
+// protection and the guard compares need no wide subtract.
 module hb_sched_stream (
     input wire clk,
     input wire rst_n,
@@ -36,6 +37,7 @@ module hb_sched_stream (
     input wire        cmt_done,
     input wire        replenish,
     input wire [14:0] stop_extra,
+    input wire [ 4:0] rank,
 
     // head window
     output wire        head_waiting,
@@ -49,6 +51,8 @@ module hb_sched_stream (
     output wire [25:0] head_slack,
     output wire        head_urgent,
     output wire        head_arriving,
+    output wire        second_valid,
+    output wire        head_bound,
 
     // queue
     output wire retire,
@@ -67,7 +71,13 @@ module hb_sched_stream (
     output wire [11:0] balance_next,
     output wire [ 3:0] weight_used,
     output wire        covered,
-    output wire        would_miss
+    output wire        would_miss,
+
+    // deadline guard
+    output wire run_due,
+    output wire engineless_due,
+    output wire start_closed,
+    output wire abort_load
 );
   `include "hb_defs.vh"
 
@@ -126,12 +136,16 @@ module hb_sched_stream (
   wire stop_stream = cfg_disable_pulse || halt;
 
   // retirement events
+  // A load abort of a stream that is neither disabled nor halted answers our
+  // own request, and the window goes back to waiting for its engine-less commit.
   wire load_abort = in_load && ctx_load_abort[engine];
+  wire load_back = load_abort && !retire_q && !stop_stream;
+  wire load_drop = load_abort && !load_back;
   wire aborted = in_run && (estate == HB_ESTATE_IDLE);
   wire committed = cmt_done && (in_run || in_commit);
   wire dropped = ctx_drop && (in_save || in_preempt || in_commit);
   wire saved_retired = save_done && in_save && retire_q;
-  wire pop = load_abort || aborted || committed || dropped || saved_retired;
+  wire pop = load_drop || aborted || committed || dropped || saved_retired;
 
   // A save that ends in the cycle of a disable leaves a preempted head marked
   // for retirement, which is dropped in the next cycle.
@@ -164,7 +178,7 @@ module hb_sched_stream (
     if (!rst_n) begin
       head_state <= HeadWait;
       engine     <= {HB_ENGINE_W{1'b0}};
-    end else if (cfg_enable_pulse || pop || drop_preempted) begin
+    end else if (cfg_enable_pulse || pop || drop_preempted || load_back) begin
       head_state <= HeadWait;
     end else begin
       case (head_state)
@@ -209,7 +223,7 @@ module hb_sched_stream (
   reg [CountW-1:0] count_next;
 
   always @(*) begin
-    if (cfg_enable_pulse || load_abort) begin
+    if (cfg_enable_pulse || load_drop) begin
       count_next = {CountW{1'b0}};
     end else if (stop_stream) begin
       if ((in_load || in_run || in_save || in_commit) && !pop) begin
@@ -234,7 +248,7 @@ module hb_sched_stream (
       if (cfg_enable_pulse) begin
         retire_q  <= 1'b0;
         stalled_q <= 1'b0;
-      end else if (load_abort) begin
+      end else if (load_drop) begin
         retire_q  <= 1'b0;
         stalled_q <= 1'b1;
       end else if (stop_stream) begin
@@ -357,9 +371,24 @@ module hb_sched_stream (
   wire [HB_WEIGHT_CFG_W-1:0] weight = weight_sampled ? weight_q : cfg_weight;
   wire [QuantumW-1:0] quantum = weight * QuantumValue;
   wire open_stream = cfg_enabled && !stalled_q;
-  wire topped = replenish && open_stream;
   wire backlogged_now = cfg_enabled && !stalled_q && !retire_q &&
       ((count != {CountW{1'b0}}) || (linger_q != {LingerW{1'b0}}));
+
+  // A stream back from an idle spell with no debt gets its quantum in the
+  // cycle it becomes backlogged, so it can ask for a stop without waiting for
+  // the next top-up. It is one quantum, also when a top-up falls in that cycle.
+  reg backlogged_q;
+  wire deficit_zero = deficit_q == {HB_DEFICIT_W{1'b0}};
+  wire quantum_at_once = backlogged_now && !backlogged_q && deficit_zero;
+  wire topped = (replenish || quantum_at_once) && open_stream;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backlogged_q <= 1'b0;
+    end else begin
+      backlogged_q <= backlogged_now;
+    end
+  end
 
   always @(*) begin
     deficit_sum = {{(SumW - HB_DEFICIT_W) {deficit_q[HB_DEFICIT_W-1]}}, deficit_q};
@@ -490,6 +519,72 @@ module hb_sched_stream (
     end
   end
 
+  // Deadline guard. Each truncation point is the deadline less a guard, and
+  // every compare below is registered for the cycle it is used in, like the
+  // late flag. A second ready window moves every point of the head one
+  // engine-less commit earlier, because it can be folded only after the head.
+  localparam [CostW-1:0] GuardRun = HB_SCHED_GUARD_RUN[CostW-1:0];
+  localparam [CostW-1:0] GuardEngineless = HB_SCHED_GUARD_EL[CostW-1:0];
+  localparam [CostW-1:0] GuardAbort = HB_SCHED_GUARD_ABORT[CostW-1:0];
+  localparam [CostW-1:0] CommitCost = HB_SCHED_EL_COMMIT[CostW-1:0];
+  localparam [CostW-1:0] DispatchCut = HB_SCHED_DISPATCH_CUT[CostW-1:0];
+  localparam [CostW-1:0] ResumeCut = HB_SCHED_RESUME_CUT[CostW-1:0];
+
+  wire second_now = count > 2'd1;
+  wire [CostW-1:0] second_cost = second_now ? CommitCost : {CostW{1'b0}};
+  wire [CostW-1:0] rank_cost = CommitCost * {{(CostW - HB_SCHED_RANK_W) {1'b0}}, rank};
+
+  // A new window that still loads is aborted early enough for its
+  // engine-less commit, and never before the running point.
+  wire [CostW-1:0] engineless_guard = GuardEngineless + rank_cost + second_cost;
+  wire [CostW-1:0] run_guard = GuardRun + second_cost;
+  wire [CostW-1:0] abort_base = GuardAbort + GuardEngineless + rank_cost;
+  wire [CostW-1:0] load_guard = ((abort_base > GuardRun) ? abort_base : GuardRun) + second_cost;
+  wire [CostW-1:0] start_guard = in_preempt ? (run_guard + ResumeCut) : (load_guard + DispatchCut);
+
+  reg run_due_q;
+  reg load_due_q;
+  reg engineless_due_q;
+  reg start_closed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_due_q        <= 1'b0;
+      load_due_q       <= 1'b0;
+      engineless_due_q <= 1'b0;
+      start_closed_q   <= 1'b0;
+    end else begin
+      run_due_q        <= slack_negative || (slack_short <= run_guard);
+      load_due_q       <= slack_negative || (slack_short <= load_guard);
+      engineless_due_q <= slack_negative || (slack_short <= engineless_guard);
+      start_closed_q   <= slack_negative || (slack_short < start_guard);
+    end
+  end
+
+  // The context manager takes a load abort only after the dispatch handshake.
+  reg load_taken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_taken <= 1'b0;
+    end else if (dispatch) begin
+      load_taken <= 1'b0;
+    end else if (dispatch_taken) begin
+      load_taken <= 1'b1;
+    end
+  end
+
+  // engine-less bound: its commit may still need the lane
+  wire stream_open = cfg_enabled && !stalled_q && !retire_q;
+  wire new_load = in_load && fresh;
+
+  assign head_bound = stream_open && has_head && (in_wait || in_preempt || in_save || new_load);
+  assign second_valid = stream_open && second_now;
+  assign run_due = run_due_q && (in_load || in_run);
+  assign engineless_due = engineless_due_q && fresh_q && (in_wait || in_preempt);
+  assign start_closed = start_closed_q;
+  assign abort_load = load_due_q && new_load && load_taken && !retire_q;
+
   assign head_waiting = in_wait && has_head && fresh_q;
   assign head_preempted = in_preempt;
   assign head_running = in_run;
@@ -508,7 +603,7 @@ module hb_sched_stream (
   assign preempted = save_done && in_save;
   assign backlogged = backlogged_now;
   assign active = backlogged_now &&
-      (((head_waiting || in_preempt) && !head_late) || in_load || in_run || in_save);
+      (((head_waiting || in_preempt) && !start_closed_q) || in_load || in_run || in_save);
   assign positive = deficit_positive;
   assign deficit = deficit_q;
   assign deficit_next = deficit_next_value;

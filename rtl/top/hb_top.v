@@ -187,6 +187,7 @@ module hb_top (
   wire [                HB_NUM_STREAMS-1:0] sched_ref_clr;
   wire [                HB_NUM_STREAMS-1:0] ctx_halt_set;
   wire [                HB_NUM_ENGINES-1:0] ctx_load_abort;
+  wire [                HB_NUM_ENGINES-1:0] load_abort_req;
 
   // carry and commit
   wire                                      carry_wr_valid;
@@ -511,6 +512,7 @@ module hb_top (
       .eng_stop_req     (eng_stop_req),
       .eng_trunc_req    (eng_trunc_req),
       .eng_abort_req    (eng_abort_req),
+      .load_abort_req   (load_abort_req),
       .ctx_load_abort   (ctx_load_abort),
       .ctx_eng_leglen   (ctx_eng_leglen),
       .save_done_valid  (save_done_valid),
