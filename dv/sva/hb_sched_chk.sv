@@ -277,11 +277,11 @@ module hb_sched_chk (
   endfunction
 
   function automatic int second_cost(input logic second);
-    return second ? HB_SCHED_EL_COMMIT : 0;
+    return second ? HB_SCHED_COMMIT_COST : 0;
   endfunction
 
   function automatic int rank_cost(input logic [79:0] rank, input logic [3:0] stream);
-    return HB_SCHED_EL_COMMIT * int'(rank[stream*RankW+:RankW]);
+    return HB_SCHED_COMMIT_COST * int'(rank[stream*RankW+:RankW]);
   endfunction
 
   function automatic int load_guard(input logic [79:0] rank, input logic [15:0] second,
@@ -442,8 +442,8 @@ module hb_sched_chk (
       logic [31:0] margin;
       owner = eng_owner[e*4+:4];
       margin = deadline_q2[owner*32+:32] - land_q2[e];
-      cutoff_passed[e] = int'($signed(margin)) < HB_SCHED_STOP_GUARD +
-          HB_SCHED_EL_COMMIT * (int'(rank_q2[owner*RankW+:RankW]) + int'(second_q2[owner]));
+      cutoff_passed[e] = int'($signed(margin)) < HB_SCHED_STOP_GUARD + HB_SCHED_GUARD_EL +
+          HB_SCHED_COMMIT_COST * (int'(rank_q2[owner*RankW+:RankW]) + int'(second_q2[owner]));
     end
   end
 

@@ -101,27 +101,30 @@ localparam integer HB_WEIGHT_CFG_W = 4;
 
 // scheduler
 localparam integer HB_DEFICIT_W = 12;
+localparam integer HB_SCHED_RANK_W = 5;
 localparam integer HB_SCHED_QUANTUM = 2;
 localparam integer HB_SCHED_LINGER = 4;
 localparam integer HB_ITER_COST = 70;
 localparam integer HB_LEG_COST = 42;
 localparam integer HB_SCHED_FIXED_COST = 1087;
-localparam integer HB_SCHED_STOP_COST = 1003;
+localparam integer HB_SCHED_STOP_COST = 1028;
 // deadline guard
 localparam integer HB_SCHED_REQ_LAT = 4;
-localparam integer HB_CTX_ABORT_LAT = 8;
+localparam integer HB_CTX_ABORT_LAT = 17;
+localparam integer HB_CTX_COMMIT_BOUND = 53;
+localparam integer HB_CTX_FOLD_BOUND = 59;
 localparam integer HB_CTX_SAVE_BOUND = 356;
-localparam integer HB_CTX_RESTORE_BOUND = 469;
-localparam integer HB_CTX_LOAD_BOUND = 204;
-localparam integer HB_SCHED_EL_COMMIT = 68;
+localparam integer HB_CTX_RESTORE_BOUND = 494;
+localparam integer HB_CTX_LOAD_BOUND = 206;
+localparam integer HB_SCHED_COMMIT_COST = 66;
 localparam integer HB_SCHED_GUARD_RUN = 162;
-localparam integer HB_SCHED_GUARD_EL = 140;
-localparam integer HB_SCHED_GUARD_ABORT = 12;
-localparam integer HB_SCHED_STOP_GUARD = 520;
+localparam integer HB_SCHED_GUARD_EL = 136;
+localparam integer HB_SCHED_GUARD_ABORT = 21;
+localparam integer HB_SCHED_STOP_GUARD = 380;
+localparam integer HB_SCHED_START_MARGIN = 112;
 localparam integer HB_SCHED_DISPATCH_CUT = 469;
-localparam integer HB_SCHED_RESUME_CUT = 581;
+localparam integer HB_SCHED_RESUME_CUT = 606;
 localparam integer HB_WIN_LAG_W = 3;
-localparam integer HB_SCHED_RANK_W = 5;
 
 // schedule row: one per variable cycle, 24 port fields then 12 position types
 localparam integer HB_SCHED_ROW_W = 256;

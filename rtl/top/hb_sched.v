@@ -471,7 +471,9 @@ module hb_sched (
     end
   end
 
-  assign trunc_fire = trunc_pick_valid && !trunc_offer_valid;
+  // The lane is offered a window only while it is ready to take one, so an
+  // offer never stands while an earlier deadline falls due.
+  assign trunc_fire = trunc_pick_valid && !trunc_offer_valid && trunc_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

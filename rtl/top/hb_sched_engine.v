@@ -196,11 +196,13 @@ module hb_sched_engine (
   end
 
   // Stop cut-off: the stop must land, then the scan, the save at its bound
-  // and the commit from the context must fit before the deadline. The margin
-  // and the guard are registered apart, so the compare sees both one cycle on.
+  // and the commit from the context at its engine-less point must fit before
+  // the deadline. The margin and the guard are registered apart, so the
+  // compare sees both one cycle on.
   localparam integer MarginW = 16;
-  localparam [MarginW-1:0] StopGuard = HB_SCHED_STOP_GUARD[MarginW-1:0];
-  localparam [MarginW-1:0] CommitCost = HB_SCHED_EL_COMMIT[MarginW-1:0];
+  localparam [MarginW-1:0] StopGuard = HB_SCHED_STOP_GUARD[MarginW-1:0] +
+      HB_SCHED_GUARD_EL[MarginW-1:0];
+  localparam [MarginW-1:0] CommitCost = HB_SCHED_COMMIT_COST[MarginW-1:0];
 
   wire [HB_TIME_W-1:0] margin_full = stream_deadline[owner_q*HB_TIME_W+:HB_TIME_W] - land_q;
   wire [HB_SCHED_RANK_W:0] owner_weight = {1'b0, stream_rank[owner_q*HB_SCHED_RANK_W+:HB_SCHED_RANK_W]} +

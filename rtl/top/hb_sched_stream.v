@@ -526,7 +526,7 @@ module hb_sched_stream (
   localparam [CostW-1:0] GuardRun = HB_SCHED_GUARD_RUN[CostW-1:0];
   localparam [CostW-1:0] GuardEngineless = HB_SCHED_GUARD_EL[CostW-1:0];
   localparam [CostW-1:0] GuardAbort = HB_SCHED_GUARD_ABORT[CostW-1:0];
-  localparam [CostW-1:0] CommitCost = HB_SCHED_EL_COMMIT[CostW-1:0];
+  localparam [CostW-1:0] CommitCost = HB_SCHED_COMMIT_COST[CostW-1:0];
   localparam [CostW-1:0] DispatchCut = HB_SCHED_DISPATCH_CUT[CostW-1:0];
   localparam [CostW-1:0] ResumeCut = HB_SCHED_RESUME_CUT[CostW-1:0];
 
