@@ -239,7 +239,11 @@ assertions, and a failing one fails the test.
    * - ``hb_sched_chk``
      - ``hb_sched``
      - no stream on two engines, dispatch handshake, window queue and
-       retirement
+       retirement, the engine-less rank against the deadline order, every
+       truncation, engine-less commit and load abort at or after its point,
+       engine-less commits in deadline order, no dispatch, resume or stop
+       past its cut-off, a stop still outstanding at its cut-off turned into
+       a truncation in that cycle, and the load-abort handshake
    * - ``hb_ctx_chk``
      - ``hb_ctx``
      - handshakes and port FIFOs, no two grants on one bank, owner checks
