@@ -500,7 +500,7 @@ module hb_ctx (
       .mem_bank_en   (mem_bank_en)
   );
 
-  // syndrome ring, loads first
+  // syndrome ring, engine-less commit first
   assign syn_req_valid = {tr_rd_valid, seq_rd_valid};
   assign syn_req_payload[Engines*SynPayloadW+:SynPayloadW] = {
     tr_stream, tr_epoch, tr_rd_slot, tr_rd_word
@@ -508,12 +508,12 @@ module hb_ctx (
   assign seq_rd_ready = syn_req_ready[Engines-1:0];
 
   hb_ctx_portarb #(
-      .CLIENTS  (Engines + 1),
-      .CLIENT_W (3),
-      .PAYLOAD_W(SynPayloadW),
-      .LOW_LAST (1),
-      .DEPTH    (4),
-      .DEPTH_W  (2)
+      .CLIENTS   (Engines + 1),
+      .CLIENT_W  (3),
+      .PAYLOAD_W (SynPayloadW),
+      .FIRST_LAST(1),
+      .DEPTH     (4),
+      .DEPTH_W   (2)
   ) u_synarb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -532,12 +532,12 @@ module hb_ctx (
   wire [TabPayloadW-1:0] tab_payload;
 
   hb_ctx_portarb #(
-      .CLIENTS  (Engines),
-      .CLIENT_W (2),
-      .PAYLOAD_W(TabPayloadW),
-      .LOW_LAST (0),
-      .DEPTH    (8),
-      .DEPTH_W  (3)
+      .CLIENTS   (Engines),
+      .CLIENT_W  (2),
+      .PAYLOAD_W (TabPayloadW),
+      .FIRST_LAST(0),
+      .DEPTH     (8),
+      .DEPTH_W   (3)
   ) u_tabarb (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -1,15 +1,15 @@
 // Shared read port of the context manager's clients. Requests are granted one
-// a cycle, round robin among the first clients and to the last one only when
-// LOW_LAST is set and no other client asks. A request offered and not taken is
-// kept, because the port holds it stable. The port answers in request order,
-// so a FIFO of client numbers routes every response back.
+// a cycle, round robin among the first clients, and with FIRST_LAST set the
+// last client goes ahead of them whenever it asks. A request offered and not
+// taken is kept, because the port holds it stable. The port answers in request
+// order, so a FIFO of client numbers routes every response back.
 module hb_ctx_portarb #(
-    parameter integer CLIENTS   = 5,
-    parameter integer CLIENT_W  = 3,
-    parameter integer PAYLOAD_W = 16,
-    parameter integer LOW_LAST  = 1,
-    parameter integer DEPTH     = 4,
-    parameter integer DEPTH_W   = 2
+    parameter integer CLIENTS    = 5,
+    parameter integer CLIENT_W   = 3,
+    parameter integer PAYLOAD_W  = 16,
+    parameter integer FIRST_LAST = 1,
+    parameter integer DEPTH      = 4,
+    parameter integer DEPTH_W    = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,11 +30,11 @@ module hb_ctx_portarb #(
     output wire               arb_overrun
 );
 
-  localparam integer RingClients = CLIENTS - LOW_LAST;
+  localparam integer RingClients = CLIENTS - FIRST_LAST;
   localparam integer RingLastIndex = RingClients - 1;
-  localparam integer LowIndex = CLIENTS - 1;
+  localparam integer FirstIndex = CLIENTS - 1;
   localparam [CLIENT_W-1:0] RingLast = RingLastIndex[CLIENT_W-1:0];
-  localparam [CLIENT_W-1:0] LowClient = LowIndex[CLIENT_W-1:0];
+  localparam [CLIENT_W-1:0] FirstClient = FirstIndex[CLIENT_W-1:0];
   localparam [CLIENT_W:0] RingSize = RingClients[CLIENT_W:0];
 
   reg     [CLIENT_W-1:0] arb_ptr;
@@ -50,7 +50,7 @@ module hb_ctx_portarb #(
   wire                   fire;
   wire    [ CLIENTS-1:0] sel_hot;
 
-  // round robin from the pointer
+  // priority client, else round robin from the pointer
   always @(*) begin
     pick_valid  = 1'b0;
     pick_client = arb_ptr;
@@ -64,9 +64,9 @@ module hb_ctx_portarb #(
         pick_client = probe[CLIENT_W-1:0];
       end
     end
-    if (!pick_valid && (LOW_LAST != 0) && arb_req_valid[LowClient]) begin
+    if ((FIRST_LAST != 0) && arb_req_valid[FirstClient]) begin
       pick_valid  = 1'b1;
-      pick_client = LowClient;
+      pick_client = FirstClient;
     end
   end
 
@@ -83,7 +83,7 @@ module hb_ctx_portarb #(
     end else begin
       arb_lock        <= sel_valid && !arb_out_ready;
       arb_lock_client <= sel_client;
-      if (fire && !((LOW_LAST != 0) && (sel_client == LowClient))) begin
+      if (fire && !((FIRST_LAST != 0) && (sel_client == FirstClient))) begin
         arb_ptr <= (sel_client == RingLast) ? {CLIENT_W{1'b0}} : sel_client + 1'b1;
       end
     end

@@ -2,9 +2,9 @@
 // committed from its context: the record is read and checked, the window is
 // handed to the commit unit, and the kept decision follows in the packed
 // commit format, six rows per bank access. A never-dispatched window has its
-// rounds 0 to 3 folded into the carry and passes an all-zero decision. We bid
-// for the banks and the ring below every load, so these commits never delay
-// one.
+// rounds 0 to 3 folded into the carry and passes an all-zero decision. Our
+// bids go ahead of every save, restore and load on the banks and the ring, so
+// a commit waits only for the ingest's share of the ring.
 module hb_ctx_trunc (
     input wire clk,
     input wire rst_n,
