@@ -108,6 +108,7 @@ module hb_ctx (
     output wire        ctxc_drop,
 
     // load aborts
+    input  wire [ 3:0] load_abort_req,
     output wire [15:0] ctx_halt_set,
     output wire [ 3:0] ctx_load_abort,
 
@@ -269,6 +270,10 @@ module hb_ctx (
       wire [HB_CTX_BANKS-1:0] sv_exe_mask;
       wire [HB_CTX_OFFSET_W-1:0] sv_exe_offset;
       wire [HB_STREAM_W-1:0] sv_exe_stream;
+      wire [HB_STREAM_W-1:0] load_stream = seq_stream[e*HB_STREAM_W+:HB_STREAM_W];
+      wire [HB_EPOCH_W-1:0] load_epoch = seq_epoch[e*HB_EPOCH_W+:HB_EPOCH_W];
+      wire load_gone = !cfg_enabled[load_stream] ||
+          (cfg_epoch[load_stream*HB_EPOCH_W+:HB_EPOCH_W] != load_epoch);
 
       assign eng_idle[e] = estate == HB_ESTATE_IDLE;
       assign eng_stopped[e] = estate == HB_ESTATE_STOPPED;
@@ -285,7 +290,8 @@ module hb_ctx (
           .seq_take_win0      (disp_win0),
           .seq_take_seed      (cfg_seed[disp_stream*HB_SEED_W+:HB_SEED_W]),
           .seq_busy           (seq_busy[e]),
-          .cfg_disable_pulse  (cfg_disable_pulse),
+          .seq_abort_req      (load_abort_req[e]),
+          .seq_gone           (load_gone),
           .seq_eng_idle       (eng_idle[e]),
           .seq_port_open      (eng_idle[e] || (eng_stopped[e] && sv_port_open[e])),
           .seq_rd_valid       (seq_rd_valid[e]),

@@ -19,10 +19,11 @@ module hb_ctx_seq (
     input  wire [31:0] seq_take_seed,
     output wire        seq_busy,
 
-    // stream configuration and engine status
-    input wire [15:0] cfg_disable_pulse,
-    input wire        seq_eng_idle,
-    input wire        seq_port_open,
+    // abort requests and engine status
+    input wire seq_abort_req,
+    input wire seq_gone,
+    input wire seq_eng_idle,
+    input wire seq_port_open,
 
     // ring reads
     output wire         seq_rd_valid,
@@ -467,6 +468,12 @@ module hb_ctx_seq (
   wire finish = (sq_state == SqRun) && !sq_stop && writes_done && rows_done && seq_eng_idle;
   wire load_err = ev_tag_err || (seq_tab_rsp_valid && seq_tab_rsp_tag_err) || ctx_bad;
   wire drained = ev_drained && tab_drained && pipe_empty;
+
+  // A new window leaves at once when the scheduler asks or its stream is
+  // gone. A restore leaves only while it still reads the context, because the
+  // disable has cleared the owner record. Past that point it completes and
+  // the scheduler retires the engine.
+  wire quiet_abort = sq_restore ? (seq_gone && !bank_reads_done) : (seq_gone || seq_abort_req);
   reg start_q;
   reg resume_q;
   reg own_clr_q;
@@ -486,17 +493,16 @@ module hb_ctx_seq (
           end
         end
         SqRun: begin
-          // A disable clears the owner record, so a restore still reading its
-          // context leaves at once without an error. Past that point, and for
-          // a new window, the load completes and the scheduler retires it.
+          // The start wins over an abort that comes in its finish cycle, and
+          // the scheduler then truncates the running window instead.
           if (load_err && !sq_quiet) begin
             sq_error <= 1'b1;
             sq_state <= SqDrain;
-          end else if (sq_restore && !bank_reads_done && cfg_disable_pulse[sq_stream]) begin
-            sq_quiet <= 1'b1;
-            sq_state <= SqDrain;
           end else if (finish) begin
             sq_state <= SqIdle;
+          end else if (quiet_abort) begin
+            sq_quiet <= 1'b1;
+            sq_state <= SqDrain;
           end
         end
         SqDrain: begin
