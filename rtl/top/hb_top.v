@@ -186,6 +186,7 @@ module hb_top (
   wire [                HB_NUM_STREAMS-1:0] stream_active;
   wire [                HB_NUM_STREAMS-1:0] sched_ref_clr;
   wire [                HB_NUM_STREAMS-1:0] ctx_halt_set;
+  wire [                HB_NUM_ENGINES-1:0] load_abort_req;
   wire [                HB_NUM_ENGINES-1:0] ctx_load_abort;
 
   // carry and commit
@@ -612,6 +613,7 @@ module hb_top (
       .ctxc_word_valid     (ctxc_word_valid),
       .ctxc_word           (ctxc_word),
       .ctxc_drop           (ctxc_drop),
+      .load_abort_req      (load_abort_req),
       .ctx_halt_set        (ctx_halt_set),
       .ctx_load_abort      (ctx_load_abort),
       .ctx_err_valid       (ctx_err_valid),
