@@ -477,6 +477,9 @@ module hb_top (
       .ram_rdata(tabram_rdata)
   );
 
+  // The scheduler does not ask for load aborts yet.
+  assign load_abort_req = {HB_NUM_ENGINES{1'b0}};
+
   // scheduler
   hb_sched u_sched (
       .clk              (clk),
