@@ -164,6 +164,11 @@ module hb_cmt_arb (
   wire disc_logged = discarding && !dropped && stream_enabled && (integrity || !epoch_ok);
   wire [HB_ERR_CODE_W-1:0] disc_code = epoch_ok ? HB_ERR_INTEGRITY : HB_ERR_TAG_MISMATCH;
   wire late = stream_late[arb_stream_s2];
+  wire truncated = arb_result_s2[HB_RES_TRUNC_BIT];
+
+  // A truncated window counts as a miss even when it is committed by its
+  // deadline, and the late flag says only whether the commit cycle is past it.
+  wire miss = late || truncated;
 
   wire [HB_NUM_STREAMS-1:0] stream_bit = {{(HB_NUM_STREAMS - 1) {1'b0}}, 1'b1} << arb_stream_s2;
   wire [HB_CMT_LANES-1:0] lane_bit = {{(HB_CMT_LANES - 1) {1'b0}}, 1'b1} << arb_lane_s2;
@@ -179,7 +184,7 @@ module hb_cmt_arb (
   assign header[HB_FRM_UNCONV_BIT] = arb_result_s2[HB_RES_UNCONV_BIT];
   assign header[HB_FRM_ERASE_BIT] = |arb_erase_s2;
   assign header[HB_FRM_LATE_BIT] = late;
-  assign header[HB_FRM_TRUNC_BIT] = arb_result_s2[HB_RES_TRUNC_BIT];
+  assign header[HB_FRM_TRUNC_BIT] = truncated;
   assign header[HB_FRM_ERASE_ROUNDS_LSB-1:HB_FRM_TRUNC_BIT+1] =
       {(HB_FRM_ERASE_ROUNDS_LSB - HB_FRM_TRUNC_BIT - 1) {1'b0}};
   assign header[HB_FRM_ERASE_ROUNDS_LSB+:HB_ROUNDS] = arb_erase_s2;
@@ -219,12 +224,12 @@ module hb_cmt_arb (
   assign cmt_done_stream = arb_stream_s2;
 
   assign cnt_window_inc = commit ? stream_bit : {HB_NUM_STREAMS{1'b0}};
-  assign cnt_miss_inc = (commit && late) ? stream_bit : {HB_NUM_STREAMS{1'b0}};
+  assign cnt_miss_inc = (commit && miss) ? stream_bit : {HB_NUM_STREAMS{1'b0}};
   assign cnt_unconv_inc    = (commit && arb_result_s2[HB_RES_UNCONV_BIT]) ? stream_bit :
       {HB_NUM_STREAMS{1'b0}};
   assign cmt_irq_integrity = disc_logged;
 
-  assign cmt_err_valid = disc_logged || (commit && late);
+  assign cmt_err_valid = disc_logged || (commit && miss);
   assign cmt_err_code = discarding ? disc_code : HB_ERR_DEADLINE;
   assign cmt_err_stream = arb_stream_s2;
   assign cmt_err_detail = arb_wseq_s2;
