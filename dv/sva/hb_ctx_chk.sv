@@ -11,6 +11,7 @@ module hb_ctx_chk (
     input logic         trunc_ready,
     input logic [  3:0] trunc_stream,
     input logic         trunc_saved,
+    input logic [ 15:0] cfg_enabled,
     input logic [ 15:0] cfg_enable_pulse,
     input logic [ 15:0] cfg_disable_pulse,
     input logic [127:0] cfg_epoch,
@@ -48,6 +49,7 @@ module hb_ctx_chk (
     input logic         ctxc_word_valid,
     input logic         ctxc_drop,
     input logic [ 15:0] ctx_halt_set,
+    input logic [  3:0] load_abort_req,
     input logic [  3:0] ctx_load_abort,
     input logic         ctx_err_valid,
     input logic [  3:0] ctx_err_stream,
@@ -82,6 +84,8 @@ module hb_ctx_chk (
     input logic [  8:0] rep_valid,
     input logic [  8:0] rep_ack
 );
+  `include "hb_defs.vh"
+
   localparam int Engines = 4;
   localparam int Streams = 16;
   localparam int Banks = 12;
@@ -109,6 +113,10 @@ module hb_ctx_chk (
   // release of the engine when it was dispatched while stopped, to the start
   // or resume.
   localparam int LoadAllowance = 200;
+
+  // A load abort is answered once the reads in flight are back and the
+  // report queue has taken the sequencer's report.
+  localparam int AbortAnswerMax = 17;
 
   logic disp_take;
   logic trunc_take;
@@ -270,6 +278,7 @@ module hb_ctx_chk (
       bit           load_restore;
       bit           load_stopped;
       int           load_stream;
+      logic   [7:0] load_epoch;
       longint       stop_cycle;
       logic   [1:0] estate_before;
 
@@ -288,6 +297,7 @@ module hb_ctx_chk (
             load_open    <= 1'b1;
             load_restore <= disp_resume;
             load_stream  <= int'(disp_stream);
+            load_epoch   <= cfg_epoch[8*disp_stream+:8];
             load_stopped <= estate != StateIdle;
             take_cycle   <= now();
             load_from    <= now();
@@ -315,6 +325,63 @@ module hb_ctx_chk (
       assert property (@(posedge clk) disable iff (!rst_n)
           load_open && !(load_stopped && estate != StateIdle) |-> now() - load_from <= longint'(LoadAllowance))
       else $error("%m: load of engine %0d past the %0d-cycle load allowance", e, LoadAllowance);
+
+      // proven bounds of Cycle counts, on every load, restore and save
+      a_load_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          load_open && !(load_stopped && estate != StateIdle) |->
+          now() - load_from <= (load_restore ? longint'(HB_CTX_RESTORE_BOUND) : longint'(HB_CTX_LOAD_BOUND)))
+      else $error("%m: %0s of engine %0d past its proven bound", load_restore ? "restore" : "load", e);
+
+      bit save_open;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) save_open <= 1'b0;
+        else if (estate == StateStopped && estate_before != StateStopped) save_open <= 1'b1;
+        else if (ctx_eng_release[e]) save_open <= 1'b0;
+      end
+
+      a_save_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          save_open && estate == StateStopped |-> now() - stop_cycle <= longint'(HB_CTX_SAVE_BOUND))
+      else $error("%m: save of engine %0d past its proven bound of %0d cycles", e, HB_CTX_SAVE_BOUND);
+
+      // Load aborts. The scheduler holds its request until the answer or the
+      // start pulse, and drops it in the cycle after the start at the latest.
+      // Only a new window is aborted on request, and a window whose stream is
+      // disabled or re-enabled during its load never starts, unless the
+      // disable falls in the cycle the load finishes.
+      int abort_wait;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) abort_wait <= 0;
+        else if (load_abort_req[e] && load_open && !eng_start[e] && !ctx_load_abort[e])
+          abort_wait <= abort_wait + 1;
+        else abort_wait <= 0;
+      end
+
+      a_abort_req_in_load :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          load_abort_req[e] |-> (load_open && !load_restore) || $past(eng_start[e]))
+      else $error("%m: load abort request on engine %0d outside a new window's load", e);
+
+      a_abort_req_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          load_abort_req[e] && load_open && !eng_start[e] && !ctx_load_abort[e] |=> load_abort_req[e])
+      else $error("%m: load abort request on engine %0d withdrawn before its answer", e);
+
+      a_abort_answer :
+      assert property (@(posedge clk) disable iff (!rst_n) abort_wait <= AbortAnswerMax)
+      else $error("%m: load abort on engine %0d not answered within %0d cycles", e, AbortAnswerMax);
+
+      a_abort_or_start :
+      assert property (@(posedge clk) disable iff (!rst_n) !(ctx_load_abort[e] && (eng_start[e] || eng_resume[e])))
+      else $error("%m: engine %0d aborted and started in one cycle", e);
+
+      a_start_live :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          eng_start[e] |-> $past(cfg_enabled[load_stream] && cfg_epoch[8*load_stream+:8] == load_epoch, 2))
+      else $error("%m: new window started on engine %0d after its stream was disabled", e);
 
       a_start_complete :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -366,6 +433,39 @@ module hb_ctx_chk (
       end
     end
   end
+
+  // Engine-less commit bound, from the request handshake to the 36th word or
+  // the drop. Cycles in which the commit unit holds the hand-over back are
+  // left out, because only output backpressure fills its frame slots.
+  bit     trunc_open;
+  bit     trunc_finished;
+  bit     trunc_saved_q;
+  longint trunc_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trunc_open     <= 1'b0;
+      trunc_finished <= 1'b0;
+      trunc_saved_q  <= 1'b0;
+      trunc_wait     <= 0;
+    end else if (trunc_take) begin
+      trunc_open     <= 1'b1;
+      trunc_finished <= 1'b0;
+      trunc_saved_q  <= trunc_saved;
+      trunc_wait     <= 0;
+    end else begin
+      if (ctxc_valid && !ctxc_ready) trunc_wait <= trunc_wait + 1;
+      if ((ctxc_word_valid && words_due == 1) || ctxc_drop) trunc_finished <= 1'b1;
+      if (!tr_busy) trunc_open <= 1'b0;
+    end
+  end
+
+  a_commit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trunc_open && !trunc_finished |->
+      now() - trunc_from - trunc_wait <=
+      (trunc_saved_q ? longint'(HB_CTX_COMMIT_BOUND) : longint'(HB_CTX_FOLD_BOUND)))
+  else $error("%m: engine-less commit past its proven bound");
 
   a_words_after_handover :
   assert property (@(posedge clk) disable iff (!rst_n) ctxc_word_valid |-> words_due != 0)
