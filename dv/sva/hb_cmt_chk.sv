@@ -22,7 +22,11 @@ module hb_cmt_chk (
     input logic         carry_wr_valid,
     input logic [ 15:0] cmt_halt_set,
     input logic [ 15:0] cnt_window_inc,
+    input logic [ 15:0] cnt_miss_inc,
+    input logic [ 15:0] stream_late,
     input logic         cmt_err_valid,
+    input logic [  4:0] cmt_err_code,
+    input logic [  3:0] cmt_err_stream,
     input logic [  3:0] release_stream,
     input logic [  7:0] release_epoch,
     input logic         cmt_done_valid,
@@ -39,6 +43,7 @@ module hb_cmt_chk (
     input logic [  4:0] lane_wr_valid,
     input logic         hdr_wr_valid,
     input logic [  2:0] hdr_wr_lane,
+    input logic [ 63:0] hdr_wr_data,
     input logic         order_push,
     input logic         order_full,
     input logic         out_push,
@@ -53,6 +58,9 @@ module hb_cmt_chk (
   localparam int PACKED_WORDS = 36;
   localparam int CTX_LANE = 4;
   localparam int DROP_RETIRE_MAX = 8;
+  localparam int LATE_BIT = 50;
+  localparam int TRUNC_BIT = 51;
+  localparam logic [4:0] ERR_DEADLINE = 5'd15;
 
   // Flops see no reset edge at power-up when the reset starts low, so they
   // clear on its first clock edge, and the reset checks start from the second.
@@ -237,6 +245,30 @@ module hb_cmt_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> cfg_enabled[release_stream] &&
       (cfg_epoch[release_stream*8+:8] == release_epoch));
+
+  // Late flag and misses. The late flag is the scheduler's view of the
+  // commit cycle against the deadline, and a miss is a late or a truncated
+  // window, counted once, logged as DEADLINE and nothing else.
+  logic commit_miss;
+
+  assign commit_miss = hdr_wr_data[LATE_BIT] || hdr_wr_data[TRUNC_BIT];
+
+  a_header_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_wr_valid == release_valid);
+
+  a_late_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> hdr_wr_data[LATE_BIT] == stream_late[release_stream]);
+
+  a_miss_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_miss_inc == ((release_valid && commit_miss) ? (16'd1 << release_stream) : 16'd0));
+
+  a_miss_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> (cmt_err_valid == commit_miss) &&
+      (!commit_miss || (cmt_err_code == ERR_DEADLINE && cmt_err_stream == release_stream &&
+                        cmt_err_detail == hdr_wr_data[31:16])));
 
   // window order per stream
   logic        seen             [16];
