@@ -1032,12 +1032,27 @@ each syndrome word as soon as its ring words are in. Writing WIN0 first also
 gives the engine time to prefetch the schedule rows of the window's copy.
 
 The four sequencers share the syndrome SRAM with ingest and the code-table
-port with the schedule broadcast. Each port takes one request per cycle,
-granted round robin among the sequencers, and the engine-less commits below
-(which read the ring too) get a cycle only when no sequencer asks. The port
+port with the schedule broadcast. Each port takes one request per cycle. The
+engine-less commit below reads the ring too and goes first whenever it asks,
+and the sequencers are granted round robin in the other cycles. The port
 answers in request order, and a small FIFO of requester numbers routes each
 answer back. Ring reads win three of every four syndrome SRAM cycles that
-an input beat also wants.
+an input beat also wants. A request that the port offered and did not take
+stays on the port, so a commit that asks in the next cycle waits for it.
+
+Four new windows dispatched in consecutive cycles make 96 ring reads. With
+an input beat waiting in every cycle these take at most 128 cycles, and each
+window starts within 140 cycles. A window starts at most 13 cycles after its
+last ring read, as it does alone (read 24 in cycle 24, start in cycle 37).
+Never-dispatched commits add 12 reads each, at least 54 cycles apart. With
+such commits back to back, a cycle-level count of the port (four sequencers
+round robin, the commit first, one beat after every three reads) puts the
+last of the 96 reads at cycle 193, so each new window starts within 206
+cycles of its dispatch (``HB_CTX_LOAD_BOUND``). That is up to 6 cycles over
+the 200-cycle load allowance of the window budget, in the corner where four
+never-dispatched windows are committed one after another while four engines
+load and an input beat waits in every cycle. Without input beats the same
+case starts every window within 145 cycles.
 
 A dispatch may name an engine that is still stopped, whose save has not
 finished. The incoming window's syndrome, WIN0, WIN1 and class words then go
@@ -1045,6 +1060,25 @@ through the access port beside the save, once the save has read the relay
 state words in its first cycles. The start pulse waits for the release of
 the saved window. A restore into a stopped engine writes nothing before the
 release, so its cycle count starts there.
+
+The scheduler can take a new window back before it starts. It raises
+``load_abort_req`` for the engine and holds it until the answer. The
+sequencer then issues nothing more, waits for the ring and table answers
+already on their way and pulses ``ctx_load_abort`` for the engine through
+the report queue (see Disable and errors), at most 17 cycles after the
+request. No start pulse follows. Words already written stay in the engine,
+which is harmless because the next load writes all 29 again. The ring
+rounds are only read, never released, so the window can still be folded by
+an engine-less commit later. A load beside a save is aborted in the same way,
+and its engine goes idle at the save's release as usual. The request applies
+to new windows only and is never raised during a restore.
+
+The start pulse and the request can meet. When the load finishes (its last
+word written and the engine idle) in a cycle in which the request is high,
+the start wins. Start is pulsed in the next cycle, no abort answer follows,
+and the scheduler truncates the running window instead. The scheduler may
+still hold the request in the cycle after the start pulse, where it is
+ignored, and drops it after that.
 
 Context memory
 ~~~~~~~~~~~~~~
@@ -1125,16 +1159,47 @@ the class words from the copy that WIN0 names, and the events are read from
 the ring again, which keeps them until the window is committed. The restore
 pulses resume once the 33 access-port words and the 72 rows are written.
 
-The banks are granted every cycle, greedily in round-robin order among the
-four saves and four restores, so accesses to disjoint banks go in the same
-cycle. The round-robin pointer moves past the first client granted, so a
-client that keeps bidding waits for at most one grant of each other client.
-A marginal row and a decision word take all twelve banks, a saved decision
-row two and the record eight. An access is granted in one cycle, presented
-to the banks four cycles later (when a save's wide-port data arrives) and
-its data is back three cycles after that. The 1024x64 macro gives its data
+The banks are granted every cycle, greedily in a fixed order: the
+engine-less commit first, then the four saves in round-robin order, then the
+four restores in round-robin order. Accesses to disjoint banks go in the
+same cycle. Each group has its own round-robin pointer, which moves past the
+group's first bidder only when that bidder is granted. When a client ahead
+of the group has taken the first bidder's banks, the pointer holds, so such
+a cycle costs a waiting client one cycle and no more. A marginal row and a
+decision word take all twelve banks, a saved decision row two and the record
+eight. An access is granted in one cycle, presented to the banks four cycles
+later (when a save's wide-port data arrives) and its data is back three
+cycles after that. The 1024x64 macro gives its data
 7.4 ns after the clock at the slow corner, so every bank output is
 registered before it is selected.
+
+A save bids in every cycle until its 73 accesses are granted and never waits
+for a restore. Each of its accesses waits at most three cycles for other
+saves, so beside three other saves its last grant comes by cycle
+4 x 73 = 292. Every bank grant of a commit can add one cycle. A commit makes
+at most 7 grants in any 54 consecutive cycles (see Engine-less commits), so
+with commits back to back the last grant comes by cycle 341, of which 49
+are commit cycles (7 x ceil(341 / 54) = 49). The record is written 5 cycles
+after its grant and the report queue adds at most 8, so a save is released
+by cycle 356 (``HB_CTX_SAVE_BOUND``), or by 307 without commits.
+
+A restore has 43 accesses but does not bid in every cycle. Once its
+marginal rows are granted, each remaining decision word waits up to 5 cycles
+for room in the row buffer, 25 cycles for the five words. Other restores
+cost it at most three cycles per access, and every grant of a save or a
+commit on its banks one more cycle. Its last row is written at most 13
+cycles after its last grant and resume follows 2 cycles later. Beside three
+other restores and commits back to back its last grant comes by cycle
+172 + 25 + 35 = 232, and it resumes by cycle 247. Beside a save on each of
+the other three engines, which may also restore after their saves, the
+saves add up to 3 x 73 = 219 cycles and the commits 63, so the last grant
+comes by 479 and the restore resumes by cycle 494
+(``HB_CTX_RESTORE_BOUND``). This assumes that each other engine saves at
+most once during the restore. It does, because an engine stops again only
+after an initial pass and a leg of at least 8 iterations, at least 602
+cycles after its release. A restore beside saves can therefore take longer
+than the 200-cycle load allowance of the window budget, because saves always
+go first.
 
 Engine-less commits
 ^^^^^^^^^^^^^^^^^^^
@@ -1146,10 +1211,23 @@ rows per decision word, passing one row a cycle in the packed commit format
 below. A commit of a never-dispatched window reads its rounds 0 to 3 from
 the ring, folds them into the carry and passes an all-zero decision.
 
-These commits bid for the banks and the ring only when no load asks, so a
-restore or a load never waits for one. The delay a commit can cause a load
-is therefore 0 cycles, and the commit itself waits as long as loads keep the
-banks or the ring busy.
+These commits go ahead of every save, restore and load on the banks and
+on the ring. The scheduler asks for each one at its truncation point, so the
+commit must end in a known time. A commit from a context is granted the
+banks in every cycle it bids and takes its 53 cycles whatever the other
+clients do (``HB_CTX_COMMIT_BOUND``). A commit of a never-dispatched window
+still loses a ring cycle to an input beat after every three reads, and its
+first read can wait behind a sequencer's request already on the port. Its
+twelfth read then comes by cycle 17 instead of 12, and the commit takes at
+most 59 cycles (``HB_CTX_FOLD_BOUND``). Both figures assume a free frame
+slot on the context lane, so only output backpressure can hold a commit
+back (see Commit).
+
+One commit runs at a time. The next request is taken at the earliest in the
+cycle after the previous commit's 36th word, so commits start at least 54
+cycles apart, and a commit from a context makes at most 7 bank grants (the
+record and six decision words) in any 54 consecutive cycles. A commit of a
+never-dispatched window makes none.
 
 When a context read fails its owner check after the window has been handed
 over, the context manager sends no more words and pulses ``ctxc_drop`` to
@@ -1165,6 +1243,11 @@ record. A window being saved is discarded when the save ends, and the
 engine is still released. A restore that is still reading the context when
 the disable comes leaves at once with a load abort and logs no error, and a
 restore past that point completes, so that the scheduler aborts its engine.
+A new window that is still loading when its stream is disabled also leaves
+at once with a load abort, beside a save or not, and the scheduler drops the
+window. Only a disable in the cycle
+in which the load finishes lets the window start, and the scheduler then
+aborts the engine at its next iteration boundary.
 A commit from the context that has not yet been handed over leaves with a
 drop to the scheduler. One already handed over fails its next context read,
 because the disable cleared the record, and is dropped with ``ctxc_drop``
@@ -1308,6 +1391,16 @@ each of the other four lanes at most once ahead of it. With no other lane
 waiting a window is committed 43 cycles after its engine reports done, and
 when all four engines finish in one cycle the last of them is committed after
 46 cycles.
+
+The late flag is the scheduler's ``stream_late`` bit of the window's stream
+in the commit cycle. That bit is set while the stream's oldest window is
+past its deadline, that is, in every cycle after the cycle of the deadline.
+The truncated flag comes from the window's result. A window with either flag
+is a miss. It adds one to ``MISSES``, logs ``DEADLINE`` with its window
+sequence and raises ``IRQ_STATUS.DEADLINE``. The scheduler truncates a
+window early enough for its commit to come by the deadline, so a truncated
+window normally has the truncated flag without the late flag, and only
+output backpressure that holds a frame slot makes a window late.
 
 The context manager hands a window to the context lane before it has read
 the window's decision from the context memory. If one of those reads then

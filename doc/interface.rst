@@ -215,7 +215,7 @@ not interleaved, and the beats of a frame follow each other as fast as
      - erasure: any of the window's 8 rounds was missing
    * - 
      - ``[50]``
-     - late: the window was committed after its deadline
+     - late: the window's commit cycle came after the cycle of its deadline
    * - 
      - ``[51]``
      - truncated: the window was ended at its deadline (see below)
@@ -242,21 +242,26 @@ is the window sequence number. The late and truncated flags are timing flags
 and are left out of every bit-exact comparison. Frames of one stream leave
 in window order. The order of frames of different streams is free.
 
-A window still unfinished when its deadline passes is truncated and
-committed with the late and truncated flags. A window that was running ends
-at its next iteration boundary and carries its best decision so far. A
-preempted window carries the decision it had kept when it was preempted. A
-window that never reached an engine carries a zero correction, the
-unconverged flag and 0 iterations, legs and solutions, and its events of
-rounds 0 to 3 are folded into the carry of the next window, so that the
-consumer's frame stays right. Any of these without a kept solution also has
-the unconverged flag. A truncated window counts in ``MISSES`` and logs
-``DEADLINE``. When the boundary at which a truncation would end a running
-window is also where the window ends on its own (its scan there ends it
-converged, with S solutions or at its cap), the window's own end wins. The
-frame then carries the flags of that end, with the unconverged flag only when
-the window ended at its cap without a solution, the truncated flag clear, and
-the late flag as the commit cycle decides.
+A window still unfinished when its truncation point passes is truncated and
+committed with the truncated flag. The truncation point lies ahead of the
+deadline by the time the window's commit needs (Scheduler in the
+microarchitecture), so a truncated window is committed by its deadline and
+has the late flag clear, unless output backpressure holds it past the
+deadline. A window that was running ends at its next iteration boundary and
+carries its best decision so far. A preempted window carries the decision it
+had kept when it was preempted. A window that never reached an engine
+carries a zero correction, the unconverged flag and 0 iterations, legs and
+solutions, and its events of rounds 0 to 3 are folded into the carry of the
+next window, so that the consumer's frame stays right. Any of these without
+a kept solution also has the unconverged flag. Every committed window with
+the truncated flag, the late flag or both counts once in ``MISSES``, logs
+``DEADLINE`` and sets ``IRQ_STATUS.DEADLINE``. When the boundary at which a
+truncation would end a running window is also where the window ends on its
+own (its scan there ends it converged, with S solutions or at its cap), the
+window's own end wins. The frame then carries the flags of that end, with
+the unconverged flag only when the window ended at its cap without a
+solution, the truncated flag clear, and the late flag as the commit cycle
+decides.
 
 A converged frame's corrections reproduce the window's committed events. For
 every real check c and round t = 0..3, the parity of the data corrections of
@@ -427,7 +432,7 @@ counter wraps.
      - windows stopped at a leg boundary and saved
    * - 0x0C
      - ``MISSES``
-     - windows committed late
+     - windows committed truncated or late
    * - 0x10
      - ``UNCONVERGED``
      - windows committed with the unconverged flag
@@ -532,7 +537,7 @@ Every error pushes one entry into a 16-entry log and sets
 the register in its stream field for a per-stream register and 0 for any
 other, and the byte address in its detail. ``COMMIT_REFUSED`` has stream 0
 and the result code as its detail. A window committed with the unconverged
-flag sets ``IRQ_STATUS.UNCONV``, and one committed late sets
+flag sets ``IRQ_STATUS.UNCONV``, and one committed truncated or late sets
 ``IRQ_STATUS.DEADLINE``. Reading ``ERRLOG`` pops the oldest entry, and a
 read of an empty log returns 0.
 
@@ -597,7 +602,7 @@ The overflow flag clears when the host writes 1 to
        has no valid active copy
    * - 15
      - ``DEADLINE``
-     - a window committed after its deadline
+     - a window committed truncated or after its deadline
    * - 16
      - ``BAD_VALUE``
      - register value out of range
@@ -663,10 +668,18 @@ Requests that meet
        reads only complete rounds, so the order does not change any result.
    * - loads, saves and restores on several engines at once
      - They share the context memory, the syndrome SRAM and the code tables
-       cycle by cycle. Every window still starts or resumes within 200
-       cycles of its dispatch, or of the release of its engine when it was
-       dispatched to a stopped engine.
-   * - a commit of a truncated window beside a load or restore
-     - the load goes first and is never delayed by the commit
+       cycle by cycle, with saves ahead of restores on the context memory.
+       Counted from the dispatch, or from the release of the engine when it
+       was dispatched to a stopped engine, a new window starts within 206
+       cycles and a restored window resumes within 494, and a save is
+       released within 356 cycles of the stop (Context memory in the
+       microarchitecture). The 200-cycle load allowance holds for a new
+       window unless never-dispatched windows are committed back to back
+       beside four loads and a saturated input, and it does not hold for a
+       restore beside saves.
+   * - a commit of a truncated window beside a load, save or restore
+     - the commit goes first on the context memory and the syndrome SRAM,
+       and the others wait for it (bounds in Context memory in the
+       microarchitecture)
    * - two errors in one cycle
      - both are logged, in an order that is free

@@ -243,14 +243,20 @@ assertions, and a failing one fails the test.
    * - ``hb_ctx_chk``
      - ``hb_ctx``
      - handshakes and port FIFOs, no two grants on one bank, owner checks
-       on every bank access, the load allowance on every load, the 36 words
-       or a drop after a hand-over, start only after a complete load
+       on every bank access, the load allowance on every load, the proven
+       bound of every load, restore, save and engine-less commit
+       (``HB_CTX_*_BOUND``), load abort requests only during a new
+       window's load and answered within 17 cycles, no start after the
+       stream is disabled, the 36 words or a drop after a hand-over, start
+       only after a complete load
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
        epoch in window order, frame length of the class, one commit per
        cycle, hand-over within 64 cycles while a slot is free, 36 words
-       after each context commit
+       after each context commit, the late flag from ``stream_late`` in the
+       commit cycle, one ``MISSES`` count and one ``DEADLINE`` entry for
+       every truncated or late window
    * - ``hb_csr_chk``
      - ``hb_csr``
      - AXI4-Lite rules inside the slave, readiness, error queues and log
