@@ -18,6 +18,7 @@ import hb_gf2  # noqa: E402
 import hb_sched_model as sm  # noqa: E402
 import hb_sched_trace as st  # noqa: E402
 import hb_stream as hs  # noqa: E402
+import hb_top_guard  # noqa: E402
 import hb_top_share as ts  # noqa: E402
 import hb_top_vectors as tv  # noqa: E402
 
@@ -92,7 +93,9 @@ def check_loose_frames(feed, received):
     sspec = feed.spec
     cut = {"full": 0, "truncated": 0, "never": 0, "unconverged": 0, "extra_leg": 0}
     pending = list(received)
-    for _, _, _, packet in feed.run.packets():
+    for _, _, drop, packet in feed.run.packets():
+        if drop:
+            continue
         model.accept(packet)
         for window in model.ready_windows():
             if not pending:
@@ -108,8 +111,6 @@ def check_one(feed, model, window, beats, cut):
     fields = header_fields(beats[0])
     if fields["unconverged"]:
         cut["unconverged"] += 1
-    if fields["truncated"] and not fields["late"]:
-        problems.append(f"stream {feed.stream} window {window.wseq}: truncated but not late")
     if fields["truncated"] and fields["legs"] == 0:
         cut["never"] += 1
         expected, model.carry = never_dispatched(feed, window, model.carry)
@@ -518,7 +519,9 @@ def path_frames(feed, iterations, never):
     model.enable()
     sspec = feed.spec
     frames = []
-    for _, _, _, packet in feed.run.packets():
+    for _, _, drop, packet in feed.run.packets():
+        if drop:
+            continue
         model.accept(packet)
         for window in model.ready_windows():
             if window.wseq == 0 and never:
@@ -764,18 +767,30 @@ def main(argv=None):
             if addr not in dumps:
                 problems.append(f"stream {s}: no read of {label}")
             values[label] = dumps.get(addr)
-        late_flags = sum(f["late"] for f in fields)
+        # a deadline miss is a window truncated or committed late
+        missed = sum(1 for f in fields if f["late"] or f["truncated"])
+        truncated = {f["wseq"] for f in fields if f["truncated"]}
         unconverged = sum(f["unconverged"] for f in fields)
-        any_late |= late_flags > 0
+        any_late |= missed > 0
         any_unconverged |= unconverged > 0
         header_iterations = sum(f["iterations"] for f in fields)
-        mine_late = sum(1 for w in late_trace if w.stream == s)
-        mine_border = sum(1 for w in borderline if w.stream == s)
+        mine_late = {w.wseq for w in late_trace if w.stream == s}
+        mine_border = {w.wseq for w in borderline if w.stream == s}
+        fewest = len(mine_late | truncated)
+        most = len(mine_late | truncated | mine_border)
+        # the late flag is the commit cycle against the deadline
+        for f in fields:
+            if f["wseq"] in mine_border:
+                continue
+            if f["late"] != (f["wseq"] in mine_late):
+                problems.append(f"stream {s} window {f['wseq']}: late flag {f['late']}, but "
+                                f"committed {'after' if f['wseq'] in mine_late else 'by'} its "
+                                "deadline in the trace")
         expect = {
             "WINDOWS": [len(got)],
             "ITERATIONS": [trace_iterations[s]],
             "PREEMPTIONS": [out.preemptions[s]],
-            "MISSES": list(range(mine_late, mine_late + mine_border + 1)),
+            "MISSES": list(range(fewest, most + 1)),
             "UNCONVERGED": [unconverged],
         }
         for label, allowed in expect.items():
@@ -791,9 +806,9 @@ def main(argv=None):
         if out.counter_preemptions[s] != out.preemptions[s]:
             problems.append(f"stream {s}: cnt_preempt_inc pulsed {out.counter_preemptions[s]} "
                             f"times for {out.preemptions[s]} saves")
-        if values["MISSES"] is not None and values["MISSES"] != late_flags:
-            problems.append(f"stream {s}: MISSES reads {values['MISSES']}, {late_flags} frames "
-                            "carry the late flag")
+        if values["MISSES"] is not None and values["MISSES"] != missed:
+            problems.append(f"stream {s}: MISSES reads {values['MISSES']}, {missed} frames "
+                            "carry the late or the truncated flag")
         print(f"stream {s}: windows {values['WINDOWS']}, iterations {values['ITERATIONS']}, "
               f"preemptions {values['PREEMPTIONS']}, misses {values['MISSES']}, unconverged "
               f"{values['UNCONVERGED']}")
@@ -803,7 +818,7 @@ def main(argv=None):
     else:
         if bool(irq & IRQ_DEADLINE) != any_late:
             problems.append(f"IRQ_STATUS {irq:#x}: DEADLINE cause {bool(irq & IRQ_DEADLINE)}, "
-                            f"late frames {any_late}")
+                            f"late or truncated frames {any_late}")
         if bool(irq & IRQ_UNCONV) != any_unconverged:
             problems.append(f"IRQ_STATUS {irq:#x}: UNCONV cause {bool(irq & IRQ_UNCONV)}, "
                             f"unconverged frames {any_unconverged}")
@@ -839,6 +854,8 @@ def main(argv=None):
         weight_check(out, spec, verdicts, trace)
     if "stop_check" in spec:
         stop_check(out, spec, feeds, verdicts, trace, received)
+    if "guard_check" in spec:
+        hb_top_guard.guard_check(out, trace, spec, feeds, received, verdicts)
     idle = load_report(out, out.first_cycle, out.last_cycle)
     print(f"engines idle {100 * idle:.1f}% of the run")
     engine_total = sum(out.engine_cycles.values()) or 1

@@ -53,12 +53,19 @@ class ShareFeed:
         self.model.enable()
         self.run = hs.StreamRun(self.stream, code_class, sspec["rounds"], sspec.get("p", 0.0),
                                 sspec.get("q", sspec.get("p", 0.0)), sspec["noise_seed"],
-                                sspec.get("first_seq", 0)).generate()
+                                sspec.get("first_seq", 0),
+                                drops=set(sspec.get("drops", []))).generate()
         self.frames = []
         self.window_count = 0
-        for _, _, _, packet in self.run.packets():
-            if self.model.accept(packet):
+        # entries that the stream's dropped rounds log
+        self.errors = []
+        for _, _, drop, packet in self.run.packets():
+            if drop:
+                continue
+            found = self.model.accept(packet)
+            if found and not self.run.drops:
                 raise ScenarioError(f"stream {self.stream}: unexpected log entry")
+            self.errors += found
             for window in self.model.ready_windows():
                 self.window_count += 1
                 if self.loose:

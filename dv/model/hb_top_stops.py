@@ -10,6 +10,21 @@ from hb_top_vectors import Host
 TAIL_CYCLES = 40000
 
 
+def timed_packets(feeds, start, period):
+    """(cycle, stream, packet) of every round that is sent, in cycle order."""
+    packets = []
+    for feed in feeds:
+        first = feed.spec.get("first", 0)
+        spacing = feed.spec.get("spacing", period)
+        pause_round, pause = feed.spec.get("pause", [0, 0])
+        for r, _, drop, packet in feed.run.packets():
+            if not drop:
+                delay = pause if pause_round and r >= pause_round else 0
+                packets.append((start + first + r * spacing + delay, feed.stream, packet))
+    packets.sort(key=lambda item: (item[0], item[1]))
+    return packets
+
+
 def scenario_stops(spec):
     """Streams whose rounds start at their own cycle and follow at their own spacing.
 
@@ -37,16 +52,7 @@ def scenario_stops(spec):
 
     # host waits after this point are counted from start
     start = host.latest() + SETTLE_CYCLES
-    packets = []
-    for feed in feeds:
-        first = feed.spec.get("first", 0)
-        spacing = feed.spec.get("spacing", period)
-        pause_round, pause = feed.spec.get("pause", [0, 0])
-        for r, _, drop, packet in feed.run.packets():
-            if not drop:
-                delay = pause if pause_round and r >= pause_round else 0
-                packets.append((start + first + r * spacing + delay, feed.stream, packet))
-    packets.sort(key=lambda item: (item[0], item[1]))
+    packets = timed_packets(feeds, start, period)
     last = packets[-1][0]
 
     # the write lands after the first window is ready and before the second

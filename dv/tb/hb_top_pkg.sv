@@ -1793,6 +1793,9 @@ package hb_top_pkg;
       end
       if (scenario.loose[stream]) begin
         check_loose(frame);
+        if (scenario.check_deadlines)
+          check_deadline(frame, $sformatf("stream %0d window %0d (loose)", stream,
+                                          frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W]));
         return;
       end
       if (next_frame[stream] >= scenario.frames[stream].size()) begin
