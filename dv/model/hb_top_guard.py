@@ -94,6 +94,7 @@ def model_run(spec, feeds):
     period = spec.get("period", ts.ROUND_PERIOD)
     windows = []
     periods = {}
+    first_ready = {}
     models = {}
     for feed in feeds:
         models[feed.stream] = hs.StreamModel(feed.stream, feed.code_class.m)
@@ -106,10 +107,14 @@ def model_run(spec, feeds):
             model.commit(window, ts._zero_frame(feed.code_class))
             iterations = (feed.spec.get("cap", 200) if feed.loose
                           else feed.frames[window.wseq].result.iterations)
-            windows.append(sm.PlannedWindow(s, window.wseq, cycle + len(packet.beats),
-                                            iterations, feed.code_class.params.leglen))
+            ready = cycle + len(packet.beats)
+            windows.append(sm.PlannedWindow(s, window.wseq, ready, iterations,
+                                            feed.code_class.params.leglen))
+            # the period is set back once the first window's packets are in, so a window
+            # that the same packet makes ready keeps the short one
             own = feed.spec.get("period_register", period)
-            relaxed = feed.spec.get("relax_period") and window.wseq > 0
+            first_ready.setdefault(s, ready)
+            relaxed = feed.spec.get("relax_period") and ready > first_ready[s]
             periods[(s, window.wseq)] = period if relaxed else own
     config = {f.stream: {"weight": f.spec.get("weight", 1), "cap": f.spec.get("cap", 200),
                          "period": period} for f in feeds}
