@@ -326,7 +326,27 @@ deadline or preempted) are compared in the testbench by window sequence and
 length only. After the run the model decodes each of those windows again,
 stopped after the iteration count in the header when the truncated flag is
 set, and compares the whole frame. The counters are read back and compared
-with the trace, the received frames and the replayed deadlines.
+with the trace, the received frames and the replayed deadlines. A window
+counts in ``MISSES`` when its frame is truncated or late, and the late flag
+of every frame must agree with its commit against its deadline in the trace.
+The deadline guard tests also give ``CHECK_DEADLINES``, so the testbench
+checks the late flag of their timing-dependent frames against the deadline
+and the commit cycle it traces itself.
+
+A deadline guard test names the window it watches and what must have
+happened to it (``guard_check``). From the trace the check confirms the
+situation the test is about (where the truncation request fell in the
+iteration, a save and a commit from the context with no resume, a stop
+request that turned into a truncation, loads or a restore beside a commit
+without an engine, a load abort with no start) and then its point: the
+window is committed by its deadline, its frame carries the truncated flag
+the situation calls for and no late flag, and frames of one stream leave in
+window order. Where the carry matters, the check also decodes the next
+window after a fold and after a cut on an engine and fails if the two frames
+are the same, since the frame comparison could then not tell the carries
+apart. The generator plays the same rounds through the scheduler's timing
+model and prints its timeline of the watched streams with the same checks,
+so the situation can be compared before a run.
 
 Gate-level tests
 ~~~~~~~~~~~~~~~~
@@ -990,15 +1010,106 @@ Tests
        bit clear.
      - I: Correction output; M: Truncation
      - runs in ``make test``
+   * - ``top_guard_run_check``, ``top_guard_run_variable``,
+       ``top_guard_run_scan``
+     - One never-converging window runs alone on an engine. Its period
+       register puts its truncation point so that the truncation request
+       reaches the engine within 10 cycles of the iteration tick before a
+       check phase (iteration 14), between 36 and 62 cycles after the tick,
+       which is the middle of a variable phase (iteration 11), or in the
+       final scan after the last iteration of a window at a cap of 16. From
+       the trace the check confirms where the request fell. The first two
+       windows end at the next iteration boundary with the truncated flag
+       and an iteration count equal to the engine's ticks, and the third
+       ends on its own at its cap with the flag clear. Each must be
+       committed by its deadline with the late flag clear, and its frame
+       and the next window's frame (which takes its carry) equal the model
+       cut where the window ended.
+     - M: Truncation
+     - runs in ``make test``, fails on the release RTL (known issue)
+   * - ``top_guard_waiting``, ``top_guard_preempted``, ``top_guard_saving``
+     - Never-converging windows hold the engines. A window with a deadline
+       400 cycles after its ready time is never dispatched and must be
+       folded into the carry, with legs 0, by its deadline. A
+       never-converging window that is stopped for a weight-8 window waits
+       preempted (at least 100 cycles after its save ends) until its
+       truncation point and must be committed from its context by its
+       deadline. In the saving case the same window has a deadline 95
+       cycles later than a save at its bound and two engine-less commits
+       allow, and while it is saved its stream's next window and a window
+       of another stream with an earlier deadline become ready, so its
+       truncation point passes during the save and it must be offered for
+       its commit from the context within the decision latency of the
+       save's end. The other stream's window is folded by its own
+       deadline.
+     - M: Truncation, Context memory
+     - runs in ``make test``, fails on the release RTL (known issue)
+   * - ``top_guard_stop_cutoff``
+     - A never-converging window is asked to stop for a weight-8 window
+       when its leg has two iterations left, with its deadline 35 cycles
+       past the point where a stop could still land, scan, save at its
+       bound and commit from the context. The stop request must turn into a
+       truncation request within the leg, the engine must never report
+       stopped, and the window must be committed from its engine, truncated,
+       by its deadline.
+     - M: Preemption, Truncation
+     - runs in ``make test``, fails on the release RTL (known issue)
+   * - ``top_guard_commit_restore``, ``top_guard_fold_loads``,
+       ``top_guard_overload_pair``
+     - Commits without an engine beside other context traffic. Two
+       never-converging windows are stopped for two weight-8 windows, and
+       when the shorter of these ends, one is restored while the other,
+       past its truncation point, is committed from its context
+       (``EXPECT_BESIDE CTXC RESTORE``). Four never-converging windows
+       reach their cap together and four new windows load on the engines
+       they free while a never-dispatched window is folded, with at least
+       four loads under way when its fold is offered. A never-converging
+       window waits preempted while a nominal window, never dispatched, has
+       its deadline 28 cycles later, so both commits share the lane. Every
+       window named must be committed by its deadline with the late flag
+       clear.
+     - M: Context memory, Truncation
+     - runs in ``make test``, fails on the release RTL (known issue)
+   * - ``top_guard_gap_pair``
+     - Four never-converging windows hold the engines, and one round packet
+       after a gap of four makes two windows of one stream ready, both due
+       380 cycles later. Both must be folded into the carry, the first
+       committed before the second, each by its deadline, and the stream's
+       third window must decode with the carry of both folds.
+     - M: Truncation, Scheduler
+     - runs in ``make test``, fails on the release RTL (known issue)
+   * - ``top_guard_idle_cap``
+     - A stream whose first window was folded at once is idle for about
+       14,000 cycles. Its next window needs the cap of 200 and becomes
+       ready within 40 cycles of the leg starts of all four
+       never-converging windows on the engines. A stop must be requested
+       within 40 cycles of its ready time (the stream takes its quantum at
+       once), and the window must reach its cap, untruncated, by its
+       deadline.
+     - M: Deficit, Isolation
+     - runs in ``make test``, fails on the release RTL (known issue)
+   * - ``top_guard_load_abort``
+     - Four weight-8 windows stop the four never-converging windows at one
+       leg boundary and load beside their four saves. The one with the
+       shortest deadline is dispatched with its truncation point 275
+       cycles ahead, which the contended saves outlast. Its load must be
+       aborted (``LOAD_ABORT`` on its engine and no start before it), the
+       window must be folded into the carry with legs 0 by its deadline,
+       and its stream's next window must decode with that carry, which
+       differs from the carry of a cut on the engine.
+     - M: Dispatch and load, Truncation
+     - runs in ``make test``, fails on the release RTL (known issue)
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
-       ``top_*_stop``, ``top_fairness_share``, ``top_fairness_whole``,
-       ``top_fairness_order``, ``top_fairness_idle``, ``top_overload_overload``
+       ``top_*_stop``, ``top_*_guard``, ``top_fairness_share``,
+       ``top_fairness_whole``, ``top_fairness_order``, ``top_fairness_idle``,
+       ``top_overload_overload``
      - The checks after each sharing run described under Scheduler trace.
        ``_whole`` holds each stream's share over the whole run to 3% of its
        weighted share, ``_order`` fails any interval in which a heavier
        weight got fewer iterations than a lighter one, ``_idle`` fails any
        engine time spent idle beside a dispatchable window past the decision
-       latency, and ``_stop`` checks the stop of the stop-rule tests.
+       latency, ``_stop`` checks the stop of the stop-rule tests and
+       ``_guard`` the point of each deadline guard test.
      - M: Scheduler
      - runs in ``make test``
 

@@ -28,6 +28,7 @@ truncation) and a timing model around them that plans the sharing scenarios.
 | `hb_top_axil.py` | overlapping host writes and reads on independent channels |
 | `hb_top_random.py` | all sixteen streams with their own periods, jitter, dropped rounds and consumer backpressure |
 | `hb_top_context.py` | the context path: four loads together, saves beside restores, owner checks after the hand-over, disables in a save or a restore, epochs behind a full output bank, class switches, truncations next to a window's end |
+| `hb_top_guard.py` | deadline guard scenarios on the stop-rule machinery, their timeline in the timing model, and the checks of their runs |
 | `hb_vectors.py` | command line for `.evec` and `.tvec` files |
 | `hb_accuracy.py` | logical failures of the engine (or the bit-exact model) and the float decoder on the same noise |
 
@@ -335,6 +336,48 @@ uninterrupted result with the truncated bit clear. A stop case may expect
 `stop_lands` may also be `solution_before_stop`. `EXPECT_SAVE` records name
 only the kept decision that a save keeps: the best solution once one is
 kept, else the best unconverged decision.
+
+## Deadline guard
+
+`hb_top_guard.py` builds its scenarios (`"scenario": "guard"`) with the
+stop-rule scenario of `hb_top_stops.py`, so rounds go out at each stream's
+`first` cycle and `spacing`, with an optional `pause` before a round, and a
+stream may drop rounds (`drops`, which makes a packet with a gap complete
+two windows). On top of that a case may give:
+
+| Field | Meaning |
+|---|---|
+| `place` | `stream`, `phase` (`check`, `variable` or `scan`) and `iteration`: the generator sets that stream's period register so that the truncation request of its window 0 falls at the start of the check phase after that iteration, in the middle of its variable phase, or in the final scan after the window's cap |
+| `beside` | pairs of activities for `EXPECT_BESIDE` |
+| `guard_check` | the watched window (`stream`, `wseq`), what must have happened to it (`kind`) and the figures of that kind |
+
+The placement aims with the running guard as the specification builds it
+(an iteration, the final scan, the hand-over and the scheduler's request
+latency) and with the cycles from a window's ready time to its start on an
+idle engine. The run checks where the request really fell.
+
+The generator also plays the rounds through `ShareSim`, with each window's
+own period register, and prints the timeline of the watched streams and the
+result of the same checks on the model's trace. It does not fail on them,
+because the timing model is not cycle-exact.
+
+The check kinds are `run_check`, `run_variable`, `run_scan` (a window that
+ran once, truncated where the kind says), `waiting` and `fold_loads` (never
+dispatched and folded, the latter with `loads` loads under way at the
+fold's offer), `preempted`, `saving` and `commit_restore` (saved once and
+committed from the context, after at least 100 cycles preempted, within the
+decision latency of the save's end, or beside a restore), `stop_cutoff` (a
+stop request followed by a truncation request within the leg, never
+stopped), `overload_pair` (the `overloaded` stream's preempted window and
+the watched window committed without an engine, deadlines at most
+`deadline_gap_max` apart), `gap_pair` (two windows made ready by one packet,
+committed in order) and `idle_cap` (a window after an idle spell of at least
+`idle_min` cycles, every engine starting a leg within `aligned` cycles of
+its ready time, a stop request within `stop_within` cycles, the cap reached
+untruncated). Every kind also needs the window committed by its deadline
+with the late flag clear, and `on_time` lists further streams whose windows
+must all be. With `carry` the check also fails when the next window decodes
+the same after a fold and after a cut on an engine.
 
 ## Readings of the specification
 
