@@ -15,14 +15,15 @@ HANDOVER_MAX = 64
 
 # Placement of a running window's truncation point. We take the running
 # guard as the specification builds it (rest of an iteration, final scan,
-# hand-over and the scheduler's request latency), and the cycles from a
-# window's ready time to its start on an idle engine and from its truncation
-# point to eng_trunc_req as a release run traced them. The run checks where
-# the request really fell, so these only aim the stimulus.
+# hand-over and the scheduler's request latency). A release run traced the
+# start on an idle engine 46 cycles after the ready time, each iteration tick
+# one cycle after the end the specification counts, and eng_trunc_req one
+# cycle after the point it was due. The run checks where the request really
+# fell, so these only aim the stimulus.
 REQUEST_LATENCY = 4
 RUNNING_GUARD = sm.ITER_COST + FINAL_SCAN_CYCLES + HANDOVER_MAX + REQUEST_LATENCY
-START_DELAY = 43
-REQUEST_LAG = 2
+START_DELAY = 47
+REQUEST_LAG = 1
 
 # where in its phase a truncation request must fall, in cycles after the
 # iteration tick that ends the previous iteration
