@@ -320,6 +320,7 @@ def engine_path(run, window, problems, label):
     done = next((c for c, state in changes if state == sm.ESTATE_DONE), None)
     if window.stops or any(state == sm.ESTATE_STOPPED for _, state in changes):
         problems.append(f"{label}: stopped on engine {engine}")
+        return None
     if start is None or done is None:
         problems.append(f"{label}: no start or no end on engine {engine}")
         return None
