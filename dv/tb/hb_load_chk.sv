@@ -91,6 +91,7 @@ module hb_load_chk (
           load_wseq[e] = int'(disp_wseq);
           load_restore[e] = disp_resume;
           load_begin[e] = now();
+          if (!disp_resume) dispatched[int'(disp_stream)][int'(disp_wseq)] = now();
           if (disp_resume) restore_open[disp_stream] = 1;
           else if (save_busy[e] || eng_state[2*e+:2] == StateStopped)
             beside_save_open[disp_stream] = 1;

@@ -13,6 +13,20 @@ package hb_top_pkg;
   localparam integer CORRUPT_MAX_CYCLES = 40000;
   localparam integer PROBE_WAIT = 8;
   localparam integer GROUP_TIMEOUT = 20000;
+  // cycles from an engine's done to its window's commit cycle with no other
+  // lane waiting, the first guess of an edge access at a commit
+  localparam integer COMMIT_AFTER_DONE = 43;
+
+  // decimal with an optional minus sign
+  function automatic bit parse_int(input string text, output longint value);
+    bit good;
+    if (text.len() > 1 && text.getc(0) == "-") begin
+      good = parse_dec(text.substr(1, text.len() - 1), value);
+      value = -value;
+      return good;
+    end
+    return parse_dec(text, value);
+  endfunction
 
   // xorshift32, so every thread draws its own repeatable sequence
   class hb_random;
@@ -52,6 +66,11 @@ package hb_top_pkg;
     logic [ 3:0] dest[$];
     logic [63:0] data[$];
     int          stall[$];
+    // offered once an engine has entered DONE with this window, and then
+    // only after the delay
+    int          after_stream = -1;
+    int          after_wseq;
+    int          after_delay;
   endclass
 
   class hb_frame;
@@ -74,7 +93,9 @@ package hb_top_pkg;
     HOST_GROUP,
     HOST_DISABLE_IN,
     HOST_CONSUMER,
-    HOST_WAIT_HELD
+    HOST_WAIT_HELD,
+    HOST_EDGE,
+    HOST_WAIT_TICK
   } host_kind_t;
 
   // requests that meet on the host port, counted by the concurrent host
@@ -118,6 +139,21 @@ package hb_top_pkg;
     // the activity a disable is placed in (a trace kind), and a consumer hold
     int          during;
     bit          hold;
+    // a load that the disable must abort before its start
+    bit          aborts;
+
+    // an access placed against a counter increment: a clear or a read, the
+    // counter, the event (an iteration tick by its index or the commit of a
+    // window) and the offset from it; data and alt hold the two accepted
+    // values, and a clear reads further counters after it
+    bit          clear;
+    int          counter;
+    bit          tick;
+    int          index;
+    int          offset;
+    int          also_counter[$];
+    logic [31:0] also_first[$];
+    logic [31:0] also_second[$];
 
     // concurrent groups: channel order of a write, second accepted read value
     byte         order;
@@ -247,6 +283,11 @@ package hb_top_pkg;
     bit          expect_overlap;
     bit          expect_engines;
     int          ready_percent = -1;
+    // cycles in which two or more error sources push, at least this many
+    int          errors_meet_min = -1;
+    // windows that must never be dispatched to an engine
+    int          unstarted_streams[$];
+    int          unstarted_wseqs[$];
 
     function void problem(input int line, input string text);
       problems.push_back($sformatf("line %0d: %s", line, text));
@@ -410,6 +451,75 @@ package hb_top_pkg;
               op.round = int'(values[5]);
               host_ops.push_back(op);
             end
+          end
+
+          "WAIT_TICK": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_WAIT_TICK;
+            op.line = line_number;
+            good = tokens.size() == 4 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] >= 1 && parse_dec(tokens[3], values[2]);
+            if (good) begin
+              op.stream = int'(values[0]);
+              op.index = int'(values[1]);
+              op.cycles = int'(values[2]);
+              host_ops.push_back(op);
+            end
+          end
+
+          "EDGE": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_EDGE;
+            op.line = line_number;
+            good = tokens.size() >= 9 && (tokens[1] == "READ" || tokens[1] == "CLEAR") &&
+                   hb_trace_pkg::counter_of(tokens[2]) >= 0 && parse_dec(tokens[3], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) &&
+                   (tokens[4] == "TICK" || tokens[4] == "COMMIT") &&
+                   parse_dec(tokens[5], values[1]) && parse_int(tokens[6], values[2]) &&
+                   parse_hex(tokens[7], hex[0]) && hex[0] <= 64'hFFFF_FFFF &&
+                   parse_hex(tokens[8], hex[1]) && hex[1] <= 64'hFFFF_FFFF;
+            // a tick is placed from the spacing of the two ticks before it
+            if (good && tokens[4] == "TICK") good = values[1] >= 3;
+            if (good) begin
+              op.clear = tokens[1] == "CLEAR";
+              op.counter = hb_trace_pkg::counter_of(tokens[2]);
+              op.stream = int'(values[0]);
+              op.tick = tokens[4] == "TICK";
+              op.index = int'(values[1]);
+              op.offset = int'(values[2]);
+              op.data = hex[0][31:0];
+              op.alt = hex[1][31:0];
+              good = (tokens.size() - 9) % 3 == 0 && (op.clear || tokens.size() == 9);
+              for (int i = 9; good && i + 2 < tokens.size(); i += 3) begin
+                good = hb_trace_pkg::counter_of(tokens[i]) >= 0 &&
+                       parse_hex(tokens[i+1], hex[2]) && hex[2] <= 64'hFFFF_FFFF &&
+                       parse_hex(tokens[i+2], hex[3]) && hex[3] <= 64'hFFFF_FFFF;
+                if (good) begin
+                  op.also_counter.push_back(hb_trace_pkg::counter_of(tokens[i]));
+                  op.also_first.push_back(hex[2][31:0]);
+                  op.also_second.push_back(hex[3][31:0]);
+                end
+              end
+            end
+            if (good) host_ops.push_back(op);
+          end
+
+          "NEVER_STARTED": begin
+            good = tokens.size() == 3 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535;
+            if (good) begin
+              unstarted_streams.push_back(int'(values[0]));
+              unstarted_wseqs.push_back(int'(values[1]));
+            end
+          end
+
+          "EXPECT_ERRORS_MEET": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) && values[0] >= 1;
+            if (good) errors_meet_min = int'(values[0]);
           end
 
           "DUMP_R": begin
@@ -756,9 +866,12 @@ package hb_top_pkg;
             op.line = line_number;
             op.during = hb_trace_pkg::kind_of(tokens[1]);
             values[1] = 0;
+            op.aborts = tokens[tokens.size()-1] == "ABORTED";
+            if (op.aborts) tokens.pop_back();
             good = (tokens.size() == 3 || tokens.size() == 4) && op.during >= 0 &&
                    parse_dec(tokens[2], values[0]) && values[0] < longint'(NUM_STREAMS) &&
-                   (tokens.size() == 3 || parse_dec(tokens[3], values[1]));
+                   (tokens.size() == 3 || parse_dec(tokens[3], values[1])) &&
+                   (!op.aborts || op.during == hb_trace_pkg::KindLoad);
             if (good) begin
               op.stream = int'(values[0]);
               op.cycles = int'(values[1]);
@@ -853,6 +966,27 @@ package hb_top_pkg;
               packet.stream = -1;
               packet.earliest = values[0];
               packet.tlast_beat = int'(values[2]);
+              packets.push_back(packet);
+            end
+          end
+
+          "PKT_AFTER_DONE": begin
+            hb_packet packet;
+            packet = new();
+            good = tokens.size() >= 7 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535 && parse_dec(tokens[3], values[2]) &&
+                   parse_dec(tokens[4], values[3]) && values[3] >= 1 &&
+                   parse_dec(tokens[5], values[4]) && values[4] <= values[3] &&
+                   parse_beats(tokens, 6, int'(values[3]), packet);
+            if (good) begin
+              packet.source = $sformatf("PKT_AFTER_DONE line %0d", line_number);
+              packet.stream = -1;
+              packet.earliest = 0;
+              packet.after_stream = int'(values[0]);
+              packet.after_wseq = int'(values[1]);
+              packet.after_delay = int'(values[2]);
+              packet.tlast_beat = int'(values[4]);
               packets.push_back(packet);
             end
           end
@@ -1412,6 +1546,7 @@ package hb_top_pkg;
         end
       hb_trace_pkg::disable_in_stream = op.stream;
       hb_trace_pkg::disable_in_kind = op.during;
+      hb_trace_pkg::disable_in_aborts = op.aborts;
       $display("line %0d: %s of stream %0d seen, disabling at cycle %0d", op.line, what,
                op.stream, hb_trace_pkg::now());
       write(HB_REG_STREAM_BASE + 16'(HB_REG_STREAM_STRIDE * op.stream) + HB_SREG_ENABLE, 32'd0,
@@ -1469,6 +1604,209 @@ package hb_top_pkg;
       else
         $display("line %0d: PREEMPTIONS of stream %0d is %0d, trace%s", op.line, op.stream, data,
                  hb_trace_pkg::engine_log[op.stream]);
+    endtask
+
+    // commit cycle less done cycle of the last window placed against, by stream
+    longint commit_latency[NUM_STREAMS];
+
+    function logic [15:0] counter_address(input int stream, input int counter);
+      return HB_REG_COUNT_BASE + 16'(HB_REG_COUNT_STRIDE * stream) + 16'(4 * counter);
+    endfunction
+
+    task wait_tick(input hb_host_op op);
+      int cycles;
+      cycles = 0;
+      while (hb_trace_pkg::increment_cycle[hb_trace_pkg::CounterIterations][op.stream].size() <
+             op.index) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: tick %0d of stream %0d not seen in %0d cycles",
+                                op.line, op.index, op.stream, EVENT_TIMEOUT));
+          return;
+        end
+      end
+      repeat (op.cycles) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+      end
+    endtask
+
+    // The cycle of the increment the access aims at, guessed from the ticks
+    // before it or from the engine's done. The guess only places the access,
+    // and the checks use the traced increment.
+    task edge_target(input hb_host_op op, output longint target);
+      int cycles;
+      int counter;
+      target = -1;
+      counter = op.tick ? hb_trace_pkg::CounterIterations : op.counter;
+      cycles = 0;
+      forever begin
+        if (op.tick &&
+            hb_trace_pkg::increment_cycle[counter][op.stream].size() >= op.index - 1) begin
+          longint last;
+          longint previous;
+          last = hb_trace_pkg::increment_cycle[counter][op.stream][op.index-2];
+          previous = hb_trace_pkg::increment_cycle[counter][op.stream][op.index-3];
+          target = last + (last - previous);
+          return;
+        end
+        if (!op.tick && hb_trace_pkg::done_cycle[op.stream].exists(op.index)) begin
+          target = hb_trace_pkg::done_cycle[op.stream][op.index] + commit_latency[op.stream];
+          return;
+        end
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: no %s %0d of stream %0d in %0d cycles", op.line,
+                                op.tick ? "tick" : "done of window", op.index, op.stream,
+                                EVENT_TIMEOUT));
+          return;
+        end
+      end
+    endtask
+
+    // 0 for the first accepted value, 1 for the second, -1 for neither
+    function int side_of(input logic [31:0] data, input logic [31:0] first,
+                         input logic [31:0] second);
+      if (data == first) return 0;
+      if (data == second) return 1;
+      return -1;
+    endfunction
+
+    // A read or a clear whose handshake is aimed at the cycle of a counter
+    // increment plus the offset. Both write channels go out in one cycle
+    // and every ready is taken at once, so the handshake lands where it is
+    // aimed whenever the slave is ready.
+    task edge_access(input hb_host_op op);
+      hb_trace_pkg::edge_access_t access;
+      longint target;
+      longint handshake;
+      logic [31:0] data;
+      logic [1:0] resp;
+      bit ok;
+      int side;
+      int cycles;
+
+      if (commit_latency[op.stream] == 0) commit_latency[op.stream] = COMMIT_AFTER_DONE;
+      edge_target(op, target);
+      if (target < 0) return;
+      target += op.offset;
+      while (hb_trace_pkg::now() < target - 1) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+      end
+
+      handshake = -1;
+      cycles = 0;
+      if (op.clear) begin
+        bit aw_done;
+        bit w_done;
+        aw_done = 0;
+        w_done = 0;
+        vif.awvalid <= 1'b1;
+        vif.awaddr <= HB_REG_COUNTER_CLEAR;
+        vif.awprot <= 3'b000;
+        vif.wvalid <= 1'b1;
+        vif.wdata <= 32'(1) << op.stream;
+        vif.wstrb <= 4'hF;
+        vif.bready <= 1'b1;
+        while (!(aw_done && w_done)) begin
+          @(posedge vif.clk);
+          if (state.abort) return;
+          if (vif.awvalid && vif.awready) begin
+            aw_done = 1;
+            vif.awvalid <= 1'b0;
+          end
+          if (vif.wvalid && vif.wready) begin
+            w_done = 1;
+            vif.wvalid <= 1'b0;
+          end
+          if (++cycles > HOST_TIMEOUT) begin
+            state.error($sformatf("line %0d: COUNTER_CLEAR not taken", op.line));
+            idle();
+            return;
+          end
+        end
+        handshake = hb_trace_pkg::now();
+        forever begin
+          @(posedge vif.clk);
+          if (state.abort) return;
+          if (vif.bvalid && vif.bready) break;
+          if (++cycles > HOST_TIMEOUT) begin
+            state.error($sformatf("line %0d: no BVALID for COUNTER_CLEAR", op.line));
+            idle();
+            return;
+          end
+        end
+        resp = vif.bresp;
+        vif.bready <= 1'b0;
+        if (resp != 2'b00)
+          state.error($sformatf("line %0d: COUNTER_CLEAR got resp %0d", op.line, resp));
+        read(counter_address(op.stream, op.counter), data, resp, ok);
+        if (!ok) return;
+      end else begin
+        vif.arvalid <= 1'b1;
+        vif.araddr <= counter_address(op.stream, op.counter);
+        vif.arprot <= 3'b000;
+        vif.rready <= 1'b1;
+        forever begin
+          @(posedge vif.clk);
+          if (state.abort) return;
+          if (vif.arvalid && vif.arready) begin
+            handshake = hb_trace_pkg::now();
+            vif.arvalid <= 1'b0;
+          end
+          if (vif.rvalid && vif.rready) break;
+          if (++cycles > HOST_TIMEOUT) begin
+            state.error($sformatf("line %0d: edge read not answered", op.line));
+            idle();
+            return;
+          end
+        end
+        data = vif.rdata;
+        resp = vif.rresp;
+        vif.rready <= 1'b0;
+      end
+
+      side = side_of(data, op.data, op.alt);
+      if (resp != 2'b00 || side < 0)
+        state.error($sformatf(
+                    "line %0d: %s of stream %0d reads %08h (resp %0d) after the %s, expected %08h or %08h",
+                    op.line, hb_trace_pkg::counter_name(op.counter), op.stream, data, resp,
+                    op.clear ? "clear" : "read", op.data, op.alt));
+      // counters cleared with it must show the same side of the increment
+      foreach (op.also_counter[i]) begin
+        int also;
+        read(counter_address(op.stream, op.also_counter[i]), data, resp, ok);
+        if (!ok) return;
+        also = side_of(data, op.also_first[i], op.also_second[i]);
+        if (op.also_first[i] == op.also_second[i] && also == 0) also = side;
+        if (resp != 2'b00 || also < 0 || also != side)
+          state.error($sformatf(
+                      "line %0d: %s of stream %0d reads %08h after the clear, expected %08h",
+                      op.line, hb_trace_pkg::counter_name(op.also_counter[i]), op.stream, data,
+                      side == 0 ? op.also_first[i] : op.also_second[i]));
+      end
+
+      access.clear = op.clear;
+      access.counter = op.tick ? hb_trace_pkg::CounterIterations : op.counter;
+      access.stream = op.stream;
+      access.tick = op.tick;
+      access.index = op.index;
+      access.aimed = op.offset;
+      access.handshake = handshake;
+      access.side = side;
+      access.line = op.line;
+      hb_trace_pkg::edge_accesses.push_back(access);
+
+      // later commits of the stream are aimed with the latency just seen
+      if (!op.tick) begin
+        longint increment;
+        increment = hb_trace_pkg::aimed_increment(access);
+        if (increment >= 0)
+          commit_latency[op.stream] = increment - hb_trace_pkg::done_cycle[op.stream][op.index];
+      end
     endtask
 
     // host records in file order
@@ -1540,6 +1878,14 @@ package hb_top_pkg;
           HOST_WAIT_HELD: begin
             ok = 1;
             wait_held(op);
+          end
+          HOST_EDGE: begin
+            ok = 1;
+            edge_access(op);
+          end
+          HOST_WAIT_TICK: begin
+            ok = 1;
+            wait_tick(op);
           end
           default: begin
             ok = 1;
@@ -1613,6 +1959,15 @@ package hb_top_pkg;
       ok = 1;
     endtask
 
+    // a packet placed after an engine's done waits for it
+    function bit after_done_due(input hb_packet packet);
+      if (packet.after_stream < 0) return 1;
+      if (!hb_trace_pkg::done_cycle[packet.after_stream].exists(packet.after_wseq)) return 0;
+      return hb_trace_pkg::now() >=
+          hb_trace_pkg::done_cycle[packet.after_stream][packet.after_wseq] +
+          longint'(packet.after_delay);
+    endfunction
+
     // The cycle count starts at the end of reset. Rounds start once the host
     // has finished the records ahead of the first ROUND.
     task run(input hb_scenario scenario);
@@ -1651,7 +2006,8 @@ package hb_top_pkg;
         chosen_due = 0;
         chosen_stream = -1;
         rounds_left = 0;
-        if (next_packet < scenario.packets.size() && scenario.packets[next_packet].earliest <= now)
+        if (next_packet < scenario.packets.size() && scenario.packets[next_packet].earliest <= now &&
+            after_done_due(scenario.packets[next_packet]))
         begin
           chosen = scenario.packets[next_packet];
           chosen_due = chosen.earliest;

@@ -136,8 +136,11 @@ module hb_top_tb;
           hb_trace_pkg::iteration_ticks[e].push_back(hb_trace_pkg::now());
         if (state_now == HB_ESTATE_STOPPED && state_before != HB_ESTATE_STOPPED)
           hb_trace_pkg::engine_stopped(stream, e);
-        if (state_now == HB_ESTATE_DONE && state_before != HB_ESTATE_DONE)
+        if (state_now == HB_ESTATE_DONE && state_before != HB_ESTATE_DONE) begin
           hb_trace_pkg::engine_finished(stream, e);
+          hb_trace_pkg::done_cycle[stream][int'(
+              u_dut.g_eng[e].u_eng.eng_win[HB_WIN0_WSEQ_LSB+:HB_WSEQ_W])] = hb_trace_pkg::now();
+        end
         if (u_dut.g_eng[e].u_eng.eng_resume) hb_trace_pkg::engine_resumed(stream, e);
         if (u_dut.g_eng[e].u_eng.eng_trunc_req && state_now == HB_ESTATE_RUNNING)
           hb_trace_pkg::truncation_requested(
@@ -269,6 +272,19 @@ module hb_top_tb;
           )
       );
     context_path_checks();
+    edge_checks();
+    if (scenario.errors_meet_min > 0) errors_meet_check();
+    foreach (scenario.unstarted_streams[i]) begin
+      int stream;
+      int wseq;
+      stream = scenario.unstarted_streams[i];
+      wseq = scenario.unstarted_wseqs[i];
+      if (hb_trace_pkg::dispatched[stream].exists(wseq))
+        failures.push_back($sformatf("stream %0d window %0d was dispatched at cycle %0d",
+                                     stream, wseq, hb_trace_pkg::dispatched[stream][wseq]));
+      else
+        $display("%s: stream %0d window %0d was never dispatched", test_name, stream, wseq);
+    end
     foreach (scenario.preempt_expects[i]) begin
       hb_preempt_expect expect_entry;
       int saves;
@@ -342,6 +358,8 @@ module hb_top_tb;
       if (disabled < a.first || disabled > a.last) continue;
       landed = 1;
       if (kind == hb_trace_pkg::KindLoad) beside_save_check(a, disabled);
+      if (kind == hb_trace_pkg::KindLoad && hb_trace_pkg::disable_in_aborts)
+        load_abort_check(a, disabled);
       if (kind == hb_trace_pkg::KindRun) run_end_check(a, disabled);
     end
     $display("%s: stream %0d disabled at cycle %0d, %s of the stream at%s", test_name, stream,
@@ -369,6 +387,31 @@ module hb_top_tb;
                                    disabled, load.engine));
   endtask
 
+  // The disabled load must end without a start pulse, and no engine may run
+  // the stream until it is enabled again.
+  task automatic load_abort_check(input hb_trace_pkg::interval_t load, input longint disabled);
+    longint enabled;
+    enabled = -1;
+    foreach (hb_trace_pkg::enable_cycles[load.stream][i])
+    if (enabled < 0 && hb_trace_pkg::enable_cycles[load.stream][i] > disabled)
+      enabled = hb_trace_pkg::enable_cycles[load.stream][i];
+    if (!load.aborted)
+      failures.push_back($sformatf(
+                         "the load of stream %0d on engine %0d (cycles %0d to %0d) ended with a start, not aborted",
+                         load.stream, load.engine, load.first, load.last));
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t a;
+      a = hb_trace_pkg::intervals[i];
+      if (a.kind != hb_trace_pkg::KindRun || a.stream != load.stream) continue;
+      if (a.first < load.first || (enabled >= 0 && a.first >= enabled)) continue;
+      failures.push_back($sformatf(
+                         "engine %0d ran stream %0d from cycle %0d to %0d, after the disabled load began at %0d",
+                         a.engine, a.stream, a.first, a.last, load.first));
+    end
+    $display("%s: the disabled load %s, stream %0d enabled again at cycle %0d", test_name,
+             load.aborted ? "was aborted" : "was not aborted", load.stream, enabled);
+  endtask
+
   task automatic run_end_check(input hb_trace_pkg::interval_t run, input longint disabled);
     int after;
     after = 0;
@@ -389,6 +432,81 @@ module hb_top_tb;
     if (run.finished || run.ending == int'(HB_ESTATE_STOPPED))
       failures.push_back($sformatf("the disabled window left RUNNING %s",
                                    run.finished ? "with a done pulse" : "stopped"));
+  endtask
+
+  // Accesses placed against counter increments. For each kind of access
+  // and counter, the side of the increment must change once as the offset
+  // from the traced increment grows, and accesses one cycle apart must show
+  // both sides, so that one of them met the increment.
+  task automatic edge_checks();
+    for (int clear = 0; clear < 2; clear++) begin
+      for (int counter = 0; counter < hb_trace_pkg::Counters; counter++) begin
+        int offsets[$];
+        int sides[$];
+        longint last_first;
+        longint first_second;
+        string text;
+        string what;
+        bit seen;
+        what = $sformatf("%s %s", clear ? "clear" : "read", hb_trace_pkg::counter_name(counter));
+        seen = 0;
+        foreach (hb_trace_pkg::edge_accesses[i]) begin
+          hb_trace_pkg::edge_access_t access;
+          longint increment;
+          access = hb_trace_pkg::edge_accesses[i];
+          if (access.clear != clear || access.counter != counter) continue;
+          seen = 1;
+          increment = hb_trace_pkg::aimed_increment(access);
+          if (increment < 0 || access.handshake < 0) begin
+            failures.push_back($sformatf("line %0d: %s: no traced increment or handshake",
+                                         access.line, what));
+            continue;
+          end
+          if (access.side < 0) continue;
+          offsets.push_back(int'(access.handshake - increment));
+          sides.push_back(access.side);
+        end
+        if (!seen) continue;
+        last_first = -1000000;
+        first_second = 1000000;
+        text = "";
+        foreach (offsets[i]) begin
+          text = {text, $sformatf(" %0d:%0d", offsets[i], sides[i])};
+          if (sides[i] == 0 && offsets[i] > last_first) last_first = offsets[i];
+          if (sides[i] == 1 && offsets[i] < first_second) first_second = offsets[i];
+        end
+        $display("%s: %s at offsets from the increment (offset:side)%s", test_name, what, text);
+        if (last_first >= first_second)
+          failures.push_back($sformatf(
+                             "%s: the first value seen at offset %0d and the second at offset %0d, so the side does not change once",
+                             what, last_first, first_second));
+        else if (last_first + 1 != first_second)
+          failures.push_back($sformatf(
+                             "%s: no accesses one cycle apart on both sides of the increment (first value up to offset %0d, second from %0d)",
+                             what, last_first, first_second));
+        else
+          $display("%s: %s shows the first value up to offset %0d and the second from offset %0d",
+                   test_name, what, last_first, first_second);
+      end
+    end
+  endtask
+
+  // cycles with errors from two or more sources
+  task automatic errors_meet_check();
+    string text;
+    text = "";
+    foreach (hb_trace_pkg::error_meet_cycle[i])
+    text = {
+      text,
+      $sformatf(
+          " %0d (sources %05b)", hb_trace_pkg::error_meet_cycle[i], hb_trace_pkg::error_meet_sources[i]
+      )
+    };
+    $display("%s: cycles with two or more error sources:%s", test_name,
+             text.len() != 0 ? text : " none");
+    if (hb_trace_pkg::error_meet_cycle.size() < scenario.errors_meet_min)
+      failures.push_back($sformatf("%0d cycles with errors from two or more sources, expected at least %0d",
+                                   hb_trace_pkg::error_meet_cycle.size(), scenario.errors_meet_min));
   endtask
 
   // context-path checks of the pass

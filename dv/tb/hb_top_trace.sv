@@ -93,10 +93,81 @@ package hb_trace_pkg;
   // iteration ticks of every engine in the pass
   longint iteration_ticks[Engines][$];
 
+  // cycles in which an engine entered DONE, and dispatch handshakes of new
+  // windows, by stream and window sequence
+  longint done_cycle[Streams][int];
+  longint dispatched[Streams][int];
+
+  // cycles in which a stream read enabled at the commit unit after reading
+  // disabled
+  longint enable_cycles[Streams][$];
+
+  // counter increment pulses at the unit ports, by counter and stream
+  localparam int CounterWindows = 0;
+  localparam int CounterIterations = 1;
+  localparam int CounterPreemptions = 2;
+  localparam int CounterMisses = 3;
+  localparam int CounterUnconverged = 4;
+  localparam int Counters = 5;
+  longint increment_cycle[Counters][Streams][$];
+
+  // Host accesses placed against an increment: the handshake cycle, the
+  // event they aim at and the side of the increment the value shows (0 for
+  // the first expected value, 1 for the second).
+  typedef struct {
+    bit     clear;
+    int     counter;
+    int     stream;
+    bit     tick;
+    int     index;
+    int     aimed;
+    longint handshake;
+    int     side;
+    int     line;
+  } edge_access_t;
+  edge_access_t edge_accesses[$];
+
+  // cycles in which two or more error sources pushed into their queues
+  longint error_meet_cycle[$];
+  int error_meet_sources[$];
+
+  function automatic string counter_name(input int counter);
+    case (counter)
+      CounterWindows: return "WINDOWS";
+      CounterIterations: return "ITERATIONS";
+      CounterPreemptions: return "PREEMPTIONS";
+      CounterMisses: return "MISSES";
+      CounterUnconverged: return "UNCONVERGED";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic int counter_of(input string name);
+    for (int counter = 0; counter < Counters; counter++)
+    if (counter_name(counter) == name) return counter;
+    return -1;
+  endfunction
+
+  // the increment an edge access aimed at: the tick of that index, or the
+  // first increment of the counter from the cycle the window's engine
+  // entered DONE; -1 when none was traced
+  function automatic longint aimed_increment(input edge_access_t access);
+    if (access.tick) begin
+      if (increment_cycle[CounterIterations][access.stream].size() < access.index) return -1;
+      return increment_cycle[CounterIterations][access.stream][access.index-1];
+    end
+    if (!done_cycle[access.stream].exists(access.index)) return -1;
+    foreach (increment_cycle[access.counter][access.stream][i])
+    if (increment_cycle[access.counter][access.stream][i] >= done_cycle[access.stream][access.index])
+      return increment_cycle[access.counter][access.stream][i];
+    return -1;
+  endfunction
+
   // a disable placed in an activity of the stream's window, and the window
   // a full output bank holds in its engine
   int disable_in_stream;
   int disable_in_kind;
+  bit disable_in_aborts;
   int held_wseq[Streams];
 
   // dispatch and start cycles of every new window, by stream and sequence
@@ -174,9 +245,17 @@ package hb_trace_pkg;
       dispatch_cycle[s].delete();
       start_cycle[s].delete();
       held_wseq[s] = -1;
+      done_cycle[s].delete();
+      dispatched[s].delete();
+      enable_cycles[s].delete();
+      for (int counter = 0; counter < Counters; counter++) increment_cycle[counter][s].delete();
     end
+    edge_accesses.delete();
+    error_meet_cycle.delete();
+    error_meet_sources.delete();
     disable_in_stream = -1;
     disable_in_kind = -1;
+    disable_in_aborts = 0;
     intervals.delete();
     foreach (load_cycles[kind]) load_cycles[kind].delete();
     save_cycles.delete();
@@ -249,7 +328,8 @@ module hb_sched_deadline_trace (
     input logic [  2:0] win_lag,
     input logic         save_done_valid,
     input logic [  3:0] save_done_stream,
-    input logic [ 15:0] cnt_preempt_inc
+    input logic [ 15:0] cnt_preempt_inc,
+    input logic [ 15:0] cnt_iter_inc
 );
   import hb_trace_pkg::*;
 
@@ -270,6 +350,10 @@ module hb_sched_deadline_trace (
         engine_log[save_done_stream] = {engine_log[save_done_stream], " saved"};
       end
       for (int s = 0; s < Streams; s++) if (cnt_preempt_inc[s]) preempt_inc_count[s]++;
+      for (int s = 0; s < Streams; s++) begin
+        if (cnt_preempt_inc[s]) increment_cycle[CounterPreemptions][s].push_back(now());
+        if (cnt_iter_inc[s]) increment_cycle[CounterIterations][s].push_back(now());
+      end
     end
   end
 endmodule
@@ -279,6 +363,8 @@ module hb_cmt_trace (
     input logic        clk,
     input logic        rst_n,
     input logic [15:0] cnt_window_inc,
+    input logic [15:0] cnt_miss_inc,
+    input logic [15:0] cnt_unconv_inc,
     input logic [15:0] cfg_enabled,
     input logic        ctxc_valid,
     input logic        ctxc_ready,
@@ -295,9 +381,16 @@ module hb_cmt_trace (
       enabled_before = '0;
     end else begin
       if (ctxc_valid && ctxc_ready) pending_context[ctxc_stream]++;
-      for (int s = 0; s < Streams; s++)
-      if (enabled_before[s] && !cfg_enabled[s]) disable_cycle[s] = now();
+      for (int s = 0; s < Streams; s++) begin
+        if (enabled_before[s] && !cfg_enabled[s]) disable_cycle[s] = now();
+        if (!enabled_before[s] && cfg_enabled[s]) enable_cycles[s].push_back(now());
+      end
       enabled_before = cfg_enabled;
+      for (int s = 0; s < Streams; s++) begin
+        if (cnt_window_inc[s]) increment_cycle[CounterWindows][s].push_back(now());
+        if (cnt_miss_inc[s]) increment_cycle[CounterMisses][s].push_back(now());
+        if (cnt_unconv_inc[s]) increment_cycle[CounterUnconverged][s].push_back(now());
+      end
       for (int s = 0; s < Streams; s++) begin
         if (!cnt_window_inc[s]) continue;
         commit_cycle[s].push_back(now());
@@ -314,8 +407,31 @@ module hb_cmt_trace (
   end
 endmodule
 
+// error sources that push in one cycle, at the queues in front of the log
+module hb_csr_error_trace #(
+    parameter int Sources = 5
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [Sources-1:0] source_valid
+);
+  import hb_trace_pkg::*;
+
+  always @(posedge clk) begin
+    if (rst_n && $countones(source_valid) >= 2) begin
+      error_meet_cycle.push_back(now());
+      error_meet_sources.push_back(int'(source_valid));
+    end
+  end
+endmodule
+
 bind hb_sched hb_sched_deadline_trace u_hb_sched_deadline_trace (.*);
 bind hb_cmt hb_cmt_trace u_hb_cmt_trace (.*);
+bind hb_csr hb_csr_error_trace u_hb_csr_error_trace (
+    .clk(clk),
+    .rst_n(rst_n),
+    .source_valid(u_errlog.errlog_src_valid)
+);
 
 // Owner-record fault injection. We flip bit 0 of a stream's record epoch
 // while its window is preempted, which the context checker flags, so
