@@ -163,7 +163,7 @@ The top-level testbench traces unit ports for these tests through
      - the host waits as for ``WAIT_PREEMPTED`` and arms the flip, which
        lands in the cycle after the commit unit takes the stream's window
        from the context manager
-   * - ``DISABLE_IN <kind> <stream> [<cycles>]``
+   * - ``DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]``
      - The host writes 0 to ``ENABLE`` once the stream's window is in the
        activity of that kind: ``SAVE`` (an engine stopped with it),
        ``RESTORE`` (a restore dispatched), ``RUN`` (an engine running it for
@@ -176,10 +176,20 @@ The top-level testbench traces unit ports for these tests through
        a run must have begun at least 72 cycles before, end without a done
        pulse and without a stop, and complete at most one iteration after
        the disable, not counting the 8 cycles of the scheduler's decision
-       latency.
+       latency. With ``ABORTED`` a load must end without a start pulse, and
+       no engine may run the stream until it is enabled again.
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
+   * - ``EDGE``, ``WAIT_TICK``
+     - a counter read or a clear aimed at an offset from an iteration tick
+       or a commit, and a wait for a tick (see the model's README)
+   * - ``PKT_AFTER_DONE``
+     - a packet offered a given delay after an engine reports a window done
+   * - ``EXPECT_ERRORS_MEET <n>``
+     - at least n cycles in which two or more error sources push
+   * - ``NEVER_STARTED <stream> <wseq>``
+     - the window must never be dispatched to an engine
    * - ``WAIT_HELD <stream> <cycles>``
      - the host waits until an engine has held the stream's finished window
        in DONE for that many cycles, and the window is noted as held
@@ -901,11 +911,13 @@ Tests
      - Four long windows hold the engines when a weight-8 window becomes
        ready, so one of them is stopped and the new window is loaded beside
        its save. The new window's stream is disabled during that load, which
-       the trace must show beside the save. The window leaves no frame and
-       no log entry, the stopped window resumes and is bit-exact, and the new
-       sequence decodes from a zero carry.
+       the trace must show beside the save. The load must then be aborted
+       without a start pulse, and no engine may run the stream before it is
+       enabled again. The window leaves no frame and no log entry, the
+       stopped window resumes and is bit-exact, and the new sequence decodes
+       from a zero carry.
      - I: Streams; M: Dispatch and load
-     - runs in ``make test``
+     - fails on the release RTL, see Planned tests
    * - ``top_disable_trunc_commit``
      - A preempted window stays saved past its deadline, and its stream is
        disabled 12 cycles after the commit from its context is taken, which
@@ -970,6 +982,57 @@ Tests
        after its engine took a truncation request.
      - I: Correction output
      - runs in ``make test``
+   * - ``top_counter_edges``
+     - Reads and clears of the per-stream counters placed across the cycle
+       in which the counter increments. A pinned window runs to its cap of
+       200, and in each of seven legs the host clears its stream between two
+       ticks, reads ``ITERATIONS`` at the third tick after that and clears
+       the stream at the fifth, 3 cycles before to 3 cycles after the tick.
+       A second stream has 29 pinned windows cut at their deadline, so
+       ``WINDOWS``, ``MISSES`` and ``UNCONVERGED`` increment in one commit
+       cycle, and reads of each counter and clears of the stream are placed
+       at the same offsets from those commits. A read must give the count
+       before or after the increment, and a clear must leave all the
+       stream's counters with the increment or all without it. Ordered by
+       the offset from the increment traced at the unit ports, the side
+       must change exactly once, between two accesses one cycle apart.
+       ``PREEMPTIONS`` is not placed, because its increment comes at the end
+       of a save and the scenario has no stopped window.
+     - I: Per-stream counters, Requests that meet
+     - runs in ``make test``
+   * - ``top_errors_same_cycle``
+     - Twelve one-beat packets, each a length fault, start 36 cycles after
+       the engine of a window cut at its deadline reports done, so ingest
+       raises errors through the commit cycle that logs ``DEADLINE``. Twelve
+       more run while the host writes weight 0 (``BAD_VALUE``). At least two
+       cycles must have two or more error sources pushing, as traced at the
+       queues in front of the log. Every entry must be in the log, compared
+       as a multiset because the interface leaves the order free, and
+       ``IRQ_STATUS`` must show ``ERROR``, ``DEADLINE`` and ``UNCONV`` after
+       the first pair and ``ERROR`` alone after the second, with no
+       overflow.
+     - I: Errors, Requests that meet
+     - runs in ``make test``
+   * - ``top_late_backpressure``
+     - The consumer takes no beat while one stream's windows fill their
+       lane's output bank, so its fifth window waits in its engine for
+       8,000 cycles, past its deadline. That frame must carry the late flag
+       and not the truncated one. Before this, a pinned window of another
+       stream is cut at its truncation point and must be committed by its
+       deadline, with the truncated flag and not the late one. Both windows
+       count in ``MISSES`` and log ``DEADLINE``, and every late flag is
+       compared with the traced deadline and commit cycle.
+     - I: Correction output; M: Truncation, Commit
+     - fails on the release RTL, see Planned tests
+   * - ``top_guard_too_late``
+     - A window whose deadline is 400 cycles after it is ready, closer than
+       the scheduler's dispatch limit, must never be dispatched. It is
+       committed without an engine by its deadline, with a zero correction,
+       the unconverged and truncated flags and no iterations, and its events
+       are folded into the carry of the next window, which runs without a
+       deadline. ``ITERATIONS`` counts the next window only.
+     - M: Truncation
+     - fails on the release RTL, see Planned tests
    * - ``eng_save_unconverged_commit``, ``eng_save_solution_before_stop``,
        ``eng_save_kept_solution_cap``, ``eng_save_144_erased_unconverged``
      - A save keeps only the kept decision that can still be committed: the
@@ -1497,8 +1560,28 @@ Planned tests
 -------------
 
 A test that waits for a feature that is specified and not built yet is
-listed here and stands in the known-issues list until it runs. No test
-waits at present.
+listed here and stands in the known-issues list until it runs. Three tests
+wait for the deadline guard, under which a window is cut early enough to be
+committed by its deadline. The rules they test are being written into
+*Humpback-BP microarchitecture* (Scheduler, Truncation), and the release RTL
+and scheduler model follow the older rule that every truncated window is
+late.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it waits for
+   * - ``top_late_backpressure``
+     - The truncated window committed by its deadline without the late
+       flag. The backpressure half runs on the release RTL.
+   * - ``top_guard_too_late``
+     - No dispatch of a window that cannot run one iteration before its
+       truncation point. The generator stops while the scheduler model has
+       no dispatch limit.
+   * - ``top_disable_load_beside_save``
+     - A disable during a load aborts the load before its start pulse.
 
 Formal proofs
 -------------

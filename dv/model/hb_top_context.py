@@ -498,6 +498,11 @@ def scenario_disable_in(spec):
     disable = f"DISABLE_IN {during} {target.stream}"
     if "disable_cycles" in spec:
         disable += f" {spec['disable_cycles']}"
+    if spec.get("aborted_in_load"):
+        # the disable must abort the load before its start pulse
+        if during != "LOAD":
+            raise ScenarioError("only a load can be aborted before its start")
+        disable += " ABORTED"
     host.lines.append(disable)
     host.wait(RETIRE_WAIT)
     host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(0, 0, epoch),

@@ -428,6 +428,7 @@ def run_scenario(scenario):
     import hb_top_random  # noqa: F401  (registers the random stream scenario)
     import hb_top_limits  # noqa: F401  (registers the host and input limit scenario)
     import hb_top_context  # noqa: F401  (registers the context-path scenarios)
+    import hb_top_csr  # noqa: F401  (registers the counter, error-log and late-flag scenarios)
     kind = scenario.get("scenario", "streams")
     if kind not in SCENARIOS:
         raise ScenarioError(f"unknown scenario {kind}")

@@ -28,6 +28,7 @@ truncation) and a timing model around them that plans the sharing scenarios.
 | `hb_top_axil.py` | overlapping host writes and reads on independent channels |
 | `hb_top_random.py` | all sixteen streams with their own periods, jitter, dropped rounds and consumer backpressure |
 | `hb_top_context.py` | the context path: four loads together, saves beside restores, owner checks after the hand-over, disables in a save or a restore, epochs behind a full output bank, class switches, truncations next to a window's end |
+| `hb_top_csr.py` | counter reads and clears against their increments, errors raised in one cycle, late windows under output backpressure, windows due too soon for an iteration |
 | `hb_vectors.py` | command line for `.evec` and `.tvec` files |
 | `hb_accuracy.py` | logical failures of the engine (or the bit-exact model) and the float decoder on the same noise |
 
@@ -303,7 +304,7 @@ load of every test.
 | `trunc_meets_end` | pinned windows run to their cap with deadlines placed across the last iteration | the cap's frame with the truncated flag clear, or a cut with it set |
 
 A `disable_in` case gives the cycles of its `DISABLE_IN` record as
-`disable_cycles`. With `carry_check` the generator fails unless every carry
+`disable_cycles`, and `aborted_in_load` adds `ABORTED` to it. With `carry_check` the generator fails unless every carry
 the old window could leave (its uninterrupted decision, the decision kept at
 each leg boundary of `stop_range`, or the fold of its events for `FOLD`)
 would change the new epoch's first frame, so the test can tell a carry that
@@ -320,7 +321,7 @@ left.
 |---|---|
 | `EXPECT_BESIDE <kind>:<stream or *> <kind>:<stream or *> [OTHER_COPY or WITHIN_TWICE]` | Two activities of different streams overlap in time. A kind is `LOAD`, `RESTORE`, `SAVE`, `CTXC` (commit from a context) or `FOLD` (commit of a never-dispatched window). `OTHER_COPY` asks for the two copies of one class, and `WITHIN_TWICE` for each of the pair in at most twice the cycles of the shortest activity of its kind. |
 | `CORRUPT_CTX_TAG_HANDOVER <stream>` | as `CORRUPT_CTX_TAG`, with the flip in the cycle after the commit unit takes the stream's window |
-| `DISABLE_IN <kind> <stream> [<cycles>]` | the host disables the stream as soon as its window's save, restore, run (`RUN`, once it has run more than the cycles), load beside a save (`LOAD`) or commit without an engine (`CTXC`, `FOLD`) is seen, waiting the cycles first for any kind but `RUN`, and the disable must land inside it |
+| `DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]` | the host disables the stream as soon as its window's save, restore, run (`RUN`, once it has run more than the cycles), load beside a save (`LOAD`) or commit without an engine (`CTXC`, `FOLD`) is seen, waiting the cycles first for any kind but `RUN`, and the disable must land inside it. With `ABORTED` (a `LOAD` only) the load must end without a start pulse, and no engine may run the stream until it is enabled again. |
 | `CONSUMER_HOLD`, `CONSUMER_GO` | the consumer takes no beat until the host lets it go |
 | `WAIT_HELD <stream> <cycles>` | the host waits until an engine has held the stream's finished window in DONE that long |
 | `EPOCH_CUT <stream> <frames>` | the first frames of the stream are its old epoch's, and from the held window on they must not leave |
@@ -377,3 +378,39 @@ Where the text allows more than one reading, the model takes the one below.
 - A window truncated at a leg boundary may count the next leg as started
   when that leg's initial pass completed before the engine ended. The pass
   writes no decision, so the frame check accepts either legs count.
+
+## Counters, errors and the late flag
+
+`hb_top_csr.py` places host accesses and packets against events inside the
+design. Every window that these scenarios cut at its deadline is of a pinned
+class, so every cut leaves the same all-zero decision and the frame is known
+for each iteration count the cut can land on (`TRUNC_WINDOW`). The range is
+widened below the release's truncation point by `cut_margin`, because the
+deadline guard cuts earlier.
+
+| Scenario | What happens | Expected by the model |
+|---|---|---|
+| `counter_edges` | A pinned window runs to its cap of 200, and in one leg per offset the host clears the stream between two ticks, reads `ITERATIONS` at the third tick after that and clears the stream at the fifth, each at the offset from the tick. A second stream has 29 windows cut at their deadline, so `WINDOWS`, `MISSES` and `UNCONVERGED` count in one commit cycle. The host reads each counter at every offset from a commit, then clears the stream at every offset and reads all its counters. | each read the count before or after the increment, each clear followed by all counters with or all without the increment (`ITERATIONS` 0), the final counts after a clear placed between commits |
+| `errors_same_cycle` | Twelve one-beat packets of a disabled stream (each a length fault) start a fixed delay after the engine of a cut window reports done, so they run through the commit that logs `DEADLINE`. Twelve more run while the host writes weight 0. | every `BAD_LENGTH`, `DEADLINE` and `BAD_VALUE` entry, `IRQ_STATUS` with `ERROR`, `DEADLINE` and `UNCONV` after the first pair and `ERROR` alone after the second |
+| `late_backpressure` | A pinned window of one stream is cut by its deadline. Then the consumer takes nothing while another stream's windows fill their lane's output bank, and its last window waits in its engine for `hold_cycles`, past its deadline. | the held window late and not truncated, the cut window truncated and not late, both in `MISSES` and with a `DEADLINE` entry |
+| `guard_too_late` | A window whose deadline is closer to its ready time than the scheduler's dispatch limit (`DISPATCH_CUT` of the scheduler model), then a window without a deadline | the first committed without an engine by its deadline (zero correction, unconverged, events folded into the next carry), never dispatched, `ITERATIONS` counting the second window only |
+
+`guard_too_late` stops with an error while the scheduler model has no
+dispatch limit, because the rule it tests is not in the model yet.
+
+| Record | Meaning |
+|---|---|
+| `EDGE <READ or CLEAR> <counter> <stream dec> <TICK or COMMIT> <index dec> <offset dec> <first hex> <second hex> [<counter> <first hex> <second hex> ...]` | The host reads the counter, or writes the stream's bit to `COUNTER_CLEAR` with address and data in one cycle and then reads the counter, so that the handshake lands the offset away from the increment of that iteration tick (counted from 1 in the pass) or of that window's commit. The tick is aimed by the spacing of the two ticks before it, and a commit by the engine's done plus 43 cycles, or the latency the last access traced. The value must be the first (before the increment, or kept after a clear) or the second. After a clear, each further counter is read and must show the same side. |
+| `WAIT_TICK <stream dec> <index dec> <cycles dec>` | the host waits until that many iteration ticks of the stream have been traced, then the cycles |
+| `PKT_AFTER_DONE <stream dec> <wseq dec> <delay dec> <beats dec> <tlast beat dec> <beats>` | a packet offered once an engine entered DONE with that window, and the delay has passed, in file order with the `PKT` records |
+| `EXPECT_ERRORS_MEET <n dec>` | fail unless at least n cycles had two or more error sources pushing into their queues |
+| `NEVER_STARTED <stream dec> <wseq dec>` | fail if that window was ever dispatched to an engine |
+
+The testbench traces each counter's increment pulse at the ports of the
+commit unit and the scheduler. After the run, it orders the accesses of each
+kind and counter by their offset from the traced increment and fails unless
+the side changes exactly once, between two accesses one cycle apart. The
+ports cannot tell which internal cycle an access took effect in, so this
+shows that some access met the increment and that the value on either side
+of it was right, not that the design applied the access in the cycle the
+interface names.
