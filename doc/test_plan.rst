@@ -987,7 +987,9 @@ Tests
        in which the counter increments. A pinned window runs to its cap of
        200, and in each of seven legs the host clears its stream between two
        ticks, reads ``ITERATIONS`` at the third tick after that and clears
-       the stream at the fifth, 3 cycles before to 3 cycles after the tick.
+       the stream at the fifth, from 6 cycles before the tick to the tick
+       itself (offsets of the handshake from the increment traced at the
+       unit port).
        A second stream has 29 pinned windows cut at their deadline, so
        ``WINDOWS``, ``MISSES`` and ``UNCONVERGED`` increment in one commit
        cycle, and reads of each counter and clears of the stream are placed
@@ -1015,7 +1017,7 @@ Tests
      - runs in ``make test``
    * - ``top_late_backpressure``
      - The consumer takes no beat while one stream's windows fill their
-       lane's output bank, so its fifth window waits in its engine for
+       lane's output bank, so its seventh window waits in its engine for
        8,000 cycles, past its deadline. That frame must carry the late flag
        and not the truncated one. Before this, a pinned window of another
        stream is cut at its truncation point and must be committed by its

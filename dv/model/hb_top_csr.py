@@ -206,9 +206,11 @@ def scenario_counter_edges(spec):
     host.write(tv.REG_COUNTER_CLEAR, mask)
     drain_group(host)
 
+    # the host's own waits follow the traffic, so the closing reads wait for
+    # the last window's engine rather than for a cycle count
     end = committer.windows[-1][1] + deadline + 3 * SETTLE_CYCLES
     tail = Host()
-    tail.wait(end - start)
+    tail.lines.append(f"WAIT_ENGINE DONE {name} {frames[-1].wseq} {SETTLE_CYCLES}")
     tail.read(tv.count_reg(ticker.stream, tv.CREG_WINDOWS), 1)
     tail.read(tv.count_reg(ticker.stream, tv.CREG_ITERATIONS),
               tick_frame.result.iterations - last_anchor)
