@@ -15,9 +15,6 @@ IRQ_DEADLINE = 1 << 2
 IRQ_ALL = 0x3F
 SSTATUS_MASK = 0xFF03
 
-# a header beat with TLAST is one beat long, so it is always a length fault
-BURST_BEATS = 1
-
 # pops that empty the log between phases, more than it can hold
 DRAIN_POPS = 20
 
@@ -68,13 +65,6 @@ def cut_counts(spec, stream):
     counts = running_counts(stream.spec["period_register"], stream.code_class.params.leglen)
     low = max(1, counts[0] - spec.get("cut_margin", 0))
     return list(range(low, counts[-1] + 1))
-
-
-def packet_lines(stream_packets):
-    lines = []
-    for cycle, packet in stream_packets:
-        lines.append(tv.packet_line(cycle, packet))
-    return lines
 
 
 def feed_packets(stream, start, special):
@@ -246,6 +236,7 @@ def counted(frame, counter):
 
 
 def burst_packet(stream):
+    """A header beat with TLAST, so always a length fault."""
     header = stream & 0xF
     return hs.Packet([(stream, header)], 0)
 
@@ -310,7 +301,7 @@ def scenario_errors_same_cycle(spec):
     # second burst at a fixed cycle, with the host's refused write inside it
     ready = cut.windows[0][1]
     second = ready + 4 * cut_spec["period_register"] + spec["second_after"]
-    for index in range(count):
+    for _ in range(count):
         lines.append(tv.packet_line(second, packet))
         errors += burst_model.accept(packet)
     host.lines.append(f"WAIT_BEATS {burst_stream} {count + burst_spec['host_after_beats']}")
