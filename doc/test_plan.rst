@@ -1564,10 +1564,10 @@ Planned tests
 A test that waits for a feature that is specified and not built yet is
 listed here and stands in the known-issues list until it runs. Three tests
 wait for the deadline guard, under which a window is cut early enough to be
-committed by its deadline. The rules they test are being written into
-*Humpback-BP microarchitecture* (Scheduler, Truncation), and the release RTL
-and scheduler model follow the older rule that every truncated window is
-late.
+committed by its deadline. *Humpback-BP microarchitecture* gives the rules
+they test (Scheduler, Deadline guard and Truncation), and the scheduler
+model follows them, while the release RTL still sets the late flag on every
+truncated window and has no dispatch limit or load abort.
 
 .. list-table::
    :header-rows: 1
@@ -1580,8 +1580,7 @@ late.
        flag. The backpressure half runs on the release RTL.
    * - ``top_guard_too_late``
      - No dispatch of a window that cannot run one iteration before its
-       truncation point. The generator stops while the scheduler model has
-       no dispatch limit.
+       truncation point (the dispatch limit).
    * - ``top_disable_load_beside_save``
      - A disable during a load aborts the load before its start pulse.
 

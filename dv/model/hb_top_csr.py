@@ -433,7 +433,13 @@ def scenario_guard_too_late(spec):
     iterations, and its events folded into the next window's carry. No
     engine time is charged, so ITERATIONS counts only the next window.
     """
-    cut_limit = guard_constant("DISPATCH_CUT")
+    # With no other window on the commit lane, the loading truncation point
+    # is the larger guard before the deadline, and the dispatch limit comes
+    # DISPATCH_CUT cycles ahead of it.
+    loading_guard = max(guard_constant("GUARD_RUN"),
+                        guard_constant("GUARD_LANE") + guard_constant("GUARD_ABORT"))
+    cut_limit = loading_guard + guard_constant("DISPATCH_CUT")
+    lane_guard = guard_constant("GUARD_LANE")
     host = Host()
     tables = tv.ClassTables()
     classes = _setup(spec, host, tables)
@@ -446,6 +452,9 @@ def scenario_guard_too_late(spec):
     if budget >= cut_limit:
         raise ScenarioError(f"a deadline {budget} cycles after ready leaves time for an "
                             f"iteration (limit {cut_limit})")
+    if budget <= lane_guard:
+        raise ScenarioError("the window's point on the commit lane would come before it is "
+                            "ready")
 
     late_wseq = spec["late_window"]
     errors = []

@@ -393,10 +393,10 @@ deadline guard cuts earlier.
 | `counter_edges` | A pinned window runs to its cap of 200, and in one leg per offset the host clears the stream between two ticks, reads `ITERATIONS` at the third tick after that and clears the stream at the fifth, each at the offset from the tick. A second stream has 29 windows cut at their deadline, so `WINDOWS`, `MISSES` and `UNCONVERGED` count in one commit cycle. The host reads each counter at every offset from a commit, then clears the stream at every offset and reads all its counters. | each read the count before or after the increment, each clear followed by all counters with or all without the increment (`ITERATIONS` 0), the final counts after a clear placed between commits |
 | `errors_same_cycle` | Twelve one-beat packets of a disabled stream (each a length fault) start a fixed delay after the engine of a cut window reports done, so they run through the commit that logs `DEADLINE`. Twelve more run while the host writes weight 0. | every `BAD_LENGTH`, `DEADLINE` and `BAD_VALUE` entry, `IRQ_STATUS` with `ERROR`, `DEADLINE` and `UNCONV` after the first pair and `ERROR` alone after the second |
 | `late_backpressure` | A pinned window of one stream is cut by its deadline. Then the consumer takes nothing while another stream's windows fill their lane's output bank, and its last window waits in its engine for `hold_cycles`, past its deadline. | the held window late and not truncated, the cut window truncated and not late, both in `MISSES` and with a `DEADLINE` entry |
-| `guard_too_late` | A window whose deadline is closer to its ready time than the scheduler's dispatch limit (`DISPATCH_CUT` of the scheduler model), then a window without a deadline | the first committed without an engine by its deadline (zero correction, unconverged, events folded into the next carry), never dispatched, `ITERATIONS` counting the second window only |
+| `guard_too_late` | A window whose deadline is closer to its ready time than the dispatch limit (the loading truncation point less `DISPATCH_CUT`), then a window without a deadline | the first committed without an engine by its deadline (zero correction, unconverged, events folded into the next carry), never dispatched, `ITERATIONS` counting the second window only |
 
-`guard_too_late` stops with an error while the scheduler model has no
-dispatch limit, because the rule it tests is not in the model yet.
+`guard_too_late` takes the guard constants from the scheduler model, which
+reads them from the RTL defines, and stops with an error if one is missing.
 
 | Record | Meaning |
 |---|---|
