@@ -1157,9 +1157,18 @@ and its report tells which are reached.
      - error log full, overflow flag, push and pop in one cycle
      - ``top_host_limits`` (full and overflow), none yet for a push and a
        pop in one cycle
+   * - host
+     - a counter read and a counter clear in the cycle of an increment
+     - ``top_counter_edges``
+   * - host
+     - errors from two sources in one cycle
+     - ``top_errors_same_cycle``
    * - commit
      - frame held by backpressure while the output buffer is full
      - ``top_four_engines``
+   * - commit
+     - a finished window held by backpressure past its deadline
+     - ``top_late_backpressure``
    * - commit
      - two engines finishing in one cycle
      - ``top_four_engines``, ``top_four_finish`` (all four)
@@ -1533,7 +1542,9 @@ Of the 205 bins, 17 were never hit.
    * - ``cg_cmt_lanes``
      - five lanes reading while the output is held
    * - ``cg_csr_errors``
-     - two or more error sources in one cycle
+     - two or more error sources in one cycle (``top_errors_same_cycle``,
+       written after the run, aims at it but has not been run on a
+       coverage build)
    * - ``cg_ctx_overlap``
      - a restore, a save and a context commit at once
    * - ``cg_ctx_trunc``
