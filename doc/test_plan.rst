@@ -946,8 +946,8 @@ Tests
        enabled again. The window leaves no frame and no log entry, the
        stopped window resumes and is bit-exact, and the new sequence decodes
        from a zero carry.
-     - I: Streams; M: Dispatch and load
-     - fails on the release RTL, see Planned tests
+     - I: Streams; M: Dispatch and load, Truncation
+     - runs in ``make test``
    * - ``top_disable_trunc_commit``
      - A preempted window stays saved past its deadline, and its stream is
        disabled 12 cycles after the commit from its context is taken, which
@@ -1055,7 +1055,7 @@ Tests
        count in ``MISSES`` and log ``DEADLINE``, and every late flag is
        compared with the traced deadline and commit cycle.
      - I: Correction output; M: Truncation, Commit
-     - fails on the release RTL, see Planned tests
+     - runs in ``make test``
    * - ``top_guard_too_late``
      - A window whose deadline is 400 cycles after it is ready, closer than
        the scheduler's dispatch limit, must never be dispatched. It is
@@ -1063,8 +1063,8 @@ Tests
        the unconverged and truncated flags and no iterations, and its events
        are folded into the carry of the next window, which runs without a
        deadline. ``ITERATIONS`` counts the next window only.
-     - M: Truncation
-     - fails on the release RTL, see Planned tests
+     - M: Deadline guard, Truncation
+     - runs in ``make test``
    * - ``eng_save_unconverged_commit``, ``eng_save_solution_before_stop``,
        ``eng_save_kept_solution_cap``, ``eng_save_144_erased_unconverged``
      - A save keeps only the kept decision that can still be committed: the
@@ -1694,27 +1694,8 @@ Planned tests
 -------------
 
 A test that waits for a feature that is specified and not built yet is
-listed here and stands in the known-issues list until it runs. Three tests
-wait for the deadline guard, under which a window is cut early enough to be
-committed by its deadline. *Humpback-BP microarchitecture* gives the rules
-they test (Scheduler, Deadline guard and Truncation), and the scheduler
-model follows them, while the release RTL still sets the late flag on every
-truncated window and has no dispatch limit or load abort.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - What it waits for
-   * - ``top_late_backpressure``
-     - The truncated window committed by its deadline without the late
-       flag. The backpressure half runs on the release RTL.
-   * - ``top_guard_too_late``
-     - No dispatch of a window that cannot run one iteration before its
-       truncation point (the dispatch limit).
-   * - ``top_disable_load_beside_save``
-     - A disable during a load aborts the load before its start pulse.
+listed here and stands in the known-issues list until it runs. No test
+waits at present.
 
 Formal proofs
 -------------

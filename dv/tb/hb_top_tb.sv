@@ -408,8 +408,12 @@ module hb_top_tb;
                          "engine %0d ran stream %0d from cycle %0d to %0d, after the disabled load began at %0d",
                          a.engine, a.stream, a.first, a.last, load.first));
     end
-    $display("%s: the disabled load %s, stream %0d enabled again at cycle %0d", test_name,
-             load.aborted ? "was aborted" : "was not aborted", load.stream, enabled);
+    if (load.aborted)
+      $display("%s: the disabled load was aborted, stream %0d enabled again at cycle %0d",
+               test_name, load.stream, enabled);
+    else
+      $display("%s: the disabled load was not aborted, stream %0d enabled again at cycle %0d",
+               test_name, load.stream, enabled);
   endtask
 
   task automatic run_end_check(input hb_trace_pkg::interval_t run, input longint disabled);
