@@ -188,7 +188,6 @@ module hb_top (
   wire [                HB_NUM_STREAMS-1:0] ctx_halt_set;
   wire [                HB_NUM_ENGINES-1:0] load_abort_req;
   wire [                HB_NUM_ENGINES-1:0] ctx_load_abort;
-  wire [                HB_NUM_ENGINES-1:0] load_abort_req;
 
   // carry and commit
   wire                                      carry_wr_valid;
@@ -477,9 +476,6 @@ module hb_top (
       .ram_bmask(tabram_bmask),
       .ram_rdata(tabram_rdata)
   );
-
-  // The scheduler does not ask for load aborts yet.
-  assign load_abort_req = {HB_NUM_ENGINES{1'b0}};
 
   // scheduler
   hb_sched u_sched (
