@@ -425,15 +425,18 @@ section of the project overview, *Humpback-BP*.
        overloaded stream adds a miss.
      - serious
      - A stream that becomes backlogged with D = 0 gets its quantum in that
-       cycle. The isolation arithmetic is closed again with the save at its
-       arbitration bound. It closes for saves of up to 182 cycles and misses
-       by 174 cycles at the bound of 356. Soft syndrome input is not built
-       in this design, so its load figures are not closed.
-     - model self-tests ``QuantumAtOnce``, ``top_guard_idle_cap``
-       (*pending*) and ``make perf-overload``. On the timing model the
-       overloaded stream still adds one miss, because its balance can cover
-       its window under light load (*Humpback-BP microarchitecture*,
-       Isolation).
+       cycle. A stream whose window was truncated stays backlogged until
+       that window's deadline, because the guard commits the window before
+       the stream's next window is ready. Without this the overloaded stream
+       came back with D = 0 every window and took an engine first in each
+       burst, and the heavy streams lost their credit. The isolation
+       arithmetic is closed again with the save at its arbitration bound. It
+       closes for saves of up to 182 cycles and misses by 174 cycles at the
+       bound of 356. Soft syndrome input is not built in this design, so its
+       load figures are not closed.
+     - model self-tests ``QuantumAtOnce`` and ``Deficit``,
+       ``top_guard_idle_cap`` (*pending*) and ``make perf-overload``. On the
+       timing model the overloaded stream adds no miss.
    * - 42
      - Reading a deadline miss as a commit after the deadline cannot fail
        once the guard holds, because only backpressure then makes a frame
