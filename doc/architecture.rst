@@ -1096,8 +1096,8 @@ time from the windows with the latest deadlines of each burst. On the
 scheduler's timing model of the fairness run (2,000 windows) 1,375 windows
 were committed from their contexts, 134 never ran and 490 were truncated on
 their engines. The whole-run shares stayed within 0.4% of the weighted
-shares, but the worst deviation in an interval grew from -48.5% to -74.7%
-at weight 1, from -17.0% to -39.9% at weight 2, from -8.0% to +27.6% at
+shares, but against the rules of release 1.0 on the same model the worst
+deviation in an interval grew from -48.5% to -74.7% at weight 1, from -17.0% to -39.9% at weight 2, from -8.0% to +27.6% at
 weight 4 and from +3.7% to -15.9% at weight 8.
 
 Truncation
