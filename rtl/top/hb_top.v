@@ -186,7 +186,9 @@ module hb_top (
   wire [                HB_NUM_STREAMS-1:0] stream_active;
   wire [                HB_NUM_STREAMS-1:0] sched_ref_clr;
   wire [                HB_NUM_STREAMS-1:0] ctx_halt_set;
+  wire [                HB_NUM_ENGINES-1:0] load_abort_req;
   wire [                HB_NUM_ENGINES-1:0] ctx_load_abort;
+  wire [                HB_NUM_ENGINES-1:0] load_abort_req;
 
   // carry and commit
   wire                                      carry_wr_valid;
@@ -476,6 +478,9 @@ module hb_top (
       .ram_rdata(tabram_rdata)
   );
 
+  // The scheduler does not ask for load aborts yet.
+  assign load_abort_req = {HB_NUM_ENGINES{1'b0}};
+
   // scheduler
   hb_sched u_sched (
       .clk              (clk),
@@ -511,6 +516,7 @@ module hb_top (
       .eng_stop_req     (eng_stop_req),
       .eng_trunc_req    (eng_trunc_req),
       .eng_abort_req    (eng_abort_req),
+      .load_abort_req   (load_abort_req),
       .ctx_load_abort   (ctx_load_abort),
       .ctx_eng_leglen   (ctx_eng_leglen),
       .save_done_valid  (save_done_valid),
@@ -612,6 +618,7 @@ module hb_top (
       .ctxc_word_valid     (ctxc_word_valid),
       .ctxc_word           (ctxc_word),
       .ctxc_drop           (ctxc_drop),
+      .load_abort_req      (load_abort_req),
       .ctx_halt_set        (ctx_halt_set),
       .ctx_load_abort      (ctx_load_abort),
       .ctx_err_valid       (ctx_err_valid),
