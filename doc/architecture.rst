@@ -1490,73 +1490,43 @@ decision words are granted every six cycles from cycle 10, so the 36 words
 leave in cycles 18 to 53. A commit of a never-dispatched window reads 12
 ring words instead and takes 54 cycles.
 
-When clients overlap, the arbitration decides who waits. The banks go
-first to the commit without an engine (there is one lane, so at most one),
-then to the saves and then to the restores, round robin within the saves
-and within the restores. The ring goes first to the reads of a commit
-without an engine, then to loads and restores, and an input beat still gets
-one cycle in four. An access is reserved for the cycle in which it reaches
-the banks when it is granted, so nothing granted earlier can collide with a
-later grant. The bounds below follow from this order, and
+When clients overlap, the commit without an engine goes first on the banks
+and the ring, then the saves and then the restores and loads (see Dispatch
+and load, Saves and restores and Engine-less commits, which derive the
+bounds). The context checker asserts every bound, and
 ``rtl/include/hb_defs.vh`` carries them for the scheduler.
 
-*Commit without an engine, 53 and 59 cycles.* With the banks first, a
-commit from a context is granted in the first cycle it bids, so it takes 53
-cycles as alone (``HB_CTX_COMMIT_BOUND``), as long as its lane has a free
-frame slot. A fold's 12 ring reads go first on the ring, but an input beat
-still takes one cycle after every three ring reads and a load's read
-already on the port goes first, so its 12th read comes by cycle 17 instead
-of 12 and it takes at most 59 cycles (``HB_CTX_FOLD_BOUND``). The lane then
-has its commit cycle at most 7 cycles after the last word (the third cycle
-at the earliest, and four more while the other lanes go first), so the
-scheduler counts 59 + 7 = 66 cycles from request to commit cycle
-(``HB_SCHED_COMMIT_COST``). The context manager takes the next request no
-earlier than the cycle after the previous commit's last word, so commits
-are at least 54 cycles apart, and a commit from a context makes at most 7
-bank grants in any 54 cycles. Folds make none.
+.. list-table::
+   :header-rows: 1
 
-The round-robin pointer of the saves, and that of the restores, moves past
-a client only when that client is granted. When a commit, or for the
-restores a save, takes the banks, the pointer holds, so one commit grant
-costs a waiting save one cycle and not four.
+   * - Case
+     - Bound (cycles)
+     - Constant
+   * - commit from a context, to its 36th word
+     - 53
+     - ``HB_CTX_COMMIT_BOUND``
+   * - commit of a never-dispatched window, to its 36th word
+     - 59
+     - ``HB_CTX_FOLD_BOUND``
+   * - save, beside three saves and commits back to back
+     - 356
+     - ``HB_CTX_SAVE_BOUND``
+   * - restore, beside a save on each other engine and commits back to
+       back
+     - 494
+     - ``HB_CTX_RESTORE_BOUND``
+   * - new window, four loads, saturated input and folds back to back
+     - 206
+     - ``HB_CTX_LOAD_BOUND``
+   * - load abort, request to ``ctx_load_abort``
+     - 17
+     - ``HB_CTX_ABORT_LAT``
 
-*Save, 356 cycles.* A save has 73 accesses. Beside three other saves it
-waits for at most one grant of each per access, so without commits its last
-grant comes by cycle 4 x 73 = 292 and it is released by 307, as in release
-1.0. The commits without an engine add their grants in the save's span L,
-at most 7 ceil(L / 54). L = 292 + 7 ceil(L / 54) gives L = 341, and the
-save is released by cycle 356 (``HB_CTX_SAVE_BOUND``). Restores never
-delay a save.
-
-*Restore, 494 cycles.* A restore has 43 accesses and bids in every cycle
-until its marginal rows are granted. After that each decision word may wait
-up to 5 cycles for room in the six-row buffer, 25 cycles for the last five.
-Beside three other restores it waits for at most one grant of each per
-access, and every grant of a save or a commit on its banks goes ahead of
-it. Each other engine saves at most once during a restore, because its next
-stop comes at least an initial pass and a leg of 8 (42 + 560 cycles) after
-the release of its previous save. With a save on each of the three other
-engines, each of them restoring after its save, and commits from contexts
-back to back, the last grant comes by L = 43 + 3 x 43 + 25 + 3 x 73 + 7
-ceil(L / 54) = 479, and the restore resumes by cycle 494
-(``HB_CTX_RESTORE_BOUND``). Beside three restores and the commits alone it
-resumes by 247. Note that a restore can so take longer than the 200 cycles
-of the load allowance.
-
-*New window, 206 cycles.* Four loads started in consecutive cycles make 96
-ring reads and take at most 140 cycles beside a saturated input, as before.
-When the lane runs folds back to back, one every 54 cycles with its 12 reads
-first on the ring, the last ring read of the four loads comes by cycle 193
-and the last of them starts by cycle 206 (``HB_CTX_LOAD_BOUND``). This is 6
-cycles over the 200-cycle allowance in that corner, which needs four folds
-back to back, four loads and an input beat waiting in every cycle.
-
-*Load abort.* A sequencer asked to abort a new window's load stops issuing
-in the next cycle, drains the reads in flight and reports through the
-one-a-cycle report queue, so ``ctx_load_abort`` comes within 17 cycles of
-the request (``HB_CTX_ABORT_LAT``). When the load finishes in the cycle in
-which the request is first seen, the start pulse follows in the next cycle
-and no abort answer comes.
+The scheduler counts a commit without an engine up to its commit cycle,
+which the context lane reaches at most 7 cycles after the last word (the
+third cycle at the earliest, and four more while the other lanes go first).
+It so takes 59 + 7 = 66 cycles from request to commit cycle
+(``HB_SCHED_COMMIT_COST``).
 
 Release 1.0 granted the banks round robin among all saves and restores,
 with the commits without an engine last. Its bounds were 307 cycles for a
