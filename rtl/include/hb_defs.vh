@@ -231,16 +231,6 @@ localparam [1:0] HB_CTX_KIND_DROW = 2'd1;
 localparam [1:0] HB_CTX_KIND_DGRP = 2'd2;
 localparam [1:0] HB_CTX_KIND_REC = 2'd3;
 
-// Proven worst-case cycle counts of the context path with engine-less
-// commits first on the banks and the ring (Cycle counts in the
-// microarchitecture). The restore bound assumes at most one save on each
-// other engine during the restore.
-localparam integer HB_CTX_LOAD_BOUND = 206;
-localparam integer HB_CTX_SAVE_BOUND = 356;
-localparam integer HB_CTX_RESTORE_BOUND = 494;
-localparam integer HB_CTX_COMMIT_BOUND = 53;
-localparam integer HB_CTX_FOLD_BOUND = 59;
-
 // WIN0 fields
 localparam integer HB_WIN0_STREAM_LSB = 0;
 localparam integer HB_WIN0_EPOCH_LSB = 8;
