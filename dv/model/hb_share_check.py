@@ -18,6 +18,7 @@ import hb_gf2  # noqa: E402
 import hb_sched_model as sm  # noqa: E402
 import hb_sched_trace as st  # noqa: E402
 import hb_stream as hs  # noqa: E402
+import hb_top_guard  # noqa: E402
 import hb_top_share as ts  # noqa: E402
 import hb_top_vectors as tv  # noqa: E402
 
@@ -103,7 +104,9 @@ def check_loose_frames(feed, received):
     sspec = feed.spec
     cut = {"full": 0, "truncated": 0, "never": 0, "unconverged": 0, "extra_leg": 0}
     pending = list(received)
-    for _, _, _, packet in feed.run.packets():
+    for _, _, drop, packet in feed.run.packets():
+        if drop:
+            continue
         model.accept(packet)
         for window in model.ready_windows():
             if not pending:
@@ -527,7 +530,9 @@ def path_frames(feed, iterations, never):
     model.enable()
     sspec = feed.spec
     frames = []
-    for _, _, _, packet in feed.run.packets():
+    for _, _, drop, packet in feed.run.packets():
+        if drop:
+            continue
         model.accept(packet)
         for window in model.ready_windows():
             if window.wseq == 0 and never:
@@ -787,26 +792,31 @@ def main(argv=None):
             if addr not in dumps:
                 problems.append(f"stream {s}: no read of {label}")
             values[label] = dumps.get(addr)
-        late_flags = sum(f["late"] for f in fields)
         misses = sum(1 for f in fields if missed(f))
+        truncated = {f["wseq"] for f in fields if f["truncated"]}
         unconverged = sum(f["unconverged"] for f in fields)
         any_miss |= misses > 0
         any_unconverged |= unconverged > 0
         header_iterations = sum(f["iterations"] for f in fields)
-        mine_late = sum(1 for w in late_trace if w.stream == s)
-        mine_border = sum(1 for w in borderline if w.stream == s)
+        mine_late = {w.wseq for w in late_trace if w.stream == s}
+        mine_border = {w.wseq for w in borderline if w.stream == s}
+        fewest = len(mine_late | truncated)
+        most = len(mine_late | truncated | mine_border)
+        # the late flag is the commit cycle against the deadline
+        for f in fields:
+            if f["wseq"] in mine_border:
+                continue
+            if f["late"] != (f["wseq"] in mine_late):
+                problems.append(f"stream {s} window {f['wseq']}: late flag {f['late']}, but "
+                                f"committed {'after' if f['wseq'] in mine_late else 'by'} its "
+                                "deadline in the trace")
         expect = {
             "WINDOWS": [len(got)],
             "ITERATIONS": [trace_iterations[s]],
             "PREEMPTIONS": [out.preemptions[s]],
-            "MISSES": [misses],
+            "MISSES": list(range(fewest, most + 1)),
             "UNCONVERGED": [unconverged],
         }
-        # the late flag says only whether the commit came after the deadline
-        if late_flags not in range(mine_late, mine_late + mine_border + 1):
-            problems.append(f"stream {s}: {late_flags} frames carry the late flag, the trace "
-                            f"commits {mine_late} windows after their deadline ({mine_border} "
-                            f"within {LATE_MARGIN} cycles of it)")
         for label, allowed in expect.items():
             if values[label] is not None and values[label] not in allowed:
                 problems.append(f"stream {s}: {label} reads {values[label]}, expected "
@@ -820,6 +830,9 @@ def main(argv=None):
         if out.counter_preemptions[s] != out.preemptions[s]:
             problems.append(f"stream {s}: cnt_preempt_inc pulsed {out.counter_preemptions[s]} "
                             f"times for {out.preemptions[s]} saves")
+        if values["MISSES"] is not None and values["MISSES"] != misses:
+            problems.append(f"stream {s}: MISSES reads {values['MISSES']}, {misses} frames "
+                            "carry the late or the truncated flag")
         print(f"stream {s}: windows {values['WINDOWS']}, iterations {values['ITERATIONS']}, "
               f"preemptions {values['PREEMPTIONS']}, misses {values['MISSES']}, unconverged "
               f"{values['UNCONVERGED']}")
@@ -865,6 +878,8 @@ def main(argv=None):
         weight_check(out, spec, verdicts, trace)
     if "stop_check" in spec:
         stop_check(out, spec, feeds, verdicts, trace, received)
+    if "guard_check" in spec:
+        hb_top_guard.guard_check(out, trace, spec, feeds, received, verdicts)
     idle = load_report(out, out.first_cycle, out.last_cycle)
     print(f"engines idle {100 * idle:.1f}% of the run")
     engine_total = sum(out.engine_cycles.values()) or 1
