@@ -395,7 +395,7 @@ section of the project overview, *Humpback-BP*.
        at its rank by its deadline. A stop request that is still
        outstanding when that no longer holds turns into a truncation.
      - model self-tests ``StopCutoff``, the rule replay of every sharing
-       test, and ``top_guard_stop_cutoff`` (*pending*)
+       test, and ``top_guard_stop_cutoff``
    * - 40
      - Commits without an engine had a fixed guard but the lowest priority
        on their one lane. A commit from a context beside a restore ended 34
@@ -415,7 +415,7 @@ section of the project overview, *Humpback-BP*.
      - model self-tests ``CommitLane``, ``TruncationPoints`` and
        ``DispatchLimit``, and ``top_guard_commit_restore``,
        ``top_guard_fold_loads``, ``top_guard_overload_pair``,
-       ``top_guard_load_abort`` and ``top_guard_too_late`` (*pending*)
+       ``top_guard_load_abort`` and ``top_guard_too_late``
    * - 41
      - A stream back from an idle spell has D = 0 and can ask for a stop
        only after the next top-up, up to about 182 cycles later. Its window
@@ -435,7 +435,7 @@ section of the project overview, *Humpback-BP*.
        bound of 356. Soft syndrome input is not built in this design, so its
        load figures are not closed.
      - model self-tests ``QuantumAtOnce`` and ``Deficit``,
-       ``top_guard_idle_cap`` (*pending*) and ``make perf-overload``. On the
+       ``top_guard_idle_cap`` and ``make perf-overload``. On the
        timing model the overloaded stream adds no miss.
    * - 42
      - Reading a deadline miss as a commit after the deadline cannot fail
@@ -450,7 +450,7 @@ section of the project overview, *Humpback-BP*.
        listed as a known issue with their count.
      - ``make perf-overload`` and ``top_overload`` (misses listed with
        their iterations), ``hb_sched_study.py --compare`` on the model, and
-       ``top_late_backpressure`` (*pending*)
+       ``top_late_backpressure``
    * - 43
      - A gap of four rounds gives one stream two ready windows with
        deadlines a few cycles apart. The second can be folded only after
@@ -461,4 +461,3 @@ section of the project overview, *Humpback-BP*.
        of its first window moves 66 cycles earlier and the stream counts
        twice in the other streams' ranks.
      - model self-test ``TruncationPoints`` and ``top_guard_gap_pair``
-       (*pending*)
