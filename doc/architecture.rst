@@ -1227,20 +1227,6 @@ answer back. Ring reads win three of every four syndrome SRAM cycles that
 an input beat also wants. A request that the port offered and did not take
 stays on the port, so a commit that asks in the next cycle waits for it.
 
-Four new windows dispatched in consecutive cycles make 96 ring reads. With
-an input beat waiting in every cycle these take at most 128 cycles, and each
-window starts within 140 cycles. A window starts at most 13 cycles after its
-last ring read, as it does alone (read 24 in cycle 24, start in cycle 37).
-Never-dispatched commits add 12 reads each, at least 54 cycles apart. With
-such commits back to back, a cycle-level count of the port (four sequencers
-round robin, the commit first, one beat after every three reads) puts the
-last of the 96 reads at cycle 193, so each new window starts within 206
-cycles of its dispatch (``HB_CTX_LOAD_BOUND``). That is up to 6 cycles over
-the 200-cycle load allowance of the window budget, in the corner where four
-never-dispatched windows are committed one after another while four engines
-load and an input beat waits in every cycle. Without input beats the same
-case starts every window within 145 cycles.
-
 A dispatch may name an engine that is still stopped, whose save has not
 finished. The incoming window's syndrome, WIN0, WIN1 and class words then go
 through the access port beside the save, once the save has read the relay
@@ -1252,13 +1238,14 @@ The scheduler can take a new window back before it starts. It raises
 ``load_abort_req`` for the engine and holds it until the answer. The
 sequencer then issues nothing more, waits for the ring and table answers
 already on their way and pulses ``ctx_load_abort`` for the engine through
-the report queue (see Disable and errors), at most 17 cycles after the
-request. No start pulse follows. Words already written stay in the engine,
-which is harmless because the next load writes all 29 again. The ring
-rounds are only read, never released, so the window can still be folded by
-an engine-less commit later. A load beside a save is aborted in the same way,
-and its engine goes idle at the save's release as usual. The request applies
-to new windows only and is never raised during a restore.
+the report queue (see Disable and errors), within ``HB_CTX_ABORT_LAT``
+cycles of the request (see Cycle counts). No start pulse follows. Words
+already written stay in the engine, which is harmless because the next load
+writes all 29 again. The ring rounds are only read, never released, so the
+window can still be folded by an engine-less commit later. A load beside a
+save is aborted in the same way, and its engine goes idle at the save's
+release as usual. The request applies to new windows only and is never
+raised during a restore.
 
 The start pulse and the request can meet. When the load finishes (its last
 word written and the engine idle) in a cycle in which the request is high,
@@ -1346,47 +1333,23 @@ the class words from the copy that WIN0 names, and the events are read from
 the ring again, which keeps them until the window is committed. The restore
 pulses resume once the 33 access-port words and the 72 rows are written.
 
-The banks are granted every cycle, greedily in a fixed order: the
-engine-less commit first, then the four saves in round-robin order, then the
-four restores in round-robin order. Accesses to disjoint banks go in the
-same cycle. Each group has its own round-robin pointer, which moves past the
+The banks are granted every cycle, greedily in a fixed order: the engine-
+less commit first, then the four saves in round-robin order, then the four
+restores in round-robin order. Accesses to disjoint banks go in the same
+cycle. Each group has its own round-robin pointer, which moves past the
 group's first bidder only when that bidder is granted. When a client ahead
 of the group has taken the first bidder's banks, the pointer holds, so such
 a cycle costs a waiting client one cycle and no more. A marginal row and a
 decision word take all twelve banks, a saved decision row two and the record
 eight. An access is granted in one cycle, presented to the banks four cycles
 later (when a save's wide-port data arrives) and its data is back three
-cycles after that. The 1024x64 macro gives its data
-7.4 ns after the clock at the slow corner, so every bank output is
-registered before it is selected.
+cycles after that. The 1024x64 macro gives its data 7.4 ns after the clock
+at the slow corner, so every bank output is registered before it is
+selected.
 
-A save bids in every cycle until its 73 accesses are granted and never waits
-for a restore. Each of its accesses waits at most three cycles for other
-saves, so beside three other saves its last grant comes by cycle
-4 x 73 = 292. Every bank grant of a commit can add one cycle. A commit makes
-at most 7 grants in any 54 consecutive cycles (see Engine-less commits), so
-with commits back to back the last grant comes by cycle 341, of which 49
-are commit cycles (7 x ceil(341 / 54) = 49). The record is written 5 cycles
-after its grant and the report queue adds at most 8, so a save is released
-by cycle 356 (``HB_CTX_SAVE_BOUND``), or by 307 without commits.
-
-A restore has 43 accesses but does not bid in every cycle. Once its
-marginal rows are granted, each remaining decision word waits up to 5 cycles
-for room in the row buffer, 25 cycles for the five words. Other restores
-cost it at most three cycles per access, and every grant of a save or a
-commit on its banks one more cycle. Its last row is written at most 13
-cycles after its last grant and resume follows 2 cycles later. Beside three
-other restores and commits back to back its last grant comes by cycle
-172 + 25 + 35 = 232, and it resumes by cycle 247. Beside a save on each of
-the other three engines, which may also restore after their saves, the
-saves add up to 3 x 73 = 219 cycles and the commits 63, so the last grant
-comes by 479 and the restore resumes by cycle 494
-(``HB_CTX_RESTORE_BOUND``). This assumes that each other engine saves at
-most once during the restore. It does, because an engine stops again only
-after an initial pass and a leg of at least 8 iterations, at least 602
-cycles after its release. A restore beside saves can therefore take longer
-than the 200-cycle load allowance of the window budget, because saves always
-go first.
+Saves therefore never wait for restores, and a restore beside saves waits
+for every one of their accesses on its banks. Cycle counts gives the
+resulting bounds.
 
 Engine-less commits
 ^^^^^^^^^^^^^^^^^^^
@@ -1400,21 +1363,11 @@ the ring, folds them into the carry and passes an all-zero decision.
 
 These commits go ahead of every save, restore and load on the banks and
 on the ring. The scheduler asks for each one at its truncation point, so the
-commit must end in a known time. A commit from a context is granted the
-banks in every cycle it bids and takes its 53 cycles whatever the other
-clients do (``HB_CTX_COMMIT_BOUND``). A commit of a never-dispatched window
-still loses a ring cycle to an input beat after every three reads, and its
-first read can wait behind a sequencer's request already on the port. Its
-twelfth read then comes by cycle 17 instead of 12, and the commit takes at
-most 59 cycles (``HB_CTX_FOLD_BOUND``). Both figures assume a free frame
-slot on the context lane, so only output backpressure can hold a commit
-back (see Commit).
-
-One commit runs at a time. The next request is taken at the earliest in the
-cycle after the previous commit's 36th word, so commits start at least 54
-cycles apart, and a commit from a context makes at most 7 bank grants (the
-record and six decision words) in any 54 consecutive cycles. A commit of a
-never-dispatched window makes none.
+commit must end in a known time whatever the loads do (see Cycle counts).
+Only output backpressure, which can fill the frame slots of the context
+lane, holds a commit back. One commit runs at a time, and the next request
+is taken at the earliest in the cycle after the previous commit's 36th
+word.
 
 When a context read fails its owner check after the window has been handed
 over, the context manager sends no more words and pulses ``ctxc_drop`` to
