@@ -526,7 +526,7 @@ def points(cfg, trace, out, received, feeds):
         frame_flags(fields, problems, label, truncated=False)
         if isinstance(fields, dict) and fields["unconverged"] and fields["iterations"] != cfg["cap"]:
             problems.append(f"{label}: ended unconverged after {fields['iterations']} "
-                            f"iterations, short of its cap {cfg['cap']}")
+                            f"iterations, not at its cap of {cfg['cap']}")
         earlier = [w for w in run.out.windows if w.stream == stream and w.wseq < wseq]
         last = max((w.committed for w in earlier if w.committed is not None), default=None)
         if last is not None and window.ready - last < cfg.get("idle_min", 2000):
