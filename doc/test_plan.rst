@@ -163,7 +163,7 @@ The top-level testbench traces unit ports for these tests through
      - the host waits as for ``WAIT_PREEMPTED`` and arms the flip, which
        lands in the cycle after the commit unit takes the stream's window
        from the context manager
-   * - ``DISABLE_IN <kind> <stream> [<cycles>]``
+   * - ``DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]``
      - The host writes 0 to ``ENABLE`` once the stream's window is in the
        activity of that kind: ``SAVE`` (an engine stopped with it),
        ``RESTORE`` (a restore dispatched), ``RUN`` (an engine running it for
@@ -176,10 +176,20 @@ The top-level testbench traces unit ports for these tests through
        a run must have begun at least 72 cycles before, end without a done
        pulse and without a stop, and complete at most one iteration after
        the disable, not counting the 8 cycles of the scheduler's decision
-       latency.
+       latency. With ``ABORTED`` a load must end without a start pulse, and
+       no engine may run the stream until it is enabled again.
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
+   * - ``EDGE``, ``WAIT_TICK``
+     - a counter read or a clear aimed at an offset from an iteration tick
+       or a commit, and a wait for a tick (see the model's README)
+   * - ``PKT_AFTER_DONE``
+     - a packet offered a given delay after an engine reports a window done
+   * - ``EXPECT_ERRORS_MEET <n>``
+     - at least n cycles in which two or more error sources push
+   * - ``NEVER_STARTED <stream> <wseq>``
+     - the window must never be dispatched to an engine
    * - ``WAIT_HELD <stream> <cycles>``
      - the host waits until an engine has held the stream's finished window
        in DONE for that many cycles, and the window is noted as held
@@ -239,18 +249,28 @@ assertions, and a failing one fails the test.
    * - ``hb_sched_chk``
      - ``hb_sched``
      - no stream on two engines, dispatch handshake, window queue and
-       retirement
+       retirement, the engine-less rank against the deadline order, every
+       truncation, engine-less commit and load abort at or after its point,
+       engine-less commits in deadline order, no dispatch, resume or stop
+       past its cut-off, a stop still outstanding at its cut-off turned into
+       a truncation in that cycle, and the load-abort handshake
    * - ``hb_ctx_chk``
      - ``hb_ctx``
      - handshakes and port FIFOs, no two grants on one bank, owner checks
-       on every bank access, the load allowance on every load, the 36 words
-       or a drop after a hand-over, start only after a complete load
+       on every bank access, the load allowance on every load, the proven
+       bound of every load, restore, save and engine-less commit
+       (``HB_CTX_*_BOUND``), load abort requests only during a new
+       window's load and answered within 17 cycles, no start after the
+       stream is disabled, the 36 words or a drop after a hand-over, start
+       only after a complete load
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
        epoch in window order, frame length of the class, one commit per
        cycle, hand-over within 64 cycles while a slot is free, 36 words
-       after each context commit
+       after each context commit, the late flag from ``stream_late`` in the
+       commit cycle, one ``MISSES`` count and one ``DEADLINE`` entry for
+       every truncated or late window
    * - ``hb_csr_chk``
      - ``hb_csr``
      - AXI4-Lite rules inside the slave, readiness, error queues and log
@@ -921,11 +941,13 @@ Tests
      - Four long windows hold the engines when a weight-8 window becomes
        ready, so one of them is stopped and the new window is loaded beside
        its save. The new window's stream is disabled during that load, which
-       the trace must show beside the save. The window leaves no frame and
-       no log entry, the stopped window resumes and is bit-exact, and the new
-       sequence decodes from a zero carry.
+       the trace must show beside the save. The load must then be aborted
+       without a start pulse, and no engine may run the stream before it is
+       enabled again. The window leaves no frame and no log entry, the
+       stopped window resumes and is bit-exact, and the new sequence decodes
+       from a zero carry.
      - I: Streams; M: Dispatch and load
-     - runs in ``make test``
+     - fails on the release RTL, see Planned tests
    * - ``top_disable_trunc_commit``
      - A preempted window stays saved past its deadline, and its stream is
        disabled 12 cycles after the commit from its context is taken, which
@@ -990,6 +1012,59 @@ Tests
        after its engine took a truncation request.
      - I: Correction output
      - runs in ``make test``
+   * - ``top_counter_edges``
+     - Reads and clears of the per-stream counters placed across the cycle
+       in which the counter increments. A pinned window runs to its cap of
+       200, and in each of seven legs the host clears its stream between two
+       ticks, reads ``ITERATIONS`` at the third tick after that and clears
+       the stream at the fifth, from 6 cycles before the tick to the tick
+       itself (offsets of the handshake from the increment traced at the
+       unit port).
+       A second stream has 29 pinned windows cut at their deadline, so
+       ``WINDOWS``, ``MISSES`` and ``UNCONVERGED`` increment in one commit
+       cycle, and reads of each counter and clears of the stream are placed
+       at the same offsets from those commits. A read must give the count
+       before or after the increment, and a clear must leave all the
+       stream's counters with the increment or all without it. Ordered by
+       the offset from the increment traced at the unit ports, the side
+       must change exactly once, between two accesses one cycle apart.
+       ``PREEMPTIONS`` is not placed, because its increment comes at the end
+       of a save and the scenario has no stopped window.
+     - I: Per-stream counters, Requests that meet
+     - runs in ``make test``
+   * - ``top_errors_same_cycle``
+     - Twelve one-beat packets, each a length fault, start 36 cycles after
+       the engine of a window cut at its deadline reports done, so ingest
+       raises errors through the commit cycle that logs ``DEADLINE``. Twelve
+       more run while the host writes weight 0 (``BAD_VALUE``). At least two
+       cycles must have two or more error sources pushing, as traced at the
+       queues in front of the log. Every entry must be in the log, compared
+       as a multiset because the interface leaves the order free, and
+       ``IRQ_STATUS`` must show ``ERROR``, ``DEADLINE`` and ``UNCONV`` after
+       the first pair and ``ERROR`` alone after the second, with no
+       overflow.
+     - I: Errors, Requests that meet
+     - runs in ``make test``
+   * - ``top_late_backpressure``
+     - The consumer takes no beat while one stream's windows fill their
+       lane's output bank, so its seventh window waits in its engine for
+       8,000 cycles, past its deadline. That frame must carry the late flag
+       and not the truncated one. Before this, a pinned window of another
+       stream is cut at its truncation point and must be committed by its
+       deadline, with the truncated flag and not the late one. Both windows
+       count in ``MISSES`` and log ``DEADLINE``, and every late flag is
+       compared with the traced deadline and commit cycle.
+     - I: Correction output; M: Truncation, Commit
+     - fails on the release RTL, see Planned tests
+   * - ``top_guard_too_late``
+     - A window whose deadline is 400 cycles after it is ready, closer than
+       the scheduler's dispatch limit, must never be dispatched. It is
+       committed without an engine by its deadline, with a zero correction,
+       the unconverged and truncated flags and no iterations, and its events
+       are folded into the carry of the next window, which runs without a
+       deadline. ``ITERATIONS`` counts the next window only.
+     - M: Truncation
+     - fails on the release RTL, see Planned tests
    * - ``eng_save_unconverged_commit``, ``eng_save_solution_before_stop``,
        ``eng_save_kept_solution_cap``, ``eng_save_144_erased_unconverged``
      - A save keeps only the kept decision that can still be committed: the
@@ -1203,9 +1278,18 @@ and its report tells which are reached.
      - error log full, overflow flag, push and pop in one cycle
      - ``top_host_limits`` (full and overflow), none yet for a push and a
        pop in one cycle
+   * - host
+     - a counter read and a counter clear in the cycle of an increment
+     - ``top_counter_edges``
+   * - host
+     - errors from two sources in one cycle
+     - ``top_errors_same_cycle``
    * - commit
      - frame held by backpressure while the output buffer is full
      - ``top_four_engines``
+   * - commit
+     - a finished window held by backpressure past its deadline
+     - ``top_late_backpressure``
    * - commit
      - two engines finishing in one cycle
      - ``top_four_engines``, ``top_four_finish`` (all four)
@@ -1579,7 +1663,9 @@ Of the 205 bins, 17 were never hit.
    * - ``cg_cmt_lanes``
      - five lanes reading while the output is held
    * - ``cg_csr_errors``
-     - two or more error sources in one cycle
+     - two or more error sources in one cycle (``top_errors_same_cycle``,
+       written after the run, aims at it but has not been run on a
+       coverage build)
    * - ``cg_ctx_overlap``
      - a restore, a save and a context commit at once
    * - ``cg_ctx_trunc``
@@ -1608,8 +1694,27 @@ Planned tests
 -------------
 
 A test that waits for a feature that is specified and not built yet is
-listed here and stands in the known-issues list until it runs. No test
-waits at present.
+listed here and stands in the known-issues list until it runs. Three tests
+wait for the deadline guard, under which a window is cut early enough to be
+committed by its deadline. *Humpback-BP microarchitecture* gives the rules
+they test (Scheduler, Deadline guard and Truncation), and the scheduler
+model follows them, while the release RTL still sets the late flag on every
+truncated window and has no dispatch limit or load abort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it waits for
+   * - ``top_late_backpressure``
+     - The truncated window committed by its deadline without the late
+       flag. The backpressure half runs on the release RTL.
+   * - ``top_guard_too_late``
+     - No dispatch of a window that cannot run one iteration before its
+       truncation point (the dispatch limit).
+   * - ``top_disable_load_beside_save``
+     - A disable during a load aborts the load before its start pulse.
 
 Formal proofs
 -------------
