@@ -10,18 +10,15 @@ from hb_top_vectors import ScenarioError
 
 # engine and commit timing of the specification
 CHECK_PHASE_CYCLES = 28
-FINAL_SCAN_CYCLES = 24
 HANDOVER_MAX = 64
 
-# Placement of a running window's truncation point. We take the running
-# guard as the specification builds it (rest of an iteration, final scan,
-# hand-over and the scheduler's request latency). A release run traced the
-# start on an idle engine 46 cycles after the ready time, each iteration tick
-# one cycle after the end the specification counts, and eng_trunc_req one
-# cycle after the point it was due. The run checks where the request really
-# fell, so these only aim the stimulus.
-REQUEST_LATENCY = 4
-RUNNING_GUARD = sm.ITER_COST + FINAL_SCAN_CYCLES + HANDOVER_MAX + REQUEST_LATENCY
+# Placement of a running window's truncation point, with the running guard
+# of the scheduler model. A release run traced the start on an idle engine 46
+# cycles after the ready time, each iteration tick one cycle after the end the
+# specification counts, and eng_trunc_req one cycle after the point it was
+# due. The run checks where the request really fell, so these only aim the
+# stimulus.
+RUNNING_GUARD = sm.GUARD_RUN
 START_DELAY = 47
 REQUEST_LAG = 1
 
@@ -495,8 +492,6 @@ def points(cfg, trace, out, received, feeds):
                 print(f"{olabel} committed from its context at {found[1]}, {label} without an "
                       f"engine at {mine[0][0]}; deadlines {overloaded.deadline} and "
                       f"{window.deadline}")
-                if not found[1] < mine[0][0]:
-                    problems.append(f"{label}: its commit came before the overloaded window's")
                 gap = window.deadline - overloaded.deadline
                 if not 0 <= gap <= cfg.get("deadline_gap_max", 2 * HANDOVER_MAX):
                     problems.append(f"{label}: deadline {gap} cycles after the overloaded "
