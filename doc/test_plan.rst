@@ -1101,7 +1101,7 @@ Tests
        and the next window's frame (which takes its carry) equal the model
        cut where the window ended.
      - M: Truncation
-     - runs in ``make test``, fails on the release RTL (known issue)
+     - runs in ``make test``
    * - ``top_guard_waiting``, ``top_guard_preempted``, ``top_guard_saving``
      - Never-converging windows hold the engines. A window with a deadline
        400 cycles after its ready time is never dispatched and must be
@@ -1109,26 +1109,27 @@ Tests
        never-converging window that is stopped for a weight-8 window waits
        preempted (at least 100 cycles after its save ends) until its
        truncation point and must be committed from its context by its
-       deadline. In the saving case the same window has a deadline 95
-       cycles later than a save at its bound and two engine-less commits
-       allow, and while it is saved its stream's next window and a window
-       of another stream with an earlier deadline become ready, so its
-       truncation point passes during the save and it must be offered for
-       its commit from the context within the decision latency of the
-       save's end. The other stream's window is folded by its own
-       deadline.
+       deadline. In the saving case the same window's deadline is 38
+       cycles clear of the stop cut-off when the stop is asked. While it is
+       saved, its stream's next window and four windows of other streams,
+       due before it, become ready, so its rank and second window move its
+       lane point past the save, and it must be offered for its commit from
+       the context within the decision latency of the save's end. The four
+       other windows are folded, each by its own deadline.
      - M: Truncation, Context memory
-     - runs in ``make test``, fails on the release RTL (known issue)
+     - runs in ``make test``
    * - ``top_guard_stop_cutoff``
-     - A never-converging window is asked to stop for a weight-8 window
-       when its leg has two iterations left, with its deadline 35 cycles
-       past the point where a stop could still land, scan, save at its
-       bound and commit from the context. The stop request must turn into a
-       truncation request within the leg, the engine must never report
-       stopped, and the window must be committed from its engine, truncated,
-       by its deadline.
+     - A never-converging window is asked to stop for a weight-8 window,
+       with its deadline about 34 cycles clear of the stop cut-off (its
+       leg end, a scan and a save at their bounds, and two lane commits).
+       Before the stop lands, a window of another stream, due before it and
+       never dispatched, becomes ready, which moves the cut-off by one lane
+       commit. The stop request must turn into a truncation request within
+       the leg, the engine must never report stopped, and the window must
+       be committed from its engine, truncated, by its deadline, as must
+       the other stream's fold.
      - M: Preemption, Truncation
-     - runs in ``make test``, fails on the release RTL (known issue)
+     - runs in ``make test``
    * - ``top_guard_commit_restore``, ``top_guard_fold_loads``,
        ``top_guard_overload_pair``
      - Commits without an engine beside other context traffic. Two
@@ -1144,7 +1145,7 @@ Tests
        window named must be committed by its deadline with the late flag
        clear.
      - M: Context memory, Truncation
-     - runs in ``make test``, fails on the release RTL (known issue)
+     - runs in ``make test``
    * - ``top_guard_gap_pair``
      - Four never-converging windows hold the engines, and one round packet
        after a gap of four makes two windows of one stream ready, both due
@@ -1152,7 +1153,7 @@ Tests
        committed before the second, each by its deadline, and the stream's
        third window must decode with the carry of both folds.
      - M: Truncation, Scheduler
-     - runs in ``make test``, fails on the release RTL (known issue)
+     - runs in ``make test``
    * - ``top_guard_idle_cap``
      - A stream whose first window was folded at once is idle for about
        14,000 cycles. Its next window needs the cap of 200 and becomes
@@ -1162,18 +1163,21 @@ Tests
        once), and the window must reach its cap, untruncated, by its
        deadline.
      - M: Deficit, Isolation
-     - runs in ``make test``, fails on the release RTL (known issue)
+     - runs in ``make test``
    * - ``top_guard_load_abort``
      - Four weight-8 windows stop the four never-converging windows at one
        leg boundary and load beside their four saves. The one with the
-       shortest deadline is dispatched with its truncation point 275
-       cycles ahead, which the contended saves outlast. Its load must be
-       aborted (``LOAD_ABORT`` on its engine and no start before it), the
-       window must be folded into the carry with legs 0 by its deadline,
-       and its stream's next window must decode with that carry, which
-       differs from the carry of a cut on the engine.
+       shortest deadline is dispatched 30 cycles inside its dispatch limit.
+       While it loads, its stream's next window and five windows of other
+       streams, due before it and never dispatched, become ready, so its
+       loading point passes before its contended save releases the engine.
+       Its load must be aborted (``LOAD_ABORT`` on its engine and no start
+       before it), the window must be folded into the carry with legs 0 by
+       its deadline, the five folds must each be on time, and its stream's
+       next window must decode with that carry, which differs from the
+       carry of a cut on the engine.
      - M: Dispatch and load, Truncation
-     - runs in ``make test``, fails on the release RTL (known issue)
+     - runs in ``make test``
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
        ``top_*_stop``, ``top_*_guard``, ``top_fairness_share``,
        ``top_fairness_whole``, ``top_fairness_order``, ``top_fairness_idle``,
