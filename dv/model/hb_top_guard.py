@@ -32,8 +32,10 @@ PREEMPTED_WAIT_MIN = 100
 
 ESTATE_NAMES = {sm.ESTATE_IDLE: "idle", sm.ESTATE_RUNNING: "running", sm.ESTATE_DONE: "done",
                 sm.ESTATE_STOPPED: "stopped"}
-TIMELINE_TAGS = ("WIN", "DISP", "ESTATE", "STOP_REQ", "TRUNC_REQ", "TRUNC_OFFER", "TRUNC",
-                 "SAVE_DONE", "CMT_DONE", "LOAD_ABORT", "EDONE")
+TIMELINE_TAGS = ("WIN", "DISP", "ESTATE", "STOP_REQ", "STOP_DROP", "TRUNC_REQ", "TRUNC_OFFER",
+                 "TRUNC", "SAVE_DONE", "CMT_DONE", "LOAD_ABORT_REQ", "LOAD_ABORT", "EDONE")
+ENGINE_TAGS = ("ESTATE", "STOP_REQ", "STOP_DROP", "TRUNC_REQ", "LOAD_ABORT_REQ", "LOAD_ABORT",
+               "EDONE")
 
 
 def iteration_end(k, leglen):
@@ -139,7 +141,7 @@ def timeline(trace, out, streams):
         for tag, args in events:
             if tag not in TIMELINE_TAGS:
                 continue
-            on_engine = tag in ("ESTATE", "STOP_REQ", "TRUNC_REQ", "LOAD_ABORT", "EDONE")
+            on_engine = tag in ENGINE_TAGS
             if tag == "DISP":
                 mine = args[0] in streams
             elif on_engine:
