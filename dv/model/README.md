@@ -352,10 +352,11 @@ two windows). On top of that a case may give:
 | `beside` | pairs of activities for `EXPECT_BESIDE` |
 | `guard_check` | the watched window (`stream`, `wseq`), what must have happened to it (`kind`) and the figures of that kind |
 
-The placement aims with the running guard as the specification builds it
-(an iteration, the final scan, the hand-over and the scheduler's request
-latency) and with the cycles from a window's ready time to its start on an
-idle engine. The run checks where the request really fell.
+The placement aims with the running guard of `hb_sched_model.py` and with
+the cycles from a window's ready time to its start on an idle engine that a
+run traced. The run checks where the request really fell. The other cases
+give their period registers and packet cycles directly, placed from the
+guard's rules and the leg ends, saves and loads that a run traced.
 
 The generator also plays the rounds through `ShareSim`, with each window's
 own period register, and prints the timeline of the watched streams and the
