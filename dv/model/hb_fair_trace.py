@@ -16,7 +16,7 @@ import hb_sched_study as study  # noqa: E402
 # tallies kept per stream and interval
 ITERATION_KINDS = ("within", "leg_rest", "held_unasked", "held_elsewhere", "dispatched_over")
 CYCLE_KINDS = ("waiting_new", "waiting_preempted", "waiting_release", "blocked", "in_debt")
-EVENT_KINDS = ("credit", "stops", "resumes", "resume_wait", "passed_by_load",
+EVENT_KINDS = ("credit", "credit_blocked", "stops", "resumes", "resume_wait", "passed_by_load",
                "trunc_engine", "trunc_saved", "trunc_waiting", "credit_at_trunc")
 
 
@@ -55,6 +55,10 @@ class TracedSim(sm.ShareSim):
                     _, open_, weight = ref.before[s]
                     if open_:
                         self.add(ref.clock, s, "credit", ref.quantum * weight)
+                        head = ref.head(s)
+                        if head is None or (head.state not in (sm.LOADING, sm.RUNNING, sm.SAVING)
+                                            and not ref.dispatchable(s, ref.clock)):
+                            self.add(ref.clock, s, "credit_blocked", ref.quantum * weight)
             ref_end_cycle(topup)
 
         def leg(e):
@@ -210,16 +214,16 @@ class TracedSim(sm.ShareSim):
             cycle = end
 
 
-def run(case, cache, quantum, rule, windows=None, watch=None):
+def run(case, cache, quantum, rules, windows=None, watch=None):
     spec, streams = study.load_legs(case, cache)
     if windows is not None:
         for v in streams.values():
             v["windows"] = v["windows"][:windows]
     config, plans = study.plan_windows(spec, streams)
     costs = sm.Costs(quantum=quantum)
-    if rule != "spec":
-        if not hasattr(costs, rule):
-            raise SystemExit(f"hb_fair_trace: the scheduler model has no rule {rule}")
+    for rule in rules:
+        if not isinstance(getattr(costs, rule, None), bool):
+            raise SystemExit(f"hb_fair_trace: the scheduler model has no rule switch {rule}")
         setattr(costs, rule, True)
     fairness = spec["fairness"]
     announce = costs.announce
@@ -335,8 +339,9 @@ def main(argv=None):
     parser.add_argument("case")
     parser.add_argument("--cache", default="build/study")
     parser.add_argument("--quantum", type=int, default=sm.QUANTUM)
-    parser.add_argument("--rule", default="spec",
-                        help="spec, or the name of a rule switch of the scheduler model")
+    parser.add_argument("--rule", action="append", default=[],
+                        help="switch on a rule of the scheduler model that the specification "
+                             "does not have yet")
     parser.add_argument("--windows", type=int, default=None,
                         help="keep only this many windows per stream")
     parser.add_argument("--table", action="store_true",
@@ -349,7 +354,9 @@ def main(argv=None):
                                            args.windows, watch)
     tolerance = spec["fairness"]["tolerance"]
     rows = rows_of(spec, streams, sim, table, count)
-    print(f"fair trace: {args.case}, quantum {args.quantum}, rule {args.rule}, {count} intervals "
+    rules = ", ".join(args.rule) or "none"
+    print(f"fair trace: {args.case}, quantum {args.quantum}, rules beyond the specification "
+          f"{rules}, {count} intervals "
           f"of {spec['fairness']['interval']} cycles from cycle {sim.origin}, "
           f"{sum(map(sum, table))} iterations")
     print("\n".join(summary(rows, tolerance)))
