@@ -296,8 +296,10 @@ class ShareScheduler:
     timing model below, and answers what the rules decide at a given cycle.
     """
 
-    def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST):
+    def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST,
+                 overshare_topup=False):
         self.streams = [ShareStream() for _ in range(STREAMS)]
+        self.overshare_topup = overshare_topup
         self.engines = [ShareEngine() for _ in range(engines)]
         self.stop_engines = set()
         self.replenishments = 0
@@ -411,7 +413,21 @@ class ShareScheduler:
 
     def needs_replenish(self):
         active = [s for s in range(STREAMS) if self.active(s)]
-        return bool(active) and not any(self.streams[s].deficit > 0 for s in active)
+        if not active:
+            return False
+        if not any(self.streams[s].deficit > 0 for s in active):
+            return True
+        if not self.overshare_topup:
+            return False
+        # An engine held by a stream over its share while every waiting window's stream is
+        # in debt ends the round too, so that the next stop goes to the waiting stream with
+        # the least debt instead of leaving the engine where it is.
+        waiting = [s for s in active if self.head(s).state in (WAITING, PREEMPTED)]
+        held = [engine for engine in self.engines
+                if engine.state == ESTATE_RUNNING and engine.window is not None
+                and self.streams[engine.window.stream].deficit <= 0]
+        return (bool(waiting) and bool(held)
+                and not any(self.streams[s].deficit > 0 for s in waiting))
 
     def head(self, s):
         queue = self.streams[s].queue
@@ -795,6 +811,7 @@ class Costs:
     dispatch_gap: int = 3
     quantum: int = QUANTUM
     fixed_cost: int = FIXED_COST
+    overshare_topup: bool = False
 
 
 @dataclass
@@ -864,7 +881,8 @@ class ShareSim:
         self.costs = costs or Costs()
         if iteration_cycles is not None:
             self.costs.iteration = iteration_cycles
-        self.ref = ShareScheduler(engines, self.costs.quantum, self.costs.fixed_cost)
+        self.ref = ShareScheduler(engines, self.costs.quantum, self.costs.fixed_cost,
+                                  self.costs.overshare_topup)
         for s, cfg in config.items():
             self.ref.configure(s, weight=cfg.get("weight", 1), cap=cfg.get("cap", 200),
                                period=cfg.get("period", 4000), enabled=1)

@@ -204,7 +204,13 @@ def main(argv=None):
     parser.add_argument("--quanta", help="comma-separated quanta to compare in one table")
     parser.add_argument("--windows", type=int, default=None,
                         help="keep only this many windows per stream")
+    parser.add_argument("--rule", action="append", default=[],
+                        help="switch on a rule of the scheduler model that the specification "
+                             "does not have yet (overshare_topup)")
     args = parser.parse_args(argv)
+    for rule in args.rule:
+        if not isinstance(getattr(sm.Costs(), rule, None), bool):
+            parser.error(f"the scheduler model has no rule switch {rule}")
     spec, streams = load_legs(args.case, args.cache)
     if args.windows is not None:
         for v in streams.values():
@@ -212,8 +218,8 @@ def main(argv=None):
     config, plans = plan_windows(spec, streams)
     if args.quanta:
         return quantum_table(spec, streams, config, plans,
-                             [int(q) for q in args.quanta.split(",")])
-    costs = sm.Costs()
+                             [int(q) for q in args.quanta.split(",")], args.rule)
+    costs = sm.Costs(**{rule: True for rule in args.rule})
     if args.quantum is not None:
         costs.quantum = args.quantum
     sim = sm.ShareSim(config, plans, costs=costs).run()
@@ -222,11 +228,12 @@ def main(argv=None):
     return 0
 
 
-def quantum_table(spec, streams, config, plans, quanta):
+def quantum_table(spec, streams, config, plans, quanta, rules=()):
     """Worst per-interval deviation at each weight, and engine time on saves and restores."""
     rows = []
     for quantum in quanta:
-        sim = sm.ShareSim(config, plans, costs=sm.Costs(quantum=quantum)).run()
+        costs = sm.Costs(quantum=quantum, **{rule: True for rule in rules})
+        sim = sm.ShareSim(config, plans, costs=costs).run()
         report = study_report(sim, spec, streams)
         print("\n".join([f"quantum {quantum}:"] + report.lines), flush=True)
         rows.append((quantum, report.figures))
