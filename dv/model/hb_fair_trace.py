@@ -17,7 +17,7 @@ import hb_sched_study as study  # noqa: E402
 ITERATION_KINDS = ("within", "leg_rest", "held_unasked", "held_elsewhere", "dispatched_over")
 CYCLE_KINDS = ("waiting_new", "waiting_preempted", "waiting_release", "blocked", "in_debt")
 EVENT_KINDS = ("credit", "credit_blocked", "stops", "resumes", "resume_wait", "passed_by_load",
-               "trunc_engine", "trunc_saved", "trunc_waiting", "credit_at_trunc")
+               "trunc_engine", "trunc_abort", "trunc_saved", "trunc_waiting", "credit_at_trunc")
 
 
 def nearest_legs(due, leglen):
@@ -50,16 +50,22 @@ class TracedSim(sm.ShareSim):
         ref_dispatch = ref.dispatch
 
         def end_cycle(topup):
-            if topup:
-                for s in range(sm.STREAMS):
-                    _, open_, weight = ref.before[s]
-                    if open_:
-                        self.add(ref.clock, s, "credit", ref.quantum * weight)
-                        head = ref.head(s)
-                        if head is None or (head.state not in (sm.LOADING, sm.RUNNING, sm.SAVING)
-                                            and not ref.dispatchable(s, ref.clock)):
-                            self.add(ref.clock, s, "credit_blocked", ref.quantum * weight)
+            # credit from the balance, which takes every top-up and no cut
+            ticks = list(ref.ticks)
+            balances = [stream.balance for stream in ref.streams]
+            blocked = []
+            for s in range(sm.STREAMS):
+                head = ref.head(s)
+                blocked.append(head is None or (head.state not in (sm.LOADING, sm.RUNNING,
+                                                                   sm.SAVING)
+                                                and not ref.dispatchable(s, ref.clock)))
             ref_end_cycle(topup)
+            for s, stream in enumerate(ref.streams):
+                credit = stream.balance - balances[s] + ticks[s]
+                if credit:
+                    self.add(ref.clock, s, "credit", credit)
+                    if blocked[s]:
+                        self.add(ref.clock, s, "credit_blocked", credit)
 
         def leg(e):
             ref_leg(e)
@@ -98,6 +104,15 @@ class TracedSim(sm.ShareSim):
                       + (" beside a save" if beside_save else ""))
             return ref_dispatch(s, e, now)
 
+        if hasattr(ref, "load_request"):
+            ref_load_request = ref.load_request
+
+            def load_request(s):
+                self.add(ref.clock, s, "trunc_abort", 1)
+                self.note(ref.clock, s, "load aborted at its truncation point")
+                return ref_load_request(s)
+
+            ref.load_request = load_request
         ref.end_cycle = end_cycle
         ref.leg = leg
         ref.truncate_request = truncate_request
@@ -282,8 +297,9 @@ def summary(rows, tolerance):
         lines.append(f"  deficit range {min(min(r['deficit_start'], r['deficit_end']) for r in mine)}"
                      f" to {max(max(r['deficit_start'], r['deficit_end']) for r in mine)}, "
                      f"legs held over share {held / 8:.0f}, stops {sum(r['stops'] for r in mine)}, "
-                     f"truncations on an engine {sum(r['trunc_engine'] for r in mine)}, from a "
-                     f"context {sum(r['trunc_saved'] for r in mine)}, never dispatched "
+                     f"truncations on an engine {sum(r['trunc_engine'] for r in mine)}, loads "
+                     f"aborted {sum(r['trunc_abort'] for r in mine)}, from a context "
+                     f"{sum(r['trunc_saved'] for r in mine)}, never dispatched "
                      f"{sum(r['trunc_waiting'] for r in mine)}")
     return lines
 
