@@ -16,7 +16,7 @@ import hb_sched_study as study  # noqa: E402
 # tallies kept per stream and interval
 ITERATION_KINDS = ("within", "leg_rest", "held_unasked", "held_elsewhere", "dispatched_over")
 CYCLE_KINDS = ("waiting_new", "waiting_preempted", "waiting_release", "blocked", "in_debt")
-EVENT_KINDS = ("credit", "credit_blocked", "stops", "resumes", "resume_wait", "passed_by_load",
+EVENT_KINDS = ("credit", "credit_blocked", "credit_cut", "stops", "resumes", "resume_wait", "passed_by_load",
                "trunc_engine", "trunc_abort", "trunc_saved", "trunc_waiting", "credit_at_trunc")
 
 
@@ -50,22 +50,25 @@ class TracedSim(sm.ShareSim):
         ref_dispatch = ref.dispatch
 
         def end_cycle(topup):
-            # credit from the balance, which takes every top-up and no cut
             ticks = list(ref.ticks)
-            balances = [stream.balance for stream in ref.streams]
-            blocked = []
-            for s in range(sm.STREAMS):
-                head = ref.head(s)
-                blocked.append(head is None or (head.state not in (sm.LOADING, sm.RUNNING,
-                                                                   sm.SAVING)
-                                                and not ref.dispatchable(s, ref.clock)))
+            deficits = [stream.deficit for stream in ref.streams]
+            before = list(ref.before)
             ref_end_cycle(topup)
             for s, stream in enumerate(ref.streams):
-                credit = stream.balance - balances[s] + ticks[s]
+                backlogged, open_, weight = before[s]
+                if backlogged and sm.DEFICIT_MIN < stream.deficit < sm.DEFICIT_MAX:
+                    # no cut, so the deficit shows every credit, the quantum at once included
+                    credit = stream.deficit - deficits[s] + ticks[s]
+                else:
+                    credit = ref.quantum * weight if topup and open_ else 0
                 if credit:
                     self.add(ref.clock, s, "credit", credit)
-                    if blocked[s]:
+                    if self.blocked(s):
                         self.add(ref.clock, s, "credit_blocked", credit)
+                # a stream that was not backlogged in the cycle loses what it held
+                cut = deficits[s] + credit - ticks[s] - stream.deficit
+                if cut > 0:
+                    self.add(ref.clock, s, "credit_cut", cut)
 
         def leg(e):
             ref_leg(e)
@@ -131,6 +134,15 @@ class TracedSim(sm.ShareSim):
     def note(self, cycle, s, text):
         if self.watch is not None and s == self.watch[0] and self.watch[1] <= cycle < self.watch[2]:
             self.timeline.append((cycle, f"D {self.deficit(s):+d}, {text}"))
+
+    def blocked(self, s):
+        """The stream's head is neither on an engine nor dispatchable."""
+        head = self.ref.head(s)
+        if head is None:
+            return True
+        if head.state in (sm.LOADING, sm.RUNNING, sm.SAVING):
+            return False
+        return not self.ref.dispatchable(s, self.ref.clock)
 
     def deficit(self, s):
         """The stream's deficit with the iterations already counted in this cycle."""
@@ -294,6 +306,9 @@ def summary(rows, tolerance):
                      f"the floor")
         lines.append(f"  iterations served: {kinds}")
         held = sum(r["held_unasked"] + r["held_elsewhere"] for r in mine)
+        lines.append(f"  credit {sum(r['credit'] for r in mine)}, of it while the head could not "
+                     f"be dispatched {sum(r['credit_blocked'] for r in mine)}, credit cut "
+                     f"{sum(r['credit_cut'] for r in mine)}")
         lines.append(f"  deficit range {min(min(r['deficit_start'], r['deficit_end']) for r in mine)}"
                      f" to {max(max(r['deficit_start'], r['deficit_end']) for r in mine)}, "
                      f"legs held over share {held / 8:.0f}, stops {sum(r['stops'] for r in mine)}, "
@@ -304,19 +319,34 @@ def summary(rows, tolerance):
     return lines
 
 
-def explained(rows, tolerance):
-    """How much of each deviation beyond the tolerance follows from the stream's own deficit.
+def split_deviation(rows, total_weight):
+    """Each row's deviation in iterations as a deficit term and a credit term.
 
-    Over an interval the stream is served its credit plus the fall of its deficit, and it is
-    due its weighted part of every stream's credit plus every stream's fall, so the deviation
-    is -delta D + (w / W) x sum of delta D. The first term is the stream's own."""
+    A stream is served the credit it keeps plus the fall of its deficit, and it is due its
+    weighted part of the same sums over every stream. The deficit term is the stream's own
+    fall less its weighted part of all falls, and the credit term likewise for the credit
+    kept. With every stream backlogged throughout, all get the same top-ups and no cut, so
+    the credit term is zero."""
+    for k in {r["interval"] for r in rows}:
+        mine = [r for r in rows if r["interval"] == k]
+        falls = sum(r["deficit_start"] - r["deficit_end"] for r in mine)
+        kept = sum(r["credit"] - r["credit_cut"] for r in mine)
+        for r in mine:
+            share = r["weight"] / total_weight
+            r["deficit_term"] = r["deficit_start"] - r["deficit_end"] - share * falls
+            r["credit_term"] = r["credit"] - r["credit_cut"] - share * kept
+
+
+def explained(rows, tolerance):
+    """The deviations beyond the tolerance, by term and by what ran or waited."""
     lines = []
     for w in sorted({r["weight"] for r in rows}):
         mine = [r for r in rows if r["weight"] == w and abs(r["deviation"]) > tolerance]
         if not mine:
             continue
-        own = sum(abs(r["deficit_start"] - r["deficit_end"]) for r in mine)
         gap = sum(abs(r["served"] - r["due"]) for r in mine)
+        own = sum(abs(r["deficit_term"]) for r in mine)
+        credit = sum(abs(r["credit_term"]) for r in mine)
         surplus = [r for r in mine if r["deviation"] > 0]
         shortfall = [r for r in mine if r["deviation"] < 0]
         held = sum(r["held_unasked"] + r["held_elsewhere"] + r["dispatched_over"]
@@ -325,7 +355,8 @@ def explained(rows, tolerance):
         debt = sum(max(0, -r["deficit_start"]) for r in shortfall)
         short = sum(r["due"] - r["served"] for r in shortfall)
         lines.append(f"weight {w}: {len(mine)} intervals beyond {100 * tolerance:.0f}%, "
-                     f"{gap:.0f} iterations off, the stream's own deficit moved {own} of them")
+                     f"{gap:.0f} iterations off, deficit term {own:.0f}, credit term "
+                     f"{credit:.0f}")
         if surplus:
             lines.append(f"  {len(surplus)} served over: {extra:.0f} iterations over, "
                          f"{held} iterations run in legs begun over share")
@@ -370,13 +401,14 @@ def main(argv=None):
                                            args.windows, watch)
     tolerance = spec["fairness"]["tolerance"]
     rows = rows_of(spec, streams, sim, table, count)
+    split_deviation(rows, sum(v["weight"] for v in streams.values()))
     rules = ", ".join(args.rule) or "none"
     print(f"fair trace: {args.case}, quantum {args.quantum}, rules beyond the specification "
           f"{rules}, {count} intervals "
           f"of {spec['fairness']['interval']} cycles from cycle {sim.origin}, "
           f"{sum(map(sum, table))} iterations")
     print("\n".join(summary(rows, tolerance)))
-    print("deviations beyond the tolerance, against the stream's own deficit:")
+    print("deviations beyond the tolerance, in iterations:")
     print("\n".join(explained(rows, tolerance)))
     report = study.Report()
     study.engine_time(sim, report)
