@@ -2132,3 +2132,61 @@ ready time (slack at the cap is about 850). The same 4 windows are late when
 the overloaded stream's windows end at once, so the overloaded stream does
 not cause them. With the earlier scheduler rules and context path, the
 model gave the same 8 late windows as the RTL run of that design.
+
+Fairness trace
+~~~~~~~~~~~~~~
+
+``dv/model/hb_fair_trace.py`` runs the fairness run on the same timing model
+and follows every stream through every interval. It is run by hand, like the
+quantum study, and takes a few minutes
+(``python3 dv/model/hb_fair_trace.py dv/tests/cases/perf_fairness.json``).
+It prints the worst deviation at each weight, the deficit range, the credit,
+the stops and the truncations, and one row for every stream interval beyond
+the tolerance with the deficit at both boundaries and the tallies below.
+``--table`` prints every row, ``--watch <stream>:<interval>`` lists the
+dispatches, stops, legs begun over share and truncations of one stream in
+that interval, and ``--rule <name>`` switches on a rule that the model has
+but the specification does not have yet.
+
+Every iteration is sorted by the stream's D just before it and by how its
+leg began:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Iteration
+   * - ``within``
+     - D > 0
+   * - ``leg_rest``
+     - D <= 0, in a leg begun with D > 0
+   * - ``held_unasked``
+     - D <= 0, in a leg begun at a leg boundary with D <= 0 while no window
+       of the first two classes waited
+   * - ``held_elsewhere``
+     - as ``held_unasked``, but windows of the first two classes waited and
+       were left to other engines
+   * - ``dispatched_over``
+     - D <= 0, in a leg begun at a dispatch or resume with D <= 0 (the
+       third class)
+
+Each cycle in which a stream's head is neither loading, running nor being
+saved counts as ``in_debt`` when D <= 0, ``blocked`` when the head cannot be
+dispatched (committing, past its dispatch limit or just made the head),
+``waiting_release`` when it is preempted and no engine is idle while one is
+being saved, and ``waiting_new`` or ``waiting_preempted`` otherwise. The
+credit a stream receives, the part of it received while its head was
+blocked, the credit cut because the stream was not backlogged, the stops, the
+resumes with their wait, the truncations by kind and the new windows loaded
+beside a save while the stream's eligible preempted window waited are
+counted per interval as well.
+
+A stream is served its credit less any cut plus the fall of its D over the
+interval, and it is due w / W of the same sum over all streams. The trace
+prints each deviation as a deficit term (the stream's own fall of D less
+w / W of all falls) and a credit term (the same for the credit kept), which
+is zero while every stream is backlogged throughout. The self-tests in
+``dv/model/test_fair_trace.py`` run the first 14 windows of every stream and
+check that every iteration is sorted once, that each stream is served its
+credit less the cut plus the fall of its D, and that the two terms add up to
+the deviation.

@@ -37,6 +37,7 @@ class TracedSim(sm.ShareSim):
         self.count = count
         self.tally = [[Counter() for _ in range(sm.STREAMS)] for _ in range(count)]
         self.boundary_deficits = {}
+        self.topups = []
         self.next_boundary = 0
         self.leg_info = {}
         self.saved_at = {}
@@ -53,6 +54,9 @@ class TracedSim(sm.ShareSim):
             ticks = list(ref.ticks)
             deficits = [stream.deficit for stream in ref.streams]
             before = list(ref.before)
+            if topup:
+                self.topups.append((ref.clock, sum(1 for s in range(sm.STREAMS)
+                                                   if ref.active(s))))
             ref_end_cycle(topup)
             for s, stream in enumerate(ref.streams):
                 backlogged, open_, weight = before[s]
@@ -267,6 +271,26 @@ def run(case, cache, quantum, rules, windows=None, watch=None):
     return spec, streams, sim, table, count
 
 
+def topup_lines(sim):
+    """How the top-ups fell: alone or in consecutive cycles, and how many streams were active."""
+    if not sim.topups:
+        return ["top-ups: none"]
+    runs = []
+    for cycle, active in sim.topups:
+        if runs and runs[-1][1] == cycle - 1:
+            runs[-1][1] = cycle
+            runs[-1][2] += 1
+            runs[-1][3] = min(runs[-1][3], active)
+        else:
+            runs.append([cycle, cycle, 1, active])
+    in_runs = sum(run[2] for run in runs if run[2] > 1)
+    fewest = sum(1 for _, active in sim.topups if active <= 4)
+    return [f"top-ups: {len(sim.topups)}, {in_runs} of them in runs of consecutive cycles, "
+            f"longest run {max(run[2] for run in runs)}, {fewest} with at most 4 streams active, "
+            f"{sum(active for _, active in sim.topups) / len(sim.topups):.1f} streams active on "
+            f"average"]
+
+
 def rows_of(spec, streams, sim, table, count):
     weights = {s: v["weight"] for s, v in streams.items()}
     total_weight = sum(weights.values())
@@ -410,6 +434,7 @@ def main(argv=None):
     print("\n".join(summary(rows, tolerance)))
     print("deviations beyond the tolerance, in iterations:")
     print("\n".join(explained(rows, tolerance)))
+    print("\n".join(topup_lines(sim)))
     report = study.Report()
     study.engine_time(sim, report)
     print("\n".join(report.lines))
