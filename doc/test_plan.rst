@@ -2141,8 +2141,10 @@ and follows every stream through every interval. It is run by hand, like the
 quantum study, and takes a few minutes
 (``python3 dv/model/hb_fair_trace.py dv/tests/cases/perf_fairness.json``).
 It prints the worst deviation at each weight, the deficit range, the credit,
-the stops and the truncations, and one row for every stream interval beyond
-the tolerance with the deficit at both boundaries and the tallies below.
+the stops, the truncations and how the top-ups fell (alone or in runs of
+consecutive cycles, and with how many streams active), and one row for every
+stream interval beyond the tolerance with the deficit at both boundaries and
+the tallies below.
 ``--table`` prints every row, ``--watch <stream>:<interval>`` lists the
 dispatches, stops, legs begun over share and truncations of one stream in
 that interval, and ``--rule <name>`` switches on a rule that the model has
