@@ -16,8 +16,9 @@ import hb_sched_study as study  # noqa: E402
 # tallies kept per stream and interval
 ITERATION_KINDS = ("within", "leg_rest", "held_unasked", "held_elsewhere", "dispatched_over")
 CYCLE_KINDS = ("waiting_new", "waiting_preempted", "waiting_release", "blocked", "in_debt")
-EVENT_KINDS = ("credit", "credit_blocked", "credit_cut", "stops", "resumes", "resume_wait", "passed_by_load",
-               "trunc_engine", "trunc_abort", "trunc_saved", "trunc_waiting", "credit_at_trunc")
+EVENT_KINDS = ("credit", "credit_blocked", "credit_cut", "stops", "resumes", "resume_wait",
+               "passed_by_load", "trunc_engine", "trunc_abort", "trunc_saved", "trunc_waiting",
+               "credit_at_trunc")
 
 
 def nearest_legs(due, leglen):
@@ -333,9 +334,10 @@ def summary(rows, tolerance):
         lines.append(f"  credit {sum(r['credit'] for r in mine)}, of it while the head could not "
                      f"be dispatched {sum(r['credit_blocked'] for r in mine)}, credit cut "
                      f"{sum(r['credit_cut'] for r in mine)}")
-        lines.append(f"  deficit range {min(min(r['deficit_start'], r['deficit_end']) for r in mine)}"
-                     f" to {max(max(r['deficit_start'], r['deficit_end']) for r in mine)}, "
-                     f"legs held over share {held / 8:.0f}, stops {sum(r['stops'] for r in mine)}, "
+        low = min(min(r["deficit_start"], r["deficit_end"]) for r in mine)
+        high = max(max(r["deficit_start"], r["deficit_end"]) for r in mine)
+        lines.append(f"  deficit range {low} to {high}, iterations in legs held over share {held}, "
+                     f"stops {sum(r['stops'] for r in mine)}, "
                      f"truncations on an engine {sum(r['trunc_engine'] for r in mine)}, loads "
                      f"aborted {sum(r['trunc_abort'] for r in mine)}, from a context "
                      f"{sum(r['trunc_saved'] for r in mine)}, never dispatched "
