@@ -2,6 +2,7 @@
 """Sharing scenarios on the scheduler's timing model: late windows, shares and engine time."""
 
 import argparse
+import dataclasses
 import json
 import sys
 from pathlib import Path
@@ -241,7 +242,13 @@ def main(argv=None):
     parser.add_argument("--compare", action="store_true",
                         help="repeat the deadline run with the overloaded stream's windows "
                         "ending at once")
+    parser.add_argument("--rule", action="append", default=[],
+                        help="switch on a rule of the scheduler model that the specification "
+                             "does not have yet (overshare_topup)")
     args = parser.parse_args(argv)
+    for rule in args.rule:
+        if not isinstance(getattr(sm.Costs(), rule, None), bool):
+            parser.error(f"the scheduler model has no rule switch {rule}")
     spec, streams = load_legs(args.case, args.cache)
     if args.windows is not None:
         for v in streams.values():
@@ -249,8 +256,8 @@ def main(argv=None):
     config, plans = plan_windows(spec, streams)
     if args.quanta:
         return quantum_table(spec, streams, config, plans,
-                             [int(q) for q in args.quanta.split(",")])
-    costs = sm.Costs()
+                             [int(q) for q in args.quanta.split(",")], args.rule)
+    costs = sm.Costs(**{rule: True for rule in args.rule})
     if args.quantum is not None:
         costs.quantum = args.quantum
     sim = sm.ShareSim(config, plans, costs=costs).run()
@@ -268,7 +275,7 @@ def compare_overload(spec, streams, costs, report):
     quiet = {s: dict(v) for s, v in streams.items()}
     quiet[overloaded]["windows"] = [[0] for _ in streams[overloaded]["windows"]]
     config, plans = plan_windows(spec, quiet)
-    sim = sm.ShareSim(config, plans, costs=sm.Costs(quantum=costs.quantum)).run()
+    sim = sm.ShareSim(config, plans, costs=dataclasses.replace(costs)).run()
     alone = study_report(sim, spec, quiet)
     print(f"with stream {overloaded}'s windows ending at once:")
     print("\n".join(alone.lines))
@@ -281,11 +288,12 @@ def compare_overload(spec, streams, costs, report):
     return 0
 
 
-def quantum_table(spec, streams, config, plans, quanta):
+def quantum_table(spec, streams, config, plans, quanta, rules=()):
     """Worst per-interval deviation at each weight, and engine time on saves and restores."""
     rows = []
     for quantum in quanta:
-        sim = sm.ShareSim(config, plans, costs=sm.Costs(quantum=quantum)).run()
+        costs = sm.Costs(quantum=quantum, **{rule: True for rule in rules})
+        sim = sm.ShareSim(config, plans, costs=costs).run()
         report = study_report(sim, spec, streams)
         print("\n".join([f"quantum {quantum}:"] + report.lines), flush=True)
         rows.append((quantum, report.figures))
