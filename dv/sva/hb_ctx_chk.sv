@@ -114,9 +114,6 @@ module hb_ctx_chk (
   // or resume.
   localparam int LoadAllowance = 200;
 
-  // A load abort is answered once the reads in flight are back and the
-  // report queue has taken the sequencer's report.
-  localparam int AbortAnswerMax = 17;
 
   logic disp_take;
   logic trunc_take;
@@ -371,8 +368,8 @@ module hb_ctx_chk (
       else $error("%m: load abort request on engine %0d withdrawn before its answer", e);
 
       a_abort_answer :
-      assert property (@(posedge clk) disable iff (!rst_n) abort_wait <= AbortAnswerMax)
-      else $error("%m: load abort on engine %0d not answered within %0d cycles", e, AbortAnswerMax);
+      assert property (@(posedge clk) disable iff (!rst_n) abort_wait <= HB_CTX_ABORT_LAT)
+      else $error("%m: load abort on engine %0d not answered within %0d cycles", e, HB_CTX_ABORT_LAT);
 
       a_abort_or_start :
       assert property (@(posedge clk) disable iff (!rst_n) !(ctx_load_abort[e] && (eng_start[e] || eng_resume[e])))
