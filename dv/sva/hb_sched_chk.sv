@@ -406,31 +406,23 @@ module hb_sched_chk (
     end
   end
 
-  // The cut-off compare sees the landing and the owner's rank of two cycles
-  // before, and no stop goes out in the three cycles after a leg begins.
+  // The cut-off compare sees the landing of the cycle before and the owner's
+  // rank of two cycles before, and no stop goes out in the cycle a leg begins
+  // or the one after.
   logic [31:0] land_q1[Engines];
-  logic [31:0] land_q2[Engines];
   logic [3:0] leg_begins_q1;
-  logic [3:0] leg_begins_q2;
-  logic [3:0] leg_begins_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int e = 0; e < Engines; e++) begin
         land_q1[e] <= '0;
-        land_q2[e] <= '0;
       end
       leg_begins_q1 <= '0;
-      leg_begins_q2 <= '0;
-      leg_begins_q3 <= '0;
     end else begin
       for (int e = 0; e < Engines; e++) begin
         land_q1[e] <= land[e];
-        land_q2[e] <= land_q1[e];
       end
       leg_begins_q1 <= leg_begins;
-      leg_begins_q2 <= leg_begins_q1;
-      leg_begins_q3 <= leg_begins_q2;
     end
   end
 
@@ -441,7 +433,7 @@ module hb_sched_chk (
       logic [3:0] owner;
       logic [31:0] margin;
       owner = eng_owner[e*4+:4];
-      margin = deadline_q2[owner*32+:32] - land_q2[e];
+      margin = deadline_q1[owner*32+:32] - land_q1[e];
       cutoff_passed[e] = int'($signed(margin)) < HB_SCHED_STOP_GUARD + HB_SCHED_GUARD_EL +
           HB_SCHED_COMMIT_COST * (int'(rank_q2[owner*RankW+:RankW]) + int'(second_q2[owner]));
     end
@@ -449,8 +441,7 @@ module hb_sched_chk (
 
   a_stop_cutoff :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (eng_stop_req & (cutoff_passed | leg_begins | leg_begins_q1 | leg_begins_q2 |
-      leg_begins_q3)) == 4'b0)
+      (eng_stop_req & (cutoff_passed | leg_begins | leg_begins_q1)) == 4'b0)
   else $error("%m: stop request past its cut-off");
 
   // A stop still outstanding at its cut-off turns into a truncation in that

@@ -132,6 +132,7 @@ module hb_sched (
   wire [HB_NUM_STREAMS*ClassW-1:0] sched_class;
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_debt;
   wire [HB_NUM_STREAMS-1:0] sched_trunc_need;
+  reg [HB_NUM_STREAMS-1:0] sched_trunc_request;
   wire sched_replenish;
 
   // deadline guard per stream
@@ -200,6 +201,7 @@ module hb_sched (
   reg [HB_NUM_STREAMS-1:0] cnt_iter_q;
   reg [HB_NUM_STREAMS-1:0] cnt_preempt_q;
   integer tick;
+  integer asked;
 
   // cycle time
   always @(posedge clk or negedge rst_n) begin
@@ -215,6 +217,15 @@ module hb_sched (
   wire [HB_TIME_W-1:0] push_deadline = sched_now -
       {{(HB_TIME_W - HB_WIN_LAG_W) {1'b0}}, win_lag} +
       {{(HB_TIME_W - HB_PERIOD_W - 2) {1'b0}}, push_period, 2'b00};
+
+  always @(*) begin
+    sched_trunc_request = {HB_NUM_STREAMS{1'b0}};
+    for (asked = 0; asked < HB_NUM_ENGINES; asked = asked + 1) begin
+      if (eng_trunc_now[asked]) begin
+        sched_trunc_request[eng_owner[asked*HB_STREAM_W+:HB_STREAM_W]] = 1'b1;
+      end
+    end
+  end
 
   always @(*) begin
     sched_iter_tick = {HB_NUM_STREAMS{1'b0}};
@@ -253,6 +264,7 @@ module hb_sched (
           .dispatch_engine  (offer_engine_next),
           .dispatch_taken   (offer_taken && (offer_stream == s)),
           .trunc_offer      (trunc_fire && (trunc_pick == s)),
+          .trunc_request    (sched_trunc_request[s]),
           .eng_state        (eng_state),
           .ctx_load_abort   (ctx_load_abort),
           .iter_tick        (sched_iter_tick[s]),

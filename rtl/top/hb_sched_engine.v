@@ -71,7 +71,7 @@ module hb_sched_engine (
   wire owner_retire = stream_retire[owner_q];
   wire owner_run_due = stream_run_due[owner_q];
   reg stop_closed_q;
-  reg [2:0] land_settle;
+  reg land_settle;
   wire stop_barred;
 
   // A load abort during a save belongs to the window loading beside it.
@@ -147,7 +147,7 @@ module hb_sched_engine (
   // or resumes and at every later leg, as the relay's own leg count does.
   wire leg_start = (is_running && !running_q) || leg_tick;
 
-  assign stop_barred = stop_closed_q || leg_start || (|land_settle);
+  assign stop_barred = stop_closed_q || leg_start || land_settle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,50 +163,30 @@ module hb_sched_engine (
     end
   end
 
-  // Latest cycle at which a stop can land: the end of the current leg, with
-  // a whole iteration counted for the one in progress.
+  // Stop cut-off. A stop lands at the latest at the end of the current leg,
+  // with a whole iteration counted for the one in progress, and the scan, the
+  // save at its bound and the commit from the context at its engine-less
+  // point must still fit before the deadline. The landing moves only at a
+  // tick, so we take its margin to the deadline there and hold it.
   localparam integer LandW = 14;
+  localparam integer MarginW = 16;
   localparam [LandW-1:0] IterCost = HB_ITER_COST[LandW-1:0];
   localparam [LandW-1:0] LegCost = HB_LEG_COST[LandW-1:0];
-
-  reg [HB_TIME_W-1:0] land_q;
-  wire [HB_LEGLEN_W-1:0] leg_done = leg_iter + 1'b1;
-  wire [HB_LEGLEN_W-1:0] leg_rest = (leglen > leg_done) ? (leglen - leg_done) : {HB_LEGLEN_W{1'b0}};
-  wire [LandW-1:0] leg_span = LegCost + {{(LandW - HB_LEGLEN_W) {1'b0}}, leglen} * IterCost;
-  wire [LandW-1:0] rest_span = {{(LandW - HB_LEGLEN_W) {1'b0}}, leg_rest} * IterCost;
-
-  // A new leg moves the landing a whole leg on, and the cut-off takes three
-  // cycles to follow, so no stop is asked for meanwhile.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      land_settle <= 3'b000;
-    end else begin
-      land_settle <= {land_settle[1:0], leg_start};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      land_q <= {HB_TIME_W{1'b0}};
-    end else if (leg_start) begin
-      land_q <= now + {{(HB_TIME_W - LandW) {1'b0}}, leg_span};
-    end else if (iter_tick) begin
-      land_q <= now + {{(HB_TIME_W - LandW) {1'b0}}, rest_span};
-    end
-  end
-
-  // Stop cut-off: the stop must land, then the scan, the save at its bound
-  // and the commit from the context at its engine-less point must fit before
-  // the deadline. The margin and the guard are registered apart, so the
-  // compare sees both one cycle on.
-  localparam integer MarginW = 16;
   localparam [MarginW-1:0] StopGuard = HB_SCHED_STOP_GUARD[MarginW-1:0] +
       HB_SCHED_GUARD_EL[MarginW-1:0];
   localparam [MarginW-1:0] CommitCost = HB_SCHED_COMMIT_COST[MarginW-1:0];
 
-  wire [HB_TIME_W-1:0] margin_full = stream_deadline[owner_q*HB_TIME_W+:HB_TIME_W] - land_q;
-  wire [HB_SCHED_RANK_W:0] owner_weight = {1'b0, stream_rank[owner_q*HB_SCHED_RANK_W+:HB_SCHED_RANK_W]} +
+  wire [HB_LEGLEN_W-1:0] leg_done = leg_iter + 1'b1;
+  wire [HB_LEGLEN_W-1:0] leg_rest = (leglen > leg_done) ? (leglen - leg_done) : {HB_LEGLEN_W{1'b0}};
+  wire [LandW-1:0] leg_span = LegCost + {{(LandW - HB_LEGLEN_W) {1'b0}}, leglen} * IterCost;
+  wire [LandW-1:0] rest_span = {{(LandW - HB_LEGLEN_W) {1'b0}}, leg_rest} * IterCost;
+  wire [LandW-1:0] land_span = leg_start ? leg_span : rest_span;
+  wire [HB_TIME_W-1:0] margin_full = stream_deadline[owner_q*HB_TIME_W+:HB_TIME_W] - now -
+      {{(HB_TIME_W - LandW) {1'b0}}, land_span};
+  wire [HB_SCHED_RANK_W:0] owner_weight =
+      {1'b0, stream_rank[owner_q*HB_SCHED_RANK_W+:HB_SCHED_RANK_W]} +
       {{HB_SCHED_RANK_W{1'b0}}, stream_second[owner_q]};
+
   reg margin_negative_q;
   reg [MarginW-1:0] margin_q;
   reg [MarginW-1:0] stop_guard_q;
@@ -215,15 +195,31 @@ module hb_sched_engine (
     if (!rst_n) begin
       margin_negative_q <= 1'b0;
       margin_q          <= {MarginW{1'b0}};
-      stop_guard_q      <= {MarginW{1'b0}};
-      stop_closed_q     <= 1'b0;
-    end else begin
+    end else if (leg_start || iter_tick) begin
       margin_negative_q <= margin_full[HB_TIME_W-1];
       margin_q          <= (margin_full[HB_TIME_W-1:MarginW] != {(HB_TIME_W - MarginW) {1'b0}}) ?
           {MarginW{1'b1}} : margin_full[MarginW-1:0];
-      stop_guard_q      <= StopGuard +
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_guard_q  <= {MarginW{1'b0}};
+      stop_closed_q <= 1'b0;
+    end else begin
+      stop_guard_q  <= StopGuard +
           CommitCost * {{(MarginW - HB_SCHED_RANK_W - 1) {1'b0}}, owner_weight};
       stop_closed_q <= margin_negative_q || (margin_q < stop_guard_q);
+    end
+  end
+
+  // A new leg moves the landing a whole leg on, and the compare follows two
+  // cycles later, so no stop is asked for meanwhile.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_settle <= 1'b0;
+    end else begin
+      land_settle <= leg_start;
     end
   end
 

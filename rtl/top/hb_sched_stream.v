@@ -29,6 +29,7 @@ module hb_sched_stream (
     input wire [ 1:0] dispatch_engine,
     input wire        dispatch_taken,
     input wire        trunc_offer,
+    input wire        trunc_request,
     input wire [ 7:0] eng_state,
     input wire [ 3:0] ctx_load_abort,
     input wire        iter_tick,
@@ -279,13 +280,38 @@ module hb_sched_stream (
     end
   end
 
+  // The guard commits a truncated window ahead of its deadline, and the next
+  // window of the stream is ready only at that deadline, so after a truncated
+  // last window the stream lingers until 4 cycles past the deadline. The
+  // emptied queue keeps that window in entry 0 to count it down.
+  reg trunc_marked;
+  reg linger_hold_q;
+  wire [HB_TIME_W-1:0] linger_reach;
+  wire linger_slack_ok = !linger_reach[HB_TIME_W-1];
+  wire linger_start = emptied && committed && trunc_marked;
+  wire linger_keep = linger_hold_q && (count == {CountW{1'b0}}) && !push;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trunc_marked  <= 1'b0;
+      linger_hold_q <= 1'b0;
+    end else begin
+      if (cfg_enable_pulse || pop || drop_preempted) begin
+        trunc_marked <= 1'b0;
+      end else if (trunc_offer || trunc_request) begin
+        trunc_marked <= 1'b1;
+      end
+      linger_hold_q <= !cfg_enable_pulse && (linger_start || linger_keep) && linger_slack_ok;
+    end
+  end
+
   // queue entries
   reg [EntryW-1:0] entry0_next;
 
   always @(*) begin
     if (push && (slot == 2'd0)) begin
       entry0_next = win_entry;
-    end else if (pop) begin
+    end else if (pop && (count > 2'd1)) begin
       entry0_next = entry1;
     end else begin
       entry0_next = entry0;
@@ -310,6 +336,7 @@ module hb_sched_stream (
   // the registered head to keep the pop decode out of the subtract, so the
   // head is held back for one cycle after it changes.
   wire [HB_TIME_W-1:0] slack_full = entry0[EntryDeadlineLsb+:HB_TIME_W] - now_next;
+  assign linger_reach = slack_full + HB_SCHED_LINGER[HB_TIME_W-1:0];
   wire head_change = (push && (slot == 2'd0)) || pop;
   wire head_arrive = (push && (slot == 2'd0)) || (pop && (count > 2'd1));
   wire slack_negative = slack_full[HB_TIME_W-1];
@@ -372,7 +399,7 @@ module hb_sched_stream (
   wire [QuantumW-1:0] quantum = weight * QuantumValue;
   wire open_stream = cfg_enabled && !stalled_q;
   wire backlogged_now = cfg_enabled && !stalled_q && !retire_q &&
-      ((count != {CountW{1'b0}}) || (linger_q != {LingerW{1'b0}}));
+      ((count != {CountW{1'b0}}) || (linger_q != {LingerW{1'b0}}) || linger_hold_q);
 
   // A stream back from an idle spell with no debt gets its quantum in the
   // cycle it becomes backlogged, so it can ask for a stop without waiting for
