@@ -168,10 +168,12 @@ $(COV_TOP_BIN): $(TOP_COV_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST) $(SIM_VLT) $(COV
 	  -f $(TOP_LIST) $(TOP_COV_TB) > $(BUILD)/cov_top_tb.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cov_top_tb.build.log; exit 1; }
 
-# The scenarios of make test run on the coverage builds with their verdicts
-# checked, and the report runs even when a test fails.
+# CI's test step. The scenarios of make test run on the coverage builds with
+# their verdicts checked, and the report runs even when a test fails. The
+# report fails a unit under 90% of lines or branches and a bin that the test
+# plan does not expect to miss.
 coverage: $(COV_ENG_BIN) $(COV_TOP_BIN)
-	@rm -rf $(COV_BUILD)/data
+	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/test_results.json
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --build $(COV_BUILD) --jobs $(JOBS) --eng-bin $(COV_ENG_BIN) \
 	  --top-bin $(COV_TOP_BIN) --coverage $(COV_BUILD)/data \
@@ -183,12 +185,13 @@ coverage: $(COV_ENG_BIN) $(COV_TOP_BIN)
 # mutants
 
 # Each unit's share of dv/mutants/mutants.tsv runs once the unit's own tests
-# have passed in the last make test.
+# have passed in the later of the last make test and the last make coverage.
+# The mutant copies build their own testbenches without coverage.
 MUTANT_SCRATCH ?= $(BUILD)/mutants
 
-mutants: sim-build
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD) --scratch $(MUTANT_SCRATCH) \
-	  --jobs $(JOBS)
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD) --runs $(BUILD) $(COV_BUILD) \
+	  --scratch $(MUTANT_SCRATCH) --jobs $(JOBS)
 
 # long runs of the deadline, fairness and accuracy targets, outside CI
 

@@ -1108,17 +1108,27 @@ a directed check in the top-level testbench.
 Coverage
 --------
 
-``make coverage`` builds the engine and top-level testbenches again with
-Verilator's line and user coverage (``--coverage-line --coverage-user``)
-into ``build/cov_eng_tb`` and ``build/cov_top_tb``, with the covergroups of
-``dv/cov`` and the port toggle points bound into the units. It runs every
-scenario of ``make test`` on these builds through ``dv/run_tests.py
---coverage``, so every verdict is checked as in ``make test`` and every
-simulator run writes its own data file into ``build/cov/data``.
-``dv/cov/cov_report.py`` merges the files with ``verilator_coverage``,
-prints the figures per unit and writes the full report, with every bin and
-every line not reached, to ``build/cov/coverage_report.txt`` and annotated
-sources to ``build/cov/annotated``.
+``make coverage`` is the test step of CI. It builds the engine and
+top-level testbenches again with Verilator's line and user coverage
+(``--coverage-line --coverage-user``) into ``build/cov_eng_tb`` and
+``build/cov_top_tb``, with the covergroups of ``dv/cov`` and the port toggle
+points bound into the units. It runs every scenario of ``make test`` on
+these builds through ``dv/run_tests.py --coverage``, so in CI every test
+runs once and its verdict is checked as in ``make test``. Every simulator
+run writes its own data file into ``build/cov/data``, and the verdicts go to
+``build/cov/test_results.json``. ``dv/cov/cov_report.py`` merges the data
+files with ``verilator_coverage``, prints the figures per unit and writes
+the full report, with every bin and every line not reached, to
+``build/cov/coverage_report.txt`` and annotated sources to
+``build/cov/annotated``. ``make test`` stays for day-to-day work, because
+its plain builds compile and run faster.
+
+``make mutants`` takes the verdicts of the later of the two runs, the
+plain one in ``build/test_results.json`` or the coverage one, and refuses
+to start when a testbench or a file under ``rtl``, ``dv/tb``, ``dv/sva``,
+``dv/model`` or ``dv/tests/cases`` (and, for the coverage run, the cover
+points in ``dv/cov``) is newer than those verdicts. The mutant copies still
+build without coverage.
 
 The coverage builds have their own simulation loop
 (``dv/cov/hb_cov_main.h``). It lets ``$fatal`` end a failing run instead of
@@ -1128,11 +1138,13 @@ three times the time-outs of ``make test``.
 
 The target fails when a test fails, when a run leaves no data file or one
 that does not parse, when a covergroup or a port bit of ``hb_top`` or
-``hb_eng`` has no data, or when an excluded line, arm or port bit is
-reached. Each unit also gets a verdict ``coverage_<unit>``, which passes at
-95% of lines (our goal, above the requirements' floor of 90%) and 90% of
-branches. A unit that misses it fails the target unless it is listed in
-``dv/tests/known_issues.txt``.
+``hb_eng`` has no data, when an exclusion does not hold (see Exclusions),
+and when a cover point is missing (see Covergroups). Each unit also gets a
+verdict ``coverage_<unit>``, which fails under the requirements' floor of
+90% of lines or 90% of branch arms. Our own goal of 95% of lines per unit
+is printed beside each unit as met or missed, and a miss of the goal alone
+does not fail the target. A unit under the floor fails the target unless
+it is listed in ``dv/tests/known_issues.txt``.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -1184,8 +1196,14 @@ Exclusions
 
 Exclusions are listed in ``dv/cov/exclusions.txt``, one a line with its
 reason, and are taken out of both the count and the total. Only code that
-no input can reach is excluded. An exclusion names lines, one branch arm on
-a line, or bits of a port.
+no input can reach is excluded. As in the mutant table, an exclusion is
+keyed on the code text of an RTL line (the line without its comment and
+outer blanks) rather than its number, and takes either the whole line or
+one branch arm that starts on it. Port bits are named by module, port and
+range. An exclusion then follows its line when other lines move. The report
+fails when the text of an exclusion is not found or is found on more than
+one line of its file, when an exclusion matches no coverage point, and
+when a run reaches an excluded line, arm or port bit.
 
 .. list-table::
    :header-rows: 1
@@ -1221,89 +1239,143 @@ of the relay. Verilator ignores ``binsof``, so a combination that some
 cases cannot reach is a named bin of its own rather than a cross with
 ignored bins.
 
+The table below names every cover point and bin of the covergroups, and
+its bins are the cover points of this plan that ``make coverage`` checks. A
+cross such as ``cp_class`` by ``cp_resume`` has one bin per pair, named as
+Verilator names it (``urgent_x_new_window``). In the scheduler, ``eligible``
+is a window within its stream's share and ``other`` any other window.
+
+A cover point is missing, and the verdict ``coverage_cover_points`` fails,
+when a bin of the table has no data, when the data hold a covergroup or
+bin that the table does not list, when a bin has no hit and is not in the
+table of bins not hit under Results, or when a bin in that table is hit.
+A bin that no test hits is thus allowed only with its reason written down,
+and the list of such bins is kept exact. The known-issues list does not
+excuse a bin. The table of the Cover points section above is written for
+readers and is not read by the report. Most of its rows are counted by the
+bins below. The others (for example ``rst_n`` during a packet) have no bin,
+and nothing but the tests named there is meant to reach them.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 26 54
 
    * - Covergroup
      - Sampled
-     - Bins
+     - Points and bins
    * - ``cg_sched_dispatch``
-     - each dispatch taken by the context manager
-     - class of the pick (urgent, within share, other), each crossed with
-       new window or resume, with the idle engines (1 to 4), with stopped
-       engines (none, some) and with stop requests outstanding (none, some)
+     - each dispatch taken by the context manager, with the class of the
+       pick, the idle and stopped engines, and any stop request
+       outstanding
+     - * ``cp_class``: ``urgent``, ``eligible``, ``other``
+       * ``cp_resume``: ``new_window``, ``resume``
+       * ``cp_idle``: ``one``, ``two``, ``three``, ``four``
+       * ``cp_stopped``: ``none``, ``some``
+       * ``cp_stop_outstanding``: ``none``, ``some``
+       * ``x_class_resume``: ``cp_class`` by ``cp_resume``
+       * ``x_class_idle``: ``cp_class`` by ``cp_idle``
+       * ``x_class_stopped``: ``cp_class`` by ``cp_stopped``
+       * ``x_class_stop_outstanding``: ``cp_class`` by
+         ``cp_stop_outstanding``
    * - ``cg_sched_stop``
-     - each stop request, once its engine leaves RUNNING
-     - class that asked (urgent, within share) crossed with the outcome
-       (stopped, window ended, aborted), and the running engines at the
-       request (1 to 4)
+     - each stop request, once its engine leaves RUNNING, with the class
+       that asked and the engines running at the request
+     - * ``cp_class``: ``urgent``, ``eligible``
+       * ``cp_outcome``: ``stopped``, ``window_ended``, ``aborted``
+       * ``cp_running``: ``one``, ``two``, ``three``, ``four``
+       * ``x_class_outcome``: ``cp_class`` by ``cp_outcome``
    * - ``cg_sched_trunc``
      - each truncation and abort
-     - running, never dispatched, preempted, abort of a running window
+     - * ``cp_kind``: ``running``, ``never_dispatched``, ``preempted``,
+         ``abort_running``
    * - ``cg_ctx_overlap``
-     - each cycle with a context access
-     - loads of new windows, restores, saves and context commits, alone and
-       in each combination (a restore writes through the access port or the
-       wide context port, a save reads through either)
+     - each cycle with a context access (a restore writes through the
+       access port or the wide context port, a save reads through either)
+     - * ``cp_overlap``: ``load_only``, ``restore_only``, ``save_only``,
+         ``commit_only``, ``load_and_save``, ``restore_and_save``,
+         ``load_and_commit``, ``restore_and_commit``, ``save_and_commit``,
+         ``load_save_and_commit``, ``restore_save_and_commit``,
+         ``load_and_restore``
    * - ``cg_ctx_trunc``
      - each commit without an engine
-     - never dispatched or preempted, crossed with alone or during a save
+     - * ``cp_kind``: ``never_dispatched``, ``preempted``
+       * ``cp_save``: ``alone``, ``during_save``
+       * ``x_kind_save``: ``cp_kind`` by ``cp_save``
    * - ``cg_ing_error``
      - each ingest error
-     - ``BAD_TDEST``, ``BAD_LENGTH`` short and long, ``RING_FULL``,
-       ``GAP``, ``SYNC_LOST`` by a long gap, a stale and a duplicate
-       number, ``DISABLED``, ``HALTED``
+     - * ``cp_kind``: ``bad_tdest``, ``bad_length_short``,
+         ``bad_length_long``, ``ring_full``, ``gap``,
+         ``sync_lost_long_gap``, ``sync_lost_stale``,
+         ``sync_lost_duplicate``, ``disabled``, ``halted``
    * - ``cg_ing_gap``
-     - each ``GAP``
-     - 1, 2, 3 and 4 missing rounds
+     - each ``GAP``, by missing rounds
+     - * ``cp_rounds``: ``one``, ``two``, ``three``, ``four``
    * - ``cg_ing_packet``
-     - each packet end
-     - one, two or three syndrome words, the last one full (m a multiple of
-       64) or partial
+     - each packet end, by syndrome words and whether the last one is full
+       (m a multiple of 64)
+     - * ``cp_shape``: ``one_word_partial``, ``one_word_full``,
+         ``two_words_partial``, ``two_words_full``, ``three_words_partial``
    * - ``cg_ing_ready``
-     - each beat that waited for ``s_axis_tready``
-     - 1, 2, 3 and 4 cycles
+     - each beat that waited for ``s_axis_tready``, by cycles waited
+     - * ``cp_wait``: ``one``, ``two``, ``three``, ``four``
    * - ``cg_cmt_lanes``
-     - each cycle with a lane reading
-     - lanes reading at once (1 to 5) crossed with the output held or
-       flowing
+     - each cycle with a lane reading, by lanes reading at once
+     - * ``cp_lanes``: ``one``, ``two``, ``three``, ``four``, ``five``
+       * ``cp_output_held``: ``flowing``, ``held``
+       * ``x_lanes_output``: ``cp_lanes`` by ``cp_output_held``
    * - ``cg_cmt_banks``
-     - each cycle with a full output bank
-     - full banks (one, two or more) crossed with the output held or
-       flowing, and an engine in DONE behind its full bank
+     - each cycle with a full output bank, and whether an engine in DONE
+       waits behind its full bank
+     - * ``cp_full_banks``: ``one``, ``two_or_more``
+       * ``cp_output_held``: ``flowing``, ``held``
+       * ``cp_done_waiting``: ``no``, ``yes``
+       * ``x_full_output``: ``cp_full_banks`` by ``cp_output_held``
    * - ``cg_cmt_finish``
-     - each cycle in which engines enter DONE
-     - 1, 2, 3 and 4 engines
+     - each cycle in which engines enter DONE, by engines
+     - * ``cp_engines``: ``one``, ``two``, ``three``, ``four``
    * - ``cg_relay_scan``
-     - each scan of a decision pass
-     - zero exit, S reached, a solution that ends the leg, fewer
-       unsatisfied checks than the best, no better
+     - each scan of a decision pass, by the rule it meets
+     - * ``cp_rule``: ``zero_exit``, ``solutions_reached``,
+         ``solution_ends_leg``, ``fewer_unsatisfied``, ``no_better``
    * - ``cg_relay_pass``
      - each decision pass that ends
-     - cap reached, leg length reached, next iteration
+     - * ``cp_rule``: ``cap``, ``leg_length``, ``next_iteration``
    * - ``cg_relay_end``
-     - each window that leaves RUNNING
-     - zero exit, S reached, cap with and without a solution, truncated with
-       and without a solution, integrity error, stopped, aborted, and the
-       request seen in the window (none, stop, truncation, abort)
+     - each window that leaves RUNNING, by its end and the request seen in
+       the window
+     - * ``cp_end``: ``zero_exit``, ``solutions_reached``,
+         ``cap_converged``, ``cap_unconverged``, ``truncated_converged``,
+         ``truncated_unconverged``, ``integrity``, ``stopped``, ``aborted``
+       * ``cp_request``: ``none``, ``stop``, ``truncate``, ``abort``
    * - ``cg_relay_request_met``
      - each stop request that the window's own end overtakes
-     - zero exit, S reached, cap with and without a solution
+     - * ``cp_end``: ``zero_exit``, ``solutions_reached``,
+         ``cap_converged``, ``cap_unconverged``
    * - ``cg_csr_write``
-     - each write response
-     - 13 cases of register kind and response (read-only, unmapped and
-       partial writes refused, the interrupt registers, write-only,
-       stream, class and schedule registers taken or refused), the order
-       of address and data crossed with the response, and B held
+     - each write response, by register kind and response, the order of
+       address and data, and B held
+     - * ``cp_case``: ``read_only_refused``, ``unmapped_refused``,
+         ``partial_strobe_refused``, ``irq_clear_okay``,
+         ``irq_enable_okay``, ``write_only_okay``, ``write_only_refused``,
+         ``stream_okay``, ``stream_refused``, ``class_param_okay``,
+         ``class_param_refused``, ``schedule_okay``, ``schedule_refused``
+       * ``cp_order``: ``address_first``, ``data_first``, ``same_cycle``
+       * ``cp_refused``: ``okay``, ``slverr``
+       * ``cp_held``: ``taken``, ``held``
+       * ``x_order_response``: ``cp_order`` by ``cp_refused``
    * - ``cg_csr_read``
-     - each read response
-     - 12 cases of register kind and response, including an error log
-       entry, an empty log, a full log and the overflow flag, a read while
-       a write is open, and R held
+     - each read response, by register kind and response (the error log
+       with an entry or empty, the level register full or overflowed), a
+       read while a write is open, and R held
+     - * ``cp_case``: ``status_okay``, ``errlog_entry``, ``errlog_empty``,
+         ``level_full``, ``level_overflow``, ``irq_okay``,
+         ``write_only_okay``, ``stream_okay``, ``counter_okay``,
+         ``class_param_okay``, ``schedule_okay``, ``unmapped_refused``
+       * ``cp_during_write``: ``alone``, ``write_open``
+       * ``cp_held``: ``taken``, ``held``
    * - ``cg_csr_errors``
-     - each cycle with an error
-     - one source, two or more sources
+     - each cycle with an error, by sources
+     - * ``cp_sources``: ``one``, ``two_or_more``
 
 Results
 ~~~~~~~

@@ -28,6 +28,11 @@ UNITS = [
     ("hb_emem", r"rtl/eng/hb_emem\w*\.v"), ("hb_relay", r"rtl/eng/hb_relay\w*\.v"),
     ("lib", r"rtl/lib/\w+\.v"), ("hb_eng", r"rtl/eng/hb_eng\.v"), ("hb_top", r"rtl/top/hb_top\.v"),
 ]
+# The test plan's cover points are the bins of its covergroup table, and a bin
+# that no run hits must be in its table of bins not hit, with the reason.
+PLAN = ROOT / "doc/test_plan.rst"
+PLAN_BINS_HEADER = ["Covergroup", "Sampled", "Points and bins"]
+PLAN_UNREACHED_HEADER = ["Bins", "Why no test hits them"]
 PORT_MODULES = {"hb_top": ROOT / "rtl/top/hb_top.v", "hb_eng": ROOT / "rtl/eng/hb_eng.v"}
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
@@ -60,33 +65,51 @@ def line_set(text):
     return lines
 
 
+def code_of(text):
+    """A source line without its comment and outer blanks, as the mutant table keys it."""
+    return text.split("//")[0].strip()
+
+
 def read_exclusions(path):
-    """Excluded RTL lines by file, excluded branch arms, and excluded port toggles."""
-    lines, arms, toggles = defaultdict(set), set(), set()
+    """Excluded RTL lines by file, excluded branch arms, excluded port toggles, and the
+    exclusion row of each, all keyed on the code text of the RTL line."""
+    lines, arms, toggles, rows = defaultdict(set), set(), set(), {}
+    sources = {}
     for number, text in enumerate(path.read_text().splitlines(), 1):
-        text = text.strip()
-        if not text or text.startswith("#"):
+        if not text.strip() or text.lstrip().startswith("#"):
             continue
-        match = re.fullmatch(r"(rtl/\S+\.v):(\d+(?:-\d+)?)(?:/(\w+))?\s+(\S.*)", text) or \
-            re.fullmatch(r"toggle\s+(hb_\w+)\.(\w+)(?:\[(\d+):(\d+)\])?\s+(\S.*)", text)
-        if not match:
-            fail(f"{path.name}:{number}: expected <file>:<lines>[/<arm>] or "
-                 "toggle <module>.<port>[<msb>:<lsb>], then a reason")
-        if text.startswith("toggle"):
+        where = f"{path.name}:{number}"
+        fields = text.split("\t")
+        if fields[0] == "toggle":
+            match = len(fields) == 3 and fields[2].strip() and \
+                re.fullmatch(r"(hb_\w+)\.(\w+)(?:\[(\d+):(\d+)\])?", fields[1])
+            if not match:
+                fail(f"{where}: expected toggle, <module>.<port>[<msb>:<lsb>] and a reason, "
+                     "separated by tabs")
             msb, lsb = match.group(3), match.group(4)
             bits = [None] if msb is None else range(int(lsb), int(msb) + 1)
             toggles.update((match.group(1), match.group(2), bit) for bit in bits)
+            continue
+        if len(fields) != 4 or not all(field.strip() for field in fields):
+            fail(f"{where}: expected <RTL file>, line or a branch arm, the code text and a "
+                 "reason, separated by tabs")
+        file, what, code, _ = fields
+        if not re.fullmatch(r"rtl/\S+\.v", file) or not (ROOT / file).exists():
+            fail(f"{where}: {file} is not an RTL file of the tree")
+        if what != "line" and what not in ARMS:
+            fail(f"{where}: {what} is neither line nor a branch arm ({', '.join(sorted(ARMS))})")
+        if file not in sources:
+            sources[file] = [code_of(line) for line in (ROOT / file).read_text().splitlines()]
+        found = [index + 1 for index, line in enumerate(sources[file]) if line == code.strip()]
+        if len(found) != 1:
+            fail(f"{where}: the code text is {'not found' if not found else 'found on lines '}"
+                 f"{', '.join(map(str, found))} in {file}, it must be on exactly one line")
+        if what == "line":
+            lines[file].add(found[0])
         else:
-            if not (ROOT / match.group(1)).exists():
-                fail(f"{path.name}:{number}: {match.group(1)} does not exist")
-            if match.group(3) and match.group(3) not in ARMS:
-                fail(f"{path.name}:{number}: {match.group(3)} is not a branch arm")
-            for line in line_set(match.group(2)):
-                if match.group(3):
-                    arms.add((match.group(1), line, match.group(3)))
-                else:
-                    lines[match.group(1)].add(line)
-    return lines, arms, toggles
+            arms.add((file, found[0], what))
+        rows[(file, found[0], what)] = where
+    return lines, arms, toggles, rows
 
 
 def unit_of(file):
@@ -106,6 +129,97 @@ def ranges(numbers):
     return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in out)
 
 
+def list_tables(text):
+    """Header and body rows of every list-table of an RST text, each cell a list of
+    its lines with the list markers taken off."""
+    lines = text.splitlines()
+    tables = []
+    for start, line in enumerate(lines):
+        if line.strip() != ".. list-table::":
+            continue
+        indent = len(line) - len(line.lstrip())
+        rows, header = [], 0
+        for line in lines[start + 1:]:
+            depth = len(line) - len(line.lstrip())
+            if line.strip() and depth <= indent:
+                break
+            stripped = line.strip()
+            if stripped.startswith(":header-rows:"):
+                header = int(stripped.split()[1])
+            elif stripped.startswith("* - "):
+                rows.append([[stripped[4:]]])
+            elif stripped == "* -":
+                rows.append([[]])
+            elif stripped.startswith("- ") and rows:
+                rows[-1].append([stripped[2:]])
+            elif stripped == "-" and rows:
+                rows[-1].append([])
+            elif stripped and rows:
+                rows[-1][-1].append(stripped)
+        tables.append((rows[:header], rows[header:]))
+    return tables
+
+
+def plan_table(tables, header):
+    """The body of the one table whose header row reads header."""
+    found = [body for head, body in tables
+             if head and [" ".join(cell) for cell in head[0]] == header]
+    if len(found) != 1:
+        fail(f"{PLAN.name}: expected one table headed {' | '.join(header)}, found {len(found)}")
+    return found[0]
+
+
+def plan_cover_points():
+    """The bins that the test plan lists for each covergroup, and the bins that it
+    lists as not hit, each with its reason."""
+    text = PLAN.read_text()
+    tables = list_tables(text)
+    listed = []
+    for row in plan_table(tables, PLAN_BINS_HEADER):
+        group = re.fullmatch(r"``(cg_\w+)``", " ".join(row[0]))
+        if len(row) != 3 or not group:
+            fail(f"{PLAN.name}: a row of the covergroup table does not start with ``cg_<name>``")
+        points = {}
+        items = []
+        for line in row[2]:
+            if line.startswith("* "):
+                items.append(line[2:])
+            elif items:
+                items[-1] += " " + line
+            else:
+                fail(f"{PLAN.name}: {group.group(1)}: unparsed bins '{line}'")
+        for item in items:
+            plain = re.fullmatch(r"``(cp_\w+)``: ``\w+``(?:, ``\w+``)*", item)
+            cross = re.fullmatch(r"``(x_\w+)``: ``(cp_\w+)`` by ``(cp_\w+)``", item)
+            if plain:
+                points[plain.group(1)] = re.findall(r"``(\w+)``", item)[1:]
+            elif cross and cross.group(2) in points and cross.group(3) in points:
+                points[cross.group(1)] = [f"{a}_x_{b}" for a in points[cross.group(2)]
+                                          for b in points[cross.group(3)]]
+            else:
+                fail(f"{PLAN.name}: {group.group(1)}: unparsed bins '{item}' (a cross names "
+                     "two points listed above it)")
+        if not points:
+            fail(f"{PLAN.name}: {group.group(1)} lists no bins")
+        listed += [(group.group(1), f"{point}.{name}") for point, names in points.items()
+                   for name in names]
+    unreached = {}
+    for row in plan_table(tables, PLAN_UNREACHED_HEADER):
+        names = " ".join(row[0])
+        reason = " ".join(row[1]) if len(row) == 2 else ""
+        if not reason or not re.fullmatch(r"``cg_\w+\.\w+\.\w+``(?:,? ``cg_\w+\.\w+\.\w+``)*",
+                                          names):
+            fail(f"{PLAN.name}: unparsed row of the table of bins not hit: '{names}'")
+        for name in re.findall(r"``(\w+)\.(\w+\.\w+)``", names):
+            if name in unreached:
+                fail(f"{PLAN.name}: {'.'.join(name)} is listed twice as not hit")
+            unreached[name] = reason
+    duplicates = {bin for bin in listed if listed.count(bin) > 1}
+    if duplicates:
+        fail(f"{PLAN.name}: bins listed twice: {', '.join('.'.join(b) for b in sorted(duplicates))}")
+    return set(listed), unreached
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -116,6 +230,8 @@ def main():
     parser.add_argument("--exclusions", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True)
     options = parser.parse_args()
+    excluded, arms_excluded, toggle_excluded, exclusion_rows = read_exclusions(options.exclusions)
+    planned, unreached = plan_cover_points()
 
     # every run listed must have left a readable data file
     runs = options.data / "runs.txt"
@@ -138,7 +254,6 @@ def main():
         except (OSError, subprocess.CalledProcessError) as error:
             fail(f"verilator_coverage {command[0]} failed: "
                  f"{getattr(error, 'stderr', None) or error}")
-    excluded, arms_excluded, toggle_excluded = read_exclusions(options.exclusions)
 
     # points of the RTL, merged over instances and builds
     lines = defaultdict(lambda: defaultdict(int))
@@ -161,6 +276,14 @@ def main():
             module, port = port_covers[fields["page"].split("/", 1)[1]]
             edge, bit = fields["o"].split("_")
             toggles[(module, port, int(bit), edge)] += count
+
+    # An exclusion that matches no point is out of step with the RTL.
+    idle = [where for (file, number, what), where in exclusion_rows.items()
+            if (what == "line" and number not in lines[file]) or
+            (what != "line" and not any(key[0] == file and key[1] == number and key[3] == what
+                                        for key in arms))]
+    if idle:
+        fail(f"exclusions that match no coverage point: {', '.join(sorted(idle))}")
 
     # An excluded line or arm that a run reached was excluded for a wrong reason.
     reached = [f"{file}:{number}" for file in excluded for number in sorted(excluded[file])
@@ -215,8 +338,8 @@ def main():
         goal = "goal met" if lp >= GOAL else "goal missed"
         out.append(f"{unit:10} {lh:>7}/{lt:<7} {lp:6.1f}% {ah:>7}/{at:<7} {ap:6.1f}%  {goal}")
         name = f"coverage_{unit}"
-        passed = lp >= GOAL and ap >= FLOOR
-        detail = (f"lines {lp:.1f}% (goal {GOAL:.0f}%, floor {FLOOR:.0f}%), "
+        passed = lp >= FLOOR and ap >= FLOOR
+        detail = (f"lines {lp:.1f}% (floor {FLOOR:.0f}%, goal {GOAL:.0f}% {goal[5:]}), "
                   f"branches {ap:.1f}% (floor {FLOOR:.0f}%)")
         verdicts.append(run_tests.Result(name, passed, detail))
         if not passed and name not in known:
@@ -261,6 +384,24 @@ def main():
             never.append(f"{group}.{name}")
     out += ["", f"Bins never hit: {len(never)} of {len(bins)}"] + never
 
+    # the cover points of the test plan
+    found = set(bins)
+    problems = [f"{'.'.join(b)} has no data" for b in sorted(planned - found)]
+    problems += [f"{'.'.join(b)} is not in the test plan" for b in sorted(found - planned)]
+    problems += [f"{'.'.join(b)} is not hit and not listed as such"
+                 for b in sorted(found & planned) if not bins[b] and b not in unreached]
+    problems += [f"{'.'.join(b)} is listed as not hit but has {bins[b]} hits"
+                 for b in sorted(unreached) if bins.get(b)]
+    problems += [f"{'.'.join(b)} is listed as not hit but is no bin of the plan"
+                 for b in sorted(set(unreached) - planned)]
+    hit = sum(1 for b in found & planned if bins[b])
+    plan_detail = (f"{len(planned)} bins of the test plan, {hit} hit, "
+                   f"{sum(1 for b in unreached if b in found and not bins[b])} listed as not hit")
+    verdicts_plan = run_tests.Result("coverage_cover_points", not problems,
+                                     plan_detail + "".join(f"; {p}" for p in problems))
+    if problems:
+        status = 1
+
     out += ["", "Uncovered lines after exclusions"]
     for unit, _ in UNITS:
         out += [f"{unit}: {entry}" for entry in uncovered[unit]]
@@ -275,6 +416,8 @@ def main():
                                    out.index("Uncovered lines after exclusions")]))
     for result in verdicts:
         run_tests.print_result(result, known)
+    # a bin not hit is excused by the test plan's list only, not by the known issues
+    run_tests.print_result(verdicts_plan, {})
     print(f"coverage: full report in {report}, annotated sources in {options.out / 'annotated'}")
     return status
 

@@ -42,7 +42,7 @@ def test_passed(test, results, options):
     """An engine scenario passes when every case it holds passed, a top-level
     one when its run and its GF(2) check (if any) passed."""
     if engine_bench(test):
-        vector = options.build / "vectors" / f"{test}.evec"
+        vector = options.verdicts / "vectors" / f"{test}.evec"
         names = run_tests.engine_cases(vector) if vector.exists() else []
     else:
         names = [test] + ([f"{test}_gf2"] if f"{test}_gf2" in results else [])
@@ -51,7 +51,7 @@ def test_passed(test, results, options):
 
 def unit_tests_pass(rows, results, options):
     """A unit's own tests are the tests its rows name. Its share runs once all of
-    them passed in the results of make test."""
+    them passed in the last test run."""
     tests = {}
     for row in rows:
         tests.setdefault(row["unit"], set()).add(row["test"])
@@ -140,10 +140,10 @@ def vector_for(test, options):
     if not case.exists():
         return case, None, f"no scenario file for {test}"
     suffix = ".evec" if engine_bench(stem) else ".tvec"
-    vector = options.build / "vectors" / f"{stem}{suffix}"
+    vector = options.verdicts / "vectors" / f"{stem}{suffix}"
     if vector.exists():
         return case, vector, None
-    vector, failure = run_tests.generate(case, options.build)
+    vector, failure = run_tests.generate(case, options.verdicts)
     return case, vector, (failure.detail if failure else None)
 
 
@@ -247,9 +247,53 @@ def prove_equivalent(row, number, options):
     return False, f"eqy did not prove {module} equivalent, see {log}"
 
 
+# what a test run reads: a change to any of these makes its verdicts stale
+RUN_INPUTS = ("rtl", "dv/tb", "dv/sva", "dv/model", "dv/tests/cases")
+COVERAGE_INPUTS = ("dv/cov",)
+COVERAGE_SUFFIXES = (".sv", ".h", ".cpp")
+
+
+def last_run(folders):
+    """The folder of the latest test run among those of make test and make coverage.
+    Exits when there is none, or when a testbench or a source is newer than its
+    verdicts."""
+    runs = [folder for folder in folders if (folder / "test_results.json").exists()]
+    if not runs:
+        sys.exit("mutants: no test_results.json in " + " or ".join(map(str, folders)) +
+                 ", run make test or make coverage first")
+    folder = max(runs, key=lambda run: (run / "test_results.json").stat().st_mtime)
+    results_file = folder / "test_results.json"
+
+    # a coverage run leaves its data list, and its testbenches sit beside its folder
+    coverage = (folder / "data" / "runs.txt").exists()
+    if coverage:
+        binaries = [folder.parent / "cov_eng_tb" / "Vhb_eng_tb",
+                    folder.parent / "cov_top_tb" / "Vhb_top_tb"]
+    else:
+        binaries = [folder / "eng_tb" / "Vhb_eng_tb", folder / "top_tb" / "Vhb_top_tb"]
+    inputs = [path for part in RUN_INPUTS for path in (ROOT / part).rglob("*")
+              if path.is_file() and "__pycache__" not in path.parts]
+    if coverage:
+        inputs += [path for part in COVERAGE_INPUTS for path in (ROOT / part).rglob("*")
+                   if path.suffix in COVERAGE_SUFFIXES]
+    finished = results_file.stat().st_mtime
+    newer = [path for path in binaries + inputs
+             if path.exists() and path.stat().st_mtime > finished]
+    if newer:
+        sys.exit(f"mutants: {shown(newer[0])} is newer than {shown(results_file)}, "
+                 f"run {'make coverage' if coverage else 'make test'} first")
+    return folder
+
+
+def shown(path):
+    return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build", help="build folder of make test")
+    parser.add_argument("--runs", nargs="+", help="folders of test runs (make test, make "
+                        "coverage), of which the latest gives the verdicts (default BUILD)")
     parser.add_argument("--scratch", help="folder for the mutant copies (default BUILD/mutants)")
     parser.add_argument("--jobs", type=int, default=2, help="mutants run at the same time")
     parser.add_argument("--build-jobs", type=int, default=1, help="compile jobs of one mutant")
@@ -269,15 +313,11 @@ def main():
     if not rows:
         sys.exit("mutants: the table is empty")
 
-    # each unit's share runs once the unit's own tests pass
-    results_file = options.build / "test_results.json"
-    if not results_file.exists():
-        sys.exit(f"mutants: {results_file} is missing, run make test first")
-    binaries = [options.build / "eng_tb" / "Vhb_eng_tb", options.build / "top_tb" / "Vhb_top_tb"]
-    stale = [binary for binary in binaries
-             if binary.exists() and binary.stat().st_mtime > results_file.stat().st_mtime]
-    if stale:
-        sys.exit(f"mutants: {results_file.name} is older than {stale[0].name}, run make test first")
+    # each unit's share runs once the unit's own tests pass in the last test run
+    options.verdicts = last_run([(ROOT / run).resolve() for run in options.runs or
+                                 [options.build]])
+    results_file = options.verdicts / "test_results.json"
+    print(f"mutants: verdicts of {shown(results_file)}")
     results = json.loads(results_file.read_text())
     waiting = unit_tests_pass(rows, results, options)
     selected = [row for row in rows if options.all or not waiting[row["unit"]]]
