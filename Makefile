@@ -132,11 +132,12 @@ COV_BUILD := $(BUILD)/cov
 # Port toggles are counted by generated cover points (dv/cov/gen_port_cov.py)
 # rather than Verilator's toggle coverage, which would instrument every signal.
 COV_FLAGS := --coverage-line --coverage-user
+COV_VLT := dv/cov/hb_cov.vlt
 ENG_PORT_COV := $(COV_BUILD)/hb_eng_port_cov.sv
 TOP_PORT_COV := $(COV_BUILD)/hb_top_port_cov.sv
 # own simulation loop, which writes the coverage of a failing run too
 COV_MAIN := dv/cov/hb_cov_main.h
-COV_SIM_FLAGS := $(filter-out --binary,$(SIM_FLAGS)) --cc --exe --build $(COV_FLAGS)
+COV_SIM_FLAGS := $(filter-out --binary,$(SIM_FLAGS)) --cc --exe --build $(COV_FLAGS) $(COV_VLT)
 COV_EXCLUSIONS := dv/cov/exclusions.txt
 COVER_POINTS := $(wildcard dv/cov/hb_*_cov.sv)
 covers_for = $(foreach cover,$(COVER_POINTS), \
@@ -154,14 +155,16 @@ $(ENG_PORT_COV): rtl/eng/hb_eng.v dv/cov/gen_port_cov.py
 $(TOP_PORT_COV): rtl/top/hb_top.v dv/cov/gen_port_cov.py
 	$(PYTHON) dv/cov/gen_port_cov.py $< $@
 
-$(COV_ENG_BIN): $(ENG_COV_TB) $(ENG_RTL) $(HEADERS) $(ENG_LIST) $(SIM_VLT) $(COV_MAIN) dv/cov/hb_eng_cov_main.cpp
+$(COV_ENG_BIN): $(ENG_COV_TB) $(ENG_RTL) $(HEADERS) $(ENG_LIST) $(SIM_VLT) $(COV_VLT) $(COV_MAIN) \
+                dv/cov/hb_eng_cov_main.cpp
 	@test -f $(ENG_LIST) || { echo "coverage: build list $(ENG_LIST) is missing"; exit 1; }
 	$(VERILATOR) $(COV_SIM_FLAGS) -Mdir $(BUILD)/cov_eng_tb --top-module hb_eng_tb \
 	  -o Vhb_eng_tb dv/cov/hb_eng_cov_main.cpp \
 	  -f $(ENG_LIST) $(ENG_COV_TB) > $(BUILD)/cov_eng_tb.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cov_eng_tb.build.log; exit 1; }
 
-$(COV_TOP_BIN): $(TOP_COV_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST) $(SIM_VLT) $(COV_MAIN) dv/cov/hb_top_cov_main.cpp
+$(COV_TOP_BIN): $(TOP_COV_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST) $(SIM_VLT) $(COV_VLT) $(COV_MAIN) \
+                dv/cov/hb_top_cov_main.cpp
 	@test -f $(TOP_LIST) || { echo "coverage: build list $(TOP_LIST) is missing"; exit 1; }
 	$(VERILATOR) $(COV_SIM_FLAGS) -Mdir $(BUILD)/cov_top_tb --top-module hb_top_tb \
 	  -o Vhb_top_tb dv/cov/hb_top_cov_main.cpp \
