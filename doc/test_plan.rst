@@ -1523,40 +1523,55 @@ the files of this release:
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
 
-Of the 205 bins, 17 were never hit.
+Of the 205 bins, 17 were never hit. The table below lists them with the
+reason no test hits them, and ``make coverage`` holds every run to it (see
+Covergroups).
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 40 60
 
-   * - Covergroup
-     - Bins never hit
-   * - ``cg_cmt_banks``
-     - two or more full output banks at once, held or flowing
-   * - ``cg_cmt_finish``
-     - three and four engines entering DONE in one cycle (the re-timed
-       ``top_four_finish`` puts four engines into DONE in one cycle, but it
-       has not been run on a coverage build)
-   * - ``cg_cmt_lanes``
-     - five lanes reading while the output is held
-   * - ``cg_csr_errors``
-     - two or more error sources in one cycle
-   * - ``cg_ctx_overlap``
-     - a restore, a save and a context commit at once
-   * - ``cg_ctx_trunc``
-     - a never-dispatched window truncated during a save
-   * - ``cg_ing_error``
-     - ``SYNC_LOST`` by a stale round number
-   * - ``cg_ing_packet``
-     - two syndrome words with the last one full
-   * - ``cg_ing_ready``
-     - a beat that waited four cycles for ``s_axis_tready``
-   * - ``cg_relay_request_met``
-     - a stop request overtaken by a cap end with a solution
-   * - ``cg_sched_dispatch``
-     - an urgent dispatch while all four engines are idle
-   * - ``cg_sched_stop``
-     - a stop request that ends in an abort, from either class
+   * - Bins
+     - Why no test hits them
+   * - ``cg_cmt_banks.cp_full_banks.two_or_more``,
+       ``cg_cmt_banks.x_full_output.two_or_more_x_flowing``,
+       ``cg_cmt_banks.x_full_output.two_or_more_x_held``
+     - No test holds the consumer while frames of more than one lane
+       wait, so at most one output bank is full at a time.
+   * - ``cg_cmt_finish.cp_engines.three``,
+       ``cg_cmt_finish.cp_engines.four``
+     - Engines enter DONE in one cycle only when their windows are timed
+       for it. The re-timed ``top_four_finish`` puts four engines into DONE
+       in one cycle, but it has not been run on a coverage build.
+   * - ``cg_cmt_lanes.x_lanes_output.five_x_held``
+     - Five lanes read at once only when the context lane commits beside
+       four engine lanes, and no test holds the output in those cycles.
+   * - ``cg_csr_errors.cp_sources.two_or_more``
+     - No test raises errors from two sources in one cycle.
+   * - ``cg_ctx_overlap.cp_overlap.restore_save_and_commit``
+     - No test times a context commit into the cycles in which a restore
+       and a save both run.
+   * - ``cg_ctx_trunc.x_kind_save.never_dispatched_x_during_save``
+     - No test lets a never-dispatched window reach its deadline while a
+       save runs.
+   * - ``cg_ing_error.cp_kind.sync_lost_stale``
+     - ``top_packet_errors`` loses synchronization by a long gap and by a
+       duplicate, and no test sends a stale round number.
+   * - ``cg_ing_packet.cp_shape.two_words_full``
+     - No test runs a class whose syndrome fills exactly two words.
+   * - ``cg_ing_ready.cp_wait.four``
+     - No test makes a beat wait four cycles for ``s_axis_tready``.
+   * - ``cg_relay_request_met.cp_end.cap_converged``
+     - No test times a stop request into the last iteration of a window
+       that ends at its cap with a kept solution.
+   * - ``cg_sched_dispatch.x_class_idle.urgent_x_four``
+     - A window turns urgent only after it has waited for an engine, and
+       no test frees all four engines before such a window is dispatched.
+   * - ``cg_sched_stop.cp_outcome.aborted``,
+       ``cg_sched_stop.x_class_outcome.urgent_x_aborted``,
+       ``cg_sched_stop.x_class_outcome.eligible_x_aborted``
+     - No test aborts a window, by a disable or an integrity error, while
+       a stop request to its engine is outstanding.
 
 The run took 3,540 s wall clock (59 minutes), measured with
 ``/usr/bin/time`` around ``make coverage JOBS=3`` from empty coverage build

@@ -258,6 +258,7 @@ def main():
     # points of the RTL, merged over instances and builds
     lines = defaultdict(lambda: defaultdict(int))
     arms = defaultdict(int)
+    arm_lines = {}
     toggles = defaultdict(int)
     bins = defaultdict(int)
     ports = {module: gen_port_cov.ports_of(path) for module, path in PORT_MODULES.items()}
@@ -271,7 +272,9 @@ def main():
             for number in line_set(fields.get("S")):
                 lines[file][number] += count
             if fields.get("o") in ARMS:
-                arms[(file, int(fields["l"]), fields["n"], fields["o"])] += count
+                key = (file, int(fields["l"]), fields["n"], fields["o"])
+                arms[key] += count
+                arm_lines[key] = line_set(fields.get("S"))
         elif kind == "user" and fields["page"].split("/", 1)[1] in port_covers:
             module, port = port_covers[fields["page"].split("/", 1)[1]]
             edge, bit = fields["o"].split("_")
@@ -313,9 +316,13 @@ def main():
                     cold.add(number)
             if cold:
                 uncovered[unit].append(f"{file}:{ranges(cold)}")
+        # An arm leaves the count when it is excluded itself or when every line
+        # it names is. An arm that names no line (an else that is not written)
+        # stays, although it starts on an excluded line.
         for (file, number, column, arm), count in sorted(arms.items()):
-            if unit_of(file) == unit and number not in excluded[file] and \
-                    (file, number, arm) not in arms_excluded:
+            names = arm_lines[(file, number, column, arm)]
+            if unit_of(file) == unit and (file, number, arm) not in arms_excluded and \
+                    not (names and names <= excluded[file]):
                 arm_total += 1
                 arm_hit += count > 0
                 if not count:

@@ -106,10 +106,10 @@ reasonable time.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/hb_top.f` and `rtl/hb_eng.f` |
-| `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
+| `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases`, on plain builds, which compile and run faster (CI runs the same tests through `make coverage`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | builds both testbenches again with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs the scenarios of `make test` on them with their verdicts checked, and reports line, branch and port toggle coverage per unit and every covergroup bin (full report in `build/cov/coverage_report.txt`) |
-| `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the last `make test` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
+| `make coverage` | CI's test step: builds both testbenches with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs every test of `make test` on them once with its verdict checked, and reports line, branch and port toggle coverage per unit and every covergroup bin (full report in `build/cov/coverage_report.txt`). It fails on a failing test, a unit under 90% of lines or branches, or a cover point of the test plan that is missing or not hit without a listed reason, and prints each unit against the goal of 95% of lines |
+| `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the later of the last `make test` and the last `make coverage` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
 | `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out `hb_cnu` and the syndrome ingest with its ring SRAM (`hb_ing_ram`, with a power grid that joins the macro supply pins) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block (work folder `PNR_WORK`) |
@@ -118,9 +118,9 @@ reasonable time.
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
 | `make perf` | `perf-overload`, `perf-fairness` and `perf-accuracy` |
-| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint test elab formal`, then `make mutants` |
+| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint coverage elab formal`, then `make mutants` |
 
-CI runs `bash .ci/run`. Build output goes to `build/`.
+CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to `build/`.
 
 ## Measured results
 
@@ -459,7 +459,8 @@ Every check that is waived, excluded or allowed to fail is listed here.
 |---|---|---|
 | Verilator lint | `UNUSEDPARAM` on names with the `HB_` prefix (`dv/lint/hb_waivers.vlt`) | every module includes the shared localparam files whole and uses a few of their names |
 | Verilator lint | inline `UNUSEDPARAM` pragmas around the include of `hb_defs.vh` in 14 engine files, and inline `UNUSEDSIGNAL` pragmas in 19 places | the same includes, and signals that only the bound checkers and the scheduler trace read |
-| `make coverage` | six RTL lines or arms and one port range in `dv/cov/exclusions.txt` | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero; each has its reason in the file, and the report fails if a run reaches an excluded line |
+| `make coverage` | six RTL lines, one branch arm and one port range in `dv/cov/exclusions.txt`, each keyed on the code text of its line | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero. Each has its reason in the file, and the report fails if a run reaches an excluded line or if an exclusion's text is missing or not unique |
+| `make coverage` | the covergroup bins listed as not hit in the test plan (Coverage, Results) | each with the reason that no test hits it. Any other bin that is not hit fails the run |
 | `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy | see Mutants |
 | `make test` | the tests in `dv/tests/known_issues.txt` are reported as KNOWN | the fairness and deadline misses listed under Known issues |
 | timing | `set_false_path -from rst_n` when `hb_top` is timed | the reset port only reaches the two-flop synchronizer, whose release is timed |
