@@ -1380,6 +1380,13 @@ and nothing but the tests named there is meant to reach them.
 Results
 ~~~~~~~
 
+The figures below are those of the last full run, made before
+``make coverage`` became CI's test step, while the coverage builds still
+counted the testbench's own lines (which the report never read). A full run
+of the present flow on release 1.0 had not finished when this section was
+written, so the figures do not yet include the five newest top-level tests
+or the re-timed ``top_four_finish``.
+
 ``make coverage JOBS=3`` on the tree just before the stop pick of
 ``hb_sched.v`` was restructured for timing merged 72 runs (every engine and
 top-level scenario of ``make test``, the two reset runs and the short

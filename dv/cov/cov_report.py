@@ -404,8 +404,10 @@ def main():
     hit = sum(1 for b in found & planned if bins[b])
     plan_detail = (f"{len(planned)} bins of the test plan, {hit} hit, "
                    f"{sum(1 for b in unreached if b in found and not bins[b])} listed as not hit")
-    verdicts_plan = run_tests.Result("coverage_cover_points", not problems,
-                                     plan_detail + "".join(f"; {p}" for p in problems))
+    if problems:
+        plan_detail += f", {len(problems)} problems (listed below)"
+    verdicts_plan = run_tests.Result("coverage_cover_points", not problems, plan_detail)
+    out += ["", "Cover points of the test plan"] + ([f"  {p}" for p in problems] or ["  as listed"])
     if problems:
         status = 1
 
@@ -425,6 +427,8 @@ def main():
         run_tests.print_result(result, known)
     # a bin not hit is excused by the test plan's list only, not by the known issues
     run_tests.print_result(verdicts_plan, {})
+    for problem in problems:
+        print(f"  cover point: {problem}")
     print(f"coverage: full report in {report}, annotated sources in {options.out / 'annotated'}")
     return status
 

@@ -255,6 +255,20 @@ meets setup by +0.92 ns.
 
 ### Coverage
 
+`make coverage` is CI's test step. It fails when a unit is under 90% of its
+lines or of its branch arms, which is the requirements' floor, and when a
+cover point of the test plan is missing. It prints each unit against our
+own goal of 95% of lines, which does not fail it. The cover points are the
+covergroup bins that the test plan lists by name (Coverage, Covergroups).
+Every one must have data, and a bin that no run hits must be in the test
+plan's table of bins not hit with its reason. A bin in that table that a
+run hits fails too, so the table stays exact.
+
+The figures below are still those of the last full run, made before
+coverage became part of CI and while the coverage builds also counted the
+testbench's own lines, which the report never read. A full run of the
+present flow on release 1.0 had not finished when this section was written.
+
 `make coverage JOBS=3` ran on a tree from before the stop pick's present
 form (see the synthesis figures) and before the five newest top-level tests
 (`top_disable_running`, `top_disable_load_beside_save`,
