@@ -446,14 +446,43 @@ plan lists each property with its depth, engine and time.
 
 ### CI time
 
-CI must finish well inside its 2-hour limit on a machine with only two
-cores. We timed `bash .ci/run` on a clean clone of the release, pinned to
-two cores (`taskset -c 6,7`) while layout runs kept the other six cores
-busy. It passed in 4,463 s (74 minutes, 186% of a core on average). Lint and
-`make test` took 34 minutes, elaboration and `make formal` 5, and `make
-mutants` 36, of which the base copy took 9. The clone was taken before the
-last changes to the README, the test plan and the layout scripts, which
-CI does not read.
+CI must finish within 100 minutes on a machine with two cores. The release
+run of `bash .ci/run`, on a clean clone pinned to two cores (`taskset -c
+6,7`) while layout runs kept the other six cores busy, passed in 4,463 s (74
+minutes, 186% of a core on average). Its test step was still `make test`.
+Lint and `make test` took 34 minutes, elaboration and `make formal` 5, and
+`make mutants` 36, of which the base copy took 9.
+
+The test step is now `make coverage`, and `bash .ci/run` has not been timed
+on two cores since. We estimate it from the CPU time of the parts that
+change, measured on the shared 8-core machine at a load average of 19 to
+33, with no compiler cache (as a clean clone starts). Builds ran with two or
+three jobs and the simulations alone.
+
+| Part | Plain build (CPU s) | Coverage build (CPU s) | Ratio |
+|---|---|---|---|
+| build of the engine testbench | 149 | 254 | 1.7 |
+| build of the top-level testbench | 567 | 2,623 | 4.6 |
+| `eng_budget_cap200` on the engine testbench | 1.8 | 3.8 | 2.1 |
+| `top_four_engines` on the top-level testbench | 25.5 and 28.6 | 46.2 | 1.6 to 1.8 |
+| `make lint` | 60 | | |
+
+The coverage build of the top-level testbench was timed inside `make
+coverage`, after a first build of it had been stopped part way. Its ratio
+does not follow the size of the generated C++, which is 1.5 times the
+plain build's (118 MB against 80 MB), where the engine testbench's 28 MB
+against 18 MB took 1.7 times the CPU. So we give the estimate for both
+2,623 CPU seconds and 950 (1.7 times the plain build).
+
+At 186% of a core, the 34 minutes of lint and `make test` held about 3,800
+CPU seconds, so the simulations took about 3,000 after the plain builds and
+lint. At 1.8 times that on the coverage builds, lint and `make coverage`
+come to about 6,700 CPU seconds with a top-level build of 950, or 8,300
+with 2,623. On two cores that is 60 to 75 minutes, and all of CI about 101
+to 116 minutes, over the limit. The engines dominate the top-level
+simulations, so leaving their units out of the line coverage of the
+top-level build (they would then be measured on the engine testbench only)
+is the largest saving we see. It has not been tried.
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
@@ -575,15 +604,16 @@ their reasons in `dv/tests/known_issues.txt`.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
-- `bash .ci/run` took 74 minutes on two cores (see CI time), inside the 90
-  minutes allowed but with little room for more tests. Verilator's
+- `bash .ci/run` with `make coverage` as its test step has not been timed
+  on two cores. The estimate from CPU times on the shared machine is 101 to
+  116 minutes, over the 100 minutes allowed (see CI time). Verilator's
   hierarchical blocks would confine a mutant's rebuild further, but the
   top-level testbench reads engine signals and writes the V2C RAM through
   the hierarchy, and the unit checkers bind to internal signals.
-- `make coverage` is not part of CI, because it took 59 minutes on the
-  shared 8-core machine, more than CI can add on two cores. It was run
-  before the five newest top-level tests and the re-timing of
-  `top_four_finish`, which are not in its figures.
+- The coverage figures are those of a run before the five newest top-level
+  tests and the re-timing of `top_four_finish` (see Coverage), and the test
+  plan's table of bins not hit comes from that run. The first full run of
+  CI's coverage step will show whether the table still holds.
 - Saves take longer beside other context traffic than the figures the
   scheduler's constants were set from. `HB_SCHED_FIXED_COST` (930 cycles)
   and `HB_SCHED_STOP_COST` (556) assume a save of 197 cycles and a restore
