@@ -163,7 +163,7 @@ The top-level testbench traces unit ports for these tests through
      - the host waits as for ``WAIT_PREEMPTED`` and arms the flip, which
        lands in the cycle after the commit unit takes the stream's window
        from the context manager
-   * - ``DISABLE_IN <kind> <stream> [<cycles>]``
+   * - ``DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]``
      - The host writes 0 to ``ENABLE`` once the stream's window is in the
        activity of that kind: ``SAVE`` (an engine stopped with it),
        ``RESTORE`` (a restore dispatched), ``RUN`` (an engine running it for
@@ -176,10 +176,20 @@ The top-level testbench traces unit ports for these tests through
        a run must have begun at least 72 cycles before, end without a done
        pulse and without a stop, and complete at most one iteration after
        the disable, not counting the 8 cycles of the scheduler's decision
-       latency.
+       latency. With ``ABORTED`` a load must end without a start pulse, and
+       no engine may run the stream until it is enabled again.
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
+   * - ``EDGE``, ``WAIT_TICK``
+     - a counter read or a clear aimed at an offset from an iteration tick
+       or a commit, and a wait for a tick (see the model's README)
+   * - ``PKT_AFTER_DONE``
+     - a packet offered a given delay after an engine reports a window done
+   * - ``EXPECT_ERRORS_MEET <n>``
+     - at least n cycles in which two or more error sources push
+   * - ``NEVER_STARTED <stream> <wseq>``
+     - the window must never be dispatched to an engine
    * - ``WAIT_HELD <stream> <cycles>``
      - the host waits until an engine has held the stream's finished window
        in DONE for that many cycles, and the window is noted as held
@@ -239,18 +249,28 @@ assertions, and a failing one fails the test.
    * - ``hb_sched_chk``
      - ``hb_sched``
      - no stream on two engines, dispatch handshake, window queue and
-       retirement
+       retirement, the engine-less rank against the deadline order, every
+       truncation, engine-less commit and load abort at or after its point,
+       engine-less commits in deadline order, no dispatch, resume or stop
+       past its cut-off, a stop still outstanding at its cut-off turned into
+       a truncation in that cycle, and the load-abort handshake
    * - ``hb_ctx_chk``
      - ``hb_ctx``
      - handshakes and port FIFOs, no two grants on one bank, owner checks
-       on every bank access, the load allowance on every load, the 36 words
-       or a drop after a hand-over, start only after a complete load
+       on every bank access, the load allowance on every load, the proven
+       bound of every load, restore, save and engine-less commit
+       (``HB_CTX_*_BOUND``), load abort requests only during a new
+       window's load and answered within 17 cycles, no start after the
+       stream is disabled, the 36 words or a drop after a hand-over, start
+       only after a complete load
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
        epoch in window order, frame length of the class, one commit per
        cycle, hand-over within 64 cycles while a slot is free, 36 words
-       after each context commit
+       after each context commit, the late flag from ``stream_late`` in the
+       commit cycle, one ``MISSES`` count and one ``DEADLINE`` entry for
+       every truncated or late window
    * - ``hb_csr_chk``
      - ``hb_csr``
      - AXI4-Lite rules inside the slave, readiness, error queues and log
@@ -326,7 +346,27 @@ deadline or preempted) are compared in the testbench by window sequence and
 length only. After the run the model decodes each of those windows again,
 stopped after the iteration count in the header when the truncated flag is
 set, and compares the whole frame. The counters are read back and compared
-with the trace, the received frames and the replayed deadlines.
+with the trace, the received frames and the replayed deadlines. A window
+counts in ``MISSES`` when its frame is truncated or late, and the late flag
+of every frame must agree with its commit against its deadline in the trace.
+The deadline guard tests also give ``CHECK_DEADLINES``, so the testbench
+checks the late flag of their timing-dependent frames against the deadline
+and the commit cycle it traces itself.
+
+A deadline guard test names the window it watches and what must have
+happened to it (``guard_check``). From the trace the check confirms the
+situation the test is about (where the truncation request fell in the
+iteration, a save and a commit from the context with no resume, a stop
+request that turned into a truncation, loads or a restore beside a commit
+without an engine, a load abort with no start) and then its point: the
+window is committed by its deadline, its frame carries the truncated flag
+the situation calls for and no late flag, and frames of one stream leave in
+window order. Where the carry matters, the check also decodes the next
+window after a fold and after a cut on an engine and fails if the two frames
+are the same, since the frame comparison could then not tell the carries
+apart. The generator plays the same rounds through the scheduler's timing
+model and prints its timeline of the watched streams with the same checks,
+so the situation can be compared before a run.
 
 Gate-level tests
 ~~~~~~~~~~~~~~~~
@@ -901,10 +941,12 @@ Tests
      - Four long windows hold the engines when a weight-8 window becomes
        ready, so one of them is stopped and the new window is loaded beside
        its save. The new window's stream is disabled during that load, which
-       the trace must show beside the save. The window leaves no frame and
-       no log entry, the stopped window resumes and is bit-exact, and the new
-       sequence decodes from a zero carry.
-     - I: Streams; M: Dispatch and load
+       the trace must show beside the save. The load must then be aborted
+       without a start pulse, and no engine may run the stream before it is
+       enabled again. The window leaves no frame and no log entry, the
+       stopped window resumes and is bit-exact, and the new sequence decodes
+       from a zero carry.
+     - I: Streams; M: Dispatch and load, Truncation
      - runs in ``make test``
    * - ``top_disable_trunc_commit``
      - A preempted window stays saved past its deadline, and its stream is
@@ -970,6 +1012,59 @@ Tests
        after its engine took a truncation request.
      - I: Correction output
      - runs in ``make test``
+   * - ``top_counter_edges``
+     - Reads and clears of the per-stream counters placed across the cycle
+       in which the counter increments. A pinned window runs to its cap of
+       200, and in each of seven legs the host clears its stream between two
+       ticks, reads ``ITERATIONS`` at the third tick after that and clears
+       the stream at the fifth, from 6 cycles before the tick to the tick
+       itself (offsets of the handshake from the increment traced at the
+       unit port).
+       A second stream has 29 pinned windows cut at their deadline, so
+       ``WINDOWS``, ``MISSES`` and ``UNCONVERGED`` increment in one commit
+       cycle, and reads of each counter and clears of the stream are placed
+       at the same offsets from those commits. A read must give the count
+       before or after the increment, and a clear must leave all the
+       stream's counters with the increment or all without it. Ordered by
+       the offset from the increment traced at the unit ports, the side
+       must change exactly once, between two accesses one cycle apart.
+       ``PREEMPTIONS`` is not placed, because its increment comes at the end
+       of a save and the scenario has no stopped window.
+     - I: Per-stream counters, Requests that meet
+     - runs in ``make test``
+   * - ``top_errors_same_cycle``
+     - Twelve one-beat packets, each a length fault, start 36 cycles after
+       the engine of a window cut at its deadline reports done, so ingest
+       raises errors through the commit cycle that logs ``DEADLINE``. Twelve
+       more run while the host writes weight 0 (``BAD_VALUE``). At least two
+       cycles must have two or more error sources pushing, as traced at the
+       queues in front of the log. Every entry must be in the log, compared
+       as a multiset because the interface leaves the order free, and
+       ``IRQ_STATUS`` must show ``ERROR``, ``DEADLINE`` and ``UNCONV`` after
+       the first pair and ``ERROR`` alone after the second, with no
+       overflow.
+     - I: Errors, Requests that meet
+     - runs in ``make test``
+   * - ``top_late_backpressure``
+     - The consumer takes no beat while one stream's windows fill their
+       lane's output bank, so its seventh window waits in its engine for
+       8,000 cycles, past its deadline. That frame must carry the late flag
+       and not the truncated one. Before this, a pinned window of another
+       stream is cut at its truncation point and must be committed by its
+       deadline, with the truncated flag and not the late one. Both windows
+       count in ``MISSES`` and log ``DEADLINE``, and every late flag is
+       compared with the traced deadline and commit cycle.
+     - I: Correction output; M: Truncation, Commit
+     - runs in ``make test``
+   * - ``top_guard_too_late``
+     - A window whose deadline is 400 cycles after it is ready, closer than
+       the scheduler's dispatch limit, must never be dispatched. It is
+       committed without an engine by its deadline, with a zero correction,
+       the unconverged and truncated flags and no iterations, and its events
+       are folded into the carry of the next window, which runs without a
+       deadline. ``ITERATIONS`` counts the next window only.
+     - M: Deadline guard, Truncation
+     - runs in ``make test``
    * - ``eng_save_unconverged_commit``, ``eng_save_solution_before_stop``,
        ``eng_save_kept_solution_cap``, ``eng_save_144_erased_unconverged``
      - A save keeps only the kept decision that can still be committed: the
@@ -990,15 +1085,115 @@ Tests
        bit clear.
      - I: Correction output; M: Truncation
      - runs in ``make test``
+   * - ``top_guard_run_check``, ``top_guard_run_variable``,
+       ``top_guard_run_scan``
+     - One never-converging window runs alone on an engine. Its period
+       register puts its truncation point so that the truncation request
+       reaches the engine within 10 cycles of the iteration tick before a
+       check phase (iteration 14), between 36 and 62 cycles after the tick,
+       which is the middle of a variable phase (iteration 11), or in the
+       final scan after the last iteration of a window at a cap of 16. From
+       the trace the check confirms where the request fell. The first two
+       windows end at the next iteration boundary with the truncated flag
+       and an iteration count equal to the engine's ticks, and the third
+       ends on its own at its cap with the flag clear. Each must be
+       committed by its deadline with the late flag clear, and its frame
+       and the next window's frame (which takes its carry) equal the model
+       cut where the window ended.
+     - M: Truncation
+     - runs in ``make test``
+   * - ``top_guard_waiting``, ``top_guard_preempted``, ``top_guard_saving``
+     - Never-converging windows hold the engines. A window with a deadline
+       400 cycles after its ready time is never dispatched and must be
+       folded into the carry, with legs 0, by its deadline. A
+       never-converging window that is stopped for a weight-8 window waits
+       preempted (at least 100 cycles after its save ends) until its
+       truncation point and must be committed from its context by its
+       deadline. In the saving case the same window's deadline is 38
+       cycles clear of the stop cut-off when the stop is asked. While it is
+       saved, its stream's next window and four windows of other streams,
+       due before it, become ready, so its rank and second window move its
+       lane point past the save, and it must be offered for its commit from
+       the context within the decision latency of the save's end. The four
+       other windows are folded, each by its own deadline.
+     - M: Truncation, Context memory
+     - runs in ``make test``, ``top_guard_saving_guard`` and the
+       ``_sched`` checks of the three fail (known issues)
+   * - ``top_guard_stop_cutoff``
+     - A never-converging window is asked to stop for a weight-8 window,
+       with its deadline about 34 cycles clear of the stop cut-off (its
+       leg end, a scan and a save at their bounds, and two lane commits).
+       Before the stop lands, a window of another stream, due before it and
+       never dispatched, becomes ready, which moves the cut-off by one lane
+       commit. The stop request must turn into a truncation request within
+       the leg, the engine must never report stopped, and the window must
+       be committed from its engine, truncated, by its deadline, as must
+       the other stream's fold.
+     - M: Preemption, Truncation
+     - runs in ``make test``, ``top_guard_stop_cutoff_sched`` fails
+       (known issue)
+   * - ``top_guard_commit_restore``, ``top_guard_fold_loads``,
+       ``top_guard_overload_pair``
+     - Commits without an engine beside other context traffic. Two
+       never-converging windows are stopped for two weight-8 windows, and
+       when the shorter of these ends, one is restored while the other,
+       past its truncation point, is committed from its context
+       (``EXPECT_BESIDE CTXC RESTORE``). Four never-converging windows
+       reach their cap together and four new windows load on the engines
+       they free while a never-dispatched window is folded, with at least
+       four loads under way when its fold is offered. A never-converging
+       window waits preempted while a nominal window, never dispatched, has
+       its deadline 28 cycles later, so both commits share the lane. Every
+       window named must be committed by its deadline with the late flag
+       clear.
+     - M: Context memory, Truncation
+     - runs in ``make test``, ``top_guard_overload_pair_sched`` fails
+       (known issue)
+   * - ``top_guard_gap_pair``
+     - Four never-converging windows hold the engines, and one round packet
+       after a gap of four makes two windows of one stream ready, both due
+       380 cycles later. Both must be folded into the carry, the first
+       committed before the second, each by its deadline, and the stream's
+       third window must decode with the carry of both folds.
+     - M: Truncation, Scheduler
+     - runs in ``make test``, ``top_guard_gap_pair_sched`` fails (known
+       issue)
+   * - ``top_guard_idle_cap``
+     - A stream whose first window was folded at once is idle for about
+       14,000 cycles. Its next window needs the cap of 200 and becomes
+       ready within 40 cycles of the leg starts of all four
+       never-converging windows on the engines. A stop must be requested
+       within 40 cycles of its ready time (the stream takes its quantum at
+       once), and the window must reach its cap, untruncated, by its
+       deadline.
+     - M: Deficit, Isolation
+     - runs in ``make test``
+   * - ``top_guard_load_abort``
+     - Four weight-8 windows stop the four never-converging windows at one
+       leg boundary and load beside their four saves. The one with the
+       shortest deadline is dispatched 30 cycles inside its dispatch limit.
+       While it loads, its stream's next window and five windows of other
+       streams, due before it and never dispatched, become ready, so its
+       loading point passes before its contended save releases the engine.
+       Its load must be aborted (``LOAD_ABORT`` on its engine and no start
+       before it), the window must be folded into the carry with legs 0 by
+       its deadline, the five folds must each be on time, and its stream's
+       next window must decode with that carry, which differs from the
+       carry of a cut on the engine.
+     - M: Dispatch and load, Truncation
+     - runs in ``make test``, ``top_guard_load_abort_sched`` fails (known
+       issue)
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
-       ``top_*_stop``, ``top_fairness_share``, ``top_fairness_whole``,
-       ``top_fairness_order``, ``top_fairness_idle``, ``top_overload_overload``
+       ``top_*_stop``, ``top_*_guard``, ``top_fairness_share``,
+       ``top_fairness_whole``, ``top_fairness_order``, ``top_fairness_idle``,
+       ``top_overload_overload``
      - The checks after each sharing run described under Scheduler trace.
        ``_whole`` holds each stream's share over the whole run to 3% of its
        weighted share, ``_order`` fails any interval in which a heavier
        weight got fewer iterations than a lighter one, ``_idle`` fails any
        engine time spent idle beside a dispatchable window past the decision
-       latency, and ``_stop`` checks the stop of the stop-rule tests.
+       latency, ``_stop`` checks the stop of the stop-rule tests and
+       ``_guard`` the point of each deadline guard test.
      - M: Scheduler
      - runs in ``make test``
 
@@ -1092,9 +1287,18 @@ and its report tells which are reached.
      - error log full, overflow flag, push and pop in one cycle
      - ``top_host_limits`` (full and overflow), none yet for a push and a
        pop in one cycle
+   * - host
+     - a counter read and a counter clear in the cycle of an increment
+     - ``top_counter_edges``
+   * - host
+     - errors from two sources in one cycle
+     - ``top_errors_same_cycle``
    * - commit
      - frame held by backpressure while the output buffer is full
      - ``top_four_engines``
+   * - commit
+     - a finished window held by backpressure past its deadline
+     - ``top_late_backpressure``
    * - commit
      - two engines finishing in one cycle
      - ``top_four_engines``, ``top_four_finish`` (all four)
@@ -1554,7 +1758,9 @@ Covergroups).
      - Five lanes read at once only when the context lane commits beside
        four engine lanes, and no test holds the output in those cycles.
    * - ``cg_csr_errors.cp_sources.two_or_more``
-     - No test raises errors from two sources in one cycle.
+     - No test in the run raised errors from two sources in one cycle.
+       ``top_errors_same_cycle``, written after the run, aims at it but
+       has not been run on a coverage build.
    * - ``cg_ctx_overlap.cp_overlap.restore_save_and_commit``
      - No test times a context commit into the cycles in which a restore
        and a save both run.
@@ -2010,3 +2216,63 @@ ready time (slack at the cap is about 850). The same 4 windows are late when
 the overloaded stream's windows end at once, so the overloaded stream does
 not cause them. With the earlier scheduler rules and context path, the
 model gave the same 8 late windows as the RTL run of that design.
+
+Fairness trace
+~~~~~~~~~~~~~~
+
+``dv/model/hb_fair_trace.py`` runs the fairness run on the same timing model
+and follows every stream through every interval. It is run by hand, like the
+quantum study, and takes a few minutes
+(``python3 dv/model/hb_fair_trace.py dv/tests/cases/perf_fairness.json``).
+It prints the worst deviation at each weight, the deficit range, the credit,
+the stops, the truncations and how the top-ups fell (alone or in runs of
+consecutive cycles, and with how many streams active), and one row for every
+stream interval beyond the tolerance with the deficit at both boundaries and
+the tallies below.
+``--table`` prints every row, ``--watch <stream>:<interval>`` lists the
+dispatches, stops, legs begun over share and truncations of one stream in
+that interval, and ``--rule <name>`` switches on a rule that the model has
+but the specification does not have yet.
+
+Every iteration is sorted by the stream's D just before it and by how its
+leg began:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Iteration
+   * - ``within``
+     - D > 0
+   * - ``leg_rest``
+     - D <= 0, in a leg begun with D > 0
+   * - ``held_unasked``
+     - D <= 0, in a leg begun at a leg boundary with D <= 0 while no window
+       of the first two classes waited
+   * - ``held_elsewhere``
+     - as ``held_unasked``, but windows of the first two classes waited and
+       were left to other engines
+   * - ``dispatched_over``
+     - D <= 0, in a leg begun at a dispatch or resume with D <= 0 (the
+       third class)
+
+Each cycle in which a stream's head is neither loading, running nor being
+saved counts as ``in_debt`` when D <= 0, ``blocked`` when the head cannot be
+dispatched (committing, past its dispatch limit or just made the head),
+``waiting_release`` when it is preempted and no engine is idle while one is
+being saved, and ``waiting_new`` or ``waiting_preempted`` otherwise. The
+credit a stream receives, the part of it received while its head was
+blocked, the credit cut because the stream was not backlogged, the stops, the
+resumes with their wait, the truncations by kind and the new windows loaded
+beside a save while the stream's eligible preempted window waited are
+counted per interval as well.
+
+A stream is served its credit less any cut plus the fall of its D over the
+interval, and it is due w / W of the same sum over all streams. The trace
+prints each deviation as a deficit term (the stream's own fall of D less
+w / W of all falls) and a credit term (the same for the credit kept), which
+is zero while every stream is backlogged throughout. The self-tests in
+``dv/model/test_fair_trace.py`` run the first 14 windows of every stream and
+check that every iteration is sorted once, that each stream is served its
+credit less the cut plus the fall of its D, and that the two terms add up to
+the deviation.

@@ -2,6 +2,7 @@
 """Sharing scenarios on the scheduler's timing model: late windows, shares and engine time."""
 
 import argparse
+import dataclasses
 import json
 import sys
 from pathlib import Path
@@ -154,20 +155,48 @@ def fairness(sim, spec, streams, report):
     report.figures["inversions"] = len(inversions)
 
 
+def nominal_misses(sim, overloaded):
+    """Windows of the other streams truncated short of their own end or committed late."""
+    found = []
+    for w in sim.windows():
+        if w.stream == overloaded or w.retiring:
+            continue
+        late = w.committed > w.deadline
+        cut = w.truncated and not w.own_end
+        if late or cut:
+            found.append(w)
+    return found
+
+
+def miss_line(w):
+    how = {"engine": "truncated on its engine", "context": "truncated, committed from its "
+           "context", "fold": "truncated, never ran"}.get(w.cut, "late")
+    if w.own_end:
+        how = "late"
+    dispatch = ("never dispatched" if w.first_dispatch is None
+                else f"first dispatch +{w.first_dispatch - w.ready}")
+    return (f"  stream {w.stream} window {w.wseq}: {w.done} of {w.need} iterations, {how}, "
+            f"ready {w.ready}, {dispatch}, {w.stops} stops, committed "
+            f"{w.committed - w.deadline:+d} against its deadline"
+            + (", its load aborted" if w.aborted else ""))
+
+
 def overload(sim, spec, report):
     cfg = spec["overload"]
     period = spec.get("period", ts.ROUND_PERIOD)
     windows = sim.windows()
     hard = [w for w in windows if w.stream == cfg["stream"]]
-    late = [w for w in windows if w.stream != cfg["stream"] and w.committed > w.deadline]
+    nominal = len(windows) - len(hard)
+    misses = nominal_misses(sim, cfg["stream"])
+    late = [w for w in misses if w.committed > w.deadline]
     ring = max(8 + (w.committed - w.ready) // period for w in hard) if hard else 0
-    report.say(f"overload: {len(late)} of {len(windows) - len(hard)} nominal windows late, "
-               f"stream {cfg['stream']} late in {sum(w.committed > w.deadline for w in hard)} "
-               f"of {len(hard)}, its ring at most {ring} rounds")
-    for w in late[:12]:
-        report.say(f"  stream {w.stream} window {w.wseq}: needs {w.need}, ready {w.ready}, "
-                   f"first dispatch +{w.first_dispatch - w.ready}, {w.stops} stops, committed "
-                   f"{w.committed - w.deadline} after its deadline")
+    report.say(f"overload: {len(misses)} of {nominal} nominal windows miss their deadline "
+               f"({len(misses) - len(late)} truncated, {len(late)} committed late), stream "
+               f"{cfg['stream']} late in {sum(w.committed > w.deadline for w in hard)} of "
+               f"{len(hard)}, its ring at most {ring} rounds")
+    for w in misses:
+        report.say(miss_line(w))
+    report.figures["misses"] = [(w.stream, w.wseq) for w in misses]
     report.figures["late"] = len(late)
     report.figures["ring"] = ring
 
@@ -182,6 +211,12 @@ def engine_time(sim, report):
     report.say(f"  {sim.stops} stop requests, {sim.saves} saves, {sim.resumes} resumes, "
                f"saves {100 * sim.save_cycles / total:.1f}% and restores "
                f"{100 * sim.restore_cycles / total:.1f}% of engine time")
+    cuts = {}
+    for w in sim.windows():
+        if w.truncated and not w.own_end:
+            cuts[w.cut] = cuts.get(w.cut, 0) + 1
+    report.say(f"  truncations {dict(sorted(cuts.items()))}, {sim.conversions} stop requests "
+               f"turned into truncations, {sim.aborts} loads aborted")
     report.figures["idle_waste"] = sim.idle_waste / total
     report.figures["switch"] = (sim.save_cycles + sim.restore_cycles) / total
 
@@ -204,7 +239,16 @@ def main(argv=None):
     parser.add_argument("--quanta", help="comma-separated quanta to compare in one table")
     parser.add_argument("--windows", type=int, default=None,
                         help="keep only this many windows per stream")
+    parser.add_argument("--compare", action="store_true",
+                        help="repeat the deadline run with the overloaded stream's windows "
+                        "ending at once")
+    parser.add_argument("--rule", action="append", default=[],
+                        help="switch on a rule of the scheduler model that the specification "
+                             "does not have yet (overshare_topup)")
     args = parser.parse_args(argv)
+    for rule in args.rule:
+        if not isinstance(getattr(sm.Costs(), rule, None), bool):
+            parser.error(f"the scheduler model has no rule switch {rule}")
     spec, streams = load_legs(args.case, args.cache)
     if args.windows is not None:
         for v in streams.values():
@@ -212,21 +256,44 @@ def main(argv=None):
     config, plans = plan_windows(spec, streams)
     if args.quanta:
         return quantum_table(spec, streams, config, plans,
-                             [int(q) for q in args.quanta.split(",")])
-    costs = sm.Costs()
+                             [int(q) for q in args.quanta.split(",")], args.rule)
+    costs = sm.Costs(**{rule: True for rule in args.rule})
     if args.quantum is not None:
         costs.quantum = args.quantum
     sim = sm.ShareSim(config, plans, costs=costs).run()
     report = study_report(sim, spec, streams)
-    print("\n".join(report.lines))
+    print("\n".join(report.lines), flush=True)
+    if "overload" in spec and args.compare:
+        return compare_overload(spec, streams, costs, report)
     return 0
 
 
-def quantum_table(spec, streams, config, plans, quanta):
+def compare_overload(spec, streams, costs, report):
+    """The same run with the overloaded stream's windows ending at once: the misses that the
+    bursts cause alone, and those that the overloaded stream adds."""
+    overloaded = spec["overload"]["stream"]
+    quiet = {s: dict(v) for s, v in streams.items()}
+    quiet[overloaded]["windows"] = [[0] for _ in streams[overloaded]["windows"]]
+    config, plans = plan_windows(spec, quiet)
+    sim = sm.ShareSim(config, plans, costs=dataclasses.replace(costs)).run()
+    alone = study_report(sim, spec, quiet)
+    print(f"with stream {overloaded}'s windows ending at once:")
+    print("\n".join(alone.lines))
+    both = set(report.figures["misses"])
+    burst = set(alone.figures["misses"])
+    added = sorted(both - burst)
+    print(f"misses in both runs (the bursts alone): {len(both & burst)}; only with stream "
+          f"{overloaded} overloaded: {len(added)} {added}; only with it quiet: "
+          f"{len(burst - both)} {sorted(burst - both)}")
+    return 0
+
+
+def quantum_table(spec, streams, config, plans, quanta, rules=()):
     """Worst per-interval deviation at each weight, and engine time on saves and restores."""
     rows = []
     for quantum in quanta:
-        sim = sm.ShareSim(config, plans, costs=sm.Costs(quantum=quantum)).run()
+        costs = sm.Costs(quantum=quantum, **{rule: True for rule in rules})
+        sim = sm.ShareSim(config, plans, costs=costs).run()
         report = study_report(sim, spec, streams)
         print("\n".join([f"quantum {quantum}:"] + report.lines), flush=True)
         rows.append((quantum, report.figures))

@@ -18,6 +18,7 @@ import hb_gf2  # noqa: E402
 import hb_sched_model as sm  # noqa: E402
 import hb_sched_trace as st  # noqa: E402
 import hb_stream as hs  # noqa: E402
+import hb_top_guard  # noqa: E402
 import hb_top_share as ts  # noqa: E402
 import hb_top_vectors as tv  # noqa: E402
 
@@ -52,6 +53,17 @@ def header_fields(header):
         "late": (header >> LATE_BIT) & 1,
         "truncated": (header >> TRUNC_BIT) & 1,
     }
+
+
+def missed(fields):
+    """A window misses its deadline when it is truncated or committed after it."""
+    return bool(fields["late"] or fields["truncated"])
+
+
+def nominal_misses(received, overloaded):
+    """Header fields of every frame of the other streams that missed its deadline."""
+    return [fields for stream, frames in sorted(received.items()) if stream != overloaded
+            for fields in (header_fields(beats[0]) for beats in frames) if missed(fields)]
 
 
 def read_dumps(log_text):
@@ -92,7 +104,9 @@ def check_loose_frames(feed, received):
     sspec = feed.spec
     cut = {"full": 0, "truncated": 0, "never": 0, "unconverged": 0, "extra_leg": 0}
     pending = list(received)
-    for _, _, _, packet in feed.run.packets():
+    for _, _, drop, packet in feed.run.packets():
+        if drop:
+            continue
         model.accept(packet)
         for window in model.ready_windows():
             if not pending:
@@ -108,8 +122,6 @@ def check_one(feed, model, window, beats, cut):
     fields = header_fields(beats[0])
     if fields["unconverged"]:
         cut["unconverged"] += 1
-    if fields["truncated"] and not fields["late"]:
-        problems.append(f"stream {feed.stream} window {window.wseq}: truncated but not late")
     if fields["truncated"] and fields["legs"] == 0:
         cut["never"] += 1
         expected, model.carry = never_dispatched(feed, window, model.carry)
@@ -518,7 +530,9 @@ def path_frames(feed, iterations, never):
     model.enable()
     sspec = feed.spec
     frames = []
-    for _, _, _, packet in feed.run.packets():
+    for _, _, drop, packet in feed.run.packets():
+        if drop:
+            continue
         model.accept(packet)
         for window in model.ready_windows():
             if window.wseq == 0 and never:
@@ -546,7 +560,9 @@ def same_frame(got, want):
 
 
 def loading_check(out, trace, cfg, problems, feeds=(), received=None):
-    """The watched window's deadline passed while it was loading, and it ran on its engine."""
+    """The watched window's loading truncation point passed while it loaded: the load was
+    aborted and the window committed as one that never ran, or the start met the abort
+    request and won, and either way the frame left by the deadline."""
     watched = cfg["stream"]
     window = next((w for w in out.windows if w.stream == watched), None)
     if window is None or window.first_dispatch is None:
@@ -555,27 +571,44 @@ def loading_check(out, trace, cfg, problems, feeds=(), received=None):
     dispatch = window.first_dispatch
     engine = next(e for c, s, e, _, _, _ in out.dispatch_log if s == watched and c == dispatch)
     state_at_dispatch = None
-    started = None
+    started = requested = aborted = None
     for when, events in trace:
         for name, args in events:
-            if name != "ESTATE" or args[0] != engine:
+            if not args or args[0] != engine:
                 continue
-            if when < dispatch:
+            if name == "ESTATE" and when < dispatch:
                 state_at_dispatch = args[1]
-            elif when > dispatch and args[1] == sm.ESTATE_RUNNING and started is None:
+            elif when < dispatch:
+                continue
+            elif name == "ESTATE" and args[1] == sm.ESTATE_RUNNING and started is None:
                 started = when
+            elif name == "LOAD_ABORT_REQ" and requested is None:
+                requested = when
+            elif name == "LOAD_ABORT" and aborted is None:
+                aborted = when
     beside = state_at_dispatch == sm.ESTATE_STOPPED
     print(f"stream {watched} window 0: ready {window.ready}, dispatched at {dispatch} to engine "
-          f"{engine}{' beside its save' if beside else ''}, started at {started}, deadline "
+          f"{engine}{' beside its save' if beside else ''}, load abort requested at "
+          f"{requested}, aborted at {aborted}, started at {started}, deadline "
           f"{window.deadline}, committed at {window.committed}")
     if cfg.get("beside_save") and not beside:
         problems.append(f"engine {engine} was not being saved at the dispatch")
-    if started is None or not dispatch <= window.deadline < started:
-        problems.append(f"the deadline {window.deadline} does not fall between the dispatch at "
-                        f"{dispatch} and the start at {started}")
+    if requested is None:
+        problems.append("no load abort was requested")
+        return
+    start_won = started is not None and (aborted is None or started < aborted)
+    if start_won and started > requested + sm.DEFS["HB_CTX_ABORT_LAT"]:
+        problems.append(f"the start at {started} came {started - requested} cycles after the "
+                        f"abort request, past the answer bound of "
+                        f"{sm.DEFS['HB_CTX_ABORT_LAT']}")
+    if not start_won and aborted is None:
+        problems.append("the load abort request was never answered")
+    if window.committed is None or window.committed > window.deadline:
+        problems.append(f"stream {watched} window 0 committed at {window.committed}, after its "
+                        f"deadline {window.deadline}")
 
-    # A window truncated while it loads is committed from its engine, so its
-    # frame and carry differ from those of a window that never reached one.
+    # The two paths leave different frames and carries, so the next window
+    # tells them apart.
     feed = next(f for f in feeds if f.stream == watched)
     got = (received or {}).get(watched, [])
     if len(got) < 2:
@@ -583,26 +616,21 @@ def loading_check(out, trace, cfg, problems, feeds=(), received=None):
         return
     fields = header_fields(got[0][0])
     print(f"stream {watched} window 0 frame: iterations {fields['iterations']}, legs "
-          f"{fields['legs']}, late {fields['late']}, truncated {fields['truncated']}")
-    if not (fields["late"] and fields["truncated"]):
-        problems.append(f"stream {watched} window 0 is not flagged late and truncated")
-    if fields["legs"] == 0:
-        problems.append(f"stream {watched} window 0 was committed as never dispatched, not "
-                        "from its engine")
+          f"{fields['legs']}, late {fields['late']}, truncated {fields['truncated']}; "
+          f"{'the start won' if start_won else 'the load was aborted'}")
+    if not fields["truncated"] or fields["late"]:
+        problems.append(f"stream {watched} window 0 has truncated {fields['truncated']} and "
+                        f"late {fields['late']}, expected truncated and not late")
     engine_path = path_frames(feed, fields["iterations"], never=False)
     never_path = path_frames(feed, 0, never=True)
-    differ = [wseq for wseq in (0, 1) if not same_frame(engine_path[wseq], never_path[wseq])]
-    print(f"stream {watched}: the engine path and the never-dispatched path differ in windows "
-          f"{differ}")
     if same_frame(engine_path[1], never_path[1]):
         problems.append(f"stream {watched} window 1 decodes the same after either path, so the "
                         "scenario cannot tell them apart")
+    expected = engine_path if start_won else never_path
     for wseq in (0, 1):
-        if not same_frame(got[wseq], engine_path[wseq]):
-            which = ("never-dispatched" if same_frame(got[wseq], never_path[wseq])
-                     else "neither")
-            problems.append(f"stream {watched} window {wseq} differs from the frame committed "
-                            f"from the engine (it matches {which} path)")
+        if not same_frame(got[wseq], expected[wseq]):
+            problems.append(f"stream {watched} window {wseq} differs from the frame of the "
+                            f"{'engine' if start_won else 'never-dispatched'} path")
 
 
 def stop_check(out, spec, feeds, verdicts, trace=None, received=None):
@@ -697,13 +725,13 @@ def main(argv=None):
             found, cut = check_loose_frames(feed, got)
             cuts[feed.stream] = cut
             if spec.get("all_truncated"):
-                # every deadline passes before the window can finish
+                # every deadline passes before the window can finish (the late
+                # flag is checked against the commit cycles below)
                 for beats in got:
                     fields = header_fields(beats[0])
-                    if not (fields["late"] and fields["truncated"]):
-                        found.append(f"stream {feed.stream} window {fields['wseq']}: late "
-                                     f"{fields['late']} truncated {fields['truncated']}, "
-                                     "both expected")
+                    if not fields["truncated"]:
+                        found.append(f"stream {feed.stream} window {fields['wseq']}: not "
+                                     "truncated")
         else:
             found, count = check_exact_frames(feed, got)
             checked += count
@@ -752,7 +780,7 @@ def main(argv=None):
     problems = []
     late_trace, borderline = st.late_windows(out, LATE_MARGIN)
     trace_iterations = st.iteration_counts(out)
-    any_late = False
+    any_miss = False
     any_unconverged = False
     for feed in feeds:
         s = feed.stream
@@ -764,18 +792,29 @@ def main(argv=None):
             if addr not in dumps:
                 problems.append(f"stream {s}: no read of {label}")
             values[label] = dumps.get(addr)
-        late_flags = sum(f["late"] for f in fields)
+        misses = sum(1 for f in fields if missed(f))
+        truncated = {f["wseq"] for f in fields if f["truncated"]}
         unconverged = sum(f["unconverged"] for f in fields)
-        any_late |= late_flags > 0
+        any_miss |= misses > 0
         any_unconverged |= unconverged > 0
         header_iterations = sum(f["iterations"] for f in fields)
-        mine_late = sum(1 for w in late_trace if w.stream == s)
-        mine_border = sum(1 for w in borderline if w.stream == s)
+        mine_late = {w.wseq for w in late_trace if w.stream == s}
+        mine_border = {w.wseq for w in borderline if w.stream == s}
+        fewest = len(mine_late | truncated)
+        most = len(mine_late | truncated | mine_border)
+        # the late flag is the commit cycle against the deadline
+        for f in fields:
+            if f["wseq"] in mine_border:
+                continue
+            if f["late"] != (f["wseq"] in mine_late):
+                problems.append(f"stream {s} window {f['wseq']}: late flag {f['late']}, but "
+                                f"committed {'after' if f['wseq'] in mine_late else 'by'} its "
+                                "deadline in the trace")
         expect = {
             "WINDOWS": [len(got)],
             "ITERATIONS": [trace_iterations[s]],
             "PREEMPTIONS": [out.preemptions[s]],
-            "MISSES": list(range(mine_late, mine_late + mine_border + 1)),
+            "MISSES": list(range(fewest, most + 1)),
             "UNCONVERGED": [unconverged],
         }
         for label, allowed in expect.items():
@@ -791,9 +830,9 @@ def main(argv=None):
         if out.counter_preemptions[s] != out.preemptions[s]:
             problems.append(f"stream {s}: cnt_preempt_inc pulsed {out.counter_preemptions[s]} "
                             f"times for {out.preemptions[s]} saves")
-        if values["MISSES"] is not None and values["MISSES"] != late_flags:
-            problems.append(f"stream {s}: MISSES reads {values['MISSES']}, {late_flags} frames "
-                            "carry the late flag")
+        if values["MISSES"] is not None and values["MISSES"] != misses:
+            problems.append(f"stream {s}: MISSES reads {values['MISSES']}, {misses} frames "
+                            "carry the late or the truncated flag")
         print(f"stream {s}: windows {values['WINDOWS']}, iterations {values['ITERATIONS']}, "
               f"preemptions {values['PREEMPTIONS']}, misses {values['MISSES']}, unconverged "
               f"{values['UNCONVERGED']}")
@@ -801,9 +840,9 @@ def main(argv=None):
     if irq is None:
         problems.append("no read of IRQ_STATUS")
     else:
-        if bool(irq & IRQ_DEADLINE) != any_late:
+        if bool(irq & IRQ_DEADLINE) != any_miss:
             problems.append(f"IRQ_STATUS {irq:#x}: DEADLINE cause {bool(irq & IRQ_DEADLINE)}, "
-                            f"late frames {any_late}")
+                            f"truncated or late frames {any_miss}")
         if bool(irq & IRQ_UNCONV) != any_unconverged:
             problems.append(f"IRQ_STATUS {irq:#x}: UNCONV cause {bool(irq & IRQ_UNCONV)}, "
                             f"unconverged frames {any_unconverged}")
@@ -839,6 +878,8 @@ def main(argv=None):
         weight_check(out, spec, verdicts, trace)
     if "stop_check" in spec:
         stop_check(out, spec, feeds, verdicts, trace, received)
+    if "guard_check" in spec:
+        hb_top_guard.guard_check(out, trace, spec, feeds, received, verdicts)
     idle = load_report(out, out.first_cycle, out.last_cycle)
     print(f"engines idle {100 * idle:.1f}% of the run")
     engine_total = sum(out.engine_cycles.values()) or 1
@@ -867,14 +908,16 @@ def main(argv=None):
         cfg = spec["overload"]
         problems, worst = ring_check(out, cfg["stream"], spec.get("period", ts.ROUND_PERIOD),
                                      cfg["ring_max"])
-        others = [w for w in late_trace if w.stream != cfg["stream"]]
-        problems += [f"stream {w.stream} window {w.wseq} committed "
-                     f"{w.committed - w.deadline} cycles after its deadline" for w in others]
-        for line in problems[:20]:
+        misses = nominal_misses(received, cfg["stream"])
+        problems += [f"stream {f['stream']} window {f['wseq']}: "
+                     f"{'truncated' if f['truncated'] else 'not truncated'}"
+                     f"{' and late' if f['late'] else ''} after {f['iterations']} iterations"
+                     for f in misses]
+        for line in problems[:40]:
             print(f"  {line}")
         mine = sum(1 for w in late_trace if w.stream == cfg["stream"])
         verdicts.say("overload", not problems,
-                     f"{len(others)} windows of the other streams late, stream "
+                     f"{len(misses)} windows of the other streams truncated or late, stream "
                      f"{cfg['stream']} late in {mine} of "
                      f"{sum(1 for w in out.windows if w.stream == cfg['stream'])} windows, "
                      f"its ring peaks at {worst} rounds")
