@@ -1112,8 +1112,11 @@ Coverage
 top-level testbenches again with Verilator's line and user coverage
 (``--coverage-line --coverage-user``) into ``build/cov_eng_tb`` and
 ``build/cov_top_tb``, with the covergroups of ``dv/cov`` and the port toggle
-points bound into the units. It runs every scenario of ``make test`` on
-these builds through ``dv/run_tests.py --coverage``, so in CI every test
+points bound into the units. Lines and branches are counted in the RTL
+only (``dv/cov/hb_cov.vlt``), because counters in the testbench, the
+checkers and the cover points would slow every run for figures that the
+report does not read. It runs every scenario of ``make test`` on these
+builds through ``dv/run_tests.py --coverage``, so in CI every test
 runs once and its verdict is checked as in ``make test``. Every simulator
 run writes its own data file into ``build/cov/data``, and the verdicts go to
 ``build/cov/test_results.json``. ``dv/cov/cov_report.py`` merges the data
