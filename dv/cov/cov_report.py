@@ -216,7 +216,8 @@ def plan_cover_points():
             unreached[name] = reason
     duplicates = {bin for bin in listed if listed.count(bin) > 1}
     if duplicates:
-        fail(f"{PLAN.name}: bins listed twice: {', '.join('.'.join(b) for b in sorted(duplicates))}")
+        fail(f"{PLAN.name}: bins listed twice: "
+             f"{', '.join('.'.join(b) for b in sorted(duplicates))}")
     return set(listed), unreached
 
 
