@@ -214,7 +214,7 @@ def plan_cover_points():
             if name in unreached:
                 fail(f"{PLAN.name}: {'.'.join(name)} is listed twice as not hit")
             unreached[name] = reason
-    duplicates = {bin for bin in listed if listed.count(bin) > 1}
+    duplicates = {point for point in listed if listed.count(point) > 1}
     if duplicates:
         fail(f"{PLAN.name}: bins listed twice: "
              f"{', '.join('.'.join(b) for b in sorted(duplicates))}")
