@@ -106,10 +106,10 @@ reasonable time.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/hb_top.f` and `rtl/hb_eng.f` |
-| `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
+| `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases`, on plain builds, which compile and run faster (CI runs the same tests through `make coverage`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | builds both testbenches again with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs the scenarios of `make test` on them with their verdicts checked, and reports line, branch and port toggle coverage per unit and every covergroup bin (full report in `build/cov/coverage_report.txt`) |
-| `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the last `make test` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
+| `make coverage` | CI's test step: builds both testbenches with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs every test of `make test` on them once with its verdict checked, and reports line, branch and port toggle coverage per unit and every covergroup bin (full report in `build/cov/coverage_report.txt`). It fails on a failing test, a unit under 90% of lines or branches, or a cover point of the test plan that is missing or not hit without a listed reason, and prints each unit against the goal of 95% of lines |
+| `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the later of the last `make test` and the last `make coverage` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
 | `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out `hb_cnu` and the syndrome ingest with its ring SRAM (`hb_ing_ram`, with a power grid that joins the macro supply pins) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block (work folder `PNR_WORK`) |
@@ -118,9 +118,9 @@ reasonable time.
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
 | `make perf` | `perf-overload`, `perf-fairness` and `perf-accuracy` |
-| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint test elab formal`, then `make mutants` |
+| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint coverage elab formal`, then `make mutants` |
 
-CI runs `bash .ci/run`. Build output goes to `build/`.
+CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to `build/`.
 
 ## Measured results
 
@@ -254,6 +254,20 @@ latency. After clock tree synthesis in the layout below, the same block
 meets setup by +0.92 ns.
 
 ### Coverage
+
+`make coverage` is CI's test step. It fails when a unit is under 90% of its
+lines or of its branch arms, which is the requirements' floor, and when a
+cover point of the test plan is missing. It prints each unit against our
+own goal of 95% of lines, which does not fail it. The cover points are the
+covergroup bins that the test plan lists by name (Coverage, Covergroups).
+Every one must have data, and a bin that no run hits must be in the test
+plan's table of bins not hit with its reason. A bin in that table that a
+run hits fails too, so the table stays exact.
+
+The figures below are still those of the last full run, made before
+coverage became part of CI and while the coverage builds also counted the
+testbench's own lines, which the report never read. A full run of the
+present flow on release 1.0 had not finished when this section was written.
 
 `make coverage JOBS=3` ran on a tree from before the stop pick's present
 form (see the synthesis figures) and before the five newest top-level tests
@@ -432,14 +446,43 @@ plan lists each property with its depth, engine and time.
 
 ### CI time
 
-CI must finish well inside its 2-hour limit on a machine with only two
-cores. We timed `bash .ci/run` on a clean clone of the release, pinned to
-two cores (`taskset -c 6,7`) while layout runs kept the other six cores
-busy. It passed in 4,463 s (74 minutes, 186% of a core on average). Lint and
-`make test` took 34 minutes, elaboration and `make formal` 5, and `make
-mutants` 36, of which the base copy took 9. The clone was taken before the
-last changes to the README, the test plan and the layout scripts, which
-CI does not read.
+CI must finish within 100 minutes on a machine with two cores. The release
+run of `bash .ci/run`, on a clean clone pinned to two cores (`taskset -c
+6,7`) while layout runs kept the other six cores busy, passed in 4,463 s (74
+minutes, 186% of a core on average). Its test step was still `make test`.
+Lint and `make test` took 34 minutes, elaboration and `make formal` 5, and
+`make mutants` 36, of which the base copy took 9.
+
+The test step is now `make coverage`, and `bash .ci/run` has not been timed
+on two cores since. We estimate it from the CPU time of the parts that
+change, measured on the shared 8-core machine at a load average of 19 to
+33, with no compiler cache (as a clean clone starts). Builds ran with two or
+three jobs and the simulations alone.
+
+| Part | Plain build (CPU s) | Coverage build (CPU s) | Ratio |
+|---|---|---|---|
+| build of the engine testbench | 149 | 254 | 1.7 |
+| build of the top-level testbench | 567 | 2,623 | 4.6 |
+| `eng_budget_cap200` on the engine testbench | 1.8 | 3.8 | 2.1 |
+| `top_four_engines` on the top-level testbench | 25.5 and 28.6 | 46.2 | 1.6 to 1.8 |
+| `make lint` | 60 | | |
+
+The coverage build of the top-level testbench was timed inside `make
+coverage`, after a first build of it had been stopped part way. Its ratio
+does not follow the size of the generated C++, which is 1.5 times the
+plain build's (118 MB against 80 MB), where the engine testbench's 28 MB
+against 18 MB took 1.7 times the CPU. So we give the estimate for both
+2,623 CPU seconds and 950 (1.7 times the plain build).
+
+At 186% of a core, the 34 minutes of lint and `make test` held about 3,800
+CPU seconds, so the simulations took about 3,000 after the plain builds and
+lint. At 1.8 times that on the coverage builds, lint and `make coverage`
+come to about 6,700 CPU seconds with a top-level build of 950, or 8,300
+with 2,623. On two cores that is 60 to 75 minutes, and all of CI about 101
+to 116 minutes, over the limit. The engines dominate the top-level
+simulations, so leaving their units out of the line coverage of the
+top-level build (they would then be measured on the engine testbench only)
+is the largest saving we see. It has not been tried.
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
@@ -459,7 +502,8 @@ Every check that is waived, excluded or allowed to fail is listed here.
 |---|---|---|
 | Verilator lint | `UNUSEDPARAM` on names with the `HB_` prefix (`dv/lint/hb_waivers.vlt`) | every module includes the shared localparam files whole and uses a few of their names |
 | Verilator lint | inline `UNUSEDPARAM` pragmas around the include of `hb_defs.vh` in 14 engine files, and inline `UNUSEDSIGNAL` pragmas in 19 places | the same includes, and signals that only the bound checkers and the scheduler trace read |
-| `make coverage` | six RTL lines or arms and one port range in `dv/cov/exclusions.txt` | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero; each has its reason in the file, and the report fails if a run reaches an excluded line |
+| `make coverage` | six RTL lines, one branch arm and one port range in `dv/cov/exclusions.txt`, each keyed on the code text of its line | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero. Each has its reason in the file, and the report fails if a run reaches an excluded line or if an exclusion's text is missing or not unique |
+| `make coverage` | the covergroup bins listed as not hit in the test plan (Coverage, Results) | each with the reason that no test hits it. Any other bin that is not hit fails the run |
 | `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy | see Mutants |
 | `make test` | the tests in `dv/tests/known_issues.txt` are reported as KNOWN | the fairness and deadline misses listed under Known issues |
 | timing | `set_false_path -from rst_n` when `hb_top` is timed | the reset port only reaches the two-flop synchronizer, whose release is timed |
@@ -560,15 +604,16 @@ their reasons in `dv/tests/known_issues.txt`.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
-- `bash .ci/run` took 74 minutes on two cores (see CI time), inside the 90
-  minutes allowed but with little room for more tests. Verilator's
+- `bash .ci/run` with `make coverage` as its test step has not been timed
+  on two cores. The estimate from CPU times on the shared machine is 101 to
+  116 minutes, over the 100 minutes allowed (see CI time). Verilator's
   hierarchical blocks would confine a mutant's rebuild further, but the
   top-level testbench reads engine signals and writes the V2C RAM through
   the hierarchy, and the unit checkers bind to internal signals.
-- `make coverage` is not part of CI, because it took 59 minutes on the
-  shared 8-core machine, more than CI can add on two cores. It was run
-  before the five newest top-level tests and the re-timing of
-  `top_four_finish`, which are not in its figures.
+- The coverage figures are those of a run before the five newest top-level
+  tests and the re-timing of `top_four_finish` (see Coverage), and the test
+  plan's table of bins not hit comes from that run. The first full run of
+  CI's coverage step will show whether the table still holds.
 - Saves take longer beside other context traffic than the figures the
   scheduler's constants were set from. `HB_SCHED_FIXED_COST` (930 cycles)
   and `HB_SCHED_STOP_COST` (556) assume a save of 197 cycles and a restore
