@@ -133,6 +133,9 @@ COV_BUILD := $(BUILD)/cov
 # rather than Verilator's toggle coverage, which would instrument every signal.
 COV_FLAGS := --coverage-line --coverage-user
 COV_VLT := dv/cov/hb_cov.vlt
+# the top-level build leaves the engine units' lines and branches to the
+# engine build
+COV_TOP_VLT := dv/cov/hb_cov_top.vlt
 ENG_PORT_COV := $(COV_BUILD)/hb_eng_port_cov.sv
 TOP_PORT_COV := $(COV_BUILD)/hb_top_port_cov.sv
 # own simulation loop, which writes the coverage of a failing run too
@@ -163,10 +166,10 @@ $(COV_ENG_BIN): $(ENG_COV_TB) $(ENG_RTL) $(HEADERS) $(ENG_LIST) $(SIM_VLT) $(COV
 	  -f $(ENG_LIST) $(ENG_COV_TB) > $(BUILD)/cov_eng_tb.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cov_eng_tb.build.log; exit 1; }
 
-$(COV_TOP_BIN): $(TOP_COV_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST) $(SIM_VLT) $(COV_VLT) $(COV_MAIN) \
-                dv/cov/hb_top_cov_main.cpp
+$(COV_TOP_BIN): $(TOP_COV_TB) $(TOP_RTL) $(HEADERS) $(TOP_LIST) $(SIM_VLT) $(COV_VLT) $(COV_TOP_VLT) \
+                $(COV_MAIN) dv/cov/hb_top_cov_main.cpp
 	@test -f $(TOP_LIST) || { echo "coverage: build list $(TOP_LIST) is missing"; exit 1; }
-	$(VERILATOR) $(COV_SIM_FLAGS) -Mdir $(BUILD)/cov_top_tb --top-module hb_top_tb \
+	$(VERILATOR) $(COV_SIM_FLAGS) $(COV_TOP_VLT) -Mdir $(BUILD)/cov_top_tb --top-module hb_top_tb \
 	  -o Vhb_top_tb dv/cov/hb_top_cov_main.cpp \
 	  -f $(TOP_LIST) $(TOP_COV_TB) > $(BUILD)/cov_top_tb.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/cov_top_tb.build.log; exit 1; }

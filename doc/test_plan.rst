@@ -1319,7 +1319,21 @@ top-level testbenches again with Verilator's line and user coverage
 points bound into the units. Lines and branches are counted in the RTL
 only (``dv/cov/hb_cov.vlt``), because counters in the testbench, the
 checkers and the cover points would slow every run for figures that the
-report does not read. It runs every scenario of ``make test`` on these
+report does not read.
+
+The two builds measure different units. The engine build counts the lines
+and branches of the engine units (``hb_eng``, ``hb_cnu``, ``hb_vnu``,
+``hb_emem`` and ``hb_relay``), and the engine cases and the short accuracy
+run are their only measure. The top-level build leaves every file of
+``rtl/eng`` out (``dv/cov/hb_cov_top.vlt``) and counts the shared units
+(``hb_top``, ``hb_ing``, ``hb_ctab``, ``hb_sched``, ``hb_ctx``, ``hb_cmt``
+and ``hb_csr``). The library cells of ``rtl/lib`` are counted in both. We
+split it this way because four engines full of counters made the top-level
+build and its runs much slower, while the engine testbench reaches every
+engine unit on its own. Port toggle points and covergroups are not
+affected, and each is still bound into every build that compiles its unit.
+
+``make coverage`` runs every scenario of ``make test`` on these
 builds through ``dv/run_tests.py --coverage``, so in CI every test
 runs once and its verdict is checked as in ``make test``. Every simulator
 run writes its own data file into ``build/cov/data``, and the verdicts go to
@@ -1366,7 +1380,9 @@ What is counted
      - Every source line of the RTL that Verilator's line coverage names in
        a statement block or a branch arm. A line is covered once a point
        that names it is reached in any run. Points are summed over
-       instances, parameter variants and both testbenches.
+       instances and parameter variants, and for ``rtl/lib`` over both
+       testbenches. The engine units are counted on the engine testbench
+       only.
    * - branches
      - Every arm that Verilator's line coverage counts: both arms of every
        ``if``, including an ``else`` that is not written, every ``else
@@ -1674,6 +1690,50 @@ every unit met the goal.
      - 4 of 4
      - 100.0%
 
+That run still counted the engine units in both builds. Now that the
+engine testbench is their only measure, we built the engine coverage build
+of release 1.0 and ran the 74 engine cases (16 simulator runs) and the short
+accuracy run on it. Every run passed, and the engine units gave these
+figures on their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Lines (%)
+     - Branch arms
+     - Branch arms (%)
+   * - ``hb_cnu``
+     - 76 of 76
+     - 100.0%
+     - 52 of 52
+     - 100.0%
+   * - ``hb_vnu``
+     - 162 of 162
+     - 100.0%
+     - 96 of 96
+     - 100.0%
+   * - ``hb_emem``
+     - 288 of 288
+     - 100.0%
+     - 102 of 102
+     - 100.0%
+   * - ``hb_relay``
+     - 345 of 349
+     - 98.9%
+     - 144 of 146
+     - 98.6%
+   * - ``hb_eng``
+     - 35 of 35
+     - 100.0%
+     - 13 of 13
+     - 100.0%
+
+The four lines of ``hb_relay`` that the engine testbench misses are listed
+below. The full run reached them from top-level tests, which no longer
+count for the engine units.
+
 Port toggles reached 524 of 530 points of ``hb_top`` and 3,727 of 3,762 of
 ``hb_eng``. The bits that never rose or never fell are bits that the
 traffic does not move in that direction: the two low address bits of both
@@ -1699,6 +1759,13 @@ the files of this release:
 
    * - Lines
      - Why no test reaches them
+   * - ``hb_relay_dec.v`` 194 and 195
+     - A read of the packed decision region (``HB_EA_PACKED``) through
+       the engine's access port. No engine case makes one, and the engine
+       testbench alone measures ``hb_relay``.
+   * - ``hb_relay_seq.v`` 513 and 514
+     - The integrity flag of the result, set by ``integrity_err``, which no
+       engine case raises.
    * - ``hb_ctab.v`` 450 to 452
      - The SRAM read for a schedule word on the table read port. Since the
        engines cache the schedules, the context manager reads only class
