@@ -108,7 +108,7 @@ reasonable time.
 | `make lint` | Verilator `-Wall` and slang on `rtl/hb_top.f` and `rtl/hb_eng.f` |
 | `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases`, on plain builds, which compile and run faster (CI runs the same tests through `make coverage`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | CI's test step: builds both testbenches with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs every test of `make test` on them once with its verdict checked, and reports line, branch and port toggle coverage per unit and every covergroup bin (full report in `build/cov/coverage_report.txt`). It fails on a failing test, a unit under 90% of lines or branches, or a cover point of the test plan that is missing or not hit without a listed reason, and prints each unit against the goal of 95% of lines |
+| `make coverage` | CI's test step: builds both testbenches with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs every test of `make test` on them once with its verdict checked, and reports line, branch and port toggle coverage per unit (the engine units' lines and branches from the engine testbench, the shared units' from the top-level testbench) and every covergroup bin (full report in `build/cov/coverage_report.txt`). It fails on a failing test, a unit under 90% of lines or branches, or a cover point of the test plan that is missing or not hit without a listed reason, and prints each unit against the goal of 95% of lines |
 | `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the later of the last `make test` and the last `make coverage` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
 | `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
@@ -263,6 +263,21 @@ covergroup bins that the test plan lists by name (Coverage, Covergroups).
 Every one must have data, and a bin that no run hits must be in the test
 plan's table of bins not hit with its reason. A bin in that table that a
 run hits fails too, so the table stays exact.
+
+The two coverage builds measure different units. The engine build counts
+the lines and branches of `hb_eng`, `hb_cnu`, `hb_vnu`, `hb_emem` and
+`hb_relay`, and the top-level build counts those of `hb_top` and the shared
+units but leaves `rtl/eng` out (`dv/cov/hb_cov_top.vlt`). The library cells
+are counted in both. Port toggle points and covergroups are bound as
+before. Four engines full of counters made the top-level build and its
+runs much slower (see CI time), and the engine testbench reaches the engine
+units well above the floor on its own. On the engine coverage build of
+release 1.0, the 74 engine cases and the short accuracy run all passed and
+gave 100% of lines and branch arms in `hb_cnu`, `hb_vnu`, `hb_emem` and
+`hb_eng`, and 345 of 349 lines (98.9%) and 144 of 146 arms (98.6%) in
+`hb_relay`. The four lines that it misses there, a packed decision read and
+the integrity flag, were reached only by top-level tests in the full run
+below (the test plan lists them).
 
 The figures below are still those of the last full run, made before
 coverage became part of CI and while the coverage builds also counted the
@@ -455,34 +470,47 @@ Lint and `make test` took 34 minutes, elaboration and `make formal` 5, and
 
 The test step is now `make coverage`, and `bash .ci/run` has not been timed
 on two cores since. We estimate it from the CPU time of the parts that
-change, measured on the shared 8-core machine at a load average of 19 to
+change, measured on the shared 8-core machine at a load average of 16 to
 33, with no compiler cache (as a clean clone starts). Builds ran with two or
-three jobs and the simulations alone.
+three jobs and the simulations alone. The engine coverage build of the
+present flow is the exception. It ran with a compiler cache that other
+builds share, and took as long as the earlier build without one. The first
+coverage column is the flow in which the top-level build also counted the
+engine units, and the second is the present flow, in which it leaves them
+to the engine build.
 
-| Part | Plain build (CPU s) | Coverage build (CPU s) | Ratio |
+| Part | Plain build (CPU s) | Coverage, engines counted in both builds (CPU s) | Coverage, engines counted on the engine build (CPU s) |
 |---|---|---|---|
-| build of the engine testbench | 149 | 254 | 1.7 |
-| build of the top-level testbench | 567 | 2,623 | 4.6 |
-| `eng_budget_cap200` on the engine testbench | 1.8 | 3.8 | 2.1 |
-| `top_four_engines` on the top-level testbench | 25.5 and 28.6 | 46.2 | 1.6 to 1.8 |
+| build of the engine testbench | 149 | 254 | 258 |
+| build of the top-level testbench | 567 | 2,623 | 1,073 |
+| `eng_budget_cap200` on the engine testbench | 1.8 | 3.8 | 3.6 and 4.0 |
+| `top_four_engines` on the top-level testbench | 25.5 and 28.6, and 18.6 to 21.8 in four runs beside the present coverage build | 46.2 | 22.5 to 25.9 in four runs |
+| every engine case and the short accuracy run, with the model's vector generation and checks | | | 173 |
 | `make lint` | 60 | | |
 
-The coverage build of the top-level testbench was timed inside `make
-coverage`, after a first build of it had been stopped part way. Its ratio
-does not follow the size of the generated C++, which is 1.5 times the
-plain build's (118 MB against 80 MB), where the engine testbench's 28 MB
-against 18 MB took 1.7 times the CPU. So we give the estimate for both
-2,623 CPU seconds and 950 (1.7 times the plain build).
+The engine build is the same in both coverage flows, so its two figures
+show the spread between runs. The top-level coverage build of the present
+flow generates 89 MB of C++ (118 MB when it counted the engines, 80 MB
+for the plain build). We ran `top_four_engines` on it and on a plain build
+of the same tree in turn, four times each, so that both saw the same load.
+The coverage build took 1.1 to 1.4 times the CPU of the plain one (24.0 s
+against 19.9 s on average), where the flow that counted the engines took
+1.6 to 1.8 times. The counters left in the top-level build are those of the
+shared units and of the library RAM wrapper (`hb_ram_1p`) inside the
+engines. Merging
+and annotating the coverage data of 19 runs took about one CPU second.
 
 At 186% of a core, the 34 minutes of lint and `make test` held about 3,800
 CPU seconds, so the simulations took about 3,000 after the plain builds and
-lint. At 1.8 times that on the coverage builds, lint and `make coverage`
-come to about 6,700 CPU seconds with a top-level build of 950, or 8,300
-with 2,623. On two cores that is 60 to 75 minutes, and all of CI about 101
-to 116 minutes, over the limit. The engines dominate the top-level
-simulations, so leaving their units out of the line coverage of the
-top-level build (they would then be measured on the engine testbench only)
-is the largest saving we see. It has not been tried.
+lint. Of those, the engine runs take less than 200. With the top-level runs
+at 1.1 to 1.4 times their plain time, lint and `make coverage` come to
+60 + 258 + 1,073 + 173 + 3,300 to 4,200, about 4,900 to 5,800 CPU seconds,
+or 44 to 52 minutes on two cores at 186%. With elaboration and
+`make formal` (5 minutes) and `make mutants` (36 minutes) as in the release
+run, all of CI comes to about 85 to 93 minutes, within the limit but with
+little margin. This is an estimate from parts and not a timed run of
+`bash .ci/run`, and the simulations of `make test` were last summed on the
+release tree, before the newest top-level tests.
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
@@ -605,8 +633,8 @@ their reasons in `dv/tests/known_issues.txt`.
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
 - `bash .ci/run` with `make coverage` as its test step has not been timed
-  on two cores. The estimate from CPU times on the shared machine is 101 to
-  116 minutes, over the 100 minutes allowed (see CI time). Verilator's
+  on two cores. The estimate from CPU times on the shared machine is 85 to
+  93 minutes, within the 100 minutes allowed (see CI time). Verilator's
   hierarchical blocks would confine a mutant's rebuild further, but the
   top-level testbench reads engine signals and writes the V2C RAM through
   the hierarchy, and the unit checkers bind to internal signals.
