@@ -246,17 +246,13 @@ class TracedSim(sm.ShareSim):
             cycle = end
 
 
-def run(case, cache, quantum, rules, windows=None, watch=None):
+def run(case, cache, quantum, windows=None, watch=None):
     spec, streams = study.load_legs(case, cache)
     if windows is not None:
         for v in streams.values():
             v["windows"] = v["windows"][:windows]
     config, plans = study.plan_windows(spec, streams)
     costs = sm.Costs(quantum=quantum)
-    for rule in rules:
-        if not isinstance(getattr(costs, rule, None), bool):
-            raise SystemExit(f"hb_fair_trace: the scheduler model has no rule switch {rule}")
-        setattr(costs, rule, True)
     fairness = spec["fairness"]
     announce = costs.announce
     start = max(min(p.ready for p in plans if p.stream == s) for s in streams) + announce
@@ -412,9 +408,6 @@ def main(argv=None):
     parser.add_argument("case")
     parser.add_argument("--cache", default="build/study")
     parser.add_argument("--quantum", type=int, default=sm.QUANTUM)
-    parser.add_argument("--rule", action="append", default=[],
-                        help="switch on a rule of the scheduler model that the specification "
-                             "does not have yet")
     parser.add_argument("--windows", type=int, default=None,
                         help="keep only this many windows per stream")
     parser.add_argument("--table", action="store_true",
@@ -423,15 +416,12 @@ def main(argv=None):
     parser.add_argument("--json", help="write the rows to this file")
     args = parser.parse_args(argv)
     watch = tuple(int(x) for x in args.watch.split(":")) if args.watch else None
-    spec, streams, sim, table, count = run(args.case, args.cache, args.quantum, args.rule,
-                                           args.windows, watch)
+    spec, streams, sim, table, count = run(args.case, args.cache, args.quantum, args.windows,
+                                           watch)
     tolerance = spec["fairness"]["tolerance"]
     rows = rows_of(spec, streams, sim, table, count)
     split_deviation(rows, sum(v["weight"] for v in streams.values()))
-    rules = ", ".join(args.rule) or "none"
-    print(f"fair trace: {args.case}, quantum {args.quantum}, rules beyond the specification "
-          f"{rules}, {count} intervals "
-          f"of {spec['fairness']['interval']} cycles from cycle {sim.origin}, "
+    print(f"fair trace: {args.case}, quantum {args.quantum}, {count} intervals of {spec['fairness']['interval']} cycles from cycle {sim.origin}, "
           f"{sum(map(sum, table))} iterations")
     print("\n".join(summary(rows, tolerance)))
     print("deviations beyond the tolerance, in iterations:")

@@ -390,10 +390,8 @@ class ShareScheduler:
     timing model below, and answers what the rules decide at a given cycle.
     """
 
-    def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST,
-                 overshare_topup=False):
+    def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST):
         self.streams = [ShareStream() for _ in range(STREAMS)]
-        self.overshare_topup = overshare_topup
         self.engines = [ShareEngine() for _ in range(engines)]
         self.stop_engines = set()
         self.replenishments = 0
@@ -515,8 +513,6 @@ class ShareScheduler:
             return False
         if not any(self.streams[s].deficit > 0 for s in active):
             return True
-        if not self.overshare_topup:
-            return False
         # An engine held by a stream over its share while every waiting window's stream is
         # in debt ends the round too, so that the next stop goes to the waiting stream with
         # the least debt instead of leaving the engine where it is.
@@ -1047,7 +1043,6 @@ class Costs:
     dispatch_gap: int = 3
     quantum: int = QUANTUM
     fixed_cost: int = FIXED_COST
-    overshare_topup: bool = False
 
 
 @dataclass
@@ -1117,8 +1112,7 @@ class ShareSim:
         self.costs = costs or Costs()
         if iteration_cycles is not None:
             self.costs.iteration = iteration_cycles
-        self.ref = ShareScheduler(engines, self.costs.quantum, self.costs.fixed_cost,
-                                  self.costs.overshare_topup)
+        self.ref = ShareScheduler(engines, self.costs.quantum, self.costs.fixed_cost)
         for s, cfg in config.items():
             self.ref.configure(s, weight=cfg.get("weight", 1), cap=cfg.get("cap", 200),
                                period=cfg.get("period", 4000), enabled=1)

@@ -242,13 +242,7 @@ def main(argv=None):
     parser.add_argument("--compare", action="store_true",
                         help="repeat the deadline run with the overloaded stream's windows "
                         "ending at once")
-    parser.add_argument("--rule", action="append", default=[],
-                        help="switch on a rule of the scheduler model that the specification "
-                             "does not have yet (overshare_topup)")
     args = parser.parse_args(argv)
-    for rule in args.rule:
-        if not isinstance(getattr(sm.Costs(), rule, None), bool):
-            parser.error(f"the scheduler model has no rule switch {rule}")
     spec, streams = load_legs(args.case, args.cache)
     if args.windows is not None:
         for v in streams.values():
@@ -256,8 +250,8 @@ def main(argv=None):
     config, plans = plan_windows(spec, streams)
     if args.quanta:
         return quantum_table(spec, streams, config, plans,
-                             [int(q) for q in args.quanta.split(",")], args.rule)
-    costs = sm.Costs(**{rule: True for rule in args.rule})
+                             [int(q) for q in args.quanta.split(",")])
+    costs = sm.Costs()
     if args.quantum is not None:
         costs.quantum = args.quantum
     sim = sm.ShareSim(config, plans, costs=costs).run()
@@ -288,11 +282,11 @@ def compare_overload(spec, streams, costs, report):
     return 0
 
 
-def quantum_table(spec, streams, config, plans, quanta, rules=()):
+def quantum_table(spec, streams, config, plans, quanta):
     """Worst per-interval deviation at each weight, and engine time on saves and restores."""
     rows = []
     for quantum in quanta:
-        costs = sm.Costs(quantum=quantum, **{rule: True for rule in rules})
+        costs = sm.Costs(quantum=quantum)
         sim = sm.ShareSim(config, plans, costs=costs).run()
         report = study_report(sim, spec, streams)
         print("\n".join([f"quantum {quantum}:"] + report.lines), flush=True)

@@ -18,7 +18,7 @@ class FairTrace(unittest.TestCase):
     @classmethod
     def setUpClass(cls):
         with tempfile.TemporaryDirectory() as cache:
-            spec, streams, sim, table, count = ft.run(CASE, cache, 2, [], windows=WINDOWS)
+            spec, streams, sim, table, count = ft.run(CASE, cache, 2, windows=WINDOWS)
         cls.count = count
         cls.rows = ft.rows_of(spec, streams, sim, table, count)
         cls.total_weight = sum(v["weight"] for v in streams.values())
@@ -41,11 +41,6 @@ class FairTrace(unittest.TestCase):
         for row in self.rows:
             self.assertAlmostEqual(row["deficit_term"] + row["credit_term"],
                                    row["served"] - row["due"], places=9)
-
-    def test_unknown_rule_refused(self):
-        with tempfile.TemporaryDirectory() as cache:
-            with self.assertRaises(SystemExit):
-                ft.run(CASE, cache, 2, ["no_such_rule"], windows=1)
 
 
 if __name__ == "__main__":

@@ -228,6 +228,53 @@ class Deficit(unittest.TestCase):
         self.assertEqual(ref.streams[0].deficit, Q)
 
 
+class HeldEngineTopUp(unittest.TestCase):
+    """Engines 0 and 1 run streams 0 and 1, and stream 2 waits for an engine."""
+
+    def setUp(self):
+        self.ref = ref = sm.ShareScheduler()
+        stream_set(ref, {0: 1, 1: 1, 2: 1})
+        running(ref, 0, 0, 3)
+        running(ref, 1, 1, 3)
+        waiting(ref, 2, 16000)
+        ref.clock = 10
+        ref.set_deficit(0, 5)
+        ref.set_deficit(1, -3)
+        ref.set_deficit(2, -1)
+
+    def test_round_ends_while_a_stream_with_credit_runs(self):
+        self.assertTrue(self.ref.needs_replenish())
+        cycle(self.ref, 10)
+        self.assertEqual([self.ref.streams[s].deficit for s in range(3)], [5 + Q, -3 + Q, -1 + Q])
+
+    def test_not_while_a_waiting_stream_has_credit(self):
+        self.ref.set_deficit(2, 1)
+        self.assertFalse(self.ref.needs_replenish())
+
+    def test_not_while_every_running_stream_has_credit(self):
+        self.ref.set_deficit(1, 2)
+        self.assertFalse(self.ref.needs_replenish())
+
+    def test_not_for_an_engine_that_is_not_running(self):
+        self.ref.engine_state(1, sm.ESTATE_STOPPED)
+        self.assertFalse(self.ref.needs_replenish())
+
+    def test_not_without_a_waiting_head(self):
+        self.ref.head(2).state = sm.COMMITTING
+        self.assertFalse(self.ref.needs_replenish())
+
+    def test_preempted_head_counts_as_waiting(self):
+        window = self.ref.head(2)
+        window.dispatched = True
+        window.state = sm.PREEMPTED
+        self.assertTrue(self.ref.needs_replenish())
+
+    def test_waiting_head_past_its_dispatch_limit_does_not_count(self):
+        self.ref.clock = self.ref.dispatch_limit(2) + 1
+        self.assertFalse(self.ref.active(2))
+        self.assertFalse(self.ref.needs_replenish())
+
+
 class Dispatch(unittest.TestCase):
     def test_third_class_goes_by_deficit_first(self):
         ref = sm.ShareScheduler()

@@ -227,7 +227,38 @@ module hb_sched (
 
   // Replenish every backlogged stream when no active stream has credit left.
   // Without an active stream nobody could use the credit, so none is given.
-  assign sched_replenish = (|sched_active) && !(|(sched_active & sched_positive));
+  // A stream over its share that holds an engine while every waiting head is
+  // in debt also calls a top-up, so the round ends without waiting for the
+  // running streams with credit to spend it.
+  reg [HB_NUM_ENGINES-1:0] topup_running_q;
+  reg topup_held_over;
+  integer over;
+
+  // Engine states reach the scheduler's head registers a cycle late, so the
+  // held engine is taken from the registered state too.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      topup_running_q <= {HB_NUM_ENGINES{1'b0}};
+    end else begin
+      topup_running_q <= eng_running;
+    end
+  end
+
+  always @(*) begin
+    topup_held_over = 1'b0;
+    for (over = 0; over < HB_NUM_ENGINES; over = over + 1) begin
+      if (topup_running_q[over] && !sched_positive[eng_owner[over*HB_STREAM_W+:HB_STREAM_W]]) begin
+        topup_held_over = 1'b1;
+      end
+    end
+  end
+
+  wire [HB_NUM_STREAMS-1:0] topup_waiting = sched_active & (sched_waiting | sched_preempted);
+  wire topup_round_spent = !(|(sched_active & sched_positive));
+  wire topup_waiting_spent = (|topup_waiting) && !(|(topup_waiting & sched_positive));
+
+  assign sched_replenish = (|sched_active) &&
+      (topup_round_spent || (topup_held_over && topup_waiting_spent));
 
   // streams
   genvar s;
