@@ -253,7 +253,12 @@ module hb_sched (
     end
   end
 
-  wire [HB_NUM_STREAMS-1:0] topup_waiting = sched_active & (sched_waiting | sched_preempted);
+  // A head leaves the wait at its offer, but the rules count it as waiting
+  // until the context manager takes the offer, so a standing offer waits here.
+  wire [HB_NUM_STREAMS-1:0] topup_offered = {{(HB_NUM_STREAMS - 1) {1'b0}}, offer_valid} <<
+      offer_stream;
+  wire [HB_NUM_STREAMS-1:0] topup_waiting = sched_active &
+      (sched_waiting | sched_preempted | topup_offered);
   wire topup_round_spent = !(|(sched_active & sched_positive));
   wire topup_waiting_spent = (|topup_waiting) && !(|(topup_waiting & sched_positive));
 
