@@ -729,9 +729,12 @@ stream. A stream is active when it is backlogged and its head window can be
 dispatched or is loading, running or saving.
 
 A top-up happens in every cycle in which at least one stream is active and
-no active stream has D > 0. Only active streams decide it, so a stream that
-cannot use its credit (its head committing behind a full output bank, for
-example) never holds the other streams back.
+no active stream has D > 0. A top-up also happens in a cycle in which an
+engine runs a window of a stream with D <= 0, the head of at least one
+active stream is waiting or preempted, and none of those waiting streams
+has D > 0 (see Shares under saturation). Only active streams decide it, so
+a stream that cannot use its credit (its head committing behind a full
+output bank, for example) never holds the other streams back.
 
 Both values change once per cycle, and the new values hold from the next
 cycle. With k the iterations that the engines completed for the stream's
@@ -750,13 +753,19 @@ it is announced and can ask for a stop at once, instead of waiting up to
 about 180 cycles for the next top-up.
 
 Q is the quantum of 2 iterations (``HB_SCHED_QUANTUM``, see below) and w
-the stream's weight. The status used (backlogged, enabled,
-halted, weight) is that of the cycle itself, which port events of earlier
-cycles have set. A stream that is idle so never banks credit in D, and it
-repays a debt at its weighted rate, as it would have done backlogged. Its
+the stream's weight. The status used (backlogged, enabled, halted, weight,
+the head's state and whether an engine runs) is that of the cycle itself,
+which port events of earlier cycles have set. A stream that is idle so never
+banks credit in D, and it repays a debt at its weighted rate, as it would
+have done backlogged. Its
 balance keeps growing while it is idle, so a stream that uses little of its
 share carries a large B, and one that takes engine time whenever it can (a
 stream fed never-converging windows) a small or negative B.
+
+For the second top-up condition, an engine that enters RUNNING in cycle t
+counts as running from cycle t + 1, and a head that has been offered an
+engine counts as waiting up to the cycle in which the context manager takes
+the offer.
 
 A stream is eligible when it is backlogged and D > 0, and over its share
 when D <= 0. The weight register is sampled at each dispatch of the
@@ -774,13 +783,13 @@ The quantum sets how much credit a top-up hands out. A small quantum spreads
 each stream's credit over many short turns, which brings every stream's
 share in a fixed interval closer to its weighted share, but it costs more
 stops, saves and restores. We chose Q = 2 from a study on the scheduler
-model of the fairness run at quanta of 1, 2, 4 and 8, whose table is in the
-test plan (section Long runs). No quantum brings any weight within 3% in
-every interval. Against Q = 1, Q = 2 has the smaller worst deviation at
-weights 2 and 4, a slightly larger one at weight 8 and a clearly larger one
-at weight 1 (about ten points more), and it spends about 10% of the engine
-time on saves and restores instead of 14%. Larger
-quanta are worse at every weight. Note that a small quantum also keeps D
+model of the fairness run at quanta of 1, 2, 4 and 8, made before the
+deadline guard and the second top-up condition. The test plan (section Long
+runs) gives the study rerun on the present rules. No quantum brings any
+weight within 3% in every interval. In the rerun Q = 4 has smaller worst
+deviations than Q = 2 at weights 1, 2 and 4 and a larger one at weight 8,
+and it spends less engine time on saves and restores. Q has not been
+changed since that rerun. Note that a small quantum also keeps D
 small, so the latest start below protects only the iterations that a
 stream has been credited, a few per top-up.
 
@@ -941,6 +950,144 @@ counter. When the window ends in that leg (converged, at the cap, or
 truncated), the engine reports done instead and the request lapses without a
 count.
 
+Shares under saturation
+^^^^^^^^^^^^^^^^^^^^^^^
+
+In the fairness run every stream stays backlogged and receives every
+top-up. Over one interval a stream is served the credit it received (Q w
+for each top-up) plus the amount by which its D fell from the start of the
+interval to its end. It is due w / W of the same total over all streams,
+where W is the sum of the weights. Its deviation in iterations is then the
+fall of its own D less w / W of the falls of all streams. The second term is
+common to every stream and small, which leaves the deviation set by how far
+the stream's own D moves across the interval. In the fairness run the 3%
+target allows a move of about 1.8 iterations at weight 1, 3.7 at weight 2,
+7.3 at weight 4 and 14.6 at weight 8.
+
+Three effects move D by more than a quantum. The first is the leg. A window
+can only be stopped at a leg boundary, so a stream that is dispatched with a
+little credit runs a whole leg of 8 and ends about 8 iterations below that
+credit. It then needs as many top-ups as the debt takes before it is
+eligible again, 4 of them at weight 1. This swing comes with stopping at leg
+boundaries, and no dispatch rule removes it.
+
+The second is a window over its share that keeps its engine leg after leg.
+With only the first top-up condition, a top-up waits until no active stream
+has credit, and under saturation the streams that still have credit are
+mostly running already. Every waiting window is then in the third class and
+no stop is asked for, so the windows over their share on the other engines
+go on into further legs until the running streams have spent their credit.
+Each further leg adds 8 iterations to its stream's debt. The stream is
+served well over its share in the interval in which it holds the engine and
+well under it in the intervals in which it repays the debt at Q w a top-up.
+For example, in the model's fairness run under that condition alone,
+stream 12 (weight 1) was dispatched at cycle 1,057,326 with D = 8. No window
+of the first two classes waited at any of its next seven leg boundaries, so
+it ran eight legs and was stopped with D = -54. It was served 71% over its
+share in that interval and 75% under it in the next.
+
+The second top-up condition (Deficit and balance) removes these held legs.
+The round now ends as soon as the waiting streams have spent their credit,
+even while running streams still hold some. The waiting stream with the
+least debt becomes eligible first, asks for a stop under the usual rules
+and takes the held engine at its next leg boundary. A running stream with
+credit is topped up like every other stream and keeps its engine while its D
+stays above the iterations left in its leg.
+
+The third effect comes with the deadline guard. A window that is truncated
+ahead of its deadline leaves its stream without a head until the next window
+is ready at that deadline, and a waiting head can no longer be dispatched
+once it has passed its dispatch limit. Such a stream stays backlogged and
+keeps its credit, but it is not active and does not hold back top-ups.
+Around each burst of deadlines most streams are in this state while the few
+active ones are in debt, and top-ups then come in consecutive cycles until
+one of those has credit. Every stream gains a quantum from each of them.
+Equal credit alone leaves the shares as they are. The second class,
+however, then holds large credits ordered by deadline only, and within a
+burst the deadlines follow the stream numbers. A stream whose D is more
+than the rest of its leg is not a stop candidate, so the streams with the
+earliest deadlines keep their engines until their credit is spent, and a
+stream late in the order can wait with credit until its window passes its
+dispatch limit. In the model's fairness run 33% to 38% of the credit of each
+weight arrives while the stream's head cannot be dispatched, 187 of the 792
+top-ups come in runs of consecutive cycles (up to 9 long), and D reaches 90
+at weight 4 and 95 at weight 8. No rule removes this effect yet.
+
+The other waits of a saturated stream leave its D unchanged and do not move
+its share:
+
+* A window whose stream has credit and that waits for an engine while it
+  can still be dispatched holds back the top-ups of every stream.
+* The stream of a truncated window stays backlogged until the window's
+  deadline, and the credit it held goes to its next window.
+* A stopped window waits in debt, and that wait is the repayment above.
+* A preempted window waits for an idle engine while a new window may be
+  loaded beside a save, and its D does not change meanwhile.
+
+The table gives the worst per-interval deviation of the model's fairness run
+at Q = 2, without and with the second top-up condition, on the model before
+the deadline guard and on the model with it. "Held" is the share of the
+iterations run in legs that began at a leg boundary while the stream was
+over its share and no window of the first two classes waited. The rows with
+the first condition only were measured before the second one was adopted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model and top-up conditions
+     - Weight 1
+     - Weight 2
+     - Weight 4
+     - Weight 8
+     - Held, weights 1 to 8
+     - Engine time on saves and restores
+   * - before the guard, first condition only
+     - -48.5%
+     - -17.0%
+     - -8.0%
+     - +3.7%
+     - 24%, 28%, 25%, 11%
+     - 10.1%
+   * - before the guard, both conditions
+     - -21.4%
+     - +8.0%
+     - +5.7%
+     - -4.3%
+     - 0.0%, 0.2%, 0.0%, 0.0%
+     - 11.9%
+   * - with the guard, first condition only
+     - -74.7%
+     - -39.9%
+     - +27.6%
+     - -15.9%
+     - 19%, 26%, 25%, 13%
+     - 7.3%
+   * - with the guard, both conditions
+     - +24.9%
+     - -18.0%
+     - -22.0%
+     - -4.4%
+     - 1.8%, 1.3%, 0.7%, 0.2%
+     - 8.2%
+
+On the model before the guard, what remains with both conditions is the
+swing of one leg and one quantum. A stream's D moves over about 8 + Q w
+iterations in each turn, and an interval boundary can fall anywhere in that
+move. That is 10 of the 61 iterations due to a weight-1 stream in an
+interval, or 16%, and 9.8% at weight 2, 6.6% at weight 4 and 4.9% at weight
+8. The worst figures at weights 2, 4 and 8 lie within it. The worst interval at weight 1 adds a
+third-class dispatch (a leg run with D <= 0 because no eligible window could
+take a free engine) before a window that then waited with credit until its
+deadline.
+
+With the guard, the worst deviations at weights 2 and 4 come from the credit
+gained around the bursts of deadlines (D went from -9 to 27 and from 8 to 90
+across those intervals). The worst interval at weight 1 (+24.9%) still has
+25 iterations in legs held over share. Nine of them began at leg boundaries
+where no head waited at all, so the second condition did not apply, and 16
+began while windows of the first two classes waited and were given other
+engines.
+
 Deadline guard
 ^^^^^^^^^^^^^^
 
@@ -1093,12 +1240,14 @@ grows by 66 (x = 1), and it counts twice in the ranks of other streams.
 
 Under saturation most windows end on the lane, and the guard takes engine
 time from the windows with the latest deadlines of each burst. On the
-scheduler's timing model of the fairness run (2,000 windows) 1,375 windows
-were committed from their contexts, 134 never ran and 490 were truncated on
-their engines. The whole-run shares stayed within 0.4% of the weighted
-shares, but against the rules of release 1.0 on the same model the worst
-deviation in an interval grew from -48.5% to -74.7% at weight 1, from -17.0% to -39.9% at weight 2, from -8.0% to +27.6% at
-weight 4 and from +3.7% to -15.9% at weight 8.
+scheduler's timing model of the fairness run (2,000 windows) with the first
+top-up condition only, 1,375 windows were committed from their contexts, 134
+never ran and 490 were truncated on their engines. The whole-run shares
+stayed within 0.4% of the weighted shares, but against the rules of release
+1.0 on the same model the worst deviation in an interval grew from -48.5% to
+-74.7% at weight 1, from -17.0% to -39.9% at weight 2, from -8.0% to +27.6%
+at weight 4 and from +3.7% to -15.9% at weight 8. Shares under saturation
+explains these figures and gives them with both top-up conditions.
 
 Truncation
 ^^^^^^^^^^
@@ -1662,6 +1811,17 @@ multiple of L. In the fairness run the engines complete about 3,600 to
 Only weight 1 has a floor near the 3% target. The deviations measured are
 compared with this floor, and a weight that misses the target is listed as
 a known issue with its best figure and this floor.
+
+The floor counts only how the iterations due fall between whole legs. A
+stream's D also moves over a whole leg and a quantum in every turn, and an
+interval boundary can fall anywhere in that move (see Shares under
+saturation). Over many intervals the worst deviation of a weight therefore
+comes close to (8 + Q w) / d, with d the iterations due to one of its
+streams in an interval. In the fairness run with Q = 2 that is about 16%,
+9.8%, 6.6% and 4.9% at weights 1, 2, 4 and 8. One leg of 8 iterations alone
+is 13% of the due at weight 1, 6.6% at weight 2 and 3.3% at weight 4. At
+those weights the target can be met in every interval only where the
+interval boundaries happen to fall at the same point of each stream's turn.
 
 The deadline target is read for the 15 streams at nominal load while one
 stream runs never-converging windows to its cap. A window of the 15 misses

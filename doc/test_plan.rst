@@ -2069,50 +2069,56 @@ engine time spent on saves and restores.
      - Engine time on saves and restores
      - Engine time idle beside a dispatchable window
    * - 1
-     - -24.1%
-     - +39.5%
-     - -14.8%
-     - +3.3%
-     - +0.8%
-     - 14.0%
+     - -33.6%
+     - +16.7%
+     - -8.0%
+     - -6.6%
+     - +0.3%
+     - 12.0%
      - 0.00%
    * - 2
-     - +33.7%
-     - +17.4%
-     - +6.4%
-     - +4.0%
-     - +1.0%
-     - 9.9%
+     - +24.9%
+     - -18.0%
+     - -22.0%
+     - -4.4%
+     - +0.6%
+     - 8.2%
      - 0.00%
    * - 4
-     - +61.0%
-     - -38.2%
-     - -25.2%
-     - +11.4%
-     - +0.5%
-     - 6.3%
+     - +20.7%
+     - +17.2%
+     - -9.1%
+     - -9.0%
+     - +0.2%
+     - 5.1%
      - 0.00%
    * - 8
-     - -77.7%
-     - -52.5%
-     - -31.6%
-     - +10.1%
-     - +1.6%
-     - 3.4%
+     - -18.3%
+     - -18.3%
+     - -33.9%
+     - +18.2%
+     - -0.9%
+     - 2.5%
      - 0.00%
 
-No quantum meets 3% at any weight in every interval. The whole-run shares
-are within 2% at every quantum, so the deviations come from how the
-iterations fall into intervals, not from a bias. We took a quantum of 2,
-which is better than 1 at weights 2 and 4, slightly worse at weight 8 and
-about ten points worse at weight 1, and spends four points less engine time
-on saves and restores. The floor that legs of 8 put under the deviation at
-each weight is derived in the specification (Verification reading of the
-targets).
+The figures were measured on 21 December 2026 on the model of that day's
+tree, which has the deadline guard, the linger after a truncated window and
+both top-up conditions of the specification (Deficit and balance). No
+quantum meets 3% at any weight in every interval. The whole-run shares are
+within 0.9% at every quantum, so the deviations come from how the
+iterations fall into intervals, not from a bias. Against Q = 2, Q = 1 has a
+smaller worst deviation at weights 2 and 4 and a larger one at weights 1 and
+8, and Q = 4 has a smaller one at weights 1, 2 and 4 and a larger one at
+weight 8, with 5.1% of the engine time on saves and restores instead of
+8.2%. The floor that legs of 8 put under the deviation at each weight, and
+the swing of one leg and one quantum above it, are derived in the
+specification (Verification reading of the targets).
 
-The table was taken before the model dispatched a window only two cycles
-after it becomes its stream's head, as the scheduler does while it
-registers the head's deadline, so its figures may move slightly.
+We took the quantum of 2 from an earlier run of this study, made before the
+deadline guard and with the first top-up condition only, in which Q = 2 was
+better than Q = 1 at weights 2 and 4, slightly worse at weight 8 and about
+ten points worse at weight 1, and spent four points less engine time on
+saves and restores. The quantum has not been changed after the rerun above.
 
 The same model gives the deadline run with one stream at its cap. With the
 rules of the specification, 4 of the 1,875 nominal windows are late. Each of
@@ -2135,10 +2141,9 @@ the stops, the truncations and how the top-ups fell (alone or in runs of
 consecutive cycles, and with how many streams active), and one row for every
 stream interval beyond the tolerance with the deficit at both boundaries and
 the tallies below.
-``--table`` prints every row, ``--watch <stream>:<interval>`` lists the
+``--table`` prints every row, and ``--watch <stream>:<interval>`` lists the
 dispatches, stops, legs begun over share and truncations of one stream in
-that interval, and ``--rule <name>`` switches on a rule that the model has
-but the specification does not have yet.
+that interval.
 
 Every iteration is sorted by the stream's D just before it and by how its
 leg began:
