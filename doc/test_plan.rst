@@ -2121,12 +2121,15 @@ ten points worse at weight 1, and spent four points less engine time on
 saves and restores. The quantum has not been changed after the rerun above.
 
 The same model gives the deadline run with one stream at its cap. With the
-rules of the specification, 4 of the 1,875 nominal windows are late. Each of
-them needs the cap of 200 and becomes ready in a burst of fifteen windows,
-behind enough others that it is dispatched 880 to 3,132 cycles after its
-ready time (slack at the cap is about 850). The same 4 windows are late when
-the overloaded stream's windows end at once, so the overloaded stream does
-not cause them. With the earlier scheduler rules and context path, the
+rules of the specification, both top-up conditions included, 4 of the 1,875
+nominal windows miss their deadline (stream 5 window 37, 7 window 71, 13
+window 102 and 14 window 56, each truncated on its engine). Each of them
+needs the cap of 200 and becomes ready in a burst of fifteen windows, behind
+enough others that it is dispatched 882 to 3,134 cycles after its ready time
+(slack at the cap is about 850). Before the second top-up condition, the
+same 4 windows were late also when the overloaded stream's windows ended at
+once, so the overloaded stream does not cause them. That comparison
+(``--compare``) has not been run again with both conditions. With the earlier scheduler rules and context path, the
 model gave the same 8 late windows as the RTL run of that design.
 
 Fairness trace
