@@ -350,10 +350,13 @@ def control_line(code):
     return any(word in CONTROL_WORDS for name in names for word in name.lower().split("_"))
 
 
-def candidates():
-    """Every line of the build list's RTL that some operator can change."""
+def candidates(units=None):
+    """Every line of the build list's RTL that some operator can change, in the
+    given units only when units is set."""
     found = []
     for path in rtl_files():
+        if units and unit_of(path) not in units:
+            continue
         lines = (ROOT / path).read_text().splitlines()
         skipping = False
         reset_indent = None
@@ -431,11 +434,12 @@ def read_table():
     return rows
 
 
-def draw(count, rows, draw_number):
+def draw(count, rows, draw_number, units=None):
     taken = {(row["file"], row["old"]) for row in rows}
+
+    # The cap holds within one draw, so a later draw over changed units can
+    # reach units whose earlier rows are still in the table.
     per_unit = {}
-    for row in rows:
-        per_unit[row["unit"]] = per_unit.get(row["unit"], 0) + 1
     total = len(rows) + count
     control_wanted = max(0, (total + 1) // 2 - sum(row["kind"] == "control" for row in rows))
     control_wanted = min(control_wanted, count)
@@ -443,7 +447,7 @@ def draw(count, rows, draw_number):
 
     label = f"{SEED} {draw_number}"
     added = []
-    for path, number, code, options in shuffled(candidates(), label):
+    for path, number, code, options in shuffled(candidates(units), label):
         if len(added) == count:
             break
         unit = unit_of(path)
@@ -472,7 +476,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, metavar="N",
                         help="append N rows drawn over the current tree")
+    parser.add_argument("--units", metavar="U,U",
+                        help="with --add, draw only over the files of these units")
     options = parser.parse_args()
+    units = set(options.units.split(",")) if options.units else None
+    known_units = {unit for _, unit in UNITS}
+    if units and units - known_units:
+        sys.exit(f"draw: no unit {', '.join(sorted(units - known_units))}")
+    if units and options.add is None:
+        sys.exit("draw: --units needs --add N")
 
     rows = read_table()
     if options.add is None:
@@ -486,7 +498,7 @@ def main():
         draw_number = max(int(row["draw"]) for row in rows) + 1
 
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
-    added = draw(count, rows, draw_number)
+    added = draw(count, rows, draw_number, units)
     for offset, row in enumerate(added):
         row["id"] = f"m{next_id + offset:02d}"
 
