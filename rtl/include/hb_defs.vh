@@ -111,6 +111,11 @@ localparam integer HB_SCHED_STOP_COST = 1028;
 // deadline guard
 localparam integer HB_SCHED_REQ_LAT = 4;
 localparam integer HB_CTX_ABORT_LAT = 17;
+localparam integer HB_CTX_COMMIT_BOUND = 53;
+localparam integer HB_CTX_FOLD_BOUND = 59;
+localparam integer HB_CTX_SAVE_BOUND = 356;
+localparam integer HB_CTX_RESTORE_BOUND = 494;
+localparam integer HB_CTX_LOAD_BOUND = 206;
 localparam integer HB_SCHED_COMMIT_COST = 66;
 localparam integer HB_SCHED_GUARD_RUN = 162;
 localparam integer HB_SCHED_GUARD_EL = 136;
