@@ -138,6 +138,11 @@ def scenario_registers(spec):
         host.read(tv.stream_reg(stream, tv.SREG_ENABLE), 0, 0x1)
         host.read(tv.stream_reg(stream, tv.SREG_STATUS), epoch << 8, SSTATUS_MASK)
 
+    # a zero written to a disabled stream enables nothing and keeps the epoch
+    host.write(tv.stream_reg(stream, tv.SREG_ENABLE), 0)
+    host.read(tv.stream_reg(stream, tv.SREG_ENABLE), 0, 0x1)
+    host.read(tv.stream_reg(stream, tv.SREG_STATUS), 2 << 8, SSTATUS_MASK)
+
     host.read(tv.REG_ERRLOG_LEVEL, 0, 0x11F)
     host.read(tv.REG_IRQ_STATUS, 0, IRQ_ALL)
     host.read(tv.REG_DROPPED, 0)
