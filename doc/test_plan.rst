@@ -1874,7 +1874,7 @@ Mutants
 -------
 
 We check that the tests catch real faults by planting them.
-``dv/mutants/mutants.tsv`` holds 32 one-line faults in the RTL, each with
+``dv/mutants/mutants.tsv`` holds 40 one-line faults in the RTL, each with
 the test that must catch it. Every row is a deliberate test bug, and it is
 only ever applied to a copy of the tree.
 
@@ -1890,12 +1890,21 @@ its rows had run. A later change to the scheduler removed the line of that draw'
 and a fourth draw (``draw.py --add 1``) took one line over the new
 scheduler code before the row had run. That row carries the free id m42.
 
-A draw takes at most three lines from a unit, half of them in control
-logic, and leaves reset branches out because they mostly clear registers
-that are written before use. A line counts as control logic when
-one of its names contains a word such as ``state``, ``valid``, ``ready``,
-``count``, ``stop`` or ``leg``. The fault of each line is picked from a
-fixed list of operators:
+The deadline guard moved the lines of m37, m38, m40 and m42 and removed
+none, so every row stayed. A fifth draw
+(``draw.py --add 8 --units sched,ctx,cmt,csr``) then took eight lines,
+m43 to m50, over the four units that the guard changed (scheduler, context
+manager, commit unit and register file). Four of them are control logic.
+
+A draw takes at most three lines from a unit and keeps the table at half
+control logic. ``--units`` limits a draw to the files of the named units.
+The first four draws counted the three lines over the whole table rather
+than within the draw, and that count would have left a single line for the
+fifth draw's four units. A draw leaves reset branches out because they
+mostly clear registers that are written before use. A line counts as
+control logic when one of its names contains a word such as ``state``,
+``valid``, ``ready``, ``count``, ``stop`` or ``leg``. The fault of each
+line is picked from a fixed list of operators:
 
 .. list-table::
    :header-rows: 1
