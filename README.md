@@ -240,6 +240,27 @@ manager in the shared part), because the macros ask for a long hold time.
 Hold is repaired only after clock tree synthesis, which these views do not
 reach.
 
+The shared part was synthesized again on the RTL with the deadline guard
+(the scheduler's rank and stop modules, the context manager's load abort and
+commit priority, the commit unit's late flag and the `MISSES` counter), with
+the same scripts and constraints (`FLOW_VARIANT=shared syn/run_syn.sh hb_top
+<folder> synth`). The engine is unchanged by the guard and was not run again,
+so the `hb_top` row below takes its figures from the release run.
+
+| Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
+|---|---|---|---|---|---|---|
+| shared part of `hb_top`, with the guard | 274,012 | 5.03 | 19 | 4.39 | +2.915 / +5.755 | -0.809 / -0.337 |
+| `hb_top` (4 release engines and the shared part with the guard) | 1,540,228 | 23.67 | 635 | 35.65 | +2.915 / +5.13 | -0.81 / -0.34 |
+
+The guard adds 28,897 cells (0.34 mm2) to the shared part, 43,955 of its
+cells being buffers from `repair_design`. Setup is met at both corners and
+the worst setup path is still the read of the code-table macro, so every
+path of the new rank and stop logic has at least 2.915 ns of slack at the
+slow corner. Hold fails at 1,447 endpoints at the slow corner and 1,452 at
+the fast one. The ten worst at each corner end at the data inputs of a
+context bank's macro, as in the release run. The report lists only those
+ten, so the other failing endpoints have not been read.
+
 The scheduler's stop pick compares every ordered pair of stop candidates
 in parallel and scans only the comparison bits. A scan that compared each
 candidate with the best so far, products of balance and weight included,
