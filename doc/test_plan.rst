@@ -1986,6 +1986,36 @@ fails. A unit's rows run once every test that its rows name has passed in
 the last ``make test``. Until then they fail as not run, because a check
 that cannot run is never a pass.
 
+A test that already fails on the unchanged tree cannot judge a row, since
+its failure would read as a kill of every fault. On the tree with the
+deadline guard, ``top_overload`` and ``top_save_beside_restore`` stop on the
+load-time assertion, ``top_truncate_waiting`` and
+``top_truncate_preempted`` differ from the model, and the rule replay of
+``top_latest_start``, ``top_weights`` and ``top_guard_waiting`` disagrees
+with the scheduler. Rows that named or would have named one of them were
+pointed at a test that passes there before they ran: m40, m49 and m50 at
+``top_stop_lands_first``, m47 at ``top_preempt_resume``, and m46 at
+``top_guard_waiting``, whose testbench verdicts pass although its replay
+does not. A verdict of m46 or m44 counts only when the testbench itself
+fails. m39 and m41 still name ``top_save_beside_restore``, so the context
+manager's rows fail as not run in ``make mutants`` until that test passes
+again.
+
+The rows of the fifth draw and the rows whose lines the guard moved were
+run on copies of the tree with the guard, two at a time on a loaded
+machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 30 22 30
+
+   * - Row
+     - Unit
+     - Fault
+     - Test
+     - Verdict
+ROWS
+
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is
 instantiated once is kept out of line (``dv/tb/hb_sim.vlt``). A change in
