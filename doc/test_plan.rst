@@ -1992,18 +1992,19 @@ deadline guard, ``top_overload`` and ``top_save_beside_restore`` stop on the
 load-time assertion, ``top_truncate_waiting`` and
 ``top_truncate_preempted`` differ from the model, and the rule replay of
 ``top_latest_start``, ``top_weights`` and ``top_guard_waiting`` disagrees
-with the scheduler. Rows that named or would have named one of them were
-pointed at a test that passes there before they ran: m40, m49 and m50 at
-``top_stop_lands_first``, m47 at ``top_preempt_resume``, and m46 at
-``top_guard_waiting``, whose testbench verdicts pass although its replay
-does not. A verdict of m46 or m44 counts only when the testbench itself
-fails. m39 and m41 still name ``top_save_beside_restore``, so the context
-manager's rows fail as not run in ``make mutants`` until that test passes
-again.
+with the scheduler. m40, m49 and m50 named ``top_overload``, and m46 and
+m47 named ``top_truncate_waiting`` and ``top_save_beside_restore``, so they
+were pointed at tests that pass on that tree before they ran. A row that
+survived its test was then pointed at a test that reaches its line, as the
+verdicts below show. m44 and m46 name ``top_guard_waiting``, whose
+testbench verdicts pass although its replay does not, so their kills were
+read from the testbench's own failure lines (missing frames). m39 and m41
+still name ``top_save_beside_restore``, so the context manager's rows fail
+as not run in ``make mutants`` until that test passes again.
 
-The rows of the fifth draw and the rows whose lines the guard moved were
-run on copies of the tree with the guard, two at a time on a loaded
-machine:
+The rows of the fifth draw and m40 were run on copies of the tree with the
+guard, two to four copies at a time on a loaded machine. m37, m38 and m42,
+whose lines the guard also moved, were not run again:
 
 .. list-table::
    :header-rows: 1
@@ -2014,7 +2015,66 @@ machine:
      - Fault
      - Test
      - Verdict
-ROWS
+   * - m37
+     - sched
+     - period of a new window tied to 1
+     - ``top_one_stream_144``
+     - not run again
+   * - m38
+     - top
+     - ready delay line fed with 0
+     - ``top_one_stream_144``
+     - not run again
+   * - m40
+     - sched
+     - waiting count of the stop pick subtracts
+     - ``top_stop_lands_first``
+     - killed, one decision differs from the rules
+   * - m42
+     - sched
+     - stop-sent flag set at release
+     - ``top_one_stream_144``
+     - not run again (waived)
+   * - m43
+     - csr
+     - enable request ignores the written bit
+     - ``top_registers``
+     - survived the test as it was, killed once it writes a zero to the disabled stream
+   * - m44
+     - cmt
+     - context lane takes a window not offered
+     - ``top_guard_waiting``
+     - survived ``top_one_stream_144``, killed by ``top_guard_waiting`` (two frames missing)
+   * - m45
+     - ctx
+     - port arbiter always offers a request
+     - ``top_four_loads``
+     - survived ``top_one_stream_144`` and ``top_four_loads``, listed as a known issue
+   * - m46
+     - sched
+     - truncation offer leads to an unused head state
+     - ``top_guard_waiting``
+     - killed, one frame missing
+   * - m47
+     - ctx
+     - marginal rows of a restore taken as decision rows
+     - ``top_preempt_resume``
+     - killed by the load-time assertion
+   * - m48
+     - ctx
+     - a save ignores the disable pulse
+     - ``top_disable_in_save``
+     - survived, listed as a known issue
+   * - m49
+     - sched
+     - over-share streams in the within-share class
+     - ``top_preempt_resume``
+     - survived ``top_stop_lands_first``, killed by ``top_preempt_resume`` (dispatch-order assertion)
+   * - m50
+     - sched
+     - stop pick never finds a candidate
+     - ``top_stop_lands_first``
+     - killed, one decision differs from the rules
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is

@@ -420,9 +420,9 @@ netlist after clock tree synthesis (an AND on `syn_rsp_data[5]` or on
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the test the row names. Every row is a deliberate test bug, a
-one-line fault drawn by `dv/mutants/draw.py`. The table has 32 rows from four
+one-line fault drawn by `dv/mutants/draw.py`. The table has 40 rows from five
 draws. A row leaves the table only when its line is gone from the RTL, and a
-later draw then adds rows, so the ids run from m01 to m42 with gaps.
+later draw then adds rows, so the ids run from m01 to m50 with gaps.
 
 29 rows are killed by their tests. m07 survives and is proved equivalent by
 eqy on `hb_emem_rdnet`. m02 and m42 survive and are waived as equivalent,
@@ -435,6 +435,36 @@ engine state is a free input.
 
 The release run of `bash .ci/run` (see CI time) gave these verdicts, with
 no row left unrun and no problem.
+
+The deadline guard moved the lines of m37, m38, m40 and m42 and removed
+none. A fifth draw (`draw.py --add 8 --units sched,ctx,cmt,csr`) added m43
+to m50 over the scheduler, context manager, commit unit and register file,
+four of them in control logic. Several tests fail on the tree with the guard
+before any fault is applied (see the test plan's Mutants section), so m40
+and the new rows name tests that pass on it. m39 and m41 still name
+`top_save_beside_restore`, which stops on the load-time assertion, so the
+context manager's rows fail as not run in `make mutants` until it passes
+again. The verdicts on the tree with the guard are:
+
+| Row | Unit | Fault | Test | Verdict |
+|---|---|---|---|---|
+| m37 | sched | period of a new window tied to 1 | `top_one_stream_144` | not run again |
+| m38 | top | ready delay line fed with 0 | `top_one_stream_144` | not run again |
+| m40 | sched | waiting count of the stop pick subtracts | `top_stop_lands_first` | killed, one decision differs from the rules |
+| m42 | sched | stop-sent flag set at release | `top_one_stream_144` | not run again (waived) |
+| m43 | csr | enable request ignores the written bit | `top_registers` | survived the test as it was, killed once it writes a zero to the disabled stream |
+| m44 | cmt | context lane takes a window not offered | `top_guard_waiting` | survived `top_one_stream_144`, killed by `top_guard_waiting` (two frames missing) |
+| m45 | ctx | port arbiter always offers a request | `top_four_loads` | survived `top_one_stream_144` and `top_four_loads`, listed as a known issue |
+| m46 | sched | truncation offer leads to an unused head state | `top_guard_waiting` | killed, one frame missing |
+| m47 | ctx | marginal rows of a restore taken as decision rows | `top_preempt_resume` | killed by the load-time assertion |
+| m48 | ctx | a save ignores the disable pulse | `top_disable_in_save` | survived, listed as a known issue |
+| m49 | sched | over-share streams in the within-share class | `top_preempt_resume` | survived `top_stop_lands_first`, killed by `top_preempt_resume` (dispatch-order assertion) |
+| m50 | sched | stop pick never finds a candidate | `top_stop_lands_first` | killed, one decision differs from the rules |
+
+m45 and m48 survive and stand in `dv/tests/known_issues.txt` as
+`mutant_m45` and `mutant_m48`, so `make mutants` reports them as KNOWN. The
+table's two waivers are taken, so each needs a test that kills it or an eqy
+proof. m37, m38 and m42 were not run again on the tree with the guard.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
