@@ -2002,9 +2002,9 @@ read from the testbench's own failure lines (missing frames). m39 and m41
 still name ``top_save_beside_restore``, so the context manager's rows fail
 as not run in ``make mutants`` until that test passes again.
 
-The rows of the fifth draw and m40 were run on copies of the tree with the
-guard, two to four copies at a time on a loaded machine. m37, m38 and m42,
-whose lines the guard also moved, were not run again:
+The rows of the fifth draw and the four rows whose lines the guard moved
+were run on copies of the tree with the guard, two to four copies at a time
+on a loaded machine:
 
 .. list-table::
    :header-rows: 1
@@ -2019,12 +2019,12 @@ whose lines the guard also moved, were not run again:
      - sched
      - period of a new window tied to 1
      - ``top_one_stream_144``
-     - not run again
+     - killed, frames differ from the model
    * - m38
      - top
      - ready delay line fed with 0
      - ``top_one_stream_144``
-     - not run again
+     - killed by the AXI4-Lite read assertion
    * - m40
      - sched
      - waiting count of the stop pick subtracts
@@ -2034,7 +2034,7 @@ whose lines the guard also moved, were not run again:
      - sched
      - stop-sent flag set at release
      - ``top_one_stream_144``
-     - not run again (waived)
+     - survived, waived as before
    * - m43
      - csr
      - enable request ignores the written bit

@@ -448,10 +448,10 @@ again. The verdicts on the tree with the guard are:
 
 | Row | Unit | Fault | Test | Verdict |
 |---|---|---|---|---|
-| m37 | sched | period of a new window tied to 1 | `top_one_stream_144` | not run again |
-| m38 | top | ready delay line fed with 0 | `top_one_stream_144` | not run again |
+| m37 | sched | period of a new window tied to 1 | `top_one_stream_144` | killed, frames differ from the model |
+| m38 | top | ready delay line fed with 0 | `top_one_stream_144` | killed by the AXI4-Lite read assertion |
 | m40 | sched | waiting count of the stop pick subtracts | `top_stop_lands_first` | killed, one decision differs from the rules |
-| m42 | sched | stop-sent flag set at release | `top_one_stream_144` | not run again (waived) |
+| m42 | sched | stop-sent flag set at release | `top_one_stream_144` | survived, waived as before |
 | m43 | csr | enable request ignores the written bit | `top_registers` | survived the test as it was, killed once it writes a zero to the disabled stream |
 | m44 | cmt | context lane takes a window not offered | `top_guard_waiting` | survived `top_one_stream_144`, killed by `top_guard_waiting` (two frames missing) |
 | m45 | ctx | port arbiter always offers a request | `top_four_loads` | survived `top_one_stream_144` and `top_four_loads`, listed as a known issue |
@@ -464,7 +464,7 @@ again. The verdicts on the tree with the guard are:
 m45 and m48 survive and stand in `dv/tests/known_issues.txt` as
 `mutant_m45` and `mutant_m48`, so `make mutants` reports them as KNOWN. The
 table's two waivers are taken, so each needs a test that kills it or an eqy
-proof. m37, m38 and m42 were not run again on the tree with the guard.
+proof.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
