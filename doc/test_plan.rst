@@ -1976,7 +1976,7 @@ Mutants
 -------
 
 We check that the tests catch real faults by planting them.
-``dv/mutants/mutants.tsv`` holds 32 one-line faults in the RTL, each with
+``dv/mutants/mutants.tsv`` holds 40 one-line faults in the RTL, each with
 the test that must catch it. Every row is a deliberate test bug, and it is
 only ever applied to a copy of the tree.
 
@@ -1992,12 +1992,21 @@ its rows had run. A later change to the scheduler removed the line of that draw'
 and a fourth draw (``draw.py --add 1``) took one line over the new
 scheduler code before the row had run. That row carries the free id m42.
 
-A draw takes at most three lines from a unit, half of them in control
-logic, and leaves reset branches out because they mostly clear registers
-that are written before use. A line counts as control logic when
-one of its names contains a word such as ``state``, ``valid``, ``ready``,
-``count``, ``stop`` or ``leg``. The fault of each line is picked from a
-fixed list of operators:
+The deadline guard moved the lines of m37, m38, m40 and m42 and removed
+none, so every row stayed. A fifth draw
+(``draw.py --add 8 --units sched,ctx,cmt,csr``) then took eight lines,
+m43 to m50, over the four units that the guard changed (scheduler, context
+manager, commit unit and register file). Four of them are control logic.
+
+A draw takes at most three lines from a unit and keeps the table at half
+control logic. ``--units`` limits a draw to the files of the named units.
+The first four draws counted the three lines over the whole table rather
+than within the draw, and that count would have left a single line for the
+fifth draw's four units. A draw leaves reset branches out because they
+mostly clear registers that are written before use. A line counts as
+control logic when one of its names contains a word such as ``state``,
+``valid``, ``ready``, ``count``, ``stop`` or ``leg``. The fault of each
+line is picked from a fixed list of operators:
 
 .. list-table::
    :header-rows: 1
@@ -2078,6 +2087,96 @@ reason, and ``make mutants`` reports it as KNOWN without failing, as
 fails. A unit's rows run once every test that its rows name has passed in
 the last ``make test``. Until then they fail as not run, because a check
 that cannot run is never a pass.
+
+A test that already fails on the unchanged tree cannot judge a row, since
+its failure would read as a kill of every fault. On the tree with the
+deadline guard, ``top_overload`` and ``top_save_beside_restore`` stop on the
+load-time assertion, ``top_truncate_waiting`` and
+``top_truncate_preempted`` differ from the model, and the rule replay of
+``top_latest_start``, ``top_weights`` and ``top_guard_waiting`` disagrees
+with the scheduler. m40, m49 and m50 named ``top_overload``, and m46 and
+m47 named ``top_truncate_waiting`` and ``top_save_beside_restore``, so they
+were pointed at tests that pass on that tree before they ran. A row that
+survived its test was then pointed at a test that reaches its line, as the
+verdicts below show. m44 and m46 name ``top_guard_waiting``, whose
+testbench verdicts pass although its replay does not, so their kills were
+read from the testbench's own failure lines (missing frames). m39 and m41
+still name ``top_save_beside_restore``, so the context manager's rows fail
+as not run in ``make mutants`` until that test passes again.
+
+The rows of the fifth draw and the four rows whose lines the guard moved
+were run on copies of the tree with the guard, two to four copies at a time
+on a loaded machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 30 22 30
+
+   * - Row
+     - Unit
+     - Fault
+     - Test
+     - Verdict
+   * - m37
+     - sched
+     - period of a new window tied to 1
+     - ``top_one_stream_144``
+     - killed, frames differ from the model
+   * - m38
+     - top
+     - ready delay line fed with 0
+     - ``top_one_stream_144``
+     - killed by the AXI4-Lite read assertion
+   * - m40
+     - sched
+     - waiting count of the stop pick subtracts
+     - ``top_stop_lands_first``
+     - killed, one decision differs from the rules
+   * - m42
+     - sched
+     - stop-sent flag set at release
+     - ``top_one_stream_144``
+     - survived, waived as before
+   * - m43
+     - csr
+     - enable request ignores the written bit
+     - ``top_registers``
+     - survived the test as it was, killed once it writes a zero to the disabled stream
+   * - m44
+     - cmt
+     - context lane takes a window not offered
+     - ``top_guard_waiting``
+     - survived ``top_one_stream_144``, killed by ``top_guard_waiting`` (two frames missing)
+   * - m45
+     - ctx
+     - port arbiter always offers a request
+     - ``top_four_loads``
+     - survived ``top_one_stream_144`` and ``top_four_loads``, listed as a known issue
+   * - m46
+     - sched
+     - truncation offer leads to an unused head state
+     - ``top_guard_waiting``
+     - killed, one frame missing
+   * - m47
+     - ctx
+     - marginal rows of a restore taken as decision rows
+     - ``top_preempt_resume``
+     - killed by the load-time assertion
+   * - m48
+     - ctx
+     - a save ignores the disable pulse
+     - ``top_disable_in_save``
+     - survived, listed as a known issue
+   * - m49
+     - sched
+     - over-share streams in the within-share class
+     - ``top_preempt_resume``
+     - survived ``top_stop_lands_first``, killed by ``top_preempt_resume`` (dispatch-order assertion)
+   * - m50
+     - sched
+     - stop pick never finds a candidate
+     - ``top_stop_lands_first``
+     - killed, one decision differs from the rules
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is
