@@ -1,20 +1,20 @@
 # Humpback-BP
 
-This is release 1.0 of Humpback-BP, a shared real-time belief-propagation
-decoder for CSS quantum LDPC codes of up to 288 data qubits, written in
-Verilog-2005 for the digital core of a control ASIC (IHP SG13G2, one 80 MHz
-clock). Four iterative engines
-serve sixteen syndrome streams (eight code blocks, X and Z bases) with
-deficit-weighted sharing, preemption at leg boundaries and truncation at the
-deadline. Each stream is decoded in sliding windows of 8 syndrome rounds that
-commit 4 rounds and carry the measurement flips of the last committed round
-into the next window.
+Humpback-BP is a shared real-time belief-propagation decoder for CSS
+quantum LDPC codes of up to 288 data qubits, written in Verilog-2005 for the
+digital core of a control ASIC (IHP SG13G2, one 80 MHz clock). Four
+iterative engines serve sixteen syndrome streams (eight code blocks, X and Z
+bases) with deficit-weighted sharing, preemption at leg boundaries and a
+deadline guard that truncates a window early enough for its frame to be
+committed by its deadline. Each stream is decoded in sliding windows of 8
+syndrome rounds that commit 4 rounds and carry the measurement flips of the
+last committed round into the next window.
 
-Release 1.0 has every feature of the specification built and tested. It
-does not meet every target: the fairness and deadline targets of the long
-sharing runs are missed, and no layout finishes detailed routing, so the
-release does not yet pass `make pnr` sign-off. The measured figures are
-below and each miss is in Known issues.
+This tree is release 1.0 with the deadline guard added. Release 1.0 had
+every feature of the specification built and tested. The tree does not meet
+every target: the fairness and deadline targets of the long sharing runs
+are missed, and no layout has passed `make pnr` sign-off. The measured
+figures are below and each miss is in Known issues.
 
 ```
  syndromes        +--------+   +---------------+   +--------+   +--------+       corrections
@@ -78,9 +78,22 @@ Built and tested:
   and parameters (37 cycles alone). When no engine is idle, the scheduler
   offers a new window to an engine whose save is still running, and the
   context manager loads it beside the save and starts it at the release.
-- Truncation at the deadline of running, preempted and never-dispatched
-  windows, with the events of a never-dispatched window folded into the next
-  carry.
+- A deadline guard. Each window is truncated at a point ahead of its
+  deadline that covers what must still happen before its commit: the rest
+  of an iteration, the final scan and the hand-over for a running window,
+  and for windows committed without an engine (from a saved context, or with
+  their events folded into the carry) their place on the one commit lane in
+  deadline order. Such commits go ahead of loads, saves and restores on the
+  context banks and the ring. A stop that could no longer land, save and
+  commit in time turns into a truncation, a window too close to its
+  deadline for one iteration is never given an engine, and a load whose
+  point passes, or whose stream is disabled, is aborted before its start.
+  The late flag means a commit after the deadline, which only output
+  backpressure can cause, and `MISSES` counts truncated and late windows.
+- A stream that becomes backlogged with no credit receives its quantum at
+  once, and a top-up also comes while an engine runs an over-share window
+  and only over-share windows wait, so that no window keeps its engine leg
+  after leg while others wait without asking for a stop.
 - Commit through five parallel lanes, each with its own output-buffer bank,
   within 64 cycles of an engine's done, with frames in window order, output
   backpressure and the carry.
