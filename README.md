@@ -597,12 +597,15 @@ their reasons in `dv/tests/known_issues.txt`.
   cap can start at most about 850 cycles after it is ready). The scheduler
   model of the same run gives 4. `top_overload` (six windows a stream) has
   none late.
-- A window of a stream that was idle holds no credit until the next
-  top-up, so a window that needs the cap waits for that top-up (up to 182
-  cycles at weight 1) before it can ask for a stop. When all four victims
-  start legs of 8 just as the credit arrives, the wait comes to about 1,000
-  cycles and such a window is late by up to about 180 cycles (Isolation in
-  the specification). No test forces that alignment.
+- The isolation arithmetic of the deadline guard closes only for a
+  victim's save of up to 182 cycles (Isolation in the microarchitecture).
+  At the save's proven bound under contention it does not close, and a
+  window that needs the cap of 200 is then truncated up to 3 iterations
+  short. A save of 80 cycles alone and the longest measured in the tests
+  leave it closed. The commit lane's spacing also assumes that no window
+  joins the lane ahead of one whose point has passed, which a stream with a
+  much shorter round period than the others can break by one commit (66
+  cycles).
 - A class with legs longer than 8 that runs beside the nominal streams
   takes away their protection: a victim with legs of 64 makes a waiting
   window's wait about 4,600 cycles, and a window of theirs that needs the
@@ -614,13 +617,6 @@ their reasons in `dv/tests/known_issues.txt`.
   `top_stop_covered_urgent` forces this stop, but its victim resumes on the
   engine that the urgent window frees at once, so no test shows the late
   victim.
-- A window whose deadline passes while it is still loading (dispatched
-  but not started, for example beside a contended save) starts, runs its
-  first pass and is committed from the engine, so the events of its rounds
-  0 to 3 are not folded into the carry as they are for a window that was
-  never dispatched. The context manager offers no abort of a load that the
-  scheduler could ask for. `top_trunc_loading` runs this case and checks
-  the frame and the carry that the next window decodes with.
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
 
@@ -678,20 +674,6 @@ their reasons in `dv/tests/known_issues.txt`.
   tests and the re-timing of `top_four_finish` (see Coverage), and the test
   plan's table of bins not hit comes from that run. The first full run of
   CI's coverage step will show whether the table still holds.
-- Saves take longer beside other context traffic than the figures the
-  scheduler's constants were set from. `HB_SCHED_FIXED_COST` (930 cycles)
-  and `HB_SCHED_STOP_COST` (556) assume a save of 197 cycles and a restore
-  of 181 (Cycle counts in the microarchitecture), but in `make test` the
-  longest save took 245 cycles in `top_overload` (13 of its 77 saves over
-  197) and 214 in `top_fairness` (6 of 622). The restores stayed within 175.
-  A window that starts at its latest start behind such a save has up to
-  about 48 cycles less slack than the rules assume. No test shows a late
-  window from it, and the load-time checker does not time saves.
-- A window whose stream is disabled while it loads beside a save is not
-  aborted during the load. It starts when the save releases the engine and
-  is aborted then, which spends about 45 engine cycles
-  (`top_disable_load_beside_save`). The interface rules of a disable do not
-  name a loading window.
 - The proof of the schedule check leans on supporting invariants that name
   the check's registers, and it leaves out the graph comparison with the
   active copies.
@@ -704,8 +686,6 @@ their reasons in `dv/tests/known_issues.txt`.
 - `top_context_tag` switches every assertion off from its deliberate flip of
   an owner record until the record is cleared, because Verilator cannot
   switch off one assertion alone.
-- No test checks a counter read or a counter clear in the cycle the counter
-  increments, or two errors raised in one cycle.
 - No test injects a tag fault into a save's copy or into a truncation, or
   a disable into the record read of a preempted window's truncation, so
   those lines of `hb_ctx` and the context lane's drop after its commit
