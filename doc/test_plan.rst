@@ -855,8 +855,11 @@ Tests
        bit-exact. From the trace the check confirms the premises at the
        stop: the covered window's deficit made it a candidate, its balance
        covered the iterations it had left, it was clear of the threshold by
-       less than one leg, and the other three were past it, so only the
-       balance rule kept the stop off the covered window.
+       less than one leg (600 cycles), and the other three were past it, so only the
+       balance rule kept the stop off the covered window. With the period
+       register at 2,390 the covered window is 327 cycles clear of the
+       threshold at the stop and the other three are 759 to 783 cycles past
+       it.
      - M: Preemption
      - runs in ``make test``
    * - ``top_stop_covered_urgent``
@@ -864,16 +867,19 @@ Tests
        streams build balances of about 200. These four then hold the
        engines with never-converging windows at a cap of 100, so each
        stream's balance covers the rest of its window. A weight-8 window
-       whose period register is 500 becomes urgent at the first top-up
-       after it is ready. The stop must go to the covered window whose stop
-       lands first (then the smallest B / w, then the lowest engine), the
-       urgent window must be committed by its deadline, and every frame is
-       bit-exact. From the trace the check confirms that the waiting window
-       was urgent at the stop and was dispatched as urgent, that every
-       engine ran a covered window and that at least two of them were
-       candidates. The stop went to the window with 2 iterations left in
+       whose period register is 500 takes its quantum at once when it is
+       ready and is urgent three cycles later. The stop must go to the
+       covered window whose stop lands first (then the smallest B / w, then
+       the lowest engine), the urgent window must be committed by its
+       deadline, and every frame is bit-exact. From the trace the check
+       confirms that the waiting window was urgent at the stop and was
+       dispatched as urgent, that every engine ran a covered window and
+       that at least two of them were candidates. The trace gives deficits
+       only with a top-up, a dispatch or a stop request, so the check adds
+       the quantum at once when it fell after the last record before the
+       lagged cycle. The stop went to the window with 2 iterations left in
        its leg (the others had 4, 6 and 8), and the urgent window was
-       committed 1,523 cycles before its deadline.
+       committed 1,673 cycles before its deadline.
      - M: Preemption
      - runs in ``make test``
    * - ``top_trunc_loading``

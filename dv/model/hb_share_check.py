@@ -480,12 +480,24 @@ def covered_urgent_check(out, trace, cfg, stop, weights, problems):
     if window is None:
         problems.append(f"stream {watched} has no window")
         return
-    latest = sm.latest_start(window.deadline, window.cap or cfg.get("cap", 200), 0,
-                             lagged[watched])
-    print(f"stream {watched} at the stop: D {lagged[watched]} {sm.URGENCY_LAG} cycles before, "
+    # The trace writes deficits only with a top-up, a dispatch or a stop
+    # request, so the quantum that a stream back from idle gets at once shows
+    # only in the next record. Add it here when it fell after the lagged record.
+    seen = lagged[watched]
+    recorded = max((when for when, events in trace if when <= cycle - sm.URGENCY_LAG
+                    and any(name == "DEFICITS" for name, _ in events)), default=None)
+    fresh = (window.wseq == 0 and seen == 0 and recorded is not None
+             and window.head_from is not None
+             and recorded < window.head_from - 1 <= cycle - sm.URGENCY_LAG)
+    if fresh:
+        seen = sm.QUANTUM * weights[watched]
+        print(f"stream {watched}: quantum at once in cycle {window.head_from - 1}, after the "
+              f"record of cycle {recorded}")
+    latest = sm.latest_start(window.deadline, window.cap or cfg.get("cap", 200), 0, seen)
+    print(f"stream {watched} at the stop: D {seen} {sm.URGENCY_LAG} cycles before, "
           f"latest start {latest}; window 0 ready at {window.ready}, dispatched at "
           f"{window.first_dispatch}, committed at {window.committed}, deadline {window.deadline}")
-    if lagged[watched] <= 0 or cycle < latest:
+    if seen <= 0 or cycle < latest:
         problems.append(f"stream {watched} was not urgent at the stop in cycle {cycle}")
     classes = [cls for when, s, _, resume, cls, _ in out.dispatch_log
                if s == watched and not resume]
