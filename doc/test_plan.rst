@@ -685,13 +685,18 @@ Tests
      - M: Truncation
      - runs in ``make test``
    * - ``top_truncate_preempted``
-     - A weight-1 window with a cap of 32 and a deadline 4,000 cycles after
-       it is ready is preempted for a weight-8 window, stays saved past its
-       deadline and is committed from its context with the result it had at
-       the stop (16 or 24 iterations). The next window is bit-exact with its
-       carry. The other three engines run weight-8 windows to a cap of 160
-       with a period of 3,200 cycles, so each of them would miss its deadline
-       if it were stopped, and the stop rules take the target first.
+     - A weight-1 window with a cap of 32 and a deadline 4,400 cycles after
+       it is ready is preempted for a weight-8 window, stays saved until its
+       truncation point and is committed from its context by its deadline,
+       with the result it had at the stop (16 or 24 iterations) and the
+       truncated flag but not the late one. It still counts in ``MISSES``
+       and logs ``DEADLINE``. The next window is bit-exact with its carry.
+       The other three engines run weight-8 windows to a cap of 160 with a
+       period of 3,200 cycles, so each of them would miss its deadline if it
+       were stopped, and the stop rules take the target first. The 4,400
+       cycles keep the target clear of that threshold at the stop (with
+       4,000 it falls among the windows that would miss, and stream 0 is
+       stopped instead).
      - M: Truncation
      - runs in ``make test``
    * - ``top_truncate_waiting``
