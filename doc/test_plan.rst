@@ -676,11 +676,12 @@ Tests
      - M: Context memory, I: Errors
      - runs in ``make test``
    * - ``top_truncate_running``
-     - A window still running at its deadline ends at the next iteration
-       boundary. Its frame carries the late and truncated flags, an
-       iteration count that the deadline allows and the legs and decision
-       the model gives for that count, and the next window is bit-exact with
-       the carry it leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
+     - A window still running at its truncation point ends at the next
+       iteration boundary. Its frame carries the truncated flag, and not the
+       late one since it is committed by its deadline, an iteration count
+       that the deadline allows and the legs and decision the model gives
+       for that count, and the next window is bit-exact with the carry it
+       leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
        log and in ``IRQ_STATUS`` are checked.
      - M: Truncation
      - runs in ``make test``
@@ -703,9 +704,9 @@ Tests
      - Four long windows hold every engine while a window with a 64-cycle
        deadline waits, too short for any stop to free an engine for it. It
        is committed without an engine with a zero correction, 0 iterations,
-       legs and solutions, and the unconverged, late and truncated flags.
-       Its rounds 0 to 3 events are folded into the carry, so the next
-       window's frame is bit-exact (review entry 15).
+       legs and solutions, and the unconverged and truncated flags but not
+       the late one. Its rounds 0 to 3 events are folded into the carry, so
+       the next window's frame is bit-exact (review entry 15).
      - M: Truncation
      - runs in ``make test``
    * - ``top_epoch_preempted``
