@@ -676,31 +676,37 @@ Tests
      - M: Context memory, I: Errors
      - runs in ``make test``
    * - ``top_truncate_running``
-     - A window still running at its deadline ends at the next iteration
-       boundary. Its frame carries the late and truncated flags, an
-       iteration count that the deadline allows and the legs and decision
-       the model gives for that count, and the next window is bit-exact with
-       the carry it leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
+     - A window still running at its truncation point ends at the next
+       iteration boundary. Its frame carries the truncated flag, and not the
+       late one since it is committed by its deadline, an iteration count
+       that the deadline allows and the legs and decision the model gives
+       for that count, and the next window is bit-exact with the carry it
+       leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
        log and in ``IRQ_STATUS`` are checked.
      - M: Truncation
      - runs in ``make test``
    * - ``top_truncate_preempted``
-     - A weight-1 window with a cap of 32 and a deadline 4,000 cycles after
-       it is ready is preempted for a weight-8 window, stays saved past its
-       deadline and is committed from its context with the result it had at
-       the stop (16 or 24 iterations). The next window is bit-exact with its
-       carry. The other three engines run weight-8 windows to a cap of 160
-       with a period of 3,200 cycles, so each of them would miss its deadline
-       if it were stopped, and the stop rules take the target first.
+     - A weight-1 window with a cap of 32 and a deadline 4,400 cycles after
+       it is ready is preempted for a weight-8 window, stays saved until its
+       truncation point and is committed from its context by its deadline,
+       with the result it had at the stop (16 or 24 iterations) and the
+       truncated flag but not the late one. It still counts in ``MISSES``
+       and logs ``DEADLINE``. The next window is bit-exact with its carry.
+       The other three engines run weight-8 windows to a cap of 160 with a
+       period of 3,200 cycles, so each of them would miss its deadline if it
+       were stopped, and the stop rules take the target first. The 4,400
+       cycles keep the target clear of that threshold at the stop (with
+       4,000 it falls among the windows that would miss, and stream 0 is
+       stopped instead).
      - M: Truncation
      - runs in ``make test``
    * - ``top_truncate_waiting``
      - Four long windows hold every engine while a window with a 64-cycle
        deadline waits, too short for any stop to free an engine for it. It
        is committed without an engine with a zero correction, 0 iterations,
-       legs and solutions, and the unconverged, late and truncated flags.
-       Its rounds 0 to 3 events are folded into the carry, so the next
-       window's frame is bit-exact (review entry 15).
+       legs and solutions, and the unconverged and truncated flags but not
+       the late one. Its rounds 0 to 3 events are folded into the carry, so
+       the next window's frame is bit-exact (review entry 15).
      - M: Truncation
      - runs in ``make test``
    * - ``top_epoch_preempted``
@@ -855,8 +861,11 @@ Tests
        bit-exact. From the trace the check confirms the premises at the
        stop: the covered window's deficit made it a candidate, its balance
        covered the iterations it had left, it was clear of the threshold by
-       less than one leg, and the other three were past it, so only the
-       balance rule kept the stop off the covered window.
+       less than one leg (600 cycles), and the other three were past it, so only the
+       balance rule kept the stop off the covered window. With the period
+       register at 2,390 the covered window is 327 cycles clear of the
+       threshold at the stop and the other three are 759 to 783 cycles past
+       it.
      - M: Preemption
      - runs in ``make test``
    * - ``top_stop_covered_urgent``
@@ -864,16 +873,19 @@ Tests
        streams build balances of about 200. These four then hold the
        engines with never-converging windows at a cap of 100, so each
        stream's balance covers the rest of its window. A weight-8 window
-       whose period register is 500 becomes urgent at the first top-up
-       after it is ready. The stop must go to the covered window whose stop
-       lands first (then the smallest B / w, then the lowest engine), the
-       urgent window must be committed by its deadline, and every frame is
-       bit-exact. From the trace the check confirms that the waiting window
-       was urgent at the stop and was dispatched as urgent, that every
-       engine ran a covered window and that at least two of them were
-       candidates. The stop went to the window with 2 iterations left in
+       whose period register is 500 takes its quantum at once when it is
+       ready and is urgent three cycles later. The stop must go to the
+       covered window whose stop lands first (then the smallest B / w, then
+       the lowest engine), the urgent window must be committed by its
+       deadline, and every frame is bit-exact. From the trace the check
+       confirms that the waiting window was urgent at the stop and was
+       dispatched as urgent, that every engine ran a covered window and
+       that at least two of them were candidates. The trace gives deficits
+       only with a top-up, a dispatch or a stop request, so the check adds
+       the quantum at once when it fell after the last record before the
+       lagged cycle. The stop went to the window with 2 iterations left in
        its leg (the others had 4, 6 and 8), and the urgent window was
-       committed 1,523 cycles before its deadline.
+       committed 1,673 cycles before its deadline.
      - M: Preemption
      - runs in ``make test``
    * - ``top_trunc_loading``
