@@ -903,12 +903,12 @@ before it are empty:
 A window would miss its deadline if it were stopped now when the time left
 to its deadline is less than
 
-    70 n + 42 ceil(n / 8) + 1028 + 70 L,  with n = cap - done,
+    70 n + 42 ceil(n / 8) + 781 + 70 L,  with n = cap - done,
 
-where L is the longest leg that any engine is running. The constant 1028
+where L is the longest leg that any engine is running. The constant 781
 (``HB_SCHED_STOP_COST``) adds up the scan of its last pass (24), the initial
 pass and scan of the leg it waits for on another engine (42 + 24), that
-engine's save (356) and its own restore (494), both at their arbitration
+engine's save (356) and its own restore (247), both at their arbitration
 bounds (see Cycle counts), and the final scan and hand-over (88). The leg it
 waits for is the 70 L.
 done, and the balance for group 3, are taken as they were 3 cycles before,
@@ -972,7 +972,7 @@ second window can be folded only after the first one's carry is written.
      - 162 + 66 x
      - asked to truncate once it runs
    * - new window loading, before its start pulse
-     - max(162, 157 + 66 r) + 66 x
+     - 170 + 66 (r + x)
      - its load is aborted (``load_abort_req``)
    * - being saved
      - none while the save runs
@@ -1000,7 +1000,7 @@ those of Cycle counts.
      - the scheduler, from the cycle a point is reached to its request on
        the port, using ranks up to three cycles old
    * - ``HB_CTX_ABORT_LAT``
-     - 17
+     - 30
      - the context manager, from ``load_abort_req`` to ``ctx_load_abort``
    * - ``HB_SCHED_COMMIT_COST``
      - 66
@@ -1015,8 +1015,8 @@ those of Cycle counts.
      - 136
      - 4, the window's own commit and one already on the lane (2 x 66)
    * - ``HB_SCHED_GUARD_ABORT``
-     - 21
-     - 4 + 17, before the aborted window asks for the lane
+     - 34
+     - 4 + 30, before the aborted window asks for the lane
    * - ``HB_SCHED_STOP_GUARD``
      - 380
      - the scan (24) and the save at its bound (356)
@@ -1028,17 +1028,18 @@ those of Cycle counts.
      - the start of a new window at its bound (357, the larger of the load
        bound 206 and the save bound 356 + 1) and the start margin
    * - ``HB_SCHED_RESUME_CUT``
-     - 606
-     - the restore at its bound (494) and the start margin
+     - 359
+     - the restore at its bound (247) and the start margin
 
 A running window asked to truncate ends at its next iteration boundary, or
 at the end of a later leg's initial pass when the request comes during that
 pass, and is committed from its engine. 70 + 24 + 64 so covers the rest of
 the window whatever it is doing. A loading window whose point passes is
 aborted in the load and becomes a window that never ran. It then asks for
-the lane at once, since its point as such a window has passed too, and
-``max(162, 157 + 66 r)`` is the larger of the running guard and the abort
-followed by the lane (21 + 136 + 66 r). When the start pulse comes before
+the lane at once, since its point as such a window has passed too, so its
+guard is the abort followed by the lane, 34 + 136 + 66 r. The scheduler
+takes the larger of this and the running guard (162), and with these
+figures the abort and the lane are always the larger. When the start pulse comes before
 the context manager answers the abort, or in the same cycle, the start wins.
 The request is dropped and the window is a running one with its running
 point.
@@ -1082,8 +1083,8 @@ the engine and the stop would land a leg later.
 
 *Dispatch limit.* A new window is offered an engine only while its loading
 point is at least 469 cycles away, and a preempted window only while its
-running point is at least 606 cycles away. With r = x = 0 that is 631 and
-768 cycles before the deadline. A window past its limit is never given an
+running point is at least 359 cycles away. With r = x = 0 that is 639 and
+521 cycles before the deadline. A window past its limit is never given an
 engine. It is committed without one at its point and spends no engine time.
 
 *Second ready window.* A packet with a gap can complete two windows of a
@@ -1342,13 +1343,14 @@ the class words from the copy that WIN0 names, and the events are read from
 the ring again, which keeps them until the window is committed. The restore
 pulses resume once the 33 access-port words and the 72 rows are written.
 
-The banks are granted every cycle, greedily in a fixed order: the engine-
-less commit first, then the four saves in round-robin order, then the four
-restores in round-robin order. Accesses to disjoint banks go in the same
-cycle. Each group has its own round-robin pointer, which moves past the
-group's first bidder only when that bidder is granted. When a client ahead
-of the group has taken the first bidder's banks, the pointer holds, so such
-a cycle costs a waiting client one cycle and no more. A marginal row and a
+The banks are granted every cycle, greedily: the engine-less commit first,
+then one round robin over the four engines, in which each engine bids with
+its save or its restore. An engine never has both bidding, because a save
+bids only while its engine is stopped and a restore only while it is idle.
+Accesses to disjoint banks go in the same cycle. The round-robin pointer
+moves past the first bidding engine only when that engine is granted. When
+the commit has taken that engine's banks, the pointer holds, so such a
+cycle costs a waiting client one cycle and no more. A marginal row and a
 decision word take all twelve banks, a saved decision row two and the record
 eight. An access is granted in one cycle, presented to the banks four cycles
 later (when a save's wide-port data arrives) and its data is back three
@@ -1356,9 +1358,9 @@ cycles after that. The 1024x64 macro gives its data 7.4 ns after the clock
 at the slow corner, so every bank output is registered before it is
 selected.
 
-Saves therefore never wait for restores, and a restore beside saves waits
-for every one of their accesses on its banks. Cycle counts gives the
-resulting bounds.
+Between two of its own grants, a save or a restore so waits for at most
+one grant of each other engine, whatever that engine is doing, and for the
+commit. Cycle counts gives the resulting bounds.
 
 Engine-less commits
 ^^^^^^^^^^^^^^^^^^^
@@ -1444,10 +1446,58 @@ leave in cycles 18 to 53. A commit of a never-dispatched window reads 12
 ring words instead and takes 54 cycles.
 
 When clients overlap, the commit without an engine goes first on the banks
-and the ring, then the saves and then the restores and loads (see Dispatch
-and load, Saves and restores and Engine-less commits, which derive the
-bounds). The context checker asserts every bound, and
-``rtl/include/hb_defs.vh`` carries them for the scheduler.
+and on the ring. The saves and restores share the banks in one round robin
+over the engines, and the four sequencers share the ring round robin in the
+cycles that the commit leaves (see Dispatch and load, Saves and restores and
+Engine-less commits). The bounds below follow from these rules. The context
+checker asserts each of them on every access, and ``rtl/include/hb_defs.vh``
+carries them for the scheduler.
+
+*Commits without an engine.* A commit from a context is granted the banks
+in the first cycle it bids, so it takes its 53 cycles whatever the other
+clients do, as long as a frame slot is free. A fold has its 12 ring reads
+first on the port, but a sequencer read already held on the port goes ahead
+of them and ingest still takes one cycle after every three reads, so its
+12th read goes by cycle 17 and the fold ends by cycle 59. The next commit
+is taken one cycle after the previous one's 36th word at the earliest, so
+commits start at least 54 cycles apart. A commit from a context then makes
+at most 7 bank grants (the record and six decision words) in any 54
+consecutive cycles, and a fold makes none.
+
+*Save.* In every cycle the first bidding engine from the round-robin
+pointer is granted unless the commit holds its banks, and the pointer then
+moves past it. Between two grants of a save, each of the other three
+engines is so granted ahead of it at most once, and every other cycle it
+loses is a commit grant. Its 73 accesses are granted by cycle 4 x 73 = 292
+plus K, the number of commit grants in that time, and the release follows
+within 15 cycles (7 to write the last row and up to 8 in the report
+queue). K is at most 7 x ceil(L / 54) for a save of L cycles, and
+L = 307 + K holds at K = 49, which gives the bound of 356 cycles.
+
+*Restore.* A restore makes 43 accesses (the record, six decision words and
+36 marginal rows), and each of them waits for at most three grants of other
+engines as above. Once its marginal rows are all granted, it holds each
+remaining decision word (five at most) for up to 5 cycles until the row
+buffer has room. The last access is granted by 43 + 3 x 43 + 25 = 197 plus
+K, and the resume follows within 15 cycles. L = 212 + K holds at K = 35,
+which gives 247 cycles whether the other engines save or restore. Its ring
+reads and access-port writes end within the bound of a new window.
+
+*New window.* Loads use no banks. Four loads dispatched in consecutive
+cycles beside a saturated input, with folds back to back taking their 12
+reads first, have their last ring read by cycle 193 after the first
+dispatch, and the last of them starts by cycle 206.
+
+*Load abort.* A sequencer that sees ``load_abort_req`` in cycle 0 issues
+nothing new from cycle 1, but a ring read that it has already offered stays
+on the port until it is taken. A read held on the port, the 12 reads of a
+fold and one read of each other sequencer can go ahead of it, 15 reads in
+all, and ingest takes a cycle after every three, so the offered read goes by
+cycle 21 and its answer returns in cycle 24. Table reads are answered
+sooner. The sequencer reports in cycle 26, and since the report queue takes
+the sequencers first, lowest engine first, ``ctx_load_abort`` comes by
+cycle 27 + 3 = 30. The old figure of 17 cycles left out the fold ahead of
+the offered read.
 
 .. list-table::
    :header-rows: 1
@@ -1461,19 +1511,28 @@ bounds). The context checker asserts every bound, and
    * - commit of a never-dispatched window, to its 36th word
      - 59
      - ``HB_CTX_FOLD_BOUND``
-   * - save, beside three saves and commits back to back
+   * - save, beside saves or restores on the other engines and commits back
+       to back
      - 356
      - ``HB_CTX_SAVE_BOUND``
-   * - restore, beside a save on each other engine and commits back to
-       back
-     - 494
+   * - restore, beside saves or restores on the other engines and commits
+       back to back
+     - 247
      - ``HB_CTX_RESTORE_BOUND``
    * - new window, four loads, saturated input and folds back to back
      - 206
      - ``HB_CTX_LOAD_BOUND``
    * - load abort, request to ``ctx_load_abort``
-     - 17
+     - 30
      - ``HB_CTX_ABORT_LAT``
+
+Two of these bounds are over the load allowance of 200 cycles in Window
+budget. A new window can take up to 206 cycles with four loads, a saturated
+input and folds back to back, and a restore up to 247 cycles beside three
+other engines that save or restore while commits from contexts run back to
+back (212 without the commits). The design does not rule these cases out.
+The testbench keeps asserting the allowance on every new window and
+restore, so a test that reaches one of them fails.
 
 The scheduler counts a commit without an engine up to its commit cycle,
 which the context lane reaches at most 7 cycles after the last word (the
@@ -1485,10 +1544,10 @@ Release 1.0 granted the banks round robin among all saves and restores,
 with the commits without an engine last. Its bounds were 307 cycles for a
 save and 187 for a restore, and its scheduler constants used a save of 197
 and a restore of 181 as measured then. The constants are now computed from
-the bounds above (see Deadline guard). The bounds are derived by hand from
-the arbitration and are not yet measured in simulation.
+the bounds above (see Deadline guard).
 
-The overlapped cases were measured by the tests named below on release 1.0.
+The overlapped cases below were measured by the tests named on release 1.0,
+with the commits without an engine last on the banks.
 
 .. list-table::
    :header-rows: 1
@@ -1519,10 +1578,6 @@ The overlapped cases were measured by the tests named below on release 1.0.
    * - a commit from a context beside a restore
      - commit 87, restore 83
      - ``top_ctxc_beside_restore``
-
-These figures were measured on release 1.0, with round-robin banks. With
-the saves ahead of the restores, a save beside one restore is never delayed
-by it, and the restore resumes by cycle 43 + 73 + 25 + 15 = 156.
 
 Commit
 ~~~~~~

@@ -668,15 +668,16 @@ Requests that meet
        reads only complete rounds, so the order does not change any result.
    * - loads, saves and restores on several engines at once
      - They share the context memory, the syndrome SRAM and the code tables
-       cycle by cycle, with saves ahead of restores on the context memory.
-       Counted from the dispatch, or from the release of the engine when it
-       was dispatched to a stopped engine, a new window starts within 206
-       cycles and a restored window resumes within 494, and a save is
-       released within 356 cycles of the stop (Context memory in the
-       microarchitecture). The 200-cycle load allowance holds for a new
-       window unless never-dispatched windows are committed back to back
-       beside four loads and a saturated input, and it does not hold for a
-       restore beside saves.
+       cycle by cycle, with the saves and restores of the four engines in
+       one round robin on the context memory. Counted from the dispatch, or
+       from the release of the engine when it was dispatched to a stopped
+       engine, a new window starts within 206 cycles and a restored window
+       resumes within 247, and a save is released within 356 cycles of the
+       stop (Context memory in the microarchitecture). The 200-cycle load
+       allowance holds for a new window unless never-dispatched windows are
+       committed back to back beside four loads and a saturated input, and
+       for a restore unless the three other engines save or restore beside
+       it.
    * - a commit of a truncated window beside a load, save or restore
      - the commit goes first on the context memory and the syndrome SRAM,
        and the others wait for it (bounds in Context memory in the

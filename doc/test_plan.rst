@@ -260,7 +260,7 @@ assertions, and a failing one fails the test.
        on every bank access, the load allowance on every load, the proven
        bound of every load, restore, save and engine-less commit
        (``HB_CTX_*_BOUND``), load abort requests only during a new
-       window's load and answered within 17 cycles, no start after the
+       window's load and answered within 30 cycles, no start after the
        stream is disabled, the 36 words or a drop after a hand-over, start
        only after a complete load
    * - ``hb_cmt_chk``

@@ -482,12 +482,12 @@ class RegisteredDecisions(unittest.TestCase):
 
     @staticmethod
     def deadline_trace(offer):
-        # The window becomes the head in cycle 48, with its deadline 631 cycles
+        # The window becomes the head in cycle 48, with its deadline 639 cycles
         # after cycle 50. So 50 is the last cycle in which it may be offered an
-        # engine (its running guard of 162, then the start of a new window at
+        # engine (its loading guard of 170, then the start of a new window at
         # its bound, an initial pass and an iteration).
         lines = configured({0: 1})
-        lines += [f"48 WIN 0 0 {48 - (681 - 16000)} 0",
+        lines += [f"48 WIN 0 0 {48 - (689 - 16000)} 0",
                   f"{offer} DISP_OFFER 0 0 0 0", f"{offer} DISP 0 0 0 0"]
         return lines
 
@@ -536,10 +536,10 @@ class GuardConstants(unittest.TestCase):
     def test_include_file_values(self):
         # the figures that the specification derives
         expected = {"HB_SCHED_COMMIT_COST": 66, "HB_SCHED_GUARD_RUN": 162,
-                    "HB_SCHED_GUARD_EL": 136, "HB_SCHED_GUARD_ABORT": 21,
+                    "HB_SCHED_GUARD_EL": 136, "HB_SCHED_GUARD_ABORT": 34,
                     "HB_SCHED_STOP_GUARD": 380, "HB_SCHED_START_MARGIN": 112,
-                    "HB_SCHED_DISPATCH_CUT": 469, "HB_SCHED_RESUME_CUT": 606,
-                    "HB_SCHED_FIXED_COST": 1087, "HB_SCHED_STOP_COST": 1028}
+                    "HB_SCHED_DISPATCH_CUT": 469, "HB_SCHED_RESUME_CUT": 359,
+                    "HB_SCHED_FIXED_COST": 1087, "HB_SCHED_STOP_COST": 781}
         for name, value in expected.items():
             self.assertEqual(sm.DEFS[name], value, name)
 
@@ -616,13 +616,13 @@ class TruncationPoints(unittest.TestCase):
         window = waiting(ref, 0, 20000)
         ref.clock = 5
         ref.dispatch(0, 0, 5)
-        # rank 0: the running point comes first
-        self.assertEqual(ref.points(0)[2], 20000 - 162)
-        self.assertEqual(ref.truncations(20000 - 162), [(0, "abort")])
-        # rank 2: the abort and then the lane, 21 + 136 + 2 x 66
+        # rank 0: the abort and then the lane, 34 + 136, before the running point
+        self.assertEqual(ref.points(0)[2], 20000 - 170)
+        self.assertEqual(ref.truncations(20000 - 170), [(0, "abort")])
+        # rank 2: 34 + 136 + 2 x 66
         waiting(ref, 1, 19000)
         waiting(ref, 2, 19500)
-        self.assertEqual(ref.points(0)[2], 20000 - 289)
+        self.assertEqual(ref.points(0)[2], 20000 - 302)
         ref.load_request(0)
         self.assertEqual(ref.truncations(20000), [(1, "waiting"), (2, "waiting")])
         ref.load_abort(0, 20000 - 280)
@@ -630,7 +630,7 @@ class TruncationPoints(unittest.TestCase):
         self.assertFalse(window.dispatched)
         self.assertFalse(ref.streams[0].halted)
         self.assertIsNone(ref.engines[0].window)
-        # its lane point comes 21 cycles after its loading point
+        # its lane point comes 34 cycles after its loading point
         self.assertNotIn((0, "waiting"), ref.truncations(20000 - 269))
         self.assertIn((0, "waiting"), ref.truncations(20000 - 268))
 
@@ -659,18 +659,18 @@ class DispatchLimit(unittest.TestCase):
         stream_set(ref, {0: 1, 1: 1})
         window = waiting(ref, 0, 20000)
         ref.set_deficit(0, 4)
-        self.assertTrue(ref.dispatchable(0, 20000 - 631))
-        self.assertFalse(ref.dispatchable(0, 20000 - 630))
+        self.assertTrue(ref.dispatchable(0, 20000 - 639))
+        self.assertFalse(ref.dispatchable(0, 20000 - 638))
         window.dispatched = True
         window.state = sm.PREEMPTED
-        self.assertTrue(ref.dispatchable(0, 20000 - 768))
-        self.assertFalse(ref.dispatchable(0, 20000 - 767))
+        self.assertTrue(ref.dispatchable(0, 20000 - 521))
+        self.assertFalse(ref.dispatchable(0, 20000 - 520))
         # a lane-bound window ahead moves only the new window's limit
         waiting(ref, 1, 19000)
-        self.assertTrue(ref.dispatchable(0, 20000 - 768))
+        self.assertTrue(ref.dispatchable(0, 20000 - 521))
         window.dispatched = False
         window.state = sm.WAITING
-        self.assertEqual(ref.dispatch_limit(0), 20000 - 21 - 136 - 66 - 469)
+        self.assertEqual(ref.dispatch_limit(0), 20000 - 34 - 136 - 66 - 469)
 
 
 class StopCutoff(unittest.TestCase):
@@ -882,7 +882,7 @@ class GuardReplay(unittest.TestCase):
         self.assertEqual(window.cut, "fold")
         self.assertLessEqual(window.committed, window.deadline)
         request = next(int(line.split()[0]) for line in sim.trace if "LOAD_ABORT_REQ" in line)
-        self.assertEqual(request, window.deadline - 162)
+        self.assertEqual(request, window.deadline - 170)
         out = replay_lines(sim.trace)
         self.assertEqual(out.violations, [])
         self.assertEqual((out.load_aborts, out.truncations["waiting"]), (1, 1))

@@ -206,6 +206,13 @@ module hb_ctx_chk (
       ((bank_bid_ok ^ check_expected) & bank_bid_valid) == '0)
   else $error("%m: context access checked against the wrong owner record");
 
+  // One round robin serves the engines, each with its save or its restore,
+  // which relies on an engine never bidding with both.
+  a_one_client_per_engine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_bid_valid[Engines-1:0] & bank_bid_valid[2*Engines-1:Engines]) == '0)
+  else $error("%m: an engine bids for the banks with its save and its restore at once");
+
   a_bank_from_grant :
   assert property (@(posedge clk) disable iff (!rst_n) mem_bank_en == $past(exe_banks))
   else $error("%m: bank enabled without a granted access");

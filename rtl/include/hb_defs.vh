@@ -107,23 +107,23 @@ localparam integer HB_SCHED_LINGER = 4;
 localparam integer HB_ITER_COST = 70;
 localparam integer HB_LEG_COST = 42;
 localparam integer HB_SCHED_FIXED_COST = 1087;
-localparam integer HB_SCHED_STOP_COST = 1028;
+localparam integer HB_SCHED_STOP_COST = 781;
 // deadline guard
 localparam integer HB_SCHED_REQ_LAT = 4;
-localparam integer HB_CTX_ABORT_LAT = 17;
+localparam integer HB_CTX_ABORT_LAT = 30;
 localparam integer HB_CTX_COMMIT_BOUND = 53;
 localparam integer HB_CTX_FOLD_BOUND = 59;
 localparam integer HB_CTX_SAVE_BOUND = 356;
-localparam integer HB_CTX_RESTORE_BOUND = 494;
+localparam integer HB_CTX_RESTORE_BOUND = 247;
 localparam integer HB_CTX_LOAD_BOUND = 206;
 localparam integer HB_SCHED_COMMIT_COST = 66;
 localparam integer HB_SCHED_GUARD_RUN = 162;
 localparam integer HB_SCHED_GUARD_EL = 136;
-localparam integer HB_SCHED_GUARD_ABORT = 21;
+localparam integer HB_SCHED_GUARD_ABORT = 34;
 localparam integer HB_SCHED_STOP_GUARD = 380;
 localparam integer HB_SCHED_START_MARGIN = 112;
 localparam integer HB_SCHED_DISPATCH_CUT = 469;
-localparam integer HB_SCHED_RESUME_CUT = 606;
+localparam integer HB_SCHED_RESUME_CUT = 359;
 localparam integer HB_WIN_LAG_W = 3;
 
 // schedule row: one per variable cycle, 24 port fields then 12 position types

@@ -1,9 +1,9 @@
 // Context bank arbiter. Every cycle each client bids for the set of banks of
-// its next access, and the bids are granted greedily in a fixed order: the
-// engine-less commit first, then the saves in round-robin order, then the
-// restores in round-robin order, so any number of accesses on disjoint banks
-// go in one cycle. A bid that failed its owner check is granted at once
-// without banks, so its client sees the error in order.
+// its next access, and the bids are granted greedily: the engine-less commit
+// first, then one round robin over the engines, in which each engine bids with
+// its save or its restore. Accesses on disjoint banks go in one cycle. A bid
+// that failed its owner check is granted at once without banks, so its client
+// sees the error in order.
 module hb_ctx_bankarb (
     input wire clk,
     input wire rst_n,
@@ -22,33 +22,27 @@ module hb_ctx_bankarb (
   localparam integer PadW = ClientW - HB_ENGINE_W;
   localparam [ClientW-1:0] RestoreBase = HB_NUM_ENGINES[ClientW-1:0];
 
-  reg     [ HB_ENGINE_W-1:0] save_ptr;
-  reg     [ HB_ENGINE_W-1:0] restore_ptr;
+  reg     [ HB_ENGINE_W-1:0] engine_ptr;
   reg     [HB_CTX_BANKS-1:0] banks_used;
   reg     [     Clients-1:0] grant;
-  reg                        save_lead_found;
-  reg                        save_lead_granted;
-  reg     [ HB_ENGINE_W-1:0] save_lead;
-  reg                        restore_lead_found;
-  reg                        restore_lead_granted;
-  reg     [ HB_ENGINE_W-1:0] restore_lead;
+  reg                        lead_found;
+  reg                        lead_granted;
+  reg     [ HB_ENGINE_W-1:0] lead;
   reg     [ HB_ENGINE_W-1:0] probe;
   reg     [     ClientW-1:0] index;
   integer                    step;
 
-  // The lead of a group is its first bidder from the pointer. The pointer
-  // moves past the lead only when the lead is granted. When a client ahead
-  // of the group takes the lead's banks, the pointer holds, so each such
-  // cycle costs a waiting client one cycle and no more.
+  // The lead is the first bidding engine from the pointer. The pointer moves
+  // past the lead only when the lead is granted. When the commit takes the
+  // lead's banks, the pointer holds, so each such cycle costs a waiting client
+  // one cycle and no more. A save bids only while its engine is stopped and a
+  // restore only while it is idle, so an engine never bids with both.
   always @(*) begin
-    banks_used           = {HB_CTX_BANKS{1'b0}};
-    grant                = {Clients{1'b0}};
-    save_lead_found      = 1'b0;
-    save_lead_granted    = 1'b0;
-    save_lead            = save_ptr;
-    restore_lead_found   = 1'b0;
-    restore_lead_granted = 1'b0;
-    restore_lead         = restore_ptr;
+    banks_used   = {HB_CTX_BANKS{1'b0}};
+    grant        = {Clients{1'b0}};
+    lead_found   = 1'b0;
+    lead_granted = 1'b0;
+    lead         = engine_ptr;
 
     // engine-less commit
     if (bank_bid_valid[CommitClient]) begin
@@ -58,10 +52,11 @@ module hb_ctx_bankarb (
       end
     end
 
-    // saves
+    // saves and restores
     for (step = 0; step < Engines; step = step + 1) begin
-      probe = save_ptr + step[HB_ENGINE_W-1:0];
-      index = {{PadW{1'b0}}, probe};
+      probe = engine_ptr + step[HB_ENGINE_W-1:0];
+      index = bank_bid_valid[{{PadW{1'b0}}, probe}] ? {{PadW{1'b0}}, probe} :
+          RestoreBase + {{PadW{1'b0}}, probe};
       if (bank_bid_valid[index]) begin
         if (!bank_bid_ok[index]) begin
           grant[index] = 1'b1;
@@ -70,30 +65,10 @@ module hb_ctx_bankarb (
           grant[index] = 1'b1;
           banks_used   = banks_used | bank_bid_mask[index*HB_CTX_BANKS+:HB_CTX_BANKS];
         end
-        if (!save_lead_found) begin
-          save_lead_found   = 1'b1;
-          save_lead_granted = grant[index];
-          save_lead         = probe;
-        end
-      end
-    end
-
-    // restores
-    for (step = 0; step < Engines; step = step + 1) begin
-      probe = restore_ptr + step[HB_ENGINE_W-1:0];
-      index = RestoreBase + {{PadW{1'b0}}, probe};
-      if (bank_bid_valid[index]) begin
-        if (!bank_bid_ok[index]) begin
-          grant[index] = 1'b1;
-        end else if ((bank_bid_mask[index*HB_CTX_BANKS+:HB_CTX_BANKS] & banks_used) ==
-                     {HB_CTX_BANKS{1'b0}}) begin
-          grant[index] = 1'b1;
-          banks_used   = banks_used | bank_bid_mask[index*HB_CTX_BANKS+:HB_CTX_BANKS];
-        end
-        if (!restore_lead_found) begin
-          restore_lead_found   = 1'b1;
-          restore_lead_granted = grant[index];
-          restore_lead         = probe;
+        if (!lead_found) begin
+          lead_found   = 1'b1;
+          lead_granted = grant[index];
+          lead         = probe;
         end
       end
     end
@@ -101,15 +76,9 @@ module hb_ctx_bankarb (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      save_ptr    <= {HB_ENGINE_W{1'b0}};
-      restore_ptr <= {HB_ENGINE_W{1'b0}};
-    end else begin
-      if (save_lead_granted) begin
-        save_ptr <= save_lead + 1'b1;
-      end
-      if (restore_lead_granted) begin
-        restore_ptr <= restore_lead + 1'b1;
-      end
+      engine_ptr <= {HB_ENGINE_W{1'b0}};
+    end else if (lead_granted) begin
+      engine_ptr <= lead + 1'b1;
     end
   end
 
