@@ -161,19 +161,30 @@ def check_one(feed, model, window, beats, cut):
 
 
 def check_exact_frames(feed, received):
-    """GF(2) check of converged frames, carry from the previous received frame."""
+    """GF(2) check of converged frames, carry from the previous received frame.
+
+    A frame committed from an engine leaves its round-3 measurement flips as
+    the carry. A window that never ran (truncated with no leg) has its events
+    of rounds 0 to 3 folded into the carry instead.
+    """
     problems = []
     checked = 0
     carry = np.zeros(feed.code_class.m, dtype=np.uint8)
     for frame, beats in zip(feed.frames, received):
         data, meas = tv.unpack_frame(beats, feed.code_class.n, feed.code_class.m)
-        if not header_fields(beats[0])["unconverged"]:
+        fields = header_fields(beats[0])
+        if not fields["unconverged"]:
             if not hb_gf2.reproduces_events(feed.code_class.code.h(), data, meas, carry,
                                             frame.events):
                 problems.append(f"stream {feed.stream} window {frame.wseq}: corrections do not "
                                 "reproduce the events")
             checked += 1
-        carry = meas[:, hs.COMMIT_ROUNDS - 1].copy()
+        if fields["truncated"] and fields["legs"] == 0:
+            events = np.asarray(frame.events, dtype=np.uint8)
+            for t in range(hs.COMMIT_ROUNDS):
+                carry = carry ^ events[:, t]
+        else:
+            carry = meas[:, hs.COMMIT_ROUNDS - 1].copy()
     return problems, checked
 
 

@@ -607,7 +607,7 @@ def scenario_context_overlap(spec):
         label = f"stream {stream.stream} window 0"
         result, decision, pairs = truncated_range(stream.feed, window, counts, label,
                                                   stop_state=True)
-        window_frame(stream.feed, window, result, late=True, truncated=True, committed=decision)
+        window_frame(stream.feed, window, result, truncated=True, committed=decision)
         errors.append((hs.ERR_DEADLINE, stream.stream, window.wseq))
         extra.append(f"TRUNC_WINDOW {stream.stream} {window.wseq} " + " ".join(pairs))
         return True

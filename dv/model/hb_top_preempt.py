@@ -91,7 +91,7 @@ def never_dispatched(feed, window):
     result = he.Result(0, 0, 0, True, False, zero, True)
     carry = feed.model.carry.copy()
     folded = carry ^ np.bitwise_xor.reduce(window.events[:, :hs.COMMIT_ROUNDS], axis=1)
-    frame = window_frame(feed, window, result, late=True, truncated=True)
+    frame = window_frame(feed, window, result, truncated=True)
     frame.folds_events = True
     feed.model.carry = folded.astype(np.uint8)
     return frame
@@ -303,7 +303,7 @@ def scenario_truncate_running(spec):
             return False
         label = f"stream {stream.stream} window 0"
         result, decision, pairs = truncated_range(stream.feed, window, counts, label)
-        window_frame(stream.feed, window, result, late=True, truncated=True, committed=decision)
+        window_frame(stream.feed, window, result, truncated=True, committed=decision)
         errors.append((hs.ERR_DEADLINE, stream.stream, window.wseq))
         extra.append(f"TRUNC_WINDOW {stream.stream} {window.wseq} " + " ".join(pairs))
         return True
@@ -340,7 +340,7 @@ def scenario_truncate_preempted(spec):
         label = f"stream {stream.stream} window 0"
         result, decision, pairs = truncated_range(stream.feed, window, counts, label,
                                                   stop_state=True)
-        window_frame(stream.feed, window, result, late=True, truncated=True, committed=decision)
+        window_frame(stream.feed, window, result, truncated=True, committed=decision)
         errors.append((hs.ERR_DEADLINE, stream.stream, window.wseq))
         extra.append(f"TRUNC_WINDOW {stream.stream} {window.wseq} " + " ".join(pairs))
         return True
