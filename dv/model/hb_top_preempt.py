@@ -171,6 +171,11 @@ def play(streams, start, special=None):
     return lines, events[-1][0]
 
 
+def deadline_miss(frame):
+    """A truncated or late window counts as a deadline miss, late or not."""
+    return bool((frame.beats[0] >> TRUNC_BIT) & 1 or (frame.beats[0] >> LATE_BIT) & 1)
+
+
 def final_reads(tail, streams, iterations=True):
     for stream in streams:
         frames = stream.feed.frames
@@ -178,7 +183,7 @@ def final_reads(tail, streams, iterations=True):
         tail.read(tv.count_reg(stream.stream, tv.CREG_UNCONVERGED),
                   sum(int(f.result.unconverged) for f in frames))
         tail.read(tv.count_reg(stream.stream, tv.CREG_MISSES),
-                  sum(int((f.beats[0] >> LATE_BIT) & 1) for f in frames))
+                  sum(int(deadline_miss(f)) for f in frames))
         if iterations and stream.spec.get("count_iterations", True):
             tail.read(tv.count_reg(stream.stream, tv.CREG_ITERATIONS),
                       sum(f.result.iterations for f in frames))
@@ -199,7 +204,7 @@ def finish(title, host, lines, tail, streams, errors, end, extra=(), irq=0,
         tail.read(tv.REG_ERRLOG_LEVEL, len(errors), 0x11F)
         checked = tv.IRQ_CHECKED | IRQ_DEADLINE
         expected_irq = tv.irq_expected(errors, frames) | irq
-        if any((frame.beats[0] >> LATE_BIT) & 1 for frame in frames):
+        if any(deadline_miss(frame) for frame in frames):
             expected_irq |= IRQ_DEADLINE
         tail.read(tv.REG_IRQ_STATUS, expected_irq, checked)
     out = [f"# {title}", "CHECK_LATE", "CHECK_TRUNC", "CHECK_DEADLINES"] + list(extra)
