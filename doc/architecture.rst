@@ -1039,8 +1039,9 @@ aborted in the load and becomes a window that never ran. It then asks for
 the lane at once, since its point as such a window has passed too, so its
 guard is the abort followed by the lane, 34 + 136 + 66 r. The scheduler
 takes the larger of this and the running guard (162), and with these
-figures the abort and the lane are always the larger. When the start pulse comes before
-the context manager answers the abort, or in the same cycle, the start wins.
+figures the abort and the lane are always the larger. When the start pulse
+comes before the context manager answers the abort, or in the same cycle,
+the start wins.
 The request is dropped and the window is a running one with its running
 point.
 
