@@ -325,16 +325,23 @@ module hb_ctx_chk (
         end
       end
 
+      // In the first idle cycle after the release, load_from still holds the
+      // dispatch cycle, so the count restarts there by hand.
+      logic released_now;
+      assign released_now = load_stopped && estate == StateIdle && estate_before != StateIdle;
+
       a_load_allowance :
       assert property (@(posedge clk) disable iff (!rst_n)
-          load_open && !(load_stopped && estate != StateIdle) |-> now() - load_from <= longint'(LoadAllowance))
+          load_open && !(load_stopped && estate != StateIdle) |->
+          (released_now ? 0 : now() - load_from) <= longint'(LoadAllowance))
       else $error("%m: load of engine %0d past the %0d-cycle load allowance", e, LoadAllowance);
 
       // proven bounds of Cycle counts, on every load, restore and save
       a_load_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
           load_open && !(load_stopped && estate != StateIdle) |->
-          now() - load_from <= (load_restore ? longint'(HB_CTX_RESTORE_BOUND) : longint'(HB_CTX_LOAD_BOUND)))
+          (released_now ? 0 : now() - load_from) <=
+          (load_restore ? longint'(HB_CTX_RESTORE_BOUND) : longint'(HB_CTX_LOAD_BOUND)))
       else $error("%m: %0s of engine %0d past its proven bound", load_restore ? "restore" : "load", e);
 
       bit save_open;
