@@ -1,12 +1,17 @@
-"""Self-tests of the sharing check's reading of a deadline miss."""
+"""Self-tests of the sharing check: deadline misses and the carry of the GF(2) frame check."""
 
 import sys
 import unittest
 from pathlib import Path
+from types import SimpleNamespace
+from unittest import mock
+
+import numpy as np
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import hb_gf2  # noqa: E402
 import hb_share_check as sc  # noqa: E402
 
 
@@ -35,6 +40,43 @@ class Misses(unittest.TestCase):
     def test_timing_flags_left_out_of_the_comparison(self):
         word = header(2, 5, 40, late=1, truncated=1)
         self.assertEqual(word & sc.TIMING_MASK, header(2, 5, 40))
+
+
+class ExactFrameCarry(unittest.TestCase):
+    # two checks on three qubits, rounds 0 to 3 committed
+    H = np.array([[1, 1, 0], [0, 1, 1]], dtype=np.uint8)
+    EVENTS_0 = np.array([[1, 0, 1, 0], [0, 1, 1, 1]], dtype=np.uint8)
+    DATA_1 = np.array([[0, 1, 0, 0], [1, 0, 0, 0], [0, 0, 0, 1]], dtype=np.uint8)
+    MEAS_1 = np.array([[0, 0, 1, 0], [1, 0, 0, 0]], dtype=np.uint8)
+
+    def run_check(self, first_legs):
+        # window 0 leaves no correction; the fold of its events is carry [0, 1]
+        folded = np.bitwise_xor.reduce(self.EVENTS_0, axis=1)
+        events_1 = hb_gf2.correction_parity(self.H, self.DATA_1, self.MEAS_1, folded)
+        frames = [SimpleNamespace(wseq=0, events=self.EVENTS_0),
+                  SimpleNamespace(wseq=1, events=events_1)]
+        cut = 1 << sc.TRUNC_BIT | 1 << 48 | first_legs << 40
+        received = [[header(0, 0) | cut], [header(0, 1, 9) | 1 << 40]]
+        decoded = {0: (np.zeros((3, 4), dtype=np.uint8), np.zeros((2, 4), dtype=np.uint8)),
+                   1: (self.DATA_1, self.MEAS_1)}
+        code_class = SimpleNamespace(n=3, m=2, code=SimpleNamespace(h=lambda: self.H))
+        feed = SimpleNamespace(stream=0, code_class=code_class, frames=frames)
+
+        def unpack(beats, n, m):
+            return decoded[sc.header_fields(beats[0])["wseq"]]
+
+        with mock.patch.object(sc.tv, "unpack_frame", unpack):
+            return sc.check_exact_frames(feed, received)
+
+    def test_fold_moves_the_carry(self):
+        self.assertEqual(self.run_check(first_legs=0), ([], 1))
+
+    def test_engine_frame_carries_its_round_3_flips(self):
+        # the same zero frame from an engine leaves a zero carry, which does
+        # not reproduce window 1's events
+        problems, checked = self.run_check(first_legs=1)
+        self.assertEqual(checked, 1)
+        self.assertEqual(len(problems), 1)
 
 
 if __name__ == "__main__":
