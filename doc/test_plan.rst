@@ -300,8 +300,9 @@ assertions, and a failing one fails the test.
      - phase order, scans, decision region roles, counters
    * - ``hb_load_chk``
      - ``hb_ctx``
-     - The load allowance of 200 cycles from every dispatch handshake to the
-       engine's start or resume pulse, and one load per engine at a time.
+     - The load allowance of 200 cycles from every dispatch handshake, or
+       from the release when the engine was still stopped, to the engine's
+       start or resume pulse, and one load per engine at a time.
        It prints the cycle count of every load, restore and save and keeps
        them for the overlap records.
 

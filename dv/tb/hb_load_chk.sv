@@ -40,6 +40,7 @@ module hb_load_chk (
   int                   load_wseq    [Engines];
   bit                   load_restore [Engines];
   longint               load_begin   [Engines];
+  longint               load_count_from[Engines];
   int                   running_stream[Engines];
   longint               load_offer   [Engines];
 
@@ -91,6 +92,7 @@ module hb_load_chk (
           load_wseq[e] = int'(disp_wseq);
           load_restore[e] = disp_resume;
           load_begin[e] = now();
+          load_count_from[e] = now();
           if (!disp_resume) dispatched[int'(disp_stream)][int'(disp_wseq)] = now();
           if (disp_resume) restore_open[disp_stream] = 1;
           else if (save_busy[e] || eng_state[2*e+:2] == StateStopped)
@@ -110,6 +112,9 @@ module hb_load_chk (
                    now(), running_stream[e], e, now() - save_begin[e]);
           save_busy[e] = 1'b0;
         end
+        // A load dispatched to a stopped engine counts from the release.
+        if (load_busy[e] && stopped_before[e] && eng_state[2*e+:2] != StateStopped)
+          load_count_from[e] = now();
         stopped_before[e] = eng_state[2*e+:2] == StateStopped;
       end
 
@@ -162,6 +167,7 @@ module hb_load_chk (
     string what;
     string ending;
     string offered;
+    string counted;
     kind = load_restore[engine] ? KindRestore : KindLoad;
     what = "load";
     ending = "start";
@@ -169,7 +175,7 @@ module hb_load_chk (
       what  = "restore";
       ending = "resume";
     end
-    cycles = int'(now() - load_begin[engine]);
+    cycles = int'(now() - load_count_from[engine]);
     restore_open[load_stream[engine]] = 0;
     if (!load_restore[engine]) beside_save_open[load_stream[engine]] = 0;
     if (aborted) begin
@@ -181,12 +187,15 @@ module hb_load_chk (
     record_interval(kind, load_stream[engine], engine, load_begin[engine], now());
     load_cycles[kind].push_back(cycles);
     if (kind == KindLoad) record_start(load_stream[engine], load_wseq[engine], load_begin[engine]);
+    counted = "dispatch";
+    if (load_count_from[engine] > load_begin[engine])
+      counted = $sformatf("the release (%0d from the dispatch)", now() - load_begin[engine]);
     offered = "";
     if (load_offer[engine] < load_begin[engine])
       offered = $sformatf(", offered %0d cycles before the handshake",
                           load_begin[engine] - load_offer[engine]);
-    $display("%0d: %s of stream %0d on engine %0d took %0d cycles from dispatch to %s%s", now(),
-             what, load_stream[engine], engine, cycles, ending, offered);
+    $display("%0d: %s of stream %0d on engine %0d took %0d cycles from %s to %s%s", now(),
+             what, load_stream[engine], engine, cycles, counted, ending, offered);
   endfunction
 
   // The allowance on every load. The age counts the cycles since the
