@@ -260,7 +260,7 @@ assertions, and a failing one fails the test.
        on every bank access, the load allowance on every load, the proven
        bound of every load, restore, save and engine-less commit
        (``HB_CTX_*_BOUND``), load abort requests only during a new
-       window's load and answered within 17 cycles, no start after the
+       window's load and answered within 30 cycles, no start after the
        stream is disabled, the 36 words or a drop after a hand-over, start
        only after a complete load
    * - ``hb_cmt_chk``
@@ -300,8 +300,9 @@ assertions, and a failing one fails the test.
      - phase order, scans, decision region roles, counters
    * - ``hb_load_chk``
      - ``hb_ctx``
-     - The load allowance of 200 cycles from every dispatch handshake to the
-       engine's start or resume pulse, and one load per engine at a time.
+     - The load allowance of 200 cycles from every dispatch handshake, or
+       from the release when the engine was still stopped, to the engine's
+       start or resume pulse, and one load per engine at a time.
        It prints the cycle count of every load, restore and save and keeps
        them for the overlap records.
 
