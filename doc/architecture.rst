@@ -729,9 +729,12 @@ stream. A stream is active when it is backlogged and its head window can be
 dispatched or is loading, running or saving.
 
 A top-up happens in every cycle in which at least one stream is active and
-no active stream has D > 0. Only active streams decide it, so a stream that
-cannot use its credit (its head committing behind a full output bank, for
-example) never holds the other streams back.
+no active stream has D > 0. A top-up also happens in a cycle in which an
+engine runs a window of a stream with D <= 0, the head of at least one
+active stream is waiting or preempted, and none of those waiting streams
+has D > 0 (see Shares under saturation). Only active streams decide it, so
+a stream that cannot use its credit (its head committing behind a full
+output bank, for example) never holds the other streams back.
 
 Both values change once per cycle, and the new values hold from the next
 cycle. With k the iterations that the engines completed for the stream's
@@ -750,13 +753,19 @@ it is announced and can ask for a stop at once, instead of waiting up to
 about 180 cycles for the next top-up.
 
 Q is the quantum of 2 iterations (``HB_SCHED_QUANTUM``, see below) and w
-the stream's weight. The status used (backlogged, enabled,
-halted, weight) is that of the cycle itself, which port events of earlier
-cycles have set. A stream that is idle so never banks credit in D, and it
-repays a debt at its weighted rate, as it would have done backlogged. Its
+the stream's weight. The status used (backlogged, enabled, halted, weight,
+the head's state and whether an engine runs) is that of the cycle itself,
+which port events of earlier cycles have set. A stream that is idle so never
+banks credit in D, and it repays a debt at its weighted rate, as it would
+have done backlogged. Its
 balance keeps growing while it is idle, so a stream that uses little of its
 share carries a large B, and one that takes engine time whenever it can (a
 stream fed never-converging windows) a small or negative B.
+
+For the second top-up condition, an engine that enters RUNNING in cycle t
+counts as running from cycle t + 1, and a head that has been offered an
+engine counts as waiting up to the cycle in which the context manager takes
+the offer.
 
 A stream is eligible when it is backlogged and D > 0, and over its share
 when D <= 0. The weight register is sampled at each dispatch of the
@@ -774,13 +783,13 @@ The quantum sets how much credit a top-up hands out. A small quantum spreads
 each stream's credit over many short turns, which brings every stream's
 share in a fixed interval closer to its weighted share, but it costs more
 stops, saves and restores. We chose Q = 2 from a study on the scheduler
-model of the fairness run at quanta of 1, 2, 4 and 8, whose table is in the
-test plan (section Long runs). No quantum brings any weight within 3% in
-every interval. Against Q = 1, Q = 2 has the smaller worst deviation at
-weights 2 and 4, a slightly larger one at weight 8 and a clearly larger one
-at weight 1 (about ten points more), and it spends about 10% of the engine
-time on saves and restores instead of 14%. Larger
-quanta are worse at every weight. Note that a small quantum also keeps D
+model of the fairness run at quanta of 1, 2, 4 and 8, made before the
+deadline guard and the second top-up condition. The test plan (section Long
+runs) gives the study rerun on the present rules. No quantum brings any
+weight within 3% in every interval. In the rerun Q = 4 has smaller worst
+deviations than Q = 2 at weights 1, 2 and 4 and a larger one at weight 8,
+and it spends less engine time on saves and restores. Q has not been
+changed since that rerun. Note that a small quantum also keeps D
 small, so the latest start below protects only the iterations that a
 stream has been credited, a few per top-up.
 
@@ -903,12 +912,12 @@ before it are empty:
 A window would miss its deadline if it were stopped now when the time left
 to its deadline is less than
 
-    70 n + 42 ceil(n / 8) + 1028 + 70 L,  with n = cap - done,
+    70 n + 42 ceil(n / 8) + 781 + 70 L,  with n = cap - done,
 
-where L is the longest leg that any engine is running. The constant 1028
+where L is the longest leg that any engine is running. The constant 781
 (``HB_SCHED_STOP_COST``) adds up the scan of its last pass (24), the initial
 pass and scan of the leg it waits for on another engine (42 + 24), that
-engine's save (356) and its own restore (494), both at their arbitration
+engine's save (356) and its own restore (247), both at their arbitration
 bounds (see Cycle counts), and the final scan and hand-over (88). The leg it
 waits for is the 70 L.
 done, and the balance for group 3, are taken as they were 3 cycles before,
@@ -941,6 +950,144 @@ counter. When the window ends in that leg (converged, at the cap, or
 truncated), the engine reports done instead and the request lapses without a
 count.
 
+Shares under saturation
+^^^^^^^^^^^^^^^^^^^^^^^
+
+In the fairness run every stream stays backlogged and receives every
+top-up. Over one interval a stream is served the credit it received (Q w
+for each top-up) plus the amount by which its D fell from the start of the
+interval to its end. It is due w / W of the same total over all streams,
+where W is the sum of the weights. Its deviation in iterations is then the
+fall of its own D less w / W of the falls of all streams. The second term is
+common to every stream and small, which leaves the deviation set by how far
+the stream's own D moves across the interval. In the fairness run the 3%
+target allows a move of about 1.8 iterations at weight 1, 3.7 at weight 2,
+7.3 at weight 4 and 14.6 at weight 8.
+
+Three effects move D by more than a quantum. The first is the leg. A window
+can only be stopped at a leg boundary, so a stream that is dispatched with a
+little credit runs a whole leg of 8 and ends about 8 iterations below that
+credit. It then needs as many top-ups as the debt takes before it is
+eligible again, 4 of them at weight 1. This swing comes with stopping at leg
+boundaries, and no dispatch rule removes it.
+
+The second is a window over its share that keeps its engine leg after leg.
+With only the first top-up condition, a top-up waits until no active stream
+has credit, and under saturation the streams that still have credit are
+mostly running already. Every waiting window is then in the third class and
+no stop is asked for, so the windows over their share on the other engines
+go on into further legs until the running streams have spent their credit.
+Each further leg adds 8 iterations to its stream's debt. The stream is
+served well over its share in the interval in which it holds the engine and
+well under it in the intervals in which it repays the debt at Q w a top-up.
+For example, in the model's fairness run under that condition alone,
+stream 12 (weight 1) was dispatched at cycle 1,057,326 with D = 8. No window
+of the first two classes waited at any of its next seven leg boundaries, so
+it ran eight legs and was stopped with D = -54. It was served 71% over its
+share in that interval and 75% under it in the next.
+
+The second top-up condition (Deficit and balance) removes these held legs.
+The round now ends as soon as the waiting streams have spent their credit,
+even while running streams still hold some. The waiting stream with the
+least debt becomes eligible first, asks for a stop under the usual rules
+and takes the held engine at its next leg boundary. A running stream with
+credit is topped up like every other stream and keeps its engine while its D
+stays above the iterations left in its leg.
+
+The third effect comes with the deadline guard. A window that is truncated
+ahead of its deadline leaves its stream without a head until the next window
+is ready at that deadline, and a waiting head can no longer be dispatched
+once it has passed its dispatch limit. Such a stream stays backlogged and
+keeps its credit, but it is not active and does not hold back top-ups.
+Around each burst of deadlines most streams are in this state while the few
+active ones are in debt, and top-ups then come in consecutive cycles until
+one of those has credit. Every stream gains a quantum from each of them.
+Equal credit alone leaves the shares as they are. The second class,
+however, then holds large credits ordered by deadline only, and within a
+burst the deadlines follow the stream numbers. A stream whose D is more
+than the rest of its leg is not a stop candidate, so the streams with the
+earliest deadlines keep their engines until their credit is spent, and a
+stream late in the order can wait with credit until its window passes its
+dispatch limit. In the model's fairness run 33% to 38% of the credit of each
+weight arrives while the stream's head cannot be dispatched, 187 of the 792
+top-ups come in runs of consecutive cycles (up to 9 long), and D reaches 90
+at weight 4 and 95 at weight 8. No rule removes this effect yet.
+
+The other waits of a saturated stream leave its D unchanged and do not move
+its share:
+
+* A window whose stream has credit and that waits for an engine while it
+  can still be dispatched holds back the top-ups of every stream.
+* The stream of a truncated window stays backlogged until the window's
+  deadline, and the credit it held goes to its next window.
+* A stopped window waits in debt, and that wait is the repayment above.
+* A preempted window waits for an idle engine while a new window may be
+  loaded beside a save, and its D does not change meanwhile.
+
+The table gives the worst per-interval deviation of the model's fairness run
+at Q = 2, without and with the second top-up condition, on the model before
+the deadline guard and on the model with it. "Held" is the share of the
+iterations run in legs that began at a leg boundary while the stream was
+over its share and no window of the first two classes waited. The rows with
+the first condition only were measured before the second one was adopted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model and top-up conditions
+     - Weight 1
+     - Weight 2
+     - Weight 4
+     - Weight 8
+     - Held, weights 1 to 8
+     - Engine time on saves and restores
+   * - before the guard, first condition only
+     - -48.5%
+     - -17.0%
+     - -8.0%
+     - +3.7%
+     - 24%, 28%, 25%, 11%
+     - 10.1%
+   * - before the guard, both conditions
+     - -21.4%
+     - +8.0%
+     - +5.7%
+     - -4.3%
+     - 0.0%, 0.2%, 0.0%, 0.0%
+     - 11.9%
+   * - with the guard, first condition only
+     - -74.7%
+     - -39.9%
+     - +27.6%
+     - -15.9%
+     - 19%, 26%, 25%, 13%
+     - 7.3%
+   * - with the guard, both conditions
+     - +24.9%
+     - -18.0%
+     - -22.0%
+     - -4.4%
+     - 1.8%, 1.3%, 0.7%, 0.2%
+     - 8.2%
+
+On the model before the guard, what remains with both conditions is the
+swing of one leg and one quantum. A stream's D moves over about 8 + Q w
+iterations in each turn, and an interval boundary can fall anywhere in that
+move. That is 10 of the 61 iterations due to a weight-1 stream in an
+interval, or 16%, and 9.8% at weight 2, 6.6% at weight 4 and 4.9% at weight
+8. The worst figures at weights 2, 4 and 8 lie within it. The worst interval at weight 1 adds a
+third-class dispatch (a leg run with D <= 0 because no eligible window could
+take a free engine) before a window that then waited with credit until its
+deadline.
+
+With the guard, the worst deviations at weights 2 and 4 come from the credit
+gained around the bursts of deadlines (D went from -9 to 27 and from 8 to 90
+across those intervals). The worst interval at weight 1 (+24.9%) still has
+25 iterations in legs held over share. Nine of them began at leg boundaries
+where no head waited at all, so the second condition did not apply, and 16
+began while windows of the first two classes waited and were given other
+engines.
+
 Deadline guard
 ^^^^^^^^^^^^^^
 
@@ -972,7 +1119,7 @@ second window can be folded only after the first one's carry is written.
      - 162 + 66 x
      - asked to truncate once it runs
    * - new window loading, before its start pulse
-     - max(162, 157 + 66 r) + 66 x
+     - 170 + 66 (r + x)
      - its load is aborted (``load_abort_req``)
    * - being saved
      - none while the save runs
@@ -1000,7 +1147,7 @@ those of Cycle counts.
      - the scheduler, from the cycle a point is reached to its request on
        the port, using ranks up to three cycles old
    * - ``HB_CTX_ABORT_LAT``
-     - 17
+     - 30
      - the context manager, from ``load_abort_req`` to ``ctx_load_abort``
    * - ``HB_SCHED_COMMIT_COST``
      - 66
@@ -1015,8 +1162,8 @@ those of Cycle counts.
      - 136
      - 4, the window's own commit and one already on the lane (2 x 66)
    * - ``HB_SCHED_GUARD_ABORT``
-     - 21
-     - 4 + 17, before the aborted window asks for the lane
+     - 34
+     - 4 + 30, before the aborted window asks for the lane
    * - ``HB_SCHED_STOP_GUARD``
      - 380
      - the scan (24) and the save at its bound (356)
@@ -1028,18 +1175,20 @@ those of Cycle counts.
      - the start of a new window at its bound (357, the larger of the load
        bound 206 and the save bound 356 + 1) and the start margin
    * - ``HB_SCHED_RESUME_CUT``
-     - 606
-     - the restore at its bound (494) and the start margin
+     - 359
+     - the restore at its bound (247) and the start margin
 
 A running window asked to truncate ends at its next iteration boundary, or
 at the end of a later leg's initial pass when the request comes during that
 pass, and is committed from its engine. 70 + 24 + 64 so covers the rest of
 the window whatever it is doing. A loading window whose point passes is
 aborted in the load and becomes a window that never ran. It then asks for
-the lane at once, since its point as such a window has passed too, and
-``max(162, 157 + 66 r)`` is the larger of the running guard and the abort
-followed by the lane (21 + 136 + 66 r). When the start pulse comes before
-the context manager answers the abort, or in the same cycle, the start wins.
+the lane at once, since its point as such a window has passed too, so its
+guard is the abort followed by the lane, 34 + 136 + 66 r. The scheduler
+takes the larger of this and the running guard (162), and with these
+figures the abort and the lane are always the larger. When the start pulse
+comes before the context manager answers the abort, or in the same cycle,
+the start wins.
 The request is dropped and the window is a running one with its running
 point.
 
@@ -1082,8 +1231,8 @@ the engine and the stop would land a leg later.
 
 *Dispatch limit.* A new window is offered an engine only while its loading
 point is at least 469 cycles away, and a preempted window only while its
-running point is at least 606 cycles away. With r = x = 0 that is 631 and
-768 cycles before the deadline. A window past its limit is never given an
+running point is at least 359 cycles away. With r = x = 0 that is 639 and
+521 cycles before the deadline. A window past its limit is never given an
 engine. It is committed without one at its point and spends no engine time.
 
 *Second ready window.* A packet with a gap can complete two windows of a
@@ -1093,12 +1242,14 @@ grows by 66 (x = 1), and it counts twice in the ranks of other streams.
 
 Under saturation most windows end on the lane, and the guard takes engine
 time from the windows with the latest deadlines of each burst. On the
-scheduler's timing model of the fairness run (2,000 windows) 1,375 windows
-were committed from their contexts, 134 never ran and 490 were truncated on
-their engines. The whole-run shares stayed within 0.4% of the weighted
-shares, but against the rules of release 1.0 on the same model the worst
-deviation in an interval grew from -48.5% to -74.7% at weight 1, from -17.0% to -39.9% at weight 2, from -8.0% to +27.6% at
-weight 4 and from +3.7% to -15.9% at weight 8.
+scheduler's timing model of the fairness run (2,000 windows) with the first
+top-up condition only, 1,375 windows were committed from their contexts, 134
+never ran and 490 were truncated on their engines. The whole-run shares
+stayed within 0.4% of the weighted shares, but against the rules of release
+1.0 on the same model the worst deviation in an interval grew from -48.5% to
+-74.7% at weight 1, from -17.0% to -39.9% at weight 2, from -8.0% to +27.6%
+at weight 4 and from +3.7% to -15.9% at weight 8. Shares under saturation
+explains these figures and gives them with both top-up conditions.
 
 Truncation
 ^^^^^^^^^^
@@ -1342,13 +1493,14 @@ the class words from the copy that WIN0 names, and the events are read from
 the ring again, which keeps them until the window is committed. The restore
 pulses resume once the 33 access-port words and the 72 rows are written.
 
-The banks are granted every cycle, greedily in a fixed order: the engine-
-less commit first, then the four saves in round-robin order, then the four
-restores in round-robin order. Accesses to disjoint banks go in the same
-cycle. Each group has its own round-robin pointer, which moves past the
-group's first bidder only when that bidder is granted. When a client ahead
-of the group has taken the first bidder's banks, the pointer holds, so such
-a cycle costs a waiting client one cycle and no more. A marginal row and a
+The banks are granted every cycle, greedily: the engine-less commit first,
+then one round robin over the four engines, in which each engine bids with
+its save or its restore. An engine never has both bidding, because a save
+bids only while its engine is stopped and a restore only while it is idle.
+Accesses to disjoint banks go in the same cycle. The round-robin pointer
+moves past the first bidding engine only when that engine is granted. When
+the commit has taken that engine's banks, the pointer holds, so such a
+cycle costs a waiting client one cycle and no more. A marginal row and a
 decision word take all twelve banks, a saved decision row two and the record
 eight. An access is granted in one cycle, presented to the banks four cycles
 later (when a save's wide-port data arrives) and its data is back three
@@ -1356,9 +1508,9 @@ cycles after that. The 1024x64 macro gives its data 7.4 ns after the clock
 at the slow corner, so every bank output is registered before it is
 selected.
 
-Saves therefore never wait for restores, and a restore beside saves waits
-for every one of their accesses on its banks. Cycle counts gives the
-resulting bounds.
+Between two of its own grants, a save or a restore so waits for at most
+one grant of each other engine, whatever that engine is doing, and for the
+commit. Cycle counts gives the resulting bounds.
 
 Engine-less commits
 ^^^^^^^^^^^^^^^^^^^
@@ -1444,10 +1596,58 @@ leave in cycles 18 to 53. A commit of a never-dispatched window reads 12
 ring words instead and takes 54 cycles.
 
 When clients overlap, the commit without an engine goes first on the banks
-and the ring, then the saves and then the restores and loads (see Dispatch
-and load, Saves and restores and Engine-less commits, which derive the
-bounds). The context checker asserts every bound, and
-``rtl/include/hb_defs.vh`` carries them for the scheduler.
+and on the ring. The saves and restores share the banks in one round robin
+over the engines, and the four sequencers share the ring round robin in the
+cycles that the commit leaves (see Dispatch and load, Saves and restores and
+Engine-less commits). The bounds below follow from these rules. The context
+checker asserts each of them on every access, and ``rtl/include/hb_defs.vh``
+carries them for the scheduler.
+
+*Commits without an engine.* A commit from a context is granted the banks
+in the first cycle it bids, so it takes its 53 cycles whatever the other
+clients do, as long as a frame slot is free. A fold has its 12 ring reads
+first on the port, but a sequencer read already held on the port goes ahead
+of them and ingest still takes one cycle after every three reads, so its
+12th read goes by cycle 17 and the fold ends by cycle 59. The next commit
+is taken one cycle after the previous one's 36th word at the earliest, so
+commits start at least 54 cycles apart. A commit from a context then makes
+at most 7 bank grants (the record and six decision words) in any 54
+consecutive cycles, and a fold makes none.
+
+*Save.* In every cycle the first bidding engine from the round-robin
+pointer is granted unless the commit holds its banks, and the pointer then
+moves past it. Between two grants of a save, each of the other three
+engines is so granted ahead of it at most once, and every other cycle it
+loses is a commit grant. Its 73 accesses are granted by cycle 4 x 73 = 292
+plus K, the number of commit grants in that time, and the release follows
+within 15 cycles (7 to write the last row and up to 8 in the report
+queue). K is at most 7 x ceil(L / 54) for a save of L cycles, and
+L = 307 + K holds at K = 49, which gives the bound of 356 cycles.
+
+*Restore.* A restore makes 43 accesses (the record, six decision words and
+36 marginal rows), and each of them waits for at most three grants of other
+engines as above. Once its marginal rows are all granted, it holds each
+remaining decision word (five at most) for up to 5 cycles until the row
+buffer has room. The last access is granted by 43 + 3 x 43 + 25 = 197 plus
+K, and the resume follows within 15 cycles. L = 212 + K holds at K = 35,
+which gives 247 cycles whether the other engines save or restore. Its ring
+reads and access-port writes end within the bound of a new window.
+
+*New window.* Loads use no banks. Four loads dispatched in consecutive
+cycles beside a saturated input, with folds back to back taking their 12
+reads first, have their last ring read by cycle 193 after the first
+dispatch, and the last of them starts by cycle 206.
+
+*Load abort.* A sequencer that sees ``load_abort_req`` in cycle 0 issues
+nothing new from cycle 1, but a ring read that it has already offered stays
+on the port until it is taken. A read held on the port, the 12 reads of a
+fold and one read of each other sequencer can go ahead of it, 15 reads in
+all, and ingest takes a cycle after every three, so the offered read goes by
+cycle 21 and its answer returns in cycle 24. Table reads are answered
+sooner. The sequencer reports in cycle 26, and since the report queue takes
+the sequencers first, lowest engine first, ``ctx_load_abort`` comes by
+cycle 27 + 3 = 30. The old figure of 17 cycles left out the fold ahead of
+the offered read.
 
 .. list-table::
    :header-rows: 1
@@ -1461,19 +1661,28 @@ bounds). The context checker asserts every bound, and
    * - commit of a never-dispatched window, to its 36th word
      - 59
      - ``HB_CTX_FOLD_BOUND``
-   * - save, beside three saves and commits back to back
+   * - save, beside saves or restores on the other engines and commits back
+       to back
      - 356
      - ``HB_CTX_SAVE_BOUND``
-   * - restore, beside a save on each other engine and commits back to
-       back
-     - 494
+   * - restore, beside saves or restores on the other engines and commits
+       back to back
+     - 247
      - ``HB_CTX_RESTORE_BOUND``
    * - new window, four loads, saturated input and folds back to back
      - 206
      - ``HB_CTX_LOAD_BOUND``
    * - load abort, request to ``ctx_load_abort``
-     - 17
+     - 30
      - ``HB_CTX_ABORT_LAT``
+
+Two of these bounds are over the load allowance of 200 cycles in Window
+budget. A new window can take up to 206 cycles with four loads, a saturated
+input and folds back to back, and a restore up to 247 cycles beside three
+other engines that save or restore while commits from contexts run back to
+back (212 without the commits). The design does not rule these cases out.
+The testbench keeps asserting the allowance on every new window and
+restore, so a test that reaches one of them fails.
 
 The scheduler counts a commit without an engine up to its commit cycle,
 which the context lane reaches at most 7 cycles after the last word (the
@@ -1485,10 +1694,10 @@ Release 1.0 granted the banks round robin among all saves and restores,
 with the commits without an engine last. Its bounds were 307 cycles for a
 save and 187 for a restore, and its scheduler constants used a save of 197
 and a restore of 181 as measured then. The constants are now computed from
-the bounds above (see Deadline guard). The bounds are derived by hand from
-the arbitration and are not yet measured in simulation.
+the bounds above (see Deadline guard).
 
-The overlapped cases were measured by the tests named below on release 1.0.
+The overlapped cases below were measured by the tests named on release 1.0,
+with the commits without an engine last on the banks.
 
 .. list-table::
    :header-rows: 1
@@ -1519,10 +1728,6 @@ The overlapped cases were measured by the tests named below on release 1.0.
    * - a commit from a context beside a restore
      - commit 87, restore 83
      - ``top_ctxc_beside_restore``
-
-These figures were measured on release 1.0, with round-robin banks. With
-the saves ahead of the restores, a save beside one restore is never delayed
-by it, and the restore resumes by cycle 43 + 73 + 25 + 15 = 156.
 
 Commit
 ~~~~~~
@@ -1662,6 +1867,17 @@ multiple of L. In the fairness run the engines complete about 3,600 to
 Only weight 1 has a floor near the 3% target. The deviations measured are
 compared with this floor, and a weight that misses the target is listed as
 a known issue with its best figure and this floor.
+
+The floor counts only how the iterations due fall between whole legs. A
+stream's D also moves over a whole leg and a quantum in every turn, and an
+interval boundary can fall anywhere in that move (see Shares under
+saturation). Over many intervals the worst deviation of a weight therefore
+comes close to (8 + Q w) / d, with d the iterations due to one of its
+streams in an interval. In the fairness run with Q = 2 that is about 16%,
+9.8%, 6.6% and 4.9% at weights 1, 2, 4 and 8. One leg of 8 iterations alone
+is 13% of the due at weight 1, 6.6% at weight 2 and 3.3% at weight 4. At
+those weights the target can be met in every interval only where the
+interval boundaries happen to fall at the same point of each stream's turn.
 
 The deadline target is read for the 15 streams at nominal load while one
 stream runs never-converging windows to its cap. A window of the 15 misses

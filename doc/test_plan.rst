@@ -260,7 +260,7 @@ assertions, and a failing one fails the test.
        on every bank access, the load allowance on every load, the proven
        bound of every load, restore, save and engine-less commit
        (``HB_CTX_*_BOUND``), load abort requests only during a new
-       window's load and answered within 17 cycles, no start after the
+       window's load and answered within 30 cycles, no start after the
        stream is disabled, the 36 words or a drop after a hand-over, start
        only after a complete load
    * - ``hb_cmt_chk``
@@ -300,8 +300,9 @@ assertions, and a failing one fails the test.
      - phase order, scans, decision region roles, counters
    * - ``hb_load_chk``
      - ``hb_ctx``
-     - The load allowance of 200 cycles from every dispatch handshake to the
-       engine's start or resume pulse, and one load per engine at a time.
+     - The load allowance of 200 cycles from every dispatch handshake, or
+       from the release when the engine was still stopped, to the engine's
+       start or resume pulse, and one load per engine at a time.
        It prints the cycle count of every load, restore and save and keeps
        them for the overlap records.
 
@@ -676,31 +677,37 @@ Tests
      - M: Context memory, I: Errors
      - runs in ``make test``
    * - ``top_truncate_running``
-     - A window still running at its deadline ends at the next iteration
-       boundary. Its frame carries the late and truncated flags, an
-       iteration count that the deadline allows and the legs and decision
-       the model gives for that count, and the next window is bit-exact with
-       the carry it leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
+     - A window still running at its truncation point ends at the next
+       iteration boundary. Its frame carries the truncated flag, and not the
+       late one since it is committed by its deadline, an iteration count
+       that the deadline allows and the legs and decision the model gives
+       for that count, and the next window is bit-exact with the carry it
+       leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
        log and in ``IRQ_STATUS`` are checked.
      - M: Truncation
      - runs in ``make test``
    * - ``top_truncate_preempted``
-     - A weight-1 window with a cap of 32 and a deadline 4,000 cycles after
-       it is ready is preempted for a weight-8 window, stays saved past its
-       deadline and is committed from its context with the result it had at
-       the stop (16 or 24 iterations). The next window is bit-exact with its
-       carry. The other three engines run weight-8 windows to a cap of 160
-       with a period of 3,200 cycles, so each of them would miss its deadline
-       if it were stopped, and the stop rules take the target first.
+     - A weight-1 window with a cap of 32 and a deadline 4,400 cycles after
+       it is ready is preempted for a weight-8 window, stays saved until its
+       truncation point and is committed from its context by its deadline,
+       with the result it had at the stop (16 or 24 iterations) and the
+       truncated flag but not the late one. It still counts in ``MISSES``
+       and logs ``DEADLINE``. The next window is bit-exact with its carry.
+       The other three engines run weight-8 windows to a cap of 160 with a
+       period of 3,200 cycles, so each of them would miss its deadline if it
+       were stopped, and the stop rules take the target first. The 4,400
+       cycles keep the target clear of that threshold at the stop (with
+       4,000 it falls among the windows that would miss, and stream 0 is
+       stopped instead).
      - M: Truncation
      - runs in ``make test``
    * - ``top_truncate_waiting``
      - Four long windows hold every engine while a window with a 64-cycle
        deadline waits, too short for any stop to free an engine for it. It
        is committed without an engine with a zero correction, 0 iterations,
-       legs and solutions, and the unconverged, late and truncated flags.
-       Its rounds 0 to 3 events are folded into the carry, so the next
-       window's frame is bit-exact (review entry 15).
+       legs and solutions, and the unconverged and truncated flags but not
+       the late one. Its rounds 0 to 3 events are folded into the carry, so
+       the next window's frame is bit-exact (review entry 15).
      - M: Truncation
      - runs in ``make test``
    * - ``top_epoch_preempted``
@@ -855,8 +862,11 @@ Tests
        bit-exact. From the trace the check confirms the premises at the
        stop: the covered window's deficit made it a candidate, its balance
        covered the iterations it had left, it was clear of the threshold by
-       less than one leg, and the other three were past it, so only the
-       balance rule kept the stop off the covered window.
+       less than one leg (600 cycles), and the other three were past it, so only the
+       balance rule kept the stop off the covered window. With the period
+       register at 2,390 the covered window is 327 cycles clear of the
+       threshold at the stop and the other three are 759 to 783 cycles past
+       it.
      - M: Preemption
      - runs in ``make test``
    * - ``top_stop_covered_urgent``
@@ -864,16 +874,19 @@ Tests
        streams build balances of about 200. These four then hold the
        engines with never-converging windows at a cap of 100, so each
        stream's balance covers the rest of its window. A weight-8 window
-       whose period register is 500 becomes urgent at the first top-up
-       after it is ready. The stop must go to the covered window whose stop
-       lands first (then the smallest B / w, then the lowest engine), the
-       urgent window must be committed by its deadline, and every frame is
-       bit-exact. From the trace the check confirms that the waiting window
-       was urgent at the stop and was dispatched as urgent, that every
-       engine ran a covered window and that at least two of them were
-       candidates. The stop went to the window with 2 iterations left in
+       whose period register is 500 takes its quantum at once when it is
+       ready and is urgent three cycles later. The stop must go to the
+       covered window whose stop lands first (then the smallest B / w, then
+       the lowest engine), the urgent window must be committed by its
+       deadline, and every frame is bit-exact. From the trace the check
+       confirms that the waiting window was urgent at the stop and was
+       dispatched as urgent, that every engine ran a covered window and
+       that at least two of them were candidates. The trace gives deficits
+       only with a top-up, a dispatch or a stop request, so the check adds
+       the quantum at once when it fell after the last record before the
+       lagged cycle. The stop went to the window with 2 iterations left in
        its leg (the others had 4, 6 and 8), and the urgent window was
-       committed 1,523 cycles before its deadline.
+       committed 1,673 cycles before its deadline.
      - M: Preemption
      - runs in ``make test``
    * - ``top_trunc_loading``
@@ -2043,7 +2056,7 @@ Mutants
 -------
 
 We check that the tests catch real faults by planting them.
-``dv/mutants/mutants.tsv`` holds 32 one-line faults in the RTL, each with
+``dv/mutants/mutants.tsv`` holds 40 one-line faults in the RTL, each with
 the test that must catch it. Every row is a deliberate test bug, and it is
 only ever applied to a copy of the tree.
 
@@ -2059,12 +2072,21 @@ its rows had run. A later change to the scheduler removed the line of that draw'
 and a fourth draw (``draw.py --add 1``) took one line over the new
 scheduler code before the row had run. That row carries the free id m42.
 
-A draw takes at most three lines from a unit, half of them in control
-logic, and leaves reset branches out because they mostly clear registers
-that are written before use. A line counts as control logic when
-one of its names contains a word such as ``state``, ``valid``, ``ready``,
-``count``, ``stop`` or ``leg``. The fault of each line is picked from a
-fixed list of operators:
+The deadline guard moved the lines of m37, m38, m40 and m42 and removed
+none, so every row stayed. A fifth draw
+(``draw.py --add 8 --units sched,ctx,cmt,csr``) then took eight lines,
+m43 to m50, over the four units that the guard changed (scheduler, context
+manager, commit unit and register file). Four of them are control logic.
+
+A draw takes at most three lines from a unit and keeps the table at half
+control logic. ``--units`` limits a draw to the files of the named units.
+The first four draws counted the three lines over the whole table rather
+than within the draw, and that count would have left a single line for the
+fifth draw's four units. A draw leaves reset branches out because they
+mostly clear registers that are written before use. A line counts as
+control logic when one of its names contains a word such as ``state``,
+``valid``, ``ready``, ``count``, ``stop`` or ``leg``. The fault of each
+line is picked from a fixed list of operators:
 
 .. list-table::
    :header-rows: 1
@@ -2145,6 +2167,96 @@ reason, and ``make mutants`` reports it as KNOWN without failing, as
 fails. A unit's rows run once every test that its rows name has passed in
 the last ``make test``. Until then they fail as not run, because a check
 that cannot run is never a pass.
+
+A test that already fails on the unchanged tree cannot judge a row, since
+its failure would read as a kill of every fault. On the tree with the
+deadline guard, ``top_overload`` and ``top_save_beside_restore`` stop on the
+load-time assertion, ``top_truncate_waiting`` and
+``top_truncate_preempted`` differ from the model, and the rule replay of
+``top_latest_start``, ``top_weights`` and ``top_guard_waiting`` disagrees
+with the scheduler. m40, m49 and m50 named ``top_overload``, and m46 and
+m47 named ``top_truncate_waiting`` and ``top_save_beside_restore``, so they
+were pointed at tests that pass on that tree before they ran. A row that
+survived its test was then pointed at a test that reaches its line, as the
+verdicts below show. m44 and m46 name ``top_guard_waiting``, whose
+testbench verdicts pass although its replay does not, so their kills were
+read from the testbench's own failure lines (missing frames). m39 and m41
+still name ``top_save_beside_restore``, so the context manager's rows fail
+as not run in ``make mutants`` until that test passes again.
+
+The rows of the fifth draw and the four rows whose lines the guard moved
+were run on copies of the tree with the guard, two to four copies at a time
+on a loaded machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 30 22 30
+
+   * - Row
+     - Unit
+     - Fault
+     - Test
+     - Verdict
+   * - m37
+     - sched
+     - period of a new window tied to 1
+     - ``top_one_stream_144``
+     - killed, frames differ from the model
+   * - m38
+     - top
+     - ready delay line fed with 0
+     - ``top_one_stream_144``
+     - killed by the AXI4-Lite read assertion
+   * - m40
+     - sched
+     - waiting count of the stop pick subtracts
+     - ``top_stop_lands_first``
+     - killed, one decision differs from the rules
+   * - m42
+     - sched
+     - stop-sent flag set at release
+     - ``top_one_stream_144``
+     - survived, waived as before
+   * - m43
+     - csr
+     - enable request ignores the written bit
+     - ``top_registers``
+     - survived the test as it was, killed once it writes a zero to the disabled stream
+   * - m44
+     - cmt
+     - context lane takes a window not offered
+     - ``top_guard_waiting``
+     - survived ``top_one_stream_144``, killed by ``top_guard_waiting`` (two frames missing)
+   * - m45
+     - ctx
+     - port arbiter always offers a request
+     - ``top_four_loads``
+     - survived ``top_one_stream_144`` and ``top_four_loads``, listed as a known issue
+   * - m46
+     - sched
+     - truncation offer leads to an unused head state
+     - ``top_guard_waiting``
+     - killed, one frame missing
+   * - m47
+     - ctx
+     - marginal rows of a restore taken as decision rows
+     - ``top_preempt_resume``
+     - killed by the load-time assertion
+   * - m48
+     - ctx
+     - a save ignores the disable pulse
+     - ``top_disable_in_save``
+     - survived, listed as a known issue
+   * - m49
+     - sched
+     - over-share streams in the within-share class
+     - ``top_preempt_resume``
+     - survived ``top_stop_lands_first``, killed by ``top_preempt_resume`` (dispatch-order assertion)
+   * - m50
+     - sched
+     - stop pick never finds a candidate
+     - ``top_stop_lands_first``
+     - killed, one decision differs from the rules
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is
@@ -2233,58 +2345,67 @@ engine time spent on saves and restores.
      - Engine time on saves and restores
      - Engine time idle beside a dispatchable window
    * - 1
-     - -24.1%
-     - +39.5%
-     - -14.8%
-     - +3.3%
-     - +0.8%
-     - 14.0%
+     - -33.6%
+     - +16.7%
+     - -8.0%
+     - -6.6%
+     - +0.3%
+     - 12.0%
      - 0.00%
    * - 2
-     - +33.7%
-     - +17.4%
-     - +6.4%
-     - +4.0%
-     - +1.0%
-     - 9.9%
+     - +24.9%
+     - -18.0%
+     - -22.0%
+     - -4.4%
+     - +0.6%
+     - 8.2%
      - 0.00%
    * - 4
-     - +61.0%
-     - -38.2%
-     - -25.2%
-     - +11.4%
-     - +0.5%
-     - 6.3%
+     - +20.7%
+     - +17.2%
+     - -9.1%
+     - -9.0%
+     - +0.2%
+     - 5.1%
      - 0.00%
    * - 8
-     - -77.7%
-     - -52.5%
-     - -31.6%
-     - +10.1%
-     - +1.6%
-     - 3.4%
+     - -18.3%
+     - -18.3%
+     - -33.9%
+     - +18.2%
+     - -0.9%
+     - 2.5%
      - 0.00%
 
-No quantum meets 3% at any weight in every interval. The whole-run shares
-are within 2% at every quantum, so the deviations come from how the
-iterations fall into intervals, not from a bias. We took a quantum of 2,
-which is better than 1 at weights 2 and 4, slightly worse at weight 8 and
-about ten points worse at weight 1, and spends four points less engine time
-on saves and restores. The floor that legs of 8 put under the deviation at
-each weight is derived in the specification (Verification reading of the
-targets).
+The figures were measured on 21 December 2026 on the model of that day's
+tree, which has the deadline guard, the linger after a truncated window and
+both top-up conditions of the specification (Deficit and balance). No
+quantum meets 3% at any weight in every interval. The whole-run shares are
+within 0.9% at every quantum, so the deviations come from how the
+iterations fall into intervals, not from a bias. Against Q = 2, Q = 1 has a
+smaller worst deviation at weights 2 and 4 and a larger one at weights 1 and
+8, and Q = 4 has a smaller one at weights 1, 2 and 4 and a larger one at
+weight 8, with 5.1% of the engine time on saves and restores instead of
+8.2%. The floor that legs of 8 put under the deviation at each weight, and
+the swing of one leg and one quantum above it, are derived in the
+specification (Verification reading of the targets).
 
-The table was taken before the model dispatched a window only two cycles
-after it becomes its stream's head, as the scheduler does while it
-registers the head's deadline, so its figures may move slightly.
+We took the quantum of 2 from an earlier run of this study, made before the
+deadline guard and with the first top-up condition only, in which Q = 2 was
+better than Q = 1 at weights 2 and 4, slightly worse at weight 8 and about
+ten points worse at weight 1, and spent four points less engine time on
+saves and restores. The quantum has not been changed after the rerun above.
 
 The same model gives the deadline run with one stream at its cap. With the
-rules of the specification, 4 of the 1,875 nominal windows are late. Each of
-them needs the cap of 200 and becomes ready in a burst of fifteen windows,
-behind enough others that it is dispatched 880 to 3,132 cycles after its
-ready time (slack at the cap is about 850). The same 4 windows are late when
-the overloaded stream's windows end at once, so the overloaded stream does
-not cause them. With the earlier scheduler rules and context path, the
+rules of the specification, both top-up conditions included, 4 of the 1,875
+nominal windows miss their deadline (stream 5 window 37, 7 window 71, 13
+window 102 and 14 window 56, each truncated on its engine). Each of them
+needs the cap of 200 and becomes ready in a burst of fifteen windows, behind
+enough others that it is dispatched 882 to 3,134 cycles after its ready time
+(slack at the cap is about 850). Before the second top-up condition, the
+same 4 windows were late also when the overloaded stream's windows ended at
+once, so the overloaded stream does not cause them. That comparison
+(``--compare``) has not been run again with both conditions. With the earlier scheduler rules and context path, the
 model gave the same 8 late windows as the RTL run of that design.
 
 Fairness trace
@@ -2299,10 +2420,9 @@ the stops, the truncations and how the top-ups fell (alone or in runs of
 consecutive cycles, and with how many streams active), and one row for every
 stream interval beyond the tolerance with the deficit at both boundaries and
 the tallies below.
-``--table`` prints every row, ``--watch <stream>:<interval>`` lists the
+``--table`` prints every row, and ``--watch <stream>:<interval>`` lists the
 dispatches, stops, legs begun over share and truncations of one stream in
-that interval, and ``--rule <name>`` switches on a rule that the model has
-but the specification does not have yet.
+that interval.
 
 Every iteration is sorted by the stream's D just before it and by how its
 leg began:

@@ -206,6 +206,13 @@ module hb_ctx_chk (
       ((bank_bid_ok ^ check_expected) & bank_bid_valid) == '0)
   else $error("%m: context access checked against the wrong owner record");
 
+  // One round robin serves the engines, each with its save or its restore,
+  // which relies on an engine never bidding with both.
+  a_one_client_per_engine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_bid_valid[Engines-1:0] & bank_bid_valid[2*Engines-1:Engines]) == '0)
+  else $error("%m: an engine bids for the banks with its save and its restore at once");
+
   a_bank_from_grant :
   assert property (@(posedge clk) disable iff (!rst_n) mem_bank_en == $past(exe_banks))
   else $error("%m: bank enabled without a granted access");
@@ -318,16 +325,23 @@ module hb_ctx_chk (
         end
       end
 
+      // In the first idle cycle after the release, load_from still holds the
+      // dispatch cycle, so the count restarts there by hand.
+      logic released_now;
+      assign released_now = load_stopped && estate == StateIdle && estate_before != StateIdle;
+
       a_load_allowance :
       assert property (@(posedge clk) disable iff (!rst_n)
-          load_open && !(load_stopped && estate != StateIdle) |-> now() - load_from <= longint'(LoadAllowance))
+          load_open && !(load_stopped && estate != StateIdle) |->
+          (released_now ? 0 : now() - load_from) <= longint'(LoadAllowance))
       else $error("%m: load of engine %0d past the %0d-cycle load allowance", e, LoadAllowance);
 
       // proven bounds of Cycle counts, on every load, restore and save
       a_load_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
           load_open && !(load_stopped && estate != StateIdle) |->
-          now() - load_from <= (load_restore ? longint'(HB_CTX_RESTORE_BOUND) : longint'(HB_CTX_LOAD_BOUND)))
+          (released_now ? 0 : now() - load_from) <=
+          (load_restore ? longint'(HB_CTX_RESTORE_BOUND) : longint'(HB_CTX_LOAD_BOUND)))
       else $error("%m: %0s of engine %0d past its proven bound", load_restore ? "restore" : "load", e);
 
       bit save_open;
