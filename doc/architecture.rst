@@ -1083,8 +1083,14 @@ the engine and the stop would land a leg later.
 *Dispatch limit.* A new window is offered an engine only while its loading
 point is at least 469 cycles away, and a preempted window only while its
 running point is at least 606 cycles away. With r = x = 0 that is 631 and
-768 cycles before the deadline. A window past its limit is never given an
-engine. It is committed without one at its point and spends no engine time.
+768 cycles before the deadline. In both cases the window must also be short
+of its lane point (136 + 66 (r + x) before the deadline). A new window's
+loading limit always comes first, but from r = 10 a preempted window reaches
+its lane point before its resume limit (796 against 768 cycles with x = 0),
+and the lane point then ends its time as a candidate. A window past its limit
+is never given an engine. It is committed without one at its point and spends
+no engine time, and no head is offered an engine and the lane in the same
+cycle.
 
 *Second ready window.* A packet with a gap can complete two windows of a
 stream a few cycles apart. The second can be folded only after the first

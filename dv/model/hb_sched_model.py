@@ -594,10 +594,13 @@ class ShareScheduler:
         """Last cycle in which the head may be offered an engine."""
         if now is not None and now < self.head(s).deadline - HORIZON:
             return now
-        run, _, loading = self.points(s)
+        run, lane, loading = self.points(s)
         if self.head(s).dispatched:
-            return run - RESUME_CUT
-        return loading - DISPATCH_CUT
+            start = run - RESUME_CUT
+        else:
+            start = loading - DISPATCH_CUT
+        # a head past its lane point is never offered an engine
+        return min(start, lane - 1)
 
     def land(self, e):
         """Latest cycle at which a stop of engine e lands, from its last tick or leg start."""

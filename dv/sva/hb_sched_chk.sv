@@ -175,6 +175,17 @@ module hb_sched_chk (
       (sched_waiting[sel_stream_s2] || sched_preempted[sel_stream_s2]))
   else $error("%m: dispatch of a head that is not waiting, or past its dispatch cut-off");
 
+  // never an engine and the lane for one head
+  a_offer_lane_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_fire && trunc_fire |-> sel_stream_s2 != trunc_pick)
+  else $error("%m: one head offered an engine and the commit lane in the same cycle");
+
+  a_offer_lane_ports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_valid && trunc_valid |-> disp_stream != trunc_stream)
+  else $error("%m: dispatch and engine-less commit offered for one stream at once");
+
   logic offer_preempted;
   logic trunc_preempted;
 

@@ -569,6 +569,9 @@ module hb_sched_stream (
   wire [CostW-1:0] load_guard = ((abort_base > GuardRun) ? abort_base : GuardRun) + second_cost;
   wire [CostW-1:0] start_guard = in_preempt ? (run_guard + ResumeCut) : (load_guard + DispatchCut);
 
+  // From a rank of 10 a preempted head reaches its lane point before its
+  // resume cut, so the start also closes at the lane point. Otherwise the
+  // head could be offered an engine and the lane in one cycle.
   reg run_due_q;
   reg load_due_q;
   reg engineless_due_q;
@@ -584,7 +587,8 @@ module hb_sched_stream (
       run_due_q        <= slack_negative || (slack_short <= run_guard);
       load_due_q       <= slack_negative || (slack_short <= load_guard);
       engineless_due_q <= slack_negative || (slack_short <= engineless_guard);
-      start_closed_q   <= slack_negative || (slack_short < start_guard);
+      start_closed_q   <= slack_negative || (slack_short < start_guard) ||
+          (slack_short <= engineless_guard);
     end
   end
 
