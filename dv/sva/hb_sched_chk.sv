@@ -546,11 +546,19 @@ module hb_sched_chk (
         ~(running | ctx_load_abort);
   end
 
+  // A request is held once raised, so only its rise is checked against the point.
+  logic [3:0] abort_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_req_q <= 4'b0;
+    else abort_req_q <= load_abort_req;
+  end
+
   always_comb begin
     logic [3:0] owner;
     for (int e = 0; e < Engines; e++) begin
       owner = eng_incoming[e] ? eng_incoming_owner[e*4+:4] : eng_owner[e*4+:4];
-      abort_early[e] = load_abort_req[e] &&
+      abort_early[e] = load_abort_req[e] && !abort_req_q[e] &&
           (slack_of(owner) > load_guard(rank_q, second_q, owner));
     end
   end
@@ -568,14 +576,9 @@ module hb_sched_chk (
   else $error("%m: load abort requested before the dispatch was taken");
 
   for (genvar e = 0; e < Engines; e++) begin : g_load_abort
-    logic [3:0] loading_stream;
-
-    assign loading_stream = eng_incoming[e] ? eng_incoming_owner[e*4+:4] : eng_owner[e*4+:4];
-
     a_load_abort_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        load_abort_req[e] && !ctx_load_abort[e] && !sched_retire[loading_stream] &&
-        !cfg_disable_pulse[loading_stream] && !sched_halt_set[loading_stream] |=>
+        load_abort_req[e] && !ctx_load_abort[e] |=>
         load_abort_req[e] || (eng_state[e*2+:2] == EngineRunning))
     else $error("%m: load abort withdrawn before the answer or the start");
   end

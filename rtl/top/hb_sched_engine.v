@@ -251,11 +251,24 @@ module hb_sched_engine (
 
   // Load abort for a new window past its truncation point, held until the
   // context manager answers. It falls when the engine starts, because the
-  // start wins and the window is then truncated as a running one.
+  // start wins and the window is then truncated as a running one. The
+  // stream's point can move back when its rank falls, so the request is
+  // latched rather than taken from the point each cycle.
   wire owner_loading = reserved_q && !incoming_q && !started && is_idle;
-
-  assign load_abort_req = (owner_loading && stream_abort_load[owner_q]) ||
+  wire load_pending = owner_loading || incoming_q;
+  wire load_abort_raise = (owner_loading && stream_abort_load[owner_q]) ||
       (incoming_q && stream_abort_load[incoming_owner_q]);
+  reg load_abort_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_abort_held <= 1'b0;
+    end else begin
+      load_abort_held <= load_abort_req && !load_abort;
+    end
+  end
+
+  assign load_abort_req = load_pending && (load_abort_raise || load_abort_held);
   assign leg_left = (leglen > leg_iter) ? (leglen - leg_iter) : {HB_LEGLEN_W{1'b0}};
 
 endmodule
