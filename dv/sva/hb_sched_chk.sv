@@ -58,6 +58,7 @@ module hb_sched_chk (
     input logic [  3:0] stop_pick_q,
     input logic [  1:0] sel_class_s2,
     input logic [511:0] sched_head_deadline,
+    input logic [255:0] sched_head_wseq,
     input logic         offer_fire,
     input logic         offer_valid,
     input logic [  3:0] sel_stream_s2,
@@ -216,6 +217,39 @@ module hb_sched_chk (
       trunc_fire |-> sched_engineless_due[trunc_pick] &&
       (sched_waiting[trunc_pick] || sched_preempted[trunc_pick]))
   else $error("%m: truncation of a head that is not due, or not waiting or preempted");
+
+  // A head's rank is its own three cycles after the head changes, and no
+  // lane offer is made on an older one.
+  logic [767:0] head_key_q;
+  logic [15:0] head_new;
+  logic [15:0] head_new_q1;
+  logic [15:0] head_new_q2;
+
+  always_comb begin
+    for (int s = 0; s < Streams; s++) begin
+      head_new[s] = {sched_head_deadline[s*32+:32], sched_head_wseq[s*16+:16]} !=
+          head_key_q[s*48+:48];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_key_q  <= '0;
+      head_new_q1 <= '0;
+      head_new_q2 <= '0;
+    end else begin
+      for (int s = 0; s < Streams; s++) begin
+        head_key_q[s*48+:48] <= {sched_head_deadline[s*32+:32], sched_head_wseq[s*16+:16]};
+      end
+      head_new_q1 <= head_new;
+      head_new_q2 <= head_new_q1;
+    end
+  end
+
+  a_trunc_rank_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trunc_fire |-> !(head_new[trunc_pick] || head_new_q1[trunc_pick] || head_new_q2[trunc_pick]))
+  else $error("%m: engine-less commit offered on the rank of an earlier head");
 
   a_trunc_saved :
   assert property (@(posedge clk) disable iff (!rst_n) trunc_fire |=> trunc_saved == $past(

@@ -318,16 +318,22 @@ module hb_sched_stream (
     end
   end
 
-  always @(posedge clk) begin
-    entry0 <= entry0_next;
-    if (pop) begin
-      entry1 <= entry2;
-    end
-    if (push && (slot == 2'd1)) begin
-      entry1 <= win_entry;
-    end
-    if (push && (slot == 2'd2)) begin
-      entry2 <= win_entry;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry0 <= {EntryW{1'b0}};
+      entry1 <= {EntryW{1'b0}};
+      entry2 <= {EntryW{1'b0}};
+    end else begin
+      entry0 <= entry0_next;
+      if (pop) begin
+        entry1 <= entry2;
+      end
+      if (push && (slot == 2'd1)) begin
+        entry1 <= win_entry;
+      end
+      if (push && (slot == 2'd2)) begin
+        entry2 <= win_entry;
+      end
     end
   end
 
@@ -592,6 +598,25 @@ module hb_sched_stream (
     end
   end
 
+  // The rank of a new head comes from its own deadline only three cycles
+  // after the head changes, through the pairwise order and the count, so
+  // the lane and the load abort wait for it. Until then the rank is that of
+  // the previous head, or of a reset entry.
+  localparam integer SettleW = 2;
+  localparam [SettleW-1:0] RankSettle = 2'd3;
+  reg [SettleW-1:0] rank_settle_q;
+  wire rank_settled = rank_settle_q == {SettleW{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_settle_q <= {SettleW{1'b0}};
+    end else if (head_change) begin
+      rank_settle_q <= RankSettle;
+    end else if (!rank_settled) begin
+      rank_settle_q <= rank_settle_q - 1'b1;
+    end
+  end
+
   // The context manager takes a load abort only after the dispatch handshake.
   reg load_taken;
 
@@ -612,9 +637,9 @@ module hb_sched_stream (
   assign head_bound = stream_open && has_head && (in_wait || in_preempt || in_save || new_load);
   assign second_valid = stream_open && second_now;
   assign run_due = run_due_q && (in_load || in_run);
-  assign engineless_due = engineless_due_q && fresh_q && (in_wait || in_preempt);
+  assign engineless_due = engineless_due_q && rank_settled && (in_wait || in_preempt);
   assign start_closed = start_closed_q;
-  assign abort_load = load_due_q && new_load && load_taken && !retire_q;
+  assign abort_load = load_due_q && rank_settled && new_load && load_taken && !retire_q;
 
   assign head_waiting = in_wait && has_head && fresh_q;
   assign head_preempted = in_preempt;
