@@ -102,6 +102,8 @@ localparam integer HB_WEIGHT_CFG_W = 4;
 // scheduler
 localparam integer HB_DEFICIT_W = 12;
 localparam integer HB_SCHED_RANK_W = 5;
+localparam integer HB_SCHED_SLACK_W = 26;
+localparam integer HB_SCHED_COST_W = 15;
 localparam integer HB_SCHED_QUANTUM = 2;
 localparam integer HB_SCHED_LINGER = 4;
 localparam integer HB_ITER_COST = 70;

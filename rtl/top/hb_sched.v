@@ -80,7 +80,7 @@ module hb_sched (
   localparam [ClassW-1:0] ClassOther = 2'd0;
   localparam [ClassW-1:0] ClassEligible = 2'd1;
   localparam [ClassW-1:0] ClassUrgent = 2'd2;
-  localparam integer SlackW = 26;
+  localparam integer SlackW = HB_SCHED_SLACK_W;
 
   // The engine state shows a finished window as DONE or STOPPED, so the done
   // pulses are not needed.
@@ -98,7 +98,7 @@ module hb_sched (
   wire [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] sched_weight;
   wire [HB_NUM_STREAMS-1:0] sched_covered;
   wire [HB_NUM_STREAMS-1:0] sched_miss;
-  wire [14:0] stop_extra;
+  wire [HB_SCHED_COST_W-1:0] stop_extra;
 
   // read by the checker and trace
   /* verilator lint_off UNUSEDSIGNAL */
@@ -186,14 +186,13 @@ module hb_sched (
   wire [HB_ENGINE_W-1:0] offer_engine_next;
 
   // truncation offer
-  reg trunc_offer_valid;
-  reg [HB_STREAM_W-1:0] trunc_offer_stream;
-  reg [HB_WSEQ_W-1:0] trunc_offer_wseq;
-  reg [HB_ROUNDS-1:0] trunc_offer_erase;
-  reg trunc_offer_saved;
+  wire trunc_offer_valid;
+  wire [HB_STREAM_W-1:0] trunc_offer_stream;
+  wire [HB_WSEQ_W-1:0] trunc_offer_wseq;
+  wire [HB_ROUNDS-1:0] trunc_offer_erase;
+  wire trunc_offer_saved;
   wire trunc_fire;
-  reg [HB_STREAM_W-1:0] trunc_pick;
-  reg trunc_pick_valid;
+  wire [HB_STREAM_W-1:0] trunc_pick;
 
   // iteration ticks per stream
   reg [HB_NUM_STREAMS-1:0] sched_iter_tick;
@@ -246,7 +245,9 @@ module hb_sched (
     for (s = 0; s < HB_NUM_STREAMS; s = s + 1) begin : g_stream
       wire engine_held;
 
-      hb_sched_stream u_stream (
+      hb_sched_stream #(
+          .RANK_W(HB_SCHED_RANK_W)
+      ) u_stream (
           .clk              (clk),
           .rst_n            (rst_n),
           .now_next         (sched_now_next),
@@ -344,7 +345,11 @@ module hb_sched (
   endgenerate
 
   // deadline order of the engine-less-bound windows
-  hb_sched_rank u_rank (
+  hb_sched_rank #(
+      .STREAMS(HB_NUM_STREAMS),
+      .TIME_W (HB_TIME_W),
+      .RANK_W (HB_SCHED_RANK_W)
+  ) u_rank (
       .clk          (clk),
       .rst_n        (rst_n),
       .head_deadline(sched_head_deadline),
@@ -457,59 +462,39 @@ module hb_sched (
     end
   end
 
-  // Engine-less commit offer, earliest deadline first. A window past its
-  // point is waiting or preempted, so its order against the other heads has
-  // been registered for at least a cycle and no wide compare is needed here.
-  reg [HB_NUM_STREAMS-1:0] trunc_first;
-  integer need;
-  integer rival;
-
-  always @(*) begin
-    for (need = 0; need < HB_NUM_STREAMS; need = need + 1) begin
-      trunc_first[need] = sched_trunc_need[need];
-      for (rival = 0; rival < HB_NUM_STREAMS; rival = rival + 1) begin
-        if (sched_trunc_need[rival] && sched_head_before[need*HB_NUM_STREAMS+rival]) begin
-          trunc_first[need] = 1'b0;
-        end
-      end
-    end
-    trunc_pick = {HB_STREAM_W{1'b0}};
-    trunc_pick_valid = 1'b0;
-    for (need = HB_NUM_STREAMS - 1; need >= 0; need = need - 1) begin
-      if (trunc_first[need]) begin
-        trunc_pick = need[HB_STREAM_W-1:0];
-        trunc_pick_valid = 1'b1;
-      end
-    end
-  end
-
-  // The lane is offered a window only while it is ready to take one, so an
-  // offer never stands while an earlier deadline falls due.
-  assign trunc_fire = trunc_pick_valid && !trunc_offer_valid && trunc_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trunc_offer_valid  <= 1'b0;
-      trunc_offer_stream <= {HB_STREAM_W{1'b0}};
-      trunc_offer_wseq   <= {HB_WSEQ_W{1'b0}};
-      trunc_offer_erase  <= {HB_ROUNDS{1'b0}};
-      trunc_offer_saved  <= 1'b0;
-    end else if (trunc_fire) begin
-      trunc_offer_valid  <= 1'b1;
-      trunc_offer_stream <= trunc_pick;
-      trunc_offer_wseq   <= sched_head_wseq[trunc_pick*HB_WSEQ_W+:HB_WSEQ_W];
-      trunc_offer_erase  <= sched_head_erase[trunc_pick*HB_ROUNDS+:HB_ROUNDS];
-      trunc_offer_saved  <= sched_preempted[trunc_pick];
-    end else if (trunc_ready) begin
-      trunc_offer_valid <= 1'b0;
-    end
-  end
+  // engine-less commit offer
+  hb_sched_lane #(
+      .STREAMS (HB_NUM_STREAMS),
+      .STREAM_W(HB_STREAM_W),
+      .WSEQ_W  (HB_WSEQ_W),
+      .ROUNDS  (HB_ROUNDS)
+  ) u_lane (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .trunc_need    (sched_trunc_need),
+      .head_before   (sched_head_before),
+      .head_wseq     (sched_head_wseq),
+      .head_erase    (sched_head_erase),
+      .head_preempted(sched_preempted),
+      .trunc_ready   (trunc_ready),
+      .pick          (trunc_pick),
+      .fire          (trunc_fire),
+      .offer_valid   (trunc_offer_valid),
+      .offer_stream  (trunc_offer_stream),
+      .offer_wseq    (trunc_offer_wseq),
+      .offer_erase   (trunc_offer_erase),
+      .offer_saved   (trunc_offer_saved)
+  );
 
   // engines
   genvar e;
   generate
     for (e = 0; e < HB_NUM_ENGINES; e = e + 1) begin : g_engine
-      hb_sched_engine u_engine (
+      hb_sched_engine #(
+          .STREAMS(HB_NUM_STREAMS),
+          .TIME_W (HB_TIME_W),
+          .RANK_W (HB_SCHED_RANK_W)
+      ) u_engine (
           .clk              (clk),
           .rst_n            (rst_n),
           .now              (sched_now),

@@ -5,7 +5,11 @@
 // owns the engine once the save has released it. Every engine request is
 // decoded from the engine state of this cycle, so none reaches an engine that
 // is not running.
-module hb_sched_engine (
+module hb_sched_engine #(
+    parameter integer STREAMS = 16,
+    parameter integer TIME_W  = 32,
+    parameter integer RANK_W  = 5
+) (
     input wire clk,
     input wire rst_n,
 
@@ -22,12 +26,12 @@ module hb_sched_engine (
     input wire [3:0] reserve_stream,
 
     // owner stream status
-    input wire [ 15:0] stream_retire,
-    input wire [ 15:0] stream_run_due,
-    input wire [ 15:0] stream_abort_load,
-    input wire [511:0] stream_deadline,
-    input wire [ 79:0] stream_rank,
-    input wire [ 15:0] stream_second,
+    input wire [       STREAMS-1:0] stream_retire,
+    input wire [       STREAMS-1:0] stream_run_due,
+    input wire [       STREAMS-1:0] stream_abort_load,
+    input wire [STREAMS*TIME_W-1:0] stream_deadline,
+    input wire [STREAMS*RANK_W-1:0] stream_rank,
+    input wire [       STREAMS-1:0] stream_second,
 
     // stop request
     input wire stop_issue,
@@ -60,7 +64,8 @@ module hb_sched_engine (
   reg stop_sent;
   reg running_q;
   reg incoming_q;
-  reg [1:0] offer_history;
+  localparam integer HistoryW = 2;
+  reg [HistoryW-1:0] offer_history;
   reg [HB_STREAM_W-1:0] owner_q;
   reg [HB_STREAM_W-1:0] incoming_owner_q;
   reg [HB_LEGLEN_W-1:0] leg_iter;
@@ -183,9 +188,9 @@ module hb_sched_engine (
   wire [LandW-1:0] land_span = leg_start ? leg_span : rest_span;
   wire [HB_TIME_W-1:0] margin_full = stream_deadline[owner_q*HB_TIME_W+:HB_TIME_W] - now -
       {{(HB_TIME_W - LandW) {1'b0}}, land_span};
-  wire [HB_SCHED_RANK_W:0] owner_weight =
-      {1'b0, stream_rank[owner_q*HB_SCHED_RANK_W+:HB_SCHED_RANK_W]} +
-      {{HB_SCHED_RANK_W{1'b0}}, stream_second[owner_q]};
+  wire [RANK_W:0] owner_weight =
+      {1'b0, stream_rank[owner_q*RANK_W+:RANK_W]} +
+      {{RANK_W{1'b0}}, stream_second[owner_q]};
 
   reg margin_negative_q;
   reg [MarginW-1:0] margin_q;
@@ -207,8 +212,7 @@ module hb_sched_engine (
       stop_guard_q  <= {MarginW{1'b0}};
       stop_closed_q <= 1'b0;
     end else begin
-      stop_guard_q  <= StopGuard +
-          CommitCost * {{(MarginW - HB_SCHED_RANK_W - 1) {1'b0}}, owner_weight};
+      stop_guard_q  <= StopGuard + CommitCost * {{(MarginW - RANK_W - 1) {1'b0}}, owner_weight};
       stop_closed_q <= margin_negative_q || (margin_q < stop_guard_q);
     end
   end
@@ -238,9 +242,9 @@ module hb_sched_engine (
   // offerable for two cycles
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offer_history <= 2'b00;
+      offer_history <= {HistoryW{1'b0}};
     end else begin
-      offer_history <= {offer_history[0], free || takeable};
+      offer_history <= {offer_history[HistoryW-2:0], free || takeable};
     end
   end
   assign running = reserved_q && is_running;

@@ -3,16 +3,20 @@
 // in the next: the other streams whose head is engine-less-bound and comes
 // first, a stream that also holds a second ready window counting twice. The
 // order bits also serve the engine-less commit pick.
-module hb_sched_rank (
+module hb_sched_rank #(
+    parameter integer STREAMS = 16,
+    parameter integer TIME_W  = 32,
+    parameter integer RANK_W  = 5
+) (
     input wire clk,
     input wire rst_n,
 
-    input wire [511:0] head_deadline,
-    input wire [ 15:0] head_bound,
-    input wire [ 15:0] second_valid,
+    input wire [STREAMS*TIME_W-1:0] head_deadline,
+    input wire [       STREAMS-1:0] head_bound,
+    input wire [       STREAMS-1:0] second_valid,
 
-    output wire [255:0] head_before,
-    output wire [ 79:0] rank
+    output wire [STREAMS*STREAMS-1:0] head_before,
+    output wire [ STREAMS*RANK_W-1:0] rank
 );
   `include "hb_defs.vh"
 

@@ -21,7 +21,7 @@ module hb_sched_select (
   localparam integer Groups = 4;
   localparam integer GroupSize = HB_NUM_STREAMS / Groups;
   localparam integer ClassW = 2;
-  localparam integer SlackW = 26;
+  localparam integer SlackW = HB_SCHED_SLACK_W;
   localparam integer DebtW = HB_DEFICIT_W;
   localparam integer OrderW = DebtW + SlackW;
 

@@ -43,8 +43,8 @@ module hb_sched_stop (
   localparam [ClassW-1:0] ClassOther = 2'd0;
   localparam [ClassW-1:0] ClassUrgent = 2'd2;
 
-  reg [14:0] stop_extra_q;
-  reg [HB_NUM_ENGINES-1:0] stop_pick_q;
+  reg [HB_SCHED_COST_W-1:0] stop_extra_q;
+  reg [ HB_NUM_ENGINES-1:0] stop_pick_q;
 
   // A stopped window may wait for the longest leg that any engine runs, so the
   // stop cost of every stream takes that leg: STOP_COST + 70 L.

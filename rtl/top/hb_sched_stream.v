@@ -5,7 +5,9 @@
 // preempted and back to load on a resume. The slack to the head deadline is
 // registered for the current cycle, so the late flag, the urgency, the
 // protection and the guard compares need no wide subtract.
-module hb_sched_stream (
+module hb_sched_stream #(
+    parameter integer RANK_W = 5
+) (
     input wire clk,
     input wire rst_n,
 
@@ -25,20 +27,20 @@ module hb_sched_stream (
     input wire [ 7:0] win_erase,
 
     // events for this stream
-    input wire        dispatch,
-    input wire [ 1:0] dispatch_engine,
-    input wire        dispatch_taken,
-    input wire        trunc_offer,
-    input wire        trunc_request,
-    input wire [ 7:0] eng_state,
-    input wire [ 3:0] ctx_load_abort,
-    input wire        iter_tick,
-    input wire        save_done,
-    input wire        ctx_drop,
-    input wire        cmt_done,
-    input wire        replenish,
-    input wire [14:0] stop_extra,
-    input wire [ 4:0] rank,
+    input wire              dispatch,
+    input wire [       1:0] dispatch_engine,
+    input wire              dispatch_taken,
+    input wire              trunc_offer,
+    input wire              trunc_request,
+    input wire [       7:0] eng_state,
+    input wire [       3:0] ctx_load_abort,
+    input wire              iter_tick,
+    input wire              save_done,
+    input wire              ctx_drop,
+    input wire              cmt_done,
+    input wire              replenish,
+    input wire [      14:0] stop_extra,
+    input wire [RANK_W-1:0] rank,
 
     // head window
     output wire        head_waiting,
@@ -99,8 +101,8 @@ module hb_sched_stream (
   localparam [HeadW-1:0] HeadCommit = 3'd5;
 
   // slack and latest start
-  localparam integer SlackW = 26;
-  localparam integer CostW = 15;
+  localparam integer SlackW = HB_SCHED_SLACK_W;
+  localparam integer CostW = HB_SCHED_COST_W;
   localparam [CostW-1:0] CostSaturated = {CostW{1'b1}};
   localparam integer SumW = HB_DEFICIT_W + 2;
   localparam signed [SumW-1:0] DeficitMax = 14'sd2047;
@@ -109,8 +111,6 @@ module hb_sched_stream (
   localparam signed [SumW-1:0] DeficitCharge = 14'sd1;
   localparam integer QuantumW = HB_WEIGHT_CFG_W + 4;
   localparam [QuantumW-1:0] QuantumValue = HB_SCHED_QUANTUM[QuantumW-1:0];
-  localparam integer LingerW = 3;
-  localparam [LingerW-1:0] LingerCycles = HB_SCHED_LINGER[LingerW-1:0];
   localparam [CostW-1:0] IterCost = HB_ITER_COST[CostW-1:0];
   localparam [CostW-1:0] LegCost = HB_LEG_COST[CostW-1:0];
   localparam [CostW-1:0] FixedCost = HB_SCHED_FIXED_COST[CostW-1:0];
@@ -263,47 +263,23 @@ module hb_sched_stream (
     end
   end
 
-  // A stream stays backlogged for a few cycles after its last window is
-  // committed, so a window announced with its lag keeps the stream's credit.
-  reg [LingerW-1:0] linger_q;
+  // linger after the last window
   wire emptied = (count != {CountW{1'b0}}) && (count_next == {CountW{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      linger_q <= {LingerW{1'b0}};
-    end else if (cfg_enable_pulse) begin
-      linger_q <= {LingerW{1'b0}};
-    end else if (emptied) begin
-      linger_q <= LingerCycles;
-    end else if (linger_q != {LingerW{1'b0}}) begin
-      linger_q <= linger_q - 1'b1;
-    end
-  end
-
-  // The guard commits a truncated window ahead of its deadline, and the next
-  // window of the stream is ready only at that deadline, so after a truncated
-  // last window the stream lingers until 4 cycles past the deadline. The
-  // emptied queue keeps that window in entry 0 to count it down.
-  reg trunc_marked;
-  reg linger_hold_q;
   wire [HB_TIME_W-1:0] linger_reach;
-  wire linger_slack_ok = !linger_reach[HB_TIME_W-1];
-  wire linger_start = emptied && committed && trunc_marked;
-  wire linger_keep = linger_hold_q && (count == {CountW{1'b0}}) && !push;
+  wire lingering;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trunc_marked  <= 1'b0;
-      linger_hold_q <= 1'b0;
-    end else begin
-      if (cfg_enable_pulse || pop || drop_preempted) begin
-        trunc_marked <= 1'b0;
-      end else if (trunc_offer || trunc_request) begin
-        trunc_marked <= 1'b1;
-      end
-      linger_hold_q <= !cfg_enable_pulse && (linger_start || linger_keep) && linger_slack_ok;
-    end
-  end
+  hb_sched_linger u_linger (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_enable_pulse(cfg_enable_pulse),
+      .emptied         (emptied),
+      .committed       (committed),
+      .truncated       (trunc_offer || trunc_request),
+      .head_clear      (pop || drop_preempted),
+      .empty_kept      ((count == {CountW{1'b0}}) && !push),
+      .slack_ok        (!linger_reach[HB_TIME_W-1]),
+      .lingering       (lingering)
+  );
 
   // queue entries
   reg [EntryW-1:0] entry0_next;
@@ -405,7 +381,7 @@ module hb_sched_stream (
   wire [QuantumW-1:0] quantum = weight * QuantumValue;
   wire open_stream = cfg_enabled && !stalled_q;
   wire backlogged_now = cfg_enabled && !stalled_q && !retire_q &&
-      ((count != {CountW{1'b0}}) || (linger_q != {LingerW{1'b0}}) || linger_hold_q);
+      ((count != {CountW{1'b0}}) || lingering);
 
   // A stream back from an idle spell with no debt gets its quantum in the
   // cycle it becomes backlogged, so it can ask for a stop without waiting for
@@ -470,8 +446,8 @@ module hb_sched_stream (
   wire deficit_positive = !deficit_q[HB_DEFICIT_W-1] && (deficit_q != {HB_DEFICIT_W{1'b0}});
 
   // Latest start, as slack <= 70 N + 42 ceil(N / 8) + fixed cost with
-  // N = min(cap - done, D). N and the cost are registered in turn, so a
-  // change of N shows in the urgency two cycles later, and the compare uses
+  // N = min(cap - done, D). N, the cost and the urgency are registered in
+  // turn, so a change of N shows in the urgency three cycles later, and the compare uses
   // the slack of the cycle it is registered for.
   // cost of n iterations
   function automatic [CostW-1:0] work_cost;
@@ -552,94 +528,39 @@ module hb_sched_stream (
     end
   end
 
-  // Deadline guard. Each truncation point is the deadline less a guard, and
-  // every compare below is registered for the cycle it is used in, like the
-  // late flag. A second ready window moves every point of the head one
-  // engine-less commit earlier, because it can be folded only after the head.
-  localparam [CostW-1:0] GuardRun = HB_SCHED_GUARD_RUN[CostW-1:0];
-  localparam [CostW-1:0] GuardEngineless = HB_SCHED_GUARD_EL[CostW-1:0];
-  localparam [CostW-1:0] GuardAbort = HB_SCHED_GUARD_ABORT[CostW-1:0];
-  localparam [CostW-1:0] CommitCost = HB_SCHED_COMMIT_COST[CostW-1:0];
-  localparam [CostW-1:0] DispatchCut = HB_SCHED_DISPATCH_CUT[CostW-1:0];
-  localparam [CostW-1:0] ResumeCut = HB_SCHED_RESUME_CUT[CostW-1:0];
-
-  wire second_now = count > 2'd1;
-  wire [CostW-1:0] second_cost = second_now ? CommitCost : {CostW{1'b0}};
-  wire [CostW-1:0] rank_cost = CommitCost * {{(CostW - HB_SCHED_RANK_W) {1'b0}}, rank};
-
-  // A new window that still loads is aborted early enough for its
-  // engine-less commit, and never before the running point.
-  wire [CostW-1:0] engineless_guard = GuardEngineless + rank_cost + second_cost;
-  wire [CostW-1:0] run_guard = GuardRun + second_cost;
-  wire [CostW-1:0] abort_base = GuardAbort + GuardEngineless + rank_cost;
-  wire [CostW-1:0] load_guard = ((abort_base > GuardRun) ? abort_base : GuardRun) + second_cost;
-  wire [CostW-1:0] start_guard = in_preempt ? (run_guard + ResumeCut) : (load_guard + DispatchCut);
-
-  // From a rank of 10 a preempted head reaches its lane point before its
-  // resume cut, so the start also closes at the lane point. Otherwise the
-  // head could be offered an engine and the lane in one cycle.
-  reg run_due_q;
-  reg load_due_q;
-  reg engineless_due_q;
-  reg start_closed_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_due_q        <= 1'b0;
-      load_due_q       <= 1'b0;
-      engineless_due_q <= 1'b0;
-      start_closed_q   <= 1'b0;
-    end else begin
-      run_due_q        <= slack_negative || (slack_short <= run_guard);
-      load_due_q       <= slack_negative || (slack_short <= load_guard);
-      engineless_due_q <= slack_negative || (slack_short <= engineless_guard);
-      start_closed_q   <= slack_negative || (slack_short < start_guard) ||
-          (slack_short <= engineless_guard);
-    end
-  end
-
-  // The rank of a new head comes from its own deadline only three cycles
-  // after the head changes, through the pairwise order and the count, so
-  // the lane and the load abort wait for it. Until then the rank is that of
-  // the previous head, or of a reset entry.
-  localparam integer SettleW = 2;
-  localparam [SettleW-1:0] RankSettle = 2'd3;
-  reg [SettleW-1:0] rank_settle_q;
-  wire rank_settled = rank_settle_q == {SettleW{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rank_settle_q <= {SettleW{1'b0}};
-    end else if (head_change) begin
-      rank_settle_q <= RankSettle;
-    end else if (!rank_settled) begin
-      rank_settle_q <= rank_settle_q - 1'b1;
-    end
-  end
-
-  // The context manager takes a load abort only after the dispatch handshake.
-  reg load_taken;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_taken <= 1'b0;
-    end else if (dispatch) begin
-      load_taken <= 1'b0;
-    end else if (dispatch_taken) begin
-      load_taken <= 1'b1;
-    end
-  end
-
   // engine-less bound: its commit may still need the lane
   wire stream_open = cfg_enabled && !stalled_q && !retire_q;
   wire new_load = in_load && fresh;
+  wire second_now = count > 2'd1;
 
-  assign head_bound = stream_open && has_head && (in_wait || in_preempt || in_save || new_load);
+  assign head_bound   = stream_open && has_head && (in_wait || in_preempt || in_save || new_load);
   assign second_valid = stream_open && second_now;
-  assign run_due = run_due_q && (in_load || in_run);
-  assign engineless_due = engineless_due_q && rank_settled && (in_wait || in_preempt);
-  assign start_closed = start_closed_q;
-  assign abort_load = load_due_q && rank_settled && new_load && load_taken && !retire_q;
+
+  // deadline guard
+  hb_sched_guard #(
+      .COST_W(CostW),
+      .RANK_W(RANK_W)
+  ) u_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slack_short   (slack_short),
+      .slack_negative(slack_negative),
+      .head_change   (head_change),
+      .second_now    (second_now),
+      .rank          (rank),
+      .in_wait       (in_wait),
+      .in_load       (in_load),
+      .in_run        (in_run),
+      .in_preempt    (in_preempt),
+      .new_load      (new_load),
+      .retire        (retire_q),
+      .dispatch      (dispatch),
+      .dispatch_taken(dispatch_taken),
+      .run_due       (run_due),
+      .engineless_due(engineless_due),
+      .start_closed  (start_closed),
+      .abort_load    (abort_load)
+  );
 
   assign head_waiting = in_wait && has_head && fresh_q;
   assign head_preempted = in_preempt;
@@ -659,7 +580,7 @@ module hb_sched_stream (
   assign preempted = save_done && in_save;
   assign backlogged = backlogged_now;
   assign active = backlogged_now &&
-      (((head_waiting || in_preempt) && !start_closed_q) || in_load || in_run || in_save);
+      (((head_waiting || in_preempt) && !start_closed) || in_load || in_run || in_save);
   assign positive = deficit_positive;
   assign deficit = deficit_q;
   assign deficit_next = deficit_next_value;
