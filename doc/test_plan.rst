@@ -1117,8 +1117,7 @@ Tests
        the context within the decision latency of the save's end. The four
        other windows are folded, each by its own deadline.
      - M: Truncation, Context memory
-     - runs in ``make test``, ``top_guard_saving_guard`` and the
-       ``_sched`` checks of the three fail (known issues)
+     - runs in ``make test``
    * - ``top_guard_stop_cutoff``
      - A never-converging window is asked to stop for a weight-8 window,
        with its deadline about 34 cycles clear of the stop cut-off (its
@@ -1130,8 +1129,7 @@ Tests
        be committed from its engine, truncated, by its deadline, as must
        the other stream's fold.
      - M: Preemption, Truncation
-     - runs in ``make test``, ``top_guard_stop_cutoff_sched`` fails
-       (known issue)
+     - runs in ``make test``
    * - ``top_guard_commit_restore``, ``top_guard_fold_loads``,
        ``top_guard_overload_pair``
      - Commits without an engine beside other context traffic. Two
@@ -1147,8 +1145,7 @@ Tests
        window named must be committed by its deadline with the late flag
        clear.
      - M: Context memory, Truncation
-     - runs in ``make test``, ``top_guard_overload_pair_sched`` fails
-       (known issue)
+     - runs in ``make test``
    * - ``top_guard_gap_pair``
      - Four never-converging windows hold the engines, and one round packet
        after a gap of four makes two windows of one stream ready, both due
@@ -1156,8 +1153,7 @@ Tests
        committed before the second, each by its deadline, and the stream's
        third window must decode with the carry of both folds.
      - M: Truncation, Scheduler
-     - runs in ``make test``, ``top_guard_gap_pair_sched`` fails (known
-       issue)
+     - runs in ``make test``
    * - ``top_guard_idle_cap``
      - A stream whose first window was folded at once is idle for about
        14,000 cycles. Its next window needs the cap of 200 and becomes
@@ -1181,8 +1177,7 @@ Tests
        next window must decode with that carry, which differs from the
        carry of a cut on the engine.
      - M: Dispatch and load, Truncation
-     - runs in ``make test``, ``top_guard_load_abort_sched`` fails (known
-       issue)
+     - runs in ``make test``
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
        ``top_*_stop``, ``top_*_guard``, ``top_fairness_share``,
        ``top_fairness_whole``, ``top_fairness_order``, ``top_fairness_idle``,
