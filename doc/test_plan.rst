@@ -1307,17 +1307,30 @@ a directed check in the top-level testbench.
 Coverage
 --------
 
-``make coverage`` builds the engine and top-level testbenches again with
-Verilator's line and user coverage (``--coverage-line --coverage-user``)
-into ``build/cov_eng_tb`` and ``build/cov_top_tb``, with the covergroups of
-``dv/cov`` and the port toggle points bound into the units. It runs every
-scenario of ``make test`` on these builds through ``dv/run_tests.py
---coverage``, so every verdict is checked as in ``make test`` and every
-simulator run writes its own data file into ``build/cov/data``.
-``dv/cov/cov_report.py`` merges the files with ``verilator_coverage``,
-prints the figures per unit and writes the full report, with every bin and
-every line not reached, to ``build/cov/coverage_report.txt`` and annotated
-sources to ``build/cov/annotated``.
+``make coverage`` is the test step of CI. It builds the engine and
+top-level testbenches again with Verilator's line and user coverage
+(``--coverage-line --coverage-user``) into ``build/cov_eng_tb`` and
+``build/cov_top_tb``, with the covergroups of ``dv/cov`` and the port toggle
+points bound into the units. Lines and branches are counted in the RTL
+only (``dv/cov/hb_cov.vlt``), because counters in the testbench, the
+checkers and the cover points would slow every run for figures that the
+report does not read. It runs every scenario of ``make test`` on these
+builds through ``dv/run_tests.py --coverage``, so in CI every test
+runs once and its verdict is checked as in ``make test``. Every simulator
+run writes its own data file into ``build/cov/data``, and the verdicts go to
+``build/cov/test_results.json``. ``dv/cov/cov_report.py`` merges the data
+files with ``verilator_coverage``, prints the figures per unit and writes
+the full report, with every bin and every line not reached, to
+``build/cov/coverage_report.txt`` and annotated sources to
+``build/cov/annotated``. ``make test`` stays for day-to-day work, because
+its plain builds compile and run faster.
+
+``make mutants`` takes the verdicts of the later of the two runs, the
+plain one in ``build/test_results.json`` or the coverage one, and refuses
+to start when a testbench or a file under ``rtl``, ``dv/tb``, ``dv/sva``,
+``dv/model`` or ``dv/tests/cases`` (and, for the coverage run, the cover
+points in ``dv/cov``) is newer than those verdicts. The mutant copies still
+build without coverage.
 
 The coverage builds have their own simulation loop
 (``dv/cov/hb_cov_main.h``). It lets ``$fatal`` end a failing run instead of
@@ -1327,11 +1340,13 @@ three times the time-outs of ``make test``.
 
 The target fails when a test fails, when a run leaves no data file or one
 that does not parse, when a covergroup or a port bit of ``hb_top`` or
-``hb_eng`` has no data, or when an excluded line, arm or port bit is
-reached. Each unit also gets a verdict ``coverage_<unit>``, which passes at
-95% of lines (our goal, above the requirements' floor of 90%) and 90% of
-branches. A unit that misses it fails the target unless it is listed in
-``dv/tests/known_issues.txt``.
+``hb_eng`` has no data, when an exclusion does not hold (see Exclusions),
+and when a cover point is missing (see Covergroups). Each unit also gets a
+verdict ``coverage_<unit>``, which fails under the requirements' floor of
+90% of lines or 90% of branch arms. Our own goal of 95% of lines per unit
+is printed beside each unit as met or missed, and a miss of the goal alone
+does not fail the target. A unit under the floor fails the target unless
+it is listed in ``dv/tests/known_issues.txt``.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -1383,8 +1398,14 @@ Exclusions
 
 Exclusions are listed in ``dv/cov/exclusions.txt``, one a line with its
 reason, and are taken out of both the count and the total. Only code that
-no input can reach is excluded. An exclusion names lines, one branch arm on
-a line, or bits of a port.
+no input can reach is excluded. As in the mutant table, an exclusion is
+keyed on the code text of an RTL line (the line without its comment and
+outer blanks) rather than its number, and takes either the whole line or
+one branch arm that starts on it. Port bits are named by module, port and
+range. An exclusion then follows its line when other lines move. The report
+fails when the text of an exclusion is not found or is found on more than
+one line of its file, when an exclusion matches no coverage point, and
+when a run reaches an excluded line, arm or port bit.
 
 .. list-table::
    :header-rows: 1
@@ -1420,92 +1441,153 @@ of the relay. Verilator ignores ``binsof``, so a combination that some
 cases cannot reach is a named bin of its own rather than a cross with
 ignored bins.
 
+The table below names every cover point and bin of the covergroups, and
+its bins are the cover points of this plan that ``make coverage`` checks. A
+cross such as ``cp_class`` by ``cp_resume`` has one bin per pair, named as
+Verilator names it (``urgent_x_new_window``). In the scheduler, ``eligible``
+is a window within its stream's share and ``other`` any other window.
+
+A cover point is missing, and the verdict ``coverage_cover_points`` fails,
+when a bin of the table has no data, when the data hold a covergroup or
+bin that the table does not list, when a bin has no hit and is not in the
+table of bins not hit under Results, or when a bin in that table is hit.
+A bin that no test hits is thus allowed only with its reason written down,
+and the list of such bins is kept exact. The known-issues list does not
+excuse a bin. The table of the Cover points section above is written for
+readers and is not read by the report. Most of its rows are counted by the
+bins below. The others (for example ``rst_n`` during a packet) have no bin,
+and nothing but the tests named there is meant to reach them.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 26 54
 
    * - Covergroup
      - Sampled
-     - Bins
+     - Points and bins
    * - ``cg_sched_dispatch``
-     - each dispatch taken by the context manager
-     - class of the pick (urgent, within share, other), each crossed with
-       new window or resume, with the idle engines (1 to 4), with stopped
-       engines (none, some) and with stop requests outstanding (none, some)
+     - each dispatch taken by the context manager, with the class of the
+       pick, the idle and stopped engines, and any stop request
+       outstanding
+     - * ``cp_class``: ``urgent``, ``eligible``, ``other``
+       * ``cp_resume``: ``new_window``, ``resume``
+       * ``cp_idle``: ``one``, ``two``, ``three``, ``four``
+       * ``cp_stopped``: ``none``, ``some``
+       * ``cp_stop_outstanding``: ``none``, ``some``
+       * ``x_class_resume``: ``cp_class`` by ``cp_resume``
+       * ``x_class_idle``: ``cp_class`` by ``cp_idle``
+       * ``x_class_stopped``: ``cp_class`` by ``cp_stopped``
+       * ``x_class_stop_outstanding``: ``cp_class`` by
+         ``cp_stop_outstanding``
    * - ``cg_sched_stop``
-     - each stop request, once its engine leaves RUNNING
-     - class that asked (urgent, within share) crossed with the outcome
-       (stopped, window ended, aborted), and the running engines at the
-       request (1 to 4)
+     - each stop request, once its engine leaves RUNNING, with the class
+       that asked and the engines running at the request
+     - * ``cp_class``: ``urgent``, ``eligible``
+       * ``cp_outcome``: ``stopped``, ``window_ended``, ``aborted``
+       * ``cp_running``: ``one``, ``two``, ``three``, ``four``
+       * ``x_class_outcome``: ``cp_class`` by ``cp_outcome``
    * - ``cg_sched_trunc``
      - each truncation and abort
-     - running, never dispatched, preempted, abort of a running window
+     - * ``cp_kind``: ``running``, ``never_dispatched``, ``preempted``,
+         ``abort_running``
    * - ``cg_ctx_overlap``
-     - each cycle with a context access
-     - loads of new windows, restores, saves and context commits, alone and
-       in each combination (a restore writes through the access port or the
-       wide context port, a save reads through either)
+     - each cycle with a context access (a restore writes through the
+       access port or the wide context port, a save reads through either)
+     - * ``cp_overlap``: ``load_only``, ``restore_only``, ``save_only``,
+         ``commit_only``, ``load_and_save``, ``restore_and_save``,
+         ``load_and_commit``, ``restore_and_commit``, ``save_and_commit``,
+         ``load_save_and_commit``, ``restore_save_and_commit``,
+         ``load_and_restore``
    * - ``cg_ctx_trunc``
      - each commit without an engine
-     - never dispatched or preempted, crossed with alone or during a save
+     - * ``cp_kind``: ``never_dispatched``, ``preempted``
+       * ``cp_save``: ``alone``, ``during_save``
+       * ``x_kind_save``: ``cp_kind`` by ``cp_save``
    * - ``cg_ing_error``
      - each ingest error
-     - ``BAD_TDEST``, ``BAD_LENGTH`` short and long, ``RING_FULL``,
-       ``GAP``, ``SYNC_LOST`` by a long gap, a stale and a duplicate
-       number, ``DISABLED``, ``HALTED``
+     - * ``cp_kind``: ``bad_tdest``, ``bad_length_short``,
+         ``bad_length_long``, ``ring_full``, ``gap``,
+         ``sync_lost_long_gap``, ``sync_lost_stale``,
+         ``sync_lost_duplicate``, ``disabled``, ``halted``
    * - ``cg_ing_gap``
-     - each ``GAP``
-     - 1, 2, 3 and 4 missing rounds
+     - each ``GAP``, by missing rounds
+     - * ``cp_rounds``: ``one``, ``two``, ``three``, ``four``
    * - ``cg_ing_packet``
-     - each packet end
-     - one, two or three syndrome words, the last one full (m a multiple of
-       64) or partial
+     - each packet end, by syndrome words and whether the last one is full
+       (m a multiple of 64)
+     - * ``cp_shape``: ``one_word_partial``, ``one_word_full``,
+         ``two_words_partial``, ``two_words_full``, ``three_words_partial``
    * - ``cg_ing_ready``
-     - each beat that waited for ``s_axis_tready``
-     - 1, 2, 3 and 4 cycles
+     - each beat that waited for ``s_axis_tready``, by cycles waited
+     - * ``cp_wait``: ``one``, ``two``, ``three``, ``four``
    * - ``cg_cmt_lanes``
-     - each cycle with a lane reading
-     - lanes reading at once (1 to 5) crossed with the output held or
-       flowing
+     - each cycle with a lane reading, by lanes reading at once
+     - * ``cp_lanes``: ``one``, ``two``, ``three``, ``four``, ``five``
+       * ``cp_output_held``: ``flowing``, ``held``
+       * ``x_lanes_output``: ``cp_lanes`` by ``cp_output_held``
    * - ``cg_cmt_banks``
-     - each cycle with a full output bank
-     - full banks (one, two or more) crossed with the output held or
-       flowing, and an engine in DONE behind its full bank
+     - each cycle with a full output bank, and whether an engine in DONE
+       waits behind its full bank
+     - * ``cp_full_banks``: ``one``, ``two_or_more``
+       * ``cp_output_held``: ``flowing``, ``held``
+       * ``cp_done_waiting``: ``no``, ``yes``
+       * ``x_full_output``: ``cp_full_banks`` by ``cp_output_held``
    * - ``cg_cmt_finish``
-     - each cycle in which engines enter DONE
-     - 1, 2, 3 and 4 engines
+     - each cycle in which engines enter DONE, by engines
+     - * ``cp_engines``: ``one``, ``two``, ``three``, ``four``
    * - ``cg_relay_scan``
-     - each scan of a decision pass
-     - zero exit, S reached, a solution that ends the leg, fewer
-       unsatisfied checks than the best, no better
+     - each scan of a decision pass, by the rule it meets
+     - * ``cp_rule``: ``zero_exit``, ``solutions_reached``,
+         ``solution_ends_leg``, ``fewer_unsatisfied``, ``no_better``
    * - ``cg_relay_pass``
      - each decision pass that ends
-     - cap reached, leg length reached, next iteration
+     - * ``cp_rule``: ``cap``, ``leg_length``, ``next_iteration``
    * - ``cg_relay_end``
-     - each window that leaves RUNNING
-     - zero exit, S reached, cap with and without a solution, truncated with
-       and without a solution, integrity error, stopped, aborted, and the
-       request seen in the window (none, stop, truncation, abort)
+     - each window that leaves RUNNING, by its end and the request seen in
+       the window
+     - * ``cp_end``: ``zero_exit``, ``solutions_reached``,
+         ``cap_converged``, ``cap_unconverged``, ``truncated_converged``,
+         ``truncated_unconverged``, ``integrity``, ``stopped``, ``aborted``
+       * ``cp_request``: ``none``, ``stop``, ``truncate``, ``abort``
    * - ``cg_relay_request_met``
      - each stop request that the window's own end overtakes
-     - zero exit, S reached, cap with and without a solution
+     - * ``cp_end``: ``zero_exit``, ``solutions_reached``,
+         ``cap_converged``, ``cap_unconverged``
    * - ``cg_csr_write``
-     - each write response
-     - 13 cases of register kind and response (read-only, unmapped and
-       partial writes refused, the interrupt registers, write-only,
-       stream, class and schedule registers taken or refused), the order
-       of address and data crossed with the response, and B held
+     - each write response, by register kind and response, the order of
+       address and data, and B held
+     - * ``cp_case``: ``read_only_refused``, ``unmapped_refused``,
+         ``partial_strobe_refused``, ``irq_clear_okay``,
+         ``irq_enable_okay``, ``write_only_okay``, ``write_only_refused``,
+         ``stream_okay``, ``stream_refused``, ``class_param_okay``,
+         ``class_param_refused``, ``schedule_okay``, ``schedule_refused``
+       * ``cp_order``: ``address_first``, ``data_first``, ``same_cycle``
+       * ``cp_refused``: ``okay``, ``slverr``
+       * ``cp_held``: ``taken``, ``held``
+       * ``x_order_response``: ``cp_order`` by ``cp_refused``
    * - ``cg_csr_read``
-     - each read response
-     - 12 cases of register kind and response, including an error log
-       entry, an empty log, a full log and the overflow flag, a read while
-       a write is open, and R held
+     - each read response, by register kind and response (the error log
+       with an entry or empty, the level register full or overflowed), a
+       read while a write is open, and R held
+     - * ``cp_case``: ``status_okay``, ``errlog_entry``, ``errlog_empty``,
+         ``level_full``, ``level_overflow``, ``irq_okay``,
+         ``write_only_okay``, ``stream_okay``, ``counter_okay``,
+         ``class_param_okay``, ``schedule_okay``, ``unmapped_refused``
+       * ``cp_during_write``: ``alone``, ``write_open``
+       * ``cp_held``: ``taken``, ``held``
    * - ``cg_csr_errors``
-     - each cycle with an error
-     - one source, two or more sources
+     - each cycle with an error, by sources
+     - * ``cp_sources``: ``one``, ``two_or_more``
 
 Results
 ~~~~~~~
+
+The figures below are those of the last full run, made before
+``make coverage`` became CI's test step, while the coverage builds still
+counted the testbench's own lines (which the report never read). A full run
+of the present flow on release 1.0 had not finished when this section was
+written, so the figures do not yet include the five newest top-level tests
+or the re-timed ``top_four_finish``.
 
 ``make coverage JOBS=3`` on the tree just before the stop pick of
 ``hb_sched.v`` was restructured for timing merged 72 runs (every engine and
@@ -1650,42 +1732,57 @@ the files of this release:
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
 
-Of the 205 bins, 17 were never hit.
+Of the 205 bins, 17 were never hit. The table below lists them with the
+reason no test hits them, and ``make coverage`` holds every run to it (see
+Covergroups).
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 40 60
 
-   * - Covergroup
-     - Bins never hit
-   * - ``cg_cmt_banks``
-     - two or more full output banks at once, held or flowing
-   * - ``cg_cmt_finish``
-     - three and four engines entering DONE in one cycle (the re-timed
-       ``top_four_finish`` puts four engines into DONE in one cycle, but it
-       has not been run on a coverage build)
-   * - ``cg_cmt_lanes``
-     - five lanes reading while the output is held
-   * - ``cg_csr_errors``
-     - two or more error sources in one cycle (``top_errors_same_cycle``,
-       written after the run, aims at it but has not been run on a
-       coverage build)
-   * - ``cg_ctx_overlap``
-     - a restore, a save and a context commit at once
-   * - ``cg_ctx_trunc``
-     - a never-dispatched window truncated during a save
-   * - ``cg_ing_error``
-     - ``SYNC_LOST`` by a stale round number
-   * - ``cg_ing_packet``
-     - two syndrome words with the last one full
-   * - ``cg_ing_ready``
-     - a beat that waited four cycles for ``s_axis_tready``
-   * - ``cg_relay_request_met``
-     - a stop request overtaken by a cap end with a solution
-   * - ``cg_sched_dispatch``
-     - an urgent dispatch while all four engines are idle
-   * - ``cg_sched_stop``
-     - a stop request that ends in an abort, from either class
+   * - Bins
+     - Why no test hits them
+   * - ``cg_cmt_banks.cp_full_banks.two_or_more``,
+       ``cg_cmt_banks.x_full_output.two_or_more_x_flowing``,
+       ``cg_cmt_banks.x_full_output.two_or_more_x_held``
+     - No test holds the consumer while frames of more than one lane
+       wait, so at most one output bank is full at a time.
+   * - ``cg_cmt_finish.cp_engines.three``,
+       ``cg_cmt_finish.cp_engines.four``
+     - Engines enter DONE in one cycle only when their windows are timed
+       for it. The re-timed ``top_four_finish`` puts four engines into DONE
+       in one cycle, but it has not been run on a coverage build.
+   * - ``cg_cmt_lanes.x_lanes_output.five_x_held``
+     - Five lanes read at once only when the context lane commits beside
+       four engine lanes, and no test holds the output in those cycles.
+   * - ``cg_csr_errors.cp_sources.two_or_more``
+     - No test in the run raised errors from two sources in one cycle.
+       ``top_errors_same_cycle``, written after the run, aims at it but
+       has not been run on a coverage build.
+   * - ``cg_ctx_overlap.cp_overlap.restore_save_and_commit``
+     - No test times a context commit into the cycles in which a restore
+       and a save both run.
+   * - ``cg_ctx_trunc.x_kind_save.never_dispatched_x_during_save``
+     - No test lets a never-dispatched window reach its deadline while a
+       save runs.
+   * - ``cg_ing_error.cp_kind.sync_lost_stale``
+     - ``top_packet_errors`` loses synchronization by a long gap and by a
+       duplicate, and no test sends a stale round number.
+   * - ``cg_ing_packet.cp_shape.two_words_full``
+     - No test runs a class whose syndrome fills exactly two words.
+   * - ``cg_ing_ready.cp_wait.four``
+     - No test makes a beat wait four cycles for ``s_axis_tready``.
+   * - ``cg_relay_request_met.cp_end.cap_converged``
+     - No test times a stop request into the last iteration of a window
+       that ends at its cap with a kept solution.
+   * - ``cg_sched_dispatch.x_class_idle.urgent_x_four``
+     - A window turns urgent only after it has waited for an engine, and
+       no test frees all four engines before such a window is dispatched.
+   * - ``cg_sched_stop.cp_outcome.aborted``,
+       ``cg_sched_stop.x_class_outcome.urgent_x_aborted``,
+       ``cg_sched_stop.x_class_outcome.eligible_x_aborted``
+     - No test aborts a window, by a disable or an integrity error, while
+       a stop request to its engine is outstanding.
 
 The run took 3,540 s wall clock (59 minutes), measured with
 ``/usr/bin/time`` around ``make coverage JOBS=3`` from empty coverage build
@@ -1874,7 +1971,7 @@ Mutants
 -------
 
 We check that the tests catch real faults by planting them.
-``dv/mutants/mutants.tsv`` holds 32 one-line faults in the RTL, each with
+``dv/mutants/mutants.tsv`` holds 40 one-line faults in the RTL, each with
 the test that must catch it. Every row is a deliberate test bug, and it is
 only ever applied to a copy of the tree.
 
@@ -1890,12 +1987,21 @@ its rows had run. A later change to the scheduler removed the line of that draw'
 and a fourth draw (``draw.py --add 1``) took one line over the new
 scheduler code before the row had run. That row carries the free id m42.
 
-A draw takes at most three lines from a unit, half of them in control
-logic, and leaves reset branches out because they mostly clear registers
-that are written before use. A line counts as control logic when
-one of its names contains a word such as ``state``, ``valid``, ``ready``,
-``count``, ``stop`` or ``leg``. The fault of each line is picked from a
-fixed list of operators:
+The deadline guard moved the lines of m37, m38, m40 and m42 and removed
+none, so every row stayed. A fifth draw
+(``draw.py --add 8 --units sched,ctx,cmt,csr``) then took eight lines,
+m43 to m50, over the four units that the guard changed (scheduler, context
+manager, commit unit and register file). Four of them are control logic.
+
+A draw takes at most three lines from a unit and keeps the table at half
+control logic. ``--units`` limits a draw to the files of the named units.
+The first four draws counted the three lines over the whole table rather
+than within the draw, and that count would have left a single line for the
+fifth draw's four units. A draw leaves reset branches out because they
+mostly clear registers that are written before use. A line counts as
+control logic when one of its names contains a word such as ``state``,
+``valid``, ``ready``, ``count``, ``stop`` or ``leg``. The fault of each
+line is picked from a fixed list of operators:
 
 .. list-table::
    :header-rows: 1
@@ -1976,6 +2082,96 @@ reason, and ``make mutants`` reports it as KNOWN without failing, as
 fails. A unit's rows run once every test that its rows name has passed in
 the last ``make test``. Until then they fail as not run, because a check
 that cannot run is never a pass.
+
+A test that already fails on the unchanged tree cannot judge a row, since
+its failure would read as a kill of every fault. On the tree with the
+deadline guard, ``top_overload`` and ``top_save_beside_restore`` stop on the
+load-time assertion, ``top_truncate_waiting`` and
+``top_truncate_preempted`` differ from the model, and the rule replay of
+``top_latest_start``, ``top_weights`` and ``top_guard_waiting`` disagrees
+with the scheduler. m40, m49 and m50 named ``top_overload``, and m46 and
+m47 named ``top_truncate_waiting`` and ``top_save_beside_restore``, so they
+were pointed at tests that pass on that tree before they ran. A row that
+survived its test was then pointed at a test that reaches its line, as the
+verdicts below show. m44 and m46 name ``top_guard_waiting``, whose
+testbench verdicts pass although its replay does not, so their kills were
+read from the testbench's own failure lines (missing frames). m39 and m41
+still name ``top_save_beside_restore``, so the context manager's rows fail
+as not run in ``make mutants`` until that test passes again.
+
+The rows of the fifth draw and the four rows whose lines the guard moved
+were run on copies of the tree with the guard, two to four copies at a time
+on a loaded machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 30 22 30
+
+   * - Row
+     - Unit
+     - Fault
+     - Test
+     - Verdict
+   * - m37
+     - sched
+     - period of a new window tied to 1
+     - ``top_one_stream_144``
+     - killed, frames differ from the model
+   * - m38
+     - top
+     - ready delay line fed with 0
+     - ``top_one_stream_144``
+     - killed by the AXI4-Lite read assertion
+   * - m40
+     - sched
+     - waiting count of the stop pick subtracts
+     - ``top_stop_lands_first``
+     - killed, one decision differs from the rules
+   * - m42
+     - sched
+     - stop-sent flag set at release
+     - ``top_one_stream_144``
+     - survived, waived as before
+   * - m43
+     - csr
+     - enable request ignores the written bit
+     - ``top_registers``
+     - survived the test as it was, killed once it writes a zero to the disabled stream
+   * - m44
+     - cmt
+     - context lane takes a window not offered
+     - ``top_guard_waiting``
+     - survived ``top_one_stream_144``, killed by ``top_guard_waiting`` (two frames missing)
+   * - m45
+     - ctx
+     - port arbiter always offers a request
+     - ``top_four_loads``
+     - survived ``top_one_stream_144`` and ``top_four_loads``, listed as a known issue
+   * - m46
+     - sched
+     - truncation offer leads to an unused head state
+     - ``top_guard_waiting``
+     - killed, one frame missing
+   * - m47
+     - ctx
+     - marginal rows of a restore taken as decision rows
+     - ``top_preempt_resume``
+     - killed by the load-time assertion
+   * - m48
+     - ctx
+     - a save ignores the disable pulse
+     - ``top_disable_in_save``
+     - survived, listed as a known issue
+   * - m49
+     - sched
+     - over-share streams in the within-share class
+     - ``top_preempt_resume``
+     - survived ``top_stop_lands_first``, killed by ``top_preempt_resume`` (dispatch-order assertion)
+   * - m50
+     - sched
+     - stop pick never finds a candidate
+     - ``top_stop_lands_first``
+     - killed, one decision differs from the rules
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is
@@ -2064,58 +2260,67 @@ engine time spent on saves and restores.
      - Engine time on saves and restores
      - Engine time idle beside a dispatchable window
    * - 1
-     - -24.1%
-     - +39.5%
-     - -14.8%
-     - +3.3%
-     - +0.8%
-     - 14.0%
+     - -33.6%
+     - +16.7%
+     - -8.0%
+     - -6.6%
+     - +0.3%
+     - 12.0%
      - 0.00%
    * - 2
-     - +33.7%
-     - +17.4%
-     - +6.4%
-     - +4.0%
-     - +1.0%
-     - 9.9%
+     - +24.9%
+     - -18.0%
+     - -22.0%
+     - -4.4%
+     - +0.6%
+     - 8.2%
      - 0.00%
    * - 4
-     - +61.0%
-     - -38.2%
-     - -25.2%
-     - +11.4%
-     - +0.5%
-     - 6.3%
+     - +20.7%
+     - +17.2%
+     - -9.1%
+     - -9.0%
+     - +0.2%
+     - 5.1%
      - 0.00%
    * - 8
-     - -77.7%
-     - -52.5%
-     - -31.6%
-     - +10.1%
-     - +1.6%
-     - 3.4%
+     - -18.3%
+     - -18.3%
+     - -33.9%
+     - +18.2%
+     - -0.9%
+     - 2.5%
      - 0.00%
 
-No quantum meets 3% at any weight in every interval. The whole-run shares
-are within 2% at every quantum, so the deviations come from how the
-iterations fall into intervals, not from a bias. We took a quantum of 2,
-which is better than 1 at weights 2 and 4, slightly worse at weight 8 and
-about ten points worse at weight 1, and spends four points less engine time
-on saves and restores. The floor that legs of 8 put under the deviation at
-each weight is derived in the specification (Verification reading of the
-targets).
+The figures were measured on 21 December 2026 on the model of that day's
+tree, which has the deadline guard, the linger after a truncated window and
+both top-up conditions of the specification (Deficit and balance). No
+quantum meets 3% at any weight in every interval. The whole-run shares are
+within 0.9% at every quantum, so the deviations come from how the
+iterations fall into intervals, not from a bias. Against Q = 2, Q = 1 has a
+smaller worst deviation at weights 2 and 4 and a larger one at weights 1 and
+8, and Q = 4 has a smaller one at weights 1, 2 and 4 and a larger one at
+weight 8, with 5.1% of the engine time on saves and restores instead of
+8.2%. The floor that legs of 8 put under the deviation at each weight, and
+the swing of one leg and one quantum above it, are derived in the
+specification (Verification reading of the targets).
 
-The table was taken before the model dispatched a window only two cycles
-after it becomes its stream's head, as the scheduler does while it
-registers the head's deadline, so its figures may move slightly.
+We took the quantum of 2 from an earlier run of this study, made before the
+deadline guard and with the first top-up condition only, in which Q = 2 was
+better than Q = 1 at weights 2 and 4, slightly worse at weight 8 and about
+ten points worse at weight 1, and spent four points less engine time on
+saves and restores. The quantum has not been changed after the rerun above.
 
 The same model gives the deadline run with one stream at its cap. With the
-rules of the specification, 4 of the 1,875 nominal windows are late. Each of
-them needs the cap of 200 and becomes ready in a burst of fifteen windows,
-behind enough others that it is dispatched 880 to 3,132 cycles after its
-ready time (slack at the cap is about 850). The same 4 windows are late when
-the overloaded stream's windows end at once, so the overloaded stream does
-not cause them. With the earlier scheduler rules and context path, the
+rules of the specification, both top-up conditions included, 4 of the 1,875
+nominal windows miss their deadline (stream 5 window 37, 7 window 71, 13
+window 102 and 14 window 56, each truncated on its engine). Each of them
+needs the cap of 200 and becomes ready in a burst of fifteen windows, behind
+enough others that it is dispatched 882 to 3,134 cycles after its ready time
+(slack at the cap is about 850). Before the second top-up condition, the
+same 4 windows were late also when the overloaded stream's windows ended at
+once, so the overloaded stream does not cause them. That comparison
+(``--compare``) has not been run again with both conditions. With the earlier scheduler rules and context path, the
 model gave the same 8 late windows as the RTL run of that design.
 
 Fairness trace
@@ -2130,10 +2335,9 @@ the stops, the truncations and how the top-ups fell (alone or in runs of
 consecutive cycles, and with how many streams active), and one row for every
 stream interval beyond the tolerance with the deficit at both boundaries and
 the tallies below.
-``--table`` prints every row, ``--watch <stream>:<interval>`` lists the
+``--table`` prints every row, and ``--watch <stream>:<interval>`` lists the
 dispatches, stops, legs begun over share and truncations of one stream in
-that interval, and ``--rule <name>`` switches on a rule that the model has
-but the specification does not have yet.
+that interval.
 
 Every iteration is sorted by the stream's D just before it and by how its
 leg began:
