@@ -58,6 +58,7 @@ module hb_sched_chk (
     input logic [  3:0] stop_pick_q,
     input logic [  1:0] sel_class_s2,
     input logic [511:0] sched_head_deadline,
+    input logic [255:0] sched_head_wseq,
     input logic         offer_fire,
     input logic         offer_valid,
     input logic [  3:0] sel_stream_s2,
@@ -175,6 +176,17 @@ module hb_sched_chk (
       (sched_waiting[sel_stream_s2] || sched_preempted[sel_stream_s2]))
   else $error("%m: dispatch of a head that is not waiting, or past its dispatch cut-off");
 
+  // never an engine and the lane for one head
+  a_offer_lane_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_fire && trunc_fire |-> sel_stream_s2 != trunc_pick)
+  else $error("%m: one head offered an engine and the commit lane in the same cycle");
+
+  a_offer_lane_ports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_valid && trunc_valid |-> disp_stream != trunc_stream)
+  else $error("%m: dispatch and engine-less commit offered for one stream at once");
+
   logic offer_preempted;
   logic trunc_preempted;
 
@@ -205,6 +217,39 @@ module hb_sched_chk (
       trunc_fire |-> sched_engineless_due[trunc_pick] &&
       (sched_waiting[trunc_pick] || sched_preempted[trunc_pick]))
   else $error("%m: truncation of a head that is not due, or not waiting or preempted");
+
+  // A head's rank is its own three cycles after the head changes, and no
+  // lane offer is made on an older one.
+  logic [767:0] head_key_q;
+  logic [15:0] head_new;
+  logic [15:0] head_new_q1;
+  logic [15:0] head_new_q2;
+
+  always_comb begin
+    for (int s = 0; s < Streams; s++) begin
+      head_new[s] = {sched_head_deadline[s*32+:32], sched_head_wseq[s*16+:16]} !=
+          head_key_q[s*48+:48];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_key_q  <= '0;
+      head_new_q1 <= '0;
+      head_new_q2 <= '0;
+    end else begin
+      for (int s = 0; s < Streams; s++) begin
+        head_key_q[s*48+:48] <= {sched_head_deadline[s*32+:32], sched_head_wseq[s*16+:16]};
+      end
+      head_new_q1 <= head_new;
+      head_new_q2 <= head_new_q1;
+    end
+  end
+
+  a_trunc_rank_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trunc_fire |-> !(head_new[trunc_pick] || head_new_q1[trunc_pick] || head_new_q2[trunc_pick]))
+  else $error("%m: engine-less commit offered on the rank of an earlier head");
 
   a_trunc_saved :
   assert property (@(posedge clk) disable iff (!rst_n) trunc_fire |=> trunc_saved == $past(
@@ -535,11 +580,19 @@ module hb_sched_chk (
         ~(running | ctx_load_abort);
   end
 
+  // A request is held once raised, so only its rise is checked against the point.
+  logic [3:0] abort_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_req_q <= 4'b0;
+    else abort_req_q <= load_abort_req;
+  end
+
   always_comb begin
     logic [3:0] owner;
     for (int e = 0; e < Engines; e++) begin
       owner = eng_incoming[e] ? eng_incoming_owner[e*4+:4] : eng_owner[e*4+:4];
-      abort_early[e] = load_abort_req[e] &&
+      abort_early[e] = load_abort_req[e] && !abort_req_q[e] &&
           (slack_of(owner) > load_guard(rank_q, second_q, owner));
     end
   end
@@ -557,14 +610,9 @@ module hb_sched_chk (
   else $error("%m: load abort requested before the dispatch was taken");
 
   for (genvar e = 0; e < Engines; e++) begin : g_load_abort
-    logic [3:0] loading_stream;
-
-    assign loading_stream = eng_incoming[e] ? eng_incoming_owner[e*4+:4] : eng_owner[e*4+:4];
-
     a_load_abort_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        load_abort_req[e] && !ctx_load_abort[e] && !sched_retire[loading_stream] &&
-        !cfg_disable_pulse[loading_stream] && !sched_halt_set[loading_stream] |=>
+        load_abort_req[e] && !ctx_load_abort[e] |=>
         load_abort_req[e] || (eng_state[e*2+:2] == EngineRunning))
     else $error("%m: load abort withdrawn before the answer or the start");
   end
