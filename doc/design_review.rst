@@ -407,8 +407,9 @@ section of the project overview, *Humpback-BP*.
        points are spaced by one commit (66 cycles) in deadline order by the
        window's rank. The lane takes the earliest deadline past its point
        and goes ahead of loads, saves and restores on the banks and of loads
-       and restores on the ring. The load, save and restore bounds are
-       restated with it ahead (206, 356 and 494 cycles). A new window still
+       and restores on the ring, while saves and restores share one round
+       robin behind it. The load, save and restore bounds are restated with
+       it ahead (206, 356 and 247 cycles). A new window still
        loading at its point is aborted in the load and joins the lane,
        which reverses entry 36, and a window past its dispatch limit is
        never given an engine.
@@ -461,3 +462,17 @@ section of the project overview, *Humpback-BP*.
        of its first window moves 66 cycles earlier and the stream counts
        twice in the other streams' ranks.
      - model self-test ``TruncationPoints`` and ``top_guard_gap_pair``
+   * - 44
+     - A preempted window's resume limit (521 cycles before its deadline)
+       and its lane point (136 + 66 r) were separate tests. From rank 6 on
+       the lane point comes first, so between the two the window was still
+       a resume candidate and already due on the commit lane, and both
+       offers could go out in one cycle.
+     - serious
+     - A window past its lane point is never a dispatch or resume
+       candidate, and the scheduler checker asserts that no stream is
+       offered an engine and the lane in the same cycle. A new head's rank
+       is used only once it has been computed from the head's own deadline.
+     - scheduler checker assertions ``a_offer_lane_apart`` and
+       ``a_trunc_rank_settled`` in every top-level test, model self-test
+       ``DispatchLimit``, and ``top_guard_saving``
