@@ -607,24 +607,31 @@ weakness that no committed test shows. The failing tests are listed with
 their reasons in `dv/tests/known_issues.txt`.
 
 - The fairness target (each stream within 3% of its own weighted share over
-  every 80,000 cycles at weights 1:2:4:8) is missed at every weight by
-  `make perf-fairness` (worst -38.9%, +14.6%, +8.3% and -6.6% at weights
-  1, 2, 4 and 8) and at weights 1, 2 and 4 by `top_fairness` (+16.7%,
-  -15.0%, +5.7%, with -2.7% at weight 8). Whole legs of 8 put a floor of
-  about 2% to 5% under the deviation at weight 1 and about 2% at weight 2
-  (Verification reading of the targets in the specification), so the
-  misses are well above the floor, and their cause beyond the whole legs
-  has not been traced. In `top_fairness`,
-  stream 0 (weight 1) is also 5.3% over its share over the three
-  intervals.
-- The deadline target (no window of the 15 nominal streams late over 2,000
-  windows while one stream runs at its cap) is missed by `make
-  perf-overload`: 5 of the 1,875 nominal windows are 73 to 133 cycles late.
-  They wait behind the other windows of a burst of sixteen streams in one
-  phase, which the specification does not protect (a window that needs the
-  cap can start at most about 850 cycles after it is ready). The scheduler
-  model of the same run gives 4. `top_overload` (six windows a stream) has
-  none late.
+  every 80,000 cycles at weights 1:2:4:8) is missed. `make perf-fairness`
+  was not run again on this tree; on the release 1.0 RTL it gave worst
+  deviations of -38.9%, +14.6%, +8.3% and -6.6% at weights 1, 2, 4 and 8.
+  On the scheduler's timing model (`dv/model/hb_fair_trace.py`) of the same
+  run with the deadline guard and the held-engine top-up, the worst
+  deviations are +24.9%, -18.0%, -22.0% and -4.4%, every stream is within
+  0.6% of its share over the whole run, and no heavier weight is served
+  less. The trace puts the misses beyond the whole-leg floor on two
+  mechanisms (Shares under saturation in the microarchitecture): legs held
+  over share while the waiting windows had no credit to ask for a stop,
+  which the held-engine top-up removes, and credit that piles up while a
+  stream's head cannot be dispatched around a burst of deadlines, which
+  the rules do not remove. `top_fairness` (three intervals) is listed in
+  `dv/tests/known_issues.txt` with its figures.
+- The deadline target (no nominal window truncated or late over 2,000
+  windows while one stream runs at its cap) is missed. `make perf-overload`
+  was not run again on this tree; on the release 1.0 RTL 5 of the 1,875
+  nominal windows were committed 73 to 133 cycles late. On the scheduler's
+  timing model of the run with the deadline guard, no frame is late and 4
+  of the 1,875 nominal windows are truncated (streams 5, 7, 13 and 14, at
+  199, 191, 174 and 168 of 200 iterations). The same four are truncated
+  when the overloaded stream's windows end at once, so the overloaded
+  stream adds no miss, and all four wait behind the other windows of a
+  burst of sixteen streams in one phase, which no scheduler rule can
+  protect (Isolation in the microarchitecture).
 - The isolation arithmetic of the deadline guard closes only for a
   victim's save of up to 182 cycles (Isolation in the microarchitecture).
   At the save's proven bound under contention it does not close, and a
