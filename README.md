@@ -138,7 +138,12 @@ CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to
 ## Measured results
 
 The figures in the first table were measured by one `make test` run of
-release 1.0 on the scenarios in `dv/tests/cases`.
+release 1.0 on the scenarios in `dv/tests/cases`. The deadline guard
+changes the sharing, load and restore figures, and those rows have not been
+measured again on this tree, which adds the guard's tests and its checker
+assertions (each truncated frame committed by its deadline, every load,
+save, restore and engine-less commit within its proven bound) to `make
+coverage` instead.
 
 | Quantity | Target | Measured |
 |---|---|---|
