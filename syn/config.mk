@@ -14,10 +14,13 @@ HB_ENGINE_UNITS := hb_cnu hb_vnu hb_emem hb_relay
 # syn/ that connects them as hb_top does.
 HB_LAYOUT_BLOCKS := hb_ing_ram
 
+# Shared units without a macro are laid out as they stand.
+HB_SHARED_UNITS := hb_sched
+
 # sources from the shipped build list of the chosen top
 ifneq ($(filter $(DESIGN_NAME),$(HB_ENGINE_UNITS)),)
   HB_LIST := $(HB_ROOT)/rtl/hb_eng.f
-else ifneq ($(filter $(DESIGN_NAME),$(HB_LAYOUT_BLOCKS)),)
+else ifneq ($(filter $(DESIGN_NAME),$(HB_LAYOUT_BLOCKS) $(HB_SHARED_UNITS)),)
   HB_LIST := $(HB_ROOT)/rtl/hb_top.f
 else
   HB_LIST := $(HB_ROOT)/rtl/$(DESIGN_NAME).f

@@ -18,32 +18,29 @@ set port_driver_cell sg13g2_buf_2
 set port_driver_pin X
 set port_load 0.01
 
-# The port flops sit on the block's own clock tree, so port delays are taken
-# against a virtual clock with that tree's insertion delay. The early and late
-# values bound what the layouts of make pnr measured, 1.33 ns (fast corner)
-# and 1.83 ns (slow corner) in hb_cnu and 0.90 ns and 1.30 ns in hb_ing_ram.
-# Other tops take the hb_cnu values.
-if { [current_design] eq "hb_ing_ram" } {
-  set io_latency_early 0.8
-  set io_latency_late 1.4
-} else {
-  set io_latency_early 1.2
-  set io_latency_late 2.0
-}
-
+# The flops behind the ports sit on the block's own clock tree, which has a
+# different insertion delay at each corner (in the layouts of make pnr about
+# 1.3 ns fast and 1.8 ns slow in hb_cnu). Port delays are therefore taken
+# against the clock as it arrives at one flop of the block (-reference_pin):
+# before clock tree synthesis that is the ideal clock, after it the
+# propagated clock of that corner, so each corner's setup and hold checks
+# use that corner's own tree rather than one bound for both.
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
-create_clock -name clk_io -period $clk_period
-set_clock_latency -source -early $io_latency_early [get_clocks clk_io]
-set_clock_latency -source -late $io_latency_late [get_clocks clk_io]
-set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks {clk clk_io}]
-set_clock_uncertainty -hold $clk_hold_uncertainty [get_clocks {clk clk_io}]
+set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $clk_hold_uncertainty [get_clocks clk]
+
+set reg_clock_pins {}
+foreach pin [all_registers -clock_pins] {
+  lappend reg_clock_pins [get_full_name $pin]
+}
+set port_ref_pin [get_pins [lindex [lsort $reg_clock_pins] 0]]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $input_delay_max -clock clk_io $data_inputs
-set_input_delay -min $input_delay_min -clock clk_io $data_inputs
-set_output_delay -max $output_delay_max -clock clk_io [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
+set_input_delay -max $input_delay_max -clock clk -reference_pin $port_ref_pin $data_inputs
+set_input_delay -min $input_delay_min -clock clk -reference_pin $port_ref_pin $data_inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $port_ref_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $port_ref_pin [all_outputs]
 
 set_driving_cell -lib_cell $port_driver_cell -pin $port_driver_pin $data_inputs
 set_load $port_load [all_outputs]
