@@ -217,10 +217,11 @@ SYN_WORK ?= $(BUILD)/syn
 synth:
 	bash syn/synth_all.sh $(SYN_WORK)
 
-# layout of hb_cnu and of the syndrome ingest with its SRAM, not part of CI
+# layout of hb_cnu, of the syndrome ingest with its SRAM and of the scheduler,
+# not part of CI
 
 PNR_WORK ?= $(BUILD)/pnr
-PNR_BLOCKS ?= hb_cnu hb_ing_ram
+PNR_BLOCKS ?= hb_cnu hb_ing_ram hb_sched
 
 pnr:
 	@mkdir -p $(PNR_WORK)
@@ -236,7 +237,7 @@ pnr:
 # gate-level tests of the routed blocks against their RTL, after make pnr
 
 GLS_WORK := $(BUILD)/gls
-GLS_BLOCKS ?= hb_cnu hb_ing_ram
+GLS_BLOCKS ?= hb_cnu hb_ing_ram hb_sched
 GLS_CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_SRAM_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 IVERILOG ?= iverilog
@@ -256,6 +257,10 @@ GLS_RTL_hb_ing_ram := syn/hb_ing_ram.v $(wildcard rtl/top/hb_ing*.v) $(wildcard 
   $(GLS_SRAM_MODELS)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
   $(GLS_SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 GLS_FLAGS_hb_ing_ram := -DHB_SRAM_MACROS
+GLS_TB_hb_sched := hb_sched_gls_tb
+GLS_ARGS_hb_sched := dv/tests/cases/gls_sched.args
+GLS_RTL_hb_sched := $(wildcard rtl/top/hb_sched*.v)
+GLS_FLAGS_hb_sched :=
 
 gls:
 	@status=0; \
