@@ -17,7 +17,10 @@ def drc_count(path):
     return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
 
 
-def block_figures(reports):
+def block_figures(reports, results):
+    gds = results / "6_final.gds"
+    if not gds.is_file() or gds.stat().st_size == 0:
+        raise MissingReport(f"{gds} is missing or empty")
     path = reports / "hb_metrics_route.txt"
     metrics = read_metrics(path)
     if "routed" not in metrics:
@@ -113,8 +116,9 @@ def main():
     unfinished = []
     for block in options.blocks:
         reports = work / block / "reports" / PLATFORM / block / "base"
+        results = work / block / "results" / PLATFORM / block / "base"
         try:
-            rows.append((block, block_figures(reports)))
+            rows.append((block, block_figures(reports, results)))
         except MissingReport as error:
             try:
                 unfinished.append((block, str(error), stage_figures(reports)))
@@ -147,6 +151,7 @@ def main():
     # A block that did not finish routing fails, with its last timing view.
     for block, reason, staged in unfinished:
         lines.append(f"{block}: not routed ({reason})")
+        failures.append(f"{block}: not routed")
         if staged is None:
             lines.append(f"{block}: no timing view after clock tree synthesis either")
             continue
@@ -158,7 +163,6 @@ def main():
                      f"hold slack {worst(figures, 'slow', 'min'):+.3f} / "
                      f"{worst(figures, 'fast', 'min'):+.3f} ns (slow / fast), power "
                      f"{figures['power_slow']:.2f} / {figures['power_fast']:.2f} mW")
-        failures.append(f"{block}: not routed")
 
     text = "\n".join(lines) + "\n"
     (work / "summary.txt").write_text(text)
