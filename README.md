@@ -92,9 +92,9 @@ Built and tested:
 - Registers, counters, error log and interrupt over AXI4-Lite, and a C header.
 - Stream and epoch tags checked on every shared-memory access.
 
-`make pnr` takes `hb_cnu` and the syndrome ingest with its SRAM through
-global routing at 80 MHz, but detailed routing does not finish (see Known
-issues).
+`make pnr` takes `hb_cnu`, the syndrome ingest with its SRAM and the
+scheduler through global routing at 80 MHz, but no block has finished
+detailed routing yet (see Known issues).
 
 ## Running the checks
 
@@ -112,8 +112,8 @@ reasonable time.
 | `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the last `make test` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
 | `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
-| `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out `hb_cnu` and the syndrome ingest with its ring SRAM (`hb_ing_ram`, with a power grid that joins the macro supply pins) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block (work folder `PNR_WORK`) |
-| `make gls` | the routed netlist of each block in `GLS_BLOCKS` (`hb_cnu` and `hb_ing_ram`) in Icarus with the PDK cell and SRAM models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first; `GLS_NETLIST_<block>` takes another netlist) |
+| `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out each block in `PNR_BLOCKS` (`hb_cnu`, the syndrome ingest with its ring SRAM as `hb_ing_ram` with a power grid that joins the macro supply pins, and the scheduler `hb_sched`) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block, failing for a block without a routed view or GDS (work folder `PNR_WORK`) |
+| `make gls` | the routed netlist of each block in `GLS_BLOCKS` (`hb_cnu`, `hb_ing_ram` and `hb_sched`) in Icarus with the PDK cell and SRAM models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first; `GLS_NETLIST_<block>` takes another netlist) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
@@ -215,13 +215,14 @@ placement, so there are no wire parasitics, and only data pins are timed
 because resets are not buffered yet. Both checks are made at the slow
 corner (1.08 V, 125 C) and at the fast corner (1.32 V, -55 C).
 
-Port delays are taken against a virtual clock (`clk_io` in
-`syn/constraint.sdc`) that carries the insertion delay of the block's own
-clock tree, 1.2 ns early and 2.0 ns late, because inside the chip the flops
-on the other side of a port sit on the same tree. Before clock tree
-synthesis the block's own flops see an ideal clock with no latency, so in
-these views every input path is charged up to 2.0 ns that a real tree
-would give back.
+These figures were taken with the earlier port constraints, which timed
+the ports against a virtual clock with the insertion delay of the block's
+own clock tree, 1.2 ns early and 2.0 ns late. Before clock tree synthesis
+the block's own flops see an ideal clock with no latency, so in these views
+every input path was charged up to 2.0 ns that a real tree would give back.
+`syn/constraint.sdc` now takes the port delays against the clock at one flop
+of the block (see Layout), which before clock tree synthesis is the ideal
+clock itself. `make synth` has not been run again with it.
 
 | Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
 |---|---|---|---|---|---|---|
@@ -249,9 +250,8 @@ missed 80 MHz by 2.17 ns at the slow corner.
 buffering, placement parasitics, ideal clock). It has 66,475 cells in 0.79
 mm2, -0.84 ns of setup slack at the slow corner and +0.07 ns of hold slack
 at the fast corner. Every failing path starts at a `cnu_in_v2c` port, which
-this view charges the virtual clock's 2.0 ns against a capture clock with no
-latency. After clock tree synthesis in the layout below, the same block
-meets setup by +0.92 ns.
+the earlier constraints charged the virtual clock's 2.0 ns against a capture
+clock with no latency.
 
 ### Coverage
 
@@ -291,84 +291,115 @@ average of about 6 to 9.
 
 ### Layout
 
-`make pnr` lays out two blocks with the OpenROAD flow for IHP SG13G2 at
-80 MHz, from synthesis to GDS. They are `hb_cnu` and the syndrome ingest
-with its 1024x64 ring SRAM (`hb_ing_ram`, the wrapper in `syn/hb_ing_ram.v`).
-The macro's power grid (`syn/pdn_sram.tcl`) joins its VDD!, VDDARRAY! and
-VSS! bars on Metal4 to Metal5 stripes, which reach the core grid through
-TopMetal1. The flow repairs hold with a margin of 0.2 ns after clock tree
-synthesis and again after global routing, and `syn/run_pnr.sh` reports
-timing and power at both corners after clock tree synthesis, after global
-routing and after routing. `python3 syn/summarize_pnr.py <work> <blocks>`
-prints the routed figures and fails for a block that has no routed view,
-giving its last view instead. The netlists after clock tree synthesis and
-after global routing are written as `4_cts.odb.v` and `5_1_grt.odb.v` beside
-the flow's results, so `make gls` can run before routing ends (`make gls
+`make pnr` lays out three blocks with the OpenROAD flow for IHP SG13G2 at
+80 MHz, from synthesis to GDS, all from `syn/config.mk` and
+`syn/constraint.sdc`. They are `hb_cnu`, the syndrome ingest with its
+1024x64 ring SRAM (`hb_ing_ram`, the wrapper in `syn/hb_ing_ram.v`) and the
+scheduler with its sixteen stream slots (`hb_sched`, from `rtl/hb_top.f`
+without a wrapper). The macro's power grid (`syn/pdn_sram.tcl`) joins its
+VDD!, VDDARRAY! and VSS! bars on Metal4 to Metal5 stripes, which reach the
+core grid through TopMetal1. The flow repairs hold with a margin of 0.2 ns
+after clock tree synthesis and again after global routing, and
+`syn/run_pnr.sh` reports timing and power at both corners after clock tree
+synthesis, after global routing and after routing. `python3
+syn/summarize_pnr.py <work> <blocks>` prints the routed figures and fails for
+a block that has no routed view or no GDS, giving its last view instead. The
+netlists after clock tree synthesis and after global routing are written as
+`4_cts.odb.v` and `5_1_grt.odb.v` beside the flow's results, so `make gls`
+can run before routing ends (`make gls
 GLS_NETLIST_hb_cnu=<work>/hb_cnu/results/ihp-sg13g2/hb_cnu/base/5_1_grt.odb.v`,
-and likewise `GLS_NETLIST_hb_ing_ram`).
+and likewise for the other blocks).
 
-No layout finished the flow, so there are no routed slack, DRC or antenna
-figures and no GDS. The table gives the last view of each block on the
-release RTL and constraints. The `hb_cnu` row comes from a `make pnr` run
-made before `syn/grt_layers.tcl` was added. The ingest's row comes from the
-clock-tree view of a `make pnr` run, taken on through global and detailed
-routing with that script. Slack is in ns at the
-slow corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for the cells,
--55 C for the SRAM), with reset recovery and removal included, and power uses
-the flow's default activity. Both blocks meet setup and hold at 80 MHz at
-both corners in that view.
+The scheduler is over the 40,000 cells up to which the specification lays
+a block out whole. It has 106,109 cells as synthesized, 50,027 of them
+other than the mapper's buffers, and 64,631 after global routing and its
+repair. We lay it out whole at all sixteen streams all the same. It is
+smaller than `hb_cnu` after clock tree synthesis (64,515 cells against
+69,625), and its port widths are written for sixteen streams, so a reduced
+stream count would need a change to the RTL.
+
+Port delays are taken against the clock as it arrives at one flop of the
+block (`-reference_pin` on the clock pin of the first register in sorted
+order, for example `cnu_addr_s1[0]` in `hb_cnu`). Before clock tree
+synthesis that is the ideal clock. After it each corner uses its own
+propagated tree, so the port paths are timed as if the flops on the other
+side of the port sat on the same tree. Every port has its own minimum and
+maximum input or output delay. The floorplan of each block read the
+constraints without error and kept the reference pin on every port delay.
+The ports are not otherwise excluded, and the only timing exception is the
+reset port of `hb_top` (see Waivers), which applies to no layout block.
+
+The table gives the latest view of each block from the `make pnr` runs
+on this tree (`NUM_CORES=3 bash syn/run_pnr.sh <block> <work>`, the three
+blocks side by side on the shared machine). Slack is in ns at the slow
+corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for the cells,
+-55 C for the SRAM), with reset recovery and removal included, and power
+uses the flow's default activity. Utilization is the cell area of the table
+over the core less the macro.
 
 | Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Power, slow / fast (mW) |
 |---|---|---|---|---|---|---|---|---|
-| `hb_cnu` | after global routing and its repair, global route parasitics, Metal2 and Metal3 derated by 5% | 80,495 | 1.030 | none | 26% of a 2.03 mm square die | +0.240 / +4.394 | +0.279 / +0.210 | 94.0 / 148.5 |
-| `hb_ing_ram` | after global routing and its repair, global route parasitics, Metal2 and Metal3 derated by 50% | 30,841 | 0.554 | 1 (0.264) | 38% of a 1.51 mm square die | +0.005 / +4.281 | +0.227 / +0.200 | 32.6 / 51.6 |
+| `hb_cnu` | after global routing and its repair, global route parasitics | 69,693 | 0.863 | none | 22% of a 2.03 mm square die | +0.055 / +5.023 | +0.546 / +0.192 | 78.3 / 123.4 |
+| `hb_ing_ram` | after global routing and its repair, global route parasitics | 30,216 | 0.538 | 1 (0.264) | 28% of a 1.51 mm square die | +0.156 / +4.446 | +0.281 / +0.202 | 32.5 / 51.4 |
+| `hb_sched` | after global routing and its repair, global route parasitics | 64,631 | 0.893 | none | 24% of a 1.96 mm square die | -0.266 / +3.328 | +0.536 / +0.202 | 35.3 / 54.9 |
 
-Global routing left no overflow in either block. In `hb_cnu`, routed with
-the platform's derating of 5% on every layer, it used 15.4% of the routing
-resources and put 88% of its wiring demand on Metal2 and Metal3. With
-`syn/grt_layers.tcl`, which halves the capacity of those two layers, the
-ingest's global routing moved a quarter of its demand to Metal4 and Metal5
-(it had put 97% on Metal2 and Metal3 with the platform's derating). The worst setup path of the ingest runs from the
-`cfg_class` port into the stream state, and that of `hb_cnu` from a
-`cnu_in_v2c` port into the first stage of a check node. Hold repair after
-clock tree synthesis and after global routing ends every path with at least
-+0.2 ns, the SRAM data inputs included. It is costly, though. In `hb_cnu`
-6,098 endpoints started below the margin (worst -0.84 ns, at a
-`cnu_out_c2v` port) and took 12,797 delay cells, and in the ingest 3,794
-endpoints (worst -0.57 ns, at an `ing_err_code` port) took 4,050. The hold
-check of an output port captures at the virtual clock's late latency, which
-lies 0.7 ns after the fast corner's real tree in `hb_cnu`, so the bound that
-keeps the port paths safe at both corners also pads them at the fast one.
+Global routing left no overflow in any block, and with Metal2 and Metal3
+halved it put 38% of the wiring demand of `hb_cnu` on Metal4 and Metal5,
+26% of the ingest's and 30% of the scheduler's. `hb_cnu` and the ingest
+meet setup and hold at both corners in this view. The worst setup path of
+`hb_cnu` ends in the first stage of a check node, and that of the ingest
+runs from the `cfg_class` port into the stream state.
 
-The port delays are taken against the virtual clock `clk_io` (see the
-synthesis figures). Its latencies bound the block's own clock tree, 1.2 ns
-early and 2.0 ns late for `hb_cnu` (whose tree has 1.33 ns at the fast
-corner and 1.83 ns at the slow one) and 0.8 ns and 1.4 ns for the ingest
-(0.90 ns and 1.30 ns). With the `hb_cnu` values the ingest missed setup by
-0.059 ns after global routing on the same `cfg_class` paths. Before the
-virtual clock, the port delays were taken against an ideal clock, and hold
-repair padded the `cnu_in_v2c` input paths of `hb_cnu` until they missed
-setup.
+The scheduler misses setup at the slow corner on 7 endpoints, each reached
+from an input port through logic that the port's budget of 3.75 ns leaves
+too little time for. The worst four run from `cfg_weight` through the
+balance-times-weight products of the stop pick into `stop_pick_q` (-0.266
+to -0.221 ns), two from `eng_state` into the first stage of the dispatch
+selection (-0.047 and -0.029 ns) and one from `win_stream` into a queue
+entry (-0.020 ns). The stop pick already missed by 0.020 ns after clock
+tree synthesis. Global route parasitics took the block to -0.719 ns on 343
+endpoints, and the repair after global routing left these 7. The worst path
+of every failing endpoint starts at an input port.
+
+Detailed routing had not finished on any block when these figures were
+taken, so the table has no routed row. The machine ran at a load average of
+about 20 to 30 through these runs. On the ingest the router's first iteration left 8,191
+violations after 40 minutes (21 CPU minutes on three threads) and the
+second 1,861 after 26 minutes, close to the 8,591 and 1,754 of the earlier
+run that reached zero in its fourth. The ingest reached the detailed router
+1 hour 28 minutes after its run started, `hb_cnu` after 2 hours 40 minutes
+and the scheduler after 2 hours 52 minutes. Pin access alone took 42
+minutes in the global routing step of `hb_cnu`.
+
+Hold repair no longer starts from violations at the ports. The earlier
+constraints took the port delays against a virtual clock with one early and
+one late latency for both corners, and there `hb_cnu` started with 6,098
+endpoints below the margin (worst -0.84 ns, at a `cnu_out_c2v` port) and
+took 12,797 delay cells, and the ingest 3,794 endpoints (worst -0.57 ns, at
+an `ing_err_code` port) took 4,050. With the reference pin, no endpoint of
+any block had negative hold slack before repair, and the cells that the
+repair still adds lift paths of 0 to 0.2 ns up to the margin. In `hb_cnu`
+2,851 of the 3,732 cells after clock tree synthesis lie on nets that lead to
+an output port, against 72 of 3,760 in the ingest and 106 of 2,270 in the
+scheduler (counted in the netlists after clock tree synthesis).
+
+| Block | Endpoints below 0.2 ns after clock tree synthesis | Worst before repair (ns) | Delay cells after clock tree synthesis | Delay cells after global routing | Delay cells with the earlier constraints |
+|---|---|---|---|---|---|
+| `hb_cnu` | 5,872 | 0.000 (`cnu_out_c2v[1487]`) | 3,732 | 68 | 12,797 |
+| `hb_ing_ram` | 3,765 | +0.024 (`ing_err_code[0]`) | 3,760 | 29 | 4,050 |
+| `hb_sched` | 2,288 | +0.032 (`cnt_iter_inc[0]`) | 2,270 | 8 | not laid out |
 
 `hb_cnu` has 6,211 ports. With the ports one track apart, the pin placer
 put them along one edge, and global routing failed with horizontal overflow
 beside that edge after 30 extra iterations. Two tracks apart the ports
-spread over the die's edges, and global routing finished without extra
-iterations.
+spread over the die's edges.
 
-The detailed router is the step that does not finish. With the platform's
-derating of 5% on every layer, its first iteration on the ingest took 25
-minutes (58 CPU minutes on three threads) and left 18,138 violations, 12,828
-of them Metal2 shorts and spacing, and the next two iterations brought them
-only to about 8,000. With Metal2 and Metal3 derated by 50%
-(`syn/grt_layers.tcl`), the run in the table left 8,591 violations after the
-first iteration, in 11 minutes, 1,754 after the second, 1,606 after the
-third and none after the fourth, about 35 minutes after the router started.
-The flow's antenna repair then inserts diodes and routes again, and it was
-still clearing the last antenna violation when the release was cut, so the
-run has no final netlist, extraction or GDS yet. The `hb_cnu` run, made with the platform's derating, reached the
-detailed router and was stopped in its first iteration, because it could not
-finish before the cut and its cores were needed for the release runs.
+`syn/grt_layers.tcl` halves the global routing capacity of Metal2 and
+Metal3, so that the longer wires move up to Metal4 and Metal5. With the
+platform's derating of 5% on every layer, an earlier ingest run left 18,138
+violations after the detailed router's first iteration, 12,828 of them
+Metal2 shorts and spacing, and about 8,000 after the third. With the halved
+layers it left 8,591, 1,754, 1,606 and none after four iterations.
 
 `syn/make_tracks.tcl` lays the routing tracks on the pitches of the
 technology LEF. The platform's track script puts the Metal2 and Metal4
@@ -376,24 +407,39 @@ tracks at 0.42 um and the Metal3 and Metal5 tracks at 0.48 um, so the tracks
 miss the 0.48 um site and the 3.78 um row, and pin access then took 43 to 58
 CPU minutes a block.
 
-`make gls` ran on the netlists after global routing and its repair. Detailed
-routing changes a netlist only by antenna diodes and fill cells, so these
-are the cells of the final netlist up to those. The `hb_cnu` netlist with the
-PDK's cell models in Icarus matched the RTL in every one of 2,000 cycles
-from seed 1729, after an X start through reset, with 1,522 valid outputs, 67
-of them with the integrity flag, in 6 minutes 16 seconds.
+`make gls` ran on the netlists after clock tree synthesis and hold repair
+of these runs (`make gls-<block> GLS_NETLIST_<block>=<work>/<block>/results/ihp-sg13g2/<block>/base/4_cts.odb.v`),
+because no block had a routed netlist yet. Global routing and its repair
+added 68 cells to `hb_cnu`, 30 to the ingest and 116 to the scheduler, and
+detailed routing adds only antenna diodes and fill, so these netlists differ
+from the final ones by those cells. Each block is simulated with the PDK's
+cell models in Icarus beside its RTL, from an X start through reset, and
+every output is compared in every cycle. All three passed.
 
-The syndrome ingest was simulated the same way, with the SRAM macro's model
-below both the netlist and the RTL. The testbench streams packets to six
-streams on classes of one, two and three data beats, with gaps, bad lengths,
-bad TDEST, stale numbers and packets for disabled streams among them. It
-enables, disables and halts streams as the register file and the error paths
-would, and loads and releases every window that is announced. The netlist
-matched the RTL in all 30,000 cycles from seed 1729, over 3,516 packets,
-720 windows, 17,249 syndrome responses (889 of them tag errors) and 935
-error events, in 4 minutes 48 seconds. A one-gate fault in a copy of the
-netlist after clock tree synthesis (an AND on `syn_rsp_data[5]` or on
-`syn_rsp_tag_err` turned into an OR) was reported as a mismatch.
+| Block | Seed and cycles | Activity checked | Time |
+|---|---|---|---|
+| `hb_cnu` | 1729, 2,000 | 1,522 valid outputs, 67 of them with the integrity flag | 4 min 41 s |
+| `hb_ing_ram` | 1729, 30,000 | 3,516 packets, 720 windows, 17,249 syndrome responses (889 tag errors), 935 error events of all seven kinds | 6 min 0 s |
+| `hb_sched` | 1729, 20,000 | 624 dispatches (54 resumes, 105 beside a save), 199 stop, 67 truncate and 9 abort requests, 78 truncations, 571 commits, 105 saves, 3 context drops, 10 load aborts | 5 min 8 s |
+
+The scheduler's testbench (`hb_sched_gls_tb`) models the engines, the
+context manager and the commit unit around both copies. An engine loads a
+dispatched window, runs iterations of 4 to 13 cycles in legs of 8 or 16,
+finishes after a few iterations or at the cap, stops at a leg boundary when
+asked, is saved and goes idle, and a load can be aborted. Truncations are
+committed some cycles after they are taken. The host enables streams with
+random weights, caps and periods, and disables and halts them now and then,
+often while their window is being saved. The run fails unless it reaches
+the minimums of `dv/tests/cases/gls_sched.args` and at least one load
+beside a save, truncate request, abort request, save, context drop and load
+abort. A one-gate fault in a scratch copy of its netlist after clock tree
+synthesis (a NAND in the fan-in of the preemption counter pulses turned into
+a NOR) was reported as 559 mismatches, the first in cycle 892. In a copy of
+the `hb_cnu` netlist after clock tree synthesis, a NOR in the fan-in of the
+integrity flag turned into a NAND was reported from the second cycle after
+reset on (1,484 mismatches). The ingest's testbench was checked the same way
+on an earlier netlist (an AND on `syn_rsp_data[5]` or on `syn_rsp_tag_err`
+turned into an OR).
 
 ### Mutants
 
@@ -524,28 +570,25 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- No layout finished detailed routing, so there are no routed slack, DRC,
-  antenna or utilization figures, no GDS, and no gate-level test of a routed
-  netlist. Each block has had four attempts, two of them on the release RTL.
-  The best views are after global routing and its repair, where both
-  blocks meet setup and hold at 80 MHz at both corners (`hb_cnu` +0.240 ns
-  of setup at the slow corner, the ingest +0.005 ns), and `make gls` passes
-  on those netlists (see Layout). With the platform's global routing the
-  detailed router left about 8,000 Metal2 shorts and spacing violations on
-  the ingest after three iterations of about 25 minutes each. With Metal2
-  and Metal3 derated by half it left 1,754 after two iterations and none
-  after the fourth, but the release was cut while the flow's antenna repair
-  was still routing around its diodes. `hb_cnu` has not been through
-  detailed routing with that derating.
-- The port delays of the layouts are taken against a virtual clock whose
-  early and late latencies bound the block's own clock tree at both
-  corners. Hold repair then pads port paths at the fast corner (12,797
-  delay cells in `hb_cnu`, 4,050 in the ingest), because the late latency
-  lies well after the fast corner's tree. In the views before clock tree
-  synthesis the same latency is charged to every input path against an
-  ideal capture clock, so `make synth`'s placed `hb_cnu` shows -0.84 ns of
-  setup on its `cnu_in_v2c` paths, which meet setup by +0.24 ns after
-  global routing.
+- No layout has finished the flow, so there are no routed slack, DRC or
+  antenna figures and no GDS, and the gate-level tests ran on the netlists
+  after clock tree synthesis rather than routed ones. The `make pnr` runs of the three blocks were still in detailed routing
+  when the figures were taken, the ingest in its third iteration (1,861
+  violations after the second) and `hb_cnu` and the scheduler in pin access
+  before their first. The best views are after global routing and its
+  repair, where `hb_cnu` and the ingest meet setup and hold at both corners
+  and the scheduler misses setup by 0.266 ns (see Layout).
+- Hold repair still pads paths that already meet hold, because the flow's
+  margin is 0.2 ns. It added 3,800 delay cells to `hb_cnu`, 3,789 to the
+  ingest and 2,278 to the scheduler, although no endpoint had negative hold
+  slack before repair. The placed `hb_cnu` of `make synth` (-0.84 ns of
+  setup on its `cnu_in_v2c` paths) was taken with the earlier port
+  constraints and has not been run again.
+- The scheduler misses setup at the slow corner by up to 0.266 ns after
+  global routing, on 7 paths from its `cfg_weight`, `eng_state` and
+  `win_stream` ports into the stop pick, the dispatch selection and a queue
+  entry (see Layout). The paths must be shortened in the RTL, which has not
+  been done.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine and in the shared part), because the macros ask for a long hold
   time. The flow's hold repair has been run only in the layout of the
@@ -555,8 +598,8 @@ their reasons in `dv/tests/known_issues.txt`.
   engine port is not checked as a whole.
 - No top-level test runs on a synthesized netlist of `hb_top` (about 1.5
   million cells). The gate-level tests run on the layout netlists of
-  `hb_cnu` and `hb_ing_ram` only, and both leave reset from an X start with
-  every control output known and equal to the RTL.
+  `hb_cnu`, `hb_ing_ram` and `hb_sched` only, and all three leave reset
+  from an X start with every output known and equal to the RTL.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
