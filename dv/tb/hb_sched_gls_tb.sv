@@ -257,9 +257,9 @@ module hb_sched_gls_tb;
   reg            idle_seen         [0:HB_NUM_ENGINES-1];
 
   // commit, save and drop events, one of each per cycle
-  integer        queue_stream      [0:QUEUES-1][0:EVENT_DEPTH-1];
-  integer        queue_at          [0:QUEUES-1][0:EVENT_DEPTH-1];
-  integer        queue_count       [0:QUEUES-1];
+  integer        queue_stream      [        0:QUEUES-1] [0:EVENT_DEPTH-1];
+  integer        queue_at          [        0:QUEUES-1] [0:EVENT_DEPTH-1];
+  integer        queue_count       [        0:QUEUES-1];
 
   // handshakes of the cycle before the edge
   reg            disp_fire;
@@ -508,9 +508,8 @@ module hb_sched_gls_tb;
             eng_iter_tick[engine] = 1'b1;
             iterations_left[engine] = iterations_left[engine] - 1;
             leg_iterations[engine] = leg_iterations[engine] + 1;
-            if (leg_iterations[engine] ==
-                ctx_eng_leglen[engine*HB_LEGLEN_W+:HB_LEGLEN_W]) begin
-              eng_leg_tick[engine] = 1'b1;
+            if (leg_iterations[engine] == ctx_eng_leglen[engine*HB_LEGLEN_W+:HB_LEGLEN_W]) begin
+              eng_leg_tick[engine]   = 1'b1;
               leg_iterations[engine] = 0;
             end
             if (iterations_left[engine] <= 0 || trunc_asked[engine]) begin
@@ -596,7 +595,7 @@ module hb_sched_gls_tb;
       for (stream = 0; stream < HB_NUM_STREAMS; stream = stream + 1) begin
         if (!win_valid && cfg_enabled[(first+stream)%HB_NUM_STREAMS] &&
             next_window_at[(first+stream)%HB_NUM_STREAMS] <= cycle) begin
-          win_valid = 1'b1;
+          win_valid  = 1'b1;
           win_stream = (first + stream) % HB_NUM_STREAMS;
         end
       end
