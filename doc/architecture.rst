@@ -719,16 +719,22 @@ protect running windows when an engine has to be stopped.
 
 A stream is backlogged while it is enabled, not halted and has a window in
 any state, committing included, and also in the 4 cycles after the cycle in
-which its last window is committed (``HB_SCHED_LINGER``). A window that
-becomes ready while its predecessor commits, or within those cycles, so
-finds its stream still backlogged, and credit is never forfeited between two
-windows of one stream. A stream is active when it is backlogged and its head
-window can be dispatched or is loading, running or saving.
+which its last window is committed (``HB_SCHED_LINGER``). When that window
+was truncated, the 4 cycles count from its deadline instead if that comes
+later, because the deadline guard commits it early and the stream's next
+window becomes ready only at that deadline. A window that becomes ready
+while its predecessor commits, or within those cycles, so finds its stream
+still backlogged, and credit is never forfeited between two windows of one
+stream. A stream is active when it is backlogged and its head window can be
+dispatched or is loading, running or saving.
 
 A top-up happens in every cycle in which at least one stream is active and
-no active stream has D > 0. Only active streams decide it, so a stream that
-cannot use its credit (its head committing behind a full output bank, for
-example) never holds the other streams back.
+no active stream has D > 0. A top-up also happens in a cycle in which an
+engine runs a window of a stream with D <= 0, the head of at least one
+active stream is waiting or preempted, and none of those waiting streams
+has D > 0 (see Shares under saturation). Only active streams decide it, so
+a stream that cannot use its credit (its head committing behind a full
+output bank, for example) never holds the other streams back.
 
 Both values change once per cycle, and the new values hold from the next
 cycle. With k the iterations that the engines completed for the stream's
@@ -739,14 +745,27 @@ is enabled and not halted (c = 0 otherwise):
   in the cycle, and then held within -2048 to 2047;
 * B becomes B + c - k, held within -2048 to 2047.
 
+A stream that becomes backlogged with D = 0 (it was not backlogged in the
+cycle before) also gets c = Q x w in that cycle when it is enabled and not
+halted, with or without a top-up, and never more than Q x w in one cycle. A
+window of a stream back from an idle spell so has credit two cycles after
+it is announced and can ask for a stop at once, instead of waiting up to
+about 180 cycles for the next top-up.
+
 Q is the quantum of 2 iterations (``HB_SCHED_QUANTUM``, see below) and w
-the stream's weight. The status used (backlogged, enabled,
-halted, weight) is that of the cycle itself, which port events of earlier
-cycles have set. A stream that is idle so never banks credit in D, and it
-repays a debt at its weighted rate, as it would have done backlogged. Its
+the stream's weight. The status used (backlogged, enabled, halted, weight,
+the head's state and whether an engine runs) is that of the cycle itself,
+which port events of earlier cycles have set. A stream that is idle so never
+banks credit in D, and it repays a debt at its weighted rate, as it would
+have done backlogged. Its
 balance keeps growing while it is idle, so a stream that uses little of its
 share carries a large B, and one that takes engine time whenever it can (a
 stream fed never-converging windows) a small or negative B.
+
+For the second top-up condition, an engine that enters RUNNING in cycle t
+counts as running from cycle t + 1, and a head that has been offered an
+engine counts as waiting up to the cycle in which the context manager takes
+the offer.
 
 A stream is eligible when it is backlogged and D > 0, and over its share
 when D <= 0. The weight register is sampled at each dispatch of the
@@ -764,13 +783,13 @@ The quantum sets how much credit a top-up hands out. A small quantum spreads
 each stream's credit over many short turns, which brings every stream's
 share in a fixed interval closer to its weighted share, but it costs more
 stops, saves and restores. We chose Q = 2 from a study on the scheduler
-model of the fairness run at quanta of 1, 2, 4 and 8, whose table is in the
-test plan (section Long runs). No quantum brings any weight within 3% in
-every interval. Against Q = 1, Q = 2 has the smaller worst deviation at
-weights 2 and 4, a slightly larger one at weight 8 and a clearly larger one
-at weight 1 (about ten points more), and it spends about 10% of the engine
-time on saves and restores instead of 14%. Larger
-quanta are worse at every weight. Note that a small quantum also keeps D
+model of the fairness run at quanta of 1, 2, 4 and 8, made before the
+deadline guard and the second top-up condition. The test plan (section Long
+runs) gives the study rerun on the present rules. No quantum brings any
+weight within 3% in every interval. In the rerun Q = 4 has smaller worst
+deviations than Q = 2 at weights 1, 2 and 4 and a larger one at weight 8,
+and it spends less engine time on saves and restores. Q has not been
+changed since that rerun. Note that a small quantum also keeps D
 small, so the latest start below protects only the iterations that a
 stream has been credited, a few per top-up.
 
@@ -781,35 +800,42 @@ For a waiting or preempted window of an eligible stream let N = min(cap -
 done, D), where done is the number of iterations the window has completed.
 Its latest start is
 
-    LS = deadline - (70 N + 42 ceil(N / 8) + 930)
+    LS = deadline - (70 N + 42 ceil(N / 8) + 1087)
 
 in cycles. 70 is the engine's iteration time and 42 its initial pass, and a
 window with legs of at least 8 needs at most ceil(N / 8) initial passes for
-N iterations (computed as (N + 7) shifted right by 3). The constant 930
+N iterations (computed as (N + 7) shifted right by 3). The constant 1087
 (``HB_SCHED_FIXED_COST``) covers what an urgent window may wait for beyond
 its own iterations when the engines it may stop run legs of 8 (see
 Isolation below):
 
 * the victim's leg and scan, 42 + 8 x 70 + 24 = 626 cycles;
-* the load allowance of 200 cycles, which also covers the victim's save
-  (197 cycles as the constants assume, see Cycle counts) and the start
-  one cycle after its release;
+* the victim's save at its arbitration bound of 356 cycles (see Cycle
+  counts), beside which the new window is loaded within its own bound of
+  206, and the start one cycle after the release, 357 cycles;
 * the final scan and hand-over to commit, 24 + 64 = 88 cycles;
 * 16 cycles for the scheduler's own decisions: 4 from the latest start to
   the stop request, and at most 5 from the stopped state to the dispatch
   offer.
 
+The deadline guard below adds nothing to this cost. A truncation requested
+at the running truncation point ends the window at the end of the iteration
+in progress, so a window whose last iteration ends by 88 cycles before its
+deadline still completes it.
+
 The window is urgent from the cycle in which the time reaches LS. The
 scheduler computes the cost term in two registered stages, so the LS it
 compares with the time in cycle t uses N as it was in cycle t - 3, and a
 stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
-A window at the cap of 200 with N = 200 has LS = ready time + 20.
+A window at the cap of 200 with N = 200 has LS = ready time - 137, so a
+window that needs the cap no longer fits behind a victim whose save runs
+to its bound.
 
 A window is within its stream's share when its stream is eligible at its
 ready time and the window needs at most N iterations with LS at or after its
 ready time. Such a window finishes by its deadline as long as no more than
 four urgent windows compete for the engines at once and the windows it may
-have to stop run legs of 8. With the small quantum below, N at the ready
+have to stop run legs of 8. With the small quantum above, N at the ready
 time is only a few iterations, so the guarantee covers short windows, and a
 window that needs more relies on the protection of running windows and on
 the order of dispatch.
@@ -818,10 +844,11 @@ Dispatch
 ^^^^^^^^
 
 A window can be dispatched when it is the head of an enabled stream that is
-not halted, it is waiting or preempted, and its deadline has not passed. A
+not halted, it is waiting or preempted, and the time has not passed its
+dispatch limit (see Deadline guard). A
 window that becomes the head in cycle t (it is announced while its stream has
 no window, or the window ahead of it leaves) can be dispatched from cycle
-t + 2, because the scheduler checks the deadline of the registered head, and
+t + 2, because the scheduler checks the limit of the registered head, and
 until then it does not make its stream active. The scheduler dispatches in
 three classes: urgent windows first, then windows of eligible streams, then
 any other window, so that an engine never stays idle while a window can be
@@ -838,11 +865,11 @@ new window while the save reads the stopped engine, and starts it the cycle
 after the save has released the engine. A preempted window waits for an
 idle engine, since its restore could start only at the release anyway. It is
 restored into whichever engine it is given, not necessarily the one that ran
-it. An offer stands
-until the context manager takes it, so a window offered before its deadline
-can be taken after it, and it is then truncated as soon as it runs. The offer
-is registered, so a window picked in the cycle of its deadline is offered in
-the next cycle and is treated the same way.
+it. An offer stands until the context manager takes it, so a window offered
+in the last cycle before its limit can be taken after it. The offer is
+registered, so a window picked in the last cycle of its limit is offered in
+the next cycle and is treated the same way. Its truncation points still
+apply from then on.
 
 An engine is never idle for more than the scheduler's decision latency
 while a window can be dispatched. For that reason the offer does not wait
@@ -861,7 +888,8 @@ window loading beside the save, and engines asked to stop), the scheduler
 asks one more engine to stop at its next leg boundary. It makes at most one
 new request per cycle, each on a different engine, so several engines whose
 leg boundaries fall close together can be stopped for several waiting
-windows. A request is outstanding until the engine stops or ends the window.
+windows. A request is outstanding until the engine stops or ends the window,
+or until it turns into a truncation (see Deadline guard).
 A request goes out in the cycle after its pick. The pick sees every request
 made up to its own cycle, but only the iterations that the engines completed
 before that cycle.
@@ -869,7 +897,9 @@ before that cycle.
 The candidates are the engines running a window that is not being truncated
 and has no stop request, of a stream whose D is no more than the iterations
 left in the engine's current leg, so that the stream is over its share by
-the time the stop lands. A stream within its share is never stopped. The
+the time the stop lands, and whose stop can still be committed from its
+context by its deadline (the stop cut-off in Deadline guard). A stream
+within its share is never stopped. The
 candidates fall into three groups, and a group is used only when the ones
 before it are empty:
 
@@ -882,22 +912,23 @@ before it are empty:
 A window would miss its deadline if it were stopped now when the time left
 to its deadline is less than
 
-    70 n + 42 ceil(n / 8) + 556 + 70 L,  with n = cap - done,
+    70 n + 42 ceil(n / 8) + 781 + 70 L,  with n = cap - done,
 
-where L is the longest leg that any engine is running. The constant 556
+where L is the longest leg that any engine is running. The constant 781
 (``HB_SCHED_STOP_COST``) adds up the scan of its last pass (24), the initial
 pass and scan of the leg it waits for on another engine (42 + 24), that
-engine's save (197) and its own restore (181), the figures beside other
-clients of the context banks that the constants assume (see Cycle counts),
-and the final scan and hand-over (88). The leg it waits for is the 70 L.
+engine's save (356) and its own restore (247), both at their arbitration
+bounds (see Cycle counts), and the final scan and hand-over (88). The leg it
+waits for is the 70 L.
 done, and the balance for group 3, are taken as they were 3 cycles before,
 as for the latest start. A covered window is never
 stopped for a window that is only eligible. Once stopped, its stream has no
 credit left (its D was no more than the leg's last iterations), so it would
 come back only after the other streams have used theirs, and its deadline
 would be at risk however early it was. A stream that takes every engine it
-can get has too small a balance to be covered, so a hard stream is stopped
-before a nominal window that has been running long.
+can get has too small a balance to be covered while the engines are
+contended, so a hard stream is stopped before a nominal window that has
+been running long (see Isolation for light load).
 
 Note that an urgent window that finds no candidate in the first two groups
 still stops a covered window. That window is then preempted with no credit,
@@ -919,6 +950,346 @@ counter. When the window ends in that leg (converged, at the cap, or
 truncated), the engine reports done instead and the request lapses without a
 count.
 
+Shares under saturation
+^^^^^^^^^^^^^^^^^^^^^^^
+
+In the fairness run every stream stays backlogged and receives every
+top-up. Over one interval a stream is served the credit it received (Q w
+for each top-up) plus the amount by which its D fell from the start of the
+interval to its end. It is due w / W of the same total over all streams,
+where W is the sum of the weights. Its deviation in iterations is then the
+fall of its own D less w / W of the falls of all streams. The second term is
+common to every stream and small, which leaves the deviation set by how far
+the stream's own D moves across the interval. In the fairness run the 3%
+target allows a move of about 1.8 iterations at weight 1, 3.7 at weight 2,
+7.3 at weight 4 and 14.6 at weight 8.
+
+Three effects move D by more than a quantum. The first is the leg. A window
+can only be stopped at a leg boundary, so a stream that is dispatched with a
+little credit runs a whole leg of 8 and ends about 8 iterations below that
+credit. It then needs as many top-ups as the debt takes before it is
+eligible again, 4 of them at weight 1. This swing comes with stopping at leg
+boundaries, and no dispatch rule removes it.
+
+The second is a window over its share that keeps its engine leg after leg.
+With only the first top-up condition, a top-up waits until no active stream
+has credit, and under saturation the streams that still have credit are
+mostly running already. Every waiting window is then in the third class and
+no stop is asked for, so the windows over their share on the other engines
+go on into further legs until the running streams have spent their credit.
+Each further leg adds 8 iterations to its stream's debt. The stream is
+served well over its share in the interval in which it holds the engine and
+well under it in the intervals in which it repays the debt at Q w a top-up.
+For example, in the model's fairness run under that condition alone,
+stream 12 (weight 1) was dispatched at cycle 1,057,326 with D = 8. No window
+of the first two classes waited at any of its next seven leg boundaries, so
+it ran eight legs and was stopped with D = -54. It was served 71% over its
+share in that interval and 75% under it in the next.
+
+The second top-up condition (Deficit and balance) removes these held legs.
+The round now ends as soon as the waiting streams have spent their credit,
+even while running streams still hold some. The waiting stream with the
+least debt becomes eligible first, asks for a stop under the usual rules
+and takes the held engine at its next leg boundary. A running stream with
+credit is topped up like every other stream and keeps its engine while its D
+stays above the iterations left in its leg.
+
+The third effect comes with the deadline guard. A window that is truncated
+ahead of its deadline leaves its stream without a head until the next window
+is ready at that deadline, and a waiting head can no longer be dispatched
+once it has passed its dispatch limit. Such a stream stays backlogged and
+keeps its credit, but it is not active and does not hold back top-ups.
+Around each burst of deadlines most streams are in this state while the few
+active ones are in debt, and top-ups then come in consecutive cycles until
+one of those has credit. Every stream gains a quantum from each of them.
+Equal credit alone leaves the shares as they are. The second class,
+however, then holds large credits ordered by deadline only, and within a
+burst the deadlines follow the stream numbers. A stream whose D is more
+than the rest of its leg is not a stop candidate, so the streams with the
+earliest deadlines keep their engines until their credit is spent, and a
+stream late in the order can wait with credit until its window passes its
+dispatch limit. In the model's fairness run 33% to 38% of the credit of each
+weight arrives while the stream's head cannot be dispatched, 187 of the 792
+top-ups come in runs of consecutive cycles (up to 9 long), and D reaches 90
+at weight 4 and 95 at weight 8. No rule removes this effect yet.
+
+The other waits of a saturated stream leave its D unchanged and do not move
+its share:
+
+* A window whose stream has credit and that waits for an engine while it
+  can still be dispatched holds back the top-ups of every stream.
+* The stream of a truncated window stays backlogged until the window's
+  deadline, and the credit it held goes to its next window.
+* A stopped window waits in debt, and that wait is the repayment above.
+* A preempted window waits for an idle engine while a new window may be
+  loaded beside a save, and its D does not change meanwhile.
+
+The table gives the worst per-interval deviation of the model's fairness run
+at Q = 2, without and with the second top-up condition, on the model before
+the deadline guard and on the model with it. "Held" is the share of the
+iterations run in legs that began at a leg boundary while the stream was
+over its share and no window of the first two classes waited. The rows with
+the first condition only were measured before the second one was adopted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model and top-up conditions
+     - Weight 1
+     - Weight 2
+     - Weight 4
+     - Weight 8
+     - Held, weights 1 to 8
+     - Engine time on saves and restores
+   * - before the guard, first condition only
+     - -48.5%
+     - -17.0%
+     - -8.0%
+     - +3.7%
+     - 24%, 28%, 25%, 11%
+     - 10.1%
+   * - before the guard, both conditions
+     - -21.4%
+     - +8.0%
+     - +5.7%
+     - -4.3%
+     - 0.0%, 0.2%, 0.0%, 0.0%
+     - 11.9%
+   * - with the guard, first condition only
+     - -74.7%
+     - -39.9%
+     - +27.6%
+     - -15.9%
+     - 19%, 26%, 25%, 13%
+     - 7.3%
+   * - with the guard, both conditions
+     - +24.9%
+     - -18.0%
+     - -22.0%
+     - -4.4%
+     - 1.8%, 1.3%, 0.7%, 0.2%
+     - 8.2%
+
+On the model before the guard, what remains with both conditions is the
+swing of one leg and one quantum. A stream's D moves over about 8 + Q w
+iterations in each turn, and an interval boundary can fall anywhere in that
+move. That is 10 of the 61 iterations due to a weight-1 stream in an
+interval, or 16%, and 9.8% at weight 2, 6.6% at weight 4 and 4.9% at weight
+8. The worst figures at weights 2, 4 and 8 lie within it. The worst interval at weight 1 adds a
+third-class dispatch (a leg run with D <= 0 because no eligible window could
+take a free engine) before a window that then waited with credit until its
+deadline.
+
+With the guard, the worst deviations at weights 2 and 4 come from the credit
+gained around the bursts of deadlines (D went from -9 to 27 and from 8 to 90
+across those intervals). The worst interval at weight 1 (+24.9%) still has
+25 iterations in legs held over share. Nine of them began at leg boundaries
+where no head waited at all, so the second condition did not apply, and 16
+began while windows of the first two classes waited and were given other
+engines.
+
+Deadline guard
+^^^^^^^^^^^^^^
+
+Every frame is committed by its deadline D, so a window that has not ended
+on its own in time is truncated at a truncation point TP = D - G. The guard
+G covers what must still happen between the point and the commit cycle, and
+it depends on the window's state, on the windows ahead of it on the commit
+lane and on whether its stream holds a second ready window.
+
+Windows committed without an engine share one lane in the context manager.
+The rank r of a stream's head counts the heads of other streams that may
+still be committed that way and have an earlier deadline (the lower stream
+number first on equal deadlines). These are windows that never ran,
+preempted windows, windows being saved and new windows still loading. A
+stream that also holds a second ready window counts twice. x is 1 while the
+window's own stream holds a second ready window and 0 otherwise, because the
+second window can be folded only after the first one's carry is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head window
+     - Guard G (cycles)
+     - At its truncation point
+   * - running
+     - 162 + 66 x
+     - asked to truncate (``eng_trunc_req``)
+   * - resuming, before its resume pulse
+     - 162 + 66 x
+     - asked to truncate once it runs
+   * - new window loading, before its start pulse
+     - 170 + 66 (r + x)
+     - its load is aborted (``load_abort_req``)
+   * - being saved
+     - none while the save runs
+     - preempted at the save's end, and committed from its context at once
+       if its point as a preempted window has passed
+   * - preempted
+     - 136 + 66 (r + x)
+     - committed from its saved context
+   * - waiting, never dispatched
+     - 136 + 66 (r + x)
+     - committed with a zero correction, its events folded into the carry
+
+The guards are built from the figures below. The two latencies are budgets
+that the scheduler and the context manager must meet, and the bounds are
+those of Cycle counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Made of
+   * - ``HB_SCHED_REQ_LAT``
+     - 4
+     - the scheduler, from the cycle a point is reached to its request on
+       the port, using ranks up to three cycles old
+   * - ``HB_CTX_ABORT_LAT``
+     - 30
+     - the context manager, from ``load_abort_req`` to ``ctx_load_abort``
+   * - ``HB_SCHED_COMMIT_COST``
+     - 66
+     - one commit without an engine, request to commit cycle: the longer
+       of ``HB_CTX_COMMIT_BOUND`` (53) and ``HB_CTX_FOLD_BOUND`` (59) to the
+       last word, and 7 to the commit cycle (Cycle counts)
+   * - ``HB_SCHED_GUARD_RUN``
+     - 162
+     - 4, the rest of the iteration (70), the final scan (24) and the
+       hand-over (64)
+   * - ``HB_SCHED_GUARD_EL``
+     - 136
+     - 4, the window's own commit and one already on the lane (2 x 66)
+   * - ``HB_SCHED_GUARD_ABORT``
+     - 34
+     - 4 + 30, before the aborted window asks for the lane
+   * - ``HB_SCHED_STOP_GUARD``
+     - 380
+     - the scan (24) and the save at its bound (356)
+   * - ``HB_SCHED_START_MARGIN``
+     - 112
+     - one initial pass and one iteration, 42 + 70
+   * - ``HB_SCHED_DISPATCH_CUT``
+     - 469
+     - the start of a new window at its bound (357, the larger of the load
+       bound 206 and the save bound 356 + 1) and the start margin
+   * - ``HB_SCHED_RESUME_CUT``
+     - 359
+     - the restore at its bound (247) and the start margin
+
+A running window asked to truncate ends at its next iteration boundary, or
+at the end of a later leg's initial pass when the request comes during that
+pass, and is committed from its engine. 70 + 24 + 64 so covers the rest of
+the window whatever it is doing. A loading window whose point passes is
+aborted in the load and becomes a window that never ran. It then asks for
+the lane at once, since its point as such a window has passed too, so its
+guard is the abort followed by the lane, 34 + 136 + 66 r. The scheduler
+takes the larger of this and the running guard (162), and with these
+figures the abort and the lane are always the larger. When the start pulse
+comes before the context manager answers the abort, or in the same cycle,
+the start wins.
+The request is dropped and the window is a running one with its running
+point.
+
+*The commit lane.* Every commit without an engine is requested at its point,
+so every request on the lane is past its point. The scheduler offers a
+commit only while the context manager is ready to take it, and then offers
+the earliest deadline among the heads past their points (the lower stream
+number on ties), so no offer stands while an earlier deadline falls due. A
+commit on the lane goes ahead of loads, saves and restores on the context
+banks and ahead of loads and restores on the ring. With the points spaced by
+66 cycles in deadline order, a window of rank r waits for at most one commit
+already on the lane and the r commits ahead of it, so it is committed by its
+deadline. For example, three windows that never ran with deadlines 10,000,
+10,010 and 10,020 and nothing else on the lane have their points at 9,864,
+9,808 and 9,752. The third asks by 9,756 and is committed by 9,822, the
+second by 9,888 and the first by 9,954 at the latest.
+
+The spacing assumes that no window joins the lane's windows ahead of one
+whose point has passed. A window that does so can delay a window already
+requested by one commit (66 cycles). The stop cut-off and the loading guard
+keep a stopped or loading window from joining after its own point, but a
+window that becomes ready with an earlier deadline than windows already on
+the lane (a stream with a much shorter round period) can still do so.
+
+*Stop cut-off.* A running window is a stop candidate only while
+
+    LAND + 380 + 136 + 66 (r + x) <= D,
+
+where LAND is the latest cycle at which a stop of its engine lands: the cycle
+of the engine's last iteration tick plus 70 for each iteration left in its
+leg, or, while a leg's initial pass runs, the cycle the leg began plus
+42 + 70 L. 380 is the scan and the save at its bound, and 136 + 66 (r + x)
+the commit from its context. A stop request that is still outstanding when
+the test fails turns into a truncation: the scheduler raises
+``eng_trunc_req`` on that engine and drops the stop, and since a pending
+truncation wins over a pending stop at the leg boundary, the engine reports
+done and not stopped. LAND does not move within a leg, so this happens
+only when the rank rises or when the leg ends before the request reached
+the engine and the stop would land a leg later.
+
+*Dispatch limit.* A new window is offered an engine only while its loading
+point is at least 469 cycles away, and a preempted window only while its
+running point is at least 359 cycles away. With r = x = 0 that is 639 and
+521 cycles before the deadline. A window past its limit is never given an
+engine. It is committed without one at its point and spends no engine time.
+
+*Second ready window.* A packet with a gap can complete two windows of a
+stream a few cycles apart. The second can be folded only after the first
+one's carry is written, so while it waits every guard of the first window
+grows by 66 (x = 1), and it counts twice in the ranks of other streams.
+
+Under saturation most windows end on the lane, and the guard takes engine
+time from the windows with the latest deadlines of each burst. On the
+scheduler's timing model of the fairness run (2,000 windows) with the first
+top-up condition only, 1,375 windows were committed from their contexts, 134
+never ran and 490 were truncated on their engines. The whole-run shares
+stayed within 0.4% of the weighted shares, but against the rules of release
+1.0 on the same model the worst deviation in an interval grew from -48.5% to
+-74.7% at weight 1, from -17.0% to -39.9% at weight 2, from -8.0% to +27.6%
+at weight 4 and from +3.7% to -15.9% at weight 8. Shares under saturation
+explains these figures and gives them with both top-up conditions.
+
+Truncation
+^^^^^^^^^^
+
+At its truncation point a window is ended as follows.
+
+* A running window ends at its next iteration boundary, or at the end of a
+  later leg's initial pass, and is committed from the engine as usual, with
+  its best decision (the kept solution of lowest weight, else the best
+  unconverged decision with the unconverged flag).
+* A new window that is still loading is aborted in the load and becomes a
+  window that never ran, unless its start pulse comes first.
+* A window being saved completes its save and is then treated as preempted.
+* A preempted window is committed from its saved context without an
+  engine, with the result it had when it stopped.
+* A waiting head window that was never dispatched is committed without an
+  engine, with a zero correction, the unconverged flag, 0 iterations, 0 legs
+  and 0 solutions. The events of its rounds 0 to 3 are folded into the carry
+  per check (carry' = carry XOR e(c, 0) XOR e(c, 1) XOR e(c, 2) XOR e(c, 3)),
+  so that the next window's round-0 syndrome still accounts for them.
+  Only the head window is truncated. A window queued behind a committing
+  head is truncated once it becomes the head, after its predecessor's carry
+  is written, so the fold never meets an older carry write and frames of
+  one stream stay in window order.
+* A halted or disabled stream's windows are dropped without frames and are
+  not truncated. A disable during any load of a new window, beside a save
+  or not, aborts the load and drops the window.
+
+A truncated window carries the truncated flag. The late flag is set only
+when the window's commit cycle comes after its deadline, which with the
+guard happens only when a full output buffer holds the commit under
+backpressure. A truncated window has not ended on its own by its deadline,
+so it counts as a deadline miss in ``MISSES``, logs ``DEADLINE`` and raises
+the ``DEADLINE`` interrupt cause whether it is late or not, and so does a
+late window. Its rounds 0 to 3 are released at the commit, so the stream's
+next window starts on time and its ring never holds more than 12 rounds
+when rounds arrive at the programmed period. Overload in one stream so costs
+that stream accuracy, and its truncated commits take their place on the
+lane by deadline like any other.
+
 Isolation
 ^^^^^^^^^
 
@@ -927,36 +1298,40 @@ A window at the cap of 200 with legs of 8 takes 200 x 70 + 25 x 42 =
 window (37 cycles alone, within the allowance of 200) and the final scan
 and hand-over (24, and 43 to 64), it needs 15,154 to 15,175 of its 16,000
 cycles at the minimum round period when it starts at once, so it can start
-825 to 846 cycles after its ready time.
+825 to 846 cycles after its ready time. The running guard does not shorten
+this, because its last iteration only has to end 88 cycles before the
+deadline (see Latest start).
 
-When every engine is busy, such a window waits in two steps. Its stream
-holds no credit after an idle spell, so the window can ask for a stop only
-from the next top-up. That top-up comes once every active stream has spent
-its credit, which takes at most Q w iterations of each running window (w
-its weight), plus an initial pass where a leg boundary falls in between.
-With all streams at weight 1, as in the deadline run, that is at most
-2 x 70 + 42 = 182 cycles (35 cycles in ``top_stop_lands_first``, where the
-stop request followed 4 cycles after the top-up).
-The stop then lands at the victim's next leg boundary. The longest wait
-comes from a victim whose leg has just started:
+When every engine is busy, such a window waits for a stop. Its stream
+receives its quantum in the cycle it becomes backlogged, so it can ask for
+a stop within the scheduler's 16 cycles of decisions. The stop lands at the
+victim's next leg boundary. The longest wait comes from a victim whose leg
+has just started:
 
 * its initial pass and 8 iterations, 42 + 8 x 70 = 602 cycles;
 * its scan, 24 cycles;
 * its save, 80 cycles alone, 112 when two saves meet and 128 beside a
-  restore (measured at top level), and 197 beside other clients of the
-  context banks as the constants assume (see Cycle counts);
-* one cycle to the start, since the new window loads beside the save.
+  restore (measured at top level), and 356 at its arbitration bound;
+* one cycle to the start, since the new window loads beside the save;
+* the scheduler's decisions, 16 cycles.
 
-That is 707 to 824 cycles. Because the scheduler picks the stop that lands
-first, the victim has usually done part of its leg when the request goes
-out, and the wait for credit overlaps the victim's leg. In
-``top_stop_leg_start`` the window's stream still holds credit from its
-previous window, the stop goes to a victim that has done none of its leg,
-and the window is dispatched 619 cycles after its ready time and committed
-155 cycles before its deadline. When all four victims start their legs
-just as the credit arrives, the two steps add up to about 1,000 cycles,
-more than the 825 to 846, and a window that needs the cap can then be late
-by up to about 180 cycles.
+That is 723 cycles with the save alone and 771 with the longest save
+measured, inside the 825 with 102 and 54 cycles to spare. The arithmetic
+closes for any save of up to 182 cycles. With the save at its bound of 356
+it does not close: the wait is 999 cycles, 174 more than the 825 (153 more
+than the 846). The bound needs three other saves and a run of commits from
+contexts on the banks at once, and a window that needs the cap behind such
+a save is truncated up to 3 iterations short of it and misses its deadline.
+
+The stop goes to a victim only if one is a candidate. A window whose stream
+is covered by its balance is stopped only for an urgent window, and with
+the small quantum a window that needs the cap is not urgent at its ready
+time. When every running window is covered, the window waits for an engine
+to free, as behind a burst below. A stream that takes every engine it can
+get has too small a balance to be covered only while the other streams keep
+the top-ups rare. Under light load the top-ups come whenever that stream
+has spent its quantum, so its balance need not fall, and it can be covered
+too. It then keeps its engine against an eligible window.
 
 The protection holds only against victims with legs of 8. A victim with
 legs of 64 makes the wait 42 + 64 x 70 + 24 + 80 + 1 = 4,627 cycles, which
@@ -972,42 +1347,14 @@ stop, has no such bound. When more than four windows that may each need the
 cap of 200 become ready within a few hundred cycles of each other, the fifth
 one starts only when one of the first four ends or is stopped. If it needs
 200 iterations and starts more than about 850 cycles after its ready time,
-it misses its deadline, and stopping one of the windows ahead of it would
-cost that window its deadline in turn if it also needs the cap. The
-scheduler cannot know which window will run to the cap. The deadline run
-has such bursts. All sixteen streams run at the same round period and their
-rounds are sent back to back, so the windows of all sixteen become ready
-within about 100 cycles of each other every 16,000 cycles.
-
-Truncation
-^^^^^^^^^^
-
-A window still unfinished when its deadline passes is truncated.
-
-* A running or loading window is asked to truncate. The engine ends at its
-  next iteration boundary and the window is committed from the engine as
-  usual, with its best decision (the kept solution of lowest weight, else
-  the best unconverged decision with the unconverged flag).
-* A window being saved completes its save and is then treated as preempted.
-* A preempted window is committed from its saved context without an
-  engine, with the result it had when it stopped.
-* A waiting head window that was never dispatched is committed without an
-  engine, with a zero correction, the unconverged flag, 0 iterations, 0 legs
-  and 0 solutions. The events of its rounds 0 to 3 are folded into the carry
-  per check (carry' = carry XOR e(c, 0) XOR e(c, 1) XOR e(c, 2) XOR e(c, 3)),
-  so that the next window's round-0 syndrome still accounts for them.
-  Only the head window is truncated. A window queued behind a committing
-  head is truncated once it becomes the head, after its predecessor's carry
-  is written, so the fold never meets an older carry write and frames of
-  one stream stay in window order.
-* A halted or disabled stream's windows are dropped without frames and are
-  not truncated.
-
-A truncated window always carries the late and truncated flags, counts in
-``MISSES``, logs ``DEADLINE`` and raises the ``DEADLINE`` interrupt cause.
-Its rounds 0 to 3 are released at the commit, so the stream's next window
-starts on time and its ring never holds more than 12 rounds when rounds
-arrive at the programmed period.
+it is truncated short of its cap and misses its deadline, and stopping one
+of the windows ahead of it would cost that window its deadline in turn if it
+also needs the cap. The scheduler cannot know which window will run to the
+cap, so such a burst cannot be protected. The deadline run has such bursts.
+All sixteen streams run at the same round period and their rounds are sent
+back to back, so the windows of all sixteen become ready within about 100
+cycles of each other every 16,000 cycles. The deadline target is missed
+whenever a burst holds such a window, and these misses are listed.
 
 Dispatch and load
 ~~~~~~~~~~~~~~~~~
@@ -1032,12 +1379,13 @@ each syndrome word as soon as its ring words are in. Writing WIN0 first also
 gives the engine time to prefetch the schedule rows of the window's copy.
 
 The four sequencers share the syndrome SRAM with ingest and the code-table
-port with the schedule broadcast. Each port takes one request per cycle,
-granted round robin among the sequencers, and the engine-less commits below
-(which read the ring too) get a cycle only when no sequencer asks. The port
+port with the schedule broadcast. Each port takes one request per cycle. The
+engine-less commit below reads the ring too and goes first whenever it asks,
+and the sequencers are granted round robin in the other cycles. The port
 answers in request order, and a small FIFO of requester numbers routes each
 answer back. Ring reads win three of every four syndrome SRAM cycles that
-an input beat also wants.
+an input beat also wants. A request that the port offered and did not take
+stays on the port, so a commit that asks in the next cycle waits for it.
 
 A dispatch may name an engine that is still stopped, whose save has not
 finished. The incoming window's syndrome, WIN0, WIN1 and class words then go
@@ -1045,6 +1393,26 @@ through the access port beside the save, once the save has read the relay
 state words in its first cycles. The start pulse waits for the release of
 the saved window. A restore into a stopped engine writes nothing before the
 release, so its cycle count starts there.
+
+The scheduler can take a new window back before it starts. It raises
+``load_abort_req`` for the engine and holds it until the answer. The
+sequencer then issues nothing more, waits for the ring and table answers
+already on their way and pulses ``ctx_load_abort`` for the engine through
+the report queue (see Disable and errors), within ``HB_CTX_ABORT_LAT``
+cycles of the request (see Cycle counts). No start pulse follows. Words
+already written stay in the engine, which is harmless because the next load
+writes all 29 again. The ring rounds are only read, never released, so the
+window can still be folded by an engine-less commit later. A load beside a
+save is aborted in the same way, and its engine goes idle at the save's
+release as usual. The request applies to new windows only and is never
+raised during a restore.
+
+The start pulse and the request can meet. When the load finishes (its last
+word written and the engine idle) in a cycle in which the request is high,
+the start wins. Start is pulsed in the next cycle, no abort answer follows,
+and the scheduler truncates the running window instead. The scheduler may
+still hold the request in the cycle after the start pulse, where it is
+ignored, and drops it after that.
 
 Context memory
 ~~~~~~~~~~~~~~
@@ -1125,16 +1493,24 @@ the class words from the copy that WIN0 names, and the events are read from
 the ring again, which keeps them until the window is committed. The restore
 pulses resume once the 33 access-port words and the 72 rows are written.
 
-The banks are granted every cycle, greedily in round-robin order among the
-four saves and four restores, so accesses to disjoint banks go in the same
-cycle. The round-robin pointer moves past the first client granted, so a
-client that keeps bidding waits for at most one grant of each other client.
-A marginal row and a decision word take all twelve banks, a saved decision
-row two and the record eight. An access is granted in one cycle, presented
-to the banks four cycles later (when a save's wide-port data arrives) and
-its data is back three cycles after that. The 1024x64 macro gives its data
-7.4 ns after the clock at the slow corner, so every bank output is
-registered before it is selected.
+The banks are granted every cycle, greedily: the engine-less commit first,
+then one round robin over the four engines, in which each engine bids with
+its save or its restore. An engine never has both bidding, because a save
+bids only while its engine is stopped and a restore only while it is idle.
+Accesses to disjoint banks go in the same cycle. The round-robin pointer
+moves past the first bidding engine only when that engine is granted. When
+the commit has taken that engine's banks, the pointer holds, so such a
+cycle costs a waiting client one cycle and no more. A marginal row and a
+decision word take all twelve banks, a saved decision row two and the record
+eight. An access is granted in one cycle, presented to the banks four cycles
+later (when a save's wide-port data arrives) and its data is back three
+cycles after that. The 1024x64 macro gives its data 7.4 ns after the clock
+at the slow corner, so every bank output is registered before it is
+selected.
+
+Between two of its own grants, a save or a restore so waits for at most
+one grant of each other engine, whatever that engine is doing, and for the
+commit. Cycle counts gives the resulting bounds.
 
 Engine-less commits
 ^^^^^^^^^^^^^^^^^^^
@@ -1146,10 +1522,13 @@ rows per decision word, passing one row a cycle in the packed commit format
 below. A commit of a never-dispatched window reads its rounds 0 to 3 from
 the ring, folds them into the carry and passes an all-zero decision.
 
-These commits bid for the banks and the ring only when no load asks, so a
-restore or a load never waits for one. The delay a commit can cause a load
-is therefore 0 cycles, and the commit itself waits as long as loads keep the
-banks or the ring busy.
+These commits go ahead of every save, restore and load on the banks and
+on the ring. The scheduler asks for each one at its truncation point, so the
+commit must end in a known time whatever the loads do (see Cycle counts).
+Only output backpressure, which can fill the frame slots of the context
+lane, holds a commit back. One commit runs at a time, and the next request
+is taken at the earliest in the cycle after the previous commit's 36th
+word.
 
 When a context read fails its owner check after the window has been handed
 over, the context manager sends no more words and pulses ``ctxc_drop`` to
@@ -1165,6 +1544,11 @@ record. A window being saved is discarded when the save ends, and the
 engine is still released. A restore that is still reading the context when
 the disable comes leaves at once with a load abort and logs no error, and a
 restore past that point completes, so that the scheduler aborts its engine.
+A new window that is still loading when its stream is disabled also leaves
+at once with a load abort, beside a save or not, and the scheduler drops the
+window. Only a disable in the cycle
+in which the load finishes lets the window start, and the scheduler then
+aborts the engine at its next iteration boundary.
 A commit from the context that has not yet been handed over leaves with a
 drop to the scheduler. One already handed over fails its next context read,
 because the disable cleared the record, and is dropped with ``ctxc_drop``
@@ -1211,30 +1595,109 @@ decision words are granted every six cycles from cycle 10, so the 36 words
 leave in cycles 18 to 53. A commit of a never-dispatched window reads 12
 ring words instead and takes 54 cycles.
 
-When clients overlap, each waits only for the grants of the others. A
-restore has 43 bank accesses, so beside at most three other bank clients
-that bid in every cycle its last grant comes by cycle 4 x 43 = 172. Its
-last row is written at most 13 cycles after that, and it resumes by cycle
-187. A decision word can also wait up to five cycles for the row buffer,
-but only after marginal rows granted in consecutive cycles, which puts the
-restore well ahead of that bound. Four loads started in consecutive cycles
-make 96 ring reads, which take at most 128 cycles even when an input beat
-waits in every cycle, so each new window starts within 140 cycles. Every
-load therefore meets the 200-cycle allowance, whatever the other engines
-do. A save has 73 accesses and waits in the same way, so beside three other
-clients its last grant comes by cycle 292, and with at most eight cycles in
-the report queue it is released by cycle 307.
+When clients overlap, the commit without an engine goes first on the banks
+and on the ring. The saves and restores share the banks in one round robin
+over the engines, and the four sequencers share the ring round robin in the
+cycles that the commit leaves (see Dispatch and load, Saves and restores and
+Engine-less commits). The bounds below follow from these rules. The context
+checker asserts each of them on every access, and ``rtl/include/hb_defs.vh``
+carries them for the scheduler.
 
-The bounds of 187 and 307 cycles are what the arbitration allows, not what
-the scheduler constants assume. ``HB_SCHED_FIXED_COST`` and
-``HB_SCHED_STOP_COST`` were computed from a save of 197 cycles and a
-restore of 181, figures measured beside other bank clients when the
-constants were set. They are not bounds. A save or a restore longer than
-these makes an urgent or a stopped window later than its constant allows,
-and a save at its bound adds 110 cycles to the wait behind a victim in
-Isolation.
+*Commits without an engine.* A commit from a context is granted the banks
+in the first cycle it bids, so it takes its 53 cycles whatever the other
+clients do, as long as a frame slot is free. A fold has its 12 ring reads
+first on the port, but a sequencer read already held on the port goes ahead
+of them and ingest still takes one cycle after every three reads, so its
+12th read goes by cycle 17 and the fold ends by cycle 59. The next commit
+is taken one cycle after the previous one's 36th word at the earliest, so
+commits start at least 54 cycles apart. A commit from a context then makes
+at most 7 bank grants (the record and six decision words) in any 54
+consecutive cycles, and a fold makes none.
 
-The overlapped cases were measured by the tests named below.
+*Save.* In every cycle the first bidding engine from the round-robin
+pointer is granted unless the commit holds its banks, and the pointer then
+moves past it. Between two grants of a save, each of the other three
+engines is so granted ahead of it at most once, and every other cycle it
+loses is a commit grant. Its 73 accesses are granted by cycle 4 x 73 = 292
+plus K, the number of commit grants in that time, and the release follows
+within 15 cycles (7 to write the last row and up to 8 in the report
+queue). K is at most 7 x ceil(L / 54) for a save of L cycles, and
+L = 307 + K holds at K = 49, which gives the bound of 356 cycles.
+
+*Restore.* A restore makes 43 accesses (the record, six decision words and
+36 marginal rows), and each of them waits for at most three grants of other
+engines as above. Once its marginal rows are all granted, it holds each
+remaining decision word (five at most) for up to 5 cycles until the row
+buffer has room. The last access is granted by 43 + 3 x 43 + 25 = 197 plus
+K, and the resume follows within 15 cycles. L = 212 + K holds at K = 35,
+which gives 247 cycles whether the other engines save or restore. Its ring
+reads and access-port writes end within the bound of a new window.
+
+*New window.* Loads use no banks. Four loads dispatched in consecutive
+cycles beside a saturated input, with folds back to back taking their 12
+reads first, have their last ring read by cycle 193 after the first
+dispatch, and the last of them starts by cycle 206.
+
+*Load abort.* A sequencer that sees ``load_abort_req`` in cycle 0 issues
+nothing new from cycle 1, but a ring read that it has already offered stays
+on the port until it is taken. A read held on the port, the 12 reads of a
+fold and one read of each other sequencer can go ahead of it, 15 reads in
+all, and ingest takes a cycle after every three, so the offered read goes by
+cycle 21 and its answer returns in cycle 24. Table reads are answered
+sooner. The sequencer reports in cycle 26, and since the report queue takes
+the sequencers first, lowest engine first, ``ctx_load_abort`` comes by
+cycle 27 + 3 = 30. The old figure of 17 cycles left out the fold ahead of
+the offered read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Bound (cycles)
+     - Constant
+   * - commit from a context, to its 36th word
+     - 53
+     - ``HB_CTX_COMMIT_BOUND``
+   * - commit of a never-dispatched window, to its 36th word
+     - 59
+     - ``HB_CTX_FOLD_BOUND``
+   * - save, beside saves or restores on the other engines and commits back
+       to back
+     - 356
+     - ``HB_CTX_SAVE_BOUND``
+   * - restore, beside saves or restores on the other engines and commits
+       back to back
+     - 247
+     - ``HB_CTX_RESTORE_BOUND``
+   * - new window, four loads, saturated input and folds back to back
+     - 206
+     - ``HB_CTX_LOAD_BOUND``
+   * - load abort, request to ``ctx_load_abort``
+     - 30
+     - ``HB_CTX_ABORT_LAT``
+
+Two of these bounds are over the load allowance of 200 cycles in Window
+budget. A new window can take up to 206 cycles with four loads, a saturated
+input and folds back to back, and a restore up to 247 cycles beside three
+other engines that save or restore while commits from contexts run back to
+back (212 without the commits). The design does not rule these cases out.
+The testbench keeps asserting the allowance on every new window and
+restore, so a test that reaches one of them fails.
+
+The scheduler counts a commit without an engine up to its commit cycle,
+which the context lane reaches at most 7 cycles after the last word (the
+third cycle at the earliest, and four more while the other lanes go first).
+It so takes 59 + 7 = 66 cycles from request to commit cycle
+(``HB_SCHED_COMMIT_COST``).
+
+Release 1.0 granted the banks round robin among all saves and restores,
+with the commits without an engine last. Its bounds were 307 cycles for a
+save and 187 for a restore, and its scheduler constants used a save of 197
+and a restore of 181 as measured then. The constants are now computed from
+the bounds above (see Deadline guard).
+
+The overlapped cases below were measured by the tests named on release 1.0,
+with the commits without an engine last on the banks.
 
 .. list-table::
    :header-rows: 1
@@ -1265,11 +1728,6 @@ The overlapped cases were measured by the tests named below.
    * - a commit from a context beside a restore
      - commit 87, restore 83
      - ``top_ctxc_beside_restore``
-
-With one save beside one restore, each waits for at most one grant of the
-other per access, so the restore resumes by cycle 2 x 43 + 15 = 101 and the
-save is released by cycle 2 x 73 + 7 = 153. Both stay within twice their
-alone figures.
 
 Commit
 ~~~~~~
@@ -1308,6 +1766,16 @@ each of the other four lanes at most once ahead of it. With no other lane
 waiting a window is committed 43 cycles after its engine reports done, and
 when all four engines finish in one cycle the last of them is committed after
 46 cycles.
+
+The late flag is the scheduler's ``stream_late`` bit of the window's stream
+in the commit cycle. That bit is set while the stream's oldest window is
+past its deadline, that is, in every cycle after the cycle of the deadline.
+The truncated flag comes from the window's result. A window with either flag
+is a miss. It adds one to ``MISSES``, logs ``DEADLINE`` with its window
+sequence and raises ``IRQ_STATUS.DEADLINE``. The scheduler truncates a
+window early enough for its commit to come by the deadline, so a truncated
+window normally has the truncated flag without the late flag, and only
+output backpressure that holds a frame slot makes a window late.
 
 The context manager hands a window to the context lane before it has read
 the window's decision from the context memory. If one of those reads then
@@ -1400,9 +1868,33 @@ Only weight 1 has a floor near the 3% target. The deviations measured are
 compared with this floor, and a weight that misses the target is listed as
 a known issue with its best figure and this floor.
 
+The floor counts only how the iterations due fall between whole legs. A
+stream's D also moves over a whole leg and a quantum in every turn, and an
+interval boundary can fall anywhere in that move (see Shares under
+saturation). Over many intervals the worst deviation of a weight therefore
+comes close to (8 + Q w) / d, with d the iterations due to one of its
+streams in an interval. In the fairness run with Q = 2 that is about 16%,
+9.8%, 6.6% and 4.9% at weights 1, 2, 4 and 8. One leg of 8 iterations alone
+is 13% of the due at weight 1, 6.6% at weight 2 and 3.3% at weight 4. At
+those weights the target can be met in every interval only where the
+interval boundaries happen to fall at the same point of each stream's turn.
+
 The deadline target is read for the 15 streams at nominal load while one
-stream runs never-converging windows to its cap. No window of the 15 may be
-committed after its deadline, including a window that itself needs the cap,
-and the overloaded stream's ring must stay within 12 rounds. Both are
-measured over 2,000 windows by ``make perf-overload`` and over six windows a
-stream by ``top_overload``.
+stream runs never-converging windows to its cap. A window of the 15 misses
+its deadline when it is truncated (it has not ended on its own by its
+deadline) or when its frame is committed after its deadline, and none may
+miss, including a window that itself needs the cap. The overloaded stream's
+ring must stay within 12 rounds. Reading a miss as a late commit alone
+would not do, because with the guard only backpressure makes a frame late,
+and a within-share window truncated short of its cap in a burst would pass.
+
+The deadline run lists every nominal miss with the iterations the window
+had done, and repeats with the overloaded stream's windows ending at once.
+That second run is a diagnosis, not a pass. The misses it shares with the
+first are those that the one-phase bursts cause alone, and they are counted
+and listed as a known issue. A miss found only with the stream overloaded
+is one that the overloaded stream adds, and the target allows none. The
+misses and the ring are measured over 2,000 windows by ``make
+perf-overload`` and over six windows a stream by ``top_overload``. The run
+with the overloaded stream's windows ending at once is made on the
+scheduler's timing model (``dv/model/hb_sched_study.py --compare``).

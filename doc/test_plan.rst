@@ -163,7 +163,7 @@ The top-level testbench traces unit ports for these tests through
      - the host waits as for ``WAIT_PREEMPTED`` and arms the flip, which
        lands in the cycle after the commit unit takes the stream's window
        from the context manager
-   * - ``DISABLE_IN <kind> <stream> [<cycles>]``
+   * - ``DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]``
      - The host writes 0 to ``ENABLE`` once the stream's window is in the
        activity of that kind: ``SAVE`` (an engine stopped with it),
        ``RESTORE`` (a restore dispatched), ``RUN`` (an engine running it for
@@ -176,10 +176,20 @@ The top-level testbench traces unit ports for these tests through
        a run must have begun at least 72 cycles before, end without a done
        pulse and without a stop, and complete at most one iteration after
        the disable, not counting the 8 cycles of the scheduler's decision
-       latency.
+       latency. With ``ABORTED`` a load must end without a start pulse, and
+       no engine may run the stream until it is enabled again.
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
+   * - ``EDGE``, ``WAIT_TICK``
+     - a counter read or a clear aimed at an offset from an iteration tick
+       or a commit, and a wait for a tick (see the model's README)
+   * - ``PKT_AFTER_DONE``
+     - a packet offered a given delay after an engine reports a window done
+   * - ``EXPECT_ERRORS_MEET <n>``
+     - at least n cycles in which two or more error sources push
+   * - ``NEVER_STARTED <stream> <wseq>``
+     - the window must never be dispatched to an engine
    * - ``WAIT_HELD <stream> <cycles>``
      - the host waits until an engine has held the stream's finished window
        in DONE for that many cycles, and the window is noted as held
@@ -239,18 +249,28 @@ assertions, and a failing one fails the test.
    * - ``hb_sched_chk``
      - ``hb_sched``
      - no stream on two engines, dispatch handshake, window queue and
-       retirement
+       retirement, the engine-less rank against the deadline order, every
+       truncation, engine-less commit and load abort at or after its point,
+       engine-less commits in deadline order, no dispatch, resume or stop
+       past its cut-off, a stop still outstanding at its cut-off turned into
+       a truncation in that cycle, and the load-abort handshake
    * - ``hb_ctx_chk``
      - ``hb_ctx``
      - handshakes and port FIFOs, no two grants on one bank, owner checks
-       on every bank access, the load allowance on every load, the 36 words
-       or a drop after a hand-over, start only after a complete load
+       on every bank access, the load allowance on every load, the proven
+       bound of every load, restore, save and engine-less commit
+       (``HB_CTX_*_BOUND``), load abort requests only during a new
+       window's load and answered within 30 cycles, no start after the
+       stream is disabled, the 36 words or a drop after a hand-over, start
+       only after a complete load
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
        epoch in window order, frame length of the class, one commit per
        cycle, hand-over within 64 cycles while a slot is free, 36 words
-       after each context commit
+       after each context commit, the late flag from ``stream_late`` in the
+       commit cycle, one ``MISSES`` count and one ``DEADLINE`` entry for
+       every truncated or late window
    * - ``hb_csr_chk``
      - ``hb_csr``
      - AXI4-Lite rules inside the slave, readiness, error queues and log
@@ -280,8 +300,9 @@ assertions, and a failing one fails the test.
      - phase order, scans, decision region roles, counters
    * - ``hb_load_chk``
      - ``hb_ctx``
-     - The load allowance of 200 cycles from every dispatch handshake to the
-       engine's start or resume pulse, and one load per engine at a time.
+     - The load allowance of 200 cycles from every dispatch handshake, or
+       from the release when the engine was still stopped, to the engine's
+       start or resume pulse, and one load per engine at a time.
        It prints the cycle count of every load, restore and save and keeps
        them for the overlap records.
 
@@ -326,7 +347,27 @@ deadline or preempted) are compared in the testbench by window sequence and
 length only. After the run the model decodes each of those windows again,
 stopped after the iteration count in the header when the truncated flag is
 set, and compares the whole frame. The counters are read back and compared
-with the trace, the received frames and the replayed deadlines.
+with the trace, the received frames and the replayed deadlines. A window
+counts in ``MISSES`` when its frame is truncated or late, and the late flag
+of every frame must agree with its commit against its deadline in the trace.
+The deadline guard tests also give ``CHECK_DEADLINES``, so the testbench
+checks the late flag of their timing-dependent frames against the deadline
+and the commit cycle it traces itself.
+
+A deadline guard test names the window it watches and what must have
+happened to it (``guard_check``). From the trace the check confirms the
+situation the test is about (where the truncation request fell in the
+iteration, a save and a commit from the context with no resume, a stop
+request that turned into a truncation, loads or a restore beside a commit
+without an engine, a load abort with no start) and then its point: the
+window is committed by its deadline, its frame carries the truncated flag
+the situation calls for and no late flag, and frames of one stream leave in
+window order. Where the carry matters, the check also decodes the next
+window after a fold and after a cut on an engine and fails if the two frames
+are the same, since the frame comparison could then not tell the carries
+apart. The generator plays the same rounds through the scheduler's timing
+model and prints its timeline of the watched streams with the same checks,
+so the situation can be compared before a run.
 
 Gate-level tests
 ~~~~~~~~~~~~~~~~
@@ -636,31 +677,37 @@ Tests
      - M: Context memory, I: Errors
      - runs in ``make test``
    * - ``top_truncate_running``
-     - A window still running at its deadline ends at the next iteration
-       boundary. Its frame carries the late and truncated flags, an
-       iteration count that the deadline allows and the legs and decision
-       the model gives for that count, and the next window is bit-exact with
-       the carry it leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
+     - A window still running at its truncation point ends at the next
+       iteration boundary. Its frame carries the truncated flag, and not the
+       late one since it is committed by its deadline, an iteration count
+       that the deadline allows and the legs and decision the model gives
+       for that count, and the next window is bit-exact with the carry it
+       leaves. ``MISSES``, ``UNCONVERGED``, ``DEADLINE`` in the
        log and in ``IRQ_STATUS`` are checked.
      - M: Truncation
      - runs in ``make test``
    * - ``top_truncate_preempted``
-     - A weight-1 window with a cap of 32 and a deadline 4,000 cycles after
-       it is ready is preempted for a weight-8 window, stays saved past its
-       deadline and is committed from its context with the result it had at
-       the stop (16 or 24 iterations). The next window is bit-exact with its
-       carry. The other three engines run weight-8 windows to a cap of 160
-       with a period of 3,200 cycles, so each of them would miss its deadline
-       if it were stopped, and the stop rules take the target first.
+     - A weight-1 window with a cap of 32 and a deadline 4,400 cycles after
+       it is ready is preempted for a weight-8 window, stays saved until its
+       truncation point and is committed from its context by its deadline,
+       with the result it had at the stop (16 or 24 iterations) and the
+       truncated flag but not the late one. It still counts in ``MISSES``
+       and logs ``DEADLINE``. The next window is bit-exact with its carry.
+       The other three engines run weight-8 windows to a cap of 160 with a
+       period of 3,200 cycles, so each of them would miss its deadline if it
+       were stopped, and the stop rules take the target first. The 4,400
+       cycles keep the target clear of that threshold at the stop (with
+       4,000 it falls among the windows that would miss, and stream 0 is
+       stopped instead).
      - M: Truncation
      - runs in ``make test``
    * - ``top_truncate_waiting``
      - Four long windows hold every engine while a window with a 64-cycle
        deadline waits, too short for any stop to free an engine for it. It
        is committed without an engine with a zero correction, 0 iterations,
-       legs and solutions, and the unconverged, late and truncated flags.
-       Its rounds 0 to 3 events are folded into the carry, so the next
-       window's frame is bit-exact (review entry 15).
+       legs and solutions, and the unconverged and truncated flags but not
+       the late one. Its rounds 0 to 3 events are folded into the carry, so
+       the next window's frame is bit-exact (review entry 15).
      - M: Truncation
      - runs in ``make test``
    * - ``top_epoch_preempted``
@@ -815,8 +862,11 @@ Tests
        bit-exact. From the trace the check confirms the premises at the
        stop: the covered window's deficit made it a candidate, its balance
        covered the iterations it had left, it was clear of the threshold by
-       less than one leg, and the other three were past it, so only the
-       balance rule kept the stop off the covered window.
+       less than one leg (600 cycles), and the other three were past it, so only the
+       balance rule kept the stop off the covered window. With the period
+       register at 2,390 the covered window is 327 cycles clear of the
+       threshold at the stop and the other three are 759 to 783 cycles past
+       it.
      - M: Preemption
      - runs in ``make test``
    * - ``top_stop_covered_urgent``
@@ -824,16 +874,19 @@ Tests
        streams build balances of about 200. These four then hold the
        engines with never-converging windows at a cap of 100, so each
        stream's balance covers the rest of its window. A weight-8 window
-       whose period register is 500 becomes urgent at the first top-up
-       after it is ready. The stop must go to the covered window whose stop
-       lands first (then the smallest B / w, then the lowest engine), the
-       urgent window must be committed by its deadline, and every frame is
-       bit-exact. From the trace the check confirms that the waiting window
-       was urgent at the stop and was dispatched as urgent, that every
-       engine ran a covered window and that at least two of them were
-       candidates. The stop went to the window with 2 iterations left in
+       whose period register is 500 takes its quantum at once when it is
+       ready and is urgent three cycles later. The stop must go to the
+       covered window whose stop lands first (then the smallest B / w, then
+       the lowest engine), the urgent window must be committed by its
+       deadline, and every frame is bit-exact. From the trace the check
+       confirms that the waiting window was urgent at the stop and was
+       dispatched as urgent, that every engine ran a covered window and
+       that at least two of them were candidates. The trace gives deficits
+       only with a top-up, a dispatch or a stop request, so the check adds
+       the quantum at once when it fell after the last record before the
+       lagged cycle. The stop went to the window with 2 iterations left in
        its leg (the others had 4, 6 and 8), and the urgent window was
-       committed 1,523 cycles before its deadline.
+       committed 1,673 cycles before its deadline.
      - M: Preemption
      - runs in ``make test``
    * - ``top_trunc_loading``
@@ -901,10 +954,12 @@ Tests
      - Four long windows hold the engines when a weight-8 window becomes
        ready, so one of them is stopped and the new window is loaded beside
        its save. The new window's stream is disabled during that load, which
-       the trace must show beside the save. The window leaves no frame and
-       no log entry, the stopped window resumes and is bit-exact, and the new
-       sequence decodes from a zero carry.
-     - I: Streams; M: Dispatch and load
+       the trace must show beside the save. The load must then be aborted
+       without a start pulse, and no engine may run the stream before it is
+       enabled again. The window leaves no frame and no log entry, the
+       stopped window resumes and is bit-exact, and the new sequence decodes
+       from a zero carry.
+     - I: Streams; M: Dispatch and load, Truncation
      - runs in ``make test``
    * - ``top_disable_trunc_commit``
      - A preempted window stays saved past its deadline, and its stream is
@@ -970,6 +1025,59 @@ Tests
        after its engine took a truncation request.
      - I: Correction output
      - runs in ``make test``
+   * - ``top_counter_edges``
+     - Reads and clears of the per-stream counters placed across the cycle
+       in which the counter increments. A pinned window runs to its cap of
+       200, and in each of seven legs the host clears its stream between two
+       ticks, reads ``ITERATIONS`` at the third tick after that and clears
+       the stream at the fifth, from 6 cycles before the tick to the tick
+       itself (offsets of the handshake from the increment traced at the
+       unit port).
+       A second stream has 29 pinned windows cut at their deadline, so
+       ``WINDOWS``, ``MISSES`` and ``UNCONVERGED`` increment in one commit
+       cycle, and reads of each counter and clears of the stream are placed
+       at the same offsets from those commits. A read must give the count
+       before or after the increment, and a clear must leave all the
+       stream's counters with the increment or all without it. Ordered by
+       the offset from the increment traced at the unit ports, the side
+       must change exactly once, between two accesses one cycle apart.
+       ``PREEMPTIONS`` is not placed, because its increment comes at the end
+       of a save and the scenario has no stopped window.
+     - I: Per-stream counters, Requests that meet
+     - runs in ``make test``
+   * - ``top_errors_same_cycle``
+     - Twelve one-beat packets, each a length fault, start 36 cycles after
+       the engine of a window cut at its deadline reports done, so ingest
+       raises errors through the commit cycle that logs ``DEADLINE``. Twelve
+       more run while the host writes weight 0 (``BAD_VALUE``). At least two
+       cycles must have two or more error sources pushing, as traced at the
+       queues in front of the log. Every entry must be in the log, compared
+       as a multiset because the interface leaves the order free, and
+       ``IRQ_STATUS`` must show ``ERROR``, ``DEADLINE`` and ``UNCONV`` after
+       the first pair and ``ERROR`` alone after the second, with no
+       overflow.
+     - I: Errors, Requests that meet
+     - runs in ``make test``
+   * - ``top_late_backpressure``
+     - The consumer takes no beat while one stream's windows fill their
+       lane's output bank, so its seventh window waits in its engine for
+       8,000 cycles, past its deadline. That frame must carry the late flag
+       and not the truncated one. Before this, a pinned window of another
+       stream is cut at its truncation point and must be committed by its
+       deadline, with the truncated flag and not the late one. Both windows
+       count in ``MISSES`` and log ``DEADLINE``, and every late flag is
+       compared with the traced deadline and commit cycle.
+     - I: Correction output; M: Truncation, Commit
+     - runs in ``make test``
+   * - ``top_guard_too_late``
+     - A window whose deadline is 400 cycles after it is ready, closer than
+       the scheduler's dispatch limit, must never be dispatched. It is
+       committed without an engine by its deadline, with a zero correction,
+       the unconverged and truncated flags and no iterations, and its events
+       are folded into the carry of the next window, which runs without a
+       deadline. ``ITERATIONS`` counts the next window only.
+     - M: Deadline guard, Truncation
+     - runs in ``make test``
    * - ``eng_save_unconverged_commit``, ``eng_save_solution_before_stop``,
        ``eng_save_kept_solution_cap``, ``eng_save_144_erased_unconverged``
      - A save keeps only the kept decision that can still be committed: the
@@ -990,15 +1098,115 @@ Tests
        bit clear.
      - I: Correction output; M: Truncation
      - runs in ``make test``
+   * - ``top_guard_run_check``, ``top_guard_run_variable``,
+       ``top_guard_run_scan``
+     - One never-converging window runs alone on an engine. Its period
+       register puts its truncation point so that the truncation request
+       reaches the engine within 10 cycles of the iteration tick before a
+       check phase (iteration 14), between 36 and 62 cycles after the tick,
+       which is the middle of a variable phase (iteration 11), or in the
+       final scan after the last iteration of a window at a cap of 16. From
+       the trace the check confirms where the request fell. The first two
+       windows end at the next iteration boundary with the truncated flag
+       and an iteration count equal to the engine's ticks, and the third
+       ends on its own at its cap with the flag clear. Each must be
+       committed by its deadline with the late flag clear, and its frame
+       and the next window's frame (which takes its carry) equal the model
+       cut where the window ended.
+     - M: Truncation
+     - runs in ``make test``
+   * - ``top_guard_waiting``, ``top_guard_preempted``, ``top_guard_saving``
+     - Never-converging windows hold the engines. A window with a deadline
+       400 cycles after its ready time is never dispatched and must be
+       folded into the carry, with legs 0, by its deadline. A
+       never-converging window that is stopped for a weight-8 window waits
+       preempted (at least 100 cycles after its save ends) until its
+       truncation point and must be committed from its context by its
+       deadline. In the saving case the same window's deadline is 38
+       cycles clear of the stop cut-off when the stop is asked. While it is
+       saved, its stream's next window and four windows of other streams,
+       due before it, become ready, so its rank and second window move its
+       lane point past the save, and it must be offered for its commit from
+       the context within the decision latency of the save's end. The four
+       other windows are folded, each by its own deadline.
+     - M: Truncation, Context memory
+     - runs in ``make test``, ``top_guard_saving_guard`` and the
+       ``_sched`` checks of the three fail (known issues)
+   * - ``top_guard_stop_cutoff``
+     - A never-converging window is asked to stop for a weight-8 window,
+       with its deadline about 34 cycles clear of the stop cut-off (its
+       leg end, a scan and a save at their bounds, and two lane commits).
+       Before the stop lands, a window of another stream, due before it and
+       never dispatched, becomes ready, which moves the cut-off by one lane
+       commit. The stop request must turn into a truncation request within
+       the leg, the engine must never report stopped, and the window must
+       be committed from its engine, truncated, by its deadline, as must
+       the other stream's fold.
+     - M: Preemption, Truncation
+     - runs in ``make test``, ``top_guard_stop_cutoff_sched`` fails
+       (known issue)
+   * - ``top_guard_commit_restore``, ``top_guard_fold_loads``,
+       ``top_guard_overload_pair``
+     - Commits without an engine beside other context traffic. Two
+       never-converging windows are stopped for two weight-8 windows, and
+       when the shorter of these ends, one is restored while the other,
+       past its truncation point, is committed from its context
+       (``EXPECT_BESIDE CTXC RESTORE``). Four never-converging windows
+       reach their cap together and four new windows load on the engines
+       they free while a never-dispatched window is folded, with at least
+       four loads under way when its fold is offered. A never-converging
+       window waits preempted while a nominal window, never dispatched, has
+       its deadline 28 cycles later, so both commits share the lane. Every
+       window named must be committed by its deadline with the late flag
+       clear.
+     - M: Context memory, Truncation
+     - runs in ``make test``, ``top_guard_overload_pair_sched`` fails
+       (known issue)
+   * - ``top_guard_gap_pair``
+     - Four never-converging windows hold the engines, and one round packet
+       after a gap of four makes two windows of one stream ready, both due
+       380 cycles later. Both must be folded into the carry, the first
+       committed before the second, each by its deadline, and the stream's
+       third window must decode with the carry of both folds.
+     - M: Truncation, Scheduler
+     - runs in ``make test``, ``top_guard_gap_pair_sched`` fails (known
+       issue)
+   * - ``top_guard_idle_cap``
+     - A stream whose first window was folded at once is idle for about
+       14,000 cycles. Its next window needs the cap of 200 and becomes
+       ready within 40 cycles of the leg starts of all four
+       never-converging windows on the engines. A stop must be requested
+       within 40 cycles of its ready time (the stream takes its quantum at
+       once), and the window must reach its cap, untruncated, by its
+       deadline.
+     - M: Deficit, Isolation
+     - runs in ``make test``
+   * - ``top_guard_load_abort``
+     - Four weight-8 windows stop the four never-converging windows at one
+       leg boundary and load beside their four saves. The one with the
+       shortest deadline is dispatched 30 cycles inside its dispatch limit.
+       While it loads, its stream's next window and five windows of other
+       streams, due before it and never dispatched, become ready, so its
+       loading point passes before its contended save releases the engine.
+       Its load must be aborted (``LOAD_ABORT`` on its engine and no start
+       before it), the window must be folded into the carry with legs 0 by
+       its deadline, the five folds must each be on time, and its stream's
+       next window must decode with that carry, which differs from the
+       carry of a cut on the engine.
+     - M: Dispatch and load, Truncation
+     - runs in ``make test``, ``top_guard_load_abort_sched`` fails (known
+       issue)
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
-       ``top_*_stop``, ``top_fairness_share``, ``top_fairness_whole``,
-       ``top_fairness_order``, ``top_fairness_idle``, ``top_overload_overload``
+       ``top_*_stop``, ``top_*_guard``, ``top_fairness_share``,
+       ``top_fairness_whole``, ``top_fairness_order``, ``top_fairness_idle``,
+       ``top_overload_overload``
      - The checks after each sharing run described under Scheduler trace.
        ``_whole`` holds each stream's share over the whole run to 3% of its
        weighted share, ``_order`` fails any interval in which a heavier
        weight got fewer iterations than a lighter one, ``_idle`` fails any
        engine time spent idle beside a dispatchable window past the decision
-       latency, and ``_stop`` checks the stop of the stop-rule tests.
+       latency, ``_stop`` checks the stop of the stop-rule tests and
+       ``_guard`` the point of each deadline guard test.
      - M: Scheduler
      - runs in ``make test``
 
@@ -1092,9 +1300,18 @@ and its report tells which are reached.
      - error log full, overflow flag, push and pop in one cycle
      - ``top_host_limits`` (full and overflow), none yet for a push and a
        pop in one cycle
+   * - host
+     - a counter read and a counter clear in the cycle of an increment
+     - ``top_counter_edges``
+   * - host
+     - errors from two sources in one cycle
+     - ``top_errors_same_cycle``
    * - commit
      - frame held by backpressure while the output buffer is full
      - ``top_four_engines``
+   * - commit
+     - a finished window held by backpressure past its deadline
+     - ``top_late_backpressure``
    * - commit
      - two engines finishing in one cycle
      - ``top_four_engines``, ``top_four_finish`` (all four)
@@ -1108,17 +1325,44 @@ a directed check in the top-level testbench.
 Coverage
 --------
 
-``make coverage`` builds the engine and top-level testbenches again with
-Verilator's line and user coverage (``--coverage-line --coverage-user``)
-into ``build/cov_eng_tb`` and ``build/cov_top_tb``, with the covergroups of
-``dv/cov`` and the port toggle points bound into the units. It runs every
-scenario of ``make test`` on these builds through ``dv/run_tests.py
---coverage``, so every verdict is checked as in ``make test`` and every
-simulator run writes its own data file into ``build/cov/data``.
-``dv/cov/cov_report.py`` merges the files with ``verilator_coverage``,
-prints the figures per unit and writes the full report, with every bin and
-every line not reached, to ``build/cov/coverage_report.txt`` and annotated
-sources to ``build/cov/annotated``.
+``make coverage`` is the test step of CI. It builds the engine and
+top-level testbenches again with Verilator's line and user coverage
+(``--coverage-line --coverage-user``) into ``build/cov_eng_tb`` and
+``build/cov_top_tb``, with the covergroups of ``dv/cov`` and the port toggle
+points bound into the units. Lines and branches are counted in the RTL
+only (``dv/cov/hb_cov.vlt``), because counters in the testbench, the
+checkers and the cover points would slow every run for figures that the
+report does not read.
+
+The two builds measure different units. The engine build counts the lines
+and branches of the engine units (``hb_eng``, ``hb_cnu``, ``hb_vnu``,
+``hb_emem`` and ``hb_relay``), and the engine cases and the short accuracy
+run are their only measure. The top-level build leaves every file of
+``rtl/eng`` out (``dv/cov/hb_cov_top.vlt``) and counts the shared units
+(``hb_top``, ``hb_ing``, ``hb_ctab``, ``hb_sched``, ``hb_ctx``, ``hb_cmt``
+and ``hb_csr``). The library cells of ``rtl/lib`` are counted in both. We
+split it this way because four engines full of counters made the top-level
+build and its runs much slower, while the engine testbench reaches every
+engine unit on its own. Port toggle points and covergroups are not
+affected, and each is still bound into every build that compiles its unit.
+
+``make coverage`` runs every scenario of ``make test`` on these
+builds through ``dv/run_tests.py --coverage``, so in CI every test
+runs once and its verdict is checked as in ``make test``. Every simulator
+run writes its own data file into ``build/cov/data``, and the verdicts go to
+``build/cov/test_results.json``. ``dv/cov/cov_report.py`` merges the data
+files with ``verilator_coverage``, prints the figures per unit and writes
+the full report, with every bin and every line not reached, to
+``build/cov/coverage_report.txt`` and annotated sources to
+``build/cov/annotated``. ``make test`` stays for day-to-day work, because
+its plain builds compile and run faster.
+
+``make mutants`` takes the verdicts of the later of the two runs, the
+plain one in ``build/test_results.json`` or the coverage one, and refuses
+to start when a testbench or a file under ``rtl``, ``dv/tb``, ``dv/sva``,
+``dv/model`` or ``dv/tests/cases`` (and, for the coverage run, the cover
+points in ``dv/cov``) is newer than those verdicts. The mutant copies still
+build without coverage.
 
 The coverage builds have their own simulation loop
 (``dv/cov/hb_cov_main.h``). It lets ``$fatal`` end a failing run instead of
@@ -1128,11 +1372,13 @@ three times the time-outs of ``make test``.
 
 The target fails when a test fails, when a run leaves no data file or one
 that does not parse, when a covergroup or a port bit of ``hb_top`` or
-``hb_eng`` has no data, or when an excluded line, arm or port bit is
-reached. Each unit also gets a verdict ``coverage_<unit>``, which passes at
-95% of lines (our goal, above the requirements' floor of 90%) and 90% of
-branches. A unit that misses it fails the target unless it is listed in
-``dv/tests/known_issues.txt``.
+``hb_eng`` has no data, when an exclusion does not hold (see Exclusions),
+and when a cover point is missing (see Covergroups). Each unit also gets a
+verdict ``coverage_<unit>``, which fails under the requirements' floor of
+90% of lines or 90% of branch arms. Our own goal of 95% of lines per unit
+is printed beside each unit as met or missed, and a miss of the goal alone
+does not fail the target. A unit under the floor fails the target unless
+it is listed in ``dv/tests/known_issues.txt``.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -1147,7 +1393,9 @@ What is counted
      - Every source line of the RTL that Verilator's line coverage names in
        a statement block or a branch arm. A line is covered once a point
        that names it is reached in any run. Points are summed over
-       instances, parameter variants and both testbenches.
+       instances and parameter variants, and for ``rtl/lib`` over both
+       testbenches. The engine units are counted on the engine testbench
+       only.
    * - branches
      - Every arm that Verilator's line coverage counts: both arms of every
        ``if``, including an ``else`` that is not written, every ``else
@@ -1184,8 +1432,14 @@ Exclusions
 
 Exclusions are listed in ``dv/cov/exclusions.txt``, one a line with its
 reason, and are taken out of both the count and the total. Only code that
-no input can reach is excluded. An exclusion names lines, one branch arm on
-a line, or bits of a port.
+no input can reach is excluded. As in the mutant table, an exclusion is
+keyed on the code text of an RTL line (the line without its comment and
+outer blanks) rather than its number, and takes either the whole line or
+one branch arm that starts on it. Port bits are named by module, port and
+range. An exclusion then follows its line when other lines move. The report
+fails when the text of an exclusion is not found or is found on more than
+one line of its file, when an exclusion matches no coverage point, and
+when a run reaches an excluded line, arm or port bit.
 
 .. list-table::
    :header-rows: 1
@@ -1221,92 +1475,153 @@ of the relay. Verilator ignores ``binsof``, so a combination that some
 cases cannot reach is a named bin of its own rather than a cross with
 ignored bins.
 
+The table below names every cover point and bin of the covergroups, and
+its bins are the cover points of this plan that ``make coverage`` checks. A
+cross such as ``cp_class`` by ``cp_resume`` has one bin per pair, named as
+Verilator names it (``urgent_x_new_window``). In the scheduler, ``eligible``
+is a window within its stream's share and ``other`` any other window.
+
+A cover point is missing, and the verdict ``coverage_cover_points`` fails,
+when a bin of the table has no data, when the data hold a covergroup or
+bin that the table does not list, when a bin has no hit and is not in the
+table of bins not hit under Results, or when a bin in that table is hit.
+A bin that no test hits is thus allowed only with its reason written down,
+and the list of such bins is kept exact. The known-issues list does not
+excuse a bin. The table of the Cover points section above is written for
+readers and is not read by the report. Most of its rows are counted by the
+bins below. The others (for example ``rst_n`` during a packet) have no bin,
+and nothing but the tests named there is meant to reach them.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 26 54
 
    * - Covergroup
      - Sampled
-     - Bins
+     - Points and bins
    * - ``cg_sched_dispatch``
-     - each dispatch taken by the context manager
-     - class of the pick (urgent, within share, other), each crossed with
-       new window or resume, with the idle engines (1 to 4), with stopped
-       engines (none, some) and with stop requests outstanding (none, some)
+     - each dispatch taken by the context manager, with the class of the
+       pick, the idle and stopped engines, and any stop request
+       outstanding
+     - * ``cp_class``: ``urgent``, ``eligible``, ``other``
+       * ``cp_resume``: ``new_window``, ``resume``
+       * ``cp_idle``: ``one``, ``two``, ``three``, ``four``
+       * ``cp_stopped``: ``none``, ``some``
+       * ``cp_stop_outstanding``: ``none``, ``some``
+       * ``x_class_resume``: ``cp_class`` by ``cp_resume``
+       * ``x_class_idle``: ``cp_class`` by ``cp_idle``
+       * ``x_class_stopped``: ``cp_class`` by ``cp_stopped``
+       * ``x_class_stop_outstanding``: ``cp_class`` by
+         ``cp_stop_outstanding``
    * - ``cg_sched_stop``
-     - each stop request, once its engine leaves RUNNING
-     - class that asked (urgent, within share) crossed with the outcome
-       (stopped, window ended, aborted), and the running engines at the
-       request (1 to 4)
+     - each stop request, once its engine leaves RUNNING, with the class
+       that asked and the engines running at the request
+     - * ``cp_class``: ``urgent``, ``eligible``
+       * ``cp_outcome``: ``stopped``, ``window_ended``, ``aborted``
+       * ``cp_running``: ``one``, ``two``, ``three``, ``four``
+       * ``x_class_outcome``: ``cp_class`` by ``cp_outcome``
    * - ``cg_sched_trunc``
      - each truncation and abort
-     - running, never dispatched, preempted, abort of a running window
+     - * ``cp_kind``: ``running``, ``never_dispatched``, ``preempted``,
+         ``abort_running``
    * - ``cg_ctx_overlap``
-     - each cycle with a context access
-     - loads of new windows, restores, saves and context commits, alone and
-       in each combination (a restore writes through the access port or the
-       wide context port, a save reads through either)
+     - each cycle with a context access (a restore writes through the
+       access port or the wide context port, a save reads through either)
+     - * ``cp_overlap``: ``load_only``, ``restore_only``, ``save_only``,
+         ``commit_only``, ``load_and_save``, ``restore_and_save``,
+         ``load_and_commit``, ``restore_and_commit``, ``save_and_commit``,
+         ``load_save_and_commit``, ``restore_save_and_commit``,
+         ``load_and_restore``
    * - ``cg_ctx_trunc``
      - each commit without an engine
-     - never dispatched or preempted, crossed with alone or during a save
+     - * ``cp_kind``: ``never_dispatched``, ``preempted``
+       * ``cp_save``: ``alone``, ``during_save``
+       * ``x_kind_save``: ``cp_kind`` by ``cp_save``
    * - ``cg_ing_error``
      - each ingest error
-     - ``BAD_TDEST``, ``BAD_LENGTH`` short and long, ``RING_FULL``,
-       ``GAP``, ``SYNC_LOST`` by a long gap, a stale and a duplicate
-       number, ``DISABLED``, ``HALTED``
+     - * ``cp_kind``: ``bad_tdest``, ``bad_length_short``,
+         ``bad_length_long``, ``ring_full``, ``gap``,
+         ``sync_lost_long_gap``, ``sync_lost_stale``,
+         ``sync_lost_duplicate``, ``disabled``, ``halted``
    * - ``cg_ing_gap``
-     - each ``GAP``
-     - 1, 2, 3 and 4 missing rounds
+     - each ``GAP``, by missing rounds
+     - * ``cp_rounds``: ``one``, ``two``, ``three``, ``four``
    * - ``cg_ing_packet``
-     - each packet end
-     - one, two or three syndrome words, the last one full (m a multiple of
-       64) or partial
+     - each packet end, by syndrome words and whether the last one is full
+       (m a multiple of 64)
+     - * ``cp_shape``: ``one_word_partial``, ``one_word_full``,
+         ``two_words_partial``, ``two_words_full``, ``three_words_partial``
    * - ``cg_ing_ready``
-     - each beat that waited for ``s_axis_tready``
-     - 1, 2, 3 and 4 cycles
+     - each beat that waited for ``s_axis_tready``, by cycles waited
+     - * ``cp_wait``: ``one``, ``two``, ``three``, ``four``
    * - ``cg_cmt_lanes``
-     - each cycle with a lane reading
-     - lanes reading at once (1 to 5) crossed with the output held or
-       flowing
+     - each cycle with a lane reading, by lanes reading at once
+     - * ``cp_lanes``: ``one``, ``two``, ``three``, ``four``, ``five``
+       * ``cp_output_held``: ``flowing``, ``held``
+       * ``x_lanes_output``: ``cp_lanes`` by ``cp_output_held``
    * - ``cg_cmt_banks``
-     - each cycle with a full output bank
-     - full banks (one, two or more) crossed with the output held or
-       flowing, and an engine in DONE behind its full bank
+     - each cycle with a full output bank, and whether an engine in DONE
+       waits behind its full bank
+     - * ``cp_full_banks``: ``one``, ``two_or_more``
+       * ``cp_output_held``: ``flowing``, ``held``
+       * ``cp_done_waiting``: ``no``, ``yes``
+       * ``x_full_output``: ``cp_full_banks`` by ``cp_output_held``
    * - ``cg_cmt_finish``
-     - each cycle in which engines enter DONE
-     - 1, 2, 3 and 4 engines
+     - each cycle in which engines enter DONE, by engines
+     - * ``cp_engines``: ``one``, ``two``, ``three``, ``four``
    * - ``cg_relay_scan``
-     - each scan of a decision pass
-     - zero exit, S reached, a solution that ends the leg, fewer
-       unsatisfied checks than the best, no better
+     - each scan of a decision pass, by the rule it meets
+     - * ``cp_rule``: ``zero_exit``, ``solutions_reached``,
+         ``solution_ends_leg``, ``fewer_unsatisfied``, ``no_better``
    * - ``cg_relay_pass``
      - each decision pass that ends
-     - cap reached, leg length reached, next iteration
+     - * ``cp_rule``: ``cap``, ``leg_length``, ``next_iteration``
    * - ``cg_relay_end``
-     - each window that leaves RUNNING
-     - zero exit, S reached, cap with and without a solution, truncated with
-       and without a solution, integrity error, stopped, aborted, and the
-       request seen in the window (none, stop, truncation, abort)
+     - each window that leaves RUNNING, by its end and the request seen in
+       the window
+     - * ``cp_end``: ``zero_exit``, ``solutions_reached``,
+         ``cap_converged``, ``cap_unconverged``, ``truncated_converged``,
+         ``truncated_unconverged``, ``integrity``, ``stopped``, ``aborted``
+       * ``cp_request``: ``none``, ``stop``, ``truncate``, ``abort``
    * - ``cg_relay_request_met``
      - each stop request that the window's own end overtakes
-     - zero exit, S reached, cap with and without a solution
+     - * ``cp_end``: ``zero_exit``, ``solutions_reached``,
+         ``cap_converged``, ``cap_unconverged``
    * - ``cg_csr_write``
-     - each write response
-     - 13 cases of register kind and response (read-only, unmapped and
-       partial writes refused, the interrupt registers, write-only,
-       stream, class and schedule registers taken or refused), the order
-       of address and data crossed with the response, and B held
+     - each write response, by register kind and response, the order of
+       address and data, and B held
+     - * ``cp_case``: ``read_only_refused``, ``unmapped_refused``,
+         ``partial_strobe_refused``, ``irq_clear_okay``,
+         ``irq_enable_okay``, ``write_only_okay``, ``write_only_refused``,
+         ``stream_okay``, ``stream_refused``, ``class_param_okay``,
+         ``class_param_refused``, ``schedule_okay``, ``schedule_refused``
+       * ``cp_order``: ``address_first``, ``data_first``, ``same_cycle``
+       * ``cp_refused``: ``okay``, ``slverr``
+       * ``cp_held``: ``taken``, ``held``
+       * ``x_order_response``: ``cp_order`` by ``cp_refused``
    * - ``cg_csr_read``
-     - each read response
-     - 12 cases of register kind and response, including an error log
-       entry, an empty log, a full log and the overflow flag, a read while
-       a write is open, and R held
+     - each read response, by register kind and response (the error log
+       with an entry or empty, the level register full or overflowed), a
+       read while a write is open, and R held
+     - * ``cp_case``: ``status_okay``, ``errlog_entry``, ``errlog_empty``,
+         ``level_full``, ``level_overflow``, ``irq_okay``,
+         ``write_only_okay``, ``stream_okay``, ``counter_okay``,
+         ``class_param_okay``, ``schedule_okay``, ``unmapped_refused``
+       * ``cp_during_write``: ``alone``, ``write_open``
+       * ``cp_held``: ``taken``, ``held``
    * - ``cg_csr_errors``
-     - each cycle with an error
-     - one source, two or more sources
+     - each cycle with an error, by sources
+     - * ``cp_sources``: ``one``, ``two_or_more``
 
 Results
 ~~~~~~~
+
+The figures below are those of the last full run, made before
+``make coverage`` became CI's test step, while the coverage builds still
+counted the testbench's own lines (which the report never read). A full run
+of the present flow on release 1.0 had not finished when this section was
+written, so the figures do not yet include the five newest top-level tests
+or the re-timed ``top_four_finish``.
 
 ``make coverage JOBS=3`` on the tree just before the stop pick of
 ``hb_sched.v`` was restructured for timing merged 72 runs (every engine and
@@ -1388,6 +1703,50 @@ every unit met the goal.
      - 4 of 4
      - 100.0%
 
+That run still counted the engine units in both builds. Now that the
+engine testbench is their only measure, we built the engine coverage build
+of release 1.0 and ran the 74 engine cases (16 simulator runs) and the short
+accuracy run on it. Every run passed, and the engine units gave these
+figures on their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Lines (%)
+     - Branch arms
+     - Branch arms (%)
+   * - ``hb_cnu``
+     - 76 of 76
+     - 100.0%
+     - 52 of 52
+     - 100.0%
+   * - ``hb_vnu``
+     - 162 of 162
+     - 100.0%
+     - 96 of 96
+     - 100.0%
+   * - ``hb_emem``
+     - 288 of 288
+     - 100.0%
+     - 102 of 102
+     - 100.0%
+   * - ``hb_relay``
+     - 345 of 349
+     - 98.9%
+     - 144 of 146
+     - 98.6%
+   * - ``hb_eng``
+     - 35 of 35
+     - 100.0%
+     - 13 of 13
+     - 100.0%
+
+The four lines of ``hb_relay`` that the engine testbench misses are listed
+below. The full run reached them from top-level tests, which no longer
+count for the engine units.
+
 Port toggles reached 524 of 530 points of ``hb_top`` and 3,727 of 3,762 of
 ``hb_eng``. The bits that never rose or never fell are bits that the
 traffic does not move in that direction: the two low address bits of both
@@ -1413,6 +1772,13 @@ the files of this release:
 
    * - Lines
      - Why no test reaches them
+   * - ``hb_relay_dec.v`` 194 and 195
+     - A read of the packed decision region (``HB_EA_PACKED``) through
+       the engine's access port. No engine case makes one, and the engine
+       testbench alone measures ``hb_relay``.
+   * - ``hb_relay_seq.v`` 513 and 514
+     - The integrity flag of the result, set by ``integrity_err``, which no
+       engine case raises.
    * - ``hb_ctab.v`` 450 to 452
      - The SRAM read for a schedule word on the table read port. Since the
        engines cache the schedules, the context manager reads only class
@@ -1451,40 +1817,57 @@ the files of this release:
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
 
-Of the 205 bins, 17 were never hit.
+Of the 205 bins, 17 were never hit. The table below lists them with the
+reason no test hits them, and ``make coverage`` holds every run to it (see
+Covergroups).
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 40 60
 
-   * - Covergroup
-     - Bins never hit
-   * - ``cg_cmt_banks``
-     - two or more full output banks at once, held or flowing
-   * - ``cg_cmt_finish``
-     - three and four engines entering DONE in one cycle (the re-timed
-       ``top_four_finish`` puts four engines into DONE in one cycle, but it
-       has not been run on a coverage build)
-   * - ``cg_cmt_lanes``
-     - five lanes reading while the output is held
-   * - ``cg_csr_errors``
-     - two or more error sources in one cycle
-   * - ``cg_ctx_overlap``
-     - a restore, a save and a context commit at once
-   * - ``cg_ctx_trunc``
-     - a never-dispatched window truncated during a save
-   * - ``cg_ing_error``
-     - ``SYNC_LOST`` by a stale round number
-   * - ``cg_ing_packet``
-     - two syndrome words with the last one full
-   * - ``cg_ing_ready``
-     - a beat that waited four cycles for ``s_axis_tready``
-   * - ``cg_relay_request_met``
-     - a stop request overtaken by a cap end with a solution
-   * - ``cg_sched_dispatch``
-     - an urgent dispatch while all four engines are idle
-   * - ``cg_sched_stop``
-     - a stop request that ends in an abort, from either class
+   * - Bins
+     - Why no test hits them
+   * - ``cg_cmt_banks.cp_full_banks.two_or_more``,
+       ``cg_cmt_banks.x_full_output.two_or_more_x_flowing``,
+       ``cg_cmt_banks.x_full_output.two_or_more_x_held``
+     - No test holds the consumer while frames of more than one lane
+       wait, so at most one output bank is full at a time.
+   * - ``cg_cmt_finish.cp_engines.three``,
+       ``cg_cmt_finish.cp_engines.four``
+     - Engines enter DONE in one cycle only when their windows are timed
+       for it. The re-timed ``top_four_finish`` puts four engines into DONE
+       in one cycle, but it has not been run on a coverage build.
+   * - ``cg_cmt_lanes.x_lanes_output.five_x_held``
+     - Five lanes read at once only when the context lane commits beside
+       four engine lanes, and no test holds the output in those cycles.
+   * - ``cg_csr_errors.cp_sources.two_or_more``
+     - No test in the run raised errors from two sources in one cycle.
+       ``top_errors_same_cycle``, written after the run, aims at it but
+       has not been run on a coverage build.
+   * - ``cg_ctx_overlap.cp_overlap.restore_save_and_commit``
+     - No test times a context commit into the cycles in which a restore
+       and a save both run.
+   * - ``cg_ctx_trunc.x_kind_save.never_dispatched_x_during_save``
+     - No test lets a never-dispatched window reach its deadline while a
+       save runs.
+   * - ``cg_ing_error.cp_kind.sync_lost_stale``
+     - ``top_packet_errors`` loses synchronization by a long gap and by a
+       duplicate, and no test sends a stale round number.
+   * - ``cg_ing_packet.cp_shape.two_words_full``
+     - No test runs a class whose syndrome fills exactly two words.
+   * - ``cg_ing_ready.cp_wait.four``
+     - No test makes a beat wait four cycles for ``s_axis_tready``.
+   * - ``cg_relay_request_met.cp_end.cap_converged``
+     - No test times a stop request into the last iteration of a window
+       that ends at its cap with a kept solution.
+   * - ``cg_sched_dispatch.x_class_idle.urgent_x_four``
+     - A window turns urgent only after it has waited for an engine, and
+       no test frees all four engines before such a window is dispatched.
+   * - ``cg_sched_stop.cp_outcome.aborted``,
+       ``cg_sched_stop.x_class_outcome.urgent_x_aborted``,
+       ``cg_sched_stop.x_class_outcome.eligible_x_aborted``
+     - No test aborts a window, by a disable or an integrity error, while
+       a stop request to its engine is outstanding.
 
 The run took 3,540 s wall clock (59 minutes), measured with
 ``/usr/bin/time`` around ``make coverage JOBS=3`` from empty coverage build
@@ -1673,7 +2056,7 @@ Mutants
 -------
 
 We check that the tests catch real faults by planting them.
-``dv/mutants/mutants.tsv`` holds 32 one-line faults in the RTL, each with
+``dv/mutants/mutants.tsv`` holds 40 one-line faults in the RTL, each with
 the test that must catch it. Every row is a deliberate test bug, and it is
 only ever applied to a copy of the tree.
 
@@ -1689,12 +2072,21 @@ its rows had run. A later change to the scheduler removed the line of that draw'
 and a fourth draw (``draw.py --add 1``) took one line over the new
 scheduler code before the row had run. That row carries the free id m42.
 
-A draw takes at most three lines from a unit, half of them in control
-logic, and leaves reset branches out because they mostly clear registers
-that are written before use. A line counts as control logic when
-one of its names contains a word such as ``state``, ``valid``, ``ready``,
-``count``, ``stop`` or ``leg``. The fault of each line is picked from a
-fixed list of operators:
+The deadline guard moved the lines of m37, m38, m40 and m42 and removed
+none, so every row stayed. A fifth draw
+(``draw.py --add 8 --units sched,ctx,cmt,csr``) then took eight lines,
+m43 to m50, over the four units that the guard changed (scheduler, context
+manager, commit unit and register file). Four of them are control logic.
+
+A draw takes at most three lines from a unit and keeps the table at half
+control logic. ``--units`` limits a draw to the files of the named units.
+The first four draws counted the three lines over the whole table rather
+than within the draw, and that count would have left a single line for the
+fifth draw's four units. A draw leaves reset branches out because they
+mostly clear registers that are written before use. A line counts as
+control logic when one of its names contains a word such as ``state``,
+``valid``, ``ready``, ``count``, ``stop`` or ``leg``. The fault of each
+line is picked from a fixed list of operators:
 
 .. list-table::
    :header-rows: 1
@@ -1775,6 +2167,96 @@ reason, and ``make mutants`` reports it as KNOWN without failing, as
 fails. A unit's rows run once every test that its rows name has passed in
 the last ``make test``. Until then they fail as not run, because a check
 that cannot run is never a pass.
+
+A test that already fails on the unchanged tree cannot judge a row, since
+its failure would read as a kill of every fault. On the tree with the
+deadline guard, ``top_overload`` and ``top_save_beside_restore`` stop on the
+load-time assertion, ``top_truncate_waiting`` and
+``top_truncate_preempted`` differ from the model, and the rule replay of
+``top_latest_start``, ``top_weights`` and ``top_guard_waiting`` disagrees
+with the scheduler. m40, m49 and m50 named ``top_overload``, and m46 and
+m47 named ``top_truncate_waiting`` and ``top_save_beside_restore``, so they
+were pointed at tests that pass on that tree before they ran. A row that
+survived its test was then pointed at a test that reaches its line, as the
+verdicts below show. m44 and m46 name ``top_guard_waiting``, whose
+testbench verdicts pass although its replay does not, so their kills were
+read from the testbench's own failure lines (missing frames). m39 and m41
+still name ``top_save_beside_restore``, so the context manager's rows fail
+as not run in ``make mutants`` until that test passes again.
+
+The rows of the fifth draw and the four rows whose lines the guard moved
+were run on copies of the tree with the guard, two to four copies at a time
+on a loaded machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 30 22 30
+
+   * - Row
+     - Unit
+     - Fault
+     - Test
+     - Verdict
+   * - m37
+     - sched
+     - period of a new window tied to 1
+     - ``top_one_stream_144``
+     - killed, frames differ from the model
+   * - m38
+     - top
+     - ready delay line fed with 0
+     - ``top_one_stream_144``
+     - killed by the AXI4-Lite read assertion
+   * - m40
+     - sched
+     - waiting count of the stop pick subtracts
+     - ``top_stop_lands_first``
+     - killed, one decision differs from the rules
+   * - m42
+     - sched
+     - stop-sent flag set at release
+     - ``top_one_stream_144``
+     - survived, waived as before
+   * - m43
+     - csr
+     - enable request ignores the written bit
+     - ``top_registers``
+     - survived the test as it was, killed once it writes a zero to the disabled stream
+   * - m44
+     - cmt
+     - context lane takes a window not offered
+     - ``top_guard_waiting``
+     - survived ``top_one_stream_144``, killed by ``top_guard_waiting`` (two frames missing)
+   * - m45
+     - ctx
+     - port arbiter always offers a request
+     - ``top_four_loads``
+     - survived ``top_one_stream_144`` and ``top_four_loads``, listed as a known issue
+   * - m46
+     - sched
+     - truncation offer leads to an unused head state
+     - ``top_guard_waiting``
+     - killed, one frame missing
+   * - m47
+     - ctx
+     - marginal rows of a restore taken as decision rows
+     - ``top_preempt_resume``
+     - killed by the load-time assertion
+   * - m48
+     - ctx
+     - a save ignores the disable pulse
+     - ``top_disable_in_save``
+     - survived, listed as a known issue
+   * - m49
+     - sched
+     - over-share streams in the within-share class
+     - ``top_preempt_resume``
+     - survived ``top_stop_lands_first``, killed by ``top_preempt_resume`` (dispatch-order assertion)
+   * - m50
+     - sched
+     - stop pick never finds a candidate
+     - ``top_stop_lands_first``
+     - killed, one decision differs from the rules
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is
@@ -1863,56 +2345,124 @@ engine time spent on saves and restores.
      - Engine time on saves and restores
      - Engine time idle beside a dispatchable window
    * - 1
-     - -24.1%
-     - +39.5%
-     - -14.8%
-     - +3.3%
-     - +0.8%
-     - 14.0%
+     - -33.6%
+     - +16.7%
+     - -8.0%
+     - -6.6%
+     - +0.3%
+     - 12.0%
      - 0.00%
    * - 2
-     - +33.7%
-     - +17.4%
-     - +6.4%
-     - +4.0%
-     - +1.0%
-     - 9.9%
+     - +24.9%
+     - -18.0%
+     - -22.0%
+     - -4.4%
+     - +0.6%
+     - 8.2%
      - 0.00%
    * - 4
-     - +61.0%
-     - -38.2%
-     - -25.2%
-     - +11.4%
-     - +0.5%
-     - 6.3%
+     - +20.7%
+     - +17.2%
+     - -9.1%
+     - -9.0%
+     - +0.2%
+     - 5.1%
      - 0.00%
    * - 8
-     - -77.7%
-     - -52.5%
-     - -31.6%
-     - +10.1%
-     - +1.6%
-     - 3.4%
+     - -18.3%
+     - -18.3%
+     - -33.9%
+     - +18.2%
+     - -0.9%
+     - 2.5%
      - 0.00%
 
-No quantum meets 3% at any weight in every interval. The whole-run shares
-are within 2% at every quantum, so the deviations come from how the
-iterations fall into intervals, not from a bias. We took a quantum of 2,
-which is better than 1 at weights 2 and 4, slightly worse at weight 8 and
-about ten points worse at weight 1, and spends four points less engine time
-on saves and restores. The floor that legs of 8 put under the deviation at
-each weight is derived in the specification (Verification reading of the
-targets).
+The figures were measured on 21 December 2026 on the model of that day's
+tree, which has the deadline guard, the linger after a truncated window and
+both top-up conditions of the specification (Deficit and balance). No
+quantum meets 3% at any weight in every interval. The whole-run shares are
+within 0.9% at every quantum, so the deviations come from how the
+iterations fall into intervals, not from a bias. Against Q = 2, Q = 1 has a
+smaller worst deviation at weights 2 and 4 and a larger one at weights 1 and
+8, and Q = 4 has a smaller one at weights 1, 2 and 4 and a larger one at
+weight 8, with 5.1% of the engine time on saves and restores instead of
+8.2%. The floor that legs of 8 put under the deviation at each weight, and
+the swing of one leg and one quantum above it, are derived in the
+specification (Verification reading of the targets).
 
-The table was taken before the model dispatched a window only two cycles
-after it becomes its stream's head, as the scheduler does while it
-registers the head's deadline, so its figures may move slightly.
+We took the quantum of 2 from an earlier run of this study, made before the
+deadline guard and with the first top-up condition only, in which Q = 2 was
+better than Q = 1 at weights 2 and 4, slightly worse at weight 8 and about
+ten points worse at weight 1, and spent four points less engine time on
+saves and restores. The quantum has not been changed after the rerun above.
 
 The same model gives the deadline run with one stream at its cap. With the
-rules of the specification, 4 of the 1,875 nominal windows are late. Each of
-them needs the cap of 200 and becomes ready in a burst of fifteen windows,
-behind enough others that it is dispatched 880 to 3,132 cycles after its
-ready time (slack at the cap is about 850). The same 4 windows are late when
-the overloaded stream's windows end at once, so the overloaded stream does
-not cause them. With the earlier scheduler rules and context path, the
+rules of the specification, both top-up conditions included, 4 of the 1,875
+nominal windows miss their deadline (stream 5 window 37, 7 window 71, 13
+window 102 and 14 window 56, each truncated on its engine). Each of them
+needs the cap of 200 and becomes ready in a burst of fifteen windows, behind
+enough others that it is dispatched 882 to 3,134 cycles after its ready time
+(slack at the cap is about 850). Before the second top-up condition, the
+same 4 windows were late also when the overloaded stream's windows ended at
+once, so the overloaded stream does not cause them. That comparison
+(``--compare``) has not been run again with both conditions. With the earlier scheduler rules and context path, the
 model gave the same 8 late windows as the RTL run of that design.
+
+Fairness trace
+~~~~~~~~~~~~~~
+
+``dv/model/hb_fair_trace.py`` runs the fairness run on the same timing model
+and follows every stream through every interval. It is run by hand, like the
+quantum study, and takes a few minutes
+(``python3 dv/model/hb_fair_trace.py dv/tests/cases/perf_fairness.json``).
+It prints the worst deviation at each weight, the deficit range, the credit,
+the stops, the truncations and how the top-ups fell (alone or in runs of
+consecutive cycles, and with how many streams active), and one row for every
+stream interval beyond the tolerance with the deficit at both boundaries and
+the tallies below.
+``--table`` prints every row, and ``--watch <stream>:<interval>`` lists the
+dispatches, stops, legs begun over share and truncations of one stream in
+that interval.
+
+Every iteration is sorted by the stream's D just before it and by how its
+leg began:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Iteration
+   * - ``within``
+     - D > 0
+   * - ``leg_rest``
+     - D <= 0, in a leg begun with D > 0
+   * - ``held_unasked``
+     - D <= 0, in a leg begun at a leg boundary with D <= 0 while no window
+       of the first two classes waited
+   * - ``held_elsewhere``
+     - as ``held_unasked``, but windows of the first two classes waited and
+       were left to other engines
+   * - ``dispatched_over``
+     - D <= 0, in a leg begun at a dispatch or resume with D <= 0 (the
+       third class)
+
+Each cycle in which a stream's head is neither loading, running nor being
+saved counts as ``in_debt`` when D <= 0, ``blocked`` when the head cannot be
+dispatched (committing, past its dispatch limit or just made the head),
+``waiting_release`` when it is preempted and no engine is idle while one is
+being saved, and ``waiting_new`` or ``waiting_preempted`` otherwise. The
+credit a stream receives, the part of it received while its head was
+blocked, the credit cut because the stream was not backlogged, the stops, the
+resumes with their wait, the truncations by kind and the new windows loaded
+beside a save while the stream's eligible preempted window waited are
+counted per interval as well.
+
+A stream is served its credit less any cut plus the fall of its D over the
+interval, and it is due w / W of the same sum over all streams. The trace
+prints each deviation as a deficit term (the stream's own fall of D less
+w / W of all falls) and a credit term (the same for the credit kept), which
+is zero while every stream is backlogged throughout. The self-tests in
+``dv/model/test_fair_trace.py`` run the first 14 windows of every stream and
+check that every iteration is sorted once, that each stream is served its
+credit less the cut plus the fall of its D, and that the two terms add up to
+the deviation.

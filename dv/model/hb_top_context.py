@@ -498,6 +498,11 @@ def scenario_disable_in(spec):
     disable = f"DISABLE_IN {during} {target.stream}"
     if "disable_cycles" in spec:
         disable += f" {spec['disable_cycles']}"
+    if spec.get("aborted_in_load"):
+        # the disable must abort the load before its start pulse
+        if during != "LOAD":
+            raise ScenarioError("only a load can be aborted before its start")
+        disable += " ABORTED"
     host.lines.append(disable)
     host.wait(RETIRE_WAIT)
     host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(0, 0, epoch),
@@ -602,7 +607,7 @@ def scenario_context_overlap(spec):
         label = f"stream {stream.stream} window 0"
         result, decision, pairs = truncated_range(stream.feed, window, counts, label,
                                                   stop_state=True)
-        window_frame(stream.feed, window, result, late=True, truncated=True, committed=decision)
+        window_frame(stream.feed, window, result, truncated=True, committed=decision)
         errors.append((hs.ERR_DEADLINE, stream.stream, window.wseq))
         extra.append(f"TRUNC_WINDOW {stream.stream} {window.wseq} " + " ".join(pairs))
         return True

@@ -1,20 +1,20 @@
 # Humpback-BP
 
-This is release 1.0 of Humpback-BP, a shared real-time belief-propagation
-decoder for CSS quantum LDPC codes of up to 288 data qubits, written in
-Verilog-2005 for the digital core of a control ASIC (IHP SG13G2, one 80 MHz
-clock). Four iterative engines
-serve sixteen syndrome streams (eight code blocks, X and Z bases) with
-deficit-weighted sharing, preemption at leg boundaries and truncation at the
-deadline. Each stream is decoded in sliding windows of 8 syndrome rounds that
-commit 4 rounds and carry the measurement flips of the last committed round
-into the next window.
+Humpback-BP is a shared real-time belief-propagation decoder for CSS
+quantum LDPC codes of up to 288 data qubits, written in Verilog-2005 for the
+digital core of a control ASIC (IHP SG13G2, one 80 MHz clock). Four
+iterative engines serve sixteen syndrome streams (eight code blocks, X and Z
+bases) with deficit-weighted sharing, preemption at leg boundaries and a
+deadline guard that truncates a window early enough for its frame to be
+committed by its deadline. Each stream is decoded in sliding windows of 8
+syndrome rounds that commit 4 rounds and carry the measurement flips of the
+last committed round into the next window.
 
-Release 1.0 has every feature of the specification built and tested. It
-does not meet every target: the fairness and deadline targets of the long
-sharing runs are missed, and no layout finishes detailed routing, so the
-release does not yet pass `make pnr` sign-off. The measured figures are
-below and each miss is in Known issues.
+This tree is release 1.0 with the deadline guard added. Release 1.0 had
+every feature of the specification built and tested. The tree does not meet
+every target: the fairness and deadline targets of the long sharing runs
+are missed, and no layout has passed `make pnr` sign-off. The measured
+figures are below and each miss is in Known issues.
 
 ```
  syndromes        +--------+   +---------------+   +--------+   +--------+       corrections
@@ -78,9 +78,22 @@ Built and tested:
   and parameters (37 cycles alone). When no engine is idle, the scheduler
   offers a new window to an engine whose save is still running, and the
   context manager loads it beside the save and starts it at the release.
-- Truncation at the deadline of running, preempted and never-dispatched
-  windows, with the events of a never-dispatched window folded into the next
-  carry.
+- A deadline guard. Each window is truncated at a point ahead of its
+  deadline that covers what must still happen before its commit: the rest
+  of an iteration, the final scan and the hand-over for a running window,
+  and for windows committed without an engine (from a saved context, or with
+  their events folded into the carry) their place on the one commit lane in
+  deadline order. Such commits go ahead of loads, saves and restores on the
+  context banks and the ring. A stop that could no longer land, save and
+  commit in time turns into a truncation, a window too close to its
+  deadline for one iteration is never given an engine, and a load whose
+  point passes, or whose stream is disabled, is aborted before its start.
+  The late flag means a commit after the deadline, which only output
+  backpressure can cause, and `MISSES` counts truncated and late windows.
+- A stream that becomes backlogged with no credit receives its quantum at
+  once, and a top-up also comes while an engine runs an over-share window
+  and only over-share windows wait, so that no window keeps its engine leg
+  after leg while others wait without asking for a stop.
 - Commit through five parallel lanes, each with its own output-buffer bank,
   within 64 cycles of an engine's done, with frames in window order, output
   backpressure and the carry.
@@ -106,10 +119,10 @@ reasonable time.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/hb_top.f` and `rtl/hb_eng.f` |
-| `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases` |
+| `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases`, on plain builds, which compile and run faster (CI runs the same tests through `make coverage`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | builds both testbenches again with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs the scenarios of `make test` on them with their verdicts checked, and reports line, branch and port toggle coverage per unit and every covergroup bin (full report in `build/cov/coverage_report.txt`) |
-| `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the last `make test` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
+| `make coverage` | CI's test step: builds both testbenches with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs every test of `make test` on them once with its verdict checked, and reports line, branch and port toggle coverage per unit (the engine units' lines and branches from the engine testbench, the shared units' from the top-level testbench) and every covergroup bin (full report in `build/cov/coverage_report.txt`). It fails on a failing test, a unit under 90% of lines or branches, or a cover point of the test plan that is missing or not hit without a listed reason, and prints each unit against the goal of 95% of lines |
+| `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the later of the last `make test` and the last `make coverage` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
 | `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out each block in `PNR_BLOCKS` (`hb_cnu`, the syndrome ingest with its ring SRAM as `hb_ing_ram` with a power grid that joins the macro supply pins, and the scheduler `hb_sched`) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block, failing for a block without a routed view or GDS (work folder `PNR_WORK`) |
@@ -118,9 +131,9 @@ reasonable time.
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
 | `make perf` | `perf-overload`, `perf-fairness` and `perf-accuracy` |
-| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint test elab formal`, then `make mutants` |
+| `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint coverage elab formal`, then `make mutants` |
 
-CI runs `bash .ci/run`. Build output goes to `build/`.
+CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to `build/`.
 
 ## Measured results
 
@@ -241,6 +254,27 @@ manager in the shared part), because the macros ask for a long hold time.
 Hold is repaired only after clock tree synthesis, which these views do not
 reach.
 
+The shared part was synthesized again on the RTL with the deadline guard
+(the scheduler's rank and stop modules, the context manager's load abort and
+commit priority, the commit unit's late flag and the `MISSES` counter), with
+the same scripts and constraints (`FLOW_VARIANT=shared syn/run_syn.sh hb_top
+<folder> synth`). The engine is unchanged by the guard and was not run again,
+so the `hb_top` row below takes its figures from the release run.
+
+| Block | Cells | Cell area (mm2) | SRAM macros | Macro area (mm2) | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) |
+|---|---|---|---|---|---|---|
+| shared part of `hb_top`, with the guard | 274,012 | 5.03 | 19 | 4.39 | +2.915 / +5.755 | -0.809 / -0.337 |
+| `hb_top` (4 release engines and the shared part with the guard) | 1,540,228 | 23.67 | 635 | 35.65 | +2.915 / +5.13 | -0.81 / -0.34 |
+
+The guard adds 28,897 cells (0.34 mm2) to the shared part, 43,955 of its
+cells being buffers from `repair_design`. Setup is met at both corners and
+the worst setup path is still the read of the code-table macro, so every
+path of the new rank and stop logic has at least 2.915 ns of slack at the
+slow corner. Hold fails at 1,447 endpoints at the slow corner and 1,452 at
+the fast one. The ten worst at each corner end at the data inputs of a
+context bank's macro, as in the release run. The report lists only those
+ten, so the other failing endpoints have not been read.
+
 The scheduler's stop pick compares every ordered pair of stop candidates
 in parallel and scans only the comparison bits. A scan that compared each
 candidate with the best so far, products of balance and weight included,
@@ -254,6 +288,35 @@ the earlier constraints charged the virtual clock's 2.0 ns against a capture
 clock with no latency.
 
 ### Coverage
+
+`make coverage` is CI's test step. It fails when a unit is under 90% of its
+lines or of its branch arms, which is the requirements' floor, and when a
+cover point of the test plan is missing. It prints each unit against our
+own goal of 95% of lines, which does not fail it. The cover points are the
+covergroup bins that the test plan lists by name (Coverage, Covergroups).
+Every one must have data, and a bin that no run hits must be in the test
+plan's table of bins not hit with its reason. A bin in that table that a
+run hits fails too, so the table stays exact.
+
+The two coverage builds measure different units. The engine build counts
+the lines and branches of `hb_eng`, `hb_cnu`, `hb_vnu`, `hb_emem` and
+`hb_relay`, and the top-level build counts those of `hb_top` and the shared
+units but leaves `rtl/eng` out (`dv/cov/hb_cov_top.vlt`). The library cells
+are counted in both. Port toggle points and covergroups are bound as
+before. Four engines full of counters made the top-level build and its
+runs much slower (see CI time), and the engine testbench reaches the engine
+units well above the floor on its own. On the engine coverage build of
+release 1.0, the 74 engine cases and the short accuracy run all passed and
+gave 100% of lines and branch arms in `hb_cnu`, `hb_vnu`, `hb_emem` and
+`hb_eng`, and 345 of 349 lines (98.9%) and 144 of 146 arms (98.6%) in
+`hb_relay`. The four lines that it misses there, a packed decision read and
+the integrity flag, were reached only by top-level tests in the full run
+below (the test plan lists them).
+
+The figures below are still those of the last full run, made before
+coverage became part of CI and while the coverage builds also counted the
+testbench's own lines, which the report never read. A full run of the
+present flow on release 1.0 had not finished when this section was written.
 
 `make coverage JOBS=3` ran on a tree from before the stop pick's present
 form (see the synthesis figures) and before the five newest top-level tests
@@ -445,9 +508,9 @@ turned into an OR).
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the test the row names. Every row is a deliberate test bug, a
-one-line fault drawn by `dv/mutants/draw.py`. The table has 32 rows from four
+one-line fault drawn by `dv/mutants/draw.py`. The table has 40 rows from five
 draws. A row leaves the table only when its line is gone from the RTL, and a
-later draw then adds rows, so the ids run from m01 to m42 with gaps.
+later draw then adds rows, so the ids run from m01 to m50 with gaps.
 
 29 rows are killed by their tests. m07 survives and is proved equivalent by
 eqy on `hb_emem_rdnet`. m02 and m42 survive and are waived as equivalent,
@@ -460,6 +523,36 @@ engine state is a free input.
 
 The release run of `bash .ci/run` (see CI time) gave these verdicts, with
 no row left unrun and no problem.
+
+The deadline guard moved the lines of m37, m38, m40 and m42 and removed
+none. A fifth draw (`draw.py --add 8 --units sched,ctx,cmt,csr`) added m43
+to m50 over the scheduler, context manager, commit unit and register file,
+four of them in control logic. Several tests fail on the tree with the guard
+before any fault is applied (see the test plan's Mutants section), so m40
+and the new rows name tests that pass on it. m39 and m41 still name
+`top_save_beside_restore`, which stops on the load-time assertion, so the
+context manager's rows fail as not run in `make mutants` until it passes
+again. The verdicts on the tree with the guard are:
+
+| Row | Unit | Fault | Test | Verdict |
+|---|---|---|---|---|
+| m37 | sched | period of a new window tied to 1 | `top_one_stream_144` | killed, frames differ from the model |
+| m38 | top | ready delay line fed with 0 | `top_one_stream_144` | killed by the AXI4-Lite read assertion |
+| m40 | sched | waiting count of the stop pick subtracts | `top_stop_lands_first` | killed, one decision differs from the rules |
+| m42 | sched | stop-sent flag set at release | `top_one_stream_144` | survived, waived as before |
+| m43 | csr | enable request ignores the written bit | `top_registers` | survived the test as it was, killed once it writes a zero to the disabled stream |
+| m44 | cmt | context lane takes a window not offered | `top_guard_waiting` | survived `top_one_stream_144`, killed by `top_guard_waiting` (two frames missing) |
+| m45 | ctx | port arbiter always offers a request | `top_four_loads` | survived `top_one_stream_144` and `top_four_loads`, listed as a known issue |
+| m46 | sched | truncation offer leads to an unused head state | `top_guard_waiting` | killed, one frame missing |
+| m47 | ctx | marginal rows of a restore taken as decision rows | `top_preempt_resume` | killed by the load-time assertion |
+| m48 | ctx | a save ignores the disable pulse | `top_disable_in_save` | survived, listed as a known issue |
+| m49 | sched | over-share streams in the within-share class | `top_preempt_resume` | survived `top_stop_lands_first`, killed by `top_preempt_resume` (dispatch-order assertion) |
+| m50 | sched | stop pick never finds a candidate | `top_stop_lands_first` | killed, one decision differs from the rules |
+
+m45 and m48 survive and stand in `dv/tests/known_issues.txt` as
+`mutant_m45` and `mutant_m48`, so `make mutants` reports them as KNOWN. The
+table's two waivers are taken, so each needs a test that kills it or an eqy
+proof.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
@@ -478,14 +571,56 @@ plan lists each property with its depth, engine and time.
 
 ### CI time
 
-CI must finish well inside its 2-hour limit on a machine with only two
-cores. We timed `bash .ci/run` on a clean clone of the release, pinned to
-two cores (`taskset -c 6,7`) while layout runs kept the other six cores
-busy. It passed in 4,463 s (74 minutes, 186% of a core on average). Lint and
-`make test` took 34 minutes, elaboration and `make formal` 5, and `make
-mutants` 36, of which the base copy took 9. The clone was taken before the
-last changes to the README, the test plan and the layout scripts, which
-CI does not read.
+CI must finish within 100 minutes on a machine with two cores. The release
+run of `bash .ci/run`, on a clean clone pinned to two cores (`taskset -c
+6,7`) while layout runs kept the other six cores busy, passed in 4,463 s (74
+minutes, 186% of a core on average). Its test step was still `make test`.
+Lint and `make test` took 34 minutes, elaboration and `make formal` 5, and
+`make mutants` 36, of which the base copy took 9.
+
+The test step is now `make coverage`, and `bash .ci/run` has not been timed
+on two cores since. We estimate it from the CPU time of the parts that
+change, measured on the shared 8-core machine at a load average of 16 to
+33, with no compiler cache (as a clean clone starts). Builds ran with two or
+three jobs and the simulations alone. The engine coverage build of the
+present flow is the exception. It ran with a compiler cache that other
+builds share, and took as long as the earlier build without one. The first
+coverage column is the flow in which the top-level build also counted the
+engine units, and the second is the present flow, in which it leaves them
+to the engine build.
+
+| Part | Plain build (CPU s) | Coverage, engines counted in both builds (CPU s) | Coverage, engines counted on the engine build (CPU s) |
+|---|---|---|---|
+| build of the engine testbench | 149 | 254 | 258 |
+| build of the top-level testbench | 567 | 2,623 | 1,073 |
+| `eng_budget_cap200` on the engine testbench | 1.8 | 3.8 | 3.6 and 4.0 |
+| `top_four_engines` on the top-level testbench | 25.5 and 28.6, and 18.6 to 21.8 in four runs beside the present coverage build | 46.2 | 22.5 to 25.9 in four runs |
+| every engine case and the short accuracy run, with the model's vector generation and checks | | | 173 |
+| `make lint` | 60 | | |
+
+The engine build is the same in both coverage flows, so its two figures
+show the spread between runs. The top-level coverage build of the present
+flow generates 89 MB of C++ (118 MB when it counted the engines, 80 MB
+for the plain build). We ran `top_four_engines` on it and on a plain build
+of the same tree in turn, four times each, so that both saw the same load.
+The coverage build took 1.1 to 1.4 times the CPU of the plain one (24.0 s
+against 19.9 s on average), where the flow that counted the engines took
+1.6 to 1.8 times. The counters left in the top-level build are those of the
+shared units and of the library RAM wrapper (`hb_ram_1p`) inside the
+engines. Merging
+and annotating the coverage data of 19 runs took about one CPU second.
+
+At 186% of a core, the 34 minutes of lint and `make test` held about 3,800
+CPU seconds, so the simulations took about 3,000 after the plain builds and
+lint. Of those, the engine runs take less than 200. With the top-level runs
+at 1.1 to 1.4 times their plain time, lint and `make coverage` come to
+60 + 258 + 1,073 + 173 + 3,300 to 4,200, about 4,900 to 5,800 CPU seconds,
+or 44 to 52 minutes on two cores at 186%. With elaboration and
+`make formal` (5 minutes) and `make mutants` (36 minutes) as in the release
+run, all of CI comes to about 85 to 93 minutes, within the limit but with
+little margin. This is an estimate from parts and not a timed run of
+`bash .ci/run`, and the simulations of `make test` were last summed on the
+release tree, before the newest top-level tests.
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
@@ -505,7 +640,8 @@ Every check that is waived, excluded or allowed to fail is listed here.
 |---|---|---|
 | Verilator lint | `UNUSEDPARAM` on names with the `HB_` prefix (`dv/lint/hb_waivers.vlt`) | every module includes the shared localparam files whole and uses a few of their names |
 | Verilator lint | inline `UNUSEDPARAM` pragmas around the include of `hb_defs.vh` in 14 engine files, and inline `UNUSEDSIGNAL` pragmas in 19 places | the same includes, and signals that only the bound checkers and the scheduler trace read |
-| `make coverage` | six RTL lines or arms and one port range in `dv/cov/exclusions.txt` | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero; each has its reason in the file, and the report fails if a run reaches an excluded line |
+| `make coverage` | six RTL lines, one branch arm and one port range in `dv/cov/exclusions.txt`, each keyed on the code text of its line | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero. Each has its reason in the file, and the report fails if a run reaches an excluded line or if an exclusion's text is missing or not unique |
+| `make coverage` | the covergroup bins listed as not hit in the test plan (Coverage, Results) | each with the reason that no test hits it. Any other bin that is not hit fails the run |
 | `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy | see Mutants |
 | `make test` | the tests in `dv/tests/known_issues.txt` are reported as KNOWN | the fairness and deadline misses listed under Known issues |
 | timing | `set_false_path -from rst_n` when `hb_top` is timed | the reset port only reaches the two-flop synchronizer, whose release is timed |
@@ -535,12 +671,15 @@ their reasons in `dv/tests/known_issues.txt`.
   cap can start at most about 850 cycles after it is ready). The scheduler
   model of the same run gives 4. `top_overload` (six windows a stream) has
   none late.
-- A window of a stream that was idle holds no credit until the next
-  top-up, so a window that needs the cap waits for that top-up (up to 182
-  cycles at weight 1) before it can ask for a stop. When all four victims
-  start legs of 8 just as the credit arrives, the wait comes to about 1,000
-  cycles and such a window is late by up to about 180 cycles (Isolation in
-  the specification). No test forces that alignment.
+- The isolation arithmetic of the deadline guard closes only for a
+  victim's save of up to 182 cycles (Isolation in the microarchitecture).
+  At the save's proven bound under contention it does not close, and a
+  window that needs the cap of 200 is then truncated up to 3 iterations
+  short. A save of 80 cycles alone and the longest measured in the tests
+  leave it closed. The commit lane's spacing also assumes that no window
+  joins the lane ahead of one whose point has passed, which a stream with a
+  much shorter round period than the others can break by one commit (66
+  cycles).
 - A class with legs longer than 8 that runs beside the nominal streams
   takes away their protection: a victim with legs of 64 makes a waiting
   window's wait about 4,600 cycles, and a window of theirs that needs the
@@ -552,13 +691,6 @@ their reasons in `dv/tests/known_issues.txt`.
   `top_stop_covered_urgent` forces this stop, but its victim resumes on the
   engine that the urgent window frees at once, so no test shows the late
   victim.
-- A window whose deadline passes while it is still loading (dispatched
-  but not started, for example beside a contended save) starts, runs its
-  first pass and is committed from the engine, so the events of its rounds
-  0 to 3 are not folded into the carry as they are for a window that was
-  never dispatched. The context manager offers no abort of a load that the
-  scheduler could ask for. `top_trunc_loading` runs this case and checks
-  the frame and the carry that the next window decodes with.
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
 
@@ -603,29 +735,16 @@ their reasons in `dv/tests/known_issues.txt`.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
-- `bash .ci/run` took 74 minutes on two cores (see CI time), inside the 90
-  minutes allowed but with little room for more tests. Verilator's
+- `bash .ci/run` with `make coverage` as its test step has not been timed
+  on two cores. The estimate from CPU times on the shared machine is 85 to
+  93 minutes, within the 100 minutes allowed (see CI time). Verilator's
   hierarchical blocks would confine a mutant's rebuild further, but the
   top-level testbench reads engine signals and writes the V2C RAM through
   the hierarchy, and the unit checkers bind to internal signals.
-- `make coverage` is not part of CI, because it took 59 minutes on the
-  shared 8-core machine, more than CI can add on two cores. It was run
-  before the five newest top-level tests and the re-timing of
-  `top_four_finish`, which are not in its figures.
-- Saves take longer beside other context traffic than the figures the
-  scheduler's constants were set from. `HB_SCHED_FIXED_COST` (930 cycles)
-  and `HB_SCHED_STOP_COST` (556) assume a save of 197 cycles and a restore
-  of 181 (Cycle counts in the microarchitecture), but in `make test` the
-  longest save took 245 cycles in `top_overload` (13 of its 77 saves over
-  197) and 214 in `top_fairness` (6 of 622). The restores stayed within 175.
-  A window that starts at its latest start behind such a save has up to
-  about 48 cycles less slack than the rules assume. No test shows a late
-  window from it, and the load-time checker does not time saves.
-- A window whose stream is disabled while it loads beside a save is not
-  aborted during the load. It starts when the save releases the engine and
-  is aborted then, which spends about 45 engine cycles
-  (`top_disable_load_beside_save`). The interface rules of a disable do not
-  name a loading window.
+- The coverage figures are those of a run before the five newest top-level
+  tests and the re-timing of `top_four_finish` (see Coverage), and the test
+  plan's table of bins not hit comes from that run. The first full run of
+  CI's coverage step will show whether the table still holds.
 - The proof of the schedule check leans on supporting invariants that name
   the check's registers, and it leaves out the graph comparison with the
   active copies.
@@ -638,8 +757,6 @@ their reasons in `dv/tests/known_issues.txt`.
 - `top_context_tag` switches every assertion off from its deliberate flip of
   an owner record until the record is cleared, because Verilator cannot
   switch off one assertion alone.
-- No test checks a counter read or a counter clear in the cycle the counter
-  increments, or two errors raised in one cycle.
 - No test injects a tag fault into a save's copy or into a truncation, or
   a disable into the record read of a preempted window's truncation, so
   those lines of `hb_ctx` and the context lane's drop after its commit
