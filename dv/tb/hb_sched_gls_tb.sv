@@ -26,7 +26,7 @@ module hb_sched_gls_tb;
   // odds out of 1000
   localparam integer DISP_READY_ODDS = 800;
   localparam integer TRUNC_READY_ODDS = 600;
-  localparam integer LONG_WINDOW_ODDS = 250;
+  localparam integer LONG_WINDOW_ODDS = 400;
   localparam integer ERASE_ODDS = 125;
   localparam integer LOAD_ABORT_ODDS = 15;
   localparam integer DROP_ODDS = 700;
@@ -80,6 +80,7 @@ module hb_sched_gls_tb;
   wire [  3:0] rtl_eng_stop_req;
   wire [  3:0] rtl_eng_trunc_req;
   wire [  3:0] rtl_eng_abort_req;
+  wire [  3:0] rtl_load_abort_req;
   wire [ 15:0] rtl_stream_late;
   wire [ 15:0] rtl_stream_active;
   wire [ 15:0] rtl_sched_ref_clr;
@@ -100,6 +101,7 @@ module hb_sched_gls_tb;
   wire [  3:0] gate_eng_stop_req;
   wire [  3:0] gate_eng_trunc_req;
   wire [  3:0] gate_eng_abort_req;
+  wire [  3:0] gate_load_abort_req;
   wire [ 15:0] gate_stream_late;
   wire [ 15:0] gate_stream_active;
   wire [ 15:0] gate_sched_ref_clr;
@@ -140,6 +142,7 @@ module hb_sched_gls_tb;
       .eng_stop_req     (rtl_eng_stop_req),
       .eng_trunc_req    (rtl_eng_trunc_req),
       .eng_abort_req    (rtl_eng_abort_req),
+      .load_abort_req   (rtl_load_abort_req),
       .ctx_load_abort   (ctx_load_abort),
       .ctx_eng_leglen   (ctx_eng_leglen),
       .save_done_valid  (save_done_valid),
@@ -190,6 +193,7 @@ module hb_sched_gls_tb;
       .eng_stop_req     (gate_eng_stop_req),
       .eng_trunc_req    (gate_eng_trunc_req),
       .eng_abort_req    (gate_eng_abort_req),
+      .load_abort_req   (gate_load_abort_req),
       .ctx_load_abort   (ctx_load_abort),
       .ctx_eng_leglen   (ctx_eng_leglen),
       .save_done_valid  (save_done_valid),
@@ -232,34 +236,36 @@ module hb_sched_gls_tb;
   integer        saves;
   integer        drops;
   integer        load_aborts;
+  integer        load_abort_requests;
   integer        late_cycles;
   integer        disables;
   integer        halts;
   integer        odd_dispatches;
 
   // host view of the streams
-  reg     [15:0] stream_wseq       [0:HB_NUM_STREAMS-1];
-  integer        next_window_at    [0:HB_NUM_STREAMS-1];
-  integer        enable_at         [0:HB_NUM_STREAMS-1];
+  reg     [15:0] stream_wseq         [0:HB_NUM_STREAMS-1];
+  integer        next_window_at      [0:HB_NUM_STREAMS-1];
+  integer        enable_at           [0:HB_NUM_STREAMS-1];
 
   // engine model
-  integer        phase             [0:HB_NUM_ENGINES-1];
-  integer        owner             [0:HB_NUM_ENGINES-1];
-  integer        timer             [0:HB_NUM_ENGINES-1];
-  integer        iteration_time    [0:HB_NUM_ENGINES-1];
-  integer        iterations_left   [0:HB_NUM_ENGINES-1];
-  integer        leg_iterations    [0:HB_NUM_ENGINES-1];
-  reg            stop_asked        [0:HB_NUM_ENGINES-1];
-  reg            trunc_asked       [0:HB_NUM_ENGINES-1];
-  reg            load_pending      [0:HB_NUM_ENGINES-1];
-  integer        pending_owner     [0:HB_NUM_ENGINES-1];
-  reg            abort_load        [0:HB_NUM_ENGINES-1];
-  reg            idle_seen         [0:HB_NUM_ENGINES-1];
+  integer        phase               [0:HB_NUM_ENGINES-1];
+  integer        owner               [0:HB_NUM_ENGINES-1];
+  integer        timer               [0:HB_NUM_ENGINES-1];
+  integer        iteration_time      [0:HB_NUM_ENGINES-1];
+  integer        iterations_left     [0:HB_NUM_ENGINES-1];
+  integer        leg_iterations      [0:HB_NUM_ENGINES-1];
+  reg            stop_asked          [0:HB_NUM_ENGINES-1];
+  reg            trunc_asked         [0:HB_NUM_ENGINES-1];
+  reg            load_pending        [0:HB_NUM_ENGINES-1];
+  integer        pending_owner       [0:HB_NUM_ENGINES-1];
+  reg            abort_load          [0:HB_NUM_ENGINES-1];
+  reg            pending_abort       [0:HB_NUM_ENGINES-1];
+  reg            idle_seen           [0:HB_NUM_ENGINES-1];
 
   // commit, save and drop events, one of each per cycle
-  integer        queue_stream      [        0:QUEUES-1] [0:EVENT_DEPTH-1];
-  integer        queue_at          [        0:QUEUES-1] [0:EVENT_DEPTH-1];
-  integer        queue_count       [        0:QUEUES-1];
+  integer        queue_stream        [        0:QUEUES-1] [0:EVENT_DEPTH-1];
+  integer        queue_at            [        0:QUEUES-1] [0:EVENT_DEPTH-1];
+  integer        queue_count         [        0:QUEUES-1];
 
   // handshakes of the cycle before the edge
   reg            disp_fire;
@@ -267,6 +273,7 @@ module hb_sched_gls_tb;
   reg     [ 3:0] stop_seen;
   reg     [ 3:0] trunc_seen;
   reg     [ 3:0] abort_seen;
+  reg     [ 3:0] load_abort_seen;
 
   initial clk = 1'b0;
   always #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
@@ -336,6 +343,7 @@ module hb_sched_gls_tb;
       compare_port("eng_stop_req", rtl_eng_stop_req, gate_eng_stop_req, 4);
       compare_port("eng_trunc_req", rtl_eng_trunc_req, gate_eng_trunc_req, 4);
       compare_port("eng_abort_req", rtl_eng_abort_req, gate_eng_abort_req, 4);
+      compare_port("load_abort_req", rtl_load_abort_req, gate_load_abort_req, 4);
       compare_port("stream_late", rtl_stream_late, gate_stream_late, 16);
       compare_port("stream_active", rtl_stream_active, gate_stream_active, 16);
       compare_port("sched_ref_clr", rtl_sched_ref_clr, gate_sched_ref_clr, 16);
@@ -463,6 +471,21 @@ module hb_sched_gls_tb;
           phase[engine] = PHASE_FREE;
           idle_seen[engine] = 1'b0;
         end
+
+        // the context manager answers a load abort within a few cycles
+        if (load_abort_seen[engine]) begin
+          if (phase[engine] == PHASE_LOAD && !abort_load[engine]) begin
+            load_abort_requests = load_abort_requests + 1;
+            abort_load[engine]  = 1'b1;
+            if (timer[engine] > 8) begin
+              timer[engine] = 1 + draw(8);
+            end
+          end else if (phase[engine] == PHASE_SAVE && load_pending[engine] &&
+                       !pending_abort[engine]) begin
+            load_abort_requests   = load_abort_requests + 1;
+            pending_abort[engine] = 1'b1;
+          end
+        end
       end
 
       if (rtl_stream_late !== 16'd0) begin
@@ -531,6 +554,12 @@ module hb_sched_gls_tb;
           end
         end
         default: begin
+          if (pending_abort[engine]) begin
+            ctx_load_abort[engine] = 1'b1;
+            load_aborts = load_aborts + 1;
+            load_pending[engine] = 1'b0;
+            pending_abort[engine] = 1'b0;
+          end
           timer[engine] = timer[engine] - 1;
           if (timer[engine] <= 0) begin
             finish_save(engine);
@@ -614,7 +643,8 @@ module hb_sched_gls_tb;
     begin
       cfg_weight[stream*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] = 1 << draw(4);
       cfg_cap[stream*HB_ITER_W+:HB_ITER_W] = 16 + draw(64);
-      cfg_period[stream*HB_PERIOD_W+:HB_PERIOD_W] = 50 + draw(250);
+      cfg_period[stream*HB_PERIOD_W+:HB_PERIOD_W] = (draw(4) == 0) ? 60 + draw(100) :
+          200 + draw(500);
     end
   endtask
 
@@ -749,6 +779,7 @@ module hb_sched_gls_tb;
     saves = 0;
     drops = 0;
     load_aborts = 0;
+    load_abort_requests = 0;
     late_cycles = 0;
     disables = 0;
     halts = 0;
@@ -758,6 +789,7 @@ module hb_sched_gls_tb;
     stop_seen = 4'd0;
     trunc_seen = 4'd0;
     abort_seen = 4'd0;
+    load_abort_seen = 4'd0;
     cycle = 0;
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
       queue_count[queue] = 0;
@@ -767,6 +799,7 @@ module hb_sched_gls_tb;
       owner[engine] = 0;
       timer[engine] = 0;
       load_pending[engine] = 1'b0;
+      pending_abort[engine] = 1'b0;
       idle_seen[engine] = 1'b1;
     end
     for (stream = 0; stream < HB_NUM_STREAMS; stream = stream + 1) begin
@@ -848,12 +881,13 @@ module hb_sched_gls_tb;
       drive_inputs;
       #(SETTLE_NS);
       compare_outputs;
-      compared   = compared + 1;
-      disp_fire  = rtl_disp_valid === 1'b1 && disp_ready;
+      compared = compared + 1;
+      disp_fire = rtl_disp_valid === 1'b1 && disp_ready;
       trunc_fire = rtl_trunc_valid === 1'b1 && trunc_ready;
-      stop_seen  = rtl_eng_stop_req;
+      stop_seen = rtl_eng_stop_req;
       trunc_seen = rtl_eng_trunc_req;
       abort_seen = rtl_eng_abort_req;
+      load_abort_seen = rtl_load_abort_req;
       @(negedge clk);
     end
 
@@ -864,8 +898,9 @@ module hb_sched_gls_tb;
              abort_requests);
     $display("gls: %0d truncations (%0d of saved windows), %0d commits, %0d saves, %0d drops",
              truncations, saved_truncations, commits, saves, drops);
-    $display("gls: %0d load aborts, %0d disables, %0d halts, %0d cycles with a late stream",
-             load_aborts, disables, halts, late_cycles);
+    $display("gls: %0d load aborts, %0d of them asked for, %0d disables, %0d halts", load_aborts,
+             load_abort_requests, disables, halts);
+    $display("gls: %0d cycles with a late stream", late_cycles);
 
     // a run in which nothing happened fails
     require(compared, cycles, "cycles compared");
