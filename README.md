@@ -257,7 +257,7 @@ reach.
 The shared part was synthesized again on the RTL with the deadline guard
 (the scheduler's rank and stop modules, the context manager's load abort and
 commit priority, the commit unit's late flag and the `MISSES` counter), with
-the same scripts and constraints (`FLOW_VARIANT=shared syn/run_syn.sh hb_top
+the same scripts and the earlier port constraints (`FLOW_VARIANT=shared syn/run_syn.sh hb_top
 <folder> synth`). The engine is unchanged by the guard and was not run again,
 so the `hb_top` row below takes its figures from the release run.
 
@@ -373,7 +373,10 @@ can run before routing ends (`make gls
 GLS_NETLIST_hb_cnu=<work>/hb_cnu/results/ihp-sg13g2/hb_cnu/base/5_1_grt.odb.v`,
 and likewise for the other blocks).
 
-The scheduler is over the 40,000 cells up to which the specification lays
+The scheduler was laid out from the release RTL, before the deadline guard
+added its rank and stop modules, so every scheduler figure of this section
+is of the release scheduler. The scheduler with the guard has not been laid
+out. The scheduler is over the 40,000 cells up to which the specification lays
 a block out whole. It has 106,109 cells as synthesized, 50,027 of them
 other than the mapper's buffers, and 64,631 after global routing and its
 repair. We lay it out whole at all sixteen streams all the same. It is
@@ -426,10 +429,13 @@ of every failing endpoint starts at an input port.
 
 Detailed routing had not finished on any block when these figures were
 taken, so the table has no routed row. The machine ran at a load average of
-about 20 to 30 through these runs. On the ingest the router's first iteration left 8,191
-violations after 40 minutes (21 CPU minutes on three threads) and the
-second 1,861 after 26 minutes, close to the 8,591 and 1,754 of the earlier
-run that reached zero in its fourth. The ingest reached the detailed router
+about 20 to 30 through these runs. On the ingest the router left 8,191 violations after
+its first iteration (40 minutes, 21 CPU minutes on three threads), 1,861,
+1,537 and 25 after the next three and none after the fifth, 1 hour 23
+minutes (63 CPU minutes) after it started. The antenna check then found 2
+nets with violations, and the flow's antenna repair was routing again
+around its diodes when these figures were taken. `hb_cnu` had 2,500
+violations halfway through its first iteration. The ingest reached the detailed router
 1 hour 28 minutes after its run started, `hb_cnu` after 2 hours 40 minutes
 and the scheduler after 2 hours 52 minutes. Pin access alone took 42
 minutes in the global routing step of `hb_cnu`.
@@ -477,7 +483,9 @@ added 68 cells to `hb_cnu`, 30 to the ingest and 116 to the scheduler, and
 detailed routing adds only antenna diodes and fill, so these netlists differ
 from the final ones by those cells. Each block is simulated with the PDK's
 cell models in Icarus beside its RTL, from an X start through reset, and
-every output is compared in every cycle. All three passed.
+every output is compared in every cycle. All three passed. The `hb_sched`
+row is of the release scheduler, with the testbench as it was before the
+guard (20,000 cycles and shorter deadlines).
 
 | Block | Seed and cycles | Activity checked | Time |
 |---|---|---|---|
@@ -503,6 +511,20 @@ integrity flag turned into a NAND was reported from the second cycle after
 reset on (1,484 mismatches). The ingest's testbench was checked the same way
 on an earlier netlist (an AND on `syn_rsp_data[5]` or on `syn_rsp_tag_err`
 turned into an OR).
+
+On the scheduler with the deadline guard, the testbench also compares the
+load abort request (`load_abort_req`) and answers it as the context manager
+would, and its windows have longer deadlines, because the guard truncates
+most windows of the earlier traffic (478 of 580). With a second copy of the RTL
+in place of the netlist it passes. Against the guard's synthesized netlist
+(`make gls-hb_sched` with `GLS_NETLIST_hb_sched` set to the flow's
+`1_2_yosys.v`, 152,394 cells) it fails. The netlist offers stream 4 an
+engine in cycle 43, the RTL only in cycle 45, and the two runs part from
+there. In the RTL most bits of the start-closed flags (`sched_start_closed`)
+are X after the X start, which makes the candidate of stream 4 X in cycles
+40 and 41 and the dispatch decision (`offer_fire`) X in cycles 42 and 43.
+The RTL's `if` then takes the branch that does not dispatch, while the gates
+resolve the same unknown state the other way.
 
 ### Mutants
 
@@ -704,10 +726,10 @@ their reasons in `dv/tests/known_issues.txt`.
   failures in 20 streams.
 - No layout has finished the flow, so there are no routed slack, DRC or
   antenna figures and no GDS, and the gate-level tests ran on the netlists
-  after clock tree synthesis rather than routed ones. The `make pnr` runs of the three blocks were still in detailed routing
-  when the figures were taken, the ingest in its third iteration (1,861
-  violations after the second) and `hb_cnu` and the scheduler in pin access
-  before their first. The best views are after global routing and its
+  after clock tree synthesis rather than routed ones. The `make pnr` runs of the three blocks were still running when the
+  figures were taken. The ingest's detailed route had reached no violation
+  and its antenna repair was routing again, and `hb_cnu` and the scheduler
+  were in their first iteration of detailed routing. The best views are after global routing and its
   repair, where `hb_cnu` and the ingest meet setup and hold at both corners
   and the scheduler misses setup by 0.266 ns (see Layout).
 - Hold repair still pads paths that already meet hold, because the flow's
@@ -716,11 +738,17 @@ their reasons in `dv/tests/known_issues.txt`.
   slack before repair. The placed `hb_cnu` of `make synth` (-0.84 ns of
   setup on its `cnu_in_v2c` paths) was taken with the earlier port
   constraints and has not been run again.
-- The scheduler misses setup at the slow corner by up to 0.266 ns after
-  global routing, on 7 paths from its `cfg_weight`, `eng_state` and
+- The scheduler with the deadline guard fails its gate-level test on its
+  synthesized netlist, because its start-closed flags are X after an X
+  start and make the dispatch decision X in the first cycles of traffic
+  (see Layout). The RTL reads state there that reset does not set, which
+  the house rules forbid, and has not been changed.
+- The release scheduler misses setup at the slow corner by up to 0.266 ns
+  after global routing, on 7 paths from its `cfg_weight`, `eng_state` and
   `win_stream` ports into the stop pick, the dispatch selection and a queue
-  entry (see Layout). The paths must be shortened in the RTL, which has not
-  been done.
+  entry (see Layout). The scheduler with the deadline guard, whose stop
+  pick is a module of its own, has not been laid out, so it is not known
+  whether these paths still fail.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine and in the shared part), because the macros ask for a long hold
   time. The flow's hold repair has been run only in the layout of the
