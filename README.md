@@ -520,16 +520,17 @@ turned into an OR).
 On the scheduler with the deadline guard, the testbench also compares the
 load abort request (`load_abort_req`) and answers it as the context manager
 would, and its windows have longer deadlines, because the guard truncates
-most windows of the earlier traffic (478 of 580). With a second copy of the RTL
-in place of the netlist it passes. Against the guard's synthesized netlist
-(`make gls-hb_sched` with `GLS_NETLIST_hb_sched` set to the flow's
-`1_2_yosys.v`, 152,394 cells) it fails. The netlist offers stream 4 an
-engine in cycle 43, the RTL only in cycle 45, and the two runs part from
-there. In the RTL most bits of the start-closed flags (`sched_start_closed`)
-are X after the X start, which makes the candidate of stream 4 X in cycles
-40 and 41 and the dispatch decision (`offer_fire`) X in cycles 42 and 43.
-The RTL's `if` then takes the branch that does not dispatch, while the gates
-resolve the same unknown state the other way.
+most windows of the earlier traffic (478 of 580). Against the guard's
+synthesized netlist (`1_2_yosys.v` of the flow, 152,394 cells) of an
+earlier tree it failed: the netlist offered stream 4 an engine in cycle 43
+and the RTL only in cycle 45, because the start-closed flags
+(`sched_start_closed`) were computed from queue entries that reset did not
+clear, so the RTL's dispatch decision was X in cycles 42 and 43. The queue
+entries are now reset. On this tree the RTL alone in place of the netlist
+gives no X on any output in 30,000 cycles from the X start, but the run
+falls short of the testbench's minimums for its traffic (192 truncations
+against 200, no context drop against one), so the test fails there. The
+guard's netlist has not been simulated again.
 
 ### Mutants
 
