@@ -2121,6 +2121,7 @@ package hb_top_pkg;
     int         deadline_checked;
     int         deadline_edges[int];
     longint     window_delta[NUM_STREAMS][int];
+    bit         window_truncated[NUM_STREAMS][int];
     int         commits_seen[NUM_STREAMS];
     int         meetings;
 
@@ -2304,6 +2305,7 @@ package hb_top_pkg;
       end
       delta = commit - hb_trace_pkg::deadline[stream][wseq];
       window_delta[stream][wseq] = delta;
+      window_truncated[stream][wseq] = frame.beats[0][HB_FRM_TRUNC_BIT];
       if (scenario.expect_edges_given)
         $display("  stream %0d window %0d: committed at %0d, %0d cycles from its deadline, late %0d",
                  stream, wseq, commit, delta, late);
@@ -2339,11 +2341,12 @@ package hb_top_pkg;
       end
     endfunction
 
-    // one DEADLINE entry for every window committed after its traced deadline
+    // one DEADLINE entry for every window truncated or committed after its
+    // traced deadline
     function void expect_deadline_entries();
       for (int s = 0; s < NUM_STREAMS; s++)
       foreach (window_delta[s][wseq])
-      if (window_delta[s][wseq] > 0) begin
+      if (window_delta[s][wseq] > 0 || window_truncated[s][wseq]) begin
         hb_err_entry entry;
         entry = new();
         entry.code = int'(HB_ERR_DEADLINE);
