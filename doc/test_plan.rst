@@ -1812,7 +1812,8 @@ the files of this release:
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
 
-Of the 205 bins, 17 were never hit. The table below lists them with the
+Of the 205 bins, 12 were never hit in the coverage step of ``bash .ci/run``
+on the tree with the deadline guard. The table below lists them with the
 reason no test hits them, and ``make coverage`` holds every run to it (see
 Covergroups).
 
@@ -1827,24 +1828,14 @@ Covergroups).
        ``cg_cmt_banks.x_full_output.two_or_more_x_held``
      - No test holds the consumer while frames of more than one lane
        wait, so at most one output bank is full at a time.
-   * - ``cg_cmt_finish.cp_engines.three``,
-       ``cg_cmt_finish.cp_engines.four``
+   * - ``cg_cmt_finish.cp_engines.four``
      - Engines enter DONE in one cycle only when their windows are timed
-       for it. The re-timed ``top_four_finish`` puts four engines into DONE
-       in one cycle, but it has not been run on a coverage build.
-   * - ``cg_cmt_lanes.x_lanes_output.five_x_held``
+       for it. In the run on the tree with the deadline guard three engines
+       entered DONE in one cycle once, and four never did.
+   * - ``cg_cmt_lanes.x_lanes_output.five_x_flowing``
      - Five lanes read at once only when the context lane commits beside
-       four engine lanes, and no test holds the output in those cycles.
-   * - ``cg_csr_errors.cp_sources.two_or_more``
-     - No test in the run raised errors from two sources in one cycle.
-       ``top_errors_same_cycle``, written after the run, aims at it but
-       has not been run on a coverage build.
-   * - ``cg_ctx_overlap.cp_overlap.restore_save_and_commit``
-     - No test times a context commit into the cycles in which a restore
-       and a save both run.
-   * - ``cg_ctx_trunc.x_kind_save.never_dispatched_x_during_save``
-     - No test lets a never-dispatched window reach its deadline while a
-       save runs.
+       four engine lanes, and the one test that reaches it holds the output
+       in those cycles.
    * - ``cg_ing_error.cp_kind.sync_lost_stale``
      - ``top_packet_errors`` loses synchronization by a long gap and by a
        duplicate, and no test sends a stale round number.
@@ -1855,21 +1846,17 @@ Covergroups).
    * - ``cg_relay_request_met.cp_end.cap_converged``
      - No test times a stop request into the last iteration of a window
        that ends at its cap with a kept solution.
-   * - ``cg_sched_dispatch.x_class_idle.urgent_x_four``
-     - A window turns urgent only after it has waited for an engine, and
-       no test frees all four engines before such a window is dispatched.
    * - ``cg_sched_stop.cp_outcome.aborted``,
        ``cg_sched_stop.x_class_outcome.urgent_x_aborted``,
        ``cg_sched_stop.x_class_outcome.eligible_x_aborted``
      - No test aborts a window, by a disable or an integrity error, while
        a stop request to its engine is outstanding.
 
-The run took 3,540 s wall clock (59 minutes), measured with
-``/usr/bin/time`` around ``make coverage JOBS=3`` from empty coverage build
-folders, with the compiler cache as earlier builds had left it. It used
-8,811 s of user CPU time on the shared machine at a load average of about 6
-to 9. An earlier run, on the tree before the scheduler's present rules,
-took 93 minutes at a load average of 17 to 20.
+These figures come from one ``bash .ci/run`` on a clean clone of the tree
+with the deadline guard, on the shared 8-core machine with ``JOBS=8`` at a
+load average of about 15, beside three layout runs. Its lint and coverage
+steps, both coverage builds included, took about 35 minutes of wall
+clock. The run was not repeated on two cores (see CI time in the README).
 
 Planned tests
 -------------
