@@ -1751,15 +1751,9 @@ AXI4-Lite channels (every access is a whole word), bit 0 of ``BRESP`` and
 ``eng_rd_addr[10:8]``, bits 63 to 48 of ``eng_rd_data``,
 ``eng_wr_data[55]`` and ``eng_result[18]``.
 
-The four disable tests that came after that run (``top_disable_running``,
-``top_disable_load_beside_save``, ``top_disable_trunc_commit`` and
-``top_disable_fold_commit``) were run alone on a coverage build of a later
-tree, in which ``hb_sched_engine.v`` and ``hb_ctx_trunc.v`` are unchanged.
-The lines and the bin that they reach are left out of the lists below, while
-the unit figures above are still those of the full run.
-
-Lines that no test reached, after exclusions, with their line numbers in
-the files of this release:
+Lines that no test reached in the coverage step of ``bash .ci/run`` on the
+tree with the deadline guard, after exclusions, with their line numbers in
+that tree:
 
 .. list-table::
    :header-rows: 1
@@ -1767,47 +1761,37 @@ the files of this release:
 
    * - Lines
      - Why no test reaches them
-   * - ``hb_relay_dec.v`` 194 and 195
+   * - ``hb_relay_dec.v`` 195 and 196
      - A read of the packed decision region (``HB_EA_PACKED``) through
        the engine's access port. No engine case makes one, and the engine
        testbench alone measures ``hb_relay``.
-   * - ``hb_relay_seq.v`` 513 and 514
+   * - ``hb_relay_seq.v`` 515
      - The integrity flag of the result, set by ``integrity_err``, which no
        engine case raises.
-   * - ``hb_ctab.v`` 450 to 452
+   * - ``hb_ctab.v`` 451 to 453
      - The SRAM read for a schedule word on the table read port. Since the
        engines cache the schedules, the context manager reads only class
        words, which come from flops.
-   * - ``hb_ctx_save.v`` 170 and 171
+   * - ``hb_ctx_save.v`` 172
      - A failed tag check on a context memory access during a save's copy.
        ``top_context_tag`` flips an owner record, but not while a save of
        that stream runs.
-   * - ``hb_ctx_trunc.v`` 353 to 357
+   * - ``hb_ctx_trunc.v`` 354 to 358
      - A failed check of a preempted window's saved record during its
-       truncation, and a disable during that record read. No test injects
-       a tag fault or times a disable into those cycles.
-   * - ``hb_ctx_trunc.v`` 363 to 365
+       commit without an engine, and a disable during that record read. No
+       test injects a tag fault or times a disable into those cycles.
+   * - ``hb_ctx_trunc.v`` 364 to 366
      - A tag error on the ring read for a never-dispatched window's
-       truncation, which also needs an injected fault.
-   * - ``hb_cmt_ctxl.v`` 138 and 139
+       commit, which also needs an injected fault.
+   * - ``hb_cmt_ctxl.v`` 140
      - A drop from the context manager after the context lane has asked
        for its commit cycle. The drop follows a failed check of a word
        group, which no test injects at that point.
-   * - ``hb_sched.v`` 630 and 631
-     - A stop of a window that its stream's balance covers, asked for an
-       urgent window that finds no other candidate. The coverage run came
-       before ``top_stop_covered_urgent``, whose trace check shows this
-       stop, and that test has not been run on a coverage build.
-   * - ``hb_sched_engine.v`` 110 and 111
-     - A load abort of a window that loads beside a save. In
-       ``top_disable_load_beside_save`` the stream is disabled during such
-       a load, but the load still completes, and the scheduler aborts the
-       window once it runs. No test fails a check in those cycles.
-   * - ``hb_sched_stream.v`` 180 to 183
+   * - ``hb_sched_stream.v`` 196 to 199
      - The engine already in DONE or STOPPED when the scheduler sees the end
        of its load. A window would have to end or be stopped within the
        cycle that the load is cleared in.
-   * - ``hb_sched_stream.v`` 377 to 380 and 386 and 387
+   * - ``hb_sched_stream.v`` 416, 417, 419 and 426
      - The limits of the deficit and balance registers (2,047 and -2,048
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
