@@ -318,44 +318,36 @@ gave 100% of lines and branch arms in `hb_cnu`, `hb_vnu`, `hb_emem` and
 the integrity flag, were reached only by top-level tests in the full run
 below (the test plan lists them).
 
-The figures below are still those of the last full run, made before
-coverage became part of CI and while the coverage builds also counted the
-testbench's own lines, which the report never read. A full run of the
-present flow on release 1.0 had not finished when this section was written.
+The figures below come from the coverage step of one `bash .ci/run` on a
+clean clone of the tree with the deadline guard, on the shared 8-core
+machine (`JOBS=8`, load average about 15, beside three layout runs). It
+merged 94 simulator runs. Every test passed or failed as a test listed in
+`dv/tests/known_issues.txt`, except `top_trunc_meets_end`, whose testbench
+expected no `DEADLINE` entry for windows truncated by their deadline; the
+testbench now expects one for every truncated window (see Known issues).
+Every unit meets the floor of 90% of lines and branch arms and the goal of
+95% of lines. Its lint and coverage steps took about 35 minutes of wall
+clock.
 
-`make coverage JOBS=3` ran on a tree from before the stop pick's present
-form (see the synthesis figures) and before the five newest top-level tests
-(`top_disable_running`, `top_disable_load_beside_save`,
-`top_disable_trunc_commit`, `top_disable_fold_commit` and
-`top_stop_covered_urgent`) and the re-timing of `top_four_finish`. It ran
-the 72 simulator runs of that tree's `make test` on the coverage builds. Every test passed or failed only as a
-listed known issue, and every unit met the goal of 95% of lines after the
-exclusions of `dv/cov/exclusions.txt`. Branches count every arm of an `if`,
-`case` and `?:`.
-
-| Unit | Lines | Lines (%) | Branch arms | Branch arms (%) |
-|---|---|---|---|---|
-| `hb_ing` | 243 of 243 | 100.0% | 110 of 111 | 99.1% |
-| `hb_ctab` | 413 of 416 | 99.3% | 158 of 160 | 98.8% |
-| `hb_sched` | 428 of 444 | 96.4% | 170 of 178 | 95.5% |
-| `hb_ctx` | 709 of 721 | 98.3% | 316 of 325 | 97.2% |
-| `hb_cmt` | 322 of 324 | 99.4% | 145 of 146 | 99.3% |
-| `hb_csr` | 305 of 305 | 100.0% | 158 of 159 | 99.4% |
-| `hb_cnu` | 76 of 76 | 100.0% | 52 of 52 | 100.0% |
-| `hb_vnu` | 162 of 162 | 100.0% | 96 of 96 | 100.0% |
-| `hb_emem` | 288 of 288 | 100.0% | 102 of 102 | 100.0% |
-| `hb_relay` | 349 of 349 | 100.0% | 145 of 145 | 100.0% |
-| `lib` | 30 of 30 | 100.0% | 21 of 21 | 100.0% |
-| `hb_eng` | 35 of 35 | 100.0% | 13 of 13 | 100.0% |
-| `hb_top` | 7 of 7 | 100.0% | 4 of 4 | 100.0% |
+| Unit | Lines | Lines (%) | Branch arms | Branch arms (%) | Measured on |
+|---|---|---|---|---|---|
+| `hb_ing` | 243 of 243 | 100.0% | 110 of 111 | 99.1% | top level |
+| `hb_ctab` | 413 of 416 | 99.3% | 158 of 160 | 98.8% | top level |
+| `hb_sched` | 586 of 596 | 98.3% | 224 of 229 | 97.8% | top level |
+| `hb_ctx` | 716 of 726 | 98.6% | 324 of 331 | 97.9% | top level |
+| `hb_cmt` | 322 of 324 | 99.4% | 145 of 146 | 99.3% | top level |
+| `hb_csr` | 305 of 305 | 100.0% | 158 of 159 | 99.4% | top level |
+| `hb_cnu` | 76 of 76 | 100.0% | 52 of 52 | 100.0% | engine |
+| `hb_vnu` | 162 of 162 | 100.0% | 96 of 96 | 100.0% | engine |
+| `hb_emem` | 288 of 288 | 100.0% | 102 of 102 | 100.0% | engine |
+| `hb_relay` | 345 of 349 | 98.9% | 144 of 146 | 98.6% | engine |
+| `lib` | 30 of 30 | 100.0% | 21 of 21 | 100.0% | both |
+| `hb_eng` | 35 of 35 | 100.0% | 13 of 13 | 100.0% | engine |
+| `hb_top` | 7 of 7 | 100.0% | 4 of 4 | 100.0% | top level |
 
 Port toggles reached 524 of 530 points of `hb_top` and 3,727 of 3,762 of
-`hb_eng`, and 187 of the 205 covergroup bins were hit. The test plan lists
+`hb_eng`, and 193 of the 205 covergroup bins were hit. The test plan lists
 the lines, port bits and bins that no test reached, with the reasons.
-
-The run took 59 minutes wall clock (3,540 s by `/usr/bin/time`, 8,811 s of
-user CPU) from empty coverage build folders on the shared machine at a load
-average of about 6 to 9.
 
 ### Layout
 
