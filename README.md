@@ -707,6 +707,30 @@ their reasons in `dv/tests/known_issues.txt`.
   joins the lane ahead of one whose point has passed, which a stream with a
   much shorter round period than the others can break by one commit (66
   cycles).
+- Two proven bounds of the context path exceed the 200-cycle load
+  allowance that the testbench asserts on every load and restore: a new
+  window takes up to 206 cycles when four loads, a saturated input and
+  commits without an engine back to back meet, and a restore up to 247
+  when the three other engines save or restore beside context commits
+  (Cycle counts in the microarchitecture). No test reaches either corner,
+  and a test that did would stop on the assertion.
+- Three scenarios written for release 1.0 no longer create their situation
+  under the deadline guard and fail as listed in
+  `dv/tests/known_issues.txt`: `top_deadline_edges` (its deadlines fall
+  inside the dispatch limit), its `edf_edge` check, and the load-abort check
+  of `top_trunc_loading` (its window is past its dispatch limit when it
+  becomes ready). `top_guard_load_abort` covers the abort itself.
+- The rule replay differs from the scheduler in three decisions of
+  `top_fairness` and one top-up of `top_guard_idle_cap`, both listed. In
+  the first cycle after a save the scheduler still takes a window's start
+  limit from its saving state, which gives the extra top-up, and the
+  `top_fairness` differences have not been traced.
+- Mutants m45 (the context port arbiter offering a request every cycle)
+  and m48 (a save that ignores its stream's disable pulse) survive their
+  tests and are listed as known. Neither has a stronger test or an
+  equivalence proof yet, and no waiver is left.
+- `hb_sched.v` (635 lines) and `hb_ctx.v` (653 lines) are past the split
+  size of about 600 lines of the house style.
 - A class with legs longer than 8 that runs beside the nominal streams
   takes away their protection: a victim with legs of 64 makes a waiting
   window's wait about 4,600 cycles, and a window of theirs that needs the
