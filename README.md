@@ -424,8 +424,23 @@ tree synthesis. Global route parasitics took the block to -0.719 ns on 343
 endpoints, and the repair after global routing left these 7. The worst path
 of every failing endpoint starts at an input port.
 
-Detailed routing had not finished on any block when these figures were
-taken, so the table has no routed row. The machine ran at a load average of
+The ingest then finished the flow: detailed routing, antenna repair,
+extraction, routed timing at both corners and GDS (3 hours 25 minutes of
+wall clock from synthesis, 1,959 s of it in detailed routing). `python3
+syn/summarize_pnr.py <work> hb_ing_ram` on the routed view gives:
+
+| Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `hb_ing_ram` | routed, extracted parasitics | 30,216 | 0.538 | 1 (0.264) | 28.3% | +0.954 / +4.494 | -0.015 / -0.010 | 0 | 0 | 0 | 31.5 / 49.0 |
+
+The ingest misses hold after routing on one endpoint, the ring macro's data
+input `A_DIN[44]` from `ing_pkt_prev[108]`, by 15 ps at the slow corner and
+10 ps at the fast one. The macro asks for a long hold time (0.823 ns at the
+fast corner), and the detours of detailed routing took that path below the
+margin that the repair after global routing left. The flow runs no hold
+repair after detailed routing. `hb_cnu` and the scheduler had 20,499 and
+16,493 violations after their first detailed-routing iteration when the
+session's runs were stopped, so neither has a routed view. The machine ran at a load average of
 about 20 to 30 through these runs. On the ingest the router left 8,191 violations after
 its first iteration (40 minutes, 21 CPU minutes on three threads), 1,861,
 1,537 and 25 after the next three and none after the fifth, 1 hour 23
