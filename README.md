@@ -426,7 +426,7 @@ of every failing endpoint starts at an input port.
 
 The ingest then finished the flow: detailed routing, antenna repair,
 extraction, routed timing at both corners and GDS (3 hours 25 minutes of
-wall clock from synthesis, 1,959 s of it in detailed routing). `python3
+wall clock from synthesis, 1 hour 57 minutes of it in detailed routing). `python3
 syn/summarize_pnr.py <work> hb_ing_ram` on the routed view gives:
 
 | Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
@@ -439,8 +439,8 @@ input `A_DIN[44]` from `ing_pkt_prev[108]`, by 15 ps at the slow corner and
 fast corner), and the detours of detailed routing took that path below the
 margin that the repair after global routing left. The flow runs no hold
 repair after detailed routing. `hb_cnu` and the scheduler had 20,499 and
-16,493 violations after their first detailed-routing iteration when the
-session's runs were stopped, so neither has a routed view. The machine ran at a load average of
+16,493 violations after their first detailed-routing iteration when these
+figures were taken, so neither has a routed view. The machine ran at a load average of
 about 20 to 30 through these runs. On the ingest the router left 8,191 violations after
 its first iteration (40 minutes, 21 CPU minutes on three threads), 1,861,
 1,537 and 25 after the next three and none after the fifth, 1 hour 23
