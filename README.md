@@ -613,6 +613,21 @@ minutes, 186% of a core on average). Its test step was still `make test`.
 Lint and `make test` took 34 minutes, elaboration and `make formal` 5, and
 `make mutants` 36, of which the base copy took 9.
 
+One `bash .ci/run` on a clean clone of the tree with the deadline guard
+ran on the shared 8-core machine with `JOBS=8`, beside three layout runs,
+at a load average of about 15. It took 49 minutes 31 seconds of wall clock
+and 157 CPU minutes (149 user, 8 system): about 35 minutes for lint and
+`make coverage`, 2 for elaboration and `make formal` (14 of 14 harnesses in
+84 s) and the rest for `make mutants` (35 of 40 rows killed, 2 known
+survivors, m07 proved and m42 waived as before). Its verdicts are those of
+the Coverage section. The clone was taken before the last changes to the
+testbench's `DEADLINE` expectation, the known-issues list, the test plan and
+the README. The run was not repeated pinned to two cores, so the two-core
+figure is still an estimate. At the 186% of two cores that the release run
+used, 157 CPU minutes come to about 85 minutes, which agrees with the
+estimate from parts below and leaves about 15 minutes under the limit of
+100.
+
 The test step is now `make coverage`, and `bash .ci/run` has not been timed
 on two cores since. We estimate it from the CPU time of the parts that
 change, measured on the shared 8-core machine at a load average of 16 to
@@ -768,25 +783,30 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- No layout has finished the flow, so there are no routed slack, DRC or
-  antenna figures and no GDS, and the gate-level tests ran on the netlists
-  after clock tree synthesis rather than routed ones. The `make pnr` runs of the three blocks were still running when the
-  figures were taken. The ingest's detailed route had reached no violation
-  and its antenna repair was routing again, and `hb_cnu` and the scheduler
-  were in their first iteration of detailed routing. The best views are after global routing and its
-  repair, where `hb_cnu` and the ingest meet setup and hold at both corners
-  and the scheduler misses setup by 0.266 ns (see Layout).
+- Only the ingest has finished the layout flow, and it misses hold after
+  routing by 15 ps (slow corner) and 10 ps (fast corner) on one data input
+  of its ring macro, so no block passes `make pnr` sign-off. `hb_cnu` and
+  the scheduler were stopped in their first iteration of detailed routing
+  (20,499 and 16,493 violations), so they have no routed slack, DRC or
+  antenna figures and no GDS. Their best views are after global routing and
+  its repair, where `hb_cnu` meets setup and hold at both corners and the
+  release scheduler misses setup by 0.266 ns (see Layout). The gate-level
+  tests of `hb_cnu` and the scheduler ran on netlists after clock tree
+  synthesis, and that of the ingest on its netlist after clock tree
+  synthesis only.
 - Hold repair still pads paths that already meet hold, because the flow's
   margin is 0.2 ns. It added 3,800 delay cells to `hb_cnu`, 3,789 to the
   ingest and 2,278 to the scheduler, although no endpoint had negative hold
   slack before repair. The placed `hb_cnu` of `make synth` (-0.84 ns of
   setup on its `cnu_in_v2c` paths) was taken with the earlier port
   constraints and has not been run again.
-- The scheduler with the deadline guard fails its gate-level test on its
-  synthesized netlist, because its start-closed flags are X after an X
-  start and make the dispatch decision X in the first cycles of traffic
-  (see Layout). The RTL reads state there that reset does not set, which
-  the house rules forbid, and has not been changed.
+- The scheduler with the deadline guard failed its gate-level test on its
+  synthesized netlist of an earlier tree, because its start-closed flags
+  were computed from queue entries that reset did not clear. The entries
+  are now reset. On this tree the RTL alone gives known outputs from an X
+  start, but the testbench's traffic falls short of its own minimums (192
+  truncations against 200, no context drop), and the guard's netlist has
+  not been simulated again (see Layout).
 - The release scheduler misses setup at the slow corner by up to 0.266 ns
   after global routing, on 7 paths from its `cfg_weight`, `eng_state` and
   `win_stream` ports into the stop pick, the dispatch selection and a queue
@@ -808,15 +828,12 @@ their reasons in `dv/tests/known_issues.txt`.
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
 - `bash .ci/run` with `make coverage` as its test step has not been timed
-  on two cores. The estimate from CPU times on the shared machine is 85 to
-  93 minutes, within the 100 minutes allowed (see CI time). Verilator's
-  hierarchical blocks would confine a mutant's rebuild further, but the
-  top-level testbench reads engine signals and writes the V2C RAM through
-  the hierarchy, and the unit checkers bind to internal signals.
-- The coverage figures are those of a run before the five newest top-level
-  tests and the re-timing of `top_four_finish` (see Coverage), and the test
-  plan's table of bins not hit comes from that run. The first full run of
-  CI's coverage step will show whether the table still holds.
+  on two cores. On the shared 8-core machine it took 49.5 minutes and 157
+  CPU minutes, and the estimate for two cores is about 85 minutes, within
+  the 100 minutes allowed (see CI time). Verilator's hierarchical blocks
+  would confine a mutant's rebuild further, but the top-level testbench
+  reads engine signals and writes the V2C RAM through the hierarchy, and
+  the unit checkers bind to internal signals.
 - The proof of the schedule check leans on supporting invariants that name
   the check's registers, and it leaves out the graph comparison with the
   active copies.
