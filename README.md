@@ -433,6 +433,13 @@ syn/summarize_pnr.py <work> hb_ing_ram` on the routed view gives:
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hb_ing_ram` | routed, extracted parasitics | 30,216 | 0.538 | 1 (0.264) | 28.3% | +0.954 / +4.494 | -0.015 / -0.010 | 0 | 0 | 0 | 31.5 / 49.0 |
 
+`make gls-hb_ing_ram` with `GLS_NETLIST_hb_ing_ram` set to the routed
+`6_final.v` passed: from an X start through reset, the routed netlist
+matched the RTL on every output in all 30,000 cycles from seed 1729 (3,516
+packets, 720 windows, 17,249 syndrome responses with 889 tag errors, 935
+error events). The simulation has no timing, so it does not show the hold
+miss below.
+
 The ingest misses hold after routing on one endpoint, the ring macro's data
 input `A_DIN[44]` from `ing_pkt_prev[108]`, by 15 ps at the slow corner and
 10 ps at the fast one. The macro asks for a long hold time (0.823 ns at the
@@ -792,8 +799,7 @@ their reasons in `dv/tests/known_issues.txt`.
   its repair, where `hb_cnu` meets setup and hold at both corners and the
   release scheduler misses setup by 0.266 ns (see Layout). The gate-level
   tests of `hb_cnu` and the scheduler ran on netlists after clock tree
-  synthesis, and that of the ingest on its netlist after clock tree
-  synthesis only.
+  synthesis, and that of the ingest also on its routed netlist.
 - Hold repair still pads paths that already meet hold, because the flow's
   margin is 0.2 ns. It added 3,800 delay cells to `hb_cnu`, 3,789 to the
   ingest and 2,278 to the scheduler, although no endpoint had negative hold
