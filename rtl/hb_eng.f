@@ -15,3 +15,4 @@ rtl/eng/hb_relay_parity.v
 rtl/eng/hb_relay_seq.v
 rtl/eng/hb_vnu.v
 rtl/eng/hb_vnu_node.v
+rtl/eng/hb_vnu_soft.v

@@ -18,6 +18,7 @@ rtl/eng/hb_relay_parity.v
 rtl/eng/hb_relay_seq.v
 rtl/eng/hb_vnu.v
 rtl/eng/hb_vnu_node.v
+rtl/eng/hb_vnu_soft.v
 rtl/ctab/hb_ctab.v
 rtl/ctab/hb_ctab_bcast.v
 rtl/ctab/hb_ctab_check.v

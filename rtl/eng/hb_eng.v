@@ -57,6 +57,8 @@ module hb_eng (
   localparam integer GammaPerWord = HB_GAMMA_ENTRIES / 2;
   localparam integer GammaByteW = 8;
   localparam integer PriorsW = HB_NUM_TYPES * HB_PRIOR_W;
+  localparam integer SoftTableW = HB_SOFT_ENTRIES * HB_PRIOR_W;
+  localparam integer SoftLastW = HB_SOFT_ENTRIES - (HB_SOFT_WORDS - 1) * HB_SOFT_PER_WORD;
 
   localparam integer RowKindW = HB_ECX_ROW_W - HB_VCYC_W;
   localparam [RowKindW-1:0] RowMarg = HB_ECX_MARG[HB_ECX_ROW_W-1:HB_VCYC_W];
@@ -87,6 +89,13 @@ module hb_eng (
   wire cx_dec = cx_in_range && (cx_kind == RowSol || cx_kind == RowUnc);
   wire cx_unc = cx_kind == RowUnc;
 
+  // code rows
+  // A code row is taken while stopped too, because the codes are not part of
+  // a context and the next window's load may write them beside the save.
+  wire code_wr_valid = eng_cx_wr_valid && (eng_idle || eng_stopped) &&
+      eng_cx_wr_row[HB_ECX_ROW_W-1:HB_ECX_ROUND_W] == HB_ECX_CODE[HB_ECX_ROW_W-1:HB_ECX_ROUND_W];
+  wire [HB_ECX_ROUND_W-1:0] code_wr_round = eng_cx_wr_row[HB_ECX_ROUND_W-1:0];
+
   // window and class parameters
   reg [HB_WORD_W-1:0] eng_win0;
   reg [HB_SEED_W-1:0] rly_seed;
@@ -95,6 +104,7 @@ module hb_eng (
   reg [HB_GAMMA_W-1:0] vnu_gamma0;
   reg [HB_LEGLEN_W-1:0] rly_leg_length;
   reg [HB_GAMMA_ENTRIES*HB_GAMMA_W-1:0] vnu_gamma_table;
+  reg [SoftTableW-1:0] vnu_soft_table;
   integer entry;
 
   always @(posedge clk or negedge rst_n) begin
@@ -106,6 +116,7 @@ module hb_eng (
       vnu_gamma0 <= {HB_GAMMA_W{1'b0}};
       rly_leg_length <= {HB_LEGLEN_W{1'b0}};
       vnu_gamma_table <= {HB_GAMMA_ENTRIES * HB_GAMMA_W{1'b0}};
+      vnu_soft_table <= {SoftTableW{1'b0}};
     end else if (load_wr_valid) begin
       case (eng_wr_addr)
         HB_EA_WIN0: eng_win0 <= acc_wdata;
@@ -128,6 +139,23 @@ module hb_eng (
                 acc_wdata[GammaByteW*entry+:HB_GAMMA_W];
           end
         end
+        HB_EA_SOFT0: begin
+          for (entry = 0; entry < HB_SOFT_PER_WORD; entry = entry + 1) begin
+            vnu_soft_table[HB_PRIOR_W*entry+:HB_PRIOR_W] <= acc_wdata[HB_PRIOR_W*entry+:HB_PRIOR_W];
+          end
+        end
+        HB_EA_SOFT1: begin
+          for (entry = 0; entry < HB_SOFT_PER_WORD; entry = entry + 1) begin
+            vnu_soft_table[HB_PRIOR_W*(HB_SOFT_PER_WORD+entry)+:HB_PRIOR_W] <=
+                acc_wdata[HB_PRIOR_W*entry+:HB_PRIOR_W];
+          end
+        end
+        HB_EA_SOFT2: begin
+          for (entry = 0; entry < SoftLastW; entry = entry + 1) begin
+            vnu_soft_table[HB_PRIOR_W*(2*HB_SOFT_PER_WORD+entry)+:HB_PRIOR_W] <=
+                acc_wdata[HB_PRIOR_W*entry+:HB_PRIOR_W];
+          end
+        end
         default: ;
       endcase
     end
@@ -138,6 +166,7 @@ module hb_eng (
   wire [HB_SOL_W-1:0] rly_solutions = eng_win0[HB_WIN0_SOL_LSB+:HB_SOL_W];
   wire [HB_WSEQ_W-1:0] rly_wseq = eng_win0[HB_WIN0_WSEQ_LSB+:HB_WSEQ_W];
   wire [HB_ROUNDS-1:0] vnu_erase = eng_win0[HB_WIN0_ERASE_LSB+:HB_ROUNDS];
+  wire vnu_soft = eng_win0[HB_WIN0_SOFT_BIT];
 
   // WIN0 never changes while a window runs, so its copy id names the
   // schedule slot of the running window. Before a start it already names the
@@ -228,6 +257,8 @@ module hb_eng (
       .vnu_gamma0       (vnu_gamma0),
       .vnu_gamma_table  (vnu_gamma_table),
       .vnu_erase        (vnu_erase),
+      .vnu_soft         (vnu_soft),
+      .vnu_soft_table   (vnu_soft_table),
       .vnu_mode         (vnu_mode),
       .vnu_leg_zero     (vnu_leg_zero),
       .vnu_leg_key      (vnu_leg_key),
@@ -251,7 +282,10 @@ module hb_eng (
       .cx_rd_valid      (cx_rd_valid && cx_marg),
       .cx_b             (cx_b),
       .cx_wdata         (eng_cx_wr_data),
-      .cx_rdata         (vnu_cx_rdata)
+      .cx_rdata         (vnu_cx_rdata),
+      .code_wr_valid    (code_wr_valid),
+      .code_wr_round    (code_wr_round),
+      .code_wr_data     (eng_cx_wr_data[HB_CODE_ROW_W-1:0])
   );
 
   hb_emem u_emem (

@@ -9,10 +9,12 @@ module hb_vnu (
     input wire rst_n,
 
     // class and window parameters
-    input wire [35:0] vnu_priors,
-    input wire [ 5:0] vnu_gamma0,
-    input wire [95:0] vnu_gamma_table,
-    input wire [ 7:0] vnu_erase,
+    input wire [ 35:0] vnu_priors,
+    input wire [  5:0] vnu_gamma0,
+    input wire [ 95:0] vnu_gamma_table,
+    input wire [  7:0] vnu_erase,
+    input wire         vnu_soft,
+    input wire [143:0] vnu_soft_table,
 
     // pass control from the relay
     input wire [ 1:0] vnu_mode,
@@ -50,7 +52,12 @@ module hb_vnu (
     input  wire         cx_rd_valid,
     input  wire [  5:0] cx_b,
     input  wire [767:0] cx_wdata,
-    output wire [767:0] cx_rdata
+    output wire [767:0] cx_rdata,
+
+    // code rows of a soft window
+    input wire         code_wr_valid,
+    input wire [  2:0] code_wr_round,
+    input wire [575:0] code_wr_data
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "hb_defs.vh"
@@ -113,6 +120,23 @@ module hb_vnu (
       .hash_b    (vnu_issue_b_s1),
       .hash_key  (vnu_leg_key[15:0]),
       .hash_index(vnu_index_s1)
+  );
+
+  // soft measurement priors
+  wire [HB_PRIOR_W*HB_MEAS_LANES*HB_ROUNDS-1:0] soft_prior_s3;
+
+  hb_vnu_soft u_soft (
+      .clk          (clk),
+      .soft_window  (vnu_soft),
+      .soft_table   (vnu_soft_table),
+      .soft_erase   (vnu_erase),
+      .code_wr_valid(code_wr_valid),
+      .code_wr_round(code_wr_round),
+      .code_wr_data (code_wr_data),
+      .soft_issue_s1(vnu_issue_s1),
+      .soft_b_s1    (vnu_issue_b_s1),
+      .soft_issue_s2(vnu_issue_s2),
+      .soft_prior_s3(soft_prior_s3)
   );
 
   // pass mode
@@ -272,12 +296,17 @@ module hb_vnu (
         genvar port;
 
         // An erased round gives a measurement variable the zero tag, unless
-        // the prior is infinite.
+        // the prior is infinite. In a soft window the looked-up prior, already
+        // erased, replaces a finite type prior, so padding and pinned
+        // positions keep theirs.
         if (lane >= HB_DATA_LANES) begin : g_meas
           localparam integer MEAS_LANE = lane - HB_DATA_LANES;
+          localparam integer SOFT_BIT = HB_PRIOR_W * (HB_ROUNDS * MEAS_LANE + round);
           wire prior_finite_s3 = ~lane_prior_s3[HB_PRIOR_EXN_LSB+1];
-          assign node_prior_s3 = (vnu_erase[round] & prior_finite_s3) ?
+          wire [HB_PRIOR_W-1:0] type_prior_s3 = (vnu_erase[round] & prior_finite_s3) ?
               {HB_PRIOR_W{1'b0}} : lane_prior_s3;
+          assign node_prior_s3 = (vnu_soft & prior_finite_s3) ?
+              soft_prior_s3[SOFT_BIT+:HB_PRIOR_W] : type_prior_s3;
           for (port = 0; port < MEAS_EDGES; port = port + 1) begin : g_port
             localparam integer BIT = HB_WORD_W * (MEAS_EDGES * MEAS_LANE + port) + HB_MSG_W * round;
             assign node_c2v_s3[HB_MSG_W*port+:HB_MSG_W] = vnu_in_meas_c2v[BIT+:HB_MSG_W];
