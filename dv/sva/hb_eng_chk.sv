@@ -16,11 +16,12 @@ module hb_eng_chk (
     input logic        eng_done,
     input logic [23:0] eng_result,
 
-    input logic       eng_cx_wr_valid,
-    input logic [7:0] eng_cx_wr_row,
-    input logic       eng_cx_rd_valid,
-    input logic [7:0] eng_cx_rd_row,
-    input logic       eng_cx_rd_data_valid,
+    input logic         eng_cx_wr_valid,
+    input logic [  7:0] eng_cx_wr_row,
+    input logic         eng_cx_rd_valid,
+    input logic [  7:0] eng_cx_rd_row,
+    input logic         eng_cx_rd_data_valid,
+    input logic [767:0] eng_cx_rd_data,
 
     input logic       eng_sc_wr_valid,
     input logic [2:0] eng_sc_wr_copy,
@@ -30,6 +31,8 @@ module hb_eng_chk (
     input logic dec_ram_we,
     input logic marg_cx_wr,
     input logic marg_phase_wr,
+    input logic code_wr,
+    input logic [143:0] soft_table,
 
     input logic [ 47:0] v2c_rd,
     input logic [  4:0] v2c_rd_addr,
@@ -48,7 +51,15 @@ module hb_eng_chk (
 
   function automatic logic load_word(input logic [HB_EACC_ADDR_W-1:0] addr);
     return (int'(addr) >= int'(HB_EA_SYN) && int'(addr) < int'(HB_EA_SYN) + HB_CHECK_CYCLES) ||
-        (int'(addr) >= int'(HB_EA_WIN0) && int'(addr) <= int'(HB_EA_CLS2));
+        (int'(addr) >= int'(HB_EA_WIN0) && int'(addr) <= int'(HB_EA_SOFT2));
+  endfunction
+
+  function automatic logic soft_word(input logic [HB_EACC_ADDR_W-1:0] addr);
+    return int'(addr) >= int'(HB_EA_SOFT0) && int'(addr) <= int'(HB_EA_SOFT2);
+  endfunction
+
+  function automatic logic code_row(input logic [HB_ECX_ROW_W-1:0] row);
+    return row[HB_ECX_ROW_W-1:HB_ECX_ROUND_W] == HB_ECX_CODE[HB_ECX_ROW_W-1:HB_ECX_ROUND_W];
   endfunction
 
   function automatic logic row_legal(input logic [HB_ECX_ROW_W-1:0] row);
@@ -58,6 +69,7 @@ module hb_eng_chk (
   endfunction
 
   wire finished = eng_state inside {HB_ESTATE_DONE, HB_ESTATE_STOPPED};
+  wire loadable = eng_state inside {HB_ESTATE_IDLE, HB_ESTATE_STOPPED};
 
   // access port use: the next window's events and parameters may be written
   // while a stopped window is saved
@@ -81,17 +93,26 @@ module hb_eng_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_start || eng_resume |-> eng_state == HB_ESTATE_IDLE);
 
-  // wide context port use
+  // wide context port use: code rows may be written beside a save
   a_cx_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eng_cx_wr_valid |-> eng_state == HB_ESTATE_IDLE && row_legal(
+      eng_cx_wr_valid |-> (eng_state == HB_ESTATE_IDLE && row_legal(
       eng_cx_wr_row
-  ));
+  )) || (loadable && code_row(
+      eng_cx_wr_row
+  )));
 
   a_cx_read_finished :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_cx_rd_valid |-> finished && row_legal(
+  assert property (@(posedge clk) disable iff (!rst_n) eng_cx_rd_valid |-> finished && (row_legal(
       eng_cx_rd_row
-  ));
+  ) || code_row(
+      eng_cx_rd_row
+  )));
+
+  a_code_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_cx_rd_data_valid && $past(
+      code_row(eng_cx_rd_row), HB_ECX_RD_LAT
+  ) |-> eng_cx_rd_data == '0);
 
   a_cx_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n) eng_cx_rd_data_valid == $past(
@@ -107,6 +128,58 @@ module hb_eng_chk (
   a_context_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       finished |-> !dec_ram_we && !marg_cx_wr && !marg_phase_wr);
+
+  // The code memory and the soft table are taken only while idle or stopped,
+  // so a running window looks up exactly what was there at its start.
+  a_code_write_loadable :
+  assert property (@(posedge clk) disable iff (!rst_n) code_wr |-> loadable);
+
+  a_soft_table_held :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_state == HB_ESTATE_RUNNING && $past(
+      eng_state
+  ) == HB_ESTATE_RUNNING |-> $stable(
+      soft_table
+  ));
+
+  // A soft window starts or resumes only once all eight code rows and the
+  // three soft table words have been written since the engine's previous
+  // start or resume. A restore or a load that left out a round would
+  // otherwise look up the codes of another window.
+  logic [HB_ROUNDS-1:0] code_written;
+  logic [HB_SOFT_WORDS-1:0] soft_written;
+  logic [HB_ROUNDS-1:0] code_written_now;
+  logic [HB_SOFT_WORDS-1:0] soft_written_now;
+  wire soft_start = (eng_start || eng_resume) && eng_win[HB_WIN0_SOFT_BIT];
+
+  always_comb begin
+    code_written_now = code_written;
+    soft_written_now = soft_written;
+    if (eng_cx_wr_valid && loadable && code_row(eng_cx_wr_row)) begin
+      code_written_now[eng_cx_wr_row[HB_ECX_ROUND_W-1:0]] = 1'b1;
+    end
+    if (eng_wr_valid && loadable && soft_word(eng_wr_addr)) begin
+      soft_written_now[int'(eng_wr_addr)-int'(HB_EA_SOFT0)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_written <= '0;
+      soft_written <= '0;
+    end else if (eng_start || eng_resume) begin
+      code_written <= '0;
+      soft_written <= '0;
+    end else begin
+      code_written <= code_written_now;
+      soft_written <= soft_written_now;
+    end
+  end
+
+  a_soft_codes_written :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_start |-> &code_written_now);
+
+  a_soft_table_written :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_start |-> &soft_written_now);
 
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n) finished && $past(
@@ -141,7 +214,9 @@ module hb_eng_chk (
   a_tick_running :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_iter_tick |-> eng_state == HB_ESTATE_RUNNING
-      || (eng_state == HB_ESTATE_IDLE && $past(eng_state) == HB_ESTATE_RUNNING));
+      || (eng_state == HB_ESTATE_IDLE && $past(
+      eng_state
+  ) == HB_ESTATE_RUNNING));
 
   a_leg_tick_running :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -240,6 +315,7 @@ bind hb_eng hb_eng_chk u_eng_chk (
     .eng_cx_rd_valid     (eng_cx_rd_valid),
     .eng_cx_rd_row       (eng_cx_rd_row),
     .eng_cx_rd_data_valid(eng_cx_rd_data_valid),
+    .eng_cx_rd_data      (eng_cx_rd_data),
     .eng_sc_wr_valid     (eng_sc_wr_valid),
     .eng_sc_wr_copy      (eng_sc_wr_copy),
     .dec_cx_rd           (u_relay.u_dec.rly_cx_rd),
@@ -247,6 +323,8 @@ bind hb_eng hb_eng_chk u_eng_chk (
     .dec_ram_we          (u_relay.u_dec.rly_ram_we),
     .marg_cx_wr          (u_vnu.cx_wr_valid),
     .marg_phase_wr       (u_vnu.vnu_marg_write_s5),
+    .code_wr             (u_vnu.code_wr_valid),
+    .soft_table          (u_vnu.vnu_soft_table),
     .v2c_rd              (u_emem.emem_v2c_rd),
     .v2c_rd_addr         (u_emem.emem_chk_addr_s0),
     .v2c_wr              (u_emem.emem_v2c_wr),
