@@ -227,12 +227,24 @@ Memories
    * - syndrome and two parity accumulators (``hb_relay``)
      - 3 x 1,152 bits
      - flops
+   * - code memory (``hb_vnu_soft``)
+     - 36 rows of 4 measurement lanes x 8 rounds x 4 bits
+     - flops
 
 Every macro output is registered before any network, select or arithmetic,
 because the 64x64 macro gives read data 5.2 ns after the clock at the slow
 corner. The schedule cache therefore registers the output of every slot and
 picks the window's slot after those flops. Each phase reads one edge memory
 and writes the other, so no bank is read and written in one cycle.
+
+The code memory holds the readout code of every measurement variable of a
+soft window in the engine numbering. Row b, lane l, round t (bits
+``[4(8l+t)+3:4(8l+t)]`` of the row) is the code of measurement (4b + l, t).
+The wide port writes it one window round at a time, which is a column of
+every row, so it is built from flops and the transposition is done by the
+wiring of the write. Its flops have no reset. A hard window never reads
+them, and a soft window is started or resumed only after all eight rounds
+have been written (see Wide context port).
 
 Check-node update
 ~~~~~~~~~~~~~~~~~
@@ -265,9 +277,20 @@ three edges (ports 0 to 2), a measurement variable two (e0 to check (c, t)
 on slot 6 and e1 to check (c, t+1) on slot 7), and measurement (c, 7) has
 only e0, so its e1 input is taken as 0 and its e1 output is dropped.
 
-The prior L0 is the class prior of the position's type. For a measurement
-variable in a round whose erasure flag is set, a finite L0 is replaced by 0
-(the zero tag). An infinite L0 is never replaced.
+The prior L0 is the class prior of the position's type. In a soft window
+(WIN0 bit 52 set) a measurement variable (c, t) whose type prior is finite
+takes instead entry code(c, t) of the window's soft table. A type prior that
+is infinite (a padding or pinned position) is kept whatever the code. Then,
+for a measurement variable in a round whose erasure flag is set, a finite L0
+is replaced by 0 (the zero tag). An infinite L0 is never replaced, so a soft
+entry that is infinite stays infinite in an erased round.
+
+For example, with a measurement type prior of 0.02 and code(5, 3) = 9, the
+measurement (5, 3) of a soft window takes soft entry 9, the one of check 5
+in round 3 of a hard window takes the type prior, and a padding check's
+measurement keeps its pinned +infinity in both. Every later rule, the
+decision of a pinned variable and the decision weight included, uses this
+per-variable L0.
 
 Pinned variable (L0 infinite):
   every V2C output is infinite with the sign of L0, the decision is the sign
@@ -333,6 +356,13 @@ issue, and the variable-node array takes ``HB_VNU_LAT`` cycles. With the
 macro read and write cycles a full iteration takes 70 cycles: 28 for the
 check phase and 42 for the variable phase.
 
+The soft priors fit inside the variable phase's read latency, so a soft
+window has the same 70-cycle iteration as a hard one. The code row of cycle
+b is selected from the code memory in the cycle after issue and registered,
+the 4-bit codes are looked up in the soft table and erased in the next cycle
+and registered again, and the finite-type select sits in front of the node
+array as the C2V words arrive.
+
 Legs, scans and stopping
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -359,7 +389,7 @@ the (lane, address) of the check the edge belongs to. Passes alternate
 between the two scratch regions and accumulators. An accumulator is preset
 to the syndrome. The weight of the decision, the sum of ``|L0|`` over
 flipped variables (with 64 for an infinite L0 and 0 for the zero tag, and L0
-taken after the erasure replacement), and a flag that any variable is
+taken per variable after the soft and erasure replacements), and a flag that any variable is
 flipped, are accumulated during the pass.
 
 During the next phase (a check phase, or the next leg's initial pass) the
@@ -443,8 +473,8 @@ any other state it returns zero. A write is taken while the engine is idle.
    * - 0x0C0
      - write
      - WIN0: ``[3:0]`` stream, ``[15:8]`` epoch, ``[31:16]`` window sequence,
-       ``[39:32]`` cap, ``[42:40]`` S, ``[50:48]`` copy id, ``[63:56]`` erasure
-       flags of rounds 0 to 7
+       ``[39:32]`` cap, ``[42:40]`` S, ``[50:48]`` copy id, ``[52]`` soft
+       window, ``[63:56]`` erasure flags of rounds 0 to 7
    * - 0x0C1
      - write
      - WIN1: ``[31:0]`` seed
@@ -456,6 +486,11 @@ any other state it returns zero. A write is taken while the engine is idle.
      - write
      - CLS1 and CLS2: gamma table entries 0 to 7 and 8 to 15, entry e in bits
        ``[8(e mod 8)+5:8(e mod 8)]``
+   * - 0x0C5 to 0x0C7
+     - write
+     - SOFT0 to SOFT2: the soft table, 9-bit prior of entry e (0 to 15) in bits
+       ``[9(e mod 7)+8:9(e mod 7)]`` of word e div 7, so SOFT2 holds entries
+       14 and 15 only. Other bits are ignored.
    * - 0x500 + 2b + h
      - read
      - the committed decision, word b, half h (positions 6h to 6h+5,
@@ -472,8 +507,8 @@ The committed decision is the best solution when one is kept, else the best
 unconverged decision. The access port takes a read and a write in the same
 cycle, since the two have their own address.
 
-The syndrome, WIN0, WIN1 and CLS0 to CLS2 words are also taken while the
-engine is stopped, so that the next window's load can run beside the save of
+The syndrome, WIN0, WIN1, CLS0 to CLS2 and SOFT0 to SOFT2 words are also
+taken while the engine is stopped, so that the next window's load can run beside the save of
 the stopped one. None of them is part of a context, and the marginals, the
 kept decisions, the relay state words and the result do not change while the
 engine is done or stopped. ``eng_win`` shows the new WIN0 once it is
@@ -528,8 +563,17 @@ bits.
        ``[95:0]``
    * - 0x80 + b
      - row b of the best unconverged decision, in the same layout
+   * - 0xC0 + t
+     - write only: the codes of window round t (0 to 7) of a soft window,
+       check c's code in bits ``[4c+3:4c]``, bits above 575 ignored
 
 Bits above 95 of a decision row read as zero and are ignored on a write.
+A code row is written while the engine is idle or stopped, because the codes
+are not part of a context and the next window's load may write them beside
+the save of the stopped one. A read of a code row returns zero. A soft window
+may be started or resumed only when all eight code rows and the three SOFT
+words have been written since the engine's previous start or resume, and the
+engine checker asserts this.
 A read and a write of the marginals reach all twelve lanes of the marginal
 memory in one cycle, and a decision row reaches both halves of the decision
 memory. The two context ports share the decision memory's single port, so
@@ -553,6 +597,11 @@ care in which order these writes come, so the 33 access-port words fit
 beside the 72 rows and a restore takes 72 cycles of writes. The kept decision
 that is not restored holds stale words, which is harmless because the relay
 state words say it is not kept or can no longer be committed.
+
+No code is saved. A restore of a soft window writes its eight code rows and
+the three SOFT words again, read from the code ring and the class copy like
+those of a new load, so the resumed window looks up exactly the priors it
+had before the stop and stays bit-identical.
 
 Schedule cache
 ~~~~~~~~~~~~~~

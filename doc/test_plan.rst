@@ -283,7 +283,9 @@ assertions, and a failing one fails the test.
      - ``hb_eng``
      - use of the access port, the wide context port and the schedule cache,
        a stopped context left alone, every edge word written before it is
-       read, iteration spacing inside a leg
+       read, iteration spacing inside a leg, code rows and the soft table
+       held while running and all written before a soft window starts or
+       resumes, code rows reading as zero
    * - ``hb_emem_chk``
      - ``hb_emem``
      - phase order and timing, schedule fields, bank port and schedule cache
