@@ -25,7 +25,16 @@ module hb_vnu_chk (
     // internal
     input logic          vnu_read_copy,
     input logic          vnu_marg_write_s5,
-    input logic          vnu_write_copy_s5
+    input logic          vnu_write_copy_s5,
+    // soft window
+    input logic          vnu_soft,
+    input logic [ 143:0] vnu_soft_table,
+    input logic [   7:0] vnu_erase,
+    input logic          code_wr_valid,
+    input logic [   2:0] code_wr_round,
+    input logic [ 575:0] code_wr_data,
+    input logic [  35:0] meas_type_prior,
+    input logic [ 287:0] meas_prior
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "hb_defs.vh"
@@ -132,6 +141,53 @@ module hb_vnu_chk (
   a_cx_rdata_zero :
   assert property (!$past(cx_rd_valid, HB_ECX_RD_LAT) |-> cx_rdata == '0);
 
+  // Measurement priors, from a shadow of the code memory kept here: the type
+  // prior, or in a soft window the table entry of the variable's code when
+  // the type prior is finite, then the erasure rule.
+  function automatic logic prior_finite(input logic [HB_PRIOR_W-1:0] prior);
+    return !prior[HB_PRIOR_EXN_LSB+1];
+  endfunction
+
+  logic [HB_CODE_W-1:0] shadow_code[HB_MAX_CHECKS][HB_ROUNDS];
+
+  always_ff @(posedge clk) begin
+    if (code_wr_valid) begin
+      for (int check = 0; check < HB_MAX_CHECKS; check++) begin
+        shadow_code[check][code_wr_round] <= code_wr_data[HB_CODE_W*check+:HB_CODE_W];
+      end
+    end
+  end
+
+  function automatic logic meas_priors_ok(input logic [HB_VCYC_W-1:0] b);
+    logic ok = 1'b1;
+    for (int lane = 0; lane < HB_MEAS_LANES; lane++) begin
+      for (int round = 0; round < HB_ROUNDS; round++) begin
+        logic [HB_PRIOR_W-1:0] expected = meas_type_prior[HB_PRIOR_W*lane+:HB_PRIOR_W];
+        if (vnu_soft && prior_finite(expected)) begin
+          expected = vnu_soft_table[HB_PRIOR_W*shadow_code[HB_MEAS_LANES*b+lane][round]+:HB_PRIOR_W];
+        end
+        if (vnu_erase[round] && prior_finite(expected)) expected = '0;
+        if (meas_prior[HB_PRIOR_W*(HB_ROUNDS*lane+round)+:HB_PRIOR_W] !== expected) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  a_meas_prior :
+  assert property (vnu_in_valid |-> meas_priors_ok(vnu_in_b));
+  a_code_write_outside_pass :
+  assert property (code_wr_valid |-> !pass_busy);
+  a_soft_held :
+  assert property (pass_busy && $past(
+      pass_busy
+  ) |-> $stable(
+      vnu_soft
+  ) && $stable(
+      vnu_soft_table
+  ) && $stable(
+      vnu_erase
+  ));
+
   a_control_known :
   assert property (!$isunknown({vnu_out_valid, vnu_integrity_err, cx_rdata}));
   a_outputs_known :
@@ -142,29 +198,75 @@ module hb_vnu_chk (
 endmodule
 
 bind hb_vnu hb_vnu_chk u_vnu_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .vnu_mode         (vnu_mode),
-    .vnu_leg_zero     (vnu_leg_zero),
-    .vnu_leg_key      (vnu_leg_key),
-    .vnu_marg_swap    (vnu_marg_swap),
-    .var_issue_valid  (var_issue_valid),
-    .var_issue_b      (var_issue_b),
-    .vnu_in_valid     (vnu_in_valid),
-    .vnu_in_b         (vnu_in_b),
-    .vnu_out_valid    (vnu_out_valid),
-    .vnu_out_b        (vnu_out_b),
-    .vnu_out_data_v2c (vnu_out_data_v2c),
-    .vnu_out_meas_v2c (vnu_out_meas_v2c),
-    .vnu_out_dec      (vnu_out_dec),
-    .vnu_out_weight   (vnu_out_weight),
-    .vnu_out_any      (vnu_out_any),
+    .clk(clk),
+    .rst_n(rst_n),
+    .vnu_mode(vnu_mode),
+    .vnu_leg_zero(vnu_leg_zero),
+    .vnu_leg_key(vnu_leg_key),
+    .vnu_marg_swap(vnu_marg_swap),
+    .var_issue_valid(var_issue_valid),
+    .var_issue_b(var_issue_b),
+    .vnu_in_valid(vnu_in_valid),
+    .vnu_in_b(vnu_in_b),
+    .vnu_out_valid(vnu_out_valid),
+    .vnu_out_b(vnu_out_b),
+    .vnu_out_data_v2c(vnu_out_data_v2c),
+    .vnu_out_meas_v2c(vnu_out_meas_v2c),
+    .vnu_out_dec(vnu_out_dec),
+    .vnu_out_weight(vnu_out_weight),
+    .vnu_out_any(vnu_out_any),
     .vnu_integrity_err(vnu_integrity_err),
-    .cx_rd_valid      (cx_rd_valid),
-    .cx_wr_valid      (cx_wr_valid),
-    .cx_b             (cx_b),
-    .cx_rdata         (cx_rdata),
-    .vnu_read_copy    (vnu_read_copy),
+    .cx_rd_valid(cx_rd_valid),
+    .cx_wr_valid(cx_wr_valid),
+    .cx_b(cx_b),
+    .cx_rdata(cx_rdata),
+    .vnu_read_copy(vnu_read_copy),
     .vnu_marg_write_s5(vnu_marg_write_s5),
-    .vnu_write_copy_s5(vnu_write_copy_s5)
+    .vnu_write_copy_s5(vnu_write_copy_s5),
+    .vnu_soft(vnu_soft),
+    .vnu_soft_table(vnu_soft_table),
+    .vnu_erase(vnu_erase),
+    .code_wr_valid(code_wr_valid),
+    .code_wr_round(code_wr_round),
+    .code_wr_data(code_wr_data),
+    .meas_type_prior({
+      g_lane[11].lane_prior_s3,
+      g_lane[10].lane_prior_s3,
+      g_lane[9].lane_prior_s3,
+      g_lane[8].lane_prior_s3
+    }),
+    .meas_prior({
+      g_lane[11].g_round[7].node_prior_s3,
+      g_lane[11].g_round[6].node_prior_s3,
+      g_lane[11].g_round[5].node_prior_s3,
+      g_lane[11].g_round[4].node_prior_s3,
+      g_lane[11].g_round[3].node_prior_s3,
+      g_lane[11].g_round[2].node_prior_s3,
+      g_lane[11].g_round[1].node_prior_s3,
+      g_lane[11].g_round[0].node_prior_s3,
+      g_lane[10].g_round[7].node_prior_s3,
+      g_lane[10].g_round[6].node_prior_s3,
+      g_lane[10].g_round[5].node_prior_s3,
+      g_lane[10].g_round[4].node_prior_s3,
+      g_lane[10].g_round[3].node_prior_s3,
+      g_lane[10].g_round[2].node_prior_s3,
+      g_lane[10].g_round[1].node_prior_s3,
+      g_lane[10].g_round[0].node_prior_s3,
+      g_lane[9].g_round[7].node_prior_s3,
+      g_lane[9].g_round[6].node_prior_s3,
+      g_lane[9].g_round[5].node_prior_s3,
+      g_lane[9].g_round[4].node_prior_s3,
+      g_lane[9].g_round[3].node_prior_s3,
+      g_lane[9].g_round[2].node_prior_s3,
+      g_lane[9].g_round[1].node_prior_s3,
+      g_lane[9].g_round[0].node_prior_s3,
+      g_lane[8].g_round[7].node_prior_s3,
+      g_lane[8].g_round[6].node_prior_s3,
+      g_lane[8].g_round[5].node_prior_s3,
+      g_lane[8].g_round[4].node_prior_s3,
+      g_lane[8].g_round[3].node_prior_s3,
+      g_lane[8].g_round[2].node_prior_s3,
+      g_lane[8].g_round[1].node_prior_s3,
+      g_lane[8].g_round[0].node_prior_s3
+    })
 );
