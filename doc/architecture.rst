@@ -389,8 +389,8 @@ the (lane, address) of the check the edge belongs to. Passes alternate
 between the two scratch regions and accumulators. An accumulator is preset
 to the syndrome. The weight of the decision, the sum of ``|L0|`` over
 flipped variables (with 64 for an infinite L0 and 0 for the zero tag, and L0
-taken per variable after the soft and erasure replacements), and a flag that any variable is
-flipped, are accumulated during the pass.
+taken per variable after the soft and erasure replacements), and a flag that
+any variable is flipped, are accumulated during the pass.
 
 During the next phase (a check phase, or the next leg's initial pass) the
 relay scans that accumulator, one address of 48 bits per cycle, counts the
@@ -508,8 +508,8 @@ unconverged decision. The access port takes a read and a write in the same
 cycle, since the two have their own address.
 
 The syndrome, WIN0, WIN1, CLS0 to CLS2 and SOFT0 to SOFT2 words are also
-taken while the engine is stopped, so that the next window's load can run beside the save of
-the stopped one. None of them is part of a context, and the marginals, the
+taken while the engine is stopped, so that the next window's load can run
+beside the save of the stopped one. None of them is part of a context, and the marginals, the
 kept decisions, the relay state words and the result do not change while the
 engine is done or stopped. ``eng_win`` shows the new WIN0 once it is
 written, so the context manager keeps its own copy of the saved window's
@@ -574,6 +574,7 @@ the save of the stopped one. A read of a code row returns zero. A soft window
 may be started or resumed only when all eight code rows and the three SOFT
 words have been written since the engine's previous start or resume, and the
 engine checker asserts this.
+
 A read and a write of the marginals reach all twelve lanes of the marginal
 memory in one cycle, and a decision row reaches both halves of the decision
 memory. The two context ports share the decision memory's single port, so
