@@ -38,9 +38,11 @@ rtl/top/hb_csr_errq.v
 rtl/top/hb_ctx.v
 rtl/top/hb_ctx_bankarb.v
 rtl/top/hb_ctx_carry.v
+rtl/top/hb_ctx_engines.v
 rtl/top/hb_ctx_events.v
 rtl/top/hb_ctx_mem.v
 rtl/top/hb_ctx_portarb.v
+rtl/top/hb_ctx_ports.v
 rtl/top/hb_ctx_report.v
 rtl/top/hb_ctx_save.v
 rtl/top/hb_ctx_seq.v

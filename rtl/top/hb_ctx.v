@@ -123,8 +123,6 @@ module hb_ctx (
   localparam integer BankClients = 2 * HB_NUM_ENGINES + 1;
   localparam integer TruncClient = 2 * HB_NUM_ENGINES;
   localparam integer BankDataW = HB_CTX_BANKS * HB_WORD_W;
-  localparam integer SynPayloadW = HB_STREAM_W + HB_EPOCH_W + HB_RING_W + 2;
-  localparam integer TabPayloadW = HB_STREAM_W + HB_COPY_W + 8;
   localparam integer Reporters = 2 * HB_NUM_ENGINES + 1;
   localparam integer RowCountW = 3;
   localparam integer WinPadCopy = HB_WIN0_ERASE_LSB - HB_WIN0_COPY_LSB - HB_COPY_W;
@@ -145,7 +143,6 @@ module hb_ctx (
   wire [HB_EPOCH_W-1:0] disp_epoch = cfg_epoch[disp_stream*HB_EPOCH_W+:HB_EPOCH_W];
   wire [HB_WORD_W-1:0] disp_win0;
   wire [HB_NUM_ENGINES-1:0] seq_busy;
-  wire [HB_NUM_ENGINES-1:0] seq_take;
   wire disp_take = disp_valid && disp_ready;
 
   assign disp_win0 = {
@@ -162,9 +159,6 @@ module hb_ctx (
   };
 
   // per-engine wiring
-  wire [             HB_NUM_ENGINES-1:0] eng_idle;
-  wire [             HB_NUM_ENGINES-1:0] eng_stopped;
-  wire [             HB_NUM_ENGINES-1:0] sv_port_open;
   wire [        Engines*HB_STREAM_W-1:0] seq_stream;
   wire [         Engines*HB_EPOCH_W-1:0] seq_epoch;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -173,8 +167,6 @@ module hb_ctx (
   wire [             HB_NUM_ENGINES-1:0] seq_error;
   wire [             HB_NUM_ENGINES-1:0] sv_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [          Engines*HB_WORD_W-1:0] seq_rec_win0;
-  wire [          Engines*HB_SEED_W-1:0] seq_rec_seed;
   wire [             HB_NUM_ENGINES-1:0] seq_own_clr;
   wire [             HB_NUM_ENGINES-1:0] seq_rep_valid;
   wire [             HB_NUM_ENGINES-1:0] seq_rep_err;
@@ -199,17 +191,13 @@ module hb_ctx (
   wire                                   tr_rd_valid;
   wire [                  HB_RING_W-1:0] tr_rd_slot;
   wire [                            1:0] tr_rd_word;
+  wire                                   tr_rd_ready;
   wire [                HB_STREAM_W-1:0] tr_stream;
   wire [                 HB_EPOCH_W-1:0] tr_epoch;
-  wire [               HB_NUM_ENGINES:0] syn_req_valid;
-  wire [    (Engines+1)*SynPayloadW-1:0] syn_req_payload;
-  wire [               HB_NUM_ENGINES:0] syn_req_ready;
   wire [               HB_NUM_ENGINES:0] syn_rsp_client;
-  wire [        Engines*TabPayloadW-1:0] tab_req_payload;
   wire [             HB_NUM_ENGINES-1:0] tab_rsp_client;
 
   // carry reads
-  wire [    (Engines+1)*HB_STREAM_W-1:0] carry_rd_stream;
   wire [  (Engines+1)*HB_MAX_CHECKS-1:0] carry_rd_data;
   wire                                   tr_fold_valid;
   wire [              HB_MAX_CHECKS-1:0] tr_fold_data;
@@ -246,6 +234,7 @@ module hb_ctx (
   wire                                   tr_busy;
   wire                                   tr_quiet;
   wire [          Engines*RowCountW-1:0] seq_dec_count;
+  wire [          Engines*HB_WORD_W-1:0] seq_rec_win0;
   wire [             HB_NUM_ENGINES-1:0] seq_dec_arrive;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -262,154 +251,91 @@ module hb_ctx (
   assign ref_set_copy = disp_copy;
 
   // sequencers and saves
-  genvar e;
-  generate
-    for (e = 0; e < Engines; e = e + 1) begin : g_engine
-      wire [HB_ESTATE_W-1:0] estate = eng_state[e*HB_ESTATE_W+:HB_ESTATE_W];
-      wire [HB_LEGLEN_W-1:0] rec_leglen;
-      wire [HB_CTX_BANKS-1:0] sv_exe_mask;
-      wire [HB_CTX_OFFSET_W-1:0] sv_exe_offset;
-      wire [HB_STREAM_W-1:0] sv_exe_stream;
-      wire [HB_STREAM_W-1:0] load_stream = seq_stream[e*HB_STREAM_W+:HB_STREAM_W];
-      wire [HB_EPOCH_W-1:0] load_epoch = seq_epoch[e*HB_EPOCH_W+:HB_EPOCH_W];
-      wire load_gone = !cfg_enabled[load_stream] ||
-          (cfg_epoch[load_stream*HB_EPOCH_W+:HB_EPOCH_W] != load_epoch);
-
-      assign eng_idle[e] = estate == HB_ESTATE_IDLE;
-      assign eng_stopped[e] = estate == HB_ESTATE_STOPPED;
-      assign seq_take[e] = disp_take && (disp_engine == e);
-
-      hb_ctx_seq u_seq (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .seq_take           (seq_take[e]),
-          .seq_take_resume    (disp_resume),
-          .seq_take_stream    (disp_stream),
-          .seq_take_epoch     (disp_epoch),
-          .seq_take_wseq      (disp_wseq),
-          .seq_take_win0      (disp_win0),
-          .seq_take_seed      (cfg_seed[disp_stream*HB_SEED_W+:HB_SEED_W]),
-          .seq_busy           (seq_busy[e]),
-          .seq_abort_req      (load_abort_req[e]),
-          .seq_gone           (load_gone),
-          .seq_eng_idle       (eng_idle[e]),
-          .seq_port_open      (eng_idle[e] || (eng_stopped[e] && sv_port_open[e])),
-          .seq_rd_valid       (seq_rd_valid[e]),
-          .seq_rd_slot        (seq_rd_slot[e*HB_RING_W+:HB_RING_W]),
-          .seq_rd_word        (seq_rd_word[e*2+:2]),
-          .seq_rd_ready       (seq_rd_ready[e]),
-          .seq_rsp_valid      (syn_rsp_client[e]),
-          .seq_rsp_data       (syn_rsp_data),
-          .seq_rsp_tag_err    (syn_rsp_tag_err),
-          .seq_carry          (carry_rd_data[e*HB_MAX_CHECKS+:HB_MAX_CHECKS]),
-          .seq_tab_valid      (seq_tab_valid[e]),
-          .seq_tab_copy       (seq_tab_copy[e*HB_COPY_W+:HB_COPY_W]),
-          .seq_tab_word       (seq_tab_word[e*8+:8]),
-          .seq_tab_ready      (seq_tab_ready[e]),
-          .seq_tab_rsp_valid  (tab_rsp_client[e]),
-          .seq_tab_rsp_data   (tab_rsp_data),
-          .seq_tab_rsp_tag_err(tab_rsp_tag_err),
-          .seq_bid_valid      (bank_bid_valid[Engines+e]),
-          .seq_bid_mask       (bank_bid_mask[(Engines+e)*HB_CTX_BANKS+:HB_CTX_BANKS]),
-          .seq_grant          (bank_grant[Engines+e]),
-          .seq_grant_ok       (bank_bid_ok[Engines+e]),
-          .seq_exe_valid      (mem_exe_valid[Engines+e]),
-          .seq_exe_mask       (mem_exe_mask[(Engines+e)*HB_CTX_BANKS+:HB_CTX_BANKS]),
-          .seq_exe_offset     (mem_exe_offset[(Engines+e)*HB_CTX_OFFSET_W+:HB_CTX_OFFSET_W]),
-          .mem_rdata          (mem_rdata),
-          .seq_wr_valid       (eng_wr_valid[e]),
-          .seq_wr_addr        (eng_wr_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W]),
-          .seq_wr_data        (eng_wr_data[e*HB_WORD_W+:HB_WORD_W]),
-          .seq_cx_wr_valid    (eng_cx_wr_valid[e]),
-          .seq_cx_wr_row      (eng_cx_wr_row[e*HB_ECX_ROW_W+:HB_ECX_ROW_W]),
-          .seq_cx_wr_data     (eng_cx_wr_data[e*HB_ECX_DATA_W+:HB_ECX_DATA_W]),
-          .seq_start          (eng_start[e]),
-          .seq_resume         (eng_resume[e]),
-          .seq_rec_win0       (seq_rec_win0[e*HB_WORD_W+:HB_WORD_W]),
-          .seq_rec_seed       (seq_rec_seed[e*HB_SEED_W+:HB_SEED_W]),
-          .seq_rec_leglen     (rec_leglen),
-          .seq_own_clr        (seq_own_clr[e]),
-          .seq_rep_valid      (seq_rep_valid[e]),
-          .seq_rep_err        (seq_rep_err[e]),
-          .seq_rep_detail     (seq_rep_detail[e*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W]),
-          .seq_rep_ack        (rep_ack[e]),
-          .seq_stream         (seq_stream[e*HB_STREAM_W+:HB_STREAM_W]),
-          .seq_epoch          (seq_epoch[e*HB_EPOCH_W+:HB_EPOCH_W]),
-          .seq_restore        (seq_restore[e]),
-          .seq_quiet          (seq_quiet[e]),
-          .seq_error          (seq_error[e]),
-          .seq_dec_count      (seq_dec_count[e*RowCountW+:RowCountW]),
-          .seq_dec_arrive     (seq_dec_arrive[e])
-      );
-
-      assign ctx_eng_leglen[e*HB_LEGLEN_W+:HB_LEGLEN_W] = rec_leglen;
-      assign bank_bid_write[Engines+e] = 1'b0;
-      assign bank_bid_stream[(Engines+e)*HB_STREAM_W+:HB_STREAM_W] =
-          seq_stream[e*HB_STREAM_W+:HB_STREAM_W];
-      assign bank_bid_epoch[(Engines+e)*HB_EPOCH_W+:HB_EPOCH_W] =
-          seq_epoch[e*HB_EPOCH_W+:HB_EPOCH_W];
-      assign mem_exe_stream[(Engines+e)*HB_STREAM_W+:HB_STREAM_W] =
-          seq_stream[e*HB_STREAM_W+:HB_STREAM_W];
-      assign syn_req_payload[e*SynPayloadW+:SynPayloadW] = {
-        seq_stream[e*HB_STREAM_W+:HB_STREAM_W],
-        seq_epoch[e*HB_EPOCH_W+:HB_EPOCH_W],
-        seq_rd_slot[e*HB_RING_W+:HB_RING_W],
-        seq_rd_word[e*2+:2]
-      };
-      assign tab_req_payload[e*TabPayloadW+:TabPayloadW] = {
-        seq_stream[e*HB_STREAM_W+:HB_STREAM_W],
-        seq_tab_copy[e*HB_COPY_W+:HB_COPY_W],
-        seq_tab_word[e*8+:8]
-      };
-      assign carry_rd_stream[e*HB_STREAM_W+:HB_STREAM_W] = seq_stream[e*HB_STREAM_W+:HB_STREAM_W];
-
-      hb_ctx_save u_save (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .cfg_enabled        (cfg_enabled),
-          .cfg_disable_pulse  (cfg_disable_pulse),
-          .cfg_epoch          (cfg_epoch),
-          .sv_stopped         (eng_stopped[e]),
-          .sv_rec_win0        (seq_rec_win0[e*HB_WORD_W+:HB_WORD_W]),
-          .sv_rec_seed        (seq_rec_seed[e*HB_SEED_W+:HB_SEED_W]),
-          .sv_eng_result      (eng_result[e*HB_RESULT_W+:HB_RESULT_W]),
-          .sv_port_open       (sv_port_open[e]),
-          .sv_rd_valid        (ctx_rd_valid[e]),
-          .sv_rd_addr         (ctx_rd_addr[e*HB_EACC_ADDR_W+:HB_EACC_ADDR_W]),
-          .sv_rd_data_valid   (eng_rd_data_valid[e]),
-          .sv_rd_data         (eng_rd_data[e*HB_WORD_W+:HB_WORD_W]),
-          .sv_cx_rd_valid     (eng_cx_rd_valid[e]),
-          .sv_cx_rd_row       (eng_cx_rd_row[e*HB_ECX_ROW_W+:HB_ECX_ROW_W]),
-          .sv_cx_rd_data_valid(eng_cx_rd_data_valid[e]),
-          .sv_cx_rd_data      (eng_cx_rd_data[e*HB_ECX_DATA_W+:HB_ECX_DATA_W]),
-          .sv_bid_valid       (bank_bid_valid[e]),
-          .sv_bid_mask        (bank_bid_mask[e*HB_CTX_BANKS+:HB_CTX_BANKS]),
-          .sv_bid_stream      (bank_bid_stream[e*HB_STREAM_W+:HB_STREAM_W]),
-          .sv_grant           (bank_grant[e]),
-          .sv_grant_ok        (bank_bid_ok[e]),
-          .sv_exe_valid       (mem_exe_valid[e]),
-          .sv_exe_mask        (sv_exe_mask),
-          .sv_exe_offset      (sv_exe_offset),
-          .sv_exe_stream      (sv_exe_stream),
-          .sv_exe_wdata       (mem_exe_wdata[e*BankDataW+:BankDataW]),
-          .sv_rep_valid       (sv_rep_valid[e]),
-          .sv_rep_done        (sv_rep_done[e]),
-          .sv_rep_drop        (sv_rep_drop[e]),
-          .sv_rep_err         (sv_rep_err[e]),
-          .sv_rep_stream      (sv_rep_stream[e*HB_STREAM_W+:HB_STREAM_W]),
-          .sv_rep_epoch       (sv_rep_epoch[e*HB_EPOCH_W+:HB_EPOCH_W]),
-          .sv_rep_detail      (sv_rep_detail[e*HB_ERR_DETAIL_W+:HB_ERR_DETAIL_W]),
-          .sv_rep_ack         (rep_ack[Engines+e]),
-          .sv_busy            (sv_busy[e])
-      );
-
-      assign mem_exe_mask[e*HB_CTX_BANKS+:HB_CTX_BANKS] = sv_exe_mask;
-      assign mem_exe_offset[e*HB_CTX_OFFSET_W+:HB_CTX_OFFSET_W] = sv_exe_offset;
-      assign mem_exe_stream[e*HB_STREAM_W+:HB_STREAM_W] = sv_exe_stream;
-      assign bank_bid_write[e] = 1'b1;
-      assign bank_bid_epoch[e*HB_EPOCH_W+:HB_EPOCH_W] = sv_rep_epoch[e*HB_EPOCH_W+:HB_EPOCH_W];
-    end
-  endgenerate
+  hb_ctx_engines u_engines (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .disp_take           (disp_take),
+      .disp_engine         (disp_engine),
+      .disp_resume         (disp_resume),
+      .disp_stream         (disp_stream),
+      .disp_epoch          (disp_epoch),
+      .disp_wseq           (disp_wseq),
+      .disp_win0           (disp_win0),
+      .seq_busy            (seq_busy),
+      .cfg_enabled         (cfg_enabled),
+      .cfg_disable_pulse   (cfg_disable_pulse),
+      .cfg_epoch           (cfg_epoch),
+      .cfg_seed            (cfg_seed),
+      .load_abort_req      (load_abort_req),
+      .seq_rd_valid        (seq_rd_valid),
+      .seq_rd_slot         (seq_rd_slot),
+      .seq_rd_word         (seq_rd_word),
+      .seq_rd_ready        (seq_rd_ready),
+      .syn_rsp_client      (syn_rsp_client[Engines-1:0]),
+      .syn_rsp_data        (syn_rsp_data),
+      .syn_rsp_tag_err     (syn_rsp_tag_err),
+      .carry_rd_data       (carry_rd_data[Engines*HB_MAX_CHECKS-1:0]),
+      .seq_tab_valid       (seq_tab_valid),
+      .seq_tab_copy        (seq_tab_copy),
+      .seq_tab_word        (seq_tab_word),
+      .seq_tab_ready       (seq_tab_ready),
+      .tab_rsp_client      (tab_rsp_client),
+      .tab_rsp_data        (tab_rsp_data),
+      .tab_rsp_tag_err     (tab_rsp_tag_err),
+      .unit_bid_valid      (bank_bid_valid[TruncClient-1:0]),
+      .unit_bid_mask       (bank_bid_mask[TruncClient*HB_CTX_BANKS-1:0]),
+      .unit_bid_write      (bank_bid_write[TruncClient-1:0]),
+      .unit_bid_stream     (bank_bid_stream[TruncClient*HB_STREAM_W-1:0]),
+      .unit_bid_epoch      (bank_bid_epoch[TruncClient*HB_EPOCH_W-1:0]),
+      .unit_grant          (bank_grant[TruncClient-1:0]),
+      .unit_grant_ok       (bank_bid_ok[TruncClient-1:0]),
+      .unit_exe_valid      (mem_exe_valid[TruncClient-1:0]),
+      .unit_exe_mask       (mem_exe_mask[TruncClient*HB_CTX_BANKS-1:0]),
+      .unit_exe_offset     (mem_exe_offset[TruncClient*HB_CTX_OFFSET_W-1:0]),
+      .unit_exe_stream     (mem_exe_stream[TruncClient*HB_STREAM_W-1:0]),
+      .mem_exe_wdata       (mem_exe_wdata),
+      .mem_rdata           (mem_rdata),
+      .eng_wr_valid        (eng_wr_valid),
+      .eng_wr_addr         (eng_wr_addr),
+      .eng_wr_data         (eng_wr_data),
+      .eng_cx_wr_valid     (eng_cx_wr_valid),
+      .eng_cx_wr_row       (eng_cx_wr_row),
+      .eng_cx_wr_data      (eng_cx_wr_data),
+      .eng_start           (eng_start),
+      .eng_resume          (eng_resume),
+      .ctx_eng_leglen      (ctx_eng_leglen),
+      .eng_state           (eng_state),
+      .eng_result          (eng_result),
+      .ctx_rd_valid        (ctx_rd_valid),
+      .ctx_rd_addr         (ctx_rd_addr),
+      .eng_rd_data_valid   (eng_rd_data_valid),
+      .eng_rd_data         (eng_rd_data),
+      .eng_cx_rd_valid     (eng_cx_rd_valid),
+      .eng_cx_rd_row       (eng_cx_rd_row),
+      .eng_cx_rd_data_valid(eng_cx_rd_data_valid),
+      .eng_cx_rd_data      (eng_cx_rd_data),
+      .seq_stream          (seq_stream),
+      .seq_epoch           (seq_epoch),
+      .seq_rec_win0        (seq_rec_win0),
+      .seq_own_clr         (seq_own_clr),
+      .seq_rep_valid       (seq_rep_valid),
+      .seq_rep_err         (seq_rep_err),
+      .seq_rep_detail      (seq_rep_detail),
+      .sv_rep_valid        (sv_rep_valid),
+      .sv_rep_done         (sv_rep_done),
+      .sv_rep_drop         (sv_rep_drop),
+      .sv_rep_err          (sv_rep_err),
+      .sv_rep_stream       (sv_rep_stream),
+      .sv_rep_epoch        (sv_rep_epoch),
+      .sv_rep_detail       (sv_rep_detail),
+      .rep_ack             (rep_ack[TruncClient-1:0]),
+      .seq_restore         (seq_restore),
+      .seq_quiet           (seq_quiet),
+      .seq_error           (seq_error),
+      .seq_dec_count       (seq_dec_count),
+      .seq_dec_arrive      (seq_dec_arrive),
+      .sv_busy             (sv_busy)
+  );
 
   // engine-less commits
   hb_ctx_trunc u_trunc (
@@ -437,7 +363,7 @@ module hb_ctx (
       .tr_rd_valid      (tr_rd_valid),
       .tr_rd_slot       (tr_rd_slot),
       .tr_rd_word       (tr_rd_word),
-      .tr_rd_ready      (syn_req_ready[Engines]),
+      .tr_rd_ready      (tr_rd_ready),
       .tr_rsp_valid     (syn_rsp_client[Engines]),
       .tr_rsp_data      (syn_rsp_data),
       .tr_rsp_tag_err   (syn_rsp_tag_err),
@@ -469,7 +395,6 @@ module hb_ctx (
   assign bank_bid_write[TruncClient] = 1'b0;
   assign bank_bid_stream[TruncClient*HB_STREAM_W+:HB_STREAM_W] = tr_stream;
   assign bank_bid_epoch[TruncClient*HB_EPOCH_W+:HB_EPOCH_W] = tr_epoch;
-  assign carry_rd_stream[Engines*HB_STREAM_W+:HB_STREAM_W] = trunc_stream;
 
   // Owner checks. A read needs a valid record of its window's epoch, and a
   // save's write needs a free record.
@@ -506,75 +431,53 @@ module hb_ctx (
       .mem_bank_en   (mem_bank_en)
   );
 
-  // syndrome ring, engine-less commit first
-  assign syn_req_valid = {tr_rd_valid, seq_rd_valid};
-  assign syn_req_payload[Engines*SynPayloadW+:SynPayloadW] = {
-    tr_stream, tr_epoch, tr_rd_slot, tr_rd_word
-  };
-  assign seq_rd_ready = syn_req_ready[Engines-1:0];
-
-  hb_ctx_portarb #(
-      .CLIENTS   (Engines + 1),
-      .CLIENT_W  (3),
-      .PAYLOAD_W (SynPayloadW),
-      .FIRST_LAST(1),
-      .DEPTH     (4),
-      .DEPTH_W   (2)
-  ) u_synarb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arb_req_valid  (syn_req_valid),
-      .arb_req_payload(syn_req_payload),
-      .arb_req_ready  (syn_req_ready),
-      .arb_out_valid  (syn_rd_valid),
-      .arb_out_payload({syn_rd_stream, syn_rd_epoch, syn_rd_slot, syn_rd_word}),
-      .arb_out_ready  (syn_rd_ready),
-      .arb_rsp_valid  (syn_rsp_valid),
-      .arb_rsp_client (syn_rsp_client),
-      .arb_overrun    (syn_overrun)
-  );
-
-  // code table class words
-  wire [TabPayloadW-1:0] tab_payload;
-
-  hb_ctx_portarb #(
-      .CLIENTS   (Engines),
-      .CLIENT_W  (2),
-      .PAYLOAD_W (TabPayloadW),
-      .FIRST_LAST(0),
-      .DEPTH     (8),
-      .DEPTH_W   (3)
-  ) u_tabarb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arb_req_valid  (seq_tab_valid),
-      .arb_req_payload(tab_req_payload),
-      .arb_req_ready  (seq_tab_ready),
-      .arb_out_valid  (tab_rd_valid),
-      .arb_out_payload(tab_payload),
-      .arb_out_ready  (tab_rd_ready),
-      .arb_rsp_valid  (tab_rsp_valid),
-      .arb_rsp_client (tab_rsp_client),
-      .arb_overrun    (tab_overrun)
-  );
-
-  assign {tab_rd_stream, tab_rd_copy, tab_rd_word} = tab_payload;
-
-  // carry store
-  hb_ctx_carry u_carry (
-      .clk              (clk),
-      .cfg_enable_pulse (cfg_enable_pulse),
-      .cfg_epoch        (cfg_epoch),
-      .carry_wr_valid   (carry_wr_valid),
-      .carry_wr_stream  (carry_wr_stream),
-      .carry_wr_epoch   (carry_wr_epoch),
-      .carry_wr_data    (carry_wr_data),
-      .carry_fold_valid (tr_fold_valid),
-      .carry_fold_stream(tr_stream),
-      .carry_fold_epoch (tr_epoch),
-      .carry_fold_data  (tr_fold_data),
-      .carry_rd_stream  (carry_rd_stream),
-      .carry_rd_data    (carry_rd_data)
+  // ring, code-table and carry reads
+  hb_ctx_ports u_ports (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_enable_pulse(cfg_enable_pulse),
+      .cfg_epoch       (cfg_epoch),
+      .seq_stream      (seq_stream),
+      .seq_epoch       (seq_epoch),
+      .seq_rd_valid    (seq_rd_valid),
+      .seq_rd_slot     (seq_rd_slot),
+      .seq_rd_word     (seq_rd_word),
+      .seq_rd_ready    (seq_rd_ready),
+      .tr_rd_valid     (tr_rd_valid),
+      .tr_stream       (tr_stream),
+      .tr_epoch        (tr_epoch),
+      .tr_rd_slot      (tr_rd_slot),
+      .tr_rd_word      (tr_rd_word),
+      .tr_rd_ready     (tr_rd_ready),
+      .syn_rd_valid    (syn_rd_valid),
+      .syn_rd_ready    (syn_rd_ready),
+      .syn_rd_stream   (syn_rd_stream),
+      .syn_rd_epoch    (syn_rd_epoch),
+      .syn_rd_slot     (syn_rd_slot),
+      .syn_rd_word     (syn_rd_word),
+      .syn_rsp_valid   (syn_rsp_valid),
+      .syn_rsp_client  (syn_rsp_client),
+      .syn_overrun     (syn_overrun),
+      .seq_tab_valid   (seq_tab_valid),
+      .seq_tab_copy    (seq_tab_copy),
+      .seq_tab_word    (seq_tab_word),
+      .seq_tab_ready   (seq_tab_ready),
+      .tab_rd_valid    (tab_rd_valid),
+      .tab_rd_ready    (tab_rd_ready),
+      .tab_rd_stream   (tab_rd_stream),
+      .tab_rd_copy     (tab_rd_copy),
+      .tab_rd_word     (tab_rd_word),
+      .tab_rsp_valid   (tab_rsp_valid),
+      .tab_rsp_client  (tab_rsp_client),
+      .tab_overrun     (tab_overrun),
+      .carry_wr_valid  (carry_wr_valid),
+      .carry_wr_stream (carry_wr_stream),
+      .carry_wr_epoch  (carry_wr_epoch),
+      .carry_wr_data   (carry_wr_data),
+      .tr_fold_valid   (tr_fold_valid),
+      .tr_fold_data    (tr_fold_data),
+      .trunc_stream    (trunc_stream),
+      .carry_rd_data   (carry_rd_data)
   );
 
   // outcome reports, one a cycle

@@ -766,8 +766,8 @@ their reasons in `dv/tests/known_issues.txt`.
   and m48 (a save that ignores its stream's disable pulse) survive their
   tests and are listed as known. Neither has a stronger test or an
   equivalence proof yet, and no waiver is left.
-- `hb_sched.v` (635 lines) and `hb_ctx.v` (653 lines) are past the split
-  size of about 600 lines of the house style.
+- `hb_sched.v` (635 lines) is past the split size of about 600 lines of
+  the house style.
 - A class with legs longer than 8 that runs beside the nominal streams
   takes away their protection: a victim with legs of 64 makes a waiting
   window's wait about 4,600 cycles, and a window of theirs that needs the
