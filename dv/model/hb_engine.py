@@ -21,6 +21,12 @@ EA_SYN = 0x0A0
 EA_WIN0 = 0x0C0
 EA_WIN1 = 0x0C1
 EA_CLS0 = 0x0C2
+EA_SOFT0 = 0x0C5
+EA_SOFT_WORDS = 3
+SOFT_ENTRIES = 16
+SOFT_PER_WORD = 7
+CODE_W = 4
+ECX_CODE = 0xC0
 EA_MARG = 0x100
 EA_MARG_LANE_STRIDE = 64
 EA_DEC_SOL = 0x400
@@ -56,6 +62,7 @@ class ClassParams:
     gamma0: int = 0              # signed, LSB 1/32
     gamma_table: list = field(default_factory=lambda: [0] * 16)
     leglen: int = 8
+    soft_priors: list = None     # sixteen 9-bit priors, by confidence code
 
     def cls_words(self):
         cls0 = 0
@@ -72,6 +79,18 @@ class ClassParams:
             halves.append(word)
         return [cls0] + halves
 
+    def soft_table(self):
+        if self.soft_priors is None or len(self.soft_priors) != SOFT_ENTRIES:
+            raise ValueError("a soft window needs sixteen soft priors")
+        return np.array(self.soft_priors, dtype=np.int32) & 0x1FF
+
+    def soft_words(self):
+        """SOFT0 to SOFT2: entry e in bits [9(e mod 7)+8 : 9(e mod 7)] of word e div 7."""
+        words = [0] * EA_SOFT_WORDS
+        for e, prior in enumerate(self.soft_table()):
+            words[e // SOFT_PER_WORD] |= int(prior) << (9 * (e % SOFT_PER_WORD))
+        return words
+
 
 @dataclass
 class WindowParams:
@@ -84,11 +103,32 @@ class WindowParams:
     solutions: int = 1
     copy: int = 0
     seed: int = 0
+    soft: bool = False
+    codes: np.ndarray = None     # [check, round] confidence codes, engine numbering
 
     def win0(self):
         return ((self.stream & 0xF) | (self.epoch & 0xFF) << 8 | (self.wseq & 0xFFFF) << 16
                 | (self.cap & 0xFF) << 32 | (self.solutions & 7) << 40 | (self.copy & 7) << 48
-                | (self.erase & 0xFF) << 56)
+                | int(bool(self.soft)) << 52 | (self.erase & 0xFF) << 56)
+
+    def code_rows(self):
+        """Wide-port rows 0xC0 + t: check c's code of round t in bits [4c+3:4c]."""
+        codes = self.code_array()
+        rows = []
+        for t in range(ROUNDS):
+            row = 0
+            for c in range(MAX_CHECKS):
+                row |= int(codes[c, t]) << (CODE_W * c)
+            rows.append((ECX_CODE + t, row))
+        return rows
+
+    def code_array(self):
+        if self.codes is None:
+            return np.zeros((MAX_CHECKS, ROUNDS), dtype=np.int32)
+        codes = np.asarray(self.codes, dtype=np.int32)
+        if codes.shape != (MAX_CHECKS, ROUNDS) or codes.min() < 0 or codes.max() >= SOFT_ENTRIES:
+            raise ValueError("codes must be [144, 8] values 0 to 15")
+        return codes
 
     def syndrome_words(self):
         words = []
@@ -213,12 +253,25 @@ class Engine:
     def _priors(self):
         priors = np.array(self.cls.priors, dtype=np.int32)
         codes = np.repeat(priors[self.graph.types][:, :, None], ROUNDS, axis=2)
+        meas = np.zeros((POSITIONS,), dtype=bool)
+        meas[DATA_POSITIONS:] = True
+
+        # A soft window's measurement variable takes the entry of its code
+        # unless its type prior is infinite (padding or pinned).
+        if self.win.soft:
+            table = self.cls.soft_table()
+            looked_up = table[self.win.code_array()[self.graph.meas_check]]
+            type_exn = (codes[:, DATA_POSITIONS:] >> fmt.PRIOR_EXN_LSB) & 3
+            codes[:, DATA_POSITIONS:] = np.where(type_exn == fmt.EXN_INF,
+                                                 codes[:, DATA_POSITIONS:], looked_up)
+
         exn = (codes >> fmt.PRIOR_EXN_LSB) & 3
         if (exn == fmt.EXN_INVALID).any():
             raise IntegrityError("invalid prior tag")
+
+        # The erasure looks at the prior after the lookup, so an infinite
+        # table entry stays pinned in an erased round.
         erased = np.array([(self.win.erase >> t) & 1 for t in range(ROUNDS)], dtype=bool)
-        meas = np.zeros((POSITIONS,), dtype=bool)
-        meas[DATA_POSITIONS:] = True
         replace = meas[None, :, None] & erased[None, None, :] & (exn != fmt.EXN_INF)
         codes = np.where(replace, fmt.PRIOR_ZERO, codes)
         exn = (codes >> fmt.PRIOR_EXN_LSB) & 3
@@ -430,4 +483,6 @@ def access_writes(schedule, cls, win):
     writes.append((EA_WIN1, win.seed & MASK32))
     cls_words = cls.cls_words()
     writes += [(EA_CLS0 + i, w) for i, w in enumerate(cls_words)]
+    if win.soft:
+        writes += [(EA_SOFT0 + i, w) for i, w in enumerate(cls.soft_words())]
     return writes
