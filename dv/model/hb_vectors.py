@@ -16,7 +16,7 @@ import hb_codes as hc  # noqa: E402
 import hb_engine as he  # noqa: E402
 import hb_formats as fmt  # noqa: E402
 import hb_sched_model as sm  # noqa: E402
-from hb_noise import window_events  # noqa: E402
+from hb_noise import SoftReadout, soft_window, window_events  # noqa: E402
 
 DEFAULT_CLASS = {
     "priors": [0.01, 0.01, 0.0, 0.0],
@@ -35,7 +35,10 @@ DEFAULT_WINDOW = {
     "copy": 0,
     "seed": 0,
     "erase": 0,
+    "soft": False,
 }
+
+CODE_SWEEP_ROUND_STEP = 5
 
 
 # a check phase of the full-size engine, from its first read to its last write
@@ -53,13 +56,26 @@ def merged(defaults, *overrides):
     return out
 
 
-def class_params(spec):
+def converted(probabilities):
+    """9-bit priors of binary32 probabilities, given as numbers or hex strings."""
     priors = []
-    for p in spec["priors"]:
-        bits = p if isinstance(p, str) else fmt.float_to_bits(p)
-        priors.append(fmt.prior_from_bits(int(bits, 16) if isinstance(bits, str) else bits))
-    return he.ClassParams(priors, spec["offset"], spec["gamma0"], list(spec["gamma_table"]),
-                          spec["leglen"])
+    for p in probabilities:
+        bits = int(p, 16) if isinstance(p, str) else fmt.float_to_bits(p)
+        priors.append(fmt.prior_from_bits(bits))
+    return priors
+
+
+def soft_table(spec):
+    """The soft prior table, given as 16 probabilities or as the readout's separation."""
+    if isinstance(spec, dict):
+        return converted(SoftReadout(spec["separation"]).table())
+    return converted(spec)
+
+
+def class_params(spec):
+    soft = soft_table(spec["soft_priors"]) if "soft_priors" in spec else None
+    return he.ClassParams(converted(spec["priors"]), spec["offset"], spec["gamma0"],
+                          list(spec["gamma_table"]), spec["leglen"], soft)
 
 
 def engine_syndrome(case, code):
@@ -71,7 +87,11 @@ def engine_syndrome(case, code):
             syndrome[c, t] ^= 1
     if "noise" in case:
         noise = case["noise"]
-        events = window_events(code.h(), noise["p"], noise["q"], noise["seed"], erase)
+        if "separation" in noise:
+            events, _, _ = soft_window(code.h(), noise["p"], noise["separation"], noise["seed"],
+                                       erase)
+        else:
+            events = window_events(code.h(), noise["p"], noise["q"], noise["seed"], erase)
         syndrome[:code.m] ^= events
         carry_p = noise.get("carry", 0.0)
         if carry_p:
@@ -82,6 +102,43 @@ def engine_syndrome(case, code):
         for c in case["carry"]:
             syndrome[c, 0] ^= 1
     return syndrome
+
+
+def engine_codes(case, code):
+    """Confidence codes [check, round] in engine numbering, or None for a hard case.
+
+    `codes` gives the source for the real checks (`readout` from the soft
+    noise, `sweep` with code (c + 5 t) mod 16, or `random` from its seed)
+    and `padding` the codes of checks m to 143 (a code, `same` to run the
+    source on through them, or `random` from `padding_seed`).
+    """
+    spec = case.get("codes")
+    if spec is None:
+        return None
+    source = spec.get("source", "readout")
+    checks = np.arange(hc.MAX_CHECKS)[:, None]
+    rounds = np.arange(he.ROUNDS)[None, :]
+    if source == "sweep":
+        full = (checks + CODE_SWEEP_ROUND_STEP * rounds) % he.SOFT_ENTRIES
+    elif source == "random":
+        rng = np.random.default_rng(spec["seed"])
+        full = rng.integers(0, he.SOFT_ENTRIES, (hc.MAX_CHECKS, he.ROUNDS))
+    elif source == "readout":
+        noise = case["noise"]
+        _, readout, _ = soft_window(code.h(), noise["p"], noise["separation"], noise["seed"],
+                                    case["window"].get("erase", 0))
+        full = np.zeros((hc.MAX_CHECKS, he.ROUNDS), dtype=np.int64)
+        full[:code.m] = readout
+    else:
+        raise CaseError(f"{case['name']}: unknown code source {source}")
+    codes = np.array(full, dtype=np.int32)
+    padding = spec.get("padding", 0)
+    if padding == "random":
+        rng = np.random.default_rng(spec.get("padding_seed", 0))
+        codes[code.m:] = rng.integers(0, he.SOFT_ENTRIES, codes[code.m:].shape)
+    elif padding != "same":
+        codes[code.m:] = int(padding)
+    return codes
 
 
 def cycle_budget(result):
@@ -120,8 +177,36 @@ def check_expectations(name, expect, result, cls, rerun=None):
         if same == expect["erasure_changes_decode"]:
             problems.append("the erasure flags " + ("do not change" if same else "change")
                             + " the decode")
+    if "soft_changes_decode" in expect:
+        plain = rerun(soft=False)
+        same = (plain.iterations == result.iterations
+                and np.array_equal(plain.committed, result.committed))
+        if same == expect["soft_changes_decode"]:
+            problems.append("the codes " + ("do not change" if same else "change")
+                            + " the decode")
+    if expect.get("padding_codes_ignored"):
+        for other in (0, he.SOFT_ENTRIES - 1):
+            moved = rerun(padding=other)
+            if (moved.iterations != result.iterations or moved.legs != result.legs
+                    or not np.array_equal(moved.committed, result.committed)):
+                problems.append(f"padding codes of {other} change the decode")
     if problems:
         raise CaseError(f"{name}: " + ", ".join(problems))
+
+
+def codes_in_use(graph, cls, win, m, rounds=range(he.ROUNDS)):
+    """Codes that give some measurement variable its prior in a soft window."""
+    types = np.array(cls.priors)[graph.types[:, hc.DATA_POSITIONS:]]
+    finite = ((types >> fmt.PRIOR_EXN_LSB) & 3) != fmt.EXN_INF
+    checks = graph.meas_check
+    used = set()
+    codes = win.code_array()
+    for t in rounds:
+        if (win.erase >> t) & 1:
+            continue
+        looked_up = codes[checks, t][finite & (checks < m)]
+        used.update(int(k) for k in np.unique(looked_up))
+    return used
 
 
 def engine_case(case, defaults):
@@ -132,14 +217,36 @@ def engine_case(case, defaults):
     window_spec = merged(DEFAULT_WINDOW, defaults.get("window"), case.get("window"))
     case = dict(case, window=window_spec)
     syndrome = engine_syndrome(case, code)
+    codes = engine_codes(case, code)
+    if window_spec["soft"] and codes is None:
+        raise CaseError(f"{case['name']}: a soft window needs codes")
 
-    def window(erase):
+    def window(erase=window_spec["erase"], soft=window_spec["soft"], padding=None):
+        window_codes = codes
+        if padding is not None:
+            window_codes = codes.copy()
+            window_codes[code.m:] = padding
         return he.WindowParams(syndrome, erase, window_spec["stream"], window_spec["epoch"],
                                window_spec["wseq"], window_spec["cap"],
                                window_spec["solutions"], window_spec["copy"],
-                               window_spec["seed"])
+                               window_spec["seed"], soft, window_codes)
 
-    win = window(window_spec["erase"])
+    win = window()
+    if case.get("expect", {}).get("codes_cover"):
+        missing = set(range(he.SOFT_ENTRIES)) - codes_in_use(graph, cls, win, code.m)
+        if missing:
+            raise CaseError(f"{case['name']}: codes {sorted(missing)} give no variable its prior")
+    if case.get("expect", {}).get("infinite_entry_erased"):
+        erased = he.WindowParams(syndrome, 0, soft=True, codes=codes)
+        table = np.array(cls.soft_priors)
+        pinned_codes = {k for k in range(he.SOFT_ENTRIES)
+                        if (table[k] >> fmt.PRIOR_EXN_LSB) & 3 == fmt.EXN_INF}
+        in_erased = set()
+        for t in range(he.ROUNDS):
+            if (win.erase >> t) & 1:
+                in_erased |= codes_in_use(graph, cls, erased, code.m, rounds=[t])
+        if not pinned_codes & in_erased:
+            raise CaseError(f"{case['name']}: no infinite entry is looked up in an erased round")
     snaps = case.get("snapshots")
     wanted = set(snaps) if snaps else None
     expect = case.get("expect")
@@ -149,12 +256,11 @@ def engine_case(case, defaults):
     if expect:
         # The rerun keeps the syndrome, so only the prior replacement differs.
         check_expectations(case["name"], dict(expect, cap=win.cap), result, cls,
-                           rerun=lambda erase: he.decode(graph, cls, window(erase)))
+                           rerun=lambda **change: he.decode(graph, cls, window(**change)))
 
     lines = [f"CASE {case['name']}"]
     lines.append(f"# code {code.name} basis {code.basis} n {code.n} m {code.m}")
-    for addr, data in he.access_writes(schedule, cls, win):
-        lines.append(f"W {addr:03X} {data:016X}")
+    lines += load_records(schedule, cls, win)
     lines.append("START")
     if "truncate" in case or "abort" in case:
         control_lines, control_summary = engine_control(case, graph, cls, win, result)
@@ -193,6 +299,15 @@ def engine_case(case, defaults):
         summary += (f" stop at iteration {result.stop.iterations}" if result.stop
                     else " stop lapses")
     return lines, summary
+
+
+def load_records(schedule, cls, win, prefix=""):
+    """Access-port words and, for a soft window, its code rows on the wide port."""
+    lines = [f"{prefix}W {addr:03X} {data:016X}"
+             for addr, data in he.access_writes(schedule, cls, win)]
+    if win.soft:
+        lines += [f"{prefix}WX {row:02X} {data:0144X}" for row, data in win.code_rows()]
+    return lines
 
 
 def ends_leg_or_window(entry, cls, win):
@@ -283,11 +398,13 @@ def stop_records(case, code, schedule, graph, cls, win, result, defaults):
     scrub = stop_spec.get("scrub")
     if scrub:
         scrub_case = dict(case, noise=dict(case["noise"], seed=scrub["noise_seed"]))
+        if "codes" in case and "codes_seed" in scrub:
+            scrub_case["codes"] = dict(case["codes"], seed=scrub["codes_seed"])
         scrub_win = he.WindowParams(engine_syndrome(scrub_case, code), win.erase, win.stream,
                                     win.epoch, (win.wseq + 1) & 0xFFFF, win.cap, win.solutions,
-                                    win.copy, win.seed ^ 0x5A5A5A5A)
-        for addr, data in he.access_writes(schedule, cls, scrub_win):
-            lines.append(f"SCRUB_W {addr:03X} {data:016X}")
+                                    win.copy, win.seed ^ 0x5A5A5A5A, win.soft,
+                                    engine_codes(scrub_case, code))
+        lines += load_records(schedule, cls, scrub_win, "SCRUB_")
     if stop_spec.get("reset"):
         lines.append("RESTORE_RESET")
     return lines

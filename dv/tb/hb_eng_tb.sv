@@ -51,6 +51,8 @@ module hb_eng_tb;
     string            parse_error          = "";
     logic      [10:0] write_addr      [$];
     logic      [63:0] write_data      [$];
+    logic      [ 7:0] wide_row        [$];
+    logic     [767:0] wide_data       [$];
     bit               has_start;
     outcome_t         outcomes        [$];
     longint           max_cycles           = -1;
@@ -70,6 +72,8 @@ module hb_eng_tb;
     logic      [63:0] save_mask       [$];
     logic      [10:0] scrub_addr      [$];
     logic      [63:0] scrub_data      [$];
+    logic      [ 7:0] scrub_wide_row  [$];
+    logic     [767:0] scrub_wide_data [$];
     bit               restore_reset;
 
     // truncation and abort requests
@@ -261,6 +265,26 @@ module hb_eng_tb;
           else begin
             current.write_addr.push_back(address[10:0]);
             current.write_data.push_back(hex_value);
+          end
+        end
+
+        "WX", "SCRUB_WX": begin
+          logic [ 63:0] row;
+          logic [767:0] wide_value;
+          if (tokens.size() != 3 || !parse_hex(
+                  tokens[1], row
+              ) || !parse_hex_wide(
+                  tokens[2], wide_value
+              ) || row > 64'hFF)
+            case_error(current, line_number, {"bad ", tokens[0], " record"});
+          else if (tokens[0] == "WX" && current.has_start)
+            case_error(current, line_number, "WX after START");
+          else if (tokens[0] == "WX") begin
+            current.wide_row.push_back(row[7:0]);
+            current.wide_data.push_back(wide_value);
+          end else begin
+            current.scrub_wide_row.push_back(row[7:0]);
+            current.scrub_wide_data.push_back(wide_value);
           end
         end
 
@@ -792,11 +816,29 @@ module hb_eng_tb;
     slot_cached[load.copy] = 1'b1;
   endtask
 
-  task automatic load_window(input logic [10:0] addrs[$], input logic [63:0] data[$]);
+  // wide-port writes, one per cycle
+  task automatic write_rows(input logic [7:0] rows[$], input logic [767:0] data[$]);
+    if (rows.size() == 0) return;
+    foreach (rows[i]) begin
+      @(posedge clk);
+      eng_cx_wr_valid <= 1'b1;
+      eng_cx_wr_row   <= rows[i];
+      eng_cx_wr_data  <= data[i];
+    end
+    @(posedge clk);
+    eng_cx_wr_valid <= 1'b0;
+  endtask
+
+  // The code rows of a soft window go in beside the access-port words.
+  task automatic load_window(input logic [10:0] addrs[$], input logic [63:0] data[$],
+                             input logic [7:0] rows[$], input logic [767:0] row_data[$]);
     window_load_t load;
     load = split_load(addrs, data);
     broadcast_schedule(load);
-    write_words(load.addrs, load.data);
+    fork
+      write_words(load.addrs, load.data);
+      write_rows(rows, row_data);
+    join
   endtask
 
   // access-port reads
@@ -1106,11 +1148,13 @@ module hb_eng_tb;
     if (done_pulses != 0)
       failures.push_back($sformatf("eng_done pulsed in state %0d before the stop", done_state));
 
-    // save, with the events and parameters of the next window written beside it
+    // save, with the events, parameters and code rows of the next window
+    // written beside it
     scrub = split_load(entry.scrub_addr, entry.scrub_data);
     fork
       save_wide(saved, save_cycles, complete, failures);
       write_words(scrub.addrs, scrub.data);
+      write_rows(entry.scrub_wide_row, entry.scrub_wide_data);
     join
     if (!complete) return;
     if (eng_result !== result) failures.push_back("eng_result changed during the save");
@@ -1149,7 +1193,7 @@ module hb_eng_tb;
     if (entry.restore_reset) apply_reset();
 
     // restore: the load and the relay state words on the access port beside
-    // the context rows on the wide port
+    // the context rows and then the window's code rows on the wide port
     load = split_load(entry.write_addr, entry.write_data);
     broadcast_schedule(load);
     for (int i = 0; i < HB_EA_STATE_WORDS; i++) begin
@@ -1158,7 +1202,10 @@ module hb_eng_tb;
     end
     fork
       write_words(load.addrs, load.data);
-      restore_wide(saved, restore_cycles);
+      begin
+        restore_wide(saved, restore_cycles);
+        write_rows(entry.wide_row, entry.wide_data);
+      end
     join
     monitor_on = 1'b1;
     leg_since_tick = 1;
@@ -1199,7 +1246,7 @@ module hb_eng_tb;
     if (eng_state != HB_ESTATE_IDLE) apply_reset();
 
     // load
-    load_window(entry.write_addr, entry.write_data);
+    load_window(entry.write_addr, entry.write_data, entry.wide_row, entry.wide_data);
 
     // run
     clear_monitors();
