@@ -105,6 +105,7 @@ class WindowParams:
     seed: int = 0
     soft: bool = False
     codes: np.ndarray = None     # [check, round] confidence codes, engine numbering
+    readout_llr: np.ndarray = None  # [check, round] exact |LLR|, for the float model only
 
     def win0(self):
         return ((self.stream & 0xF) | (self.epoch & 0xFF) << 8 | (self.wseq & 0xFFFF) << 16

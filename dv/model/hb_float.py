@@ -3,6 +3,7 @@
 import numpy as np
 
 import hb_engine as he
+import hb_formats as fmt
 from hb_codes import DATA_POSITIONS, MAX_CHECKS, POSITIONS, PORTS, SLOTS, VAR_CYCLES
 
 ROUNDS = he.ROUNDS
@@ -34,6 +35,18 @@ class FloatEngine(he.Engine):
             meas = np.arange(POSITIONS) >= DATA_POSITIONS
             exact = np.where(meas[None, :, None] & erased[None, None, :], 0.0, exact)
             l0 = np.where(self.pinned, 0.0, exact)
+
+        # A soft window with its readout LLRs gives each measurement variable
+        # of finite type prior its exact |LLR|, or zero in an erased round.
+        if self.win.soft and self.win.readout_llr is not None:
+            llr = np.asarray(self.win.readout_llr, dtype=float)[self.graph.meas_check]
+            type_codes = np.array(self.cls.priors, dtype=np.int32)[self.graph.types]
+            finite = ((type_codes[:, DATA_POSITIONS:] >> fmt.PRIOR_EXN_LSB) & 3) != fmt.EXN_INF
+            erased = np.array([(self.win.erase >> t) & 1 for t in range(ROUNDS)], dtype=bool)
+            exact = np.where(erased[None, None, :], 0.0, llr)
+            soft = np.repeat(finite[:, :, None], ROUNDS, axis=2)
+            l0[:, DATA_POSITIONS:] = np.where(soft, exact, l0[:, DATA_POSITIONS:])
+            self.pinned[:, DATA_POSITIONS:] &= ~soft
         self.l0 = l0
         self.weight = np.where(self.pinned, INF_WEIGHT, np.abs(l0))
 
