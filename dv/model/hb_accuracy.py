@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import dataclasses
 import re
 import subprocess
 import sys
@@ -20,6 +21,7 @@ import hb_float as hf  # noqa: E402
 import hb_formats as fmt  # noqa: E402
 import hb_gf2  # noqa: E402
 import hb_stream as hs  # noqa: E402
+from hb_noise import SoftNoise, SoftReadout  # noqa: E402
 
 GAMMA_TABLE = [-8, -4, 0, 2, 4, 6, 8, 10, 12, 14, 16, -2, -6, 3, 5, 7]
 HISTOGRAM_EDGES = [0, 1, 5, 9, 17, 33, 65, 129, 200]
@@ -31,26 +33,47 @@ class StreamRun:
     """One stream of windows closed by four noiseless rounds, decoded window by window.
 
     The last window commits all eight of its rounds, so the residual error
-    has no syndrome when that window converges.
+    has no syndrome when that window converges. With a separation the
+    measurements come from the soft readout (q is then its flip
+    probability), and with soft_input the windows carry its codes and
+    exact |LLR|s, so that the same noise can be decoded both ways.
     """
 
-    def __init__(self, code_class, p, q, windows, noise_seed, decoder, seed=0, cap=200):
+    def __init__(self, code_class, p, q, windows, noise_seed, decoder, seed=0, cap=200,
+                 separation=None, soft_input=False):
         self.code_class = code_class
         self.loads = []
         self.frames = []
+        codes = []
+        llrs = []
+        m = code_class.m
 
         def recording(graph, cls, win):
+            if soft_input:
+                first = hs.COMMIT_ROUNDS * win.wseq
+                window_codes = np.zeros((hc.MAX_CHECKS, he.ROUNDS), dtype=np.int32)
+                window_llr = np.zeros((hc.MAX_CHECKS, he.ROUNDS))
+                window_codes[:m] = np.stack(codes[first:first + he.ROUNDS], axis=1)
+                window_llr[:m] = np.stack(llrs[first:first + he.ROUNDS], axis=1)
+                win = dataclasses.replace(win, soft=True, codes=window_codes,
+                                          readout_llr=window_llr)
             self.loads.append(win)
             return decoder(graph, cls, win)
 
-        noise = hs.PhenomenologicalNoise(code_class.code.h(), p, q, noise_seed)
-        model = hs.StreamModel(0, code_class.m)
+        if separation is None:
+            noise = hs.PhenomenologicalNoise(code_class.code.h(), p, q, noise_seed)
+        else:
+            noise = SoftNoise(code_class.code.h(), p, separation, noise_seed)
+        model = hs.StreamModel(0, m)
         model.enable()
         for r in range(4 * windows + 4):
             if r >= 4 * windows:
                 noise.p = noise.q = 0.0
             _, _, raw = noise.next_round()
-            model.accept(hs.round_packet(0, r, raw, code_class.m))
+            if separation is not None:
+                codes.append(noise.codes)
+                llrs.append(noise.llr)
+            model.accept(hs.round_packet(0, r, raw, m))
             for window in model.ready_windows():
                 self.frames.append(hs.decode_window(model, window, code_class, seed, 1, cap, 0,
                                                     recording))
@@ -83,36 +106,77 @@ def run_once(code_class, logicals, p, q, windows, noise_seed, decoder, seed=0, c
     return StreamRun(code_class, p, q, windows, noise_seed, decoder, seed, cap).failure(logicals)
 
 
-def accuracy_class(code_name, p, offset=1, gamma0=4, leglen=8):
+def accuracy_class(code_name, p, offset=1, gamma0=4, leglen=8, q=None, separation=None):
+    """The class of the run. A soft run also gets the host table of its readout."""
     code = hc.make_code(code_name)
-    params = he.ClassParams([fmt.prior_from_float(p)] * 2 + [fmt.PRIOR_POS_INF] * 2, offset,
-                            gamma0, GAMMA_TABLE, leglen)
+    q = p if q is None else q
+    soft = None
+    if separation is not None:
+        soft = [fmt.prior_from_float(entry) for entry in SoftReadout(separation).table()]
+    params = he.ClassParams([fmt.prior_from_float(p), fmt.prior_from_float(q)]
+                            + [fmt.PRIOR_POS_INF] * 2, offset, gamma0, GAMMA_TABLE, leglen, soft)
     return hs.make_class(code, params)
 
 
-def float_decoder_for(p):
-    probabilities = [p, p, 0.0, 0.0]
+def float_decoder_for(p, q=None):
+    probabilities = [p, p if q is None else q, 0.0, 0.0]
 
     def float_decoder(graph, cls, win):
         return hf.decode(graph, cls, win, probabilities=probabilities)
     return float_decoder
 
 
-def compare(code_name, p, windows, windows_per_run, seed):
-    code_class = accuracy_class(code_name, p)
+@dataclasses.dataclass
+class Setup:
+    """The class, noise and decoders of one accuracy run."""
+    code_class: hs.CodeClass
+    logicals: object
+    p: float
+    q: float
+    separation: float
+    float_decoder: object
+
+    def stream(self, run_seed, windows, decoder, soft_input=None):
+        soft = self.separation is not None if soft_input is None else soft_input
+        return StreamRun(self.code_class, self.p, self.q, windows, run_seed, decoder,
+                         separation=self.separation, soft_input=soft)
+
+
+def make_setup(code_name, p, offset=1, gamma0=4, leglen=8, separation=None):
+    q = p if separation is None else SoftReadout(separation).flip_probability
+    code_class = accuracy_class(code_name, p, offset, gamma0, leglen, q, separation)
     code = code_class.code
     logicals = hb_gf2.logical_operators(code.h(), code.other_h())
-    float_decoder = float_decoder_for(p)
+    return Setup(code_class, logicals, p, q, separation, float_decoder_for(p, q))
 
-    exact_failures = 0
-    float_failures = 0
+
+def compare(setup, windows, windows_per_run, seed):
+    """Failure counts of the models alone: bit-exact and float, and for a soft
+    run the same two on hard input from the same noise."""
+    counts = {"exact": 0, "float": 0}
+    if setup.separation is not None:
+        counts.update(hard_exact=0, hard_float=0)
     runs = max(1, windows // windows_per_run)
     for run in range(runs):
-        exact_failures += run_once(code_class, logicals, p, p, windows_per_run, seed + run,
-                                   he.decode)
-        float_failures += run_once(code_class, logicals, p, p, windows_per_run, seed + run,
-                                   float_decoder)
-    return runs, exact_failures, float_failures
+        counts["exact"] += setup.stream(seed + run, windows_per_run,
+                                        he.decode).failure(setup.logicals)
+        counts["float"] += setup.stream(seed + run, windows_per_run,
+                                        setup.float_decoder).failure(setup.logicals)
+        if setup.separation is not None:
+            counts["hard_exact"] += setup.stream(seed + run, windows_per_run, he.decode,
+                                                 False).failure(setup.logicals)
+            counts["hard_float"] += setup.stream(seed + run, windows_per_run,
+                                                 setup.float_decoder,
+                                                 False).failure(setup.logicals)
+    return runs, counts
+
+
+def describe(setup, options):
+    """The noise of the run, as printed."""
+    if setup.separation is None:
+        return f"p = q = {setup.p}"
+    return (f"soft input, data error p = {setup.p}, readout separation "
+            f"{setup.separation} sigma (measurement flip probability {setup.q:.5f})")
 
 
 # the run on the engine testbench
@@ -125,6 +189,8 @@ def case_lines(name, code_class, win, result):
     lines = [f"CASE {name}"]
     for addr, data in he.access_writes(code_class.schedule, code_class.params, win):
         lines.append(f"W {addr:03X} {data:016X}")
+    if win.soft:
+        lines += [f"WX {row:02X} {data:0144X}" for row, data in win.code_rows()]
     lines.append("START")
     lines.append(f"EXPECT_RESULT {result.iterations} {result.legs} {result.solutions} "
                  f"{int(result.unconverged)} {int(result.zero_exit)}")
@@ -191,30 +257,33 @@ def rtl_run(options):
     start = time.time()
     build = options.build
     build.mkdir(parents=True, exist_ok=True)
-    code_class = accuracy_class(options.code, options.p, options.offset, options.gamma0,
-                                options.leglen)
+    setup = make_setup(options.code, options.p, options.offset, options.gamma0, options.leglen,
+                       options.separation)
+    code_class = setup.code_class
     code = code_class.code
-    logicals = hb_gf2.logical_operators(code.h(), code.other_h())
-    float_decoder = float_decoder_for(options.p)
+    logicals = setup.logicals
     runs = max(1, options.windows // options.windows_per_run)
 
     # model decodes and vectors, split over the simulator jobs by run
     streams = []
     float_failures = 0
     float_unconverged = 0
+    hard_failures = {"exact": 0, "float": 0}
     jobs = max(1, min(options.jobs, runs))
     vectors = [[] for _ in range(jobs)]
     for run in range(runs):
         noise_seed = options.seed + run
-        stream = StreamRun(code_class, options.p, options.p, options.windows_per_run, noise_seed,
-                           he.decode)
+        stream = setup.stream(noise_seed, options.windows_per_run, he.decode)
         streams.append(stream)
         for index, (win, frame) in enumerate(zip(stream.loads, stream.frames)):
             vectors[run % jobs] += case_lines(case_name(run, index), code_class, win, frame.result)
-        floating = StreamRun(code_class, options.p, options.p, options.windows_per_run,
-                             noise_seed, float_decoder)
+        floating = setup.stream(noise_seed, options.windows_per_run, setup.float_decoder)
         float_failures += floating.failure(logicals)
         float_unconverged += sum(int(f.result.unconverged) for f in floating.frames)
+        if setup.separation is not None:
+            for kind, decoder in (("exact", he.decode), ("float", setup.float_decoder)):
+                hard = setup.stream(noise_seed, options.windows_per_run, decoder, False)
+                hard_failures[kind] += hard.failure(logicals)
     model_seconds = time.time() - start
 
     def job(index):
@@ -272,11 +341,14 @@ def rtl_run(options):
 
     limit = max(0.2 * float_failures, 5)
     met = abs(design_failures - float_failures) <= limit
-    print(f"accuracy: code {code.name}, p = q = {options.p}, {runs} runs of "
+    print(f"accuracy: code {code.name}, {describe(setup, options)}, {runs} runs of "
           f"{options.windows_per_run} windows ({windows} windows decoded), "
           f"offset {options.offset}, gamma0 {options.gamma0}, legs of {options.leglen}")
     print(f"accuracy: logical failures, engine {design_failures}, floating-point model "
           f"{float_failures}, bit-exact model {model_failures}, allowed difference {limit:.1f}")
+    if setup.separation is not None:
+        print(f"accuracy: logical failures on hard input from the same noise, bit-exact model "
+              f"{hard_failures['exact']}, floating-point model {hard_failures['float']}")
     print(f"accuracy: unconverged windows, engine {unconverged}, floating-point model "
           f"{float_unconverged}")
     print("accuracy: engine iterations per window: "
@@ -312,6 +384,8 @@ def main(argv=None):
     parser.add_argument("--offset", type=int, default=1)
     parser.add_argument("--gamma0", type=int, default=4)
     parser.add_argument("--leglen", type=int, default=8)
+    parser.add_argument("--separation", type=float,
+                        help="soft input: readout Gaussians this many sigma apart")
     args = parser.parse_args(argv)
     if args.eng_bin is not None:
         if not args.eng_bin.exists():
@@ -320,10 +394,15 @@ def main(argv=None):
         return rtl_run(args)
 
     start = time.time()
-    runs, exact, floating = compare(args.code, args.p, args.windows, args.windows_per_run,
-                                    args.seed)
+    setup = make_setup(args.code, args.p, args.offset, args.gamma0, args.leglen, args.separation)
+    runs, counts = compare(setup, args.windows, args.windows_per_run, args.seed)
+    exact, floating = counts["exact"], counts["float"]
     limit = max(0.2 * floating, 5)
     ok = abs(exact - floating) <= limit
+    print(f"accuracy (models only): code {setup.code_class.code.name}, {describe(setup, args)}")
+    if "hard_exact" in counts:
+        print(f"accuracy (models only): hard input from the same noise, bit-exact "
+              f"{counts['hard_exact']} failures, float {counts['hard_float']}")
     print(f"{runs} runs of {args.windows_per_run} windows: bit-exact {exact} failures, "
           f"float {floating}, allowed difference {limit:.1f}: {'PASS' if ok else 'FAIL'} "
           f"({time.time() - start:.1f} s)")

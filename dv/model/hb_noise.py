@@ -6,6 +6,7 @@ import numpy as np
 
 CODES = 16
 CODE_BIN_WIDTH = 1.0
+PERFECT_LLR = 40.0
 
 
 class PhenomenologicalNoise:
@@ -98,7 +99,8 @@ class SoftNoise(PhenomenologicalNoise):
     """Data flips at rate p and a soft readout of every check in every round.
 
     next_round() returns what the hard source returns and keeps the round's
-    |LLR| and codes in `llr` and `codes`.
+    |LLR| and codes in `llr` and `codes`. Setting q to 0 makes the readout
+    perfect, with every |LLR| at PERFECT_LLR (code 15).
     """
 
     def __init__(self, h, p, separation, seed):
@@ -112,7 +114,11 @@ class SoftNoise(PhenomenologicalNoise):
         data_flips = (self.rng.random(n) < self.p).astype(np.uint8)
         self.data_error ^= data_flips
         true_bits = ((self.h @ self.data_error) & 1).astype(np.uint8)
-        raw, meas_flips, self.llr = self.readout.read(self.rng, true_bits)
+        if self.q == 0:
+            raw, meas_flips = true_bits, np.zeros_like(true_bits)
+            self.llr = np.full(m, PERFECT_LLR)
+        else:
+            raw, meas_flips, self.llr = self.readout.read(self.rng, true_bits)
         self.codes = SoftReadout.code_of(self.llr)
         return data_flips, meas_flips, raw
 
