@@ -58,7 +58,8 @@ ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants sim-build list-checkers clean \
-        synth pnr gls perf perf-fairness perf-overload perf-accuracy formal coverage
+        synth pnr gls perf perf-fairness perf-overload perf-accuracy perf-accuracy-soft formal \
+        coverage
 
 all: lint test elab
 
@@ -202,8 +203,12 @@ mutants:
 # long runs of the deadline, fairness and accuracy targets, outside CI
 
 ACCURACY_WINDOWS ?= 2000
+# soft input at 3% data error and a readout separation of 3.76 sigma, which
+# flips 3% of the measurements, so that both decoders have failures to count
+ACCURACY_SOFT_P ?= 0.03
+ACCURACY_SOFT_SEPARATION ?= 3.76
 
-perf: perf-fairness perf-overload perf-accuracy
+perf: perf-fairness perf-overload perf-accuracy perf-accuracy-soft
 
 perf-fairness perf-overload: $(TOP_BIN)
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN) \
@@ -212,6 +217,11 @@ perf-fairness perf-overload: $(TOP_BIN)
 perf-accuracy: $(ENG_BIN)
 	$(PYTHON) dv/model/hb_accuracy.py --eng-bin $(ENG_BIN) --build $(BUILD)/perf \
 	  --jobs $(JOBS) --windows $(ACCURACY_WINDOWS)
+
+perf-accuracy-soft: $(ENG_BIN)
+	$(PYTHON) dv/model/hb_accuracy.py --eng-bin $(ENG_BIN) --build $(BUILD)/perf_soft \
+	  --jobs $(JOBS) --windows $(ACCURACY_WINDOWS) --p $(ACCURACY_SOFT_P) \
+	  --separation $(ACCURACY_SOFT_SEPARATION) --name accuracy_soft
 
 # formal proofs of the small units, each with a random run of its properties
 # as concurrent assertions
