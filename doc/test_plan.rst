@@ -117,6 +117,10 @@ the one whose iteration count the engine reports.
        unconverged)
    * - ``SCRUB_W <addr> <data>``
      - load of another window, run to done between the save and the restore
+   * - ``SCRUB_WX <row> <data>``
+     - a code row of that window, written on the wide port beside the save
+       while the engine is stopped (the restore then writes the stopped
+       window's own ``WX`` rows again after its context rows)
    * - ``RESTORE_RESET``
      - ``rst_n`` is pulsed before the restore
    * - ``TRUNC_REQ <k> <delay>``, ``ABORT_REQ <k> <delay>``
@@ -414,7 +418,12 @@ Tests
        and commit-check rules, the gamma hash, ingest and the vector records
        are checked too, and so are the accuracy scoring (a logical operator
        as residual fails, a stabilizer does not) and the orders of the
-       overlapping host scenario.
+       overlapping host scenario. For soft windows the lookup of each
+       measurement variable's prior, the padding and pinned priors it
+       leaves alone, the erasure after the lookup, the decision weight, the
+       SOFT words and code rows, the readout's flip probability, bins and
+       table against sampled readouts, and the float model's exact priors
+       are checked.
      - M: Number formats, Flooding iteration
      - runs in ``make test``
    * - ``eng_zero``
@@ -482,6 +491,47 @@ Tests
        start to done (200 x 72 + 25 x 42 + 64). With legs of 64 it takes 4
        legs and 14,632 cycles (review entry 3).
      - M: Window budget
+     - runs in ``make test``
+   * - ``eng_soft_288_readout``
+     - A soft window of the 288-qubit code with codes from the readout model
+       at a separation of 4 sigma and the host table of that readout. The
+       SOFT0 to SOFT2 words and the eight code rows are loaded, every code 0
+       to 15 gives some measurement variable its prior, the same window
+       decoded as a hard window differs, and the V2C banks and marginals
+       after iterations 0 and 1 show the looked-up priors.
+     - M: Soft syndrome input
+     - runs in ``make test``
+   * - ``eng_soft_144_sweep``, ``eng_soft_small_padding``
+     - Codes on padding checks. The 144-qubit and 72-qubit codes on the
+       full-size engine with codes on checks m to 143 (a sweep of
+       (c + 5t) mod 16, and random codes), which must leave the pinned
+       padding variables alone. The model checks that padding codes of 0 and
+       15 decode the same. The sweep's table has the zero tag (p = 0.5) at
+       code 0 and plus infinity (p = 0) at code 15.
+     - M: Soft syndrome input
+     - runs in ``make test``
+   * - ``eng_soft_erased_rounds``, ``eng_soft_infinite_entries_erased``
+     - Erased rounds 2 and 5 of a soft window, which give their measurement
+       variables the zero tag whatever their codes. With table entries of
+       plus and minus infinity looked up in erased rounds 1 and 4, those
+       variables stay pinned, because the erasure applies to the prior after
+       the lookup and never replaces an infinite one.
+     - M: Soft syndrome input, Variable-node update
+     - runs in ``make test``
+   * - ``eng_soft_cap200``
+     - A never-converging soft window at cap 200 (readout separation of 2
+       sigma, 5% data error) ends after 200 iterations and 25 legs of 8
+       within 15,514 cycles from start to done.
+     - M: Soft syndrome input, Window budget
+     - runs in ``make test``
+   * - ``eng_soft_save_restore``, ``eng_soft_save_restore_reset``
+     - A soft window stopped at a leg boundary (without a kept solution, and
+       with a solution on the last iteration of the stopped leg). The next
+       window's code rows are written while the engine is stopped, that
+       window runs, and the restore writes the stopped window's code rows
+       again (after a reset in the second case). The resumed run gives the
+       uninterrupted result, committed words and snapshots.
+     - M: Soft syndrome input, Engine access port
      - runs in ``make test``
    * - ``engine_iteration_time``
      - The longest interval between iterations over all engine cases is at
@@ -2243,8 +2293,8 @@ Long runs
 ---------
 
 ``make perf`` measures the deadline, fairness and accuracy targets on the
-RTL, one target per run (``make perf-overload``, ``make perf-fairness`` and
-``make perf-accuracy``). A run that does not exist yet stands in the
+RTL, one target per run (``make perf-overload``, ``make perf-fairness``,
+``make perf-accuracy`` and ``make perf-accuracy-soft``). A run that does not exist yet stands in the
 known-issues list. The deadline and fairness runs use the scenarios and
 checks of ``top_overload`` and ``top_fairness`` at full length
 (``dv/tests/cases/perf_*.json``).
@@ -2277,6 +2327,17 @@ checks of ``top_overload`` and ``top_fairness`` at full length
        logical failure when its residual error, built from the committed
        words read out of the engine, has a syndrome or flips one of the
        logical operators that galois computes.
+     - The design's logical failures are within 20% of the floating-point
+       count, or within 5, whichever is larger.
+   * - soft accuracy run
+     - The same 2,000 windows in 200 streams on soft input, at 3% data
+       error and a readout separation of 3.76 sigma (3.0% of the
+       measurements read wrong), so that both decoders fail often enough to
+       be compared. The design decodes soft windows with the host table of
+       the readout, and the floating-point model decodes the same rounds
+       with the exact readout LLRs. The failures of the bit-exact and the
+       floating-point model on hard input from the same noise are printed
+       beside them.
      - The design's logical failures are within 20% of the floating-point
        count, or within 5, whichever is larger.
 

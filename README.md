@@ -130,7 +130,8 @@ reasonable time.
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
-| `make perf` | `perf-overload`, `perf-fairness` and `perf-accuracy` |
+| `make perf-accuracy-soft` | the same run on soft input (3% data error, readout Gaussians 3.76 sigma apart), against the floating-point model on the exact readout LLRs, with the hard-input counts of the same noise beside it |
+| `make perf` | `perf-overload`, `perf-fairness`, `perf-accuracy` and `perf-accuracy-soft` |
 | `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint coverage elab formal`, then `make mutants` |
 
 CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to `build/`.

@@ -16,7 +16,7 @@ truncation) and a timing model around them that plans the sharing scenarios.
 | `hb_engine.py` | phases, gamma hash, relay stop rules, access-port words |
 | `hb_float.py` | floating-point sum-product with the same legs and stop rules |
 | `hb_gf2.py` | galois checks: events reproduced, logical operators, logical failure |
-| `hb_noise.py` | phenomenological noise source |
+| `hb_noise.py` | phenomenological noise source, and the soft readout with its code bins and host table |
 | `hb_stream.py` | ingest, windows, carry, frames |
 | `hb_sched_model.py` | scheduler rules, their timing model, and the earliest-deadline estimate that picks round periods |
 | `hb_sched_trace.py` | replay of the `hb_sched` port trace through the rules |
@@ -32,7 +32,7 @@ truncation) and a timing model around them that plans the sharing scenarios.
 | `hb_top_guard.py` | deadline guard scenarios on the stop-rule machinery, their timeline in the timing model, and the checks of their runs |
 | `hb_top_csr.py` | counter reads and clears against their increments, errors raised in one cycle, late windows under output backpressure, windows due too soon for an iteration |
 | `hb_vectors.py` | command line for `.evec` and `.tvec` files |
-| `hb_accuracy.py` | logical failures of the engine (or the bit-exact model) and the float decoder on the same noise |
+| `hb_accuracy.py` | logical failures of the engine (or the bit-exact model) and the float decoder on the same noise, on hard or soft input |
 
 ## Running it
 
@@ -74,6 +74,21 @@ come from such a search.
 `erasure_changes_decode` decodes the same syndrome again without the
 erasure flags and compares the iteration count and the committed decision,
 so it tells whether the prior replacement matters for that window.
+
+A soft case sets `"soft": true` in its window, gives the class a
+`soft_priors` table (16 probabilities, or `{"separation": s}` for the host
+table of that readout) and gives `codes`. The codes of the real checks come
+from the soft readout of the case's noise (`"source": "readout"`, with
+`separation` in place of `q` in `noise`), from a sweep with code
+(c + 5t) mod 16 (`sweep`) or from a seed (`random`). `padding` sets the
+codes of checks m to 143: a fixed code, `same` (the source runs on through
+them) or `random` from `padding_seed`. Soft cases may expect `codes_cover`
+(every code 0 to 15 gives some measurement variable its prior),
+`soft_changes_decode` (the same window decoded as a hard window differs),
+`padding_codes_ignored` (padding codes of 0 and of 15 decode the same) and
+`infinite_entry_erased` (an infinite table entry is looked up in an erased
+round). In a stop case `scrub` may give `codes_seed` for the codes of the
+window that runs between the save and the restore.
 
 A case with `"cycle_budget": true` also gets an `EXPECT_MAX_CYCLES <n>`
 record after `EXPECT_RESULT`. The engine must go from START to DONE in at
@@ -122,6 +137,7 @@ Engine vectors (`.evec`) hold one or more cases:
 | `EXPECT_C2V <iteration dec> <lane dec> <slot dec> <addr dec> <data hex16>` | C2V bank word after the check phase of that iteration |
 | `EXPECT_V2C <iteration dec> <lane dec> <slot dec> <addr dec> <data hex16>` | V2C bank word after the variable phase of that iteration (0 is the first initial pass) |
 | `EXPECT_MARG <iteration dec> <lane dec> <b dec> <data hex16>` | marginal written by the variable phase of that iteration |
+| `WX <row hex2> <data hex>` | wide-port write before start, beside the access-port writes (the code rows 0xC0 to 0xC7 of a soft window, check c's code in bits 4c+3 to 4c) |
 | `END` | ends a case |
 
 Top-level vectors (`.tvec`) hold one scenario:
@@ -284,6 +300,39 @@ line per case).
 ```sh
 python3 dv/model/hb_accuracy.py --eng-bin build/eng_tb/Vhb_eng_tb --build build/perf --windows 2000
 ```
+
+With `--separation s` the run is on soft input. Every window carries its
+codes and is loaded as a soft window, the float model takes the exact
+readout LLRs, and the bit-exact and float models also decode the same
+rounds as hard windows, whose failure counts are printed beside the others.
+The class's measurement prior is then the readout's flip probability.
+`make perf-accuracy-soft` runs it at 3% data error and s = 3.76.
+
+## Soft readout
+
+`hb_noise.SoftNoise` draws the data errors as the hard source does and
+reads every check bit from one of two unit-variance Gaussians whose means
+are s apart: a 0 reads as x from N(+s/2, 1), a 1 from N(-s/2, 1), and
+the hard outcome is 1 when x < 0. A measurement is therefore read wrong
+with probability Phi(-s/2), for example 3.0% at s = 3.76 and 2.3% at s = 4.
+The readout LLR is ln(P(x | 0) / P(x | 1)) = s x, and the probability that
+the hard outcome is wrong given x is 1 / (1 + e^|s x|), so |s x| is the
+exact prior of that measurement variable, which the float model uses.
+
+The code of a readout is floor(|LLR|) for |LLR| below 15 and 15 above, so
+each of codes 0 to 14 covers an LLR interval of width 1 (4 prior LSBs).
+Entry k of the host table is the probability that a measurement with code
+k is wrong, averaged over the bin as readouts fill it:
+
+    p_k = P(wrong and code k) / P(code k),
+
+computed in closed form from the normal distribution (conditioned on a 0,
+a readout with |x| in [a/s, b/s) is wrong when x < 0). The entries come out
+close to 1 / (1 + e^(k + 1/2)), nearly independent of s, and code 15 gets
+the tail above 15, which the converter saturates at 63 (15.75). Entries
+are written as binary32 and converted like every prior. In the last four
+rounds of an accuracy stream the readout is perfect, with every |LLR| at
+40 (code 15).
 
 ## Context path
 
