@@ -439,6 +439,9 @@ Where the text allows more than one reading, the model takes the one below.
 - "Legs started" leaves out a leg whose initial pass was abandoned beside a
   scan that ended the window.
 - The weight uses the prior after the erasure replacement.
+- In a soft window the erasure applies to the prior after the table
+  lookup, so a table entry of plus or minus infinity stays pinned in an
+  erased round, as an infinite type prior does.
 - `BAD_LENGTH` reports the beats up to and including the one with TLAST,
   header included.
 - A length or TDEST fault is reported before a full ring, and a length fault
