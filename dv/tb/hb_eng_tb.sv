@@ -46,42 +46,42 @@ module hb_eng_tb;
   endclass
 
   class engine_case_t;
-    string            name;
-    int               line;
-    string            parse_error          = "";
-    logic      [10:0] write_addr      [$];
-    logic      [63:0] write_data      [$];
-    logic      [ 7:0] wide_row        [$];
-    logic     [767:0] wide_data       [$];
-    bit               has_start;
-    outcome_t         outcomes        [$];
-    longint           max_cycles           = -1;
-    snapshot_t        c2v_expect      [$];
-    snapshot_t        v2c_expect      [$];
-    snapshot_t        marg_expect     [$];
+    string             name;
+    int                line;
+    string             parse_error          = "";
+    logic      [ 10:0] write_addr      [$];
+    logic      [ 63:0] write_data      [$];
+    logic      [  7:0] wide_row        [$];
+    logic      [767:0] wide_data       [$];
+    bit                has_start;
+    outcome_t          outcomes        [$];
+    longint            max_cycles           = -1;
+    snapshot_t         c2v_expect      [$];
+    snapshot_t         v2c_expect      [$];
+    snapshot_t         marg_expect     [$];
 
     // stop, save and restore
-    int               stop_request         = -1;
-    bit               expect_stop;
-    bit               expect_no_stop;
-    int               stop_iterations;
-    int               stop_legs;
-    int               stop_solutions;
-    logic      [10:0] save_addr       [$];
-    logic      [63:0] save_data       [$];
-    logic      [63:0] save_mask       [$];
-    logic      [10:0] scrub_addr      [$];
-    logic      [63:0] scrub_data      [$];
-    logic      [ 7:0] scrub_wide_row  [$];
-    logic     [767:0] scrub_wide_data [$];
-    bit               restore_reset;
+    int                stop_request         = -1;
+    bit                expect_stop;
+    bit                expect_no_stop;
+    int                stop_iterations;
+    int                stop_legs;
+    int                stop_solutions;
+    logic      [ 10:0] save_addr       [$];
+    logic      [ 63:0] save_data       [$];
+    logic      [ 63:0] save_mask       [$];
+    logic      [ 10:0] scrub_addr      [$];
+    logic      [ 63:0] scrub_data      [$];
+    logic      [  7:0] scrub_wide_row  [$];
+    logic      [767:0] scrub_wide_data [$];
+    bit                restore_reset;
 
     // truncation and abort requests
-    int               trunc_request        = -1;
-    int               trunc_delay;
-    int               abort_request        = -1;
-    int               abort_delay;
-    bit               expect_abort;
+    int                trunc_request        = -1;
+    int                trunc_delay;
+    int                abort_request        = -1;
+    int                abort_delay;
+    bit                expect_abort;
   endclass
 
   // clock and reset
