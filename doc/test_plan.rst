@@ -499,7 +499,7 @@ Tests
        to 15 gives some measurement variable its prior, the same window
        decoded as a hard window differs, and the V2C banks and marginals
        after iterations 0 and 1 show the looked-up priors.
-     - M: Soft syndrome input
+     - M: Variable-node update, Engine access port, Wide context port
      - runs in ``make test``
    * - ``eng_soft_144_sweep``, ``eng_soft_small_padding``
      - Codes on padding checks. The 144-qubit and 72-qubit codes on the
@@ -508,7 +508,7 @@ Tests
        padding variables alone. The model checks that padding codes of 0 and
        15 decode the same. The sweep's table has the zero tag (p = 0.5) at
        code 0 and plus infinity (p = 0) at code 15.
-     - M: Soft syndrome input
+     - M: Variable-node update
      - runs in ``make test``
    * - ``eng_soft_erased_rounds``, ``eng_soft_infinite_entries_erased``
      - Erased rounds 2 and 5 of a soft window, which give their measurement
@@ -516,13 +516,13 @@ Tests
        plus and minus infinity looked up in erased rounds 1 and 4, those
        variables stay pinned, because the erasure applies to the prior after
        the lookup and never replaces an infinite one.
-     - M: Soft syndrome input, Variable-node update
+     - M: Variable-node update
      - runs in ``make test``
    * - ``eng_soft_cap200``
      - A never-converging soft window at cap 200 (readout separation of 2
        sigma, 5% data error) ends after 200 iterations and 25 legs of 8
        within 15,514 cycles from start to done.
-     - M: Soft syndrome input, Window budget
+     - M: Window budget
      - runs in ``make test``
    * - ``eng_soft_save_restore``, ``eng_soft_save_restore_reset``
      - A soft window stopped at a leg boundary (without a kept solution, and
@@ -531,7 +531,7 @@ Tests
        window runs, and the restore writes the stopped window's code rows
        again (after a reset in the second case). The resumed run gives the
        uninterrupted result, committed words and snapshots.
-     - M: Soft syndrome input, Engine access port
+     - M: Wide context port, Engine access port
      - runs in ``make test``
    * - ``engine_iteration_time``
      - The longest interval between iterations over all engine cases is at
