@@ -492,13 +492,15 @@ Tests
        legs and 14,632 cycles (review entry 3).
      - M: Window budget
      - runs in ``make test``
-   * - ``eng_soft_288_readout``
+   * - ``eng_soft_288_readout``, ``eng_soft_hard_after_soft``
      - A soft window of the 288-qubit code with codes from the readout model
        at a separation of 4 sigma and the host table of that readout. The
        SOFT0 to SOFT2 words and the eight code rows are loaded, every code 0
        to 15 gives some measurement variable its prior, the same window
        decoded as a hard window differs, and the V2C banks and marginals
-       after iterations 0 and 1 show the looked-up priors.
+       after iterations 0 and 1 show the looked-up priors. The same rounds
+       then run as a hard window, which must ignore the codes left in the
+       code memory.
      - M: Variable-node update, Engine access port, Wide context port
      - runs in ``make test``
    * - ``eng_soft_144_sweep``, ``eng_soft_small_padding``
