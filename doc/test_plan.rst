@@ -650,6 +650,12 @@ Tests
        bit-exact on the engine testbench.
      - M: Legs, scans and stopping
      - runs in ``make test``
+   * - ``accuracy_soft_ci``
+     - The soft accuracy run below cut to 100 windows, with every soft window
+       checked bit-exact on the engine testbench. It took 74 s on a plain
+       build.
+     - M: Variable-node update
+     - runs in ``make test``
    * - ``top_stale_schedule``
      - Engine 0 holds copy A of class 0 after a window. With the stream
        disabled, copy B and then copy A are written with other graphs and

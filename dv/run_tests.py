@@ -27,8 +27,13 @@ CHILD_ENV = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
 # top cases that also run with rst_n asserted in mid-traffic
 RESET_CASES = ("top_one_stream_288", "top_four_engines")
 
-# a short accuracy run on the engine testbench; make perf runs the full one
+# short accuracy runs on the engine testbench, on hard and on soft input;
+# make perf runs the full ones
 ACCURACY_CI_WINDOWS = 100
+ACCURACY_SHORT_RUNS = {
+    "accuracy_ci": [],
+    "accuracy_soft_ci": ["--p", "0.03", "--separation", "3.76"],
+}
 
 # make coverage: the folder that takes one coverage file per simulator run, and
 # the files the runs are expected to write
@@ -270,8 +275,7 @@ def load_time(names):
     return Result("top_load_time", passed, f"{text}, allowance {LOAD_ALLOWANCE}")
 
 
-def accuracy_short(binary, build):
-    name = "accuracy_ci"
+def accuracy_short(binary, build, name):
     log = build / "logs" / f"{name}.log"
     # The accuracy script starts the simulator itself, so under coverage it runs
     # in a folder of its own, where the simulator writes coverage.dat.
@@ -282,8 +286,9 @@ def accuracy_short(binary, build):
         (cwd / "coverage.dat").unlink(missing_ok=True)
         coverage_files.append(cwd / "coverage.dat")
     code, text = run([sys.executable, str(MODEL / "hb_accuracy.py"), "--eng-bin",
-                      str(Path(binary).resolve()), "--build", str(build / "accuracy_ci"),
-                      "--jobs", "1", "--windows", str(ACCURACY_CI_WINDOWS), "--name", name],
+                      str(Path(binary).resolve()), "--build", str(build / name),
+                      "--jobs", "1", "--windows", str(ACCURACY_CI_WINDOWS), "--name", name]
+                     + ACCURACY_SHORT_RUNS[name],
                      log, SIM_TIMEOUT, cwd)
     result = parse_bench(text, [name], log)[0]
     if result.passed and code != 0:
@@ -351,8 +356,10 @@ def main():
                 if vector.stem in RESET_CASES:
                     jobs.append(("top", pool.submit(run_top, Path(options.top_bin), case, vector,
                                                     build, True)))
-        if not options.only or options.only in "accuracy_ci":
-            jobs.append(("acc", pool.submit(accuracy_short, Path(options.eng_bin), build)))
+        for name in ACCURACY_SHORT_RUNS:
+            if not options.only or options.only in name:
+                jobs.append(("acc", pool.submit(accuracy_short, Path(options.eng_bin), build,
+                                                name)))
         if not any(case.stem in RESET_CASES for case in runnable) and not options.only:
             results.append(Result("top_reset_mid_traffic", False,
                                   f"none of {', '.join(RESET_CASES)} is in dv/tests/cases"))
