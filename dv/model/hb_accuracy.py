@@ -171,7 +171,7 @@ def compare(setup, windows, windows_per_run, seed):
     return runs, counts
 
 
-def describe(setup, options):
+def describe(setup):
     """The noise of the run, as printed."""
     if setup.separation is None:
         return f"p = q = {setup.p}"
@@ -341,7 +341,7 @@ def rtl_run(options):
 
     limit = max(0.2 * float_failures, 5)
     met = abs(design_failures - float_failures) <= limit
-    print(f"accuracy: code {code.name}, {describe(setup, options)}, {runs} runs of "
+    print(f"accuracy: code {code.name}, {describe(setup)}, {runs} runs of "
           f"{options.windows_per_run} windows ({windows} windows decoded), "
           f"offset {options.offset}, gamma0 {options.gamma0}, legs of {options.leglen}")
     print(f"accuracy: logical failures, engine {design_failures}, floating-point model "
@@ -399,7 +399,7 @@ def main(argv=None):
     exact, floating = counts["exact"], counts["float"]
     limit = max(0.2 * floating, 5)
     ok = abs(exact - floating) <= limit
-    print(f"accuracy (models only): code {setup.code_class.code.name}, {describe(setup, args)}")
+    print(f"accuracy (models only): code {setup.code_class.code.name}, {describe(setup)}")
     if "hard_exact" in counts:
         print(f"accuracy (models only): hard input from the same noise, bit-exact "
               f"{counts['hard_exact']} failures, float {counts['hard_float']}")
