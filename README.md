@@ -157,6 +157,8 @@ coverage` instead.
 | four new windows dispatched in consecutive cycles beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
 | longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 197 (in `top_fairness`), 175 (in `top_overload`) |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
+| the soft-input accuracy run cut to 100 windows (`accuracy_soft_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
+| soft engine cases bit-exact against the model (`eng_soft`) | all | 9 of 9 |
 | cycles from an engine's done to its window's commit (`top_four_finish`, four engines done in one cycle) | at most 64 | longest 46, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
@@ -220,6 +222,23 @@ Iterations per window of the design in the same run:
 | Iterations | 0 | 1 to 4 | 5 to 8 | 9 to 16 | 17 to 32 | 33 to 64 | 65 to 128 | 129 to 200 |
 |---|---|---|---|---|---|---|---|---|
 | Windows | 3 | 1,970 | 15 | 6 | 2 | 1 | 0 | 3 |
+
+At 0.5% neither decoder fails, so the soft-input run (`make
+perf-accuracy-soft`) is made at 3% data error with readouts from two
+Gaussians 3.76 sigma apart, which read 3.0% of the measurements wrong. The
+design decodes soft windows with the host table of that readout, the
+floating-point model decodes the same rounds with the exact readout LLRs,
+and both models also decode the same rounds as hard windows. All 2,000
+soft windows ran on the engine testbench and matched the model bit for bit
+(1,095 s with two simulator jobs).
+
+| Quantity | Target | Measured |
+|---|---|---|
+| logical failures of the design on soft input | within 20% of the floating-point count, or within 5, whichever is larger (13.4) | 56 |
+| logical failures of the floating-point model on the exact readout LLRs | | 67 |
+| logical failures on hard input from the same noise, bit-exact and floating-point models | | 147 and 153 |
+| windows bit-exact against the model | all | 2,000 of 2,000 |
+| unconverged windows, design and floating-point model | | 190 and 232 |
 
 The figures below were measured by one `make synth` run on the release
 RTL and constraints (`make synth SYN_WORK=<folder>` with `FLOW_HOME` and
