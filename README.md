@@ -157,8 +157,6 @@ coverage` instead.
 | four new windows dispatched in consecutive cycles beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
 | longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load) | at most 200 | 197 (in `top_fairness`), 175 (in `top_overload`) |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
-| the soft-input accuracy run cut to 100 windows (`accuracy_soft_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
-| soft engine cases bit-exact against the model (`eng_soft`) | all | 9 of 9 |
 | cycles from an engine's done to its window's commit (`top_four_finish`, four engines done in one cycle) | at most 64 | longest 46, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
@@ -230,7 +228,9 @@ design decodes soft windows with the host table of that readout, the
 floating-point model decodes the same rounds with the exact readout LLRs,
 and both models also decode the same rounds as hard windows. All 2,000
 soft windows ran on the engine testbench and matched the model bit for bit
-(1,095 s with two simulator jobs).
+(1,095 s with two simulator jobs). On the same engine the nine soft engine
+cases (`eng_soft`) and the run cut to 100 windows (`accuracy_soft_ci`, 74 s)
+passed bit-exact, run one by one and not yet in a whole `make test`.
 
 | Quantity | Target | Measured |
 |---|---|---|
