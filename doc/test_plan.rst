@@ -652,8 +652,8 @@ Tests
      - runs in ``make test``
    * - ``accuracy_soft_ci``
      - The soft accuracy run below cut to 100 windows, with every soft window
-       checked bit-exact on the engine testbench. It took 74 s on a plain
-       build.
+       checked bit-exact on the engine testbench, without the hard-input
+       decodes. It took 66 s on the coverage build.
      - M: Variable-node update
      - runs in ``make test``
    * - ``top_stale_schedule``

@@ -32,7 +32,7 @@ RESET_CASES = ("top_one_stream_288", "top_four_engines")
 ACCURACY_CI_WINDOWS = 100
 ACCURACY_SHORT_RUNS = {
     "accuracy_ci": [],
-    "accuracy_soft_ci": ["--p", "0.03", "--separation", "3.76"],
+    "accuracy_soft_ci": ["--p", "0.03", "--separation", "3.76", "--no-hard"],
 }
 
 # make coverage: the folder that takes one coverage file per simulator run, and

@@ -280,7 +280,7 @@ def rtl_run(options):
         floating = setup.stream(noise_seed, options.windows_per_run, setup.float_decoder)
         float_failures += floating.failure(logicals)
         float_unconverged += sum(int(f.result.unconverged) for f in floating.frames)
-        if setup.separation is not None:
+        if setup.separation is not None and not options.no_hard:
             for kind, decoder in (("exact", he.decode), ("float", setup.float_decoder)):
                 hard = setup.stream(noise_seed, options.windows_per_run, decoder, False)
                 hard_failures[kind] += hard.failure(logicals)
@@ -346,7 +346,7 @@ def rtl_run(options):
           f"offset {options.offset}, gamma0 {options.gamma0}, legs of {options.leglen}")
     print(f"accuracy: logical failures, engine {design_failures}, floating-point model "
           f"{float_failures}, bit-exact model {model_failures}, allowed difference {limit:.1f}")
-    if setup.separation is not None:
+    if setup.separation is not None and not options.no_hard:
         print(f"accuracy: logical failures on hard input from the same noise, bit-exact model "
               f"{hard_failures['exact']}, floating-point model {hard_failures['float']}")
     print(f"accuracy: unconverged windows, engine {unconverged}, floating-point model "
@@ -386,6 +386,8 @@ def main(argv=None):
     parser.add_argument("--leglen", type=int, default=8)
     parser.add_argument("--separation", type=float,
                         help="soft input: readout Gaussians this many sigma apart")
+    parser.add_argument("--no-hard", action="store_true",
+                        help="soft input: leave out the hard-input decodes of the same noise")
     args = parser.parse_args(argv)
     if args.eng_bin is not None:
         if not args.eng_bin.exists():

@@ -229,7 +229,7 @@ floating-point model decodes the same rounds with the exact readout LLRs,
 and both models also decode the same rounds as hard windows. All 2,000
 soft windows ran on the engine testbench and matched the model bit for bit
 (1,095 s with two simulator jobs). On the same engine the nine soft engine
-cases (`eng_soft`) and the run cut to 100 windows (`accuracy_soft_ci`, 74 s)
+cases (`eng_soft`) and the run cut to 100 windows (`accuracy_soft_ci`, 66 s on the coverage build)
 passed bit-exact, run one by one and not yet in a whole `make test`.
 
 | Quantity | Target | Measured |
