@@ -130,7 +130,8 @@ reasonable time.
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
-| `make perf` | `perf-overload`, `perf-fairness` and `perf-accuracy` |
+| `make perf-accuracy-soft` | the same run on soft input (3% data error, readout Gaussians 3.76 sigma apart), against the floating-point model on the exact readout LLRs, with the hard-input counts of the same noise beside it |
+| `make perf` | `perf-overload`, `perf-fairness`, `perf-accuracy` and `perf-accuracy-soft` |
 | `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint coverage elab formal`, then `make mutants` |
 
 CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to `build/`.
@@ -219,6 +220,25 @@ Iterations per window of the design in the same run:
 | Iterations | 0 | 1 to 4 | 5 to 8 | 9 to 16 | 17 to 32 | 33 to 64 | 65 to 128 | 129 to 200 |
 |---|---|---|---|---|---|---|---|---|
 | Windows | 3 | 1,970 | 15 | 6 | 2 | 1 | 0 | 3 |
+
+At 0.5% neither decoder fails, so the soft-input run (`make
+perf-accuracy-soft`) is made at 3% data error with readouts from two
+Gaussians 3.76 sigma apart, which read 3.0% of the measurements wrong. The
+design decodes soft windows with the host table of that readout, the
+floating-point model decodes the same rounds with the exact readout LLRs,
+and both models also decode the same rounds as hard windows. All 2,000
+soft windows ran on the engine testbench and matched the model bit for bit
+(1,095 s with two simulator jobs). On the same engine the nine soft engine
+cases (`eng_soft`) and the run cut to 100 windows (`accuracy_soft_ci`, 66 s on the coverage build)
+passed bit-exact, run one by one and not yet in a whole `make test`.
+
+| Quantity | Target | Measured |
+|---|---|---|
+| logical failures of the design on soft input | within 20% of the floating-point count, or within 5, whichever is larger (13.4) | 56 |
+| logical failures of the floating-point model on the exact readout LLRs | | 67 |
+| logical failures on hard input from the same noise, bit-exact and floating-point models | | 147 and 153 |
+| windows bit-exact against the model | all | 2,000 of 2,000 |
+| unconverged windows, design and floating-point model | | 190 and 232 |
 
 The figures below were measured by one `make synth` run on the release
 RTL and constraints (`make synth SYN_WORK=<folder>` with `FLOW_HOME` and
