@@ -299,6 +299,7 @@ localparam [4:0] HB_ERR_INTEGRITY = 5'd13;
 localparam [4:0] HB_ERR_ENABLE_REFUSED = 5'd14;
 localparam [4:0] HB_ERR_DEADLINE = 5'd15;
 localparam [4:0] HB_ERR_BAD_VALUE = 5'd16;
+localparam [4:0] HB_ERR_MODE_REFUSED = 5'd17;
 localparam integer HB_ERR_DETAIL_W = 16;
 localparam integer HB_ERR_ENTRY_W = 32;
 localparam integer HB_ERRLOG_DEPTH = 16;

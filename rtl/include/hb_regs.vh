@@ -14,6 +14,7 @@ localparam [15:0] HB_REG_ERRLOG_LEVEL = 16'h0014;
 localparam [15:0] HB_REG_COUNTER_CLEAR = 16'h0018;
 localparam [15:0] HB_REG_DROPPED = 16'h001C;
 localparam [15:0] HB_REG_CLASS_COMMIT = 16'h0020;
+localparam [15:0] HB_REG_INPUT_MODE = 16'h0024;
 localparam [15:0] HB_REG_CLASS_STATUS = 16'h0040;
 localparam [15:0] HB_REG_CLASS_STATUS_STRIDE = 16'h0004;
 
@@ -77,6 +78,10 @@ localparam [15:0] HB_KREG_PRIOR = 16'h0010;
 localparam [15:0] HB_KREG_GAMMA_TABLE = 16'h0020;
 localparam integer HB_SIZE_M_LSB = 0;
 localparam integer HB_SIZE_N_LSB = 16;
+
+// per-class shadow-copy soft prior table: class c, entry k
+localparam [15:0] HB_REG_SOFT_PRIOR = 16'h0A00;
+localparam [15:0] HB_REG_SOFT_PRIOR_STRIDE = 16'h0040;
 
 // per-class shadow-copy schedule window: row b, 32-bit word j
 localparam [15:0] HB_REG_SCHED_BASE = 16'h4000;

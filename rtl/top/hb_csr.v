@@ -1,8 +1,8 @@
 // Register file: the AXI4-Lite slave, the stream configuration, counters,
 // interrupts and the error log. Host accesses run one at a time through a
 // decode stage and an execute stage, alternating between a pending write and
-// a pending read. Class parameter and schedule addresses are passed on to the
-// code tables and their response is returned as it comes.
+// a pending read. Class parameter, soft prior and schedule addresses are
+// passed on to the code tables and their response is returned as it comes.
 module hb_csr (
     input wire clk,
     input wire rst_n,
@@ -47,6 +47,7 @@ module hb_csr (
     output wire [ 47:0] cfg_solutions,
     output wire [383:0] cfg_period,
     output wire [511:0] cfg_seed,
+    output wire [ 15:0] cfg_soft,
     input  wire [ 15:0] stream_active,
     input  wire [ 15:0] stream_halted,
 
@@ -126,6 +127,7 @@ module hb_csr (
   localparam [INDEX_W-1:0] GLOBAL_COUNTER_CLEAR = HB_REG_COUNTER_CLEAR[5:2];
   localparam [INDEX_W-1:0] GLOBAL_DROPPED = HB_REG_DROPPED[5:2];
   localparam [INDEX_W-1:0] GLOBAL_CLASS_COMMIT = HB_REG_CLASS_COMMIT[5:2];
+  localparam [INDEX_W-1:0] GLOBAL_INPUT_MODE = HB_REG_INPUT_MODE[5:2];
 
   // stream registers by word index
   localparam [INDEX_W-1:0] SREG_ENABLE = HB_SREG_ENABLE[5:2];
@@ -151,7 +153,9 @@ module hb_csr (
       HB_REG_CLASS_BASE + {HB_REG_CLASS_STRIDE[ADDR_W-1-CLASS_SHIFT:0], {CLASS_SHIFT{1'b0}}};
   localparam [ADDR_W-1:0] SCHED_END =
       HB_REG_SCHED_BASE + {HB_REG_SCHED_CLASS_STRIDE[ADDR_W-1-CLASS_SHIFT:0], {CLASS_SHIFT{1'b0}}};
-  localparam [ADDR_W-1:0] GLOBAL_END = 16'h0024;
+  localparam [ADDR_W-1:0] SOFT_END =
+      HB_REG_SOFT_PRIOR + {HB_REG_SOFT_PRIOR_STRIDE[ADDR_W-1-CLASS_SHIFT:0], {CLASS_SHIFT{1'b0}}};
+  localparam [ADDR_W-1:0] GLOBAL_END = HB_REG_INPUT_MODE + 16'd4;
 
   // reset values and ranges
   localparam [HB_WEIGHT_CFG_W-1:0] WEIGHT_RESET = 4'd1;
@@ -247,6 +251,7 @@ module hb_csr (
       stream_index = count_offset[6:3];
       if (index < CREG_LIMIT) group = GROUP_COUNTER;
     end else if (((word_addr >= HB_REG_CLASS_BASE) && (word_addr < CLASS_BLOCK_END)) ||
+                 ((word_addr >= HB_REG_SOFT_PRIOR) && (word_addr < SOFT_END)) ||
                  ((word_addr >= HB_REG_SCHED_BASE) && (word_addr < SCHED_END))) begin
       group = GROUP_TABLE;
     end
@@ -267,6 +272,8 @@ module hb_csr (
       endcase
     end else if ((group == GROUP_GLOBAL) && (index == GLOBAL_CLASS_COMMIT)) begin
       value_ok = (acc_data_q <= CLASS_MAX);
+    end else if ((group == GROUP_GLOBAL) && (index == GLOBAL_INPUT_MODE)) begin
+      value_ok = (acc_data_q[DATA_W-1:HB_NUM_STREAMS] == {(DATA_W - HB_NUM_STREAMS) {1'b0}});
     end
   end
 
@@ -287,6 +294,7 @@ module hb_csr (
   reg [HB_NUM_STREAMS*HB_SOL_W-1:0] solutions_q;
   reg [HB_NUM_STREAMS*HB_PERIOD_W-1:0] period_q;
   reg [HB_NUM_STREAMS*HB_SEED_W-1:0] seed_q;
+  reg [HB_NUM_STREAMS-1:0] soft_q;
 
   // global registers
   reg [HB_IRQ_W-1:0] irq_status_q;
@@ -337,6 +345,13 @@ module hb_csr (
   wire commit_request = is_global_write && (dec_index_q == GLOBAL_CLASS_COMMIT);
   wire counter_clear = is_global_write && (dec_index_q == GLOBAL_COUNTER_CLEAR);
   wire irq_clear = is_global_write && (dec_index_q == GLOBAL_IRQ_STATUS);
+
+  // A mode write may only flip the bits of disabled streams, else it is
+  // refused whole.
+  wire mode_request = is_global_write && (dec_index_q == GLOBAL_INPUT_MODE);
+  wire [HB_NUM_STREAMS-1:0] mode_flips = acc_data_q[HB_NUM_STREAMS-1:0] ^ soft_q;
+  wire mode_refused = mode_request && |(mode_flips & enabled_q);
+  wire mode_take = mode_request && !mode_refused;
   wire bad_value = exec && acc_write_q && dec_strb_ok_q && !dec_value_ok_q &&
       ((dec_group_q == GROUP_STREAM) || (dec_group_q == GROUP_GLOBAL));
 
@@ -346,14 +361,15 @@ module hb_csr (
     case (dec_group_q)
       GROUP_GLOBAL:
       writable = (dec_index_q == GLOBAL_IRQ_STATUS) || (dec_index_q == GLOBAL_IRQ_ENABLE) ||
-          (dec_index_q == GLOBAL_COUNTER_CLEAR) || (dec_index_q == GLOBAL_CLASS_COMMIT);
+          (dec_index_q == GLOBAL_COUNTER_CLEAR) || (dec_index_q == GLOBAL_CLASS_COMMIT) ||
+          (dec_index_q == GLOBAL_INPUT_MODE);
       GROUP_STREAM: writable = (dec_index_q != SREG_STATUS);
       GROUP_TABLE: writable = 1'b1;
       default: writable = 1'b0;
     endcase
   end
 
-  wire global_mapped = (dec_index_q <= GLOBAL_CLASS_COMMIT);
+  wire global_mapped = (dec_index_q <= GLOBAL_INPUT_MODE);
   wire mapped = (dec_group_q != GROUP_UNMAPPED) && ((dec_group_q != GROUP_GLOBAL) || global_mapped);
 
   // read data
@@ -387,6 +403,7 @@ module hb_csr (
             read_data[HB_ERRLOG_OVERFLOW_BIT] = log_overflow_q;
           end
           GLOBAL_DROPPED: read_data = dropped_q;
+          GLOBAL_INPUT_MODE: read_data[HB_NUM_STREAMS-1:0] = soft_q;
           default: read_data = {DATA_W{1'b0}};
         endcase
       end
@@ -436,7 +453,8 @@ module hb_csr (
             done_err = 1'b1;
           end else if (dec_group_q != GROUP_TABLE && !hold_for_commit) begin
             wr_done = 1'b1;
-            done_err = !dec_value_ok_q || enable_refused || class_refused || (commit_request && !commit_ready);
+            done_err = !dec_value_ok_q || enable_refused || class_refused || mode_refused ||
+                (commit_request && !commit_ready);
           end
         end else if (dec_group_q != GROUP_TABLE) begin
           rd_done      = 1'b1;
@@ -529,6 +547,7 @@ module hb_csr (
       solutions_q     <= {HB_NUM_STREAMS{SOLUTIONS_RESET}};
       period_q        <= {HB_NUM_STREAMS{PERIOD_RESET}};
       seed_q          <= {(HB_NUM_STREAMS * HB_SEED_W) {1'b0}};
+      soft_q          <= {HB_NUM_STREAMS{1'b0}};
     end else begin
       enable_pulse_q  <= {HB_NUM_STREAMS{1'b0}};
       disable_pulse_q <= {HB_NUM_STREAMS{1'b0}};
@@ -543,6 +562,7 @@ module hb_csr (
         disable_pulse_q[dec_stream_q] <= 1'b1;
       end
       if (class_take) class_q[HB_CLASS_W*dec_stream_q+:HB_CLASS_W] <= new_class;
+      if (mode_take) soft_q <= acc_data_q[HB_NUM_STREAMS-1:0];
       if (is_stream_write) begin
         case (dec_index_q)
           SREG_WEIGHT:
@@ -568,6 +588,7 @@ module hb_csr (
   assign cfg_solutions     = solutions_q;
   assign cfg_period        = period_q;
   assign cfg_seed          = seed_q;
+  assign cfg_soft          = soft_q;
 
   // errors raised here
   always @(posedge clk or negedge rst_n) begin
@@ -577,12 +598,13 @@ module hb_csr (
       local_err_stream_q <= {HB_STREAM_W{1'b0}};
       local_err_detail_q <= {HB_ERR_DETAIL_W{1'b0}};
     end else begin
-      local_err_valid_q <= bad_value || enable_refused || class_refused;
-      if (bad_value || enable_refused || class_refused) begin
+      local_err_valid_q <= bad_value || enable_refused || class_refused || mode_refused;
+      if (bad_value || enable_refused || class_refused || mode_refused) begin
         local_err_stream_q <= (dec_group_q == GROUP_STREAM) ? dec_stream_q : {HB_STREAM_W{1'b0}};
         local_err_detail_q <= acc_addr_q;
         if (bad_value) local_err_code_q <= HB_ERR_BAD_VALUE;
         else if (enable_refused) local_err_code_q <= HB_ERR_ENABLE_REFUSED;
+        else if (mode_refused) local_err_code_q <= HB_ERR_MODE_REFUSED;
         else local_err_code_q <= HB_ERR_CLASS_REFUSED;
       end
     end

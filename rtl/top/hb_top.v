@@ -63,6 +63,7 @@ module hb_top (
   wire [       HB_NUM_STREAMS*HB_SOL_W-1:0] cfg_solutions;
   wire [    HB_NUM_STREAMS*HB_PERIOD_W-1:0] cfg_period;
   wire [      HB_NUM_STREAMS*HB_SEED_W-1:0] cfg_seed;
+  wire [                HB_NUM_STREAMS-1:0] cfg_soft;
 
   // code tables
   wire                                      host_req_valid;
@@ -319,6 +320,7 @@ module hb_top (
       .cfg_solutions    (cfg_solutions),
       .cfg_period       (cfg_period),
       .cfg_seed         (cfg_seed),
+      .cfg_soft         (cfg_soft),
       .stream_active    (stream_active),
       .stream_halted    (ing_halted),
       .host_req_valid   (host_req_valid),
