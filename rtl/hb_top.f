@@ -22,6 +22,7 @@ rtl/ctab/hb_ctab.v
 rtl/ctab/hb_ctab_bcast.v
 rtl/ctab/hb_ctab_check.v
 rtl/ctab/hb_ctab_read.v
+rtl/ctab/hb_ctab_soft.v
 rtl/ctab/hb_prior_conv.v
 rtl/top/hb_cmt.v
 rtl/top/hb_cmt_arb.v

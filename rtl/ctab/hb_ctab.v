@@ -1,6 +1,6 @@
 // Code tables: four classes, each with an active and a shadow copy. Schedules
-// live in the code table SRAM and the class parameters and converted priors
-// in flops. A commit whose copy the engines do not cache yet broadcasts the
+// live in the code table SRAM and the class parameters, converted priors and
+// soft prior tables in flops. A commit whose copy the engines do not cache yet broadcasts the
 // copy's schedule to them after its check pass. Engine loads (tab_rd) have
 // strict priority on the SRAM, then the check pass and the broadcast, then
 // host accesses, which are held while a commit runs.
@@ -83,6 +83,8 @@ module hb_ctab (
   localparam integer HALF_W = HB_WORD_W / 2;
   localparam integer RESULT_W = 4;
   localparam integer PARAM_INDEX_W = 4;
+  localparam integer SOFT_INDEX_W = 4;
+  localparam integer SOFT_TABLES_W = HB_NUM_COPIES * 16 * HB_PRIOR_W;
   localparam integer CLS_VALID_BIT = 2;
   // The shadow-referenced flag rides in the spare bit 3 of each status byte,
   // and the register file moves it to bit 8 of CLASS_STATUS.
@@ -100,6 +102,7 @@ module hb_ctab (
   // host address windows
   localparam [15:0] CLASS_BLOCK_END = HB_REG_CLASS_BASE + {HB_REG_CLASS_STRIDE[15-HB_CLASS_W:0], {HB_CLASS_W{1'b0}}};
   localparam [15:0] SCHED_END = HB_REG_SCHED_BASE + {HB_REG_SCHED_CLASS_STRIDE[15-HB_CLASS_W:0], {HB_CLASS_W{1'b0}}};
+  localparam [15:0] SOFT_END = HB_REG_SOFT_PRIOR + {HB_REG_SOFT_PRIOR_STRIDE[15-HB_CLASS_W:0], {HB_CLASS_W{1'b0}}};
   localparam [6:0] SCHED_ROWS = HB_VAR_CYCLES[6:0];
 
   // size limits
@@ -127,6 +130,7 @@ module hb_ctab (
   reg [HB_NUM_COPIES*LEGLEN_W-1:0] copy_leglen_q;
   reg [HB_NUM_COPIES*PRIORS_W-1:0] copy_prior_q;
   reg [HB_NUM_COPIES*GAMMAS_W-1:0] copy_gamma_q;
+  wire [SOFT_TABLES_W-1:0] copy_soft;
 
   // class state
   reg [HB_NUM_CLASSES-1:0] active_index_q;
@@ -183,6 +187,7 @@ module hb_ctab (
       .copy_offset     (copy_offset_q),
       .copy_prior      (copy_prior_q),
       .copy_gamma      (copy_gamma_q),
+      .copy_soft       (copy_soft),
       .read_sram       (tab_sram_read),
       .read_ram_data_s2(ram_data_s2),
       .tab_rsp_valid   (tab_rsp_valid),
@@ -359,6 +364,7 @@ module hb_ctab (
 
   wire host_in_params = (host_addr_q >= HB_REG_CLASS_BASE) && (host_addr_q < CLASS_BLOCK_END);
   wire host_in_sched = (host_addr_q >= HB_REG_SCHED_BASE) && (host_addr_q < SCHED_END);
+  wire host_in_soft = (host_addr_q >= HB_REG_SOFT_PRIOR) && (host_addr_q < SOFT_END);
   wire [HB_CLASS_W-1:0] host_param_class = host_addr_q[7:6];
   wire [PARAM_INDEX_W-1:0] host_param_index = host_addr_q[5:2];
   wire [HB_CLASS_W-1:0] host_sched_class = host_addr_q[SCHED_CLASS_LSB+:HB_CLASS_W];
@@ -366,21 +372,39 @@ module hb_ctab (
   wire [2:0] host_sched_word = host_addr_q[SCHED_ROW_LSB-1:2];
   wire host_sched_mapped = host_in_sched && (host_sched_row < SCHED_ROWS);
   wire host_param_mapped = host_in_params && (host_param_index < PARAM_UNMAPPED);
-  wire host_mapped = host_sched_mapped || host_param_mapped;
+  wire host_mapped = host_sched_mapped || host_param_mapped || host_in_soft;
   wire [HB_CLASS_W-1:0] host_class = host_in_sched ? host_sched_class : host_param_class;
   wire [HB_COPY_W-1:0] host_copy = {host_class, !active_index_q[host_class]};
   wire host_copy_busy = copy_referenced[host_copy];
   wire [HB_CTAB_ADDR_W-1:0] host_ram_addr = {host_copy, host_sched_row[5:0], host_sched_word[2:1]};
   wire host_leglen_bad = (host_wdata_q < HB_LEGLEN_MIN) || (host_wdata_q > HB_LEGLEN_MAX);
-  wire host_is_prior = (host_param_index[3:2] == PARAM_PRIOR[3:2]);
+  wire host_is_prior = host_in_params && (host_param_index[3:2] == PARAM_PRIOR[3:2]);
+  wire host_converts = host_is_prior || host_in_soft;
+  wire [SOFT_INDEX_W-1:0] host_soft_entry = host_addr_q[5:2];
   wire host_is_gamma = (host_param_index[3:2] == PARAM_GAMMA_TABLE[3:2]);
   wire [1:0] host_sub_index = host_param_index[1:0];
 
   wire conv_out_valid;
   wire conv_out_invalid;
   wire [HB_PRIOR_W-1:0] conv_out_prior;
-  wire conv_start = (host_state_q == HOST_EXEC) && host_write_q && host_param_mapped &&
-      host_is_prior && !host_copy_busy;
+  wire conv_start = (host_state_q == HOST_EXEC) && host_write_q && host_mapped && host_converts &&
+      !host_copy_busy;
+  wire conv_take = (host_state_q == HOST_CONVERT) && conv_out_valid && !conv_out_invalid;
+
+  wire [HB_PRIOR_W-1:0] soft_rdata;
+
+  hb_ctab_soft u_soft (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .soft_wr_valid(conv_take && host_in_soft),
+      .soft_wr_copy (host_copy),
+      .soft_wr_entry(host_soft_entry),
+      .soft_wr_prior(conv_out_prior),
+      .soft_rd_copy (host_copy),
+      .soft_rd_entry(host_soft_entry),
+      .soft_rd_prior(soft_rdata),
+      .copy_soft    (copy_soft)
+  );
 
   hb_prior_conv u_conv (
       .clk             (clk),
@@ -425,6 +449,7 @@ module hb_ctab (
         end
       end
     endcase
+    if (host_in_soft) param_rdata = {{(32 - HB_PRIOR_W) {1'b0}}, soft_rdata};
   end
 
   // one GAMMA_TABLE word
@@ -557,7 +582,7 @@ module hb_ctab (
             host_rsp_err_q   <= 1'b1;
             err_valid_q      <= 1'b1;
             err_code_q       <= HB_ERR_COPY_BUSY;
-          end else if (host_is_prior) begin
+          end else if (host_converts) begin
             host_state_q <= HOST_CONVERT;
           end else if ((host_param_index == PARAM_LEGLEN) && host_leglen_bad) begin
             host_state_q     <= HOST_IDLE;
@@ -598,7 +623,8 @@ module hb_ctab (
               err_code_q     <= HB_ERR_PRIOR_INVALID;
             end else begin
               copy_cached_q[host_copy] <= 1'b0;
-              copy_prior_q[PRIORS_W*host_copy+HB_PRIOR_W*host_sub_index+:HB_PRIOR_W] <= conv_out_prior;
+              if (!host_in_soft)
+                copy_prior_q[PRIORS_W*host_copy+HB_PRIOR_W*host_sub_index+:HB_PRIOR_W] <= conv_out_prior;
             end
           end
         end

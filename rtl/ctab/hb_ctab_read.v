@@ -1,7 +1,7 @@
 // Table reads of the context manager's loads. A read of a referencing
-// stream's copy returns a schedule word from the shared SRAM read register or
-// a class word built from the copy's parameter flops, exactly two cycles after
-// the request, and a read of any other copy returns zero with a tag error.
+// stream's copy returns a schedule word from the shared SRAM read register, or
+// a class or soft prior word built from the copy's flops, exactly two cycles
+// after the request. A read of any other copy returns zero with a tag error.
 module hb_ctab_read (
     input wire clk,
     input wire rst_n,
@@ -13,12 +13,13 @@ module hb_ctab_read (
     input wire [7:0] tab_rd_word,
 
     // copies and their references
-    input wire [127:0] ref_mask,
-    input wire [ 55:0] copy_leglen,
-    input wire [ 47:0] copy_gamma0,
-    input wire [ 31:0] copy_offset,
-    input wire [287:0] copy_prior,
-    input wire [767:0] copy_gamma,
+    input wire [ 127:0] ref_mask,
+    input wire [  55:0] copy_leglen,
+    input wire [  47:0] copy_gamma0,
+    input wire [  31:0] copy_offset,
+    input wire [ 287:0] copy_prior,
+    input wire [ 767:0] copy_gamma,
+    input wire [1151:0] copy_soft,
 
     // schedule words from the SRAM, which this read takes first
     output wire        read_sram,
@@ -34,14 +35,25 @@ module hb_ctab_read (
   localparam integer LEGLEN_W = HB_LEGLEN_W;
   localparam integer PRIORS_W = HB_NUM_TYPES * HB_PRIOR_W;
   localparam integer GAMMAS_W = HB_GAMMA_ENTRIES * HB_GAMMA_W;
-  localparam integer CLS_WORDS = 3;
-  localparam integer CLS_WORD_LIMIT = HB_CTAB_CLS_WORD + CLS_WORDS;
+  localparam integer SOFT_WORDS = 3;
+  localparam integer SOFT_ENTRIES = 16;
+  localparam integer SOFT_PER_WORD = 7;
+  localparam integer SOFT_TABLE_W = SOFT_ENTRIES * HB_PRIOR_W;
+  localparam integer TABLE_WORD_LIMIT = HB_CTAB_SOFT_WORD + SOFT_WORDS;
   localparam [7:0] CLS_WORD_FIRST = HB_CTAB_CLS_WORD[7:0];
-  localparam [7:0] CLS_WORD_END = CLS_WORD_LIMIT[7:0];
+  localparam [7:0] TABLE_WORD_END = TABLE_WORD_LIMIT[7:0];
+  // word 144 + i for i = 0..5, found from the low bits because 144 is a multiple of 8
+  localparam [2:0] WORD_CLS0 = 3'd0;
+  localparam [2:0] WORD_CLS1 = 3'd1;
+  localparam [2:0] WORD_CLS2 = 3'd2;
+  localparam integer SOFT_OFFSET = HB_CTAB_SOFT_WORD - HB_CTAB_CLS_WORD;
+  localparam [2:0] WORD_SOFT0 = SOFT_OFFSET[2:0];
+  localparam [2:0] WORD_SOFT1 = WORD_SOFT0 + 3'd1;
+  localparam [2:0] WORD_SOFT2 = WORD_SOFT0 + 3'd2;
 
   wire                 tab_tag_ok = ref_mask[{tab_rd_copy, tab_rd_stream}];
   wire                 tab_in_sched = (tab_rd_word < CLS_WORD_FIRST);
-  wire                 tab_in_cls = !tab_in_sched && (tab_rd_word < CLS_WORD_END);
+  wire                 tab_in_cls = !tab_in_sched && (tab_rd_word < TABLE_WORD_END);
   wire                 tab_sram_read = tab_rd_valid && tab_tag_ok && tab_in_sched;
   wire [HB_WORD_W-1:0] cls0_word;
   wire [HB_WORD_W-1:0] cls1_word;
@@ -71,12 +83,31 @@ module hb_ctab_read (
   assign cls1_word = gamma_low_word;
   assign cls2_word = gamma_high_word;
 
+  // soft prior words, seven entries to a word
+  reg [SOFT_WORDS*HB_WORD_W-1:0] soft_words;
+  integer soft_word, soft_slot;
+  always @(*) begin
+    soft_words = {(SOFT_WORDS * HB_WORD_W) {1'b0}};
+    for (soft_word = 0; soft_word < SOFT_WORDS; soft_word = soft_word + 1) begin
+      for (soft_slot = 0; soft_slot < SOFT_PER_WORD; soft_slot = soft_slot + 1) begin
+        if (SOFT_PER_WORD * soft_word + soft_slot < SOFT_ENTRIES) begin
+          soft_words[HB_WORD_W*soft_word+HB_PRIOR_W*soft_slot+:HB_PRIOR_W] = copy_soft[
+              SOFT_TABLE_W*tab_rd_copy+HB_PRIOR_W*(SOFT_PER_WORD*soft_word+soft_slot)+:HB_PRIOR_W];
+        end
+      end
+    end
+  end
+
   reg [HB_WORD_W-1:0] tab_cls_word;
   always @(*) begin
-    case (tab_rd_word[1:0])
-      2'd0: tab_cls_word = cls0_word;
-      2'd1: tab_cls_word = cls1_word;
-      default: tab_cls_word = cls2_word;
+    case (tab_rd_word[2:0])
+      WORD_CLS0: tab_cls_word = cls0_word;
+      WORD_CLS1: tab_cls_word = cls1_word;
+      WORD_CLS2: tab_cls_word = cls2_word;
+      WORD_SOFT0: tab_cls_word = soft_words[0+:HB_WORD_W];
+      WORD_SOFT1: tab_cls_word = soft_words[HB_WORD_W+:HB_WORD_W];
+      WORD_SOFT2: tab_cls_word = soft_words[2*HB_WORD_W+:HB_WORD_W];
+      default: tab_cls_word = {HB_WORD_W{1'b0}};
     endcase
     if (!tab_in_cls || !tab_tag_ok) tab_cls_word = {HB_WORD_W{1'b0}};
   end

@@ -193,6 +193,7 @@ localparam [10:0] HB_EA_COMMIT = 11'h500;
 localparam [10:0] HB_EA_STATE = 11'h580;
 localparam integer HB_EA_STATE_WORDS = 4;
 localparam integer HB_CTAB_CLS_WORD = 144;
+localparam integer HB_CTAB_SOFT_WORD = 147;
 localparam [10:0] HB_EA_PACKED = 11'h5C0;
 localparam integer HB_PACKED_W = 48;
 
