@@ -34,7 +34,12 @@ module hb_csr_chk (
     input logic [15:0] cfg_enable_pulse,
     input logic [15:0] cfg_disable_pulse,
     input logic        commit_valid,
-    input logic        commit_ready
+    input logic        commit_ready,
+    input logic [15:0] cfg_soft,
+    input logic        mode_write,
+    input logic [15:0] mode_value,
+    input logic        wr_done,
+    input logic        wr_done_err
 );
 
   localparam int LOG_OVERFLOW_BIT = 5;
@@ -110,6 +115,27 @@ module hb_csr_chk (
   a_commit_only_when_ready :
   assert property (disable iff (!rst_n) commit_valid |-> commit_ready);
 
+  // Input mode: a write that flips the bit of an enabled stream is refused
+  // with SLVERR and changes no bit, any other write is taken whole, and
+  // nothing else moves the bits.
+  logic mode_flips_enabled;
+  assign mode_flips_enabled = |((mode_value ^ cfg_soft) & cfg_enabled);
+
+  // verilog_format: off
+  a_mode_refused_slverr :
+  assert property (disable iff (!rst_n) mode_write && mode_flips_enabled |-> wr_done && wr_done_err);
+  a_mode_refused_unchanged :
+  assert property (disable iff (!rst_n) mode_write && mode_flips_enabled |=> $stable(cfg_soft));
+  a_mode_taken :
+  assert property (disable iff (!rst_n) mode_write && !mode_flips_enabled
+                   |-> wr_done && !wr_done_err ##1 cfg_soft == $past(mode_value));
+  a_mode_only_by_write :
+  assert property (disable iff (!rst_n) !mode_write |=> $stable(cfg_soft));
+  a_mode_enabled_kept :
+  assert property (disable iff (!rst_n)
+                   ##1 ((cfg_soft ^ $past(cfg_soft)) & $past(cfg_enabled)) == 16'd0);
+  // verilog_format: on
+
 endmodule
 
 bind hb_csr hb_csr_chk u_hb_csr_chk (
@@ -153,5 +179,10 @@ bind hb_csr hb_csr_chk u_hb_csr_chk (
     .cfg_enable_pulse(cfg_enable_pulse),
     .cfg_disable_pulse(cfg_disable_pulse),
     .commit_valid(commit_valid),
-    .commit_ready(commit_ready)
+    .commit_ready(commit_ready),
+    .cfg_soft(cfg_soft),
+    .mode_write(mode_request),
+    .mode_value(acc_data_q[15:0]),
+    .wr_done(wr_done),
+    .wr_done_err(done_err)
 );

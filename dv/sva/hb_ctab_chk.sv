@@ -1,46 +1,51 @@
 // Bound checker of hb_ctab
 module hb_ctab_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [127:0] ref_mask,
-    input logic [ 15:0] ref_clr,
-    input logic         ref_set_valid,
-    input logic [  3:0] ref_set_stream,
-    input logic [  2:0] ref_set_copy,
-    input logic [  7:0] copy_referenced,
-    input logic [ 63:0] copy_m,
-    input logic [ 71:0] copy_n,
-    input logic [ 31:0] copy_offset,
-    input logic [ 47:0] copy_gamma0,
-    input logic [ 55:0] copy_leglen,
-    input logic [287:0] copy_prior,
-    input logic [767:0] copy_gamma,
-    input logic         tabram_en,
-    input logic         tabram_we,
-    input logic [ 10:0] tabram_addr,
-    input logic [ 63:0] tabram_wdata,
-    input logic [ 63:0] tabram_bmask,
-    input logic         commit_valid,
-    input logic         commit_ready,
-    input logic         commit_busy,
-    input logic [  1:0] commit_class,
-    input logic         commit_end,
-    input logic         bcast_start,
-    input logic [ 15:0] result,
-    input logic [  3:0] active_index,
-    input logic [  3:0] class_valid,
-    input logic         tab_sram_read,
-    input logic         sc_wr_valid,
-    input logic [  2:0] sc_wr_copy,
-    input logic [  5:0] sc_wr_row,
-    input logic [  1:0] sc_wr_word,
-    input logic [ 63:0] sc_wr_data,
-    input logic         tab_rd_valid,
-    input logic         tab_rsp_valid,
-    input logic         host_req_valid,
-    input logic         host_req_ready,
-    input logic         host_rsp_valid,
-    input logic         host_idle
+    input logic          clk,
+    input logic          rst_n,
+    input logic [ 127:0] ref_mask,
+    input logic [  15:0] ref_clr,
+    input logic          ref_set_valid,
+    input logic [   3:0] ref_set_stream,
+    input logic [   2:0] ref_set_copy,
+    input logic [   7:0] copy_referenced,
+    input logic [  63:0] copy_m,
+    input logic [  71:0] copy_n,
+    input logic [  31:0] copy_offset,
+    input logic [  47:0] copy_gamma0,
+    input logic [  55:0] copy_leglen,
+    input logic [ 287:0] copy_prior,
+    input logic [ 767:0] copy_gamma,
+    input logic [1151:0] copy_soft,
+    input logic          tabram_en,
+    input logic          tabram_we,
+    input logic [  10:0] tabram_addr,
+    input logic [  63:0] tabram_wdata,
+    input logic [  63:0] tabram_bmask,
+    input logic          commit_valid,
+    input logic          commit_ready,
+    input logic          commit_busy,
+    input logic [   1:0] commit_class,
+    input logic          commit_end,
+    input logic          bcast_start,
+    input logic [  15:0] result,
+    input logic [   3:0] active_index,
+    input logic [   3:0] class_valid,
+    input logic          tab_sram_read,
+    input logic          sc_wr_valid,
+    input logic [   2:0] sc_wr_copy,
+    input logic [   5:0] sc_wr_row,
+    input logic [   1:0] sc_wr_word,
+    input logic [  63:0] sc_wr_data,
+    input logic          tab_rd_valid,
+    input logic [   3:0] tab_rd_stream,
+    input logic [   2:0] tab_rd_copy,
+    input logic [   7:0] tab_rd_word,
+    input logic          tab_rsp_valid,
+    input logic [  63:0] tab_rsp_data,
+    input logic          host_req_valid,
+    input logic          host_req_ready,
+    input logic          host_rsp_valid,
+    input logic          host_idle
 );
 
   default clocking cb @(posedge clk);
@@ -80,6 +85,10 @@ module hb_ctab_chk (
     ) && $stable(
         copy_gamma[96*g_copy+:96]
     ));
+    a_soft_unchanged_while_referenced :
+    assert property (disable iff (!rst_n) copy_referenced[g_copy] |=> $stable(
+        copy_soft[144*g_copy+:144]
+    ));
   end
   a_sram_write_unreferenced :
   assert property (disable iff (!rst_n) tabram_en && tabram_we |-> !copy_referenced[tabram_addr[10:8]]);
@@ -103,6 +112,27 @@ module hb_ctab_chk (
   assert property (disable iff (!rst_n) tab_rd_valid |-> ##2 tab_rsp_valid);
   a_tab_rsp_requested :
   assert property (disable iff (!rst_n) tab_rsp_valid |-> $past(tab_rd_valid, 2));
+  // Soft prior words 147 to 149 of a referenced copy hold entry e in bits
+  // [9(e mod 7)+8 : 9(e mod 7)] of word 147 + e div 7.
+  localparam int SOFT_WORD = 147;
+
+  logic [63:0] soft_expect;
+  always_comb begin
+    soft_expect = 64'd0;
+    for (int e = 0; e < 16; e++) begin
+      if (int'(tab_rd_word) == SOFT_WORD + e / 7)
+        soft_expect[9*(e%7)+:9] = copy_soft[144*tab_rd_copy+9*e+:9];
+    end
+  end
+
+  // verilog_format: off
+  a_soft_word_data :
+  assert property (disable iff (!rst_n)
+                   tab_rd_valid && (int'(tab_rd_word) inside {[SOFT_WORD:SOFT_WORD+2]}) &&
+                   ref_mask[{tab_rd_copy, tab_rd_stream}]
+                   |-> ##2 tab_rsp_data == $past(soft_expect, 2));
+  // verilog_format: on
+
   a_host_rsp_after_request :
   assert property (disable iff (!rst_n) host_rsp_valid |-> !$past(host_idle));
   a_host_req_when_idle :
@@ -247,6 +277,7 @@ bind hb_ctab hb_ctab_chk u_hb_ctab_chk (
     .copy_leglen    (copy_leglen_q),
     .copy_prior     (copy_prior_q),
     .copy_gamma     (copy_gamma_q),
+    .copy_soft      (copy_soft),
     .tabram_en      (tabram_en),
     .tabram_we      (tabram_we),
     .tabram_addr    (tabram_addr),
@@ -268,7 +299,11 @@ bind hb_ctab hb_ctab_chk u_hb_ctab_chk (
     .sc_wr_word     (ctab_sc_wr_word),
     .sc_wr_data     (ctab_sc_wr_data),
     .tab_rd_valid   (tab_rd_valid),
+    .tab_rd_stream  (tab_rd_stream),
+    .tab_rd_copy    (tab_rd_copy),
+    .tab_rd_word    (tab_rd_word),
     .tab_rsp_valid  (tab_rsp_valid),
+    .tab_rsp_data   (tab_rsp_data),
     .host_req_valid (host_req_valid),
     .host_req_ready (host_req_ready),
     .host_rsp_valid (host_rsp_valid),
