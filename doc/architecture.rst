@@ -620,14 +620,16 @@ Code tables
 
 Four code classes have an active and a shadow copy each, eight copies in all,
 copy id = 2 x class + index. A copy holds the class sizes (m, n), the
-schedule, the four priors, the leg length, gamma0, the gamma table and the
-check offset. The host writes the shadow copy, then commits it. The commit
+schedule, the four priors, the leg length, gamma0, the gamma table, the
+check offset and the 16-entry soft prior table. The host writes the shadow
+copy, then commits it. The commit
 check refuses a schedule with two ports (used or not) on one bank in one
 cycle, a lane above 5, an address above 23, or any (lane, slot, address) word
 of slots 0 to 5 covered other than exactly once by the 864 port fields. A
 commit that changes the graph (m, n, schedule or types) of a class that an
 enabled stream selects is refused. Parameters and priors may change at any
-time and apply to windows dispatched after the commit.
+time and apply to windows dispatched after the commit. The soft prior table
+is a parameter in this sense.
 
 Each copy has a mask of the streams whose windows reference it (dispatched
 and not yet committed). A host write to a copy with a non-empty mask is
@@ -635,8 +637,8 @@ refused.
 
 The code tables keep the slots of the engines' schedule caches current with
 a broadcast. A copy is kept in the code tables in the engine's formats, as
-table words 0 to 143 for the schedule rows (row b word j at 4b + j) and 144
-to 146 for CLS0 to CLS2. Each copy has a cached bit, which reset clears and
+table words 0 to 143 for the schedule rows (row b word j at 4b + j), 144
+to 146 for CLS0 to CLS2 and 147 to 149 for SOFT0 to SOFT2. Each copy has a cached bit, which reset clears and
 every accepted host write to the copy clears. When the check of a commit
 passes and the committed copy's cached bit is clear, the code tables read
 the copy's 144 schedule words in table order and send each word to all four
@@ -653,6 +655,34 @@ copy. For example, after the host rewrites the shadow copy of class 1
 (copy 3) and commits it, the engines receive copy 3's schedule while their
 windows still run on copy 2, and windows dispatched after the commit use
 copy 3.
+
+The schedule words live in the code table SRAM and everything else in
+flops. A load's read of any table word is answered two cycles after the
+request, because loads have strict priority on the SRAM. The soft prior
+table of every copy is a bank of 8 x 16 flops of 9 bits (``hb_ctab_soft``).
+A ``SOFT_PRIOR`` write goes through the same binary32 converter and the
+same refusals as a ``PRIOR`` write, and the converted prior is written into
+the shadow copy's entry. The three SOFT words pack seven entries each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table word
+     - Access word
+     - Entries
+   * - 147
+     - SOFT0
+     - entry e = 0..6 in bits ``[9e+8:9e]``
+   * - 148
+     - SOFT1
+     - entry e = 7..13 in bits ``[9(e-7)+8:9(e-7)]``
+   * - 149
+     - SOFT2
+     - entries 14 and 15 in bits ``[8:0]`` and ``[17:9]``
+
+Unused bits read 0. A hard window's load does not read these words, and a
+soft window's load writes them to the engine's SOFT0 to SOFT2 access words
+beside the class words.
 
 .. list-table::
    :header-rows: 1

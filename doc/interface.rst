@@ -5,7 +5,8 @@ Humpback-BP takes syndrome rounds on one AXI4-Stream input, gives
 corrections on one AXI4-Stream output and is configured by a host over
 AXI4-Lite. All ports are synchronous to ``clk``. Field positions are also
 localparams in ``rtl/include/hb_defs.vh`` and ``rtl/include/hb_regs.vh``, and
-the C header ``sw/hb_regs.h`` is generated from the latter.
+the C header ``sw/hb_regs.h`` is generated from the register map and the
+error codes.
 
 Ports
 -----
@@ -337,6 +338,11 @@ Global registers
      - WO
      - 
      - ``[1:0]`` class whose shadow copy is committed
+   * - 0x0024
+     - ``INPUT_MODE``
+     - RW
+     - 0
+     - ``[15:0]`` bit s set: stream s takes soft round packets
    * - 0x0040 + 4c
      - ``CLASS_STATUS``
      - RO
@@ -344,6 +350,14 @@ Global registers
      - ``[0]`` commit busy, ``[1]`` index of the active copy, ``[2]`` active
        copy valid, ``[7:4]`` result of the last commit, ``[8]`` shadow copy
        referenced
+
+The input mode of a stream can only change while the stream is disabled. An
+``INPUT_MODE`` write that would flip the bit of a stream whose ``ENABLE`` is 1
+is refused with SLVERR, changes no bit at all and is logged as
+``MODE_REFUSED``. A write that flips only bits of disabled streams is taken
+whole. For example, with only stream 3 enabled and ``INPUT_MODE`` at 0x0000,
+a write of 0x00F0 is taken and a write of 0x00F8 is refused. Bits 31 to 16
+must be 0, else the write is refused as ``BAD_VALUE``.
 
 Per-stream registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -441,8 +455,8 @@ Per-class registers
 ~~~~~~~~~~~~~~~~~~~
 
 The host writes the shadow copy of class c through a parameter block at
-0x0800 + 0x40 c and a schedule window at 0x4000 + 0x1000 c. Reads return the
-shadow copy.
+0x0800 + 0x40 c, a soft prior table at 0x0A00 + 0x40 c and a schedule window
+at 0x4000 + 0x1000 c. Reads return the shadow copy.
 
 .. list-table::
    :header-rows: 1
@@ -469,6 +483,10 @@ shadow copy.
    * - 0x20 + 4i
      - ``GAMMA_TABLE`` i = 0..3
      - entry 4i + j in ``[8j+5:8j]``
+   * - soft prior table 4k
+     - ``SOFT_PRIOR`` k = 0..15
+     - binary32 probability when written, ``[8:0]`` converted prior when
+       read
    * - schedule window 0x20 b + 4 j
      - row b = 0..35, word j = 0..7
      - bits ``[32j+31:32j]`` of schedule row b
@@ -478,6 +496,14 @@ logged as ``COPY_BUSY``. A window references the copy it took at its
 dispatch until it is committed or retired, also while it is stopped, saved
 or waiting to resume. A prior that is NaN, negative or above 1.0 is
 refused and logged as ``PRIOR_INVALID``.
+
+``SOFT_PRIOR`` k is the error probability of a measurement whose confidence
+code is k, and it is converted exactly like ``PRIOR``. Soft windows of the
+class take their measurement priors from the table, and hard windows ignore
+it (Code tables in the microarchitecture). The table is part of the
+copy, so it is committed with ``CLASS_COMMIT`` and applies to windows
+dispatched after the commit. It is not part of the graph, so a commit that
+changes only the table passes while an enabled stream selects the class.
 
 Committing a class
 ~~~~~~~~~~~~~~~~~~
@@ -583,7 +609,7 @@ The overflow flag clears when the host writes 1 to
      - write to a referenced shadow copy
    * - 10
      - ``PRIOR_INVALID``
-     - prior write
+     - ``PRIOR`` or ``SOFT_PRIOR`` write
    * - 11
      - ``COMMIT_REFUSED``
      - commit check (detail: result code)
@@ -606,6 +632,9 @@ The overflow flag clears when the host writes 1 to
    * - 16
      - ``BAD_VALUE``
      - register value out of range
+   * - 17
+     - ``MODE_REFUSED``
+     - ``INPUT_MODE`` write that flips the bit of an enabled stream
 
 Streams
 -------

@@ -571,6 +571,17 @@ Tests
        refused writes to read-only registers, and the epoch over two enables.
      - I: Registers
      - runs in ``make test``
+   * - ``top_soft_registers``
+     - ``INPUT_MODE`` and ``SOFT_PRIOR``: reset values, mode writes taken
+       while every stream is disabled, bits above 15 refused with
+       ``BAD_VALUE``, a mode write that flips an enabled stream's bit
+       refused with ``MODE_REFUSED`` and no bit changed, one that flips only
+       disabled streams' bits taken. Both copies' soft tables read back
+       across two commits, NaN, negative and above-one values refused with
+       ``PRIOR_INVALID``, and writes into a shadow copy that a running window
+       references refused with ``COPY_BUSY`` until the window is committed.
+     - I: Global registers, Per-class registers, Errors
+     - runs in ``make test``
    * - ``top_axil_overlap``
      - 48 groups of overlapping writes and reads on independent channels,
        with the write data before, with and after its address. Refused
