@@ -1599,7 +1599,8 @@ and nothing but the tests named there is meant to reach them.
      - * ``cp_case``: ``read_only_refused``, ``unmapped_refused``,
          ``partial_strobe_refused``, ``irq_clear_okay``,
          ``irq_enable_okay``, ``write_only_okay``, ``write_only_refused``,
-         ``stream_okay``, ``stream_refused``, ``class_param_okay``,
+         ``mode_okay``, ``mode_refused``, ``stream_okay``,
+         ``stream_refused``, ``class_param_okay``,
          ``class_param_refused``, ``schedule_okay``, ``schedule_refused``
        * ``cp_order``: ``address_first``, ``data_first``, ``same_cycle``
        * ``cp_refused``: ``okay``, ``slverr``
@@ -1611,7 +1612,8 @@ and nothing but the tests named there is meant to reach them.
        read while a write is open, and R held
      - * ``cp_case``: ``status_okay``, ``errlog_entry``, ``errlog_empty``,
          ``level_full``, ``level_overflow``, ``irq_okay``,
-         ``write_only_okay``, ``stream_okay``, ``counter_okay``,
+         ``write_only_okay``, ``mode_okay``, ``stream_okay``,
+         ``counter_okay``,
          ``class_param_okay``, ``schedule_okay``, ``unmapped_refused``
        * ``cp_during_write``: ``alone``, ``write_open``
        * ``cp_held``: ``taken``, ``held``

@@ -36,6 +36,7 @@ module hb_csr_cov (
     RegIrqStatus,
     RegIrqEnable,
     RegWriteOnly,
+    RegInputMode,
     RegStream,
     RegCounter,
     RegClassParam,
@@ -51,6 +52,8 @@ module hb_csr_cov (
     WriteIrqEnableOkay,
     WriteOnlyOkay,
     WriteOnlyRefused,
+    WriteModeOkay,
+    WriteModeRefused,
     WriteStreamOkay,
     WriteStreamRefused,
     WriteClassOkay,
@@ -68,6 +71,7 @@ module hb_csr_cov (
     ReadLevelOverflow,
     ReadIrqOkay,
     ReadWriteOnlyOkay,
+    ReadModeOkay,
     ReadStreamOkay,
     ReadCounterOkay,
     ReadClassOkay,
@@ -90,6 +94,7 @@ module hb_csr_cov (
     if (word == 16'h0008) return RegIrqStatus;
     if (word == 16'h000C) return RegIrqEnable;
     if (word inside {16'h0018, 16'h0020}) return RegWriteOnly;
+    if (word == 16'h0024) return RegInputMode;
     if (word inside {[16'h0100 : 16'h02FF]}) begin
       return (word[4:0] == 5'h1C) ? RegReadOnly : RegStream;
     end
@@ -99,6 +104,7 @@ module hb_csr_cov (
     if (word inside {[16'h0800 : 16'h08FF]}) begin
       return (word[5:0] <= 6'h2C) ? RegClassParam : RegUnmapped;
     end
+    if (word inside {[16'h0A00 : 16'h0AFF]}) return RegClassParam;
     if (word inside {[16'h4000 : 16'h7FFF]}) begin
       return (word[11:0] <= 12'h47C) ? RegSchedule : RegUnmapped;
     end
@@ -122,6 +128,8 @@ module hb_csr_cov (
       bins irq_enable_okay = {WriteIrqEnableOkay};
       bins write_only_okay = {WriteOnlyOkay};
       bins write_only_refused = {WriteOnlyRefused};
+      bins mode_okay = {WriteModeOkay};
+      bins mode_refused = {WriteModeRefused};
       bins stream_okay = {WriteStreamOkay};
       bins stream_refused = {WriteStreamRefused};
       bins class_param_okay = {WriteClassOkay};
@@ -154,6 +162,7 @@ module hb_csr_cov (
       bins level_overflow = {ReadLevelOverflow};
       bins irq_okay = {ReadIrqOkay};
       bins write_only_okay = {ReadWriteOnlyOkay};
+      bins mode_okay = {ReadModeOkay};
       bins stream_okay = {ReadStreamOkay};
       bins counter_okay = {ReadCounterOkay};
       bins class_param_okay = {ReadClassOkay};
@@ -223,6 +232,7 @@ module hb_csr_cov (
             RegIrqStatus: write_case = write_refused ? WriteUnexpected : WriteIrqClearOkay;
             RegIrqEnable: write_case = write_refused ? WriteUnexpected : WriteIrqEnableOkay;
             RegWriteOnly: write_case = write_refused ? WriteOnlyRefused : WriteOnlyOkay;
+            RegInputMode: write_case = write_refused ? WriteModeRefused : WriteModeOkay;
             RegStream: write_case = write_refused ? WriteStreamRefused : WriteStreamOkay;
             RegClassParam: write_case = write_refused ? WriteClassRefused : WriteClassOkay;
             default: write_case = write_refused ? WriteScheduleRefused : WriteScheduleOkay;
@@ -276,6 +286,7 @@ module hb_csr_cov (
           RegIrqStatus, RegIrqEnable: read_case = refused ? ReadUnexpected : ReadIrqOkay;
           RegWriteOnly:
           read_case = (refused || s_axil_rdata != 0) ? ReadUnexpected : ReadWriteOnlyOkay;
+          RegInputMode: read_case = refused ? ReadUnexpected : ReadModeOkay;
           RegStream: read_case = refused ? ReadUnexpected : ReadStreamOkay;
           RegCounter: read_case = refused ? ReadUnexpected : ReadCounterOkay;
           RegClassParam: read_case = refused ? ReadUnexpected : ReadClassOkay;
