@@ -1,9 +1,9 @@
 // Code tables: four classes, each with an active and a shadow copy. Schedules
 // live in the code table SRAM and the class parameters, converted priors and
-// soft prior tables in flops. A commit whose copy the engines do not cache yet broadcasts the
-// copy's schedule to them after its check pass. Engine loads (tab_rd) have
-// strict priority on the SRAM, then the check pass and the broadcast, then
-// host accesses, which are held while a commit runs.
+// soft prior tables in flops. A commit whose copy the engines do not cache
+// yet broadcasts the copy's schedule to them after its check pass. Engine
+// loads (tab_rd) have strict priority on the SRAM, then the check pass and
+// the broadcast, then host accesses, which are held while a commit runs.
 module hb_ctab (
     input wire clk,
     input wire rst_n,
@@ -83,8 +83,9 @@ module hb_ctab (
   localparam integer HALF_W = HB_WORD_W / 2;
   localparam integer RESULT_W = 4;
   localparam integer PARAM_INDEX_W = 4;
+  localparam integer SOFT_ENTRIES = 16;
   localparam integer SOFT_INDEX_W = 4;
-  localparam integer SOFT_TABLES_W = HB_NUM_COPIES * 16 * HB_PRIOR_W;
+  localparam integer SOFT_TABLES_W = HB_NUM_COPIES * SOFT_ENTRIES * HB_PRIOR_W;
   localparam integer CLS_VALID_BIT = 2;
   // The shadow-referenced flag rides in the spare bit 3 of each status byte,
   // and the register file moves it to bit 8 of CLASS_STATUS.
