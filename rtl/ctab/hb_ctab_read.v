@@ -51,37 +51,60 @@ module hb_ctab_read (
   localparam [2:0] WORD_SOFT1 = WORD_SOFT0 + 3'd1;
   localparam [2:0] WORD_SOFT2 = WORD_SOFT0 + 3'd2;
 
-  wire                 tab_tag_ok = ref_mask[{tab_rd_copy, tab_rd_stream}];
-  wire                 tab_in_sched = (tab_rd_word < CLS_WORD_FIRST);
-  wire                 tab_in_cls = !tab_in_sched && (tab_rd_word < TABLE_WORD_END);
-  wire                 tab_sram_read = tab_rd_valid && tab_tag_ok && tab_in_sched;
-  wire [HB_WORD_W-1:0] cls0_word;
-  wire [HB_WORD_W-1:0] cls1_word;
-  wire [HB_WORD_W-1:0] cls2_word;
-
-  assign cls0_word = {
-    {(HB_WORD_W - HB_CLS0_LEGLEN_LSB - LEGLEN_W) {1'b0}},
-    copy_leglen[LEGLEN_W*tab_rd_copy+:LEGLEN_W],
-    {(HB_CLS0_LEGLEN_LSB - HB_CLS0_GAMMA0_LSB - HB_GAMMA_W) {1'b0}},
-    copy_gamma0[HB_GAMMA_W*tab_rd_copy+:HB_GAMMA_W],
-    copy_offset[HB_OFFSET_W*tab_rd_copy+:HB_OFFSET_W],
-    copy_prior[PRIORS_W*tab_rd_copy+:PRIORS_W]
-  };
-
-  reg [HB_WORD_W-1:0] gamma_low_word;
-  reg [HB_WORD_W-1:0] gamma_high_word;
-  integer cls_entry;
+  wire                       tab_tag_ok = ref_mask[{tab_rd_copy, tab_rd_stream}];
+  wire                       tab_in_sched = (tab_rd_word < CLS_WORD_FIRST);
+  wire                       tab_in_cls = !tab_in_sched && (tab_rd_word < TABLE_WORD_END);
+  wire                       tab_sram_read = tab_rd_valid && tab_tag_ok && tab_in_sched;
+  // The copy is picked once, ahead of the word packing, so that each field
+  // takes one 8-way select rather than a shifter per entry.
+  reg     [    LEGLEN_W-1:0] sel_leglen;
+  reg     [  HB_GAMMA_W-1:0] sel_gamma0;
+  reg     [ HB_OFFSET_W-1:0] sel_offset;
+  reg     [    PRIORS_W-1:0] sel_prior;
+  reg     [    GAMMAS_W-1:0] sel_gamma;
+  reg     [SOFT_TABLE_W-1:0] sel_soft;
+  integer                    sel_copy;
   always @(*) begin
-    gamma_low_word  = {HB_WORD_W{1'b0}};
-    gamma_high_word = {HB_WORD_W{1'b0}};
-    for (cls_entry = 0; cls_entry < HB_GAMMA_ENTRIES / 2; cls_entry = cls_entry + 1) begin
-      gamma_low_word[8*cls_entry+:HB_GAMMA_W] = copy_gamma[GAMMAS_W*tab_rd_copy+HB_GAMMA_W*cls_entry+:HB_GAMMA_W];
-      gamma_high_word[8*cls_entry+:HB_GAMMA_W] =
-          copy_gamma[GAMMAS_W*tab_rd_copy+HB_GAMMA_W*(cls_entry+HB_GAMMA_ENTRIES/2)+:HB_GAMMA_W];
+    sel_leglen = {LEGLEN_W{1'b0}};
+    sel_gamma0 = {HB_GAMMA_W{1'b0}};
+    sel_offset = {HB_OFFSET_W{1'b0}};
+    sel_prior  = {PRIORS_W{1'b0}};
+    sel_gamma  = {GAMMAS_W{1'b0}};
+    sel_soft   = {SOFT_TABLE_W{1'b0}};
+    for (sel_copy = 0; sel_copy < HB_NUM_COPIES; sel_copy = sel_copy + 1) begin
+      if (tab_rd_copy == sel_copy[HB_COPY_W-1:0]) begin
+        sel_leglen = copy_leglen[LEGLEN_W*sel_copy+:LEGLEN_W];
+        sel_gamma0 = copy_gamma0[HB_GAMMA_W*sel_copy+:HB_GAMMA_W];
+        sel_offset = copy_offset[HB_OFFSET_W*sel_copy+:HB_OFFSET_W];
+        sel_prior  = copy_prior[PRIORS_W*sel_copy+:PRIORS_W];
+        sel_gamma  = copy_gamma[GAMMAS_W*sel_copy+:GAMMAS_W];
+        sel_soft   = copy_soft[SOFT_TABLE_W*sel_copy+:SOFT_TABLE_W];
+      end
     end
   end
-  assign cls1_word = gamma_low_word;
-  assign cls2_word = gamma_high_word;
+
+  wire [HB_WORD_W-1:0] cls0_word = {
+    {(HB_WORD_W - HB_CLS0_LEGLEN_LSB - LEGLEN_W) {1'b0}},
+    sel_leglen,
+    {(HB_CLS0_LEGLEN_LSB - HB_CLS0_GAMMA0_LSB - HB_GAMMA_W) {1'b0}},
+    sel_gamma0,
+    sel_offset,
+    sel_prior
+  };
+
+  // gamma entries 0 to 7 and 8 to 15, one a byte
+  reg [HB_WORD_W-1:0] cls1_word;
+  reg [HB_WORD_W-1:0] cls2_word;
+  integer cls_entry;
+  always @(*) begin
+    cls1_word = {HB_WORD_W{1'b0}};
+    cls2_word = {HB_WORD_W{1'b0}};
+    for (cls_entry = 0; cls_entry < HB_GAMMA_ENTRIES / 2; cls_entry = cls_entry + 1) begin
+      cls1_word[8*cls_entry+:HB_GAMMA_W] = sel_gamma[HB_GAMMA_W*cls_entry+:HB_GAMMA_W];
+      cls2_word[8*cls_entry+:HB_GAMMA_W] =
+          sel_gamma[HB_GAMMA_W*(cls_entry+HB_GAMMA_ENTRIES/2)+:HB_GAMMA_W];
+    end
+  end
 
   // soft prior words, seven entries to a word
   reg [SOFT_WORDS*HB_WORD_W-1:0] soft_words;
@@ -91,8 +114,8 @@ module hb_ctab_read (
     for (soft_word = 0; soft_word < SOFT_WORDS; soft_word = soft_word + 1) begin
       for (soft_slot = 0; soft_slot < SOFT_PER_WORD; soft_slot = soft_slot + 1) begin
         if (SOFT_PER_WORD * soft_word + soft_slot < SOFT_ENTRIES) begin
-          soft_words[HB_WORD_W*soft_word+HB_PRIOR_W*soft_slot+:HB_PRIOR_W] = copy_soft[
-              SOFT_TABLE_W*tab_rd_copy+HB_PRIOR_W*(SOFT_PER_WORD*soft_word+soft_slot)+:HB_PRIOR_W];
+          soft_words[HB_WORD_W*soft_word+HB_PRIOR_W*soft_slot+:HB_PRIOR_W] =
+              sel_soft[HB_PRIOR_W*(SOFT_PER_WORD*soft_word+soft_slot)+:HB_PRIOR_W];
         end
       end
     end
