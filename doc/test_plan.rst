@@ -1865,7 +1865,7 @@ waits at present.
 Formal proofs
 -------------
 
-``make formal`` proves six small units with SymbiYosys and then runs each
+``make formal`` proves seven small units with SymbiYosys and then runs each
 proof's harness in Verilator under random stimulus. A harness in
 ``dv/formal`` instantiates the unit, leaves its inputs free and holds a
 reference written from the specifications, not from the RTL. Yosys reads the
@@ -1919,6 +1919,10 @@ The harnesses assume the following.
   of a pass, which also means the base case never reaches the end of a pass
   and a fault shows up as an induction failure. The graph comparison with the
   active copies (``check_differs``) is not proved.
+* ``hb_ctab_read`` sees every request, reference mask, copy content and SRAM
+  word free in every cycle. The harness builds the six flop words of each
+  copy from the table word list (M: Code tables) and compares them, the
+  SRAM word and the tag error two cycles after the request.
 * ``hb_sched_select`` follows the rules in ``dv/formal/hb_sched_rules.svh``,
   a file of its own so that it can follow a change of M: Dispatch. Classes
   are 0 to 2 (2 urgent, 1 eligible, 0 any other), and a stream has a debt
@@ -1926,7 +1930,10 @@ The harnesses assume the following.
 
 The times below are from ``time taskset -c 0,1 make formal JOBS=2``, which
 took 243 s wall clock in all, Verilator builds included, on two cores of the
-shared machine at a load average of about 15, so they are upper bounds.
+shared machine at a load average of about 15, so they are upper bounds. The
+``hb_ctab_read`` rows were added later and come from
+``dv/formal/run_formal.py --only ctab_read --jobs 2`` alone, at a load
+average of about 25. The whole ``make formal`` has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -1995,6 +2002,15 @@ shared machine at a load average of about 15, so they are upper bounds.
      - k-induction, 5
      - smtbmc bitwuzla
      - proved, 117 s
+   * - ``hb_ctab_read``
+     - A response two cycles after every request and none otherwise, a
+       tag error with zero data for a copy the stream does not reference,
+       the SRAM word for words 0 to 143, the reference's CLS0 to CLS2 and
+       SOFT0 to SOFT2 for words 144 to 149 and zero above, and an SRAM read
+       exactly for a referenced schedule word.
+     - k-induction, 6
+     - smtbmc bitwuzla
+     - proved, 19 s
 
 The random runs in the same ``make formal`` all passed.
 
@@ -2030,6 +2046,11 @@ The random runs in the same ``make formal`` all passed.
      - Sixteen candidates with narrow or wide deadline and debt spreads,
        so that ties are common, 100,000 cycles.
      - 99,998 picks, 33,509 in the lowest class
+   * - ``hb_ctab_read_fv_tb``
+     - Requests mostly to words 140 to 151, random masks and copy
+       contents that change every few dozen cycles, and resets, 100,000
+       cycles.
+     - 14,175 schedule, 6,196 class and 6,267 soft reads, 35,086 tag errors
 
 Mutants
 -------

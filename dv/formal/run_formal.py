@@ -21,6 +21,7 @@ SIM_TIMEOUT = 300
 # proofs: name, sby file, task
 PROOFS = [
     ("ctab_check", "hb_ctab_check.sby", "prove"),
+    ("ctab_read", "hb_ctab_read.sby", "prove"),
     ("sched_select", "hb_sched_select.sby", "prove"),
     ("cnu_node", "hb_cnu_node.sby", "prove"),
     ("prior_conv", "hb_prior_conv.sby", "prove"),
@@ -33,6 +34,7 @@ PROOFS = [
 # random runs: harness, design files, include folders
 SIMS = [
     ("hb_ctab_check", ["rtl/ctab/hb_ctab_check.v"], ["rtl/include"]),
+    ("hb_ctab_read", ["rtl/ctab/hb_ctab_read.v"], ["rtl/include"]),
     ("hb_prior_conv", ["rtl/ctab/hb_prior_conv.v"], ["rtl/include", "rtl/ctab"]),
     ("hb_cnu_node", ["rtl/eng/hb_cnu_node.v"], ["rtl/include", "rtl/eng"]),
     ("hb_sched_select", ["rtl/top/hb_sched_select.v"], ["rtl/include", "dv/formal"]),
