@@ -545,9 +545,10 @@ def scenario_soft_registers(spec):
     With every stream disabled, INPUT_MODE takes any 16-bit value and
     refuses bits above 15. The soft table of class c is written into both
     copies in turn, so that each commit shows the other copy's table, and
-    values that are NaN, negative or above 1.0 are refused. Then a stream
-    is enabled: a mode write that flips its bit is refused and changes no
-    bit, one that flips only bits of disabled streams is taken. Last, the
+    values that are NaN, negative or above 1.0 are refused. Then a soft
+    stream and later a hard stream are enabled: a mode write that flips an
+    enabled stream's bit, set or clear, is refused and changes no bit, one
+    that flips only bits of disabled streams is taken. Last, the
     stream's window holds the shadow copy after a commit, and SOFT_PRIOR
     writes into it are refused as COPY_BUSY until the window is committed.
     """
@@ -594,6 +595,23 @@ def scenario_soft_registers(spec):
         host.read(tv.soft_prior_reg(cls, entry), prior, 0x1FF)
     if errors:
         raise ScenarioError(f"unexpected refusals {errors}")
+
+    # A soft stream enabled with no rounds: clearing its bit is refused too.
+    soft_stream = spec["soft_stream"]
+    soft_bit = 1 << soft_stream
+    if soft_stream == holder_spec["stream"]:
+        raise ScenarioError("the soft stream and the holding stream must differ")
+    host.comment(f"INPUT_MODE with soft stream {soft_stream} enabled")
+    mode_write(host, mode, soft_bit, 0, errors, pop=True)
+    host.write(tv.stream_reg(soft_stream, tv.SREG_CLASS), cls)
+    host.write(tv.stream_reg(soft_stream, tv.SREG_ENABLE), 1)
+    host.read(tv.stream_reg(soft_stream, tv.SREG_STATUS), 1 | (1 << 8), 0xFF03)
+    for value in (0, 0xFFFF & ~soft_bit, 0xFFFF, soft_bit):
+        mode_write(host, mode, value, soft_bit, errors, pop=True)
+    host.write(tv.stream_reg(soft_stream, tv.SREG_ENABLE), 0)
+    mode_write(host, mode, 0, 0, errors, pop=True)
+    if errors:
+        raise ScenarioError(f"unexpected log entries {errors}")
 
     # the holding stream stays a hard stream, because it carries rounds
     holder = tv.StreamPlan(holder_spec["stream"], holder_spec, first).play()
