@@ -193,6 +193,7 @@ localparam [10:0] HB_EA_COMMIT = 11'h500;
 localparam [10:0] HB_EA_STATE = 11'h580;
 localparam integer HB_EA_STATE_WORDS = 4;
 localparam integer HB_CTAB_CLS_WORD = 144;
+localparam integer HB_CTAB_SOFT_WORD = 147;
 localparam [10:0] HB_EA_PACKED = 11'h5C0;
 localparam integer HB_PACKED_W = 48;
 
@@ -312,6 +313,7 @@ localparam [4:0] HB_ERR_INTEGRITY = 5'd13;
 localparam [4:0] HB_ERR_ENABLE_REFUSED = 5'd14;
 localparam [4:0] HB_ERR_DEADLINE = 5'd15;
 localparam [4:0] HB_ERR_BAD_VALUE = 5'd16;
+localparam [4:0] HB_ERR_MODE_REFUSED = 5'd17;
 localparam integer HB_ERR_DETAIL_W = 16;
 localparam integer HB_ERR_ENTRY_W = 32;
 localparam integer HB_ERRLOG_DEPTH = 16;
