@@ -13,6 +13,8 @@ COMMIT_ROUNDS = 4
 RING_ROUNDS = 16
 SEQ_MOD = 1 << 16
 MAX_GAP = 4
+CODE_BITS = 4
+CODES_PER_BEAT = 64 // CODE_BITS
 
 # error log codes
 ERR_BAD_TDEST = 1
@@ -35,6 +37,15 @@ ERR_BAD_VALUE = 16
 
 def beats_for(bits):
     return -(-bits // 64)
+
+
+def code_beats_for(m):
+    return -(-m // CODES_PER_BEAT)
+
+
+def packet_beats(m, soft):
+    """Beats after the header of a well-formed round packet."""
+    return beats_for(m) + (code_beats_for(m) if soft else 0)
 
 
 @dataclass
@@ -74,8 +85,12 @@ class Packet:
         return (self.beats[0][1] >> 16) & 0xFFFF
 
 
-def round_packet(stream, seq, raw, m, padding_ones=False):
-    """padding_ones sets the bits at or above m, which ingest must ignore."""
+def round_packet(stream, seq, raw, m, padding_ones=False, codes=None):
+    """padding_ones sets the bits and codes at or above m, which ingest must ignore.
+
+    With codes (one 4-bit code per check) the packet is a soft round packet,
+    with the confidence beats after the hard beats.
+    """
     header = (stream & 0xF) | ((seq & 0xFFFF) << 16)
     beats = [(stream, header)]
     for w in range(beats_for(m)):
@@ -85,6 +100,17 @@ def round_packet(stream, seq, raw, m, padding_ones=False):
             if (c < m and raw[c]) or (c >= m and padding_ones):
                 word |= 1 << i
         beats.append((stream, word))
+    if codes is not None:
+        for j in range(code_beats_for(m)):
+            word = 0
+            for i in range(CODES_PER_BEAT):
+                c = CODES_PER_BEAT * j + i
+                if c < m:
+                    code = int(codes[c]) & 0xF
+                else:
+                    code = 0xF if padding_ones else 0
+                word |= code << (CODE_BITS * i)
+            beats.append((stream, word))
     return Packet(beats, len(beats) - 1)
 
 
@@ -94,6 +120,7 @@ class Window:
     wseq: int
     events: np.ndarray      # [check, round], real checks only
     erase: int
+    codes: np.ndarray = None  # [check, round], soft streams only
 
 
 @dataclass
@@ -111,9 +138,10 @@ class Frame:
 class StreamModel:
     """Ingest state of one stream and the windows it has made ready."""
 
-    def __init__(self, stream, m):
+    def __init__(self, stream, m, soft=False):
         self.stream = stream
         self.m = m
+        self.soft = soft           # input mode, set by the host while disabled
         self.enabled = False
         self.halted = False
         self.epoch = 0
@@ -124,6 +152,7 @@ class StreamModel:
         self.expected = 0
         self.previous = np.zeros(self.m, dtype=np.uint8)
         self.events = []           # per stored round: events [m]
+        self.codes = []            # per stored round: codes [m], zero for a missing round
         self.erased = []
         self.released = 0          # rounds released by commits
         self.carry = np.zeros(self.m, dtype=np.uint8)
@@ -145,7 +174,8 @@ class StreamModel:
         """
         m = self.m if m is None else m
         stream = packet.stream
-        expected_beats = beats_for(m)
+        hard_beats = beats_for(m)
+        expected_beats = packet_beats(m, self.soft)
 
         # packet-level checks come before the stream's state
         if packet.tlast != expected_beats:
@@ -160,12 +190,20 @@ class StreamModel:
             return [(ERR_HALTED, stream, None)]
 
         raw = np.zeros(self.m, dtype=np.uint8)
-        for w in range(expected_beats):
+        for w in range(hard_beats):
             word = packet.beats[1 + w][1]
             for i in range(64):
                 c = 64 * w + i
                 if c < self.m:
                     raw[c] = (word >> i) & 1
+        codes = np.zeros(self.m, dtype=np.uint8)
+        if self.soft:
+            for j in range(code_beats_for(m)):
+                word = packet.beats[1 + hard_beats + j][1]
+                for i in range(CODES_PER_BEAT):
+                    c = CODES_PER_BEAT * j + i
+                    if c < self.m:
+                        codes[c] = (word >> (CODE_BITS * i)) & 0xF
         if not self.started:
             gap = 0
         else:
@@ -181,8 +219,10 @@ class StreamModel:
             log.append((ERR_GAP, stream, gap))
             for _ in range(gap):
                 self.events.append(np.zeros(self.m, dtype=np.uint8))
+                self.codes.append(np.zeros(self.m, dtype=np.uint8))
                 self.erased.append(True)
         self.events.append(raw ^ self.previous)
+        self.codes.append(codes)
         self.erased.append(False)
         self.previous = raw
         self.started = True
@@ -197,7 +237,10 @@ class StreamModel:
             first = COMMIT_ROUNDS * w
             events = np.stack(self.events[first:first + ROUNDS], axis=1)
             erase = sum(1 << t for t in range(ROUNDS) if self.erased[first + t])
-            windows.append(Window(self.stream, w & 0xFFFF, events, erase))
+            codes = None
+            if self.soft:
+                codes = np.stack(self.codes[first:first + ROUNDS], axis=1)
+            windows.append(Window(self.stream, w & 0xFFFF, events, erase, codes))
             self.next_window += 1
         return windows
 

@@ -648,6 +648,39 @@ class Ingest(unittest.TestCase):
         self.assertFalse(model.carry.any())
         self.assertEqual(model.ready_windows(), [])
 
+    def test_soft_packets(self):
+        m = 36
+        raw = np.zeros(m, dtype=np.uint8)
+        raw[5] = 1
+        codes = np.arange(m, dtype=np.uint8) % 16
+        soft = hs.round_packet(2, 40, raw, m, padding_ones=True, codes=codes)
+        # header, one hard beat and three confidence beats
+        self.assertEqual(len(soft.beats), 5)
+        self.assertEqual(soft.tlast, 4)
+        self.assertEqual(soft.beats[2][1] & 0xF, 0)
+        self.assertEqual((soft.beats[2][1] >> 60) & 0xF, 15)
+        self.assertEqual(soft.beats[4][1] >> 16, (1 << 48) - 1)
+        hard = hs.round_packet(2, 41, raw, m)
+
+        model = hs.StreamModel(2, m, soft=True)
+        model.enable()
+        self.assertEqual(model.accept(hard), [(hs.ERR_BAD_LENGTH, 2, 2)])
+        self.assertEqual(model.accept(soft), [])
+        later = hs.round_packet(2, 43, raw, m, codes=15 - codes)
+        self.assertEqual(model.accept(later), [(hs.ERR_GAP, 2, 2)])
+        self.assertEqual([int(c[7]) for c in model.codes], [7, 0, 0, 8])
+        for seq in range(44, 48):
+            model.accept(hs.round_packet(2, seq, raw, m, codes=codes))
+        window = model.ready_windows()[0]
+        self.assertEqual(window.codes.shape, (m, 8))
+        self.assertEqual(int(window.codes[35, 0]), 3)
+
+        plain = hs.StreamModel(3, m)
+        plain.enable()
+        on_hard = hs.round_packet(3, 0, raw, m, codes=codes)
+        self.assertEqual(plain.accept(on_hard), [(hs.ERR_BAD_LENGTH, 3, 5)])
+        self.assertEqual(plain.accept(hs.round_packet(3, 0, raw, m)), [])
+
 
 class EngineCases(unittest.TestCase):
     CLASS = {"priors": [0.02, 0.0, 0.0, 0.02], "offset": 1, "gamma0": 4,
