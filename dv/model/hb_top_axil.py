@@ -51,7 +51,7 @@ class RegisterFile:
                       (tv.stream_reg(5, tv.SREG_STATUS), 0, SSTATUS_MASK),
                       (tv.count_reg(9, tv.CREG_WINDOWS), 0, 0xFFFFFFFF),
                       (tv.count_reg(14, tv.CREG_MISSES), 0, 0xFFFFFFFF)]
-        self.unmapped = [0x0024, 0x00FC, 0x0300, 0x0614, 0x0C00, 0x3FFC, 0x8000]
+        self.unmapped = [0x0028, 0x00FC, 0x0300, 0x0614, 0x0C00, 0x3FFC, 0x8000]
 
     def add(self, addr, reset, mask):
         self.values[addr] = reset

@@ -14,6 +14,7 @@ localparam [15:0] HB_REG_ERRLOG_LEVEL = 16'h0014;
 localparam [15:0] HB_REG_COUNTER_CLEAR = 16'h0018;
 localparam [15:0] HB_REG_DROPPED = 16'h001C;
 localparam [15:0] HB_REG_CLASS_COMMIT = 16'h0020;
+localparam [15:0] HB_REG_INPUT_MODE = 16'h0024;
 localparam [15:0] HB_REG_CLASS_STATUS = 16'h0040;
 localparam [15:0] HB_REG_CLASS_STATUS_STRIDE = 16'h0004;
 

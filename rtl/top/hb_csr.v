@@ -42,6 +42,7 @@ module hb_csr (
     output wire [ 15:0] cfg_disable_pulse,
     output wire [127:0] cfg_epoch,
     output wire [ 31:0] cfg_class,
+    output wire [ 15:0] cfg_soft,
     output wire [ 63:0] cfg_weight,
     output wire [127:0] cfg_cap,
     output wire [ 47:0] cfg_solutions,
@@ -126,6 +127,7 @@ module hb_csr (
   localparam [INDEX_W-1:0] GLOBAL_COUNTER_CLEAR = HB_REG_COUNTER_CLEAR[5:2];
   localparam [INDEX_W-1:0] GLOBAL_DROPPED = HB_REG_DROPPED[5:2];
   localparam [INDEX_W-1:0] GLOBAL_CLASS_COMMIT = HB_REG_CLASS_COMMIT[5:2];
+  localparam [INDEX_W-1:0] GLOBAL_INPUT_MODE = HB_REG_INPUT_MODE[5:2];
 
   // stream registers by word index
   localparam [INDEX_W-1:0] SREG_ENABLE = HB_SREG_ENABLE[5:2];
@@ -151,7 +153,7 @@ module hb_csr (
       HB_REG_CLASS_BASE + {HB_REG_CLASS_STRIDE[ADDR_W-1-CLASS_SHIFT:0], {CLASS_SHIFT{1'b0}}};
   localparam [ADDR_W-1:0] SCHED_END =
       HB_REG_SCHED_BASE + {HB_REG_SCHED_CLASS_STRIDE[ADDR_W-1-CLASS_SHIFT:0], {CLASS_SHIFT{1'b0}}};
-  localparam [ADDR_W-1:0] GLOBAL_END = 16'h0024;
+  localparam [ADDR_W-1:0] GLOBAL_END = 16'h0028;
 
   // reset values and ranges
   localparam [HB_WEIGHT_CFG_W-1:0] WEIGHT_RESET = 4'd1;
@@ -267,6 +269,8 @@ module hb_csr (
       endcase
     end else if ((group == GROUP_GLOBAL) && (index == GLOBAL_CLASS_COMMIT)) begin
       value_ok = (acc_data_q <= CLASS_MAX);
+    end else if ((group == GROUP_GLOBAL) && (index == GLOBAL_INPUT_MODE)) begin
+      value_ok = (acc_data_q[DATA_W-1:HB_NUM_STREAMS] == {(DATA_W - HB_NUM_STREAMS) {1'b0}});
     end
   end
 
@@ -291,6 +295,7 @@ module hb_csr (
   // global registers
   reg [HB_IRQ_W-1:0] irq_status_q;
   reg [HB_IRQ_W-1:0] irq_enable_q;
+  reg [HB_NUM_STREAMS-1:0] input_mode_q;
   reg irq_q;
   reg [DATA_W-1:0] dropped_q;
   reg log_overflow_q;
@@ -346,14 +351,15 @@ module hb_csr (
     case (dec_group_q)
       GROUP_GLOBAL:
       writable = (dec_index_q == GLOBAL_IRQ_STATUS) || (dec_index_q == GLOBAL_IRQ_ENABLE) ||
-          (dec_index_q == GLOBAL_COUNTER_CLEAR) || (dec_index_q == GLOBAL_CLASS_COMMIT);
+          (dec_index_q == GLOBAL_COUNTER_CLEAR) || (dec_index_q == GLOBAL_CLASS_COMMIT) ||
+          (dec_index_q == GLOBAL_INPUT_MODE);
       GROUP_STREAM: writable = (dec_index_q != SREG_STATUS);
       GROUP_TABLE: writable = 1'b1;
       default: writable = 1'b0;
     endcase
   end
 
-  wire global_mapped = (dec_index_q <= GLOBAL_CLASS_COMMIT);
+  wire global_mapped = (dec_index_q <= GLOBAL_INPUT_MODE);
   wire mapped = (dec_group_q != GROUP_UNMAPPED) && ((dec_group_q != GROUP_GLOBAL) || global_mapped);
 
   // read data
@@ -387,6 +393,7 @@ module hb_csr (
             read_data[HB_ERRLOG_OVERFLOW_BIT] = log_overflow_q;
           end
           GLOBAL_DROPPED: read_data = dropped_q;
+          GLOBAL_INPUT_MODE: read_data[HB_NUM_STREAMS-1:0] = input_mode_q;
           default: read_data = {DATA_W{1'b0}};
         endcase
       end
@@ -650,6 +657,7 @@ module hb_csr (
     if (!rst_n) begin
       irq_status_q   <= {HB_IRQ_W{1'b0}};
       irq_enable_q   <= {HB_IRQ_W{1'b0}};
+      input_mode_q   <= {HB_NUM_STREAMS{1'b0}};
       irq_q          <= 1'b0;
       dropped_q      <= {DATA_W{1'b0}};
       log_overflow_q <= 1'b0;
@@ -659,10 +667,13 @@ module hb_csr (
       log_overflow_q <= (log_overflow_q && !irq_w1c[HB_IRQ_LOG_OVERFLOW]) || log_overflow;
       if (is_global_write && (dec_index_q == GLOBAL_IRQ_ENABLE))
         irq_enable_q <= acc_data_q[HB_IRQ_W-1:0];
+      if (is_global_write && (dec_index_q == GLOBAL_INPUT_MODE))
+        input_mode_q <= acc_data_q[HB_NUM_STREAMS-1:0];
       if (ev_drop && (dropped_q != {DATA_W{1'b1}})) dropped_q <= dropped_q + 1'b1;
     end
   end
 
   assign irq = irq_q;
+  assign cfg_soft = input_mode_q;
 
 endmodule
