@@ -46,6 +46,7 @@ rtl/top/hb_ctx_save.v
 rtl/top/hb_ctx_seq.v
 rtl/top/hb_ctx_trunc.v
 rtl/top/hb_ing.v
+rtl/top/hb_ing_code.v
 rtl/top/hb_ing_parse.v
 rtl/top/hb_sched.v
 rtl/top/hb_sched_engine.v

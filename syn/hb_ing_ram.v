@@ -57,11 +57,24 @@ module hb_ing_ram (
 
   localparam integer SynRamWords = 1024;
 
-  wire                     synram_en;
-  wire                     synram_we;
-  wire [HB_SYN_ADDR_W-1:0] synram_addr;
-  wire [    HB_WORD_W-1:0] synram_wdata;
-  wire [    HB_WORD_W-1:0] synram_rdata;
+  wire                      synram_en;
+  wire                      synram_we;
+  wire [ HB_SYN_ADDR_W-1:0] synram_addr;
+  wire [     HB_WORD_W-1:0] synram_wdata;
+  wire [     HB_WORD_W-1:0] synram_rdata;
+
+  // The block carries no code ring, so every stream stays in hard mode and the
+  // code port is idle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      code_rd_ready;
+  wire                      code_rsp_valid;
+  wire [ HB_CODE_ROW_W-1:0] code_rsp_data;
+  wire                      code_rsp_tag_err;
+  wire                      coderam_en;
+  wire                      coderam_we;
+  wire [HB_CODE_ADDR_W-1:0] coderam_addr;
+  wire [ HB_CODE_ROW_W-1:0] coderam_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   hb_ing u_ing (
       .clk             (clk),
@@ -77,6 +90,7 @@ module hb_ing_ram (
       .cfg_epoch       (cfg_epoch),
       .cfg_class       (cfg_class),
       .ctab_active_m   (ctab_active_m),
+      .cfg_soft        ({HB_NUM_STREAMS{1'b0}}),
       .halt_set        (halt_set),
       .ing_halted      (ing_halted),
       .win_valid       (win_valid),
@@ -106,7 +120,20 @@ module hb_ing_ram (
       .synram_we       (synram_we),
       .synram_addr     (synram_addr),
       .synram_wdata    (synram_wdata),
-      .synram_rdata    (synram_rdata)
+      .synram_rdata    (synram_rdata),
+      .code_rd_valid   (1'b0),
+      .code_rd_ready   (code_rd_ready),
+      .code_rd_stream  ({HB_STREAM_W{1'b0}}),
+      .code_rd_epoch   ({HB_EPOCH_W{1'b0}}),
+      .code_rd_slot    ({HB_RING_W{1'b0}}),
+      .code_rsp_valid  (code_rsp_valid),
+      .code_rsp_data   (code_rsp_data),
+      .code_rsp_tag_err(code_rsp_tag_err),
+      .coderam_en      (coderam_en),
+      .coderam_we      (coderam_we),
+      .coderam_addr    (coderam_addr),
+      .coderam_wdata   (coderam_wdata),
+      .coderam_rdata   ({HB_CODE_ROW_W{1'b0}})
   );
 
   hb_ram_1p #(

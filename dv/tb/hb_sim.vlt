@@ -6,6 +6,7 @@
 // rest. This keeps the rebuild of a mutant copy short.
 no_inline -module "hb_ing"
 no_inline -module "hb_ing_parse"
+no_inline -module "hb_ing_code"
 no_inline -module "hb_sched"
 no_inline -module "hb_ctx"
 no_inline -module "hb_cmt"

@@ -242,6 +242,15 @@ localparam integer HB_WIN0_SOL_LSB = 40;
 localparam integer HB_WIN0_COPY_LSB = 48;
 localparam integer HB_WIN0_ERASE_LSB = 56;
 
+// soft syndrome input
+localparam integer HB_CODE_W = 4;
+localparam integer HB_CODE_ROW_W = 576;
+// code ring: one bank per confidence word, word 16 stream + slot
+localparam integer HB_CODE_BANKS = 9;
+localparam integer HB_CODE_BANK_WORDS = 256;
+localparam integer HB_CODE_ADDR_W = 8;
+localparam integer HB_CODE_RD_LAT = 3;
+
 // CLS0 fields (CLS1 and CLS2 hold gamma entries 0 to 7 and 8 to 15 in bytes)
 localparam integer HB_CLS0_PRIOR_LSB = 0;
 localparam integer HB_CLS0_OFFSET_LSB = 36;

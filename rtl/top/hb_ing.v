@@ -2,7 +2,9 @@
 // word is XORed with the stream's previous raw word and written into the
 // stream's ring slot, while a missing round only sets a per-slot zero flag.
 // A packet's fate is decided on its last beat from the state looked up at its
-// header. The syndrome SRAM port is shared with the loads of hb_ctx.
+// header. The syndrome SRAM port is shared with the loads of hb_ctx. The
+// codes of a soft packet go to the code ring in hb_ing_code, on the same
+// slots and flags.
 module hb_ing (
     input wire clk,
     input wire rst_n,
@@ -21,6 +23,7 @@ module hb_ing (
     input wire [127:0] cfg_epoch,
     input wire [ 31:0] cfg_class,
     input wire [ 31:0] ctab_active_m,
+    input wire [ 15:0] cfg_soft,
 
     // stream halt
     input  wire [15:0] halt_set,
@@ -55,6 +58,23 @@ module hb_ing (
     output wire [ 9:0] synram_addr,
     output wire [63:0] synram_wdata,
     input  wire [63:0] synram_rdata,
+
+    // code reads for engine loads
+    input  wire         code_rd_valid,
+    output wire         code_rd_ready,
+    input  wire [  3:0] code_rd_stream,
+    input  wire [  7:0] code_rd_epoch,
+    input  wire [  3:0] code_rd_slot,
+    output wire         code_rsp_valid,
+    output wire [575:0] code_rsp_data,
+    output wire         code_rsp_tag_err,
+
+    // code ring banks
+    output wire         coderam_en,
+    output wire         coderam_we,
+    output wire [  7:0] coderam_addr,
+    output wire [575:0] coderam_wdata,
+    input  wire [575:0] coderam_rdata,
 
     // events and errors
     output wire        ing_drop,
@@ -116,6 +136,10 @@ module hb_ing (
   wire [          RAW_W-1:0] ing_raw_pkt_s1;
   wire [  HB_ERR_CODE_W-1:0] ing_fmt_code_s1;
   wire [HB_ERR_DETAIL_W-1:0] ing_fmt_detail_s1;
+  wire                       ing_soft_s1;
+  wire                       ing_code_s1;
+  wire [                3:0] ing_code_word_s1;
+  wire [      HB_WORD_W-1:0] ing_code_data_s1;
 
   hb_ing_parse u_parse (
       .clk              (clk),
@@ -126,6 +150,7 @@ module hb_ing (
       .ing_beat_dest    (s_axis_tdest),
       .cfg_class        (cfg_class),
       .ctab_active_m    (ctab_active_m),
+      .cfg_soft         (cfg_soft),
       .ing_header_s1    (ing_header_s1),
       .ing_last_s1      (ing_last_s1),
       .ing_stream_s1    (ing_stream_s1),
@@ -134,6 +159,10 @@ module hb_ing (
       .ing_word_s1      (ing_word_s1),
       .ing_raw_s1       (ing_raw_s1),
       .ing_raw_pkt_s1   (ing_raw_pkt_s1),
+      .ing_soft_s1      (ing_soft_s1),
+      .ing_code_s1      (ing_code_s1),
+      .ing_code_word_s1 (ing_code_word_s1),
+      .ing_code_data_s1 (ing_code_data_s1),
       .ing_fmt_code_s1  (ing_fmt_code_s1),
       .ing_fmt_detail_s1(ing_fmt_detail_s1)
   );
@@ -227,6 +256,7 @@ module hb_ing (
   wire                 pkt_gap_ok = ing_header_s1 ? hdr_gap_ok : ing_pkt_gap_ok;
   wire                 pkt_room = ing_header_s1 ? hdr_room : ing_pkt_room;
   wire [  ROUND_W-1:0] pkt_round = ing_header_s1 ? hdr_round : ing_pkt_round;
+  wire [HB_RING_W-1:0] pkt_slot = ing_header_s1 ? hdr_slot : ing_pkt_slot;
   wire [ HB_SEQ_W-1:0] pkt_seq = ing_header_s1 ? ing_seq_s1 : ing_pkt_seq;
   wire [    GAP_W-1:0] pkt_gap_small = pkt_gap[GAP_W-1:0];
 
@@ -561,5 +591,37 @@ module hb_ing (
   assign synram_we    = !ing_rd_valid_s1 && ing_wr_s1;
   assign synram_addr  = ing_rd_valid_s1 ? ing_rd_addr_s1 : ing_wr_addr_s1;
   assign synram_wdata = ing_wr_data_s1;
+
+  // code ring
+  wire code_accept = accept && ing_soft_s1;
+
+  hb_ing_code u_code (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ing_code_s1       (ing_code_s1),
+      .ing_code_word_s1  (ing_code_word_s1),
+      .ing_code_data_s1  (ing_code_data_s1),
+      .code_accept       (code_accept),
+      .code_accept_stream(ing_stream_s1),
+      .code_accept_slot  (pkt_slot),
+      .cfg_epoch         (cfg_epoch),
+      .cfg_class         (cfg_class),
+      .ctab_active_m     (ctab_active_m),
+      .st_stored         (st_stored),
+      .st_missing        (st_missing),
+      .code_rd_valid     (code_rd_valid),
+      .code_rd_ready     (code_rd_ready),
+      .code_rd_stream    (code_rd_stream),
+      .code_rd_epoch     (code_rd_epoch),
+      .code_rd_slot      (code_rd_slot),
+      .code_rsp_valid    (code_rsp_valid),
+      .code_rsp_data     (code_rsp_data),
+      .code_rsp_tag_err  (code_rsp_tag_err),
+      .coderam_en        (coderam_en),
+      .coderam_we        (coderam_we),
+      .coderam_addr      (coderam_addr),
+      .coderam_wdata     (coderam_wdata),
+      .coderam_rdata     (coderam_rdata)
+  );
 
 endmodule

@@ -58,6 +58,7 @@ module hb_top (
   wire [                HB_NUM_STREAMS-1:0] cfg_disable_pulse;
   wire [     HB_NUM_STREAMS*HB_EPOCH_W-1:0] cfg_epoch;
   wire [     HB_NUM_STREAMS*HB_CLASS_W-1:0] cfg_class;
+  wire [                HB_NUM_STREAMS-1:0] cfg_soft;
   wire [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] cfg_weight;
   wire [      HB_NUM_STREAMS*HB_ITER_W-1:0] cfg_cap;
   wire [       HB_NUM_STREAMS*HB_SOL_W-1:0] cfg_solutions;
@@ -140,6 +141,24 @@ module hb_top (
   wire [                 HB_SYN_ADDR_W-1:0] synram_addr;
   wire [                     HB_WORD_W-1:0] synram_wdata;
   wire [                     HB_WORD_W-1:0] synram_rdata;
+
+  // code ring
+  wire                                      code_rd_valid;
+  wire [                   HB_STREAM_W-1:0] code_rd_stream;
+  wire [                    HB_EPOCH_W-1:0] code_rd_epoch;
+  wire [                     HB_RING_W-1:0] code_rd_slot;
+  // read by the context manager once it loads codes
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                      code_rd_ready;
+  wire                                      code_rsp_valid;
+  wire [                 HB_CODE_ROW_W-1:0] code_rsp_data;
+  wire                                      code_rsp_tag_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                      coderam_en;
+  wire                                      coderam_we;
+  wire [                HB_CODE_ADDR_W-1:0] coderam_addr;
+  wire [                 HB_CODE_ROW_W-1:0] coderam_wdata;
+  wire [                 HB_CODE_ROW_W-1:0] coderam_rdata;
 
   // dispatch
   wire                                      disp_valid;
@@ -314,6 +333,7 @@ module hb_top (
       .cfg_disable_pulse(cfg_disable_pulse),
       .cfg_epoch        (cfg_epoch),
       .cfg_class        (cfg_class),
+      .cfg_soft         (cfg_soft),
       .cfg_weight       (cfg_weight),
       .cfg_cap          (cfg_cap),
       .cfg_solutions    (cfg_solutions),
@@ -365,6 +385,7 @@ module hb_top (
       .cfg_epoch       (cfg_epoch),
       .cfg_class       (cfg_class),
       .ctab_active_m   (ctab_active_m),
+      .cfg_soft        (cfg_soft),
       .halt_set        (ing_halt_set),
       .ing_halted      (ing_halted),
       .win_valid       (win_valid),
@@ -389,6 +410,19 @@ module hb_top (
       .synram_addr     (synram_addr),
       .synram_wdata    (synram_wdata),
       .synram_rdata    (synram_rdata),
+      .code_rd_valid   (code_rd_valid),
+      .code_rd_ready   (code_rd_ready),
+      .code_rd_stream  (code_rd_stream),
+      .code_rd_epoch   (code_rd_epoch),
+      .code_rd_slot    (code_rd_slot),
+      .code_rsp_valid  (code_rsp_valid),
+      .code_rsp_data   (code_rsp_data),
+      .code_rsp_tag_err(code_rsp_tag_err),
+      .coderam_en      (coderam_en),
+      .coderam_we      (coderam_we),
+      .coderam_addr    (coderam_addr),
+      .coderam_wdata   (coderam_wdata),
+      .coderam_rdata   (coderam_rdata),
       .ing_drop        (ing_drop),
       .ing_sync_lost   (ing_sync_lost),
       .ing_err_valid   (ing_err_valid),
@@ -410,6 +444,32 @@ module hb_top (
       .ram_bmask({HB_WORD_W{1'b1}}),
       .ram_rdata(synram_rdata)
   );
+
+  // code ring banks
+  genvar bank;
+  generate
+    for (bank = 0; bank < HB_CODE_BANKS; bank = bank + 1) begin : g_coderam
+      hb_ram_1p #(
+          .WORDS (HB_CODE_BANK_WORDS),
+          .WIDTH (HB_WORD_W),
+          .ADDR_W(HB_CODE_ADDR_W)
+      ) u_coderam (
+          .clk      (clk),
+          .ram_en   (coderam_en),
+          .ram_we   (coderam_we),
+          .ram_addr (coderam_addr),
+          .ram_wdata(coderam_wdata[bank*HB_WORD_W+:HB_WORD_W]),
+          .ram_bmask({HB_WORD_W{1'b1}}),
+          .ram_rdata(coderam_rdata[bank*HB_WORD_W+:HB_WORD_W])
+      );
+    end
+  endgenerate
+
+  // The context manager does not read codes yet, so the port stays idle.
+  assign code_rd_valid  = 1'b0;
+  assign code_rd_stream = {HB_STREAM_W{1'b0}};
+  assign code_rd_epoch  = {HB_EPOCH_W{1'b0}};
+  assign code_rd_slot   = {HB_RING_W{1'b0}};
 
   // code tables
   hb_ctab u_ctab (
