@@ -9,6 +9,9 @@ module hb_ing_chk (
     input logic         s_axis_tlast,
     input logic [  3:0] s_axis_tdest,
     input logic [ 15:0] cfg_enabled,
+    input logic [ 15:0] cfg_soft,
+    input logic [ 31:0] cfg_class,
+    input logic [ 31:0] ctab_active_m,
     input logic [ 15:0] cfg_enable_pulse,
     input logic [127:0] cfg_epoch,
     input logic         syn_rd_valid,
@@ -36,10 +39,25 @@ module hb_ing_chk (
     input logic [  3:0] release_stream,
     input logic [  7:0] release_epoch,
     input logic [ 79:0] st_count,
+    input logic [255:0] st_stored,
+    input logic [255:0] st_missing,
+    input logic         code_rd_valid,
+    input logic         code_rd_ready,
+    input logic [  3:0] code_rd_stream,
+    input logic [  7:0] code_rd_epoch,
+    input logic [  3:0] code_rd_slot,
+    input logic         code_rsp_valid,
+    input logic [575:0] code_rsp_data,
+    input logic         code_rsp_tag_err,
+    input logic         coderam_en,
+    input logic         coderam_we,
+    input logic         code_accept,
+    input logic [  3:0] pkt_slot,
     input logic         ing_drop,
     input logic         ing_err_valid,
     input logic [  4:0] ing_err_code
 );
+  `include "hb_defs.vh"
 
   localparam logic [4:0] ERR_GAP = 5'd4;
 
@@ -208,6 +226,127 @@ module hb_ing_chk (
   a_drop_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_drop |-> ing_err_valid && (ing_err_code != ERR_GAP));
+
+  // code read port
+  logic code_rd_fire;
+
+  assign code_rd_fire = code_rd_valid && code_rd_ready;
+
+  a_code_rd_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_rd_valid && !code_rd_ready |=> code_rd_valid);
+
+  a_code_rd_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) code_rd_valid && !code_rd_ready |=> $stable(
+      code_rd_stream
+  ) && $stable(
+      code_rd_epoch
+  ) && $stable(
+      code_rd_slot
+  ));
+
+  a_code_rsp_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_rd_fire |-> ##HB_CODE_RD_LAT code_rsp_valid);
+
+  a_code_rsp_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) code_rsp_valid |-> $past(
+      code_rd_fire, HB_CODE_RD_LAT
+  ));
+
+  // A read fails its tag exactly when the slot is not stored or the epoch is
+  // not the stream's, both seen at the request, and a failed read is all zero.
+  logic code_rd_tag_ok;
+
+  assign code_rd_tag_ok = st_stored[{code_rd_stream, code_rd_slot}] &&
+      (cfg_epoch[code_rd_stream*8+:8] == code_rd_epoch);
+
+  a_code_tag_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_rd_fire |-> ##HB_CODE_RD_LAT code_rsp_tag_err == $past(
+      !code_rd_tag_ok, HB_CODE_RD_LAT
+  ));
+
+  a_code_tag_err_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_rsp_tag_err |-> code_rsp_valid && (code_rsp_data == '0));
+
+  // A read never meets the write of an accepted packet at the banks.
+  a_code_bank_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coderam_en && coderam_we |-> !$past(code_rd_fire));
+
+  a_code_write_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coderam_en && coderam_we |-> $past(code_accept, 2));
+
+  // Codes of every accepted soft packet, collected from the input beats, and
+  // the row a read of each slot must return.
+  logic [  3:0] in_stream;
+  logic [  7:0] in_index;
+  logic         in_header;
+  logic [  7:0] in_m;
+  logic         in_soft;
+  logic [575:0] in_row;
+  logic [575:0] code_expect [256];
+  logic [  7:0] rd_m;
+  logic [575:0] rd_expect;
+
+  function automatic logic [7:0] class_m(logic [3:0] stream);
+    logic [1:0] cls;
+    cls = cfg_class[stream*2+:2];
+    return ctab_active_m[cls*8+:8];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_header <= 1'b1;
+      in_index  <= '0;
+    end else if (s_axis_tvalid && s_axis_tready) begin
+      in_header <= s_axis_tlast;
+      in_index  <= in_header ? 8'd1 : in_index + 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axis_tvalid && s_axis_tready) begin
+      if (in_header) begin
+        in_stream <= s_axis_tdata[3:0];
+        in_m      <= class_m(s_axis_tdata[3:0]);
+        in_soft   <= cfg_soft[s_axis_tdata[3:0]];
+        in_row    <= '0;
+      end else if (in_soft) begin
+        for (int c = 0; c < 144; c++) begin
+          int hard_beats;
+          hard_beats = (int'(in_m) + 63) / 64;
+          if ((c < int'(in_m)) && (int'(in_index) == 1 + hard_beats + c / 16)) begin
+            in_row[4*c+:4] <= s_axis_tdata[4*(c%16)+:4];
+          end
+        end
+      end
+    end
+  end
+
+  // The packet's last beat is still in the parser's input register at the
+  // accept, one cycle after the input port took it, so in_row holds the whole
+  // packet by then.
+  always_ff @(posedge clk) begin
+    if (code_accept) code_expect[{in_stream, pkt_slot}] <= in_row;
+  end
+
+  assign rd_m = class_m(code_rd_stream);
+
+  always_comb begin
+    rd_expect = code_expect[{code_rd_stream, code_rd_slot}];
+    if (st_missing[{code_rd_stream, code_rd_slot}]) rd_expect = '0;
+    for (int c = 0; c < 144; c++) if (c >= ((int'(rd_m) + 15) / 16) * 16) rd_expect[4*c+:4] = 4'd0;
+  end
+
+  a_code_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_rd_fire && code_rd_tag_ok |-> ##HB_CODE_RD_LAT code_rsp_data == $past(
+      rd_expect, HB_CODE_RD_LAT
+  ));
 
 endmodule
 
