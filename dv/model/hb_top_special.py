@@ -136,6 +136,102 @@ def scenario_packet_errors(spec):
     return out, summary, frames
 
 
+def scenario_soft_packets(spec):
+    """Soft and hard round packets on soft and hard streams, as raw packets at fixed cycles."""
+    host = Host()
+    tables = tv.ClassTables()
+    classes = {c["class"]: tv.program_class(host, tables, c["class"], c) for c in spec["classes"]}
+    streams = {s["stream"]: s for s in spec["streams"]}
+
+    mode = sum(1 << stream for stream, sspec in streams.items() if sspec["soft"])
+    host.write(tv.REG_INPUT_MODE, mode)
+    host.read(tv.REG_INPUT_MODE, mode)
+    models = {}
+    for stream, sspec in streams.items():
+        tv.configure_stream(host, stream, sspec, tv.MAX_PERIOD)
+        models[stream] = hs.StreamModel(stream, classes[sspec["class"]].m, soft=sspec["soft"])
+        models[stream].enable()
+        tv.enable_stream(host, stream, models[stream])
+
+    rng = np.random.default_rng(spec.get("noise_seed", 1))
+    cycle = host.cycles + PROGRAM_MARGIN
+    lines = []
+    errors = []
+    frames = []
+    outcomes = []
+
+    def send(stream, packet):
+        nonlocal cycle
+        lines.append(tv.packet_line(cycle, packet))
+        cycle += PACKET_SPACING
+        found = models[stream].accept(packet)
+        errors.extend(found)
+        outcomes.append(f"{stream}:{packet.seq}:{len(packet.beats)}:"
+                        f"{','.join(str(code) for code, _, _ in found) or 'ok'}")
+        code_class = classes[streams[stream]["class"]]
+        _decode_all(models[stream], code_class, streams[stream], frames)
+
+    # Each stream's script is a list of steps: a round as its own mode wants it,
+    # or one malformed packet (the other mode's length, one beat too many, a
+    # stray TDEST on the last beat).
+    state = {stream: np.zeros(classes[sspec["class"]].n, dtype=np.uint8)
+             for stream, sspec in streams.items()}
+
+    def packet_for(stream, seq, kind):
+        sspec = streams[stream]
+        code_class = classes[sspec["class"]]
+        m = code_class.m
+        if kind == "round":
+            state[stream] ^= (rng.random(code_class.n) < spec.get("p", 0.01)).astype(np.uint8)
+        raw = ((code_class.code.h() @ state[stream]) & 1).astype(np.uint8)
+        codes = rng.integers(0, 16, m, dtype=np.uint8)
+        soft = sspec["soft"]
+        if kind == "other_mode":
+            soft = not soft
+        packet = hs.round_packet(stream, seq, raw, m, sspec.get("padding_ones", False),
+                                 codes if soft else None)
+        if kind == "long":
+            packet = hs.Packet(packet.beats + [(stream, 0x0123456789ABCDEF)], len(packet.beats))
+        elif kind == "stray_tdest":
+            tdest, data = packet.beats[-1]
+            packet.beats[-1] = ((tdest + 1) & 0xF, data)
+        return packet
+
+    steps = max(len(sspec["script"]) for sspec in streams.values())
+    for step in range(steps):
+        for stream, sspec in streams.items():
+            if step < len(sspec["script"]):
+                seq, kind = sspec["script"][step]
+                send(stream, packet_for(stream, seq, kind))
+
+    for stream, model in models.items():
+        if not model.codes or len(model.codes) != len(model.events):
+            raise ScenarioError(f"stream {stream} stored no round")
+    if not any(code == hs.ERR_BAD_LENGTH for code, _, _ in errors):
+        raise ScenarioError("no packet was refused for its length")
+    if len(errors) > tv.MAX_LOG:
+        raise ScenarioError("more log entries than the log holds")
+
+    dropped = sum(1 for code, _, _ in errors if code != hs.ERR_GAP)
+    tail = Host()
+    tail.wait(cycle - host.cycles + spec.get("settle", 20000))
+    tail.read(tv.REG_DROPPED, dropped)
+    tail.read(tv.REG_ERRLOG_LEVEL, len(errors), 0x11F)
+    tail.read(tv.REG_IRQ_STATUS, tv.irq_expected(errors, frames), tv.IRQ_CHECKED)
+    tail.read(tv.REG_INPUT_MODE, mode)
+    for stream in streams:
+        windows = sum(1 for frame in frames if frame.stream == stream)
+        tail.read(tv.count_reg(stream, tv.CREG_WINDOWS), windows)
+
+    out = [f"# {spec.get('title', 'soft packets')}"] + host.lines + lines + tail.lines
+    out += _frames_lines(frames)
+    out += [tv.err_line(e) for e in errors]
+    out.append(f"DONE_AFTER {host.cycles + tail.cycles + 2000}")
+    summary = [f"{len(outcomes)} packets, {len(frames)} frames, {len(errors)} log entries, "
+               f"{dropped} dropped", "outcomes " + " ".join(outcomes)]
+    return out, summary, frames
+
+
 def scenario_class_rewrite(spec):
     """New priors committed while another stream's window still holds the old copy."""
     host = Host()
@@ -460,6 +556,7 @@ def scenario_stale_schedule(spec):
 
 tv.SCENARIOS.update({
     "packet_errors": scenario_packet_errors,
+    "soft_packets": scenario_soft_packets,
     "class_rewrite": scenario_class_rewrite,
     "refused_graph": scenario_refused_graph,
     "stale_schedule": scenario_stale_schedule,
