@@ -615,6 +615,89 @@ round's previous raw syndrome stands in, so its events are zero, and its
 erasure flag is set. Ingest never back-pressures the shared input for one
 stream's reason.
 
+Code ring
+^^^^^^^^^
+
+A soft stream's confidence codes are kept in a code ring beside the event
+ring. It has the same slots (stream, round mod 16), and the same stored and
+missing flags, so release, the epoch tag and the owner check work for codes
+exactly as for events. The ring is nine single-port 256x64 banks behind
+``hb_ram_1p``. Bank j holds confidence word j (the codes of checks 16j to
+16j+15) at address 16 stream + slot, so one bank cycle reads or writes a
+whole round. Three 1024x64 banks would save 0.05 mm2 of the 0.84 mm2 but need
+three cycles per round.
+
+The parser stages the confidence words of a packet in flops as they arrive,
+with the codes of checks at or above m cleared. When the packet is accepted
+the whole round is written into the nine banks in one cycle, two cycles
+after the accept, and a dropped packet leaves the banks untouched. A missing
+round of a gap is not written. Its slot is stored and marked missing like
+its events, so a read of it passes the tag check and returns zero codes.
+Hard streams never write the code ring, and their input and event ring
+timing does not depend on it.
+
+``hb_ctx`` reads a whole round per request on the code port, which mirrors
+the syndrome read port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``code_rd_valid``, ``code_rd_ready``
+     - in, out
+     - request handshake
+   * - ``code_rd_stream[3:0]``, ``code_rd_epoch[7:0]``, ``code_rd_slot[3:0]``
+     - in
+     - owner and ring slot of the round
+   * - ``code_rsp_valid``
+     - out
+     - answer, exactly ``HB_CODE_RD_LAT`` = 3 cycles after the request is taken
+   * - ``code_rsp_data[575:0]``
+     - out
+     - code of check c in bits ``[4c+3:4c]``, zero for checks in words at or
+       above ceil(m/16) and for a missing round
+   * - ``code_rsp_tag_err``
+     - out
+     - the slot was not stored or the epoch was not the stream's when the
+       request was taken, with the data all zero
+
+The port takes a request in every cycle except the one after a soft packet's
+accept, so that a read never meets the round's write at the banks. A soft
+packet is at least 3 beats long (the header, one syndrome beat and one
+confidence beat) and 13 at full size, and soft accepts are at least that
+many cycles apart. With requests offered in every cycle and the input
+saturated at one beat per cycle by soft packets of B beats, at most
+ceil(L/B) of any L cycles refuse a request, so R reads are all taken within
+the smallest L with L - ceil(L/B) >= R, and the last answer comes 3 cycles
+after the last read is taken. Counting the first request's cycle as 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reads
+     - Last answer, full-size soft packets (B = 13)
+     - Last answer, shortest soft packets (B = 3)
+   * - one soft load, no input
+     - 8
+     - cycle 10
+     - cycle 10
+   * - one soft load, saturated input
+     - 8
+     - cycle 11 (L = 9)
+     - cycle 14 (L = 12)
+   * - four soft loads together, saturated input
+     - 32
+     - cycle 37 (L = 35)
+     - cycle 50 (L = 48)
+
+A soft load alone so gets its codes well inside a save alone (80 cycles),
+and four soft loads together get theirs in about a quarter of the load
+allowance, in parallel with their syndrome reads, which the code port does
+not touch.
+
 Code tables
 ~~~~~~~~~~~
 

@@ -116,6 +116,27 @@ interleaved. ``s_axis_tdest`` holds the stream ID on every beat.
 m is the base check count of the class that the stream selects, so a full
 size round is 4 beats. ``s_axis_tlast`` is set on the last beat.
 
+A stream whose bit in ``INPUT_MODE`` is set takes soft round packets. These
+have the same header and syndrome beats, followed by ceil(m/16) confidence
+beats that give each check the 4-bit confidence code of its readout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - 1 + ceil(m/64) + j
+     - ``[4i+3:4i]``
+     - code of base check 16j + i, with codes of checks at or above m ignored
+
+A full-size soft round is 13 beats (the header, 3 syndrome beats and 9
+confidence beats), and ``s_axis_tlast`` is set on the last confidence beat.
+For example, a soft stream of a class with m = 36 sends 5 beats: the header,
+one syndrome beat and three confidence beats, where codes 36 to 47 of the
+last beat are ignored. The mode is looked up at the header together with the
+class.
+
 Input processing
 ~~~~~~~~~~~~~~~~
 
@@ -152,7 +173,9 @@ modulo 65,536. Let g be the received number minus the expected one, modulo
    * - ``s_axis_tdest`` differs from the header's stream on any beat
      - packet dropped
      - ``BAD_TDEST`` (detail: TDEST of the first differing beat)
-   * - ``s_axis_tlast`` not exactly on beat ceil(m/64)
+   * - ``s_axis_tlast`` not exactly on the stream's last beat, which is beat
+       ceil(m/64) for a hard stream and beat ceil(m/64) + ceil(m/16) for a
+       soft one
      - packet dropped up to and including the beat with ``s_axis_tlast``
      - ``BAD_LENGTH`` (detail: beats received, at most 255)
    * - ring has no room
@@ -164,9 +187,11 @@ also counts in the ``DROPPED`` register. One packet gives at most one entry,
 for the first case that applies in this order: bad length, bad TDEST,
 disabled, halted, sync lost, ring full, gap. The detail of ``BAD_LENGTH``
 counts the beats from the header to the beat with ``s_axis_tlast``, both
-included. A packet is decided on its last beat with the stream state looked
-up at its header, and a packet during which its stream is enabled or
-disabled is dropped as ``DISABLED``.
+included, so a hard round packet of full size on a soft stream is logged
+with detail 4 and a soft one on a hard stream with detail 13. A packet is
+decided on its last beat with the stream state looked up at its header, and
+a packet during which its stream is enabled or disabled is dropped as
+``DISABLED``.
 
 ``s_axis_tready`` never depends on the state of a stream. It may be low in a
 cycle in which the syndrome SRAM serves an engine load, and an input beat
@@ -175,7 +200,9 @@ waits for at most 3 cycles for it.
 A stream's ring holds 16 rounds. A window of the stream is ready when its 8
 rounds are stored, and window w covers rounds 4w to 4w+7 counted from the
 first round after enable. Rounds 4w to 4w+3 are released when window w is
-committed. With rounds at the programmed period the ring never holds more
+committed. The codes of a soft round are kept in the same ring slot and
+released with it. The codes of a missing round read as zero, and its erasure
+flag makes them unused. With rounds at the programmed period the ring never holds more
 than 12 rounds.
 
 Correction output
