@@ -241,7 +241,10 @@ assertions, and a failing one fails the test.
      - input port, ring read port, one SRAM access per cycle, ring occupancy
        and releases, windows in order from 0 after enable, every dropped
        packet logged and never as a gap, the announcement lag equal to the
-       cycles since the ready time
+       cycles since the ready time, and on the code read port the fixed
+       latency, the tag-error rule, no read beside a bank write and each
+       round's codes as the input beats gave them. The code port checks hold
+       vacuously while ``hb_top`` keeps the port idle.
    * - ``hb_ctab_chk``
      - ``hb_ctab``
      - reference masks, no write into a referenced copy, commit busy until
@@ -529,6 +532,16 @@ Tests
        number that halt their streams, a halted stream, a full ring and a
        gap, with the ``DROPPED`` count and ``SSTATUS`` (review entry 5).
      - I: Input processing
+     - runs in ``make test``
+   * - ``top_soft_packets``
+     - Soft round packets on two soft streams (full size, and m = 36 with
+       every bit and code above m set), with a gap, a stray TDEST and a long
+       packet, hard packets on the soft streams and soft packets on two hard
+       streams, each refused as ``BAD_LENGTH`` with the beats received, the
+       error log, ``DROPPED``, ``INPUT_MODE`` and the windows of every
+       stream. The soft windows decode with the class priors, so the frames
+       do not check the codes.
+     - I: Syndrome input, Input processing
      - runs in ``make test``
    * - ``top_class_rewrite``
      - New priors committed while another stream's window holds the old
@@ -1852,7 +1865,7 @@ waits at present.
 Formal proofs
 -------------
 
-``make formal`` proves six small units with SymbiYosys and then runs each
+``make formal`` proves seven small units with SymbiYosys and then runs each
 proof's harness in Verilator under random stimulus. A harness in
 ``dv/formal`` instantiates the unit, leaves its inputs free and holds a
 reference written from the specifications, not from the RTL. Yosys reads the
@@ -1906,6 +1919,15 @@ The harnesses assume the following.
   of a pass, which also means the base case never reaches the end of a pass
   and a fault shows up as an induction failure. The graph comparison with the
   active copies (``check_differs``) is not proved.
+* ``hb_ing_code`` sees soft accepts at least three cycles apart with no
+  confidence word in the two cycles after an accept, as the parser gives
+  them (M: Code ring). The owner flags, epochs and class sizes are free in
+  every cycle. One bit of one bank address, picked freely and held, stands
+  for the nine banks, and every other bank bit reads as anything. The
+  harness knows the tracked bit once the input has given its word since
+  reset. Supporting invariants tie the tracked bit to the stage and to the
+  pending write, so they name internal signals, and the induction closes at
+  depth 2.
 * ``hb_sched_select`` follows the rules in ``dv/formal/hb_sched_rules.svh``,
   a file of its own so that it can follow a change of M: Dispatch. Classes
   are 0 to 2 (2 urgent, 1 eligible, 0 any other), and a stream has a debt
@@ -1982,6 +2004,16 @@ shared machine at a load average of about 15, so they are upper bounds.
      - k-induction, 5
      - smtbmc bitwuzla
      - proved, 117 s
+   * - ``hb_ing_code``
+     - An answer exactly ``HB_CODE_RD_LAT`` cycles after every taken request
+       and none otherwise, a tag error exactly when the owner check failed at
+       the request with all data zero, no read beside a bank write, a request
+       refused only in the cycle after an accept, a cleared bit for a missing
+       round or unused word, and the input's bit of the last accepted packet
+       for the slot otherwise.
+     - k-induction, 6
+     - smtbmc yices
+     - proved, 15 s (run alone)
 
 The random runs in the same ``make formal`` all passed.
 
@@ -2017,6 +2049,11 @@ The random runs in the same ``make formal`` all passed.
      - Sixteen candidates with narrow or wide deadline and debt spreads,
        so that ties are common, 100,000 cycles.
      - 99,998 picks, 33,509 in the lowest class
+   * - ``hb_ing_code_fv_tb``
+     - Packets of 1 to 9 code words on two streams, reads in three of four
+       cycles with random owner flags, a wrong epoch in one read of 20, and
+       class changes, 100,000 cycles.
+     - 8,352 bank writes, 68,855 reads, 1,037 tracked bits checked
 
 Mutants
 -------

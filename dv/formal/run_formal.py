@@ -28,6 +28,7 @@ PROOFS = [
     ("cmt_arb_cover", "hb_cmt_arb.sby", "cover"),
     ("fifo_depth4", "hb_fifo.sby", "depth4"),
     ("fifo_depth3", "hb_fifo.sby", "depth3"),
+    ("ing_code", "hb_ing_code.sby", "prove"),
 ]
 
 # random runs: harness, design files, include folders
@@ -38,6 +39,7 @@ SIMS = [
     ("hb_sched_select", ["rtl/top/hb_sched_select.v"], ["rtl/include", "dv/formal"]),
     ("hb_cmt_arb", ["rtl/top/hb_cmt_arb.v"], ["rtl/include"]),
     ("hb_fifo", ["rtl/lib/hb_fifo.v"], []),
+    ("hb_ing_code", ["rtl/top/hb_ing_code.v"], ["rtl/include"]),
 ]
 
 
