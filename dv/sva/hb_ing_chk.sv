@@ -273,12 +273,14 @@ module hb_ing_chk (
 
   // A read never meets the write of an accepted packet at the banks.
   a_code_bank_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      coderam_en && coderam_we |-> !$past(code_rd_fire));
+  assert property (@(posedge clk) disable iff (!rst_n) coderam_en && coderam_we |-> !$past(
+      code_rd_fire
+  ));
 
   a_code_write_after_accept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      coderam_en && coderam_we |-> $past(code_accept, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) coderam_en && coderam_we |-> $past(
+      code_accept, 2
+  ));
 
   // Codes of every accepted soft packet, collected from the input beats, and
   // the row a read of each slot must return.
@@ -288,7 +290,7 @@ module hb_ing_chk (
   logic [  7:0] in_m;
   logic         in_soft;
   logic [575:0] in_row;
-  logic [575:0] code_expect [256];
+  logic [575:0] code_expect[256];
   logic [  7:0] rd_m;
   logic [575:0] rd_expect;
 
