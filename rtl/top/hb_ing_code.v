@@ -156,11 +156,12 @@ module hb_ing_code (
     end
   end
 
-  reg [HB_CODE_ROW_W-1:0] rsp_mask;
+  reg     [HB_CODE_ROW_W-1:0] rsp_mask;
+  integer                     bank;
 
   always @(*) begin
-    for (word = 0; word < HB_CODE_BANKS; word = word + 1) begin
-      rsp_mask[word*HB_WORD_W+:HB_WORD_W] = {HB_WORD_W{ing_code_rsp_keep_s3[word]}};
+    for (bank = 0; bank < HB_CODE_BANKS; bank = bank + 1) begin
+      rsp_mask[bank*HB_WORD_W+:HB_WORD_W] = {HB_WORD_W{ing_code_rsp_keep_s3[bank]}};
     end
   end
 
