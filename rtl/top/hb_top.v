@@ -58,12 +58,12 @@ module hb_top (
   wire [                HB_NUM_STREAMS-1:0] cfg_disable_pulse;
   wire [     HB_NUM_STREAMS*HB_EPOCH_W-1:0] cfg_epoch;
   wire [     HB_NUM_STREAMS*HB_CLASS_W-1:0] cfg_class;
-  wire [                HB_NUM_STREAMS-1:0] cfg_soft;
   wire [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] cfg_weight;
   wire [      HB_NUM_STREAMS*HB_ITER_W-1:0] cfg_cap;
   wire [       HB_NUM_STREAMS*HB_SOL_W-1:0] cfg_solutions;
   wire [    HB_NUM_STREAMS*HB_PERIOD_W-1:0] cfg_period;
   wire [      HB_NUM_STREAMS*HB_SEED_W-1:0] cfg_seed;
+  wire [                HB_NUM_STREAMS-1:0] cfg_soft;
 
   // code tables
   wire                                      host_req_valid;
@@ -333,12 +333,12 @@ module hb_top (
       .cfg_disable_pulse(cfg_disable_pulse),
       .cfg_epoch        (cfg_epoch),
       .cfg_class        (cfg_class),
-      .cfg_soft         (cfg_soft),
       .cfg_weight       (cfg_weight),
       .cfg_cap          (cfg_cap),
       .cfg_solutions    (cfg_solutions),
       .cfg_period       (cfg_period),
       .cfg_seed         (cfg_seed),
+      .cfg_soft         (cfg_soft),
       .stream_active    (stream_active),
       .stream_halted    (ing_halted),
       .host_req_valid   (host_req_valid),
