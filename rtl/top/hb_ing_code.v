@@ -99,8 +99,8 @@ module hb_ing_code (
       (cfg_epoch[code_rd_stream*HB_EPOCH_W+:HB_EPOCH_W] == code_rd_epoch);
   wire rd_keep = rd_tag_ok && !rd_missing[code_rd_slot];
 
-  // Words at or above m are never loaded into the stage by the packet, so
-  // they are cleared on the way out.
+  // Confidence words past a packet's last one are not loaded into the stage
+  // and still hold another packet's codes, so they are cleared on the way out.
   wire [HB_CODE_BANKS-1:0] rd_word_used;
 
   genvar j;
