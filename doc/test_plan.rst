@@ -243,7 +243,8 @@ assertions, and a failing one fails the test.
        packet logged and never as a gap, the announcement lag equal to the
        cycles since the ready time, and on the code read port the fixed
        latency, the tag-error rule, no read beside a bank write and each
-       round's codes as the input beats gave them. The code port checks hold
+       round's codes as the input beats gave them, both in the round written
+       into the banks and in the round read back. The read checks hold
        vacuously while ``hb_top`` keeps the port idle.
    * - ``hb_ctab_chk``
      - ``hb_ctab``

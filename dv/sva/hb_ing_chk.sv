@@ -51,6 +51,8 @@ module hb_ing_chk (
     input logic         code_rsp_tag_err,
     input logic         coderam_en,
     input logic         coderam_we,
+    input logic [  7:0] coderam_addr,
+    input logic [575:0] coderam_wdata,
     input logic         code_accept,
     input logic [  3:0] pkt_slot,
     input logic         ing_drop,
@@ -335,6 +337,30 @@ module hb_ing_chk (
   always_ff @(posedge clk) begin
     if (code_accept) code_expect[{in_stream, pkt_slot}] <= in_row;
   end
+
+  // The round written into the banks is the accepted packet's codes, in the
+  // words the packet fills, which checks the parser's code masks with no read.
+  logic [  7:0] accept_m;
+  logic [575:0] wr_expect;
+  logic [575:0] wr_seen;
+
+  always_ff @(posedge clk) begin
+    if (code_accept) accept_m <= in_m;
+  end
+
+  always_comb begin
+    wr_expect = code_expect[coderam_addr];
+    wr_seen   = coderam_wdata;
+    for (int c = 0; c < 144; c++) begin
+      if (c >= ((int'(accept_m) + 15) / 16) * 16) begin
+        wr_expect[4*c+:4] = 4'd0;
+        wr_seen[4*c+:4]   = 4'd0;
+      end
+    end
+  end
+
+  a_code_write_data :
+  assert property (@(posedge clk) disable iff (!rst_n) coderam_en && coderam_we |-> wr_seen == wr_expect);
 
   assign rd_m = class_m(code_rd_stream);
 
