@@ -245,7 +245,11 @@ assertions, and a failing one fails the test.
      - input port, ring read port, one SRAM access per cycle, ring occupancy
        and releases, windows in order from 0 after enable, every dropped
        packet logged and never as a gap, the announcement lag equal to the
-       cycles since the ready time
+       cycles since the ready time, and on the code read port the fixed
+       latency, the tag-error rule, no read beside a bank write and each
+       round's codes as the input beats gave them, both in the round written
+       into the banks and in the round read back. The read checks hold
+       vacuously while ``hb_top`` keeps the port idle.
    * - ``hb_ctab_chk``
      - ``hb_ctab``
      - reference masks, no write into a referenced copy, commit busy until
@@ -583,6 +587,16 @@ Tests
        number that halt their streams, a halted stream, a full ring and a
        gap, with the ``DROPPED`` count and ``SSTATUS`` (review entry 5).
      - I: Input processing
+     - runs in ``make test``
+   * - ``top_soft_packets``
+     - Soft round packets on two soft streams (full size, and m = 36 with
+       every bit and code above m set), with a gap, a stray TDEST and a long
+       packet, hard packets on the soft streams and soft packets on two hard
+       streams, each refused as ``BAD_LENGTH`` with the beats received, the
+       error log, ``DROPPED``, ``INPUT_MODE`` and the windows of every
+       stream. The soft windows decode with the class priors, so the frames
+       do not check the codes.
+     - I: Syndrome input, Input processing
      - runs in ``make test``
    * - ``top_class_rewrite``
      - New priors committed while another stream's window holds the old
@@ -1983,6 +1997,15 @@ The harnesses assume the following.
   word free in every cycle. The harness builds the six flop words of each
   copy from the table word list (M: Code tables) and compares them, the
   SRAM word and the tag error two cycles after the request.
+* ``hb_ing_code`` sees soft accepts at least three cycles apart with no
+  confidence word in the two cycles after an accept, as the parser gives
+  them (M: Code ring). The owner flags, epochs and class sizes are free in
+  every cycle. One bit of one bank address, picked freely and held, stands
+  for the nine banks, and every other bank bit reads as anything. The
+  harness knows the tracked bit once the input has given its word since
+  reset. Supporting invariants tie the tracked bit to the stage and to the
+  pending write, so they name internal signals, and the induction closes at
+  depth 2.
 * ``hb_sched_select`` follows the rules in ``dv/formal/hb_sched_rules.svh``,
   a file of its own so that it can follow a change of M: Dispatch. Classes
   are 0 to 2 (2 urgent, 1 eligible, 0 any other), and a stream has a debt
@@ -2071,6 +2094,16 @@ average of about 25. The whole ``make formal`` has not been run again.
      - k-induction, 6
      - smtbmc bitwuzla
      - proved, 19 s
+   * - ``hb_ing_code``
+     - An answer exactly ``HB_CODE_RD_LAT`` cycles after every taken request
+       and none otherwise, a tag error exactly when the owner check failed at
+       the request with all data zero, no read beside a bank write, a request
+       refused only in the cycle after an accept, a cleared bit for a missing
+       round or unused word, and the input's bit of the last accepted packet
+       for the slot otherwise.
+     - k-induction, 6
+     - smtbmc yices
+     - proved, 15 s (run alone)
 
 The random runs in the same ``make formal`` all passed.
 
@@ -2111,6 +2144,11 @@ The random runs in the same ``make formal`` all passed.
        contents that change every few dozen cycles, and resets, 100,000
        cycles.
      - 14,175 schedule, 6,196 class and 6,267 soft reads, 35,086 tag errors
+   * - ``hb_ing_code_fv_tb``
+     - Packets of 1 to 9 code words on two streams, reads in three of four
+       cycles with random owner flags, a wrong epoch in one read of 20, and
+       class changes, 100,000 cycles.
+     - 8,352 bank writes, 68,855 reads, 1,037 tracked bits checked
 
 Mutants
 -------

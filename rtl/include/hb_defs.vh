@@ -255,6 +255,11 @@ localparam [10:0] HB_EA_SOFT1 = 11'h0C6;
 localparam [10:0] HB_EA_SOFT2 = 11'h0C7;
 localparam [7:0] HB_ECX_CODE = 8'hC0;
 localparam integer HB_ECX_ROUND_W = 3;
+// code ring: one bank per confidence word, word 16 stream + slot
+localparam integer HB_CODE_BANKS = 9;
+localparam integer HB_CODE_BANK_WORDS = 256;
+localparam integer HB_CODE_ADDR_W = 8;
+localparam integer HB_CODE_RD_LAT = 3;
 
 // CLS0 fields (CLS1 and CLS2 hold gamma entries 0 to 7 and 8 to 15 in bytes)
 localparam integer HB_CLS0_PRIOR_LSB = 0;

@@ -42,6 +42,7 @@ module hb_csr (
     output wire [ 15:0] cfg_disable_pulse,
     output wire [127:0] cfg_epoch,
     output wire [ 31:0] cfg_class,
+    output wire [ 15:0] cfg_soft,
     output wire [ 63:0] cfg_weight,
     output wire [127:0] cfg_cap,
     output wire [ 47:0] cfg_solutions,
@@ -299,6 +300,7 @@ module hb_csr (
   // global registers
   reg [HB_IRQ_W-1:0] irq_status_q;
   reg [HB_IRQ_W-1:0] irq_enable_q;
+  reg [HB_NUM_STREAMS-1:0] input_mode_q;
   reg irq_q;
   reg [DATA_W-1:0] dropped_q;
   reg log_overflow_q;
@@ -672,6 +674,7 @@ module hb_csr (
     if (!rst_n) begin
       irq_status_q   <= {HB_IRQ_W{1'b0}};
       irq_enable_q   <= {HB_IRQ_W{1'b0}};
+      input_mode_q   <= {HB_NUM_STREAMS{1'b0}};
       irq_q          <= 1'b0;
       dropped_q      <= {DATA_W{1'b0}};
       log_overflow_q <= 1'b0;
@@ -681,10 +684,13 @@ module hb_csr (
       log_overflow_q <= (log_overflow_q && !irq_w1c[HB_IRQ_LOG_OVERFLOW]) || log_overflow;
       if (is_global_write && (dec_index_q == GLOBAL_IRQ_ENABLE))
         irq_enable_q <= acc_data_q[HB_IRQ_W-1:0];
+      if (is_global_write && (dec_index_q == GLOBAL_INPUT_MODE))
+        input_mode_q <= acc_data_q[HB_NUM_STREAMS-1:0];
       if (ev_drop && (dropped_q != {DATA_W{1'b1}})) dropped_q <= dropped_q + 1'b1;
     end
   end
 
   assign irq = irq_q;
+  assign cfg_soft = input_mode_q;
 
 endmodule
