@@ -44,6 +44,7 @@ rtl/top/hb_ctx_mem.v
 rtl/top/hb_ctx_portarb.v
 rtl/top/hb_ctx_ports.v
 rtl/top/hb_ctx_report.v
+rtl/top/hb_ctx_restore.v
 rtl/top/hb_ctx_save.v
 rtl/top/hb_ctx_seq.v
 rtl/top/hb_ctx_trunc.v

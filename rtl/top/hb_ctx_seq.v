@@ -87,35 +87,14 @@ module hb_ctx_seq (
 );
   `include "hb_defs.vh"
 
-  localparam integer ExePipe = HB_ECX_RD_LAT + 1;
-  localparam integer DataPipe = ExePipe + 3;
-  localparam integer BankDataW = HB_CTX_BANKS * HB_WORD_W;
-  localparam integer HalfBits = HB_DEC_W - HB_WORD_W;
-  localparam integer RowW = 6;
-  localparam integer GroupW = 3;
-  localparam integer HorizonW = 4;
   localparam integer MiscW = 4;
   localparam integer SynW = 5;
   localparam integer TabW = 2;
   localparam integer SynWords = HB_SYN_WORDS * HB_ROUNDS;
   localparam integer ClassWords = 3;
-  localparam [RowW:0] RowsTotal = HB_VAR_CYCLES[RowW:0];
-  localparam [GroupW-1:0] GroupsTotal = HB_CTX_DEC_GROUPS[GroupW-1:0];
-  localparam [GroupW-1:0] GroupFull = HB_CTX_GROUP_ROWS[GroupW-1:0];
   localparam [SynW-1:0] SynTotal = SynWords[SynW-1:0];
   localparam [TabW-1:0] TabTotal = ClassWords[TabW-1:0];
-  localparam [HB_CTX_OFFSET_W-1:0] OffsetDec = HB_CTX_DEC[HB_CTX_OFFSET_W-1:0];
-  localparam [HB_CTX_OFFSET_W-1:0] OffsetRec = HB_CTX_REC[HB_CTX_OFFSET_W-1:0];
-  localparam [HB_CTX_BANKS-1:0] MaskAll = {HB_CTX_BANKS{1'b1}};
-  localparam [HB_CTX_BANKS-1:0] MaskRecord = {
-    {(HB_CTX_BANKS - HB_CTX_REC_BANKS) {1'b0}}, {HB_CTX_REC_BANKS{1'b1}}
-  };
   localparam [7:0] ClassWordFirst = HB_CTAB_CLS_WORD[7:0];
-  localparam integer CaptureCycles = DataPipe + 1;
-  localparam integer GroupCycles = CaptureCycles + HB_CTX_GROUP_ROWS - 1;
-  localparam [HorizonW-1:0] HorizonCapture = CaptureCycles[HorizonW-1:0];
-  localparam [HorizonW-1:0] HorizonGroup = GroupCycles[HorizonW-1:0];
-  localparam [HorizonW-1:0] HorizonMarg = DataPipe[HorizonW-1:0];
 
   // Window words go out in this order, with the four relay state words of a
   // restore last. The syndrome words fill the other cycles.
@@ -146,11 +125,6 @@ module hb_ctx_seq (
   reg sq_quiet;
   wire sq_stop;
   wire [HB_COPY_W-1:0] sq_copy = sq_win0[HB_WIN0_COPY_LSB+:HB_COPY_W];
-
-  // context record of a restore
-  reg [HB_RESULT_W-1:0] rec_result;
-  reg [HB_WORD_W-1:0] rec_state[0:HB_EA_STATE_WORDS-1];
-  wire [HB_ECX_ROW_W-1:0] dec_base = rec_result[HB_RES_UNCONV_BIT] ? HB_ECX_DEC_UNC : HB_ECX_DEC_SOL;
 
   assign sq_stop = sq_error || sq_quiet;
 
@@ -226,140 +200,43 @@ module hb_ctx_seq (
     end
   end
 
-  // restore bank bids
-  reg rec_granted;
-  reg rec_in;
-  reg [GroupW-1:0] groups_granted;
-  reg [RowW:0] rows_granted;
-  reg [RowW:0] marg_written;
-  reg [RowW:0] dec_written;
-  reg [GroupW-1:0] dec_count;
-  reg [HB_CTX_GROUP_ROWS*HB_DEC_W-1:0] dec_rows;
-  reg [DataPipe:1] pipe_valid;
-  reg [DataPipe:1] pipe_err;
-  reg [HB_CTX_KIND_W-1:0] pipe_kind[1:DataPipe];
-  reg [RowW-1:0] pipe_index[1:DataPipe];
-  integer stage;
-  integer word;
-  integer row;
+  // context reads of a restore
+  wire rec_load;
+  wire rec_in;
+  wire [HB_EA_STATE_WORDS*HB_WORD_W-1:0] rec_state;
+  wire bank_reads_done;
+  wire rows_in;
+  wire pipe_empty;
+  wire ctx_bad;
 
-  wire bank_phase = (sq_state == SqRun) && sq_restore && seq_eng_idle && !sq_stop;
-  wire bank_reads_done = rec_granted && (groups_granted == GroupsTotal) &&
-      (rows_granted == RowsTotal);
-  wire pipe_empty = pipe_valid == {DataPipe{1'b0}};
-  // Drain horizon: cycles until every decision row granted so far is written,
-  // with the marginal rows in between. A group granted now may go once the
-  // horizon ends by its capture, so groups follow each other every six cycles.
-  reg [HorizonW-1:0] dec_horizon;
-  wire dgrp_room = dec_horizon <= HorizonCapture;
-
-  wire [HB_CTX_KIND_W-1:0] bid_kind = !rec_granted ? HB_CTX_KIND_REC :
-      ((groups_granted != GroupsTotal) && dgrp_room) ? HB_CTX_KIND_DGRP : HB_CTX_KIND_MARG;
-  wire bid = bank_phase && !bank_reads_done &&
-      ((bid_kind != HB_CTX_KIND_MARG) || (rows_granted != RowsTotal));
-  wire granted = bid && seq_grant;
-  wire [RowW-1:0] bid_index = (bid_kind == HB_CTX_KIND_DGRP) ?
-      {{(RowW - GroupW) {1'b0}}, groups_granted} : rows_granted[RowW-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_granted    <= 1'b0;
-      groups_granted <= {GroupW{1'b0}};
-      rows_granted   <= {(RowW + 1) {1'b0}};
-      dec_horizon    <= {HorizonW{1'b0}};
-      pipe_valid     <= {DataPipe{1'b0}};
-      pipe_err       <= {DataPipe{1'b0}};
-    end else begin
-      pipe_valid <= {pipe_valid[DataPipe-1:1], granted};
-      pipe_err   <= {pipe_err[DataPipe-1:1], !seq_grant_ok};
-      if (seq_take) begin
-        dec_horizon <= {HorizonW{1'b0}};
-      end else if (granted && (bid_kind == HB_CTX_KIND_DGRP)) begin
-        dec_horizon <= HorizonGroup;
-      end else if (!(granted && (bid_kind == HB_CTX_KIND_MARG) && (dec_horizon > HorizonMarg)) &&
-                   (dec_horizon != {HorizonW{1'b0}})) begin
-        dec_horizon <= dec_horizon - 1'b1;
-      end
-      if (seq_take) begin
-        rec_granted    <= 1'b0;
-        groups_granted <= {GroupW{1'b0}};
-        rows_granted   <= {(RowW + 1) {1'b0}};
-      end else if (granted) begin
-        case (bid_kind)
-          HB_CTX_KIND_REC:  rec_granted <= 1'b1;
-          HB_CTX_KIND_DGRP: groups_granted <= groups_granted + 1'b1;
-          default:          rows_granted <= rows_granted + 1'b1;
-        endcase
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    pipe_kind[1]  <= bid_kind;
-    pipe_index[1] <= bid_index;
-    for (stage = 2; stage <= DataPipe; stage = stage + 1) begin
-      pipe_kind[stage]  <= pipe_kind[stage-1];
-      pipe_index[stage] <= pipe_index[stage-1];
-    end
-  end
-
-  // context data
-  wire arrive = pipe_valid[DataPipe] && !pipe_err[DataPipe];
-  wire arrive_rec = arrive && (pipe_kind[DataPipe] == HB_CTX_KIND_REC);
-  wire arrive_marg = arrive && (pipe_kind[DataPipe] == HB_CTX_KIND_MARG);
-  wire arrive_dgrp = arrive && (pipe_kind[DataPipe] == HB_CTX_KIND_DGRP);
-  wire tag_bad = (mem_rdata[HB_CTX_REC_TAG*HB_WORD_W+HB_WIN0_STREAM_LSB+:HB_STREAM_W] != sq_stream) ||
-      (mem_rdata[HB_CTX_REC_TAG*HB_WORD_W+HB_CTX_TAG_EPOCH_LSB+:HB_EPOCH_W] != sq_epoch);
-  wire ctx_bad = (pipe_valid[DataPipe] && pipe_err[DataPipe]) || (arrive_rec && tag_bad);
-  wire dec_write = !arrive_marg && (dec_count != {GroupW{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_in       <= 1'b0;
-      rec_result   <= {HB_RESULT_W{1'b0}};
-      marg_written <= {(RowW + 1) {1'b0}};
-      dec_written  <= {(RowW + 1) {1'b0}};
-      dec_count    <= {GroupW{1'b0}};
-    end else if (seq_take) begin
-      rec_in       <= 1'b0;
-      marg_written <= {(RowW + 1) {1'b0}};
-      dec_written  <= {(RowW + 1) {1'b0}};
-      dec_count    <= {GroupW{1'b0}};
-    end else begin
-      if (arrive_rec && !tag_bad) begin
-        rec_in     <= 1'b1;
-        rec_result <= mem_rdata[HB_CTX_REC_RESULT*HB_WORD_W+:HB_RESULT_W];
-      end
-      if (arrive_marg) begin
-        marg_written <= marg_written + 1'b1;
-      end
-      if (dec_write) begin
-        dec_written <= dec_written + 1'b1;
-      end
-      if (arrive_dgrp) begin
-        dec_count <= GroupFull;
-      end else if (dec_write) begin
-        dec_count <= dec_count - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (arrive_rec) begin
-      for (word = 0; word < HB_EA_STATE_WORDS; word = word + 1) begin
-        rec_state[word] <= mem_rdata[word*HB_WORD_W+:HB_WORD_W];
-      end
-    end
-    if (arrive_dgrp) begin
-      for (row = 0; row < HB_CTX_GROUP_ROWS; row = row + 1) begin
-        dec_rows[row*HB_DEC_W+:HB_DEC_W] <= {
-          mem_rdata[(2*row+1)*HB_WORD_W+:HalfBits], mem_rdata[2*row*HB_WORD_W+:HB_WORD_W]
-        };
-      end
-    end else if (dec_write) begin
-      dec_rows <= dec_rows >> HB_DEC_W;
-    end
-  end
+  hb_ctx_restore u_restore (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rs_start      (seq_take),
+      .rs_active     ((sq_state == SqRun) && sq_restore && seq_eng_idle && !sq_stop),
+      .rs_stream     (sq_stream),
+      .rs_epoch      (sq_epoch),
+      .rs_bid_valid  (seq_bid_valid),
+      .rs_bid_mask   (seq_bid_mask),
+      .rs_grant      (seq_grant),
+      .rs_grant_ok   (seq_grant_ok),
+      .rs_exe_valid  (seq_exe_valid),
+      .rs_exe_mask   (seq_exe_mask),
+      .rs_exe_offset (seq_exe_offset),
+      .mem_rdata     (mem_rdata),
+      .rs_cx_wr_valid(seq_cx_wr_valid),
+      .rs_cx_wr_row  (seq_cx_wr_row),
+      .rs_cx_wr_data (seq_cx_wr_data),
+      .rs_rec_load   (rec_load),
+      .rs_rec_in     (rec_in),
+      .rs_rec_state  (rec_state),
+      .rs_reads_done (bank_reads_done),
+      .rs_rows_done  (rows_in),
+      .rs_pipe_empty (pipe_empty),
+      .rs_bad        (ctx_bad),
+      .rs_dec_count  (seq_dec_count),
+      .rs_dec_arrive (seq_dec_arrive)
+  );
 
   // window words
   always @(posedge clk or negedge rst_n) begin
@@ -379,7 +256,7 @@ module hb_ctx_seq (
       sq_win0      <= seq_take_win0;
       sq_seed      <= seq_take_seed;
       sq_win_valid <= !seq_take_resume;
-    end else if (arrive_rec && !tag_bad) begin
+    end else if (rec_load) begin
       sq_win0      <= mem_rdata[HB_CTX_REC_WIN0*HB_WORD_W+:HB_WORD_W];
       sq_seed      <= mem_rdata[HB_CTX_REC_WIN1*HB_WORD_W+:HB_SEED_W];
       sq_win_valid <= 1'b1;
@@ -428,7 +305,7 @@ module hb_ctx_seq (
       end
       default: begin
         misc_addr  = HB_EA_STATE + {{(HB_EACC_ADDR_W - MiscW) {1'b0}}, misc_ptr - MiscNew};
-        misc_data  = rec_state[state_index];
+        misc_data  = rec_state[state_index*HB_WORD_W+:HB_WORD_W];
         misc_ready = rec_in && seq_eng_idle;
       end
     endcase
@@ -463,8 +340,7 @@ module hb_ctx_seq (
 
   // sequence
   wire writes_done = (misc_ptr == misc_total) && (syn_ptr == SynTotal);
-  wire rows_done = !sq_restore ||
-      (rec_in && (marg_written == RowsTotal) && (dec_written == RowsTotal));
+  wire rows_done = !sq_restore || rows_in;
   wire finish = (sq_state == SqRun) && !sq_stop && writes_done && rows_done && seq_eng_idle;
   wire load_err = ev_tag_err || (seq_tab_rsp_valid && seq_tab_rsp_tag_err) || ctx_bad;
   wire drained = ev_drained && tab_drained && pipe_empty;
@@ -474,9 +350,9 @@ module hb_ctx_seq (
   // disable has cleared the owner record. Past that point it completes and
   // the scheduler retires the engine.
   wire quiet_abort = sq_restore ? (seq_gone && !bank_reads_done) : (seq_gone || seq_abort_req);
-  reg start_q;
-  reg resume_q;
-  reg own_clr_q;
+  reg  start_q;
+  reg  resume_q;
+  reg  own_clr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -551,26 +427,10 @@ module hb_ctx_seq (
   assign seq_tab_copy = sq_copy;
   assign seq_tab_word = ClassWordFirst + {{(8 - TabW) {1'b0}}, tab_issued};
 
-  assign seq_bid_valid = bid;
-  assign seq_bid_mask = (bid_kind == HB_CTX_KIND_REC) ? MaskRecord : MaskAll;
-  assign seq_exe_valid = pipe_valid[ExePipe] && !pipe_err[ExePipe];
-  assign seq_exe_mask = (pipe_kind[ExePipe] == HB_CTX_KIND_REC) ? MaskRecord : MaskAll;
-  assign seq_exe_offset = (pipe_kind[ExePipe] == HB_CTX_KIND_REC) ? OffsetRec :
-      (pipe_kind[ExePipe] == HB_CTX_KIND_DGRP) ?
-      (OffsetDec + pipe_index[ExePipe]) : pipe_index[ExePipe];
-
   assign seq_wr_valid = wr_valid_q;
   assign seq_wr_addr = wr_addr_q;
   assign seq_wr_data = wr_data_q;
 
-  // Marginal rows go to the engine straight from the registered bank outputs,
-  // and decision rows from the row buffer in the cycles between them.
-  assign seq_cx_wr_valid = arrive_marg || dec_write;
-  assign seq_cx_wr_row = arrive_marg ?
-      (HB_ECX_MARG + {{(HB_ECX_ROW_W - RowW) {1'b0}}, pipe_index[DataPipe]}) :
-      (dec_base + {{(HB_ECX_ROW_W - RowW - 1) {1'b0}}, dec_written});
-  assign seq_cx_wr_data = arrive_marg ? mem_rdata :
-      {{(BankDataW - HB_DEC_W) {1'b0}}, dec_rows[0+:HB_DEC_W]};
   assign seq_start = start_q;
   assign seq_resume = resume_q;
 
@@ -588,7 +448,5 @@ module hb_ctx_seq (
   assign seq_restore = sq_restore;
   assign seq_quiet = sq_quiet;
   assign seq_error = sq_error;
-  assign seq_dec_count = dec_count;
-  assign seq_dec_arrive = arrive_dgrp;
 
 endmodule
