@@ -38,6 +38,7 @@ rtl/top/hb_csr_errq.v
 rtl/top/hb_ctx.v
 rtl/top/hb_ctx_bankarb.v
 rtl/top/hb_ctx_carry.v
+rtl/top/hb_ctx_codes.v
 rtl/top/hb_ctx_engines.v
 rtl/top/hb_ctx_events.v
 rtl/top/hb_ctx_mem.v

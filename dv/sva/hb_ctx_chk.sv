@@ -15,6 +15,7 @@ module hb_ctx_chk (
     input logic [ 15:0] cfg_enable_pulse,
     input logic [ 15:0] cfg_disable_pulse,
     input logic [127:0] cfg_epoch,
+    input logic [ 15:0] cfg_soft,
     input logic         ref_set_valid,
     input logic         tab_rd_valid,
     input logic         tab_rd_ready,
@@ -24,6 +25,11 @@ module hb_ctx_chk (
     input logic         syn_rd_valid,
     input logic [  3:0] syn_rd_stream,
     input logic [  7:0] syn_rd_epoch,
+    input logic         code_rd_valid,
+    input logic         code_rd_ready,
+    input logic [  3:0] code_rd_stream,
+    input logic [  7:0] code_rd_epoch,
+    input logic [  3:0] code_rd_slot,
     input logic [  3:0] eng_wr_valid,
     input logic [ 43:0] eng_wr_addr,
     input logic [  3:0] eng_cx_wr_valid,
@@ -70,6 +76,7 @@ module hb_ctx_chk (
     input logic [ 11:0] mem_bank_en,
     input logic         syn_overrun,
     input logic         tab_overrun,
+    input logic         code_overrun,
     input logic [  3:0] seq_busy,
     input logic [  3:0] seq_restore,
     input logic [  3:0] seq_error,
@@ -94,6 +101,8 @@ module hb_ctx_chk (
   localparam int NewWrites = 29;
   localparam int RestoreWrites = 33;
   localparam int RestoreRows = 72;
+  localparam int SoftWrites = 3;
+  localparam int CodeRows = 8;
   localparam int RdLatency = 3;
   localparam int TruncBit = 19;
   localparam int UnconvBit = 16;
@@ -102,6 +111,9 @@ module hb_ctx_chk (
   localparam logic [1:0] StateStopped = 2'd3;
   localparam logic [10:0] AddrSynFirst = 11'h0A0;
   localparam logic [10:0] AddrClsLast = 11'h0C4;
+  localparam logic [10:0] AddrSoftLast = 11'h0C7;
+  localparam logic [7:0] RowCodeFirst = 8'hC0;
+  localparam logic [7:0] RowCodeLast = 8'hC7;
   localparam logic [7:0] RowDecFirst = 8'h40;
   localparam logic [10:0] AddrWin0 = 11'h0C0;
 
@@ -142,6 +154,12 @@ module hb_ctx_chk (
       $stable({tab_rd_stream, tab_rd_copy, tab_rd_word}))
   else $error("%m: table read withdrawn or changed while waiting");
 
+  a_code_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_rd_valid && !code_rd_ready |=> code_rd_valid &&
+      $stable({code_rd_stream, code_rd_epoch, code_rd_slot}))
+  else $error("%m: code ring read withdrawn or changed while waiting");
+
   a_ctxc_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctxc_valid && !ctxc_ready |=> ctxc_valid &&
@@ -158,9 +176,16 @@ module hb_ctx_chk (
       syn_rd_valid |-> syn_rd_epoch == cfg_epoch[syn_rd_stream*8+:8])
   else $error("%m: ring read with a stale epoch");
 
+  // Only soft streams read the code ring. The mode cannot change while the
+  // stream is enabled, and a read of a disabled stream fails its tag check.
+  a_code_soft :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_rd_valid && cfg_enabled[code_rd_stream] |-> cfg_soft[code_rd_stream])
+  else $error("%m: code ring read for a hard stream");
+
   // response routing FIFOs
   a_port_fifos :
-  assert property (@(posedge clk) disable iff (!rst_n) !syn_overrun && !tab_overrun)
+  assert property (@(posedge clk) disable iff (!rst_n) !syn_overrun && !tab_overrun && !code_overrun)
   else $error("%m: port response without a request, or request into a full owner FIFO");
 
   // Bank arbitration: grants go to bidders, granted accesses never share a
@@ -222,18 +247,25 @@ module hb_ctx_chk (
     for (genvar e = 0; e < Engines; e++) begin : g_engine
       logic [ 1:0] estate;
       logic [10:0] waddr;
-      assign estate = eng_state[2*e+:2];
-      assign waddr  = eng_wr_addr[11*e+:11];
+      logic [ 7:0] wrow;
+      logic        code_row;
+      bit          load_soft;
+      assign estate   = eng_state[2*e+:2];
+      assign waddr    = eng_wr_addr[11*e+:11];
+      assign wrow     = eng_cx_wr_row[8*e+:8];
+      assign code_row = wrow >= RowCodeFirst && wrow <= RowCodeLast;
 
       a_write_state :
       assert property (@(posedge clk) disable iff (!rst_n)
           eng_wr_valid[e] |-> estate == StateIdle ||
-          (estate == StateStopped && waddr >= AddrSynFirst && waddr <= AddrClsLast))
+          (estate == StateStopped && waddr >= AddrSynFirst &&
+           (waddr <= AddrClsLast || (load_soft && waddr <= AddrSoftLast))))
       else $error("%m: engine write to an engine that does not take it");
 
+      // code rows also go beside a save, the context rows only to an idle engine
       a_wide_write_idle :
       assert property (@(posedge clk) disable iff (!rst_n)
-          eng_cx_wr_valid[e] |-> estate == StateIdle)
+          eng_cx_wr_valid[e] |-> estate == StateIdle || (estate == StateStopped && code_row))
       else $error("%m: wide context write to an engine that is not idle");
 
       a_start_idle :
@@ -300,6 +332,7 @@ module hb_ctx_chk (
             rows         <= 0;
             load_open    <= 1'b1;
             load_restore <= disp_resume;
+            load_soft    <= cfg_soft[disp_stream];
             load_stream  <= int'(disp_stream);
             load_epoch   <= cfg_epoch[8*disp_stream+:8];
             load_stopped <= estate != StateIdle;
@@ -396,14 +429,21 @@ module hb_ctx_chk (
 
       a_start_complete :
       assert property (@(posedge clk) disable iff (!rst_n)
-          eng_start[e] |-> load_open && !load_restore && writes == NewWrites && rows == 0)
+          eng_start[e] |-> load_open && !load_restore &&
+          writes == NewWrites + (load_soft ? SoftWrites : 0) && rows == (load_soft ? CodeRows : 0))
       else $error("%m: start without a complete load of a new window");
 
       a_resume_complete :
       assert property (@(posedge clk) disable iff (!rst_n)
-          eng_resume[e] |-> load_open && load_restore && writes == RestoreWrites &&
-          rows == RestoreRows)
+          eng_resume[e] |-> load_open && load_restore &&
+          writes == RestoreWrites + (load_soft ? SoftWrites : 0) &&
+          rows == RestoreRows + (load_soft ? CodeRows : 0))
       else $error("%m: resume without a complete restore");
+
+      a_code_row_soft :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          eng_cx_wr_valid[e] && code_row |-> load_open && load_soft)
+      else $error("%m: code row written outside the load of a soft window");
 
       a_start_no_error :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -25,7 +25,7 @@ module hb_top_chk (
   localparam logic [1:0] EngineIdle = 2'd0;
   localparam logic [1:0] EngineStopped = 2'd3;
   localparam logic [10:0] AddrSynFirst = 11'h0A0;
-  localparam logic [10:0] AddrClsLast = 11'h0C4;
+  localparam logic [10:0] AddrSoftLast = 11'h0C7;
 
   logic shared_stream;
   logic write_busy_engine;
@@ -43,10 +43,10 @@ module hb_top_chk (
         end
       end
       // A stopped engine also takes the next window's load words beside its
-      // save, and nothing else.
+      // save (syndrome to SOFT2), and nothing else.
       if (eng_wr_valid[e] && (eng_state[e*2+:2] != EngineIdle) &&
           !((eng_state[e*2+:2] == EngineStopped) && (eng_wr_addr[e*11+:11] >= AddrSynFirst) &&
-            (eng_wr_addr[e*11+:11] <= AddrClsLast))) begin
+            (eng_wr_addr[e*11+:11] <= AddrSoftLast))) begin
         write_busy_engine = 1'b1;
       end
       if (eng_start[e] && (eng_state[e*2+:2] != EngineIdle)) start_busy_engine = 1'b1;

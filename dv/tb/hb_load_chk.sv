@@ -8,6 +8,7 @@ module hb_load_chk (
     input logic [ 1:0] disp_engine,
     input logic [15:0] disp_wseq,
     input logic        disp_resume,
+    input logic [15:0] cfg_soft,
     input logic        trunc_valid,
     input logic        trunc_ready,
     input logic [ 3:0] trunc_stream,
@@ -15,6 +16,8 @@ module hb_load_chk (
     input logic [ 3:0] eng_start,
     input logic [ 3:0] eng_resume,
     input logic [ 7:0] eng_state,
+    input logic [ 3:0] eng_cx_wr_valid,
+    input logic [31:0] eng_cx_wr_row,
     input logic [ 3:0] ctx_eng_release,
     input logic [ 3:0] ctx_load_abort,
     input logic        ctxc_valid,
@@ -26,6 +29,7 @@ module hb_load_chk (
     input logic [ 3:0] ctx_drop_stream
 );
   import hb_trace_pkg::*;
+  `include "hb_defs.vh"
 
   localparam int LoadAllowance = 200;
   localparam int CommitWords = 36;
@@ -39,6 +43,7 @@ module hb_load_chk (
   int                   load_stream  [Engines];
   int                   load_wseq    [Engines];
   bit                   load_restore [Engines];
+  bit                   load_soft    [Engines];
   longint               load_begin   [Engines];
   longint               load_count_from[Engines];
   int                   running_stream[Engines];
@@ -91,6 +96,7 @@ module hb_load_chk (
           load_stream[e] = int'(disp_stream);
           load_wseq[e] = int'(disp_wseq);
           load_restore[e] = disp_resume;
+          load_soft[e] = cfg_soft[disp_stream];
           load_begin[e] = now();
           load_count_from[e] = now();
           if (!disp_resume) dispatched[int'(disp_stream)][int'(disp_wseq)] = now();
@@ -175,6 +181,7 @@ module hb_load_chk (
       what  = "restore";
       ending = "resume";
     end
+    if (load_soft[engine]) what = {"soft ", what};
     cycles = int'(now() - load_count_from[engine]);
     restore_open[load_stream[engine]] = 0;
     if (!load_restore[engine]) beside_save_open[load_stream[engine]] = 0;
@@ -205,6 +212,33 @@ module hb_load_chk (
   for (genvar e = 0; e < Engines; e++) begin : g_engine
     logic       open_q;
     logic [8:0] age_q;
+    logic       soft_q;
+    logic       restore_q;
+    logic [8:0] code_age_q;
+    logic [3:0] code_rows_q;
+    logic       code_row;
+
+    // Code rows are counted from the dispatch, since they may go beside a
+    // save.
+    assign code_row = eng_cx_wr_valid[e] && eng_cx_wr_row[8*e+:8] >= HB_ECX_CODE &&
+        eng_cx_wr_row[8*e+:8] < HB_ECX_CODE + 8'(HB_ROUNDS);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        soft_q      <= 1'b0;
+        restore_q   <= 1'b0;
+        code_age_q  <= '0;
+        code_rows_q <= '0;
+      end else if (dispatch && disp_engine == 2'(e)) begin
+        soft_q      <= cfg_soft[disp_stream];
+        restore_q   <= disp_resume;
+        code_age_q  <= 9'd1;
+        code_rows_q <= '0;
+      end else begin
+        if (code_age_q != '1) code_age_q <= code_age_q + 9'd1;
+        if (code_row) code_rows_q <= code_rows_q + 4'd1;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -225,6 +259,29 @@ module hb_load_chk (
     a_load_allowance :
     assert property (@(posedge clk) disable iff (!rst_n) open_q |-> age_q <= 9'(LoadAllowance));
 
+    // bounds of soft windows
+    a_soft_load_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open_q && soft_q && !restore_q |-> age_q <= 9'(HB_CTX_SOFT_LOAD_BOUND))
+    else $error("%m: soft load of engine %0d past its bound of %0d cycles", e, HB_CTX_SOFT_LOAD_BOUND);
+
+    a_soft_restore_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open_q && soft_q && restore_q |-> age_q <= 9'(HB_CTX_SOFT_RESTORE_BOUND))
+    else $error("%m: soft restore of engine %0d past its bound of %0d cycles", e,
+                HB_CTX_SOFT_RESTORE_BOUND);
+
+    a_soft_code_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open_q && soft_q && code_rows_q != 4'(HB_ROUNDS) |->
+        code_age_q <= 9'(restore_q ? HB_CTX_SOFT_RESTORE_CODE_BOUND : HB_CTX_SOFT_CODE_BOUND))
+    else $error("%m: code rows of a soft window on engine %0d late", e);
+
+    a_code_rows_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        code_row |-> open_q && soft_q && code_rows_q != 4'(HB_ROUNDS))
+    else $error("%m: code row on engine %0d outside a soft load, or more than %0d", e, HB_ROUNDS);
+
     a_one_load :
     assert property (@(posedge clk) disable iff (!rst_n)
         open_q && dispatch && disp_engine == 2'(e) |-> eng_start[e] || eng_resume[e] || ctx_load_abort[e]);
@@ -241,6 +298,7 @@ bind hb_ctx hb_load_chk u_hb_load_chk (
     .disp_engine    (disp_engine),
     .disp_wseq      (disp_wseq),
     .disp_resume    (disp_resume),
+    .cfg_soft       (cfg_soft),
     .trunc_valid    (trunc_valid),
     .trunc_ready    (trunc_ready),
     .trunc_stream   (trunc_stream),
@@ -248,6 +306,8 @@ bind hb_ctx hb_load_chk u_hb_load_chk (
     .eng_start      (eng_start),
     .eng_resume     (eng_resume),
     .eng_state      (eng_state),
+    .eng_cx_wr_valid(eng_cx_wr_valid),
+    .eng_cx_wr_row  (eng_cx_wr_row),
     .ctx_eng_release(ctx_eng_release),
     .ctx_load_abort (ctx_load_abort),
     .ctxc_valid     (ctxc_valid),

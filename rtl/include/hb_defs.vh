@@ -242,6 +242,22 @@ localparam integer HB_WIN0_SOL_LSB = 40;
 localparam integer HB_WIN0_COPY_LSB = 48;
 localparam integer HB_WIN0_ERASE_LSB = 56;
 
+// soft syndrome input
+localparam integer HB_CODE_W = 4;
+localparam integer HB_CODE_ROW_W = 576;
+localparam integer HB_CODE_RD_LAT = 3;
+localparam integer HB_SOFT_WORDS = 3;
+localparam integer HB_WIN0_SOFT_BIT = 52;
+localparam [10:0] HB_EA_SOFT0 = 11'h0C5;
+localparam [10:0] HB_EA_SOFT1 = 11'h0C6;
+localparam [10:0] HB_EA_SOFT2 = 11'h0C7;
+localparam [7:0] HB_ECX_CODE = 8'hC0;
+// soft loads and restores: bound to start or resume, and to the last code row
+localparam integer HB_CTX_SOFT_LOAD_BOUND = 206;
+localparam integer HB_CTX_SOFT_RESTORE_BOUND = 247;
+localparam integer HB_CTX_SOFT_CODE_BOUND = 51;
+localparam integer HB_CTX_SOFT_RESTORE_CODE_BOUND = 114;
+
 // CLS0 fields (CLS1 and CLS2 hold gamma entries 0 to 7 and 8 to 15 in bytes)
 localparam integer HB_CLS0_PRIOR_LSB = 0;
 localparam integer HB_CLS0_OFFSET_LSB = 36;

@@ -1,7 +1,7 @@
 // Context manager. Each engine has its own load sequencer and its own save,
 // and one more unit commits windows truncated without an engine. They share
-// the twelve lane-interleaved context banks, the syndrome ring and the code
-// tables through arbiters. Every context access is checked against the owner
+// the twelve lane-interleaved context banks, the syndrome ring, the code ring
+// and the code tables through arbiters. Every context access is checked against the owner
 // record of its stream, and a mismatch aborts the window, logs TAG_MISMATCH
 // and halts the stream.
 module hb_ctx (
@@ -34,6 +34,7 @@ module hb_ctx (
     input wire [127:0] cfg_cap,
     input wire [ 47:0] cfg_solutions,
     input wire [511:0] cfg_seed,
+    input wire [ 15:0] cfg_soft,
 
     // class copies
     input  wire [ 3:0] ctab_active_index,
@@ -59,6 +60,16 @@ module hb_ctx (
     input  wire        syn_rsp_valid,
     input  wire [63:0] syn_rsp_data,
     input  wire        syn_rsp_tag_err,
+
+    // code ring
+    output wire         code_rd_valid,
+    input  wire         code_rd_ready,
+    output wire [  3:0] code_rd_stream,
+    output wire [  7:0] code_rd_epoch,
+    output wire [  3:0] code_rd_slot,
+    input  wire         code_rsp_valid,
+    input  wire [575:0] code_rsp_data,
+    input  wire         code_rsp_tag_err,
 
     // carry from the commit unit
     input wire         carry_wr_valid,
@@ -125,7 +136,8 @@ module hb_ctx (
   localparam integer BankDataW = HB_CTX_BANKS * HB_WORD_W;
   localparam integer Reporters = 2 * HB_NUM_ENGINES + 1;
   localparam integer RowCountW = 3;
-  localparam integer WinPadCopy = HB_WIN0_ERASE_LSB - HB_WIN0_COPY_LSB - HB_COPY_W;
+  localparam integer WinPadSoft = HB_WIN0_ERASE_LSB - HB_WIN0_SOFT_BIT - 1;
+  localparam integer WinPadCopy = HB_WIN0_SOFT_BIT - HB_WIN0_COPY_LSB - HB_COPY_W;
   localparam integer WinPadSol = HB_WIN0_COPY_LSB - HB_WIN0_SOL_LSB - HB_SOL_W;
   localparam integer WinPadStream = HB_WIN0_EPOCH_LSB - HB_WIN0_STREAM_LSB - HB_STREAM_W;
 
@@ -147,6 +159,8 @@ module hb_ctx (
 
   assign disp_win0 = {
     disp_erase,
+    {WinPadSoft{1'b0}},
+    cfg_soft[disp_stream],
     {WinPadCopy{1'b0}},
     disp_copy,
     {WinPadSol{1'b0}},
@@ -184,6 +198,10 @@ module hb_ctx (
   wire [          Engines*HB_RING_W-1:0] seq_rd_slot;
   wire [                  Engines*2-1:0] seq_rd_word;
   wire [             HB_NUM_ENGINES-1:0] seq_rd_ready;
+  wire [             HB_NUM_ENGINES-1:0] seq_code_rd_valid;
+  wire [          Engines*HB_RING_W-1:0] seq_code_rd_slot;
+  wire [             HB_NUM_ENGINES-1:0] seq_code_rd_ready;
+  wire [             HB_NUM_ENGINES-1:0] code_rsp_client;
   wire [             HB_NUM_ENGINES-1:0] seq_tab_valid;
   wire [          Engines*HB_COPY_W-1:0] seq_tab_copy;
   wire [                  Engines*8-1:0] seq_tab_word;
@@ -231,6 +249,7 @@ module hb_ctx (
   wire [               HB_CTX_BANKS-1:0] mem_bank_en;
   wire                                   syn_overrun;
   wire                                   tab_overrun;
+  wire                                   code_overrun;
   wire                                   tr_busy;
   wire                                   tr_quiet;
   wire [          Engines*RowCountW-1:0] seq_dec_count;
@@ -266,6 +285,7 @@ module hb_ctx (
       .cfg_disable_pulse   (cfg_disable_pulse),
       .cfg_epoch           (cfg_epoch),
       .cfg_seed            (cfg_seed),
+      .cfg_soft            (cfg_soft),
       .load_abort_req      (load_abort_req),
       .seq_rd_valid        (seq_rd_valid),
       .seq_rd_slot         (seq_rd_slot),
@@ -275,6 +295,12 @@ module hb_ctx (
       .syn_rsp_data        (syn_rsp_data),
       .syn_rsp_tag_err     (syn_rsp_tag_err),
       .carry_rd_data       (carry_rd_data[Engines*HB_MAX_CHECKS-1:0]),
+      .seq_code_rd_valid   (seq_code_rd_valid),
+      .seq_code_rd_slot    (seq_code_rd_slot),
+      .seq_code_rd_ready   (seq_code_rd_ready),
+      .code_rsp_client     (code_rsp_client),
+      .code_rsp_data       (code_rsp_data),
+      .code_rsp_tag_err    (code_rsp_tag_err),
       .seq_tab_valid       (seq_tab_valid),
       .seq_tab_copy        (seq_tab_copy),
       .seq_tab_word        (seq_tab_word),
@@ -433,51 +459,62 @@ module hb_ctx (
 
   // ring, code-table and carry reads
   hb_ctx_ports u_ports (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_enable_pulse(cfg_enable_pulse),
-      .cfg_epoch       (cfg_epoch),
-      .seq_stream      (seq_stream),
-      .seq_epoch       (seq_epoch),
-      .seq_rd_valid    (seq_rd_valid),
-      .seq_rd_slot     (seq_rd_slot),
-      .seq_rd_word     (seq_rd_word),
-      .seq_rd_ready    (seq_rd_ready),
-      .tr_rd_valid     (tr_rd_valid),
-      .tr_stream       (tr_stream),
-      .tr_epoch        (tr_epoch),
-      .tr_rd_slot      (tr_rd_slot),
-      .tr_rd_word      (tr_rd_word),
-      .tr_rd_ready     (tr_rd_ready),
-      .syn_rd_valid    (syn_rd_valid),
-      .syn_rd_ready    (syn_rd_ready),
-      .syn_rd_stream   (syn_rd_stream),
-      .syn_rd_epoch    (syn_rd_epoch),
-      .syn_rd_slot     (syn_rd_slot),
-      .syn_rd_word     (syn_rd_word),
-      .syn_rsp_valid   (syn_rsp_valid),
-      .syn_rsp_client  (syn_rsp_client),
-      .syn_overrun     (syn_overrun),
-      .seq_tab_valid   (seq_tab_valid),
-      .seq_tab_copy    (seq_tab_copy),
-      .seq_tab_word    (seq_tab_word),
-      .seq_tab_ready   (seq_tab_ready),
-      .tab_rd_valid    (tab_rd_valid),
-      .tab_rd_ready    (tab_rd_ready),
-      .tab_rd_stream   (tab_rd_stream),
-      .tab_rd_copy     (tab_rd_copy),
-      .tab_rd_word     (tab_rd_word),
-      .tab_rsp_valid   (tab_rsp_valid),
-      .tab_rsp_client  (tab_rsp_client),
-      .tab_overrun     (tab_overrun),
-      .carry_wr_valid  (carry_wr_valid),
-      .carry_wr_stream (carry_wr_stream),
-      .carry_wr_epoch  (carry_wr_epoch),
-      .carry_wr_data   (carry_wr_data),
-      .tr_fold_valid   (tr_fold_valid),
-      .tr_fold_data    (tr_fold_data),
-      .trunc_stream    (trunc_stream),
-      .carry_rd_data   (carry_rd_data)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_enable_pulse (cfg_enable_pulse),
+      .cfg_epoch        (cfg_epoch),
+      .seq_stream       (seq_stream),
+      .seq_epoch        (seq_epoch),
+      .seq_rd_valid     (seq_rd_valid),
+      .seq_rd_slot      (seq_rd_slot),
+      .seq_rd_word      (seq_rd_word),
+      .seq_rd_ready     (seq_rd_ready),
+      .tr_rd_valid      (tr_rd_valid),
+      .tr_stream        (tr_stream),
+      .tr_epoch         (tr_epoch),
+      .tr_rd_slot       (tr_rd_slot),
+      .tr_rd_word       (tr_rd_word),
+      .tr_rd_ready      (tr_rd_ready),
+      .syn_rd_valid     (syn_rd_valid),
+      .syn_rd_ready     (syn_rd_ready),
+      .syn_rd_stream    (syn_rd_stream),
+      .syn_rd_epoch     (syn_rd_epoch),
+      .syn_rd_slot      (syn_rd_slot),
+      .syn_rd_word      (syn_rd_word),
+      .syn_rsp_valid    (syn_rsp_valid),
+      .syn_rsp_client   (syn_rsp_client),
+      .syn_overrun      (syn_overrun),
+      .seq_code_rd_valid(seq_code_rd_valid),
+      .seq_code_rd_slot (seq_code_rd_slot),
+      .seq_code_rd_ready(seq_code_rd_ready),
+      .code_rd_valid    (code_rd_valid),
+      .code_rd_ready    (code_rd_ready),
+      .code_rd_stream   (code_rd_stream),
+      .code_rd_epoch    (code_rd_epoch),
+      .code_rd_slot     (code_rd_slot),
+      .code_rsp_valid   (code_rsp_valid),
+      .code_rsp_client  (code_rsp_client),
+      .code_overrun     (code_overrun),
+      .seq_tab_valid    (seq_tab_valid),
+      .seq_tab_copy     (seq_tab_copy),
+      .seq_tab_word     (seq_tab_word),
+      .seq_tab_ready    (seq_tab_ready),
+      .tab_rd_valid     (tab_rd_valid),
+      .tab_rd_ready     (tab_rd_ready),
+      .tab_rd_stream    (tab_rd_stream),
+      .tab_rd_copy      (tab_rd_copy),
+      .tab_rd_word      (tab_rd_word),
+      .tab_rsp_valid    (tab_rsp_valid),
+      .tab_rsp_client   (tab_rsp_client),
+      .tab_overrun      (tab_overrun),
+      .carry_wr_valid   (carry_wr_valid),
+      .carry_wr_stream  (carry_wr_stream),
+      .carry_wr_epoch   (carry_wr_epoch),
+      .carry_wr_data    (carry_wr_data),
+      .tr_fold_valid    (tr_fold_valid),
+      .tr_fold_data     (tr_fold_data),
+      .trunc_stream     (trunc_stream),
+      .carry_rd_data    (carry_rd_data)
   );
 
   // outcome reports, one a cycle

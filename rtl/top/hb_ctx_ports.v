@@ -1,8 +1,9 @@
 // Shared read ports of the context manager: the syndrome ring, taken by the
 // four load sequencers round robin with the engine-less commit ahead of them,
-// and the code-table port of the sequencers' class words. Each answer is
-// routed back to its requester. The carry store sits here too, since the
-// sequencers and the commit read it beside their ring words.
+// the code ring of soft windows and the code-table port of the sequencers'
+// class words, both round robin. Each answer is routed back to its
+// requester. The carry store sits here too, since the sequencers and the
+// commit read it beside their ring words.
 module hb_ctx_ports (
     input wire clk,
     input wire rst_n,
@@ -40,6 +41,21 @@ module hb_ctx_ports (
     output wire [4:0] syn_rsp_client,
     output wire       syn_overrun,
 
+    // code ring reads of the sequencers
+    input  wire [ 3:0] seq_code_rd_valid,
+    input  wire [15:0] seq_code_rd_slot,
+    output wire [ 3:0] seq_code_rd_ready,
+
+    // code ring
+    output wire       code_rd_valid,
+    input  wire       code_rd_ready,
+    output wire [3:0] code_rd_stream,
+    output wire [7:0] code_rd_epoch,
+    output wire [3:0] code_rd_slot,
+    input  wire       code_rsp_valid,
+    output wire [3:0] code_rsp_client,
+    output wire       code_overrun,
+
     // class words of the sequencers
     input  wire [ 3:0] seq_tab_valid,
     input  wire [11:0] seq_tab_copy,
@@ -73,11 +89,13 @@ module hb_ctx_ports (
   localparam integer Engines = HB_NUM_ENGINES;
   localparam integer SynPayloadW = HB_STREAM_W + HB_EPOCH_W + HB_RING_W + 2;
   localparam integer TabPayloadW = HB_STREAM_W + HB_COPY_W + 8;
+  localparam integer CodePayloadW = HB_STREAM_W + HB_EPOCH_W + HB_RING_W;
 
   wire [           HB_NUM_ENGINES:0] syn_req_valid;
   wire [(Engines+1)*SynPayloadW-1:0] syn_req_payload;
   wire [           HB_NUM_ENGINES:0] syn_req_ready;
   wire [    Engines*TabPayloadW-1:0] tab_req_payload;
+  wire [   Engines*CodePayloadW-1:0] code_req_payload;
   wire [            TabPayloadW-1:0] tab_payload;
 
   // request payloads
@@ -89,6 +107,11 @@ module hb_ctx_ports (
         seq_epoch[e*HB_EPOCH_W+:HB_EPOCH_W],
         seq_rd_slot[e*HB_RING_W+:HB_RING_W],
         seq_rd_word[e*2+:2]
+      };
+      assign code_req_payload[e*CodePayloadW+:CodePayloadW] = {
+        seq_stream[e*HB_STREAM_W+:HB_STREAM_W],
+        seq_epoch[e*HB_EPOCH_W+:HB_EPOCH_W],
+        seq_code_rd_slot[e*HB_RING_W+:HB_RING_W]
       };
       assign tab_req_payload[e*TabPayloadW+:TabPayloadW] = {
         seq_stream[e*HB_STREAM_W+:HB_STREAM_W],
@@ -125,6 +148,28 @@ module hb_ctx_ports (
       .arb_rsp_valid  (syn_rsp_valid),
       .arb_rsp_client (syn_rsp_client),
       .arb_overrun    (syn_overrun)
+  );
+
+  // code ring of soft windows
+  hb_ctx_portarb #(
+      .CLIENTS   (Engines),
+      .CLIENT_W  (2),
+      .PAYLOAD_W (CodePayloadW),
+      .FIRST_LAST(0),
+      .DEPTH     (4),
+      .DEPTH_W   (2)
+  ) u_codearb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arb_req_valid  (seq_code_rd_valid),
+      .arb_req_payload(code_req_payload),
+      .arb_req_ready  (seq_code_rd_ready),
+      .arb_out_valid  (code_rd_valid),
+      .arb_out_payload({code_rd_stream, code_rd_epoch, code_rd_slot}),
+      .arb_out_ready  (code_rd_ready),
+      .arb_rsp_valid  (code_rsp_valid),
+      .arb_rsp_client (code_rsp_client),
+      .arb_overrun    (code_overrun)
   );
 
   // code table class words

@@ -1,10 +1,12 @@
 // Load sequencer of one engine. A new window gets its events (read from the
 // ring and transposed, carry folded into round 0), WIN0, WIN1 and the three
-// class words through the engine's 64-bit port, then a start pulse. A restore
-// also reads the context from the banks, writes the marginal and decision rows
-// through the wide port and the relay state words through the 64-bit port, and
-// ends with a resume pulse. Every step runs as soon as its data is in, so the
-// ring, the code tables and the banks are all busy at once.
+// class words through the engine's 64-bit port, then a start pulse. A soft
+// window also gets its three soft prior words there and its 8 code rounds
+// through the wide port. A restore also reads the context from the banks,
+// writes the marginal and decision rows through the wide port and the relay
+// state words through the 64-bit port, and ends with a resume pulse. Every
+// step runs as soon as its data is in, so the ring, the code ring, the code
+// tables and the banks are all busy at once.
 module hb_ctx_seq (
     input wire clk,
     input wire rst_n,
@@ -17,6 +19,7 @@ module hb_ctx_seq (
     input  wire [15:0] seq_take_wseq,
     input  wire [63:0] seq_take_win0,
     input  wire [31:0] seq_take_seed,
+    input  wire        seq_take_soft,
     output wire        seq_busy,
 
     // abort requests and engine status
@@ -24,6 +27,7 @@ module hb_ctx_seq (
     input wire seq_gone,
     input wire seq_eng_idle,
     input wire seq_port_open,
+    input wire seq_row_open,
 
     // ring reads
     output wire         seq_rd_valid,
@@ -34,6 +38,14 @@ module hb_ctx_seq (
     input  wire [ 63:0] seq_rsp_data,
     input  wire         seq_rsp_tag_err,
     input  wire [143:0] seq_carry,
+
+    // code ring reads
+    output wire         seq_code_rd_valid,
+    output wire [  3:0] seq_code_rd_slot,
+    input  wire         seq_code_rd_ready,
+    input  wire         seq_code_rsp_valid,
+    input  wire [575:0] seq_code_rsp_data,
+    input  wire         seq_code_rsp_tag_err,
 
     // class words
     output wire        seq_tab_valid,
@@ -89,11 +101,15 @@ module hb_ctx_seq (
 
   localparam integer MiscW = 4;
   localparam integer SynW = 5;
-  localparam integer TabW = 2;
+  localparam integer TabW = 3;
+  localparam integer SoftW = 2;
   localparam integer SynWords = HB_SYN_WORDS * HB_ROUNDS;
   localparam integer ClassWords = 3;
+  localparam integer TableWords = ClassWords + HB_SOFT_WORDS;
   localparam [SynW-1:0] SynTotal = SynWords[SynW-1:0];
-  localparam [TabW-1:0] TabTotal = ClassWords[TabW-1:0];
+  localparam [TabW-1:0] TabHard = ClassWords[TabW-1:0];
+  localparam [TabW-1:0] TabSoft = TableWords[TabW-1:0];
+  localparam [SoftW-1:0] SoftTotal = HB_SOFT_WORDS[SoftW-1:0];
   localparam [7:0] ClassWordFirst = HB_CTAB_CLS_WORD[7:0];
 
   // Window words go out in this order, with the four relay state words of a
@@ -115,6 +131,7 @@ module hb_ctx_seq (
 
   reg [StateW-1:0] sq_state;
   reg sq_restore;
+  reg sq_soft;
   reg [HB_STREAM_W-1:0] sq_stream;
   reg [HB_EPOCH_W-1:0] sq_epoch;
   reg [HB_WSEQ_W-1:0] sq_wseq;
@@ -156,11 +173,44 @@ module hb_ctx_seq (
       .ev_tag_err    (ev_tag_err)
   );
 
-  // class words
+  // codes of a soft window
+  wire code_row_valid;
+  wire [HB_ECX_ROW_W-1:0] code_row;
+  wire [HB_CODE_ROW_W-1:0] code_row_data;
+  wire code_row_take;
+  wire code_done;
+  wire code_drained;
+  wire code_tag_err;
+
+  hb_ctx_codes u_codes (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cd_start      (seq_take),
+      .cd_start_soft (seq_take_soft),
+      .cd_halt       (sq_stop),
+      .cd_throttle   (sq_restore),
+      .cd_wseq_low   (sq_wseq[1:0]),
+      .cd_rd_valid   (seq_code_rd_valid),
+      .cd_rd_slot    (seq_code_rd_slot),
+      .cd_rd_ready   (seq_code_rd_ready),
+      .cd_rsp_valid  (seq_code_rsp_valid),
+      .cd_rsp_data   (seq_code_rsp_data),
+      .cd_rsp_tag_err(seq_code_rsp_tag_err),
+      .cd_row_valid  (code_row_valid),
+      .cd_row        (code_row),
+      .cd_row_data   (code_row_data),
+      .cd_row_take   (code_row_take),
+      .cd_done       (code_done),
+      .cd_drained    (code_drained),
+      .cd_tag_err    (code_tag_err)
+  );
+
+  // class words, then the soft prior words of a soft window
   reg tab_valid_q;
   reg [TabW-1:0] tab_issued;
   reg [TabW-1:0] tab_received;
-  reg [HB_WORD_W-1:0] cls_word[0:ClassWords-1];
+  reg [HB_WORD_W-1:0] cls_word[0:TableWords-1];
+  wire [TabW-1:0] tab_total = sq_soft ? TabSoft : TabHard;
   wire tab_fire = tab_valid_q && seq_tab_ready;
   wire tab_drained = !tab_valid_q && (tab_received == tab_issued);
   wire tab_go = (sq_state == SqRun) && sq_win_valid && !sq_stop && !tab_valid_q &&
@@ -181,7 +231,7 @@ module hb_ctx_seq (
       if (tab_go) begin
         tab_valid_q <= 1'b1;
       end else if (tab_fire) begin
-        tab_valid_q <= ((tab_issued + 1'b1) != TabTotal) && !sq_stop;
+        tab_valid_q <= ((tab_issued + 1'b1) != tab_total) && !sq_stop;
       end
       if (tab_fire) begin
         tab_issued <= tab_issued + 1'b1;
@@ -193,7 +243,7 @@ module hb_ctx_seq (
   end
 
   always @(posedge clk) begin
-    for (cls = 0; cls < ClassWords; cls = cls + 1) begin
+    for (cls = 0; cls < TableWords; cls = cls + 1) begin
       if (seq_tab_rsp_valid && (tab_received == cls[TabW-1:0])) begin
         cls_word[cls] <= seq_tab_rsp_data;
       end
@@ -208,6 +258,9 @@ module hb_ctx_seq (
   wire rows_in;
   wire pipe_empty;
   wire ctx_bad;
+  wire rs_cx_valid;
+  wire [HB_ECX_ROW_W-1:0] rs_cx_row;
+  wire [HB_ECX_DATA_W-1:0] rs_cx_data;
 
   hb_ctx_restore u_restore (
       .clk           (clk),
@@ -224,9 +277,9 @@ module hb_ctx_seq (
       .rs_exe_mask   (seq_exe_mask),
       .rs_exe_offset (seq_exe_offset),
       .mem_rdata     (mem_rdata),
-      .rs_cx_wr_valid(seq_cx_wr_valid),
-      .rs_cx_wr_row  (seq_cx_wr_row),
-      .rs_cx_wr_data (seq_cx_wr_data),
+      .rs_cx_wr_valid(rs_cx_valid),
+      .rs_cx_wr_row  (rs_cx_row),
+      .rs_cx_wr_data (rs_cx_data),
       .rs_rec_load   (rec_load),
       .rs_rec_in     (rec_in),
       .rs_rec_state  (rec_state),
@@ -242,6 +295,7 @@ module hb_ctx_seq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_restore   <= 1'b0;
+      sq_soft      <= 1'b0;
       sq_stream    <= {HB_STREAM_W{1'b0}};
       sq_epoch     <= {HB_EPOCH_W{1'b0}};
       sq_wseq      <= {HB_WSEQ_W{1'b0}};
@@ -250,6 +304,7 @@ module hb_ctx_seq (
       sq_win_valid <= 1'b0;
     end else if (seq_take) begin
       sq_restore   <= seq_take_resume;
+      sq_soft      <= seq_take_soft;
       sq_stream    <= seq_take_stream;
       sq_epoch     <= seq_take_epoch;
       sq_wseq      <= seq_take_wseq;
@@ -265,6 +320,7 @@ module hb_ctx_seq (
 
   // 64-bit engine writes
   reg [MiscW-1:0] misc_ptr;
+  reg [SoftW-1:0] soft_ptr;
   reg wr_valid_q;
   reg [HB_EACC_ADDR_W-1:0] wr_addr_q;
   reg [HB_WORD_W-1:0] wr_data_q;
@@ -275,8 +331,13 @@ module hb_ctx_seq (
   // state word misc_ptr - 5, with misc_ptr from 5 to 8
   wire [1:0] state_index = misc_ptr[1:0] - 2'd1;
   wire write_open = (sq_state == SqRun) && !sq_stop && seq_port_open;
+  wire [SoftW-1:0] soft_total = sq_soft ? SoftTotal : {SoftW{1'b0}};
+  wire [TabW-1:0] soft_index = TabHard + {{(TabW - SoftW) {1'b0}}, soft_ptr};
   wire misc_write = write_open && (misc_ptr != misc_total) && misc_ready;
-  wire syn_write = write_open && !misc_write && (syn_ptr != SynTotal) && ev_syn_ready;
+  wire soft_write = write_open && !misc_write && (soft_ptr != soft_total) &&
+      (tab_received > soft_index);
+  wire syn_write = write_open && !misc_write && !soft_write && (syn_ptr != SynTotal) &&
+      ev_syn_ready;
 
   always @(*) begin
     misc_addr  = HB_EA_WIN0;
@@ -291,17 +352,17 @@ module hb_ctx_seq (
       MiscCls0: begin
         misc_addr  = HB_EA_CLS0;
         misc_data  = cls_word[0];
-        misc_ready = tab_received > 2'd0;
+        misc_ready = tab_received > 3'd0;
       end
       MiscCls1: begin
         misc_addr  = HB_EA_CLS1;
         misc_data  = cls_word[1];
-        misc_ready = tab_received > 2'd1;
+        misc_ready = tab_received > 3'd1;
       end
       MiscCls2: begin
         misc_addr  = HB_EA_CLS2;
         misc_data  = cls_word[2];
-        misc_ready = tab_received > 2'd2;
+        misc_ready = tab_received > 3'd2;
       end
       default: begin
         misc_addr  = HB_EA_STATE + {{(HB_EACC_ADDR_W - MiscW) {1'b0}}, misc_ptr - MiscNew};
@@ -314,6 +375,7 @@ module hb_ctx_seq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       misc_ptr   <= {MiscW{1'b0}};
+      soft_ptr   <= {SoftW{1'b0}};
       syn_ptr    <= {SynW{1'b0}};
       wr_valid_q <= 1'b0;
       wr_addr_q  <= {HB_EACC_ADDR_W{1'b0}};
@@ -321,16 +383,22 @@ module hb_ctx_seq (
     end else begin
       if (seq_take) begin
         misc_ptr <= {MiscW{1'b0}};
+        soft_ptr <= {SoftW{1'b0}};
         syn_ptr  <= {SynW{1'b0}};
       end else if (misc_write) begin
         misc_ptr <= misc_ptr + 1'b1;
+      end else if (soft_write) begin
+        soft_ptr <= soft_ptr + 1'b1;
       end else if (syn_write) begin
         syn_ptr <= syn_ptr + 1'b1;
       end
-      wr_valid_q <= misc_write || syn_write;
+      wr_valid_q <= misc_write || soft_write || syn_write;
       if (misc_write) begin
         wr_addr_q <= misc_addr;
         wr_data_q <= misc_data;
+      end else if (soft_write) begin
+        wr_addr_q <= HB_EA_SOFT0 + {{(HB_EACC_ADDR_W - SoftW) {1'b0}}, soft_ptr};
+        wr_data_q <= cls_word[soft_index];
       end else begin
         wr_addr_q <= HB_EA_SYN + {{(HB_EACC_ADDR_W - SynW) {1'b0}}, syn_ptr};
         wr_data_q <= {{(HB_WORD_W - HB_SYN_BITS_W) {1'b0}}, ev_syn_bits};
@@ -339,20 +407,21 @@ module hb_ctx_seq (
   end
 
   // sequence
-  wire writes_done = (misc_ptr == misc_total) && (syn_ptr == SynTotal);
-  wire rows_done = !sq_restore || rows_in;
+  wire writes_done = (misc_ptr == misc_total) && (soft_ptr == soft_total) && (syn_ptr == SynTotal);
+  wire rows_done = (!sq_restore || rows_in) && code_done;
   wire finish = (sq_state == SqRun) && !sq_stop && writes_done && rows_done && seq_eng_idle;
-  wire load_err = ev_tag_err || (seq_tab_rsp_valid && seq_tab_rsp_tag_err) || ctx_bad;
-  wire drained = ev_drained && tab_drained && pipe_empty;
+  wire load_err = ev_tag_err || code_tag_err || (seq_tab_rsp_valid && seq_tab_rsp_tag_err) ||
+      ctx_bad;
+  wire drained = ev_drained && code_drained && tab_drained && pipe_empty;
 
   // A new window leaves at once when the scheduler asks or its stream is
   // gone. A restore leaves only while it still reads the context, because the
   // disable has cleared the owner record. Past that point it completes and
   // the scheduler retires the engine.
   wire quiet_abort = sq_restore ? (seq_gone && !bank_reads_done) : (seq_gone || seq_abort_req);
-  reg  start_q;
-  reg  resume_q;
-  reg  own_clr_q;
+  reg start_q;
+  reg resume_q;
+  reg own_clr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,6 +500,13 @@ module hb_ctx_seq (
   assign seq_wr_addr = wr_addr_q;
   assign seq_wr_data = wr_data_q;
 
+  // Code rows take the wide port in the cycles that the restore leaves, while
+  // the engine is idle or stopped.
+  assign code_row_take = (sq_state == SqRun) && !sq_stop && seq_row_open && !rs_cx_valid;
+  assign seq_cx_wr_valid = rs_cx_valid || (code_row_valid && code_row_take);
+  assign seq_cx_wr_row = rs_cx_valid ? rs_cx_row : code_row;
+  assign seq_cx_wr_data = rs_cx_valid ? rs_cx_data :
+      {{(HB_ECX_DATA_W - HB_CODE_ROW_W) {1'b0}}, code_row_data};
   assign seq_start = start_q;
   assign seq_resume = resume_q;
 

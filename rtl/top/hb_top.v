@@ -58,6 +58,7 @@ module hb_top (
   wire [                HB_NUM_STREAMS-1:0] cfg_disable_pulse;
   wire [     HB_NUM_STREAMS*HB_EPOCH_W-1:0] cfg_epoch;
   wire [     HB_NUM_STREAMS*HB_CLASS_W-1:0] cfg_class;
+  wire [                HB_NUM_STREAMS-1:0] cfg_soft;
   wire [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] cfg_weight;
   wire [      HB_NUM_STREAMS*HB_ITER_W-1:0] cfg_cap;
   wire [       HB_NUM_STREAMS*HB_SOL_W-1:0] cfg_solutions;
@@ -140,6 +141,18 @@ module hb_top (
   wire [                 HB_SYN_ADDR_W-1:0] synram_addr;
   wire [                     HB_WORD_W-1:0] synram_wdata;
   wire [                     HB_WORD_W-1:0] synram_rdata;
+
+  // code ring
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                      code_rd_valid;
+  wire [                   HB_STREAM_W-1:0] code_rd_stream;
+  wire [                    HB_EPOCH_W-1:0] code_rd_epoch;
+  wire [                     HB_RING_W-1:0] code_rd_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                      code_rd_ready;
+  wire                                      code_rsp_valid;
+  wire [                 HB_CODE_ROW_W-1:0] code_rsp_data;
+  wire                                      code_rsp_tag_err;
 
   // dispatch
   wire                                      disp_valid;
@@ -411,6 +424,14 @@ module hb_top (
       .ram_rdata(synram_rdata)
   );
 
+  // Stand-ins until the register file exports the input modes and ingest
+  // serves the code ring: every stream is hard and the code port is idle.
+  assign cfg_soft = {HB_NUM_STREAMS{1'b0}};
+  assign code_rd_ready = 1'b1;
+  assign code_rsp_valid = 1'b0;
+  assign code_rsp_data = {HB_CODE_ROW_W{1'b0}};
+  assign code_rsp_tag_err = 1'b0;
+
   // code tables
   hb_ctab u_ctab (
       .clk             (clk),
@@ -554,6 +575,7 @@ module hb_top (
       .cfg_cap             (cfg_cap),
       .cfg_solutions       (cfg_solutions),
       .cfg_seed            (cfg_seed),
+      .cfg_soft            (cfg_soft),
       .ctab_active_index   (ctab_active_index),
       .ref_set_valid       (ref_set_valid),
       .ref_set_stream      (ref_set_stream),
@@ -566,6 +588,14 @@ module hb_top (
       .tab_rsp_valid       (tab_rsp_valid),
       .tab_rsp_data        (tab_rsp_data),
       .tab_rsp_tag_err     (tab_rsp_tag_err),
+      .code_rd_valid       (code_rd_valid),
+      .code_rd_ready       (code_rd_ready),
+      .code_rd_stream      (code_rd_stream),
+      .code_rd_epoch       (code_rd_epoch),
+      .code_rd_slot        (code_rd_slot),
+      .code_rsp_valid      (code_rsp_valid),
+      .code_rsp_data       (code_rsp_data),
+      .code_rsp_tag_err    (code_rsp_tag_err),
       .syn_rd_valid        (syn_rd_valid),
       .syn_rd_ready        (syn_rd_ready),
       .syn_rd_stream       (syn_rd_stream),
