@@ -1376,6 +1376,20 @@ No schedule row is written (see Code tables).
 Every request to the syndrome SRAM and the code tables carries the stream
 tag of its window, and the owner of the region is checked.
 
+A window of a soft stream also needs its codes and its soft prior table.
+The stream's mode bit is taken at dispatch, which is safe because it cannot
+change while the stream is enabled, and it goes to the engine as WIN0 bit
+52. The sequencer then also reads the window's 8 rounds from the code ring,
+one whole round per request in round order, and writes round t through the
+wide port as row 0xC0 + t. It reads table words 147 to 149 right after the
+three class words and writes them as SOFT0 to SOFT2 once CLS2 is written,
+ahead of any syndrome word that is still waiting. A soft window so takes 32
+access-port words and 8 wide rows. A hard window issues none of these reads
+and writes and loads exactly as before. Every code read carries the stream
+and epoch of its window, and ingest checks it against the ring slot as it
+does for an event read. A code read that fails the check is handled like
+an event read that fails it.
+
 The sequencer reads the ring one ring word at a time across the rounds:
 word 0 of rounds 0 to 7, then word 1, then word 2. Syndrome word a holds
 checks 6a to 6a+5 of all 8 rounds, so words 0 to 9 can be written once the
@@ -1393,25 +1407,36 @@ answer back. Ring reads win three of every four syndrome SRAM cycles that
 an input beat also wants. A request that the port offered and did not take
 stays on the port, so a commit that asks in the next cycle waits for it.
 
+The code ring has a read port of its own, which the four sequencers share
+round robin in the same way. Ingest refuses it only in the cycle after it
+accepts a soft packet, which is at most one cycle in three because a soft
+packet has at least three beats, and it answers a round
+``HB_CODE_RD_LAT`` (3) cycles after it takes the request. In a new window
+the wide port carries nothing but code rows, so every row is written in the
+cycle its answer returns. This holds even while the engine is still stopped
+for the previous window's save, because the code memory is not part of a
+context.
+
 A dispatch may name an engine that is still stopped, whose save has not
 finished. The incoming window's syndrome, WIN0, WIN1 and class words then go
 through the access port beside the save, once the save has read the relay
-state words in its first cycles. The start pulse waits for the release of
-the saved window. A restore into a stopped engine writes nothing before the
-release, so its cycle count starts there.
+state words in its first cycles, and the code rows of a soft window go from
+the start. The start pulse waits for the release of the saved window. A
+restore into a stopped engine writes nothing but a soft window's code rows
+before the release, so its cycle count starts there.
 
 The scheduler can take a new window back before it starts. It raises
 ``load_abort_req`` for the engine and holds it until the answer. The
-sequencer then issues nothing more, waits for the ring and table answers
-already on their way and pulses ``ctx_load_abort`` for the engine through
-the report queue (see Disable and errors), within ``HB_CTX_ABORT_LAT``
-cycles of the request (see Cycle counts). No start pulse follows. Words
-already written stay in the engine, which is harmless because the next load
-writes all 29 again. The ring rounds are only read, never released, so the
-window can still be folded by an engine-less commit later. A load beside a
-save is aborted in the same way, and its engine goes idle at the save's
-release as usual. The request applies to new windows only and is never
-raised during a restore.
+sequencer then issues nothing more, waits for the ring, code ring and table
+answers already on their way and pulses ``ctx_load_abort`` for the engine
+through the report queue (see Disable and errors), within
+``HB_CTX_ABORT_LAT`` cycles of the request (see Cycle counts). No start
+pulse follows. Words already written stay in the engine, which is harmless
+because the next load writes all its words and rows again. The ring rounds
+are only read, never released, so the window can still be folded by an
+engine-less commit later. A load beside a save is aborted in the same way,
+and its engine goes idle at the save's release as usual. The request applies
+to new windows only and is never raised during a restore.
 
 The start pulse and the request can meet. When the load finishes (its last
 word written and the engine idle) in a cycle in which the request is high,
@@ -1427,7 +1452,8 @@ A preempted window's context is kept in twelve single-port 1024x64 banks,
 bank l holding lane l of the marginals. Stream s owns words 64 s to 64 s +
 63 of every bank. A context is one marginal row per variable cycle (768
 bits, one word in each bank), the 36 rows of the kept decision that can
-still be committed, and a record of eight words.
+still be committed, and a record of eight words. The codes of a soft window
+are not saved, because a restore reads them from the code ring again.
 
 .. list-table::
    :header-rows: 1
@@ -1498,6 +1524,13 @@ time it arrives. WIN0, WIN1 and the relay state words come from the record,
 the class words from the copy that WIN0 names, and the events are read from
 the ring again, which keeps them until the window is committed. The restore
 pulses resume once the 33 access-port words and the 72 rows are written.
+
+A restore of a soft window also reads its codes from the code ring again
+and writes SOFT0 to SOFT2 again, so it writes 36 words and 80 rows. The
+marginal and decision rows keep the wide port first, so a code row whose
+answer returns while they are written waits in a buffer of two rows. To
+keep that buffer from overflowing, a restore offers a code read only while
+the rows held and the reads on their way leave room for its answer.
 
 The banks are granted every cycle, greedily: the engine-less commit first,
 then one round robin over the four engines, in which each engine bids with
@@ -1601,6 +1634,17 @@ decision words are granted every six cycles from cycle 10, so the 36 words
 leave in cycles 18 to 53. A commit of a never-dispatched window reads 12
 ring words instead and takes 54 cycles.
 
+*Soft new window, 37 cycles.* The code reads go out in cycles 1 to 8 and
+their rows are written in cycles 4 to 11. The soft prior words are read
+right after the class words and written in cycles 9 to 11, before the
+first syndrome word, so start still comes in cycle 37.
+
+*Soft restore, 89 cycles.* Code rows 0 to 3 are written in cycles 4, 5, 8
+and 9, before the first marginal row. Rows 4 and 5 return in cycles 12 and
+13 and wait in the buffer until the decision rows end in cycle 81. Rows 6
+and 7 are read once the buffer has room and written in cycles 86 and 87,
+and resume comes in cycle 89.
+
 When clients overlap, the commit without an engine goes first on the banks
 and on the ring. The saves and restores share the banks in one round robin
 over the engines, and the four sequencers share the ring round robin in the
@@ -1653,7 +1697,41 @@ cycle 21 and its answer returns in cycle 24. Table reads are answered
 sooner. The sequencer reports in cycle 26, and since the report queue takes
 the sequencers first, lowest engine first, ``ctx_load_abort`` comes by
 cycle 27 + 3 = 30. The old figure of 17 cycles left out the fold ahead of
-the offered read.
+the offered read. A code read that is on the port is taken within 6 cycles
+(see below), and its answer is back well before that of the ring read.
+
+*Soft windows.* Each sequencer offers one code read at a time. In any six
+consecutive cycles ingest refuses the code port at most twice, and each of
+the other three sequencers is taken ahead of a waiting read at most once,
+so a read offered in cycle c is taken by cycle c + 5. A new window offers
+its next read in the cycle after one is taken, so its eighth read is taken
+by cycle 6 x 8 = 48 and its last row is written by cycle 51, whatever the
+other engines do (``HB_CTX_SOFT_CODE_BOUND``). For four loads the table
+reads grow from 12 to 24, which still end long before the ring reads, and
+the soft prior words go ahead of the syndrome words on each engine's own
+access port. Soft packets also load the syndrome SRAM less than hard ones,
+since their confidence beats do not go into it. Four soft loads started
+together beside a saturated input so keep the figures of four hard loads,
+140 cycles without engine-less commits and 206 with folds back to back
+(``HB_CTX_SOFT_LOAD_BOUND``).
+
+The isolation arithmetic hides the new window's load inside the victim's
+save. A soft load alone is done in 37 cycles, so one dispatched at the stop
+of a save alone (80 cycles) has written every word and row long before the
+release and starts in the cycle after it, like a hard one.
+
+A soft restore keeps the context rows first on the wide port, so its bank
+accesses, ring reads and access-port words keep the bounds of a hard
+restore. Its code rows come after them only where they meet. Without
+context rows, the first two rows are written by cycles 9 and 15 after the
+dispatch, and every later row within 9 cycles of the row two before it,
+since its read is offered in the cycle after that row leaves the buffer,
+taken within 6 cycles and answered 3 cycles later. The eighth row is so
+written by cycle 42, and each of the at most 72 cycles in which a context
+row holds the wide port delays the code rows by one cycle at most, which
+gives cycle 114 (``HB_CTX_SOFT_RESTORE_CODE_BOUND``). The resume follows
+2 cycles after the last row. A soft restore therefore keeps the restore
+bound of 247 cycles (``HB_CTX_SOFT_RESTORE_BOUND``).
 
 .. list-table::
    :header-rows: 1
@@ -1681,14 +1759,28 @@ the offered read.
    * - load abort, request to ``ctx_load_abort``
      - 30
      - ``HB_CTX_ABORT_LAT``
+   * - soft new window, four loads, saturated input and folds back to back
+     - 206
+     - ``HB_CTX_SOFT_LOAD_BOUND``
+   * - soft restore, as a restore
+     - 247
+     - ``HB_CTX_SOFT_RESTORE_BOUND``
+   * - soft new window, dispatch to its last code row
+     - 51
+     - ``HB_CTX_SOFT_CODE_BOUND``
+   * - soft restore, dispatch to its last code row
+     - 114
+     - ``HB_CTX_SOFT_RESTORE_CODE_BOUND``
 
 Two of these bounds are over the load allowance of 200 cycles in Window
-budget. A new window can take up to 206 cycles with four loads, a saturated
-input and folds back to back, and a restore up to 247 cycles beside three
-other engines that save or restore while commits from contexts run back to
-back (212 without the commits). The design does not rule these cases out.
+budget, and soft windows share them. A new window can take up to 206 cycles
+with four loads, a saturated input and folds back to back, and a restore up
+to 247 cycles beside three other engines that save or restore while commits
+from contexts run back to back (212 without the commits). The design does
+not rule these cases out.
 The testbench keeps asserting the allowance on every new window and
-restore, so a test that reaches one of them fails.
+restore, so a test that reaches one of them fails. The load checker also
+asserts the four soft bounds on every soft window.
 
 The scheduler counts a commit without an engine up to its commit cycle,
 which the context lane reaches at most 7 cycles after the last word (the

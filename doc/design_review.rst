@@ -12,7 +12,8 @@ fairness figures that missed their targets, and entries 31 to 38 from a
 review of the scheduler's specification against the requirements alone.
 Entries 39 to 43 come from a review of the deadline guard. Release 1.0
 asked for a truncation only at the deadline itself, so the deadline run
-still committed 5 of 1,875 nominal windows 73 to 133 cycles late.
+still committed 5 of 1,875 nominal windows 73 to 133 cycles late. Entry 45
+comes from the part of the same review on soft syndrome input.
 
 A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
@@ -476,3 +477,21 @@ section of the project overview, *Humpback-BP*.
      - scheduler checker assertions ``a_offer_lane_apart`` and
        ``a_trunc_rank_settled`` in every top-level test, model self-test
        ``DispatchLimit``, and ``top_guard_saving``
+   * - 45
+     - A soft window's load also writes its 8 rounds of codes and its soft
+       prior table. At 200 cycles, four soft loads started together would
+       no longer hide the new window's load inside an 80-cycle save, and
+       codes read through the syndrome SRAM's single port would slow every
+       load beside the input.
+     - serious
+     - Codes have their own ring banks and read port, shared round robin
+       by the four sequencers. A new window writes each code row as its
+       answer returns, also beside a save, and a restore reads the codes
+       again behind its context rows. A soft load alone takes 37 cycles
+       and starts in the cycle after a save's release, four soft loads
+       started together keep the bounds of hard ones (140 cycles, 206 with
+       folds back to back), and a soft restore keeps 247. The load checker
+       asserts the soft bounds on every soft window.
+     - ``top_soft_load_beside_save`` (a soft load alone within a save
+       alone) and ``top_soft_four_loads`` (four soft loads dispatched in
+       consecutive cycles beside input traffic)

@@ -262,7 +262,9 @@ assertions, and a failing one fails the test.
        (``HB_CTX_*_BOUND``), load abort requests only during a new
        window's load and answered within 30 cycles, no start after the
        stream is disabled, the 36 words or a drop after a hand-over, start
-       only after a complete load
+       only after a complete load (3 more words and 8 code rows for a soft
+       window), code ring reads for soft streams only, code rows only
+       during a soft load and beside a save only as code rows
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
@@ -302,7 +304,12 @@ assertions, and a failing one fails the test.
      - ``hb_ctx``
      - The load allowance of 200 cycles from every dispatch handshake, or
        from the release when the engine was still stopped, to the engine's
-       start or resume pulse, and one load per engine at a time.
+       start or resume pulse, and one load per engine at a time. For a
+       soft window also its load or restore bound
+       (``HB_CTX_SOFT_LOAD_BOUND``, ``HB_CTX_SOFT_RESTORE_BOUND``), its 8
+       code rows exactly once and the last of them within
+       ``HB_CTX_SOFT_CODE_BOUND`` or ``HB_CTX_SOFT_RESTORE_CODE_BOUND``
+       cycles of the dispatch.
        It prints the cycle count of every load, restore and save and keeps
        them for the overlap records.
 
