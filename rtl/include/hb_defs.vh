@@ -260,6 +260,11 @@ localparam integer HB_CODE_BANKS = 9;
 localparam integer HB_CODE_BANK_WORDS = 256;
 localparam integer HB_CODE_ADDR_W = 8;
 localparam integer HB_CODE_RD_LAT = 3;
+// soft load and restore bounds
+localparam integer HB_CTX_SOFT_LOAD_BOUND = 206;
+localparam integer HB_CTX_SOFT_RESTORE_BOUND = 247;
+localparam integer HB_CTX_SOFT_CODE_BOUND = 51;
+localparam integer HB_CTX_SOFT_RESTORE_CODE_BOUND = 114;
 
 // CLS0 fields (CLS1 and CLS2 hold gamma entries 0 to 7 and 8 to 15 in bytes)
 localparam integer HB_CLS0_PRIOR_LSB = 0;

@@ -58,12 +58,12 @@ module hb_top (
   wire [                HB_NUM_STREAMS-1:0] cfg_disable_pulse;
   wire [     HB_NUM_STREAMS*HB_EPOCH_W-1:0] cfg_epoch;
   wire [     HB_NUM_STREAMS*HB_CLASS_W-1:0] cfg_class;
+  wire [                HB_NUM_STREAMS-1:0] cfg_soft;
   wire [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] cfg_weight;
   wire [      HB_NUM_STREAMS*HB_ITER_W-1:0] cfg_cap;
   wire [       HB_NUM_STREAMS*HB_SOL_W-1:0] cfg_solutions;
   wire [    HB_NUM_STREAMS*HB_PERIOD_W-1:0] cfg_period;
   wire [      HB_NUM_STREAMS*HB_SEED_W-1:0] cfg_seed;
-  wire [                HB_NUM_STREAMS-1:0] cfg_soft;
 
   // code tables
   wire                                      host_req_valid;
@@ -147,13 +147,10 @@ module hb_top (
   wire [                   HB_STREAM_W-1:0] code_rd_stream;
   wire [                    HB_EPOCH_W-1:0] code_rd_epoch;
   wire [                     HB_RING_W-1:0] code_rd_slot;
-  // read by the context manager once it loads codes
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                      code_rd_ready;
   wire                                      code_rsp_valid;
   wire [                 HB_CODE_ROW_W-1:0] code_rsp_data;
   wire                                      code_rsp_tag_err;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                                      coderam_en;
   wire                                      coderam_we;
   wire [                HB_CODE_ADDR_W-1:0] coderam_addr;
@@ -465,11 +462,6 @@ module hb_top (
     end
   endgenerate
 
-  // The context manager does not read codes yet, so the port stays idle.
-  assign code_rd_valid  = 1'b0;
-  assign code_rd_stream = {HB_STREAM_W{1'b0}};
-  assign code_rd_epoch  = {HB_EPOCH_W{1'b0}};
-  assign code_rd_slot   = {HB_RING_W{1'b0}};
 
   // code tables
   hb_ctab u_ctab (
@@ -614,6 +606,7 @@ module hb_top (
       .cfg_cap             (cfg_cap),
       .cfg_solutions       (cfg_solutions),
       .cfg_seed            (cfg_seed),
+      .cfg_soft            (cfg_soft),
       .ctab_active_index   (ctab_active_index),
       .ref_set_valid       (ref_set_valid),
       .ref_set_stream      (ref_set_stream),
@@ -626,6 +619,14 @@ module hb_top (
       .tab_rsp_valid       (tab_rsp_valid),
       .tab_rsp_data        (tab_rsp_data),
       .tab_rsp_tag_err     (tab_rsp_tag_err),
+      .code_rd_valid       (code_rd_valid),
+      .code_rd_ready       (code_rd_ready),
+      .code_rd_stream      (code_rd_stream),
+      .code_rd_epoch       (code_rd_epoch),
+      .code_rd_slot        (code_rd_slot),
+      .code_rsp_valid      (code_rsp_valid),
+      .code_rsp_data       (code_rsp_data),
+      .code_rsp_tag_err    (code_rsp_tag_err),
       .syn_rd_valid        (syn_rd_valid),
       .syn_rd_ready        (syn_rd_ready),
       .syn_rd_stream       (syn_rd_stream),
