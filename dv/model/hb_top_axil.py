@@ -2,6 +2,7 @@
 
 import random
 
+import hb_formats as fmt
 import hb_stream as hs
 import hb_top_vectors as tv
 from hb_top_vectors import Host, ScenarioError
@@ -25,6 +26,8 @@ class RegisterFile:
         self.unknown = set()
 
         self.add(tv.REG_IRQ_ENABLE, 0, 0x3F)
+        # no stream is enabled here, so every in-range mode value is taken
+        self.add(tv.REG_INPUT_MODE, 0, 0xFFFF)
         for stream in range(STREAMS):
             self.add(tv.stream_reg(stream, tv.SREG_WEIGHT), 1, 0xF)
             self.add(tv.stream_reg(stream, tv.SREG_CAP), 200, 0xFF)
@@ -37,6 +40,8 @@ class RegisterFile:
             self.add(tv.class_reg(cls, tv.KREG_LEGLEN), 0, 0x7F)
             for i in range(4):
                 self.add(tv.class_reg(cls, tv.KREG_GAMMA_TABLE + 4 * i), 0, 0x3F3F3F3F)
+            for entry in (0, 6, 15):
+                self.add(tv.soft_prior_reg(cls, entry), fmt.PRIOR_ZERO, 0x1FF)
             # the schedule window is SRAM, so a word holds nothing known before its first write
             for b in (0, 17, 35):
                 for j in (0, 3, 7):
@@ -51,11 +56,17 @@ class RegisterFile:
                       (tv.stream_reg(5, tv.SREG_STATUS), 0, SSTATUS_MASK),
                       (tv.count_reg(9, tv.CREG_WINDOWS), 0, 0xFFFFFFFF),
                       (tv.count_reg(14, tv.CREG_MISSES), 0, 0xFFFFFFFF)]
-        self.unmapped = [0x0024, 0x00FC, 0x0300, 0x0614, 0x0C00, 0x3FFC, 0x8000]
+        self.unmapped = [0x0028, 0x00FC, 0x0300, 0x0614, 0x09FC, 0x0B00, 0x3FFC, 0x8000]
 
     def add(self, addr, reset, mask):
         self.values[addr] = reset
         self.masks[addr] = mask
+
+    def readback(self, addr, value):
+        """What a register reads after a taken write of value."""
+        if is_soft_prior(addr):
+            return fmt.prior_from_bits(value)
+        return value
 
     def stream_of(self, addr):
         if tv.REG_STREAM_BASE <= addr < tv.REG_STREAM_BASE + 0x20 * STREAMS:
@@ -63,11 +74,19 @@ class RegisterFile:
         return 0
 
 
+def is_soft_prior(addr):
+    return tv.REG_SOFT_PRIOR <= addr < tv.REG_SOFT_PRIOR + 0x40 * CLASSES
+
+
 def legal_value(rng, addr):
     """A value inside the register's range."""
     offset = (addr - tv.REG_STREAM_BASE) % 0x20 if addr >= tv.REG_STREAM_BASE else None
     if addr == tv.REG_IRQ_ENABLE:
         return rng.randrange(0x40)
+    if addr == tv.REG_INPUT_MODE:
+        return rng.getrandbits(16)
+    if is_soft_prior(addr):
+        return fmt.float_to_bits(rng.choice((0.0, 0.5, 1.0, rng.uniform(1e-6, 0.2))))
     if addr < tv.REG_CLASS_BASE:
         return {tv.SREG_WEIGHT: lambda: rng.randint(1, 8),
                 tv.SREG_CAP: lambda: rng.randint(1, 200),
@@ -87,7 +106,11 @@ def legal_value(rng, addr):
 
 
 def out_of_range(rng, addr):
-    """A value the register refuses, or None where every value is taken."""
+    """A value the register refuses and the code it logs, or None where every value is taken."""
+    if addr == tv.REG_INPUT_MODE:
+        return (1 << rng.randrange(16, 32)) | rng.getrandbits(16), hs.ERR_BAD_VALUE
+    if is_soft_prior(addr):
+        return rng.choice((0x7FC00000, 0xBF800000, 0x3F800001, 0x7F800000)), hs.ERR_PRIOR_INVALID
     if not tv.REG_STREAM_BASE <= addr < tv.REG_COUNT_BASE:
         return None
     offset = (addr - tv.REG_STREAM_BASE) % 0x20
@@ -95,7 +118,7 @@ def out_of_range(rng, addr):
                tv.SREG_SOLUTIONS: (0, 5, 0x101), tv.SREG_PERIOD: (0, 0x1000000)}
     if offset not in choices:
         return None
-    return rng.choice(choices[offset])
+    return rng.choice(choices[offset]), hs.ERR_BAD_VALUE
 
 
 def scenario_axil_overlap(spec):
@@ -122,8 +145,9 @@ def scenario_axil_overlap(spec):
             kind = rng.random()
             bad = out_of_range(rng, addr)
             if kind < 0.15 and bad is not None and len(errors) < spec.get("max_errors", 12):
-                writes.append(f"AXIL_W {addr:04X} {bad:08X} F {tv.RESP_SLVERR} {order}")
-                errors.append((hs.ERR_BAD_VALUE, regs.stream_of(addr), addr))
+                value, code = bad
+                writes.append(f"AXIL_W {addr:04X} {value:08X} F {tv.RESP_SLVERR} {order}")
+                errors.append((code, regs.stream_of(addr), addr))
                 counts["refused"] += 1
                 pending[addr] = old
             elif kind < 0.25:
@@ -136,7 +160,7 @@ def scenario_axil_overlap(spec):
             else:
                 value = legal_value(rng, addr)
                 writes.append(f"AXIL_W {addr:04X} {value:08X} F {tv.RESP_OKAY} {order}")
-                pending[addr] = value
+                pending[addr] = regs.readback(addr, value)
                 accepted.add(addr)
         if rng.random() < 0.3:
             fixed, value, mask = rng.choice(regs.fixed)

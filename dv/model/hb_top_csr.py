@@ -2,7 +2,9 @@
 
 import numpy as np
 
+import hb_codes as hc
 import hb_engine as he
+import hb_formats as fmt
 import hb_sched_model as sm
 import hb_stream as hs
 import hb_top_vectors as tv
@@ -509,9 +511,155 @@ def scenario_guard_too_late(spec):
     return out, summary, frames
 
 
+# A full iteration takes 69 cycles, so a window at its cap cannot end sooner
+# than this after dispatch.
+MIN_ITERATION_CYCLES = 69
+ERRLOG_VALID = 1 << 31
+
+
+def errlog_word(entry):
+    code, stream, detail = entry
+    return ERRLOG_VALID | (code << 24) | (stream << 16) | (detail & 0xFFFF)
+
+
+def mode_write(host, mode, value, enabled, errors, pop=False):
+    """An INPUT_MODE write with the model's response, then a read-back.
+
+    With pop the refusal's log entry is read at once from ERRLOG, so it is
+    checked in order; otherwise it joins the final comparison.
+    """
+    resp, error = mode.write(value, enabled)
+    host.write(tv.REG_INPUT_MODE, value, resp)
+    if error is not None:
+        if pop:
+            host.read(tv.REG_ERRLOG, errlog_word(error))
+        else:
+            errors.append(error)
+    host.read(tv.REG_INPUT_MODE, mode.bits)
+    return resp
+
+
+def scenario_soft_registers(spec):
+    """INPUT_MODE and the SOFT_PRIOR tables: reset values, read-back and every refusal.
+
+    With every stream disabled, INPUT_MODE takes any 16-bit value and
+    refuses bits above 15. The soft table of class c is written into both
+    copies in turn, so that each commit shows the other copy's table, and
+    values that are NaN, negative or above 1.0 are refused. Then a stream
+    is enabled: a mode write that flips its bit is refused and changes no
+    bit, one that flips only bits of disabled streams is taken. Last, the
+    stream's window holds the shadow copy after a commit, and SOFT_PRIOR
+    writes into it are refused as COPY_BUSY until the window is committed.
+    """
+    host = Host()
+    tables = tv.ClassTables()
+    mode = tv.InputMode()
+    errors = []
+    cspec = spec["class_spec"]
+    cls = cspec["class"]
+    holder_spec = spec["holder"]
+    holder_bit = 1 << holder_spec["stream"]
+
+    host.read(tv.REG_ID, tv.ID_VALUE)
+    host.comment("reset values")
+    host.read(tv.REG_INPUT_MODE, 0)
+    for reset_cls in range(4):
+        for entry in range(tv.SOFT_ENTRIES):
+            host.read(tv.soft_prior_reg(reset_cls, entry), fmt.PRIOR_ZERO)
+
+    host.comment("INPUT_MODE with every stream disabled")
+    for value in spec["mode_values"]:
+        mode_write(host, mode, value, 0, errors, pop=True)
+    for value in spec["mode_out_of_range"]:
+        mode_write(host, mode, value, 0, errors, pop=True)
+
+    host.comment(f"soft table of class {cls}, copy by copy")
+    tv.write_soft_priors(host, tables, cls, spec["soft_first"], errors)
+    for value in spec["soft_invalid"]:
+        entry = spec["invalid_entry"]
+        resp, error = tables.soft_write(cls, entry, tv.prior_bits(value))
+        if resp != tv.RESP_SLVERR:
+            raise ScenarioError(f"soft prior {value} must be refused")
+        host.write(tv.soft_prior_reg(cls, entry), tv.prior_bits(value), resp)
+        host.read(tv.REG_ERRLOG, errlog_word(error))
+        host.read(tv.soft_prior_reg(cls, entry), tables.soft_table(cls, shadow=True)[entry], 0x1FF)
+    first = tv.program_class(host, tables, cls, cspec)
+    for entry, prior in enumerate(tables.soft_table(cls, shadow=True)):
+        host.read(tv.soft_prior_reg(cls, entry), prior, 0x1FF)
+    tv.write_soft_priors(host, tables, cls, spec["soft_second"], errors)
+    tv.program_class(host, tables, cls, cspec)
+    if tables.soft_table(cls, shadow=True) == tables.soft_table(cls):
+        raise ScenarioError("the two copies must hold different soft tables")
+    for entry, prior in enumerate(tables.soft_table(cls, shadow=True)):
+        host.read(tv.soft_prior_reg(cls, entry), prior, 0x1FF)
+    if errors:
+        raise ScenarioError(f"unexpected refusals {errors}")
+
+    # the holding stream stays a hard stream, because it carries rounds
+    holder = tv.StreamPlan(holder_spec["stream"], holder_spec, first).play()
+    if len(holder.frames) != 1 or not holder.frames[0].result.unconverged:
+        raise ScenarioError("the holding stream must have one window that runs to its cap")
+    tv.configure_stream(host, holder.stream, holder_spec, tv.MAX_PERIOD)
+    tv.enable_stream(host, holder.stream, holder.model)
+    host.comment(f"INPUT_MODE with stream {holder.stream} enabled")
+    if mode.bits & holder_bit:
+        raise ScenarioError("the holding stream must be hard when it is enabled")
+    for value in (mode.bits | holder_bit, 0xFFFF, 0xFFFF & ~holder_bit, 0):
+        mode_write(host, mode, value, holder_bit, errors, pop=True)
+
+    # Times count from the start of the rounds, which is also where the
+    # records below start.
+    period, jitter = holder_spec["period"], holder_spec["jitter"]
+    last_round = hs.ROUNDS - 1
+    ready_min = last_round * (period - jitter)
+    ready_max = jitter + last_round * (period + jitter) + 100
+    result = holder.frames[0].result
+    end_min = ready_min + MIN_ITERATION_CYCLES * result.iterations
+    end_max = ready_max + int(1.5 * sm.window_cycles(result.iterations, result.legs))
+
+    # A commit with nothing rewritten makes the holder's copy the shadow.
+    after = Host()
+    after.wait(ready_max + sm.LOAD_CYCLES + SETTLE_CYCLES)
+    tables.hold(holder.stream, cls)
+    tv.commit(after, tables, cls, hc.COMMIT_OK)
+    if not tables.shadow_referenced(cls):
+        raise ScenarioError("the holder's copy must be the shadow copy after the commit")
+    after.comment("SOFT_PRIOR writes into the referenced shadow copy")
+    busy_values = spec["soft_busy"]
+    tv.write_soft_priors(after, tables, cls, busy_values, errors)
+    mode_write(after, mode, holder_bit, holder_bit, errors)
+    refused_by = after.latest()
+    if refused_by + SETTLE_CYCLES >= end_min:
+        raise ScenarioError("the refused writes may come after the holding window ends")
+
+    # once the window is committed the copy takes writes again, and once
+    # the stream is disabled so does its mode bit
+    after.wait(max(0, end_max + SETTLE_CYCLES - after.earliest()))
+    tables.release(holder.stream)
+    after.read(tv.REG_CLASS_STATUS + 4 * cls, tables.status(cls, hc.COMMIT_OK), 0x1F7)
+    tv.write_soft_priors(after, tables, cls, busy_values, errors)
+    after.write(tv.stream_reg(holder.stream, tv.SREG_ENABLE), 0)
+    mode_write(after, mode, holder_bit, 0, errors)
+    mode_write(after, mode, 0, 0, errors)
+    tv.final_reads(after, [holder], errors, tv.irq_expected(errors, holder.frames))
+
+    lines = [f"# {spec.get('title', 'soft registers')}"] + host.lines
+    lines.append(f"TIMING {holder.stream} {period} {jitter}")
+    lines += holder.round_lines()
+    lines += after.lines
+    lines += [tv.frame_line(frame) for frame in holder.frames]
+    lines += [tv.err_line(entry) for entry in errors]
+    lines.append(f"DONE_AFTER {host.cycles + after.cycles + SETTLE_CYCLES}")
+    busy = sum(1 for code, _, _ in errors if code == hs.ERR_COPY_BUSY)
+    summary = [f"{busy} SOFT_PRIOR writes refused as COPY_BUSY by cycle {refused_by} of the "
+               f"rounds, holder window of {result.iterations} iterations ends after {end_min}"]
+    return lines, summary, holder.frames
+
+
 tv.SCENARIOS.update({
     "counter_edges": scenario_counter_edges,
     "errors_same_cycle": scenario_errors_same_cycle,
     "late_backpressure": scenario_late_backpressure,
     "guard_too_late": scenario_guard_too_late,
+    "soft_registers": scenario_soft_registers,
 })

@@ -24,6 +24,7 @@ REG_CLASS_STATUS = 0x0040
 REG_STREAM_BASE = 0x0100
 REG_COUNT_BASE = 0x0400
 REG_CLASS_BASE = 0x0800
+REG_SOFT_PRIOR = 0x0A00
 REG_SCHED_BASE = 0x4000
 ID_VALUE = 0x48425031
 
@@ -48,6 +49,8 @@ KREG_GAMMA0 = 0x08
 KREG_LEGLEN = 0x0C
 KREG_PRIOR = 0x10
 KREG_GAMMA_TABLE = 0x20
+
+SOFT_ENTRIES = 16
 
 IRQ_ERROR = 1 << 0
 IRQ_SYNC_LOST = 1 << 1
@@ -86,6 +89,10 @@ def class_reg(cls, offset):
 
 def sched_reg(cls, b, j):
     return REG_SCHED_BASE + 0x1000 * cls + 0x20 * b + 4 * j
+
+
+def soft_prior_reg(cls, entry):
+    return REG_SOFT_PRIOR + 0x40 * cls + 4 * entry
 
 
 class Host:
@@ -133,6 +140,8 @@ class ClassTables:
         self.active = [None] * 4     # CodeClass of the active copy
         self.shadow = [None] * 4     # what was last written into the shadow copy
         self.references = {}         # copy id held by each stream's window in flight
+        # converted soft priors of each copy id, which reset to the zero prior
+        self.soft = [[fmt.PRIOR_ZERO] * SOFT_ENTRIES for _ in range(8)]
 
     def copy_id(self, cls, shadow=False):
         return 2 * cls + (self.active_index[cls] ^ int(shadow))
@@ -155,9 +164,45 @@ class ClassTables:
         """Response to a host write into the class's shadow copy (COPY_BUSY when held)."""
         return RESP_SLVERR if self.shadow_referenced(cls) else RESP_OKAY
 
+    def soft_write(self, cls, entry, bits):
+        """Response and log entry of a SOFT_PRIOR write into the class's shadow copy."""
+        addr = soft_prior_reg(cls, entry)
+        if self.shadow_referenced(cls):
+            return RESP_SLVERR, (hs.ERR_COPY_BUSY, 0, addr)
+        try:
+            prior = fmt.prior_from_bits(bits)
+        except fmt.PriorRefused:
+            return RESP_SLVERR, (hs.ERR_PRIOR_INVALID, 0, addr)
+        self.soft[self.copy_id(cls, shadow=True)][entry] = prior
+        return RESP_OKAY, None
+
+    def soft_table(self, cls, shadow=False):
+        """The 16 converted soft priors of the class's active (or shadow) copy."""
+        return list(self.soft[self.copy_id(cls, shadow)])
+
     def status(self, cls, result):
         return ((self.active_index[cls] << 1) | (int(self.valid[cls]) << 2) | (result << 4)
                 | (int(self.shadow_referenced(cls)) << 8))
+
+
+class InputMode:
+    """The host's view of INPUT_MODE, where bit s set means stream s takes soft round packets."""
+
+    def __init__(self):
+        self.bits = 0
+
+    def write(self, value, enabled):
+        """Response and log entry of a write while the streams in the mask enabled are enabled.
+
+        A write that flips the bit of an enabled stream is refused whole.
+        """
+        value &= 0xFFFFFFFF
+        if value >> 16:
+            return RESP_SLVERR, (hs.ERR_BAD_VALUE, 0, REG_INPUT_MODE)
+        if (value ^ self.bits) & enabled:
+            return RESP_SLVERR, (hs.ERR_MODE_REFUSED, 0, REG_INPUT_MODE)
+        self.bits = value
+        return RESP_OKAY, None
 
 
 def prior_bits(value):
@@ -185,6 +230,21 @@ def write_params(host, cls, spec, params):
         host.write(class_reg(cls, KREG_GAMMA_TABLE + 4 * i), word)
     for i, prior in enumerate(params.priors):
         host.read(class_reg(cls, KREG_PRIOR + 4 * i), prior, 0x1FF)
+
+
+def write_soft_priors(host, tables, cls, values, errors):
+    """SOFT_PRIOR writes of the class's shadow copy, entry k = values[k], each read back.
+
+    A value is a probability or the hex text of its binary32 bits. Refused
+    writes add their log entry to errors.
+    """
+    for entry, value in enumerate(values):
+        bits = prior_bits(value)
+        resp, error = tables.soft_write(cls, entry, bits)
+        host.write(soft_prior_reg(cls, entry), bits, resp)
+        if error is not None:
+            errors.append(error)
+        host.read(soft_prior_reg(cls, entry), tables.soft_table(cls, shadow=True)[entry], 0x1FF)
 
 
 def write_graph(host, cls, code_class=None, rows=None, n=None, m=None, size=True):
