@@ -255,8 +255,14 @@ def engine_window(window, carry, cls: CodeClass, seed, solutions, cap, epoch, co
     syndrome = np.zeros((hc.MAX_CHECKS, ROUNDS), dtype=np.uint8)
     syndrome[:cls.m] = window.events
     syndrome[:cls.m, 0] ^= carry
-    return he.WindowParams(syndrome, window.erase, window.stream, epoch, window.wseq, cap,
-                           solutions, copy, seed)
+    win = he.WindowParams(syndrome, window.erase, window.stream, epoch, window.wseq, cap,
+                          solutions, copy, seed)
+    if window.codes is not None:
+        codes = np.zeros((hc.MAX_CHECKS, ROUNDS), dtype=np.uint8)
+        codes[:cls.m] = window.codes
+        win.soft = True
+        win.codes = codes
+    return win
 
 
 def split_decision(decision, n, m):

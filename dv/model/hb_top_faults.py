@@ -41,7 +41,7 @@ class StreamFeed:
         self.stream = stream
         self.spec = spec
         self.code_class = code_class
-        self.model = hs.StreamModel(stream, code_class.m)
+        self.model = hs.StreamModel(stream, code_class.m, soft=spec.get("soft", False))
         self.frames = []
         self.errors = []
         self.ends = []

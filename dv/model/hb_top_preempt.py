@@ -20,6 +20,18 @@ LOAD_MIN = 30
 ITERATION_MIN = 70
 
 
+def soft_codes(spec, m, rounds):
+    """Confidence codes [round][check] of a soft stream, None for a hard one.
+
+    Codes are drawn uniformly from the stream's own seed, so every entry of
+    the class's soft table is used.
+    """
+    if not spec.get("soft", False):
+        return None
+    rng = np.random.default_rng(spec.get("code_seed", 1000 + spec["stream"]))
+    return [rng.integers(0, 16, size=m, dtype=np.uint8) for _ in range(rounds)]
+
+
 class Stream:
     """A stream's packets at fixed cycles, with the windows they make ready."""
 
@@ -29,8 +41,10 @@ class Stream:
         self.feed = StreamFeed(self.stream, spec, code_class)
         self.code_class = code_class
         self.raws = self.make_raws()
+        self.codes = soft_codes(spec, code_class.m, len(self.raws))
         first = spec.get("first_seq", 0)
-        self.packets = [hs.round_packet(self.stream, (first + r) % hs.SEQ_MOD, raw, code_class.m)
+        self.packets = [hs.round_packet(self.stream, (first + r) % hs.SEQ_MOD, raw, code_class.m,
+                                        codes=None if self.codes is None else self.codes[r])
                         for r, raw in enumerate(self.raws)]
         self.windows = []
 
@@ -224,10 +238,19 @@ def setup(spec):
     for stream in streams:
         period = stream.spec.get("period_register", tv.MAX_PERIOD)
         tv.configure_stream(host, stream.stream, stream.spec, period)
+    soft = input_mode(streams)
+    if soft:
+        host.write(tv.REG_INPUT_MODE, soft)
+        host.read(tv.REG_INPUT_MODE, soft)
     for stream in streams:
         stream.feed.model.enable()
         tv.enable_stream(host, stream.stream, stream.feed.model)
     return host, tables, classes, streams, by_id
+
+
+def input_mode(streams):
+    """INPUT_MODE bits of the soft streams."""
+    return sum(1 << stream.stream for stream in streams if stream.spec.get("soft", False))
 
 
 def run_end(streams, last):

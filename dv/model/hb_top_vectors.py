@@ -213,8 +213,12 @@ def prior_bits(value):
 
 def class_params(spec):
     priors = [fmt.prior_from_bits(prior_bits(p)) for p in spec["priors"]]
-    return he.ClassParams(priors, spec.get("offset", 0), spec.get("gamma0", 0),
-                          list(spec.get("gamma_table", [0] * 16)), spec.get("leglen", 8))
+    params = he.ClassParams(priors, spec.get("offset", 0), spec.get("gamma0", 0),
+                            list(spec.get("gamma_table", [0] * 16)), spec.get("leglen", 8))
+    if "soft_priors" in spec:
+        # a table left unwritten keeps its reset value, as PRIOR does
+        params.soft_priors = [fmt.prior_from_bits(prior_bits(p)) for p in spec["soft_priors"]]
+    return params
 
 
 def write_params(host, cls, spec, params):
@@ -230,6 +234,11 @@ def write_params(host, cls, spec, params):
         host.write(class_reg(cls, KREG_GAMMA_TABLE + 4 * i), word)
     for i, prior in enumerate(params.priors):
         host.read(class_reg(cls, KREG_PRIOR + 4 * i), prior, 0x1FF)
+    if "soft_priors" in spec:
+        for k, p in enumerate(spec["soft_priors"]):
+            host.write(soft_prior_reg(cls, k), prior_bits(p))
+        for k, prior in enumerate(params.soft_priors):
+            host.read(soft_prior_reg(cls, k), prior, 0x1FF)
 
 
 def write_soft_priors(host, tables, cls, values, errors):
@@ -491,6 +500,7 @@ def run_scenario(scenario):
     import hb_top_context  # noqa: F401  (registers the context-path scenarios)
     import hb_top_guard  # noqa: F401  (registers the deadline guard scenarios)
     import hb_top_csr  # noqa: F401  (registers the counter, error-log and late-flag scenarios)
+    import hb_top_soft  # noqa: F401  (registers the soft syndrome input scenarios)
     kind = scenario.get("scenario", "streams")
     if kind not in SCENARIOS:
         raise ScenarioError(f"unknown scenario {kind}")
