@@ -220,6 +220,26 @@ package hb_top_pkg;
     int line;
   endclass
 
+  // a new window of a stream dispatched while the save on its engine runs,
+  // with no other context-path activity, and started at most after_max
+  // cycles after the release
+  class hb_load_in_save;
+    int stream;
+    int after_max;
+    int line;
+  endclass
+
+  // new windows of these streams dispatched within span cycles of each
+  // other, each loaded in at most cycles_max, with at least beats_min input
+  // beats taken while they load
+  class hb_load_run;
+    int streams[$];
+    int span;
+    int cycles_max;
+    int beats_min;
+    int line;
+  endclass
+
   class hb_err_entry;
     int          code;
     int          stream;
@@ -288,6 +308,12 @@ package hb_top_pkg;
     // windows that must never be dispatched to an engine
     int          unstarted_streams[$];
     int          unstarted_wseqs[$];
+    hb_load_in_save load_in_save[$];
+    hb_load_run  load_runs[$];
+    // a packet offered from the first cycle after a reset in mid-traffic,
+    // and the log entries it must leave
+    hb_packet    probe_packet;
+    hb_err_entry probe_errors[$];
 
     function void problem(input int line, input string text);
       problems.push_back($sformatf("line %0d: %s", line, text));
@@ -824,6 +850,68 @@ package hb_top_pkg;
             if (good) together_max = int'(values[0]);
           end
 
+          "EXPECT_LOAD_IN_SAVE": begin
+            hb_load_in_save expect_entry;
+            expect_entry = new();
+            good = tokens.size() == 3 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]);
+            if (good) begin
+              expect_entry.stream = int'(values[0]);
+              expect_entry.after_max = int'(values[1]);
+              expect_entry.line = line_number;
+              load_in_save.push_back(expect_entry);
+            end
+          end
+
+          "EXPECT_LOAD_RUN": begin
+            hb_load_run expect_entry;
+            expect_entry = new();
+            good = tokens.size() >= 6 && parse_dec(tokens[1], values[0]) &&
+                   parse_dec(tokens[2], values[1]) && parse_dec(tokens[3], values[2]);
+            for (int i = 4; good && i < tokens.size(); i++) begin
+              good = parse_dec(tokens[i], values[3]) && values[3] < longint'(NUM_STREAMS);
+              if (good) expect_entry.streams.push_back(int'(values[3]));
+            end
+            if (good) begin
+              expect_entry.span = int'(values[0]);
+              expect_entry.cycles_max = int'(values[1]);
+              expect_entry.beats_min = int'(values[2]);
+              expect_entry.line = line_number;
+              load_runs.push_back(expect_entry);
+            end
+          end
+
+          "RESET_PROBE_PKT": begin
+            hb_packet packet;
+            packet = new();
+            good = tokens.size() >= 3 && probe_packet == null &&
+                   parse_dec(tokens[1], values[0]) && values[0] >= 1 &&
+                   parse_dec(tokens[2], values[1]) && values[1] < values[0] &&
+                   parse_beats(tokens, 3, int'(values[0]), packet) &&
+                   packet.stall.sum() == 0;
+            if (good) begin
+              packet.source = $sformatf("RESET_PROBE_PKT line %0d", line_number);
+              packet.stream = -1;
+              packet.tlast_beat = int'(values[1]);
+              probe_packet = packet;
+            end
+          end
+
+          "RESET_PROBE_ERR": begin
+            hb_err_entry entry;
+            entry = new();
+            good = tokens.size() == 4 && parse_dec(tokens[1], values[0]) && values[0] < 32 &&
+                   parse_dec(tokens[2], values[1]) && values[1] < longint'(NUM_STREAMS) &&
+                   parse_hex(tokens[3], hex[0]) && hex[0] <= 64'hFFFF;
+            if (good) begin
+              entry.code = int'(values[0]);
+              entry.stream = int'(values[1]);
+              entry.detail = hex[0][15:0];
+              entry.line = line_number;
+              probe_errors.push_back(entry);
+            end
+          end
+
           "EXPECT_MEETS_END": begin
             good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) && values[0] >= 1;
             if (good) meets_end_min = int'(values[0]);
@@ -1044,6 +1132,8 @@ package hb_top_pkg;
       if (frame_count == 0 && !host_ops.sum() with (int'(item.kind == HOST_READ)))
         problem(line_number, "no FRAME and no REG_R record, so the scenario checks nothing");
       if (!has_done_after) problem(line_number, "no DONE_AFTER record");
+      if (probe_errors.size() != 0 && probe_packet == null)
+        problem(line_number, "RESET_PROBE_ERR without RESET_PROBE_PKT");
       for (int s = 0; s < NUM_STREAMS; s++)
         if (rounds[s].size() != 0 && !timing_given[s])
           problem(line_number, $sformatf("stream %0d has rounds but no TIMING", s));

@@ -153,6 +153,11 @@ module hb_top_tb;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && syn_if.tvalid && syn_if.tready)
+      hb_trace_pkg::input_beat_cycles.push_back(hb_trace_pkg::now());
+  end
+
   // engines that ran a window in this pass
   logic [HB_NUM_ENGINES-1:0] engines_used = '0;
 
@@ -272,6 +277,8 @@ module hb_top_tb;
           )
       );
     context_path_checks();
+    foreach (scenario.load_in_save[i]) load_in_save_check(scenario.load_in_save[i]);
+    foreach (scenario.load_runs[i]) load_run_check(scenario.load_runs[i]);
     edge_checks();
     if (scenario.errors_meet_min > 0) errors_meet_check();
     foreach (scenario.unstarted_streams[i]) begin
@@ -330,6 +337,128 @@ module hb_top_tb;
       best = hb_trace_pkg::intervals[i].last - hb_trace_pkg::intervals[i].first;
     return best;
   endfunction
+
+  // context-path activity other than the two given that overlaps the span
+  function automatic int others_in(input int skip_a, input int skip_b, input longint first,
+                                   input longint last);
+    int count;
+    count = 0;
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t a;
+      a = hb_trace_pkg::intervals[i];
+      if (i == skip_a || i == skip_b || a.kind == hb_trace_pkg::KindRun) continue;
+      if (a.first > last || a.last < first) continue;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // A load dispatched while the save on its engine runs, with nothing else
+  // on the context path from the save's stop to the load's start.
+  task automatic load_in_save_check(input hb_load_in_save expect_entry);
+    bit found;
+    string seen;
+    found = 0;
+    seen  = "";
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t load;
+      load = hb_trace_pkg::intervals[i];
+      if (load.kind != hb_trace_pkg::KindLoad || load.aborted || load.stream != expect_entry.stream)
+        continue;
+      foreach (hb_trace_pkg::intervals[j]) begin
+        hb_trace_pkg::interval_t save;
+        int others;
+        save = hb_trace_pkg::intervals[j];
+        if (save.kind != hb_trace_pkg::KindSave || save.engine != load.engine) continue;
+        if (load.first < save.first || load.first > save.last) continue;
+        others = others_in(i, j, save.first, load.last);
+        seen = {
+          seen,
+          $sformatf(
+              " [load %0d..%0d on engine %0d in the save of stream %0d %0d..%0d, start %0d after the release, %0d other activities]",
+              load.first, load.last, load.engine, save.stream, save.first, save.last,
+              load.last - save.last, others)
+        };
+        if (others == 0 && load.last - save.last <= longint'(expect_entry.after_max)) found = 1;
+      end
+    end
+    $display("%s: loads of stream %0d beside a save:%s", test_name, expect_entry.stream,
+             seen.len() != 0 ? seen : " none");
+    if (!found)
+      failures.push_back($sformatf(
+                         "no load of stream %0d alone beside a save alone that starts within %0d cycles of the release (EXPECT_LOAD_IN_SAVE line %0d)",
+                         expect_entry.stream, expect_entry.after_max, expect_entry.line));
+  endtask
+
+  // New windows of the listed streams dispatched within the span, each
+  // loaded within the limit, with input beats taken while they load.
+  task automatic load_run_check(input hb_load_run expect_entry);
+    bit found;
+    found = 0;
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t anchor;
+      int chosen[$];
+      longint first;
+      longint last;
+      longint longest;
+      int beats;
+      string text;
+      anchor = hb_trace_pkg::intervals[i];
+      if (found) break;
+      if (anchor.kind != hb_trace_pkg::KindLoad || anchor.aborted) continue;
+      // the earliest dispatch of the run anchors it
+      chosen.delete();
+      foreach (expect_entry.streams[k]) begin
+        int pick;
+        pick = -1;
+        foreach (hb_trace_pkg::intervals[j]) begin
+          hb_trace_pkg::interval_t a;
+          a = hb_trace_pkg::intervals[j];
+          if (a.kind != hb_trace_pkg::KindLoad || a.aborted || a.stream != expect_entry.streams[k])
+            continue;
+          if (a.first < anchor.first || a.first > anchor.first + longint'(expect_entry.span))
+            continue;
+          pick = j;
+          break;
+        end
+        if (pick < 0) break;
+        chosen.push_back(pick);
+      end
+      if (chosen.size() != expect_entry.streams.size()) continue;
+      found = 1;
+      first = anchor.first;
+      last = anchor.last;
+      longest = 0;
+      text = "";
+      foreach (chosen[k]) begin
+        hb_trace_pkg::interval_t a;
+        a = hb_trace_pkg::intervals[chosen[k]];
+        if (a.first < first) first = a.first;
+        if (a.last > last) last = a.last;
+        if (a.last - a.first > longest) longest = a.last - a.first;
+        text = {
+          text,
+          $sformatf(" stream %0d engine %0d %0d..%0d (%0d cycles)", a.stream, a.engine, a.first,
+                    a.last, a.last - a.first)
+        };
+      end
+      beats = hb_trace_pkg::input_beats_in(first, last);
+      $display("%s: loads dispatched within %0d cycles:%s, %0d input beats taken from cycle %0d to %0d",
+               test_name, expect_entry.span, text, beats, first, last);
+      if (longest > longint'(expect_entry.cycles_max))
+        failures.push_back($sformatf(
+                           "a load of the run took %0d cycles, limit %0d (EXPECT_LOAD_RUN line %0d)",
+                           longest, expect_entry.cycles_max, expect_entry.line));
+      if (beats < expect_entry.beats_min)
+        failures.push_back($sformatf(
+                           "%0d input beats taken during the loads, expected at least %0d (EXPECT_LOAD_RUN line %0d)",
+                           beats, expect_entry.beats_min, expect_entry.line));
+    end
+    if (!found)
+      failures.push_back($sformatf(
+                         "no loads of all %0d listed streams dispatched within %0d cycles (EXPECT_LOAD_RUN line %0d)",
+                         expect_entry.streams.size(), expect_entry.span, expect_entry.line));
+  endtask
 
   // The disable must reach the commit unit inside the activity it was placed
   // in. A load must also be beside the save of its engine at that cycle. A
@@ -648,6 +777,10 @@ module hb_top_tb;
     int b_edge;
     int r_edge;
     bit frame_seen;
+    hb_packet probe;
+    int probe_beat;
+    int probe_last_edge;
+    int probe_edges;
 
     new_pass(state);
     total_beats   = scenario_beats();
@@ -704,10 +837,24 @@ module hb_top_tb;
     host_if.arvalid <= 1'b1;
     host_if.araddr <= HB_REG_ID;
     host_if.rready <= 1'b1;
+    // a scenario may give a whole packet in place of the one-beat probe
+    probe = scenario.probe_packet;
+    probe_beat = 0;
+    probe_last_edge = 0;
+    probe_edges = PROBE_TIMEOUT;
     syn_if.tvalid <= 1'b1;
-    syn_if.tdata <= '0;
-    syn_if.tdest <= '0;
-    syn_if.tlast <= 1'b1;
+    if (probe == null) begin
+      syn_if.tdata <= '0;
+      syn_if.tdest <= '0;
+      syn_if.tlast <= 1'b1;
+    end else begin
+      syn_if.tdata <= probe.data[0];
+      syn_if.tdest <= probe.dest[0];
+      syn_if.tlast <= probe.tlast_beat == 0;
+      // every beat may wait 3 cycles for its ready
+      if (FIRST_READY_EDGE + 4 * probe.data.size() > probe_edges)
+        probe_edges = FIRST_READY_EDGE + 4 * probe.data.size();
+    end
     cor_if.tready <= 1'b1;
 
     aw_edge = 0;
@@ -717,7 +864,7 @@ module hb_top_tb;
     b_edge = 0;
     r_edge = 0;
     frame_seen = 0;
-    for (edge_count = 1; edge_count <= PROBE_TIMEOUT; edge_count++) begin
+    for (edge_count = 1; edge_count <= probe_edges; edge_count++) begin
       @(posedge clk);
       if (host_if.awvalid && host_if.awready) begin
         aw_edge = edge_count;
@@ -732,9 +879,17 @@ module hb_top_tb;
         host_if.arvalid <= 1'b0;
       end
       if (syn_if.tvalid && syn_if.tready) begin
-        s_edge = edge_count;
-        syn_if.tvalid <= 1'b0;
-        syn_if.tlast  <= 1'b0;
+        if (probe_beat == 0) s_edge = edge_count;
+        probe_beat++;
+        probe_last_edge = edge_count;
+        if (probe != null && probe_beat < probe.data.size()) begin
+          syn_if.tdata <= probe.data[probe_beat];
+          syn_if.tdest <= probe.dest[probe_beat];
+          syn_if.tlast <= probe.tlast_beat == probe_beat;
+        end else begin
+          syn_if.tvalid <= 1'b0;
+          syn_if.tlast  <= 1'b0;
+        end
       end
       if (host_if.bvalid && host_if.bready) begin
         b_edge = edge_count;
@@ -773,7 +928,46 @@ module hb_top_tb;
                          r_edge == 0 ? "R" : "",
                          PROBE_TIMEOUT
                          ));
+    if (probe != null) probe_check(probe, probe_beat, probe_last_edge);
     foreach (state.errors[i]) $display("  %s: interrupted pass: %s", test_name, state.errors[i]);
+  endtask
+
+  // Every beat of the probe packet taken, then its log entries and nothing
+  // else, since the reset emptied the log.
+  task automatic probe_check(input hb_packet probe, input int taken, input int last_edge);
+    logic [31:0] entries[$];
+    hb_scenario  expected;
+    string       problems[$];
+    $display("%s: probe packet of %0d beats after reset, %0d taken by edge %0d", test_name,
+             probe.data.size(), taken, last_edge);
+    if (taken != probe.data.size())
+      failures.push_back($sformatf("probe packet after reset: %0d of %0d beats taken", taken,
+                                   probe.data.size()));
+    // The host threads of the pass have seen the abort by now, so the host
+    // reads the log on a state of its own.
+    repeat (PROBE_TIMEOUT) @(posedge clk);
+    host.state = new();
+    for (int i = 0; i < MAX_LOG_DRAIN; i++) begin
+      logic [31:0] data;
+      logic [1:0] resp;
+      bit ok;
+      host.read(HB_REG_ERRLOG, data, resp, ok);
+      if (!ok || resp != 2'b00) begin
+        failures.push_back("probe packet after reset: ERRLOG read failed");
+        break;
+      end
+      if (!data[HB_ERRLOG_VALID_BIT]) break;
+      entries.push_back(data);
+    end
+    expected = new();
+    expected.errors = scenario.probe_errors;
+    compare_errlog(expected, entries, problems);
+    foreach (problems[i]) failures.push_back({"probe packet after reset: ", problems[i]});
+    foreach (entries[i])
+    $display("%s: log entry after the probe: code %0d stream %0d detail %04h", test_name,
+             entries[i][HB_ERRLOG_CODE_LSB+:HB_ERR_CODE_W],
+             entries[i][HB_ERRLOG_STREAM_LSB+:HB_STREAM_W],
+             entries[i][HB_ERRLOG_DETAIL_LSB+:HB_ERR_DETAIL_W]);
   endtask
 
   function automatic string meet_summary();

@@ -127,6 +127,17 @@ package hb_trace_pkg;
   } edge_access_t;
   edge_access_t edge_accesses[$];
 
+  // cycles in which s_axis took a beat
+  longint input_beat_cycles[$];
+
+  function automatic int input_beats_in(input longint first, input longint last);
+    int count;
+    count = 0;
+    foreach (input_beat_cycles[i])
+    if (input_beat_cycles[i] >= first && input_beat_cycles[i] <= last) count++;
+    return count;
+  endfunction
+
   // cycles in which two or more error sources pushed into their queues
   longint error_meet_cycle[$];
   int error_meet_sources[$];
@@ -251,6 +262,7 @@ package hb_trace_pkg;
       for (int counter = 0; counter < Counters; counter++) increment_cycle[counter][s].delete();
     end
     edge_accesses.delete();
+    input_beat_cycles.delete();
     error_meet_cycle.delete();
     error_meet_sources.delete();
     disable_in_stream = -1;
