@@ -83,7 +83,7 @@ ones as a multiset. The received frames are written to a file, and the model
 checks every converged one over GF(2) against the scenario's own events,
 with the carry taken from the previous received frame of the stream.
 
-Two scenarios run a second time with ``rst_n`` asserted in the middle of
+Three scenarios run a second time with ``rst_n`` asserted in the middle of
 the traffic. That pass checks that every output named in the interface's
 reset section is low during reset, offers a transfer on every port from the
 first cycle after the reset ends, and then runs the whole scenario again.
@@ -214,6 +214,22 @@ The top-level testbench traces unit ports for these tests through
    * - ``EXPECT_MEETS_END <n>``
      - at least n windows of those records end on their own after their
        engine took a truncation request
+   * - ``EXPECT_LOAD_IN_SAVE <stream> <cycles>``
+     - A new window of the stream is dispatched while the save on its engine
+       runs, no other load, restore, save or commit without an engine
+       overlaps them from the stop to the start, and the window starts at
+       most that many cycles after the release.
+   * - ``EXPECT_LOAD_RUN <span> <cycles> <beats> <stream> ...``
+     - New windows of all the streams are dispatched within the span of
+       cycles, each load takes at most the given cycles from its dispatch to
+       its start, and ``s_axis`` takes at least the given beats while they
+       load.
+   * - ``RESET_PROBE_PKT``, ``RESET_PROBE_ERR``
+     - In the pass with ``rst_n`` asserted in mid-traffic, the packet (beats
+       as in ``PKT``) is offered from the first cycle after the reset in
+       place of the one-beat probe. Every beat must be taken, the first on
+       the fifth rising edge, and the error log must then hold exactly the
+       listed entries.
 
 Bound checkers
 ~~~~~~~~~~~~~~
@@ -1190,6 +1206,98 @@ Tests
        next window must decode with that carry, which differs from the
        carry of a cut on the engine.
      - M: Dispatch and load, Truncation
+     - runs in ``make test``
+   * - ``top_soft_mixed``
+     - Soft and hard streams side by side: a soft and a hard stream on
+       class 0, a soft and a hard stream on class 1 with another soft table,
+       and a hard stream of the 72-qubit code on class 2. Every frame is
+       bit-exact, and the generator fails unless the codes change at least
+       one window of each soft stream against the same rounds decoded hard.
+     - I: Syndrome input; M: Soft syndrome input
+     - runs in ``make test``
+   * - ``top_soft_bad_length``
+     - A hard-length packet and a packet one confidence beat short on a soft
+       stream, and a soft-length packet on a hard stream, each carrying the
+       next round's number. Each is dropped with ``BAD_LENGTH`` and the
+       beats received as its detail, and the next packet is taken as the
+       same round, so every frame is still bit-exact.
+     - I: Syndrome input
+     - runs in ``make test``
+   * - ``top_soft_mode_switch``
+     - While a hard stream's rounds come in, the host writes ``INPUT_MODE``
+       to make it soft, once alone and once together with the bit of a
+       disabled stream. Both writes return SLVERR and log ``MODE_REFUSED``
+       (stream 0, detail 0x0024), the register reads back unchanged and the
+       stream's window decodes hard. A write that sets only the disabled
+       stream's bit is taken. Once the hard window is committed the host
+       disables the stream, sets its bit and enables it again, and the new
+       sequence is taken as soft packets and decodes as soft windows, which
+       the generator checks differ from a hard decode. A soft stream runs
+       beside it throughout.
+     - I: Registers, Streams
+     - runs in ``make test``
+   * - ``top_soft_gap``
+     - Soft streams with a gap of two rounds and a gap of one, and a hard
+       stream with a gap of one. ``GAP`` is logged with its size, the
+       missing rounds are erased, and every frame is bit-exact with the
+       missing rounds' codes taken as 0.
+     - I: Input processing; M: Soft syndrome input
+     - runs in ``make test``
+   * - ``top_soft_load_beside_save``
+     - Three pinned windows and an over-share window hold the engines when
+       a weight-8 soft window becomes ready, so the over-share window is
+       stopped and the soft window is loaded beside its save. The trace must
+       show the load dispatched inside the save with no other context
+       activity from the stop to the start, and the start in the cycle after
+       the release, so the soft load fits inside a save alone. The load
+       checker asserts the context manager's soft load bound, and every
+       frame is bit-exact.
+     - M: Soft syndrome input, Dispatch and load
+     - runs in ``make test``
+   * - ``top_soft_four_loads``
+     - Four pinned windows of the 288-qubit code hold the engines and end
+       within a few cycles of each other, as in ``top_four_finish``. Four
+       soft windows on two classes become ready in the blockers' last leg
+       and wait, and eight more soft streams send rounds back to back from
+       shortly before the blockers end (none of them completes a window).
+       The trace must show the four soft windows dispatched within 3 cycles,
+       each loaded within 200 cycles, with at least 32 input beats taken
+       while they load. Every frame is bit-exact.
+     - M: Soft syndrome input, Dispatch and load
+     - runs in ``make test``
+   * - ``top_soft_preempt_resume``
+     - The streams of ``top_preempt_resume`` with the three over-share
+       streams and the weight-8 stream on soft input. At least two saves
+       and one resume on another engine, and every frame equals the
+       uninterrupted decode, so the codes read again from the ring at each
+       restore are the window's own.
+     - M: Soft syndrome input, Context memory
+     - runs in ``make test``
+   * - ``top_soft_table_rewrite``
+     - The streams of ``top_restore_old_copy`` on soft input. Once the
+       over-share soft window of class 1 is saved, the host rewrites only
+       the soft table of class 1 and commits it. The saved window is
+       restored on the old copy beside the load of a new soft window on the
+       new copy, and each decodes with its own copy's table, which the
+       generator checks changes the new window.
+     - M: Soft syndrome input, Code tables
+     - runs in ``make test``
+   * - ``top_soft_reset``, ``top_soft_reset_reset``
+     - Two soft streams and a hard stream, bit-exact. The second test runs
+       the scenario with ``rst_n`` asserted in mid-traffic, offers a whole
+       soft packet from the first cycle after the reset, expects every beat
+       taken and a single ``BAD_LENGTH`` entry (the reset cleared
+       ``INPUT_MODE``), and after another reset runs the scenario again,
+       which starts by reading ``INPUT_MODE`` as 0.
+     - I: Reset, Syndrome input
+     - runs in ``make test``
+   * - ``top_soft_cap``
+     - A soft stream whose windows run to their cap of 200 beside four
+       nominal soft streams with a round period of 1,200 cycles programmed
+       as their ``PERIOD``. Every frame is bit-exact with the late and
+       truncated flags compared, ``MISSES`` reads 0 for every stream and no
+       ``DEADLINE`` entry is logged.
+     - M: Soft syndrome input, Scheduler
      - runs in ``make test``
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
        ``top_*_stop``, ``top_*_guard``, ``top_fairness_share``,

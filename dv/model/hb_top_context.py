@@ -641,6 +641,8 @@ def scenario_context_overlap(spec):
     extra.append(f"EXPECT_PREEMPT {saves} {moved} " + " ".join(str(s) for s in watched))
     for pair in spec["beside"]:
         extra.append("EXPECT_BESIDE " + " ".join(pair))
+    for stream, after in spec.get("load_in_save", []):
+        extra.append(f"EXPECT_LOAD_IN_SAVE {stream} {after}")
 
     end = run_end(streams, last)
     tail = Host()

@@ -1,0 +1,344 @@
+"""Top-level scenarios of soft syndrome input: mixed modes, bad lengths, mode writes, loads."""
+
+import copy
+
+import numpy as np
+
+import hb_engine as he
+import hb_sched_model as sm
+import hb_stream as hs
+import hb_top_vectors as tv
+from hb_top_context import settle
+from hb_top_faults import SETTLE_CYCLES, beats_through
+from hb_top_preempt import ITERATION_MIN, final_reads, finish, input_mode, run_end, setup
+from hb_top_vectors import Host, ScenarioError
+
+RETIRE_WAIT = 400
+# A window loaded beside a save starts the cycle after the release
+# (Humpback-BP microarchitecture, Scheduler).
+START_AFTER_RELEASE = 1
+# the load allowance of the requirements, for four loads started together
+LOAD_ALLOWANCE = 200
+
+
+def hard_window(window):
+    plain = copy.copy(window)
+    plain.codes = None
+    return plain
+
+
+def soft_matters(stream):
+    """Windows of a soft stream whose decode changes when the codes are left out."""
+    changed = []
+    cls = stream.code_class
+    spec = stream.spec
+    for (window, _), frame in zip(stream.windows, stream.feed.frames):
+        win = hs.engine_window(hard_window(window), frame.carry_in, cls, spec.get("seed", 0),
+                               spec.get("solutions", 1), spec.get("cap", 200),
+                               stream.feed.model.epoch, 0)
+        hard = he.decode(cls.graph, cls.params, win)
+        if (hard.iterations != frame.result.iterations
+                or not np.array_equal(hard.committed, frame.result.committed)):
+            changed.append(window.wseq)
+    return changed
+
+
+def require_soft_matters(streams):
+    for stream in streams:
+        if stream.spec.get("soft", False) and stream.windows and not soft_matters(stream):
+            raise ScenarioError(f"stream {stream.stream}: the codes change no window; choose "
+                                "another code seed or soft table")
+
+
+def bad_packet(stream, kind, seq, m):
+    """A packet whose length disagrees with the stream's mode."""
+    raw = np.zeros(m, dtype=np.uint8)
+    if kind == "hard":
+        return hs.round_packet(stream.stream, seq, raw, m)
+    codes = np.full(m, 7, dtype=np.uint8)
+    packet = hs.round_packet(stream.stream, seq, raw, m, codes=codes)
+    if kind == "soft":
+        return packet
+    if kind == "short":
+        # the last confidence beat is missing
+        beats = packet.beats[:-1]
+        return hs.Packet(beats, len(beats) - 1)
+    raise ScenarioError(f"unknown bad packet kind {kind}")
+
+
+def shape_packets(stream):
+    """Drops and bad-length packets of a stream's spec, in place."""
+    spec = stream.spec
+    first = spec.get("first_seq", 0)
+    packets = []
+    bad = {}
+    for entry in spec.get("bad_packets", []):
+        bad.setdefault(entry["before_round"], []).append(entry["kind"])
+    for r, packet in enumerate(stream.packets):
+        for kind in bad.get(r, []):
+            packets.append(bad_packet(stream, kind, (first + r) % hs.SEQ_MOD, stream.code_class.m))
+        if r not in spec.get("drops", []):
+            packets.append(packet)
+    stream.packets = packets
+
+
+def play_logged(streams, start):
+    """As hb_top_preempt.play, with the log entries that packets raise kept."""
+    events = []
+    for stream in streams:
+        for cycle, packet in stream.schedule(start):
+            events.append((cycle, stream.stream, stream, packet))
+    events.sort(key=lambda item: (item[0], item[1]))
+    lines = []
+    errors = []
+    for cycle, _, stream, packet in events:
+        lines.append(tv.packet_line(cycle, packet))
+        found, windows = stream.feed.accept(packet, cycle, decode=False)
+        errors += found
+        for window in windows:
+            ready = cycle + len(packet.beats)
+            stream.windows.append((window, ready))
+            stream.feed.decode(window, ready)
+    return lines, events[-1][0], errors
+
+
+def closing(spec, host, streams, lines, last, errors, start, extra=(), title=""):
+    end = run_end(streams, last)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    final_reads(tail, streams)
+    tail.read(tv.REG_INPUT_MODE, spec.get("final_mode", input_mode(streams)))
+    out, frames = finish(spec.get("title", title), host, lines, tail, streams, errors, end,
+                         list(extra))
+    return out, frames
+
+
+def summary_lines(streams, frames, errors):
+    text = [f"{len(frames)} frames, {len(errors)} log entries"]
+    for stream in streams:
+        mode = "soft" if stream.spec.get("soft", False) else "hard"
+        text.append(f"stream {stream.stream} class {stream.spec['class']} {mode}: iterations "
+                    f"{[f.result.iterations for f in stream.feed.frames]}")
+    return text
+
+
+def scenario_soft_streams(spec):
+    """Soft and hard streams side by side, with drops and bad-length packets.
+
+    Every frame is the uninterrupted decode. With reset_probe, a soft
+    packet for that stream is offered from the first cycle after the reset
+    of the mid-traffic pass. The reset clears INPUT_MODE, so the packet is
+    too long for a hard stream and is logged as a bad length.
+    """
+    host, _, _, streams, _ = setup(spec)
+    if "reset_probe" in spec:
+        # the checked pass follows a reset, so the mode reads its reset value
+        host.lines.insert(1, f"REG_R {tv.REG_INPUT_MODE:04X} 00000000 FFFFFFFF 0")
+        host.accesses += 1
+    for stream in streams:
+        shape_packets(stream)
+    start = host.latest() + SETTLE_CYCLES
+    lines, last, errors = play_logged(streams, start)
+    require_soft_matters(streams)
+    for stream in streams:
+        if stream.spec.get("at_cap"):
+            its = [f.result.iterations for f in stream.feed.frames]
+            if any(n != stream.spec["cap"] for n in its):
+                raise ScenarioError(f"stream {stream.stream} must run every window to its cap, "
+                                    f"iterations {its}")
+
+    extra = []
+    if "reset_probe" in spec:
+        target = next(s for s in streams if s.stream == spec["reset_probe"])
+        m = target.code_class.m
+        codes = np.arange(m, dtype=np.uint8) % 16
+        packet = hs.round_packet(target.stream, 0, np.zeros(m, dtype=np.uint8), m, codes=codes)
+        beats = " ".join(f"{tdest:X}:{data:016X}" for tdest, data in packet.beats)
+        extra.append(f"RESET_PROBE_PKT {len(packet.beats)} {packet.tlast} {beats}")
+        extra.append(f"RESET_PROBE_ERR {hs.ERR_BAD_LENGTH} {target.stream} "
+                     f"{len(packet.beats):04X}")
+    out, frames = closing(spec, host, streams, lines, last, errors, start, extra,
+                          "soft and hard streams")
+    return out, summary_lines(streams, frames, errors), frames
+
+
+def scenario_soft_mode_switch(spec):
+    """INPUT_MODE written while traffic runs: refused for an enabled stream, taken otherwise.
+
+    While the switched stream's hard rounds come in, the host tries to make
+    it soft and is refused (SLVERR, MODE_REFUSED, nothing changed, not even
+    the bit of a disabled stream in the same write). A write that changes
+    only a disabled stream's bit is taken. Once the hard window is
+    committed, the host disables the stream, makes it soft and enables it
+    again, and its new sequence is decoded as soft windows.
+    """
+    host, _, _, streams, by_id = setup(spec)
+    target = by_id[spec["target"]]
+    idle = spec["idle_stream"]
+    if idle in by_id or target.spec.get("soft", False):
+        raise ScenarioError("the target must be hard and the idle stream unused")
+    mode = input_mode(streams)
+    errors = []
+
+    old_rounds = spec["old_rounds"]
+    new_rounds = spec["new_rounds"]
+    target.packets = target.packets[:old_rounds]
+    start = host.latest() + SETTLE_CYCLES
+    lines, last, found = play_logged(streams, start)
+    errors += found
+    old_frames = len(target.feed.frames)
+    if old_frames == 0:
+        raise ScenarioError("the old sequence must give a frame")
+
+    # refused while the target's hard rounds come in
+    host.lines.append(f"WAIT_BEATS {target.stream} "
+                      f"{beats_through(target.packets, spec['refuse_after_round'])}")
+    host.write(tv.REG_INPUT_MODE, mode ^ (1 << target.stream), tv.RESP_SLVERR)
+    errors.append((hs.ERR_MODE_REFUSED, 0, tv.REG_INPUT_MODE))
+    host.write(tv.REG_INPUT_MODE, mode ^ (1 << target.stream) ^ (1 << idle), tv.RESP_SLVERR)
+    errors.append((hs.ERR_MODE_REFUSED, 0, tv.REG_INPUT_MODE))
+    host.read(tv.REG_INPUT_MODE, mode)
+    mode |= 1 << idle
+    host.write(tv.REG_INPUT_MODE, mode)
+    host.read(tv.REG_INPUT_MODE, mode)
+
+    # the old window is committed before the disable
+    (window, ready), frame = target.windows[-1], target.feed.frames[-1]
+    wait = int(1.5 * sm.window_cycles(frame.result.iterations, frame.result.legs)) \
+        + SETTLE_CYCLES
+    host.lines.append(f"WAIT_BEATS {target.stream} "
+                      f"{beats_through(target.packets, len(target.packets) - 1)}")
+    host.wait(wait)
+    host.write(tv.stream_reg(target.stream, tv.SREG_ENABLE), 0)
+    host.wait(RETIRE_WAIT)
+    mode |= 1 << target.stream
+    host.write(tv.REG_INPUT_MODE, mode)
+    host.read(tv.REG_INPUT_MODE, mode)
+    target.feed.model.enable()
+    target.feed.model.soft = True
+    tv.enable_stream(host, target.stream, target.feed.model)
+
+    # the new sequence, soft, well after the host is done
+    soft_spec = dict(target.spec, soft=True)
+    target.spec = soft_spec
+    target.feed.spec = soft_spec
+    raws = target.raws[old_rounds:old_rounds + new_rounds]
+    if len(raws) != new_rounds:
+        raise ScenarioError("the target needs rounds for its new sequence")
+    rng = np.random.default_rng(spec.get("code_seed", 77))
+    cycle = last + wait + RETIRE_WAIT + 20 * tv.HOST_ACCESS_MAX + spec["restart_after"]
+    new_windows = []
+    for r, raw in enumerate(raws):
+        codes = rng.integers(0, 16, size=target.code_class.m, dtype=np.uint8)
+        packet = hs.round_packet(target.stream, (spec["restart_seq"] + r) % hs.SEQ_MOD, raw,
+                                 target.code_class.m, codes=codes)
+        lines.append(tv.packet_line(cycle, packet))
+        found, windows = target.feed.accept(packet, cycle, decode=False)
+        errors += found
+        for window in windows:
+            target.feed.decode(window, cycle + len(packet.beats))
+            new_windows.append(window)
+        last = cycle
+        cycle += target.spec["spacing"]
+    if not new_windows:
+        raise ScenarioError("the new sequence must give a frame")
+    target.windows += [(w, 0) for w in new_windows]
+
+    changed = []
+    for window, frame in zip(new_windows, target.feed.frames[old_frames:]):
+        win = hs.engine_window(hard_window(window), frame.carry_in, target.code_class,
+                               soft_spec.get("seed", 0), soft_spec.get("solutions", 1),
+                               soft_spec.get("cap", 200), target.feed.model.epoch, 0)
+        hard = he.decode(target.code_class.graph, target.code_class.params, win)
+        if not np.array_equal(hard.committed, frame.result.committed) \
+                or hard.iterations != frame.result.iterations:
+            changed.append(window.wseq)
+    if not changed:
+        raise ScenarioError("the new soft sequence decodes as it would on hard input")
+    require_soft_matters([s for s in streams if s is not target])
+
+    spec = dict(spec, final_mode=mode)
+    out, frames = closing(spec, host, streams, lines, last, errors, start, (),
+                          "INPUT_MODE writes with traffic")
+    summary = summary_lines(streams, frames, errors)
+    summary.append(f"stream {target.stream}: {old_frames} hard frames, then "
+                   f"{len(target.feed.frames) - old_frames} soft frames, changed by the codes: "
+                   f"{changed}")
+    return out, summary, frames
+
+
+def scenario_soft_four_loads(spec):
+    """Four soft windows dispatched together as four blockers end, beside a burst of input.
+
+    Four pinned hard windows hold the engines and end within a few cycles
+    of each other, as in four_finish. The four soft windows become ready in
+    the blockers' last leg, so no stop can land before the blockers end,
+    and wait. When the engines free, the four are dispatched one after the
+    other while the other soft streams send rounds back to back.
+    """
+    host, _, _, streams, by_id = setup(spec)
+    blockers = [by_id[s] for s in spec["blockers"]]
+    waiting = [by_id[s] for s in spec["waiting"]]
+    burst = [by_id[s] for s in spec["burst"]]
+
+    # blockers first, at their own offsets and spacing
+    start = host.latest() + SETTLE_CYCLES
+    ends = []
+    for stream in blockers:
+        cycles = stream.schedule(start)
+        ready = cycles[hs.ROUNDS - 1][0] + len(stream.packets[hs.ROUNDS - 1].beats)
+        cap = stream.spec["cap"]
+        legs = -(-cap // stream.code_class.params.leglen)
+        ends.append(ready + ITERATION_MIN * cap + sm.INIT_PASS_CYCLES * legs)
+    done = max(ends)
+
+    # the waiting windows' last rounds in the blockers' last leg
+    before = spec["ready_before_done"]
+    spacing = spec["waiting_spacing"]
+    for index, stream in enumerate(waiting):
+        last_cycle = done - before + index * spacing
+        times = [last_cycle - (hs.ROUNDS - 1 - r) * stream.spec["spacing"]
+                 for r in range(len(stream.packets))]
+        stream.schedule = (lambda times, stream: lambda _: list(zip(times, stream.packets)))(
+            times, stream)
+    # the burst: every round of the burst streams back to back around the dispatches
+    burst_start = done + spec["burst_from"]
+    burst_cycles = []
+    for stream in burst:
+        if len(stream.packets) >= hs.ROUNDS:
+            raise ScenarioError("a burst stream must not complete a window")
+    for r in range(max(len(s.packets) for s in burst)):
+        for stream in burst:
+            if r < len(stream.packets):
+                burst_cycles.append((stream, r))
+    for stream in burst:
+        times = [burst_start + i for i, (s, r) in enumerate(burst_cycles) if s is stream]
+        stream.schedule = (lambda times, stream: lambda _: list(zip(times, stream.packets)))(
+            times, stream)
+
+    lines, last, errors = play_logged(streams, start)
+    if errors:
+        raise ScenarioError(f"unexpected log entries {errors}")
+    for stream in blockers:
+        frame = stream.feed.frames[0]
+        if frame.result.iterations != stream.spec["cap"]:
+            raise ScenarioError(f"blocker {stream.stream} must run to its cap")
+    require_soft_matters(waiting)
+    burst_beats = sum(len(p.beats) for s in burst for p in s.packets)
+    extra = ["EXPECT_LOAD_RUN {} {} {} {}".format(
+        spec["dispatch_span"], LOAD_ALLOWANCE, spec["beats_min"],
+        " ".join(str(s.stream) for s in waiting))]
+    out, frames = closing(spec, host, streams, lines, last, errors, start, extra,
+                          "four soft loads together beside input")
+    summary = summary_lines(blockers + waiting, frames, errors)
+    summary.append(f"blockers planned to end by {done - start} cycles after the start, windows "
+                   f"ready from {done - before - start}, burst of {burst_beats} beats from "
+                   f"{burst_start - start}")
+    return out, summary, frames
+
+
+tv.SCENARIOS.update({
+    "soft_streams": scenario_soft_streams,
+    "soft_mode_switch": scenario_soft_mode_switch,
+    "soft_four_loads": scenario_soft_four_loads,
+})

@@ -382,6 +382,37 @@ with the late flag clear, and `on_time` lists further streams whose windows
 must all be. With `carry` the check also fails when the next window decodes
 the same after a fold and after a cut on an engine.
 
+## Soft syndrome input
+
+A stream spec with `"soft": true` takes soft round packets: `setup` in
+`hb_top_preempt.py` writes its `INPUT_MODE` bit before the enables, and its
+rounds carry one code per check drawn uniformly from `code_seed`, so every
+entry of the class's table is used. A class spec may give `soft_priors`,
+sixteen probabilities written to `SOFT_PRIOR` and read back converted.
+`hs.engine_window` hands a window's codes to the engine model, so every
+scenario built on `hb_top_preempt.Stream` decodes soft windows bit-exact.
+
+`hb_top_soft.py` holds the soft scenarios. The generator fails when the
+codes change no window of a soft stream against the same rounds decoded
+hard, so a design that ignored the codes could not pass.
+
+| Scenario | What happens | Expected by the model |
+|---|---|---|
+| `soft_streams` | soft and hard streams side by side, optionally with dropped rounds (`drops`), packets whose length disagrees with the mode (`bad_packets`: `hard`, `soft` or `short` before a round, with that round's number), streams that must run to their cap (`at_cap`) and a packet offered right after a reset (`reset_probe`) | every frame, `GAP` and `BAD_LENGTH` entries, `INPUT_MODE` read back, and after a reset a single `BAD_LENGTH` entry for the probe |
+| `soft_mode_switch` | `INPUT_MODE` writes while the target's hard rounds come in, one taken for a disabled stream, then a disable, the target's bit set and an enable | two refused writes (SLVERR, `MODE_REFUSED`), the target's hard frame, then its new sequence decoded soft |
+| `soft_four_loads` | four pinned blockers end together, four waiting soft windows are dispatched as they end, eight other soft streams send rounds back to back | every frame, and `EXPECT_LOAD_RUN` for the four |
+
+`context_overlap` takes `load_in_save` pairs (stream, cycles) for
+`EXPECT_LOAD_IN_SAVE`, and its `class_commit` may change only
+`soft_priors`.
+
+| Record | Meaning |
+|---|---|
+| `EXPECT_LOAD_IN_SAVE <stream dec> <cycles dec>` | a new window of the stream dispatched while the save on its engine runs, nothing else on the context path from the stop to the start, and the start at most that many cycles after the release |
+| `EXPECT_LOAD_RUN <span dec> <cycles dec> <beats dec> <stream dec> ...` | new windows of every listed stream dispatched within the span, each load at most that many cycles, and at least that many input beats taken while they load |
+| `RESET_PROBE_PKT <beats dec> <tlast beat dec> <tdest hex>:<data hex16> ...` | the packet offered from the first cycle after the mid-traffic reset of a `_reset` run, in place of the one-beat probe |
+| `RESET_PROBE_ERR <code dec> <stream dec> <detail hex4>` | an entry the error log must hold after the probe, compared as a multiset with nothing else allowed |
+
 ## Readings of the specification
 
 Where the text allows more than one reading, the model takes the one below.
