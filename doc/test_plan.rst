@@ -1292,7 +1292,7 @@ Tests
      - I: Reset, Syndrome input
      - runs in ``make test``
    * - ``top_soft_cap``
-     - A soft stream whose windows run to their cap of 200 beside four
+     - A soft stream whose windows run to their cap of 200 beside seven
        nominal soft streams with a round period of 1,200 cycles programmed
        as their ``PERIOD``. Every frame is bit-exact with the late and
        truncated flags compared, ``MISSES`` reads 0 for every stream and no
