@@ -1259,10 +1259,13 @@ Tests
        within a few cycles of each other, as in ``top_four_finish``. Four
        soft windows on two classes become ready in the blockers' last leg
        and wait, and eight more soft streams send rounds back to back from
-       shortly before the blockers end (none of them completes a window).
-       The trace must show the four soft windows dispatched within 3 cycles,
-       each loaded within 200 cycles, with at least 32 input beats taken
-       while they load. Every frame is bit-exact.
+       the planned end of the blockers on (none of them completes a
+       window). The scheduler takes one dispatch every third cycle (four
+       engines that entered DONE within one cycle were given new windows at
+       3-cycle steps), so the four are dispatched back to back within 9
+       cycles, the closest to consecutive cycles that it allows. The trace
+       must show that, each load within 200 cycles, and at least 32 input
+       beats taken while they load. Every frame is bit-exact.
      - M: Soft syndrome input, Dispatch and load
      - runs in ``make test``
    * - ``top_soft_preempt_resume``

@@ -331,9 +331,9 @@ def scenario_soft_four_loads(spec):
     out, frames = closing(spec, host, streams, lines, last, errors, start, extra,
                           "four soft loads together beside input")
     summary = summary_lines(blockers + waiting, frames, errors)
-    summary.append(f"blockers planned to end by {done - start} cycles after the start, windows "
-                   f"ready from {done - before - start}, burst of {burst_beats} beats from "
-                   f"{burst_start - start}")
+    summary.append(f"blockers planned to end by cycle {done}, windows "
+                   f"ready from {done - before}, burst of {burst_beats} beats from "
+                   f"{burst_start}")
     return out, summary, frames
 
 
