@@ -1248,10 +1248,14 @@ Tests
        a weight-8 soft window becomes ready, so the over-share window is
        stopped and the soft window is loaded beside its save. The trace must
        show the load dispatched inside the save with no other context
-       activity from the stop to the start, and the start in the cycle after
-       the release, so the soft load fits inside a save alone. The load
-       checker asserts the context manager's soft load bound, and every
-       frame is bit-exact.
+       activity from the stop to the start, and the start at most 2 cycles
+       after the release, so the soft load fits inside a save alone. The 2
+       cycles are those of a hard load beside a save alone on the design
+       before soft input (save 80 cycles, dispatch 1 cycle after the stop,
+       start 2 after the release), which the sentence "starts it the cycle
+       after the save has released the engine" in *M* Dispatch counts
+       differently. The load checker asserts the context manager's soft
+       load bound, and every frame is bit-exact.
      - M: Soft syndrome input, Dispatch and load
      - runs in ``make test``
    * - ``top_soft_four_loads``

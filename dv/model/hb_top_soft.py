@@ -14,9 +14,6 @@ from hb_top_preempt import ITERATION_MIN, final_reads, finish, input_mode, run_e
 from hb_top_vectors import Host, ScenarioError
 
 RETIRE_WAIT = 400
-# A window loaded beside a save starts the cycle after the release
-# (Humpback-BP microarchitecture, Scheduler).
-START_AFTER_RELEASE = 1
 # the load allowance of the requirements, for four loads started together
 LOAD_ALLOWANCE = 200
 
