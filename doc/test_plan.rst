@@ -1289,7 +1289,7 @@ Tests
        generator checks changes the new window.
      - M: Soft syndrome input, Code tables
      - runs in ``make test``
-   * - ``top_soft_reset``, ``top_soft_reset_reset``
+   * - ``top_soft_streams``, ``top_soft_streams_reset``
      - Two soft streams and a hard stream, bit-exact. The second test runs
        the scenario with ``rst_n`` asserted in mid-traffic, offers a whole
        soft packet from the first cycle after the reset, expects every beat

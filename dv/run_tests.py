@@ -25,7 +25,7 @@ PERF_TIMEOUT = 6 * 3600
 CHILD_ENV = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
 
 # top cases that also run with rst_n asserted in mid-traffic
-RESET_CASES = ("top_one_stream_288", "top_four_engines", "top_soft_reset")
+RESET_CASES = ("top_one_stream_288", "top_four_engines", "top_soft_streams")
 
 # a short accuracy run on the engine testbench; make perf runs the full one
 ACCURACY_CI_WINDOWS = 100
