@@ -230,6 +230,9 @@ The top-level testbench traces unit ports for these tests through
        place of the one-beat probe. Every beat must be taken, the first on
        the fifth rising edge, and the error log must then hold exactly the
        listed entries.
+   * - ``RESET_AT_BEAT <beats>``
+     - the mid-traffic reset comes right after that many input beats in place
+       of a random point
 
 Bound checkers
 ~~~~~~~~~~~~~~
@@ -1291,7 +1294,8 @@ Tests
      - runs in ``make test``
    * - ``top_soft_streams``, ``top_soft_streams_reset``
      - Two soft streams and a hard stream, bit-exact. The second test runs
-       the scenario with ``rst_n`` asserted in mid-traffic, offers a whole
+       the scenario with ``rst_n`` asserted in mid-traffic, after two
+       confidence beats of a soft packet past the middle, offers a whole
        soft packet from the first cycle after the reset, expects every beat
        taken and a single ``BAD_LENGTH`` entry (the reset cleared
        ``INPUT_MODE``), and after another reset runs the scenario again,

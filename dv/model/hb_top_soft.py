@@ -119,13 +119,34 @@ def summary_lines(streams, frames, errors):
     return text
 
 
+def reset_beat(streams, lines):
+    """An input beat count that ends inside the confidence beats of a soft packet.
+
+    The testbench sends the packets in file order, so the count runs over
+    the PKT records. We take the first soft packet past the middle of the
+    traffic and stop after two of its confidence beats.
+    """
+    soft = {s.stream: s.code_class.m for s in streams if s.spec.get("soft", False)}
+    packets = [line.split() for line in lines if line.startswith("PKT ")]
+    total = sum(int(fields[2]) for fields in packets)
+    sent = 0
+    for fields in packets:
+        stream = int(fields[4].split(":")[0], 16)
+        beats = int(fields[2])
+        if sent >= total // 2 and stream in soft and beats == 1 + hs.packet_beats(soft[stream], True):
+            return sent + 1 + hs.beats_for(soft[stream]) + 2
+        sent += beats
+    raise ScenarioError("no soft packet in the second half of the traffic")
+
+
 def scenario_soft_streams(spec):
     """Soft and hard streams side by side, with drops and bad-length packets.
 
     Every frame is the uninterrupted decode. With reset_probe, a soft
     packet for that stream is offered from the first cycle after the reset
-    of the mid-traffic pass. The reset clears INPUT_MODE, so the packet is
-    too long for a hard stream and is logged as a bad length.
+    of the mid-traffic pass, whose reset comes inside the confidence beats
+    of a soft packet. The reset clears INPUT_MODE, so the probe is too long
+    for a hard stream and is logged as a bad length.
     """
     host, _, _, streams, _ = setup(spec)
     if "reset_probe" in spec:
@@ -154,6 +175,7 @@ def scenario_soft_streams(spec):
         extra.append(f"RESET_PROBE_PKT {len(packet.beats)} {packet.tlast} {beats}")
         extra.append(f"RESET_PROBE_ERR {hs.ERR_BAD_LENGTH} {target.stream} "
                      f"{len(packet.beats):04X}")
+        extra.append(f"RESET_AT_BEAT {reset_beat(streams, lines)}")
     out, frames = closing(spec, host, streams, lines, last, errors, start, extra,
                           "soft and hard streams")
     return out, summary_lines(streams, frames, errors), frames

@@ -314,6 +314,9 @@ package hb_top_pkg;
     // and the log entries it must leave
     hb_packet    probe_packet;
     hb_err_entry probe_errors[$];
+    // the mid-traffic reset comes right after this many input beats, 0 for
+    // a random point
+    int          reset_beat;
 
     function void problem(input int line, input string text);
       problems.push_back($sformatf("line %0d: %s", line, text));
@@ -895,6 +898,11 @@ package hb_top_pkg;
               packet.tlast_beat = int'(values[1]);
               probe_packet = packet;
             end
+          end
+
+          "RESET_AT_BEAT": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) && values[0] >= 1;
+            if (good) reset_beat = int'(values[0]);
           end
 
           "RESET_PROBE_ERR": begin

@@ -786,6 +786,10 @@ module hb_top_tb;
     total_beats   = scenario_beats();
     trigger_beats = random.range((total_beats + 3) / 4, (3 * total_beats + 3) / 4);
     extra_cycles  = random.range(0, 3000);
+    if (scenario.reset_beat > 0) begin
+      trigger_beats = scenario.reset_beat;
+      extra_cycles  = 0;
+    end
     fork
       host.run(scenario);
       readout.run(scenario);

@@ -398,7 +398,7 @@ hard, so a design that ignored the codes could not pass.
 
 | Scenario | What happens | Expected by the model |
 |---|---|---|
-| `soft_streams` | soft and hard streams side by side, optionally with dropped rounds (`drops`), packets whose length disagrees with the mode (`bad_packets`: `hard`, `soft` or `short` before a round, with that round's number), streams that must run to their cap (`at_cap`) and a packet offered right after a reset (`reset_probe`) | every frame, `GAP` and `BAD_LENGTH` entries, `INPUT_MODE` read back, and after a reset a single `BAD_LENGTH` entry for the probe |
+| `soft_streams` | soft and hard streams side by side, optionally with dropped rounds (`drops`), packets whose length disagrees with the mode (`bad_packets`: `hard`, `soft` or `short` before a round, with that round's number), streams that must run to their cap (`at_cap`) and a reset inside a soft packet with a packet offered right after it (`reset_probe`) | every frame, `GAP` and `BAD_LENGTH` entries, `INPUT_MODE` read back, and after a reset a single `BAD_LENGTH` entry for the probe |
 | `soft_mode_switch` | `INPUT_MODE` writes while the target's hard rounds come in, one taken for a disabled stream, then a disable, the target's bit set and an enable | two refused writes (SLVERR, `MODE_REFUSED`), the target's hard frame, then its new sequence decoded soft |
 | `soft_four_loads` | four pinned blockers end together, four waiting soft windows are dispatched as they end, eight other soft streams send rounds back to back | every frame, and `EXPECT_LOAD_RUN` for the four |
 
@@ -411,6 +411,7 @@ hard, so a design that ignored the codes could not pass.
 | `EXPECT_LOAD_IN_SAVE <stream dec> <cycles dec>` | a new window of the stream dispatched while the save on its engine runs, nothing else on the context path from the stop to the start, and the start at most that many cycles after the release |
 | `EXPECT_LOAD_RUN <span dec> <cycles dec> <beats dec> <stream dec> ...` | new windows of every listed stream dispatched within the span, each load at most that many cycles, and at least that many input beats taken while they load |
 | `RESET_PROBE_PKT <beats dec> <tlast beat dec> <tdest hex>:<data hex16> ...` | the packet offered from the first cycle after the mid-traffic reset of a `_reset` run, in place of the one-beat probe |
+| `RESET_AT_BEAT <beats dec>` | the mid-traffic reset of a `_reset` run comes right after that many input beats (two confidence beats into a soft packet past the middle of the traffic) |
 | `RESET_PROBE_ERR <code dec> <stream dec> <detail hex4>` | an entry the error log must hold after the probe, compared as a multiset with nothing else allowed |
 
 ## Readings of the specification
