@@ -7,8 +7,8 @@ import hb_stream as hs
 import hb_top_vectors as tv
 from hb_top_faults import SETTLE_CYCLES, _status, beats_through
 from hb_top_preempt import (IRQ_DEADLINE, ITERATION_MIN, SSTATUS_MASK, decode_result,
-                            final_reads, finish, play, relax_period, run_end, setup,
-                            truncated_range, window_frame)
+                            final_reads, finish, play, relax_period, require_soft_matters,
+                            run_end, setup, truncated_range, window_frame)
 from hb_top_vectors import Host, ScenarioError
 
 # window in flight in SSTATUS
@@ -614,6 +614,7 @@ def scenario_context_overlap(spec):
 
     start = host.latest() + SETTLE_CYCLES
     lines, last = play(streams, start, special)
+    require_soft_matters(streams)
     if rewrite:
         if not changed:
             raise ScenarioError("the new copy changes no frame of the windows meant for it")

@@ -1,5 +1,7 @@
 """Directed top-level scenarios for preemption, context tags, truncation and the commit hand-over."""
 
+import copy
+
 import numpy as np
 
 import hb_engine as he
@@ -251,6 +253,35 @@ def setup(spec):
 def input_mode(streams):
     """INPUT_MODE bits of the soft streams."""
     return sum(1 << stream.stream for stream in streams if stream.spec.get("soft", False))
+
+
+def hard_window(window):
+    plain = copy.copy(window)
+    plain.codes = None
+    return plain
+
+
+def soft_matters(stream):
+    """Windows of a soft stream whose decode changes when the codes are left out."""
+    changed = []
+    cls = stream.code_class
+    spec = stream.spec
+    for (window, _), frame in zip(stream.windows, stream.feed.frames):
+        win = hs.engine_window(hard_window(window), frame.carry_in, cls, spec.get("seed", 0),
+                               spec.get("solutions", 1), spec.get("cap", 200),
+                               stream.feed.model.epoch, 0)
+        hard = he.decode(cls.graph, cls.params, win)
+        if (hard.iterations != frame.result.iterations
+                or not np.array_equal(hard.committed, frame.result.committed)):
+            changed.append(window.wseq)
+    return changed
+
+
+def require_soft_matters(streams):
+    for stream in streams:
+        if stream.spec.get("soft", False) and stream.windows and not soft_matters(stream):
+            raise ScenarioError(f"stream {stream.stream}: the codes change no window; choose "
+                                "another code seed or soft table")
 
 
 def run_end(streams, last):

@@ -1,7 +1,5 @@
 """Top-level scenarios of soft syndrome input: mixed modes, bad lengths, mode writes, loads."""
 
-import copy
-
 import numpy as np
 
 import hb_engine as he
@@ -10,41 +8,13 @@ import hb_stream as hs
 import hb_top_vectors as tv
 from hb_top_context import settle
 from hb_top_faults import SETTLE_CYCLES, beats_through
-from hb_top_preempt import ITERATION_MIN, final_reads, finish, input_mode, run_end, setup
+from hb_top_preempt import (ITERATION_MIN, final_reads, finish, hard_window, input_mode,
+                            require_soft_matters, run_end, setup)
 from hb_top_vectors import Host, ScenarioError
 
 RETIRE_WAIT = 400
 # the load allowance of the requirements, for four loads started together
 LOAD_ALLOWANCE = 200
-
-
-def hard_window(window):
-    plain = copy.copy(window)
-    plain.codes = None
-    return plain
-
-
-def soft_matters(stream):
-    """Windows of a soft stream whose decode changes when the codes are left out."""
-    changed = []
-    cls = stream.code_class
-    spec = stream.spec
-    for (window, _), frame in zip(stream.windows, stream.feed.frames):
-        win = hs.engine_window(hard_window(window), frame.carry_in, cls, spec.get("seed", 0),
-                               spec.get("solutions", 1), spec.get("cap", 200),
-                               stream.feed.model.epoch, 0)
-        hard = he.decode(cls.graph, cls.params, win)
-        if (hard.iterations != frame.result.iterations
-                or not np.array_equal(hard.committed, frame.result.committed)):
-            changed.append(window.wseq)
-    return changed
-
-
-def require_soft_matters(streams):
-    for stream in streams:
-        if stream.spec.get("soft", False) and stream.windows and not soft_matters(stream):
-            raise ScenarioError(f"stream {stream.stream}: the codes change no window; choose "
-                                "another code seed or soft table")
 
 
 def bad_packet(stream, kind, seq, m):
@@ -133,7 +103,8 @@ def reset_beat(streams, lines):
     for fields in packets:
         stream = int(fields[4].split(":")[0], 16)
         beats = int(fields[2])
-        if sent >= total // 2 and stream in soft and beats == 1 + hs.packet_beats(soft[stream], True):
+        if sent >= total // 2 and stream in soft \
+                and beats == 1 + hs.packet_beats(soft[stream], True):
             return sent + 1 + hs.beats_for(soft[stream]) + 2
         sent += beats
     raise ScenarioError("no soft packet in the second half of the traffic")
