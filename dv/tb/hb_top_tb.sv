@@ -403,9 +403,13 @@ module hb_top_tb;
       longint longest;
       int beats;
       string text;
+      bit listed;
       anchor = hb_trace_pkg::intervals[i];
       if (found) break;
       if (anchor.kind != hb_trace_pkg::KindLoad || anchor.aborted) continue;
+      listed = 0;
+      foreach (expect_entry.streams[k]) if (expect_entry.streams[k] == anchor.stream) listed = 1;
+      if (!listed) continue;
       // the earliest dispatch of the run anchors it
       chosen.delete();
       foreach (expect_entry.streams[k]) begin
@@ -427,7 +431,7 @@ module hb_top_tb;
       if (chosen.size() != expect_entry.streams.size()) continue;
       found = 1;
       first = anchor.first;
-      last = anchor.last;
+      last = anchor.first;
       longest = 0;
       text = "";
       foreach (chosen[k]) begin
