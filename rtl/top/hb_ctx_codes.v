@@ -43,6 +43,7 @@ module hb_ctx_codes (
   localparam [CountW-1:0] DepthLimit = Depth[CountW-1:0];
 
   reg code_soft;
+  reg code_halted;
   reg code_valid_q;
   reg [CountW-1:0] code_issued;
   reg [CountW-1:0] code_received;
@@ -68,11 +69,13 @@ module hb_ctx_codes (
   wire [CountW-1:0] next_held = {{(CountW - 2) {1'b0}}, held_count} +
       {{(CountW - 1) {1'b0}}, rsp_held} - {{(CountW - 1) {1'b0}}, row_taken && from_held};
   wire room = !cd_throttle || ((next_flight + next_held) < DepthLimit);
-  wire more = code_soft && (next_issued != RoundsTotal) && !cd_halt;
+  // The halt stays in force after the sequencer has reported and dropped it.
+  wire more = code_soft && (next_issued != RoundsTotal) && !cd_halt && !code_halted;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       code_soft     <= 1'b0;
+      code_halted   <= 1'b0;
       code_valid_q  <= 1'b0;
       code_issued   <= {CountW{1'b0}};
       code_received <= {CountW{1'b0}};
@@ -81,6 +84,7 @@ module hb_ctx_codes (
       held_head     <= 1'b0;
     end else if (cd_start) begin
       code_soft     <= cd_start_soft;
+      code_halted   <= 1'b0;
       code_valid_q  <= cd_start_soft;
       code_issued   <= {CountW{1'b0}};
       code_received <= {CountW{1'b0}};
@@ -88,6 +92,9 @@ module hb_ctx_codes (
       held_count    <= 2'd0;
       held_head     <= 1'b0;
     end else begin
+      if (cd_halt) begin
+        code_halted <= 1'b1;
+      end
       // A request already offered stays valid until it is taken.
       if (!code_valid_q || code_fire) begin
         code_valid_q <= more && room;
