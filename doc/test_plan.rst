@@ -265,6 +265,12 @@ assertions, and a failing one fails the test.
        only after a complete load (3 more words and 8 code rows for a soft
        window), code ring reads for soft streams only, code rows only
        during a soft load and beside a save only as code rows
+   * - ``hb_ctx_codes_chk``
+     - ``hb_ctx_codes``
+     - code reads held until taken and only for soft windows, no answer
+       without a read, no overflow of the two-row buffer, a restore's reads
+       in flight within its room, every code row of a new window written as
+       it returns, all 8 rows before the load ends
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
