@@ -28,6 +28,8 @@ PROOFS = [
     ("cmt_arb_cover", "hb_cmt_arb.sby", "cover"),
     ("fifo_depth4", "hb_fifo.sby", "depth4"),
     ("fifo_depth3", "hb_fifo.sby", "depth3"),
+    ("csr_enable", "hb_csr_enable.sby", "prove"),
+    ("csr_enable_cover", "hb_csr_enable.sby", "cover"),
 ]
 
 # random runs: harness, design files, include folders
@@ -38,6 +40,8 @@ SIMS = [
     ("hb_sched_select", ["rtl/top/hb_sched_select.v"], ["rtl/include", "dv/formal"]),
     ("hb_cmt_arb", ["rtl/top/hb_cmt_arb.v"], ["rtl/include"]),
     ("hb_fifo", ["rtl/lib/hb_fifo.v"], []),
+    ("hb_csr_enable", ["rtl/top/hb_csr.v", "rtl/top/hb_csr_axil.v", "rtl/top/hb_csr_counters.v",
+                       "rtl/top/hb_csr_errlog.v", "rtl/top/hb_csr_errq.v"], ["rtl/include"]),
 ]
 
 
