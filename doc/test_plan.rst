@@ -1852,7 +1852,7 @@ waits at present.
 Formal proofs
 -------------
 
-``make formal`` proves six small units with SymbiYosys and then runs each
+``make formal`` proves seven small units with SymbiYosys and then runs each
 proof's harness in Verilator under random stimulus. A harness in
 ``dv/formal`` instantiates the unit, leaves its inputs free and holds a
 reference written from the specifications, not from the RTL. Yosys reads the
@@ -1906,6 +1906,12 @@ The harnesses assume the following.
   of a pass, which also means the base case never reaches the end of a pass
   and a fault shows up as an induction failure. The graph comparison with the
   active copies (``check_differs``) is not proved.
+* ``hb_csr`` is proved whole, with its AXI4-Lite port and every other input
+  free. The property is one the context manager relies on: a stream's
+  disable pulse comes only in a cycle in which the stream reads disabled,
+  because both registers change in the edge of the accepted write. A save
+  stops on either term, so the pulse term never decides the stop alone, and
+  the proof stands for mutant m48 in the mutant table (see Mutants).
 * ``hb_sched_select`` follows the rules in ``dv/formal/hb_sched_rules.svh``,
   a file of its own so that it can follow a change of M: Dispatch. Classes
   are 0 to 2 (2 urgent, 1 eligible, 0 any other), and a stream has a debt
@@ -1914,6 +1920,10 @@ The harnesses assume the following.
 The times below are from ``time taskset -c 0,1 make formal JOBS=2``, which
 took 243 s wall clock in all, Verilator builds included, on two cores of the
 shared machine at a load average of about 15, so they are upper bounds.
+The ``hb_csr`` proof came later, and its times and its random run are from
+``dv/formal/run_formal.py --only csr_enable`` and ``--only hb_csr_enable``
+with one job at a load average of about 20. The other proofs were not run
+again then.
 
 .. list-table::
    :header-rows: 1
@@ -1982,6 +1992,16 @@ shared machine at a load average of about 15, so they are upper bounds.
      - k-induction, 5
      - smtbmc bitwuzla
      - proved, 117 s
+   * - ``hb_csr``
+     - No stream's disable pulse while the stream reads enabled.
+     - unbounded
+     - abc pdr
+     - proved, 7 s
+   * - ``hb_csr``
+     - Cover: a disable pulse, for each of the sixteen streams.
+     - 12 cycles
+     - smtbmc yices
+     - all reached, 24 s
 
 The random runs in the same ``make formal`` all passed.
 
@@ -2017,6 +2037,11 @@ The random runs in the same ``make formal`` all passed.
      - Sixteen candidates with narrow or wide deadline and debt spreads,
        so that ties are common, 100,000 cycles.
      - 99,998 picks, 33,509 in the lowest class
+   * - ``hb_csr_enable_fv_tb``
+     - Writes of 0 or 1 to the enable register of a random stream, now and
+       then to another register of it, with refusals from random active
+       streams and class commits, 100,000 cycles.
+     - 16,746 writes, 3,518 enables, 3,510 disables
 
 Mutants
 -------
