@@ -891,14 +891,19 @@ Tests
      - runs in ``make test``
    * - ``top_trunc_loading``
      - Four never-converging streams hold the engines. A weight-8 window
-       with a short deadline stops one of them, is loaded beside the
-       victim's save and passes its deadline before it starts. The period
-       register of its stream is then set back, so its next window decodes
-       in full. The first window must be committed from its engine (late and
-       truncated, at least one leg), and both frames must equal the model's
-       decode of that path, which for the next window differs from the
-       decode after a never-dispatched commit with its events folded into
-       the carry.
+       whose deadline is 24 cycles inside its dispatch limit when the stop
+       lands stops one of them and is loaded beside the victim's save, which
+       runs alone. Just after the dispatch, seven windows of other streams
+       become ready, due before it and too close to their deadlines for a
+       dispatch, so its rank rises to 7 and its loading point (170 + 66 x 7
+       cycles before its deadline) passes 23 cycles after the last of them.
+       The load must be aborted (``LOAD_ABORT`` before any start), the
+       window committed as never dispatched by its deadline (truncated, not
+       late, 0 iterations), and each of the seven by its own deadline. The
+       period register of its stream is then set back, so its next window
+       decodes in full, and both frames must equal the model's frames of
+       the never-dispatched path, whose fold of the events into the carry
+       gives the next window a different frame than a cut on the engine.
      - M: Truncation
      - runs in ``make test``
    * - ``top_four_loads``
