@@ -27,9 +27,11 @@ HEADING = """\
 # where that one exercises the line more directly or in less time.
 # A row leaves the table only when it does not build or its line is gone,
 # and later draws (draw.py --add N) only append rows. The resolution column
-# is "-", "waived: <reason>" for at most two survivors, or
-# "eqy <module>: <reason>" for a survivor that eqy proves equivalent, in
-# which case make mutants reruns the proof instead of the test.
+# is "-", "waived: <reason>" for at most two survivors,
+# "eqy <module>: <reason>" for a survivor that eqy proves equivalent, or
+# "sby <proof>: <reason>" for a survivor that a proof of dv/formal shows
+# cannot differ from the tree, in which case make mutants reruns the proof
+# instead of the test.
 """
 
 # unit of each file, by path prefix

@@ -16,7 +16,9 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "formal"))
 import draw  # noqa: E402
+import run_formal  # noqa: E402
 import run_tests  # noqa: E402
 
 # what a copy needs to build a testbench
@@ -196,6 +198,9 @@ def run_one(row, options):
     if row["resolution"].startswith("eqy "):
         proved, detail = prove_equivalent(row, number, options)
         return row, "equivalent" if proved else "unproved", detail, now() - start
+    if row["resolution"].startswith("sby "):
+        proved, detail = prove_unseen(row, options)
+        return row, "equivalent" if proved else "unproved", detail, now() - start
     copy = make_copy(row, number, options.scratch)
     target = bench_target(row["test"])
     if not build(copy, [target], options.build_jobs, options):
@@ -245,6 +250,25 @@ def prove_equivalent(row, number, options):
     if code == 0 and "Successfully proved designs equivalent" in text:
         return True, f"eqy proved {module} equivalent"
     return False, f"eqy did not prove {module} equivalent, see {log}"
+
+
+def prove_unseen(row, options):
+    """Runs the proof of dv/formal that the row names. It shows on the tree that
+    the faulty line cannot differ from the original in any reachable state, so
+    it needs no mutant copy."""
+    match = re.match(r"^sby (\w+): ", row["resolution"])
+    if not match:
+        return False, "the resolution names no proof of dv/formal"
+    name = match.group(1)
+    proofs = {proof[0]: proof for proof in run_formal.PROOFS}
+    if name not in proofs:
+        return False, f"dv/formal has no proof {name}"
+    run_formal.PROOF_TIMEOUT = options.timeout
+    work = options.scratch / f"{row['id']}_sby"
+    result = run_formal.prove(*proofs[name], work)
+    if result.passed:
+        return True, f"sby proved {name} ({result.detail})"
+    return False, f"sby did not prove {name}: {result.detail}, see {work / 'logs'}"
 
 
 # what a test run reads: a change to any of these makes its verdicts stale
@@ -352,7 +376,7 @@ def main():
     # A failed base build leaves the mutants to build in full, so it is a
     # problem but not a reason to stop.
     built = [row for row in selected
-             if not row["resolution"].startswith("eqy ") and locate(row) is not None]
+             if not row["resolution"].startswith(("eqy ", "sby ")) and locate(row) is not None]
     base_built, base_time = build_base(built, options)
     if base_built:
         print(f"base copy built in {base_time}")
