@@ -181,6 +181,14 @@ The top-level testbench traces unit ports for these tests through
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
+   * - ``RELEASE_FRAME <stream> <wseq> <offset or NOW>``
+     - Once an engine holds the window in DONE, the held consumer takes
+       exactly one frame, with ``m_axis_tready`` high in every cycle of it,
+       at once (``NOW``) or from the cycle that puts the window's commit at
+       its traced deadline plus the offset. That cycle is found with the
+       cycles from a release to its commit measured at the release before,
+       so an aimed release needs an earlier one. It only places the
+       release, and the checks use the traced commit.
    * - ``EDGE``, ``WAIT_TICK``
      - a counter read or a clear aimed at an offset from an iteration tick
        or a commit, and a wait for a tick (see the model's README)
@@ -730,23 +738,32 @@ Tests
      - I: Correction output
      - runs in ``make test``
    * - ``top_deadline_edges``
-     - Windows on free engines commit at a fixed time after they are ready,
-       and the host writes ``PERIOD`` before each one so that its deadline
-       falls next to the commit. Every late flag is compared with the traced
-       deadline, every late window must log ``DEADLINE``, and the test fails
-       unless commits 2 and 1 cycles before, at, and 1 and 2 cycles after a
-       deadline were all seen. Packets with a gap of four make two windows
-       ready at once, and a first and a second window of such a pair each
-       meet their own deadline edge. The first pair carries one data error,
-       so its first window runs an iteration and is committed a cycle after
-       the deadline it shares with its second, which is then committed as
-       never dispatched. Three streams then run 40 iterations each beside a
-       weight-8 stream that keeps its credit, so they end in the same debt.
-       Their next windows wait in the third class behind blockers, with a
-       later deadline than the windows made ready just before a blocker's
-       engine goes idle, and those must be dispatched in the order the
-       replayed rules give. The first of them comes from one of the three
-       streams, so only the deadline orders it.
+     - The consumer holds its frames while one stream and then a gap stream
+       run one window at a time on engine 0, so engine 0's four frame slots
+       fill and every later window waits in DONE. The host then lets out
+       one frame for each window, either at once or aimed at the window's
+       traced deadline plus an offset, with the cycles from a release to its
+       commit as measured at the release before. Five windows are aimed 2
+       and 1 cycles before, at, and 1 and 2 cycles after their deadlines.
+       Every late flag is compared with the traced deadline, every late
+       window must log ``DEADLINE``, and the test fails unless commits at
+       each of the five offsets were seen. Packets with a gap of four make
+       two windows ready at once, with one deadline for both. In three pairs
+       the first window is let out at once, and the second, dispatched after
+       it, is aimed at its deadline. In the last pair the first window is
+       held until a cycle after the shared deadline, so its second becomes
+       the head past its deadline and is committed as never dispatched. The
+       first pair carries one data error, so its first window runs an
+       iteration. After the consumer goes on, three streams run 40
+       iterations each beside a weight-8 stream that keeps its credit, so
+       they end in the same debt, and blockers then hold the engines. Two
+       windows of other streams are made ready two cycles before a blocker's
+       engine goes idle, each with an earlier deadline than older windows of
+       its class that wait then (a preempted blocker's window, and one of
+       the three streams' next windows), and the dispatches must follow the
+       replayed rules. The test fails unless at least one such dispatch is
+       seen. The ready times of this part were placed from the idle times
+       of an earlier run.
      - M: Scheduler, Truncation
      - runs in ``make test``
    * - ``top_late``

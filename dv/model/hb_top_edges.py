@@ -11,8 +11,13 @@ from hb_top_vectors import Host, ScenarioError
 
 EDGE_DELTAS = (-2, -1, 0, 1, 2)
 TRUNC_BIT = 51
-# room after the packet ahead of a window's last round for the host's period write
-PERIOD_WRITE_ROOM = 2 * tv.HOST_ACCESS_MAX
+# room between a held window's commit and the next window's ready time, for
+# the release of one frame
+RELEASE_ROOM = 2 * tv.HOST_ACCESS_MAX
+# A window is taken as held by a full bank once it has waited this long in
+# DONE, longer than any hand-over with a free slot (HB_HANDOVER_MAX), so
+# that a release counts the stream's commits only after the earlier ones.
+HELD_CYCLES = 100
 
 
 class TimedFeed:
@@ -69,7 +74,7 @@ class GapFeed:
 
         cycle = base + gspec["start"]
         seq = gspec.get("first_seq", 0)
-        for pair in range(len(gspec["periods"])):
+        for pair in range(len(gspec["releases"])):
             self.pair = pair
             count = hs.ROUNDS - 1 if pair == 0 else hs.COMMIT_ROUNDS - 1
             for _ in range(count):
@@ -123,22 +128,20 @@ class GapFeed:
         return windows
 
 
-def period_writes(stream, times, packets, completing, periods):
-    """(cycle, host lines) of each period write, ahead of the packet that completes a window."""
-    writes = []
-    for index, period in zip(completing, periods):
-        if index == 0 or times[index] - times[index - 1] < PERIOD_WRITE_ROOM:
-            raise ScenarioError(f"stream {stream}: no room for the period write before packet "
-                                f"{index}")
-        beats = sum(len(packet.beats) for packet in packets[:index])
-        lines = [f"WAIT_BEATS {stream} {beats}",
-                 f"REG_W {tv.stream_reg(stream, tv.SREG_PERIOD):04X} {period:08X} 0"]
-        writes.append((times[index - 1], lines))
-    return writes
+def release_lines(stream, wseq, aim):
+    return [f"WAIT_HELD {stream} {HELD_CYCLES}", f"RELEASE_FRAME {stream} {wseq} {aim}"]
 
 
 def scenario_deadline_edges(spec):
-    """Windows committed about their deadlines, and a dispatch just after a window is ready."""
+    """Commits held next to their deadlines, and a dispatch just after a window is ready.
+
+    The consumer holds its frames while the held stream and then the gap
+    stream run one window at a time on engine 0, so that engine 0's frame
+    slots and the output path behind them fill and every later window waits
+    in DONE. The host then lets out one frame per window, at once or aimed
+    at the window's deadline plus an offset, so that the window is committed
+    there. The EDF part runs after the consumer goes on.
+    """
     host = Host()
     tables = tv.ClassTables()
     host.read(tv.REG_ID, tv.ID_VALUE)
@@ -147,9 +150,8 @@ def scenario_deadline_edges(spec):
         raise ScenarioError("every stream of this scenario is checked frame by frame")
     gspec = spec["gap"]
     for feed in feeds:
-        tv.configure_stream(host, feed.stream, feed.spec, feed.spec["periods"][0]
-                            if "periods" in feed.spec else feed.spec["period_register"])
-    tv.configure_stream(host, gspec["stream"], gspec, gspec["periods"][0])
+        tv.configure_stream(host, feed.stream, feed.spec, feed.spec["period_register"])
+    tv.configure_stream(host, gspec["stream"], gspec, gspec["period_register"])
     for feed in feeds:
         tv.enable_stream(host, feed.stream, feed.model)
 
@@ -167,23 +169,35 @@ def scenario_deadline_edges(spec):
                     raise ScenarioError(f"blocker {feed.stream} ends after "
                                         f"{frame.result.iterations} iterations")
 
-    writes = []
-    for item in timed:
-        periods = item.feed.spec.get("periods")
-        if periods:
-            if len(periods) != item.feed.window_count:
-                raise ScenarioError(f"stream {item.stream}: {len(periods)} periods for "
-                                    f"{item.feed.window_count} windows")
-            writes += period_writes(item.stream, item.times, item.packets,
-                                    item.window_packets(), periods)
-    writes += period_writes(gap.stream, gap.times, gap.packets,
-                            [index for index, _ in gap.completing], gspec["periods"])
-    writes.sort(key=lambda item: item[0])
-    for (first, _), (second, _) in zip(writes, writes[1:]):
-        if second - first < PERIOD_WRITE_ROOM:
-            raise ScenarioError(f"period writes at {first} and {second} are too close")
-    for _, lines in writes:
-        host.lines += lines
+    # held frames: the bank fills with the first windows, then one release
+    # for each later window in window order
+    held = next(item for item in timed if "releases" in item.feed.spec)
+    hspec = held.feed.spec
+    fill = hspec["fill"]
+    if held.feed.window_count != fill + len(hspec["releases"]):
+        raise ScenarioError(f"stream {held.stream}: {held.feed.window_count} windows for "
+                            f"{fill} to fill the bank and {len(hspec['releases'])} releases")
+    ready = [held.times[i] for i in held.window_packets()]
+    for first, second in zip(ready, ready[1:]):
+        if second - first <= 4 * hspec["period_register"] + RELEASE_ROOM:
+            raise ScenarioError(f"stream {held.stream}: a window is ready before the one "
+                                "ahead of it can be committed at its deadline")
+    host.lines.append("CONSUMER_HOLD")
+    for index, aim in enumerate(hspec["releases"]):
+        host.lines += release_lines(held.stream, fill + index, aim)
+    if gap.times[gap.completing[0][0]] <= ready[-1] + 4 * hspec["period_register"]:
+        raise ScenarioError("the gap stream's first pair comes before the held stream's last "
+                            "commit")
+    for (index, pair), aims in zip(gap.completing, gspec["releases"]):
+        first, second = aims
+        host.lines += release_lines(gap.stream, 2 * pair, first)
+        if pair in gap.cut:
+            if second is not None:
+                raise ScenarioError(f"gap pair {pair}: a never-dispatched window has no release")
+        else:
+            host.lines += release_lines(gap.stream, 2 * pair + 1, second)
+    host.lines.append("CONSUMER_GO")
+    held_end = gap.times[gap.completing[-1][0]] + 4 * gspec["period_register"]
 
     placed = [(cycle, item.stream, packet) for item in timed
               for cycle, packet in zip(item.times, item.packets)]
@@ -191,13 +205,15 @@ def scenario_deadline_edges(spec):
     placed.sort(key=lambda item: (item[0], item[1]))
     lines = [tv.packet_line(cycle, packet) for cycle, _, packet in placed]
     last = placed[-1][0]
+    if min(item.times[0] for item in timed if item is not held) <= held_end:
+        raise ScenarioError("the EDF part starts before the held frames are let out")
 
     frames = [frame for feed in feeds for frame in feed.frames] + gap.frames
     errors = list(gap.errors)
     longest = max(ts.sm.window_cycles(f.result.iterations, f.result.legs) for f in frames)
     end = last + 2 * longest + SETTLE_CYCLES
     tail = Host()
-    tail.wait(end - writes[-1][0])
+    tail.wait(end - held_end)
     for feed in feeds:
         tail.read(tv.count_reg(feed.stream, tv.CREG_WINDOWS), len(feed.frames))
         tail.read(tv.count_reg(feed.stream, tv.CREG_ITERATIONS),

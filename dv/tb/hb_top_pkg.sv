@@ -95,7 +95,8 @@ package hb_top_pkg;
     HOST_CONSUMER,
     HOST_WAIT_HELD,
     HOST_EDGE,
-    HOST_WAIT_TICK
+    HOST_WAIT_TICK,
+    HOST_RELEASE
   } host_kind_t;
 
   // requests that meet on the host port, counted by the concurrent host
@@ -141,6 +142,8 @@ package hb_top_pkg;
     bit          hold;
     // a load that the disable must abort before its start
     bit          aborts;
+    // a held frame let out at once, or aimed at its deadline plus offset
+    bit          at_once;
 
     // an access placed against a counter increment: a clear or a read, the
     // counter, the event (an iteration tick by its index or the commit of a
@@ -465,6 +468,23 @@ package hb_top_pkg;
               op.stream = int'(values[0]);
               op.index = int'(values[1]);
               op.cycles = int'(values[2]);
+              host_ops.push_back(op);
+            end
+          end
+
+          "RELEASE_FRAME": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_RELEASE;
+            op.line = line_number;
+            op.at_once = tokens.size() == 4 && tokens[3] == "NOW";
+            good = tokens.size() == 4 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   (op.at_once || parse_int(tokens[3], values[2]));
+            if (good) begin
+              op.stream = int'(values[0]);
+              op.wseq = int'(values[1]);
+              op.offset = op.at_once ? 0 : int'(values[2]);
               host_ops.push_back(op);
             end
           end
@@ -1059,6 +1079,9 @@ package hb_top_pkg;
     bit     host_done;
     bit     readout_done;
     bit     consumer_hold;
+    // frames the consumer takes from release_at on, whatever the hold
+    int     release_frames;
+    longint release_at;
     string  errors[$];
     logic [31:0] popped[$];
 
@@ -1609,9 +1632,78 @@ package hb_top_pkg;
     // commit cycle less done cycle of the last window placed against, by stream
     longint commit_latency[NUM_STREAMS];
 
+    // cycles from the last release of a held frame to the commit it let in
+    longint release_latency = -1;
+
     function logic [15:0] counter_address(input int stream, input int counter);
       return HB_REG_COUNT_BASE + 16'(HB_REG_COUNT_STRIDE * stream) + 16'(4 * counter);
     endfunction
+
+    // Lets one held frame out so that the window held behind it in DONE is
+    // committed. A release at once measures the cycles from the release to
+    // that commit, and an aimed release is placed that many cycles before
+    // the window's deadline plus the offset. The aim only places the
+    // release, and the late flag is checked against the traced commit.
+    task release_frame(input hb_host_op op);
+      int cycles;
+      int commits;
+      bit held;
+      longint target;
+      longint latency;
+      commits = hb_trace_pkg::commit_cycle[op.stream].size();
+      cycles = 0;
+      held = 0;
+      while (!held) begin
+        for (int e = 0; e < HB_NUM_ENGINES; e++)
+        if (probe.eng_state[e] == HB_ESTATE_DONE && engine_has(e, op.stream, op.wseq) &&
+            hb_trace_pkg::deadline[op.stream].exists(op.wseq))
+          held = 1;
+        if (held) break;
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (hb_trace_pkg::commit_cycle[op.stream].size() != commits) begin
+          state.error($sformatf("line %0d: stream %0d committed a window before window %0d was released",
+                                op.line, op.stream, op.wseq));
+          return;
+        end
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: window %0d of stream %0d not held in DONE in %0d cycles",
+                                op.line, op.wseq, op.stream, EVENT_TIMEOUT));
+          return;
+        end
+      end
+      if (op.at_once) target = hb_trace_pkg::now() + 2;
+      else begin
+        if (release_latency < 0) begin
+          state.error($sformatf("line %0d: no release measured before an aimed one", op.line));
+          return;
+        end
+        target = hb_trace_pkg::deadline[op.stream][op.wseq] + op.offset - release_latency;
+        if (target <= hb_trace_pkg::now() + 1) begin
+          state.error($sformatf("line %0d: release of window %0d of stream %0d due at %0d, already past",
+                                op.line, op.wseq, op.stream, target));
+          return;
+        end
+      end
+      state.release_at = target;
+      state.release_frames = 1;
+      cycles = 0;
+      while (hb_trace_pkg::commit_cycle[op.stream].size() == commits) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: window %0d of stream %0d not committed after its release",
+                                op.line, op.wseq, op.stream));
+          return;
+        end
+      end
+      latency = hb_trace_pkg::commit_cycle[op.stream][commits] - target;
+      $display("line %0d: window %0d of stream %0d released at %0d, committed %0d cycles later, %0d from its deadline",
+               op.line, op.wseq, op.stream, target, latency,
+               hb_trace_pkg::commit_cycle[op.stream][commits] -
+               hb_trace_pkg::deadline[op.stream][op.wseq]);
+      release_latency = latency;
+    endtask
 
     task wait_tick(input hb_host_op op);
       int cycles;
@@ -1887,6 +1979,10 @@ package hb_top_pkg;
             ok = 1;
             wait_tick(op);
           end
+          HOST_RELEASE: begin
+            ok = 1;
+            release_frame(op);
+          end
           default: begin
             ok = 1;
             repeat (op.cycles) begin
@@ -2077,13 +2173,16 @@ package hb_top_pkg;
 
     task run();
       int stall;
+      bit releasing;
       stall = 0;
       beats.delete();
       forever begin
         // mostly short gaps, now and then a long stall
         if (stall > 0) stall--;
         else if (random.chance(2)) stall = random.range(20, 200);
-        vif.tready <= (stall == 0) && !state.consumer_hold && random.chance(ready_percent);
+        releasing = state.release_frames > 0 && hb_trace_pkg::now() + 1 >= state.release_at;
+        vif.tready <= releasing ||
+            ((stall == 0) && !state.consumer_hold && random.chance(ready_percent));
         @(posedge vif.clk);
         if (state.abort || stop) begin
           vif.tready <= 1'b0;
@@ -2102,6 +2201,7 @@ package hb_top_pkg;
             frame.beats = beats;
             received.push_back(frame);
             beats.delete();
+            if (releasing) state.release_frames--;
           end
         end
       end

@@ -211,23 +211,25 @@ stream is more than 3% of its own weighted share away.
 
 ## Deadline edges
 
-`deadline_edges` (`hb_top_edges.py`) sends windows whose commit comes at a
-fixed time after they are ready: all-zero windows, low-noise windows and the
-two windows of packets with a gap of four, on free engines. Before the last
-round of each window the host writes the stream's `PERIOD`, so the deadline
-(ready time plus four periods) can be put a cycle or two either side of the
-commit. The periods in the case file were placed from the commit times of an
-earlier run, while every late flag is judged against the deadline that the
-testbench traces in the same run. The first gap pair carries one data error
-(`data_errors`, as packet and qubit), so its first window runs an iteration
-and lands a cycle after the deadline it shares with its second. A second phase first runs three streams
+`deadline_edges` (`hb_top_edges.py`) runs its windows one at a time on
+engine 0 while the consumer holds its frames, first those of one all-zero
+stream and then the pairs of a gap stream (packets with a gap of four, so
+two windows are ready at once with one deadline). The deadlines lie beyond
+the dispatch limit, so every window gets an engine. The first `fill`
+windows fill engine 0's four frame slots, and each later window waits in
+DONE until its `RELEASE_FRAME` lets one frame out. `releases` gives for each
+later window (for each pair, first and second) `NOW` or the offset of its
+commit from its deadline, and `null` for the second of a pair in
+`second_never_dispatched`, whose first window is held past the shared
+deadline. The first gap pair carries one data error (`data_errors`, as
+packet and qubit), so its first window runs an iteration. A second phase,
+after the consumer goes on, first runs three streams
 for 40 iterations beside a weight-8 stream that keeps its credit, so they
 end in the same debt. Blockers then hold the engines, the next windows of
 the three streams wait in the third class, and other windows are made ready
-just before a blocker's engine goes idle. The `PERIOD` writes and ready
-times of this phase were placed from the commit and idle times that an
-earlier RTL run traced, because the scheduler model is not cycle-exact
-here.
+just before a blocker's engine goes idle. The ready times of this phase
+were placed from the idle times that an earlier RTL run traced, because the
+scheduler model is not cycle-exact here.
 
 | Record | Meaning |
 |---|---|
@@ -325,6 +327,7 @@ left.
 | `CORRUPT_CTX_TAG_HANDOVER <stream>` | as `CORRUPT_CTX_TAG`, with the flip in the cycle after the commit unit takes the stream's window |
 | `DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]` | the host disables the stream as soon as its window's save, restore, run (`RUN`, once it has run more than the cycles), load beside a save (`LOAD`) or commit without an engine (`CTXC`, `FOLD`) is seen, waiting the cycles first for any kind but `RUN`, and the disable must land inside it. With `ABORTED` (a `LOAD` only) the load must end without a start pulse, and no engine may run the stream until it is enabled again. |
 | `CONSUMER_HOLD`, `CONSUMER_GO` | the consumer takes no beat until the host lets it go |
+| `RELEASE_FRAME <stream> <wseq> <offset or NOW>` | once an engine holds the window in DONE, the held consumer takes exactly one frame, at once or timed with the release-to-commit cycles of the release before so that the window is committed at its deadline plus the offset |
 | `WAIT_HELD <stream> <cycles>` | the host waits until an engine has held the stream's finished window in DONE that long |
 | `EPOCH_CUT <stream> <frames>` | the first frames of the stream are its old epoch's, and from the held window on they must not leave |
 | `TRUNC_MEETS_END <stream> <wseq> <iterations>:<legs> ...` | the window's own end (first pair, truncated flag clear) or a cut (other pairs, flag set) |
