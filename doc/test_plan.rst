@@ -2142,7 +2142,11 @@ most two surviving mutants may be waived, each with its reason in the
 proof that it is equivalent. Such a row names the module for eqy
 (``eqy hb_emem_rdnet: <reason>``), and ``make mutants`` then reruns the
 proof, the tree against the mutant copy with one partition per module,
-instead of the test.
+instead of the test. eqy compares a module with its inputs free, so it
+cannot show a fault that only the unit driving those inputs hides. Such a
+row names a proof of ``dv/formal`` instead (``sby csr_enable: <reason>``),
+which shows on the tree that the inputs telling the fault apart never
+occur, and ``make mutants`` reruns that proof.
 
 ``make mutants`` copies ``rtl``, the testbench folders and the Makefile
 for each row, applies the row's change to its line and builds the
@@ -2165,7 +2169,8 @@ they do not wait for the top level. The test runs with the same seed as in
    * - survived
      - Every verdict of the test passed.
    * - equivalent
-     - eqy proved the mutant equivalent to the tree.
+     - eqy proved the mutant equivalent to the tree, or the row's proof of
+       ``dv/formal`` passed.
    * - no build, line gone
      - The row has to leave the table.
    * - time-out, error
@@ -2242,9 +2247,13 @@ on a loaded machine:
      - survived ``top_one_stream_144``, killed by ``top_guard_waiting`` (two frames missing)
    * - m45
      - ctx
-     - port arbiter always offers a request
-     - ``top_four_loads``
-     - survived ``top_one_stream_144`` and ``top_four_loads``, listed as a known issue
+     - the syndrome port's first client (the ring reads of a commit without
+       an engine) is granted only beside a load's request
+     - ``top_guard_waiting``
+     - survived ``top_one_stream_144`` and ``top_four_loads``, which run no
+       such commit, killed by ``top_guard_waiting`` (the context checker's
+       engine-less commit bound, since the fold's reads wait with no load
+       beside them)
    * - m46
      - sched
      - truncation offer leads to an unused head state
@@ -2259,7 +2268,9 @@ on a loaded machine:
      - ctx
      - a save ignores the disable pulse
      - ``top_disable_in_save``
-     - survived, listed as a known issue
+     - survived, equivalent by the ``csr_enable`` proof (see Formal proofs):
+       the register file clears a stream's enable in the edge that raises
+       its disable pulse, so the pulse never decides the stop alone
    * - m49
      - sched
      - over-share streams in the within-share class
@@ -2270,6 +2281,16 @@ on a loaded machine:
      - stop pick never finds a candidate
      - ``top_stop_lands_first``
      - killed, one decision differs from the rules
+
+m45 and m48 were run again alone afterwards
+(``dv/mutants/run_mutants.py --all --only m45,m48``), and the table above
+gives those verdicts. m45 had been described as an arbiter that offers a
+request every cycle, but the faulty line is the grant of the first client,
+the ring reads of a commit without an engine, which the fault leaves
+waiting until a load also asks. ``top_guard_waiting`` commits a window that
+never ran while all four engines run, so its reads wait and the context
+checker's bound of 59 cycles for the fold fails. The fault makes no read
+for a client that did not ask, so no check of that kind was added for it.
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is

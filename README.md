@@ -584,17 +584,18 @@ again. The verdicts on the tree with the guard are:
 | m42 | sched | stop-sent flag set at release | `top_one_stream_144` | survived, waived as before |
 | m43 | csr | enable request ignores the written bit | `top_registers` | survived the test as it was, killed once it writes a zero to the disabled stream |
 | m44 | cmt | context lane takes a window not offered | `top_guard_waiting` | survived `top_one_stream_144`, killed by `top_guard_waiting` (two frames missing) |
-| m45 | ctx | port arbiter always offers a request | `top_four_loads` | survived `top_one_stream_144` and `top_four_loads`, listed as a known issue |
+| m45 | ctx | the syndrome port's first client (the ring reads of a commit without an engine) granted only beside a load's request | `top_guard_waiting` | survived `top_one_stream_144` and `top_four_loads`, killed by `top_guard_waiting` (engine-less commit bound) |
 | m46 | sched | truncation offer leads to an unused head state | `top_guard_waiting` | killed, one frame missing |
 | m47 | ctx | marginal rows of a restore taken as decision rows | `top_preempt_resume` | killed by the load-time assertion |
-| m48 | ctx | a save ignores the disable pulse | `top_disable_in_save` | survived, listed as a known issue |
+| m48 | ctx | a save ignores the disable pulse | `top_disable_in_save` | survived, equivalent: the `csr_enable` proof shows that the pulse never comes while the stream reads enabled |
 | m49 | sched | over-share streams in the within-share class | `top_preempt_resume` | survived `top_stop_lands_first`, killed by `top_preempt_resume` (dispatch-order assertion) |
 | m50 | sched | stop pick never finds a candidate | `top_stop_lands_first` | killed, one decision differs from the rules |
 
-m45 and m48 survive and stand in `dv/tests/known_issues.txt` as
-`mutant_m45` and `mutant_m48`, so `make mutants` reports them as KNOWN. The
-table's two waivers are taken, so each needs a test that kills it or an eqy
-proof.
+m45 and m48 were run again alone. m45 is killed once its row names
+`top_guard_waiting`, whose commit of a never-dispatched window reads the
+ring with no load beside it. m48 cannot be seen: the register file clears a
+stream's enable in the same edge that raises its disable pulse, which the
+`csr_enable` proof of `make formal` shows, so its row rests on that proof.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
@@ -699,7 +700,7 @@ Every check that is waived, excluded or allowed to fail is listed here.
 | Verilator lint | inline `UNUSEDPARAM` pragmas around the include of `hb_defs.vh` in 14 engine files, and inline `UNUSEDSIGNAL` pragmas in 19 places | the same includes, and signals that only the bound checkers and the scheduler trace read |
 | `make coverage` | six RTL lines, one branch arm and one port range in `dv/cov/exclusions.txt`, each keyed on the code text of its line | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero. Each has its reason in the file, and the report fails if a run reaches an excluded line or if an exclusion's text is missing or not unique |
 | `make coverage` | the covergroup bins listed as not hit in the test plan (Coverage, Results) | each with the reason that no test hits it. Any other bin that is not hit fails the run |
-| `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy | see Mutants |
+| `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy, m48 shown unseen by a proof of `hb_csr` | see Mutants |
 | `make test` | the tests in `dv/tests/known_issues.txt` are reported as KNOWN | the fairness and deadline misses listed under Known issues |
 | timing | `set_false_path -from rst_n` when `hb_top` is timed | the reset port only reaches the two-flop synchronizer, whose release is timed |
 
@@ -751,21 +752,11 @@ their reasons in `dv/tests/known_issues.txt`.
   when the three other engines save or restore beside context commits
   (Cycle counts in the microarchitecture). No test reaches either corner,
   and a test that did would stop on the assertion.
-- Three scenarios written for release 1.0 no longer create their situation
-  under the deadline guard and fail as listed in
-  `dv/tests/known_issues.txt`: `top_deadline_edges` (its deadlines fall
-  inside the dispatch limit), its `edf_edge` check, and the load-abort check
-  of `top_trunc_loading` (its window is past its dispatch limit when it
-  becomes ready). `top_guard_load_abort` covers the abort itself.
 - The rule replay differs from the scheduler in three decisions of
   `top_fairness` and one top-up of `top_guard_idle_cap`, both listed. In
   the first cycle after a save the scheduler still takes a window's start
   limit from its saving state, which gives the extra top-up, and the
   `top_fairness` differences have not been traced.
-- Mutants m45 (the context port arbiter offering a request every cycle)
-  and m48 (a save that ignores its stream's disable pulse) survive their
-  tests and are listed as known. Neither has a stronger test or an
-  equivalence proof yet, and no waiver is left.
 - `hb_sched.v` (635 lines) and `hb_ctx.v` (653 lines) are past the split
   size of about 600 lines of the house style.
 - A class with legs longer than 8 that runs beside the nominal streams
