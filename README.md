@@ -757,8 +757,8 @@ their reasons in `dv/tests/known_issues.txt`.
   the first cycle after a save the scheduler still takes a window's start
   limit from its saving state, which gives the extra top-up, and the
   `top_fairness` differences have not been traced.
-- `hb_sched.v` (635 lines) and `hb_ctx.v` (653 lines) are past the split
-  size of about 600 lines of the house style.
+- `hb_sched.v` (635 lines) is past the split size of about 600 lines of
+  the house style.
 - A class with legs longer than 8 that runs beside the nominal streams
   takes away their protection: a victim with legs of 64 makes a waiting
   window's wait about 4,600 cycles, and a window of theirs that needs the
