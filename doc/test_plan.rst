@@ -910,10 +910,11 @@ Tests
      - Four never-converging streams hold the engines. A weight-8 window
        whose deadline is 24 cycles inside its dispatch limit when the stop
        lands stops one of them and is loaded beside the victim's save, which
-       runs alone. Just after the dispatch, seven windows of other streams
-       become ready, due before it and too close to their deadlines for a
-       dispatch, so its rank rises to 7 and its loading point (170 + 66 x 7
-       cycles before its deadline) passes 23 cycles after the last of them.
+       runs alone. In the 53 cycles after the dispatch, seven windows of
+       other streams become ready, due before it and too close to their
+       deadlines for a dispatch, so its rank rises to 7 and its loading
+       point (170 + 66 x 7 cycles before its deadline) lies 20 cycles before
+       the last of them is ready.
        The load must be aborted (``LOAD_ABORT`` before any start), the
        window committed as never dispatched by its deadline (truncated, not
        late, 0 iterations), and each of the seven by its own deadline. The
