@@ -740,11 +740,13 @@ Tests
    * - ``top_deadline_edges``
      - The consumer holds its frames while one stream and then a gap stream
        run one window at a time on engine 0, so engine 0's four frame slots
-       fill and every later window waits in DONE. The host then lets out
-       one frame for each window, either at once or aimed at the window's
-       traced deadline plus an offset, with the cycles from a release to its
-       commit as measured at the release before. Five windows are aimed 2
-       and 1 cycles before, at, and 1 and 2 cycles after their deadlines.
+       and the output path behind them fill (six frames in this run) and
+       every later window waits in DONE. The host then lets out one frame
+       for each window, either at once or aimed at the window's traced
+       deadline plus an offset, with the cycles from a release to its commit
+       as measured at the release before (98 in this run). Five windows are
+       aimed 2 and 1 cycles before, at, and 1 and 2 cycles after their
+       deadlines.
        Every late flag is compared with the traced deadline, every late
        window must log ``DEADLINE``, and the test fails unless commits at
        each of the five offsets were seen. Packets with a gap of four make
