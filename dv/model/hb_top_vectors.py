@@ -215,8 +215,9 @@ def class_params(spec):
     priors = [fmt.prior_from_bits(prior_bits(p)) for p in spec["priors"]]
     params = he.ClassParams(priors, spec.get("offset", 0), spec.get("gamma0", 0),
                             list(spec.get("gamma_table", [0] * 16)), spec.get("leglen", 8))
+    # a soft table left unwritten keeps its reset value, the zero prior
+    params.soft_priors = [fmt.PRIOR_ZERO] * SOFT_ENTRIES
     if "soft_priors" in spec:
-        # a table left unwritten keeps its reset value, as PRIOR does
         params.soft_priors = [fmt.prior_from_bits(prior_bits(p)) for p in spec["soft_priors"]]
     return params
 
