@@ -69,7 +69,7 @@ def play_logged(streams, start):
     return lines, events[-1][0], errors
 
 
-def closing(spec, host, streams, lines, last, errors, start, extra=(), title=""):
+def closing(spec, host, streams, lines, last, errors, extra=(), title=""):
     end = run_end(streams, last)
     tail = Host()
     settle(tail, streams, lines, end)
@@ -147,7 +147,7 @@ def scenario_soft_streams(spec):
         extra.append(f"RESET_PROBE_ERR {hs.ERR_BAD_LENGTH} {target.stream} "
                      f"{len(packet.beats):04X}")
         extra.append(f"RESET_AT_BEAT {reset_beat(streams, lines)}")
-    out, frames = closing(spec, host, streams, lines, last, errors, start, extra,
+    out, frames = closing(spec, host, streams, lines, last, errors, extra,
                           "soft and hard streams")
     return out, summary_lines(streams, frames, errors), frames
 
@@ -248,7 +248,7 @@ def scenario_soft_mode_switch(spec):
     require_soft_matters([s for s in streams if s is not target])
 
     spec = dict(spec, final_mode=mode)
-    out, frames = closing(spec, host, streams, lines, last, errors, start, (),
+    out, frames = closing(spec, host, streams, lines, last, errors, (),
                           "INPUT_MODE writes with traffic")
     summary = summary_lines(streams, frames, errors)
     summary.append(f"stream {target.stream}: {old_frames} hard frames, then "
@@ -318,7 +318,7 @@ def scenario_soft_four_loads(spec):
     extra = ["EXPECT_LOAD_RUN {} {} {} {}".format(
         spec["dispatch_span"], LOAD_ALLOWANCE, spec["beats_min"],
         " ".join(str(s.stream) for s in waiting))]
-    out, frames = closing(spec, host, streams, lines, last, errors, start, extra,
+    out, frames = closing(spec, host, streams, lines, last, errors, extra,
                           "four soft loads together beside input")
     summary = summary_lines(blockers + waiting, frames, errors)
     summary.append(f"blockers planned to end by cycle {done}, windows "
