@@ -19,6 +19,7 @@ module hb_sched_guard #(
     input wire in_load,
     input wire in_run,
     input wire in_preempt,
+    input wire in_save,
     input wire new_load,
     input wire retire,
 
@@ -53,9 +54,13 @@ module hb_sched_guard #(
   wire [CostW-1:0] run_guard = GuardRun + second_cost;
   wire [CostW-1:0] abort_base = GuardAbort + GuardEngineless + rank_cost;
   wire [CostW-1:0] load_guard = ((abort_base > GuardRun) ? abort_base : GuardRun) + second_cost;
-  wire [CostW-1:0] start_guard = in_preempt ? (run_guard + ResumeCut) : (load_guard + DispatchCut);
+  // A head being saved already takes the resume limit. Its start limit is
+  // read only once it is preempted, and the register then holds the right
+  // guard from that first cycle on.
+  wire [CostW-1:0] start_guard = (in_preempt || in_save) ? (run_guard + ResumeCut) :
+      (load_guard + DispatchCut);
 
-  // From a rank of 10 a preempted head reaches its lane point before its
+  // From a rank of 6 a preempted head reaches its lane point before its
   // resume cut, so the start also closes at the lane point. Otherwise the
   // head could be offered an engine and the lane in one cycle.
   reg run_due_q;

@@ -552,6 +552,7 @@ module hb_sched_stream #(
       .in_load       (in_load),
       .in_run        (in_run),
       .in_preempt    (in_preempt),
+      .in_save       (in_save),
       .new_load      (new_load),
       .retire        (retire_q),
       .dispatch      (dispatch),
