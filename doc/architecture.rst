@@ -1241,6 +1241,19 @@ is never given an engine. It is committed without one at its point and spends
 no engine time, and no head is offered an engine and the lane in the same
 cycle.
 
+The scheduler counts the ranks in two registered stages and registers each
+limit after them, so both limits use the rank of three cycles before, as the
+lane offer and the other requests do. When a head leaves the lane (a
+preempted window is resumed, say), the heads behind it can be dispatched
+again, and their streams count as active again, three cycles after the
+cycle in which it left. A head whose rank rises stays dispatchable for three
+cycles more. For example, a preempted head at rank 7 closes at its lane
+point, 598 cycles before its deadline, and waits there while the lane
+commits another window. If a head ahead of it is resumed in cycle t while it
+is still more than 532 cycles from its deadline, its lane point moves back
+to 532 cycles before the deadline, and it is a candidate again from cycle
+t + 3.
+
 *Second ready window.* A packet with a gap can complete two windows of a
 stream a few cycles apart. The second can be folded only after the first
 one's carry is written, so while it waits every guard of the first window
