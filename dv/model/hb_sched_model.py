@@ -268,6 +268,10 @@ URGENCY_LAG = 3
 # t + HEAD_LAG, because the scheduler checks its deadline from the registered
 # head.
 HEAD_LAG = 2
+# A change of a head's rank reaches its dispatch limit this many cycles later,
+# because the scheduler counts the ranks in two registered stages and
+# registers the limit after them.
+RANK_LAG = 3
 
 # head window states
 WAITING = "waiting"
@@ -405,6 +409,8 @@ class ShareScheduler:
         self.ticks = [0] * STREAMS
         self.before = None
         self.backlogged_last = [False] * STREAMS
+        # each head's rank at the end of the cycles in which it changed
+        self.rank_log = [[] for _ in range(STREAMS)]
 
     # stream status
 
@@ -578,19 +584,48 @@ class ShareScheduler:
         return sum(1 + self.behind(j) for j in range(STREAMS)
                    if j != s and self.lane_bound(j) and (self.head(j).deadline, j) < key)
 
-    def points(self, s):
+    def points(self, s, rank=None):
         """Truncation points of the stream's head: (running, lane, loading)."""
         window = self.head(s)
         extra = LANE_COMMIT * self.behind(s)
+        if rank is None:
+            rank = self.rank(s)
         run = window.deadline - GUARD_RUN - extra
-        lane = window.deadline - GUARD_LANE - LANE_COMMIT * self.rank(s) - extra
+        lane = window.deadline - GUARD_LANE - LANE_COMMIT * rank - extra
         return run, lane, min(run, lane - GUARD_ABORT)
 
+    def note_ranks(self, now):
+        """Logs the heads' ranks after the events of cycle now. The driver calls this once
+        the cycle's events are applied."""
+        for s in range(STREAMS):
+            value = self.rank(s) if self.head(s) is not None else None
+            log = self.rank_log[s]
+            if log and log[-1][1] == value:
+                continue
+            if log and log[-1][0] == now:
+                log[-1] = (now, value)
+            else:
+                log.append((now, value))
+            while len(log) > 1 and log[1][0] <= now - RANK_LAG:
+                log.pop(0)
+
+    def lagged_rank(self, s, now):
+        """The head's rank as the dispatch limit sees it in cycle now: as logged RANK_LAG
+        cycles before, or the present one where nothing was logged for this head then."""
+        value = None
+        for when, logged in self.rank_log[s]:
+            if when > now - RANK_LAG:
+                break
+            value = logged
+        return self.rank(s) if value is None else value
+
     def dispatch_limit(self, s, now=None):
-        """Last cycle in which the head may be offered an engine."""
+        """Last cycle in which the head may be offered an engine, with the rank as it was
+        RANK_LAG cycles before now."""
         if now is not None and now < self.head(s).deadline - HORIZON:
             return now
-        run, lane, loading = self.points(s)
+        rank = self.rank(s) if now is None else self.lagged_rank(s, now)
+        run, lane, loading = self.points(s, rank)
         if self.head(s).dispatched:
             start = run - RESUME_CUT
         else:
@@ -794,9 +829,12 @@ class ShareScheduler:
             elif self.streams[s].enabled and not self.streams[s].halted:
                 run, lane, loading = self.points(s)
                 times += [point for point in (run, lane, loading) if point > now]
-                edge = self.dispatch_limit(s) + 1
+                edge = self.dispatch_limit(s, now) + 1
                 if edge > now:
                     times.append(edge)
+            for when, _ in self.rank_log[s]:
+                if now < when + RANK_LAG:
+                    times.append(when + RANK_LAG)
             if window.head_from is not None and window.head_from > now:
                 times.append(window.head_from)
             if window.state in (WAITING, PREEMPTED) and self.eligible(s):
@@ -1214,6 +1252,7 @@ class ShareSim:
                 self.emit(now, "TOPUP")
             self.note_eligible(now)
             self.decide(now)
+            ref.note_ranks(now)
             if topup or self.marks:
                 self.emit(now, "DEFICITS", *[stream.deficit for stream in ref.streams])
                 self.emit(now, "BALANCES", *[stream.balance for stream in ref.streams])

@@ -658,6 +658,24 @@ class TruncationPoints(unittest.TestCase):
         ref.streams[2].halted = True
         self.assertEqual(ref.rank(3), 2)
 
+    def test_dispatch_limit_takes_the_rank_three_cycles_late(self):
+        ref = self.ref
+        for s in range(7):
+            waiting(ref, s, 20000 + s)
+        later = ref.head(6)
+        later.dispatched = True
+        later.state = sm.PREEMPTED
+        ref.note_ranks(100)
+        # rank 6: the lane point comes first, 136 + 6 x 66 before the deadline
+        self.assertEqual(ref.dispatch_limit(6, 20000 - 600), 20006 - 532 - 1)
+        # stream 0's head leaves the lane, and the limit follows three cycles later
+        ref.disable(0)
+        ref.note_ranks(20000 - 600)
+        self.assertEqual(ref.rank(6), 5)
+        self.assertEqual(ref.dispatch_limit(6, 20000 - 598), 20006 - 532 - 1)
+        self.assertEqual(ref.dispatch_limit(6, 20000 - 597), 20006 - 521)
+        self.assertEqual(ref.next_threshold(20000 - 600), 20000 - 597)
+
     def test_loading_window_is_aborted(self):
         ref = self.ref
         window = waiting(ref, 0, 20000)
