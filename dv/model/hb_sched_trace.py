@@ -205,6 +205,11 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
         else:
             stop_since = None
             reported["stop"] = False
+        # A head whose point moved later again (its rank fell) waits afresh
+        # once it is due again.
+        due_now = {id(ref.head(s)) for s, _ in snap.truncations}
+        for key in [key for key in trunc_due if not isinstance(key, tuple) and key not in due_now]:
+            del trunc_due[key]
         for s, kind in snap.truncations:
             window = ref.head(s)
             key = id(window)
@@ -536,6 +541,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 window = ref.truncate_commit(s)
                 if window is not None:
                     out.truncations["saved" if saved else "waiting"] += 1
+        ref.note_ranks(cycle)
         # The event cycle itself, after its decisions: a cycle that carries an
         # event (a top-up in every cycle, say) must not escape the checks of
         # missing decisions.

@@ -952,6 +952,27 @@ class GuardReplay(unittest.TestCase):
         self.assertEqual(out.violations, [])
         self.assertEqual((out.load_aborts, out.truncations["waiting"]), (1, 1))
 
+    def test_lane_wait_starts_afresh_when_the_point_moves_later(self):
+        # Stream 1 is due on the lane at rank 1 while the lane is busy. Stream 0
+        # is then disabled, so its point moves 66 cycles later, and the lane
+        # takes it one cycle after that point.
+        def lane_trace(offer):
+            lines = []
+            for s in (0, 1):
+                lines += [f"0 CFG_EN {s} 1", f"0 CFG_WEIGHT {s} 1", f"0 CFG_CAP {s} 200",
+                          f"0 CFG_PERIOD {s} 100", f"0 ENABLE {s}"]
+            return lines + ["0 DISP_READY 0", "0 TRUNC_READY 0", "10 WIN 0 0 0 0",
+                            "12 WIN 1 0 0 0", "215 DISABLE 0", "216 TRUNC_READY 1",
+                            f"{offer} TRUNC_OFFER 1 0 0", f"{offer} TRUNC 1 0 0",
+                            f"{offer + 1} TRUNC_READY 0"]
+
+        out = replay_lines(lane_trace(277))
+        self.assertEqual(out.violations, [])
+        self.assertEqual(out.truncations["waiting"], 1)
+        # ten cycles after the new point is too late
+        found = replay_lines(lane_trace(286)).violations
+        self.assertTrue(any("cycle 276: stream 1 window 0 (waiting)" in v for v in found), found)
+
     def test_missing_load_abort_is_caught(self):
         lines = [line for line in self.abort.trace
                  if "LOAD_ABORT" not in line and " TRUNC" not in line]
