@@ -194,7 +194,9 @@ resume), each stop request (engine), each truncation request and each commit
 without an engine. The specification fixes the order but not the latency,
 so a decision is accepted when the rules made it in any of the 8 cycles
 before it (`SELECT_LATENCY`), and a decision still missing after 8 cycles
-fails.
+fails. A commit without an engine counts its 8 cycles from the point at
+which the lane is free, and the count starts again when the head's point
+moves later (its rank fell) before it is offered.
 
 A frame of a loose stream is decoded again by the model, stopped after the
 iteration count in its header when its truncated bit is set. A truncated
