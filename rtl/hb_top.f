@@ -52,6 +52,7 @@ rtl/top/hb_sched_engine.v
 rtl/top/hb_sched_guard.v
 rtl/top/hb_sched_lane.v
 rtl/top/hb_sched_linger.v
+rtl/top/hb_sched_offer.v
 rtl/top/hb_sched_rank.v
 rtl/top/hb_sched_select.v
 rtl/top/hb_sched_stop.v

@@ -175,14 +175,14 @@ module hb_sched (
   wire sel_valid_s2;
   wire [HB_STREAM_W-1:0] sel_stream_s2;
   wire [ClassW-1:0] sel_class_s2;
-  reg offer_valid;
-  reg [HB_STREAM_W-1:0] offer_stream;
-  reg [HB_ENGINE_W-1:0] offer_engine;
-  reg [HB_WSEQ_W-1:0] offer_wseq;
-  reg [HB_ROUNDS-1:0] offer_erase;
-  reg offer_resume;
+  wire offer_valid;
+  wire [HB_STREAM_W-1:0] offer_stream;
+  wire [HB_ENGINE_W-1:0] offer_engine;
+  wire [HB_WSEQ_W-1:0] offer_wseq;
+  wire [HB_ROUNDS-1:0] offer_erase;
+  wire offer_resume;
   wire offer_fire;
-  wire offer_taken = offer_valid && disp_ready;
+  wire offer_taken;
   wire [HB_ENGINE_W-1:0] offer_engine_next;
 
   // truncation offer
@@ -408,95 +408,42 @@ module hb_sched (
       .pick_class (sel_class_s2)
   );
 
-  // The pick shows the candidates of two cycles ago, so we wait while a stream
-  // has since become a candidate or moved up a class, and check the pick
-  // against its current class. Top-ups are not waited for, because while
-  // every stream is in debt they come every cycle and would idle the engines.
-  reg [HB_NUM_STREAMS-1:0] sel_cand_q;
-  reg [HB_NUM_STREAMS*ClassW-1:0] sel_class_q;
-  reg sel_rise_q;
-  reg sel_rise;
-  integer rise;
-
-  always @(*) begin
-    sel_rise = 1'b0;
-    for (rise = 0; rise < HB_NUM_STREAMS; rise = rise + 1) begin
-      if (sched_cand[rise] && (!sel_cand_q[rise] ||
-          (sched_class[rise*ClassW+:ClassW] > sel_class_q[rise*ClassW+:ClassW]))) begin
-        sel_rise = 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_cand_q  <= {HB_NUM_STREAMS{1'b0}};
-      sel_class_q <= {(HB_NUM_STREAMS * ClassW) {1'b0}};
-      sel_rise_q  <= 1'b0;
-    end else begin
-      sel_cand_q  <= sched_cand;
-      sel_class_q <= sched_class;
-      sel_rise_q  <= sel_rise;
-    end
-  end
-
-  wire sel_current = !sel_rise && !sel_rise_q;
-  wire [ClassW-1:0] sel_class_now = sched_class[sel_stream_s2*ClassW+:ClassW];
-
-  // Dispatch offer to the lowest idle engine, else for a new window to the
-  // lowest engine being saved with nothing loading beside it. A resume waits
-  // for an idle engine, because its restore cannot start before the release.
-  reg [HB_ENGINE_W-1:0] offer_engine_pick;
-  integer pick;
-
-  wire [HB_NUM_ENGINES-1:0] eng_beside = sched_preempted[sel_stream_s2] ?
-      {HB_NUM_ENGINES{1'b0}} : eng_takeable;
-
-  always @(*) begin
-    offer_engine_pick = {HB_ENGINE_W{1'b0}};
-    for (pick = HB_NUM_ENGINES - 1; pick >= 0; pick = pick - 1) begin
-      if (eng_beside[pick]) begin
-        offer_engine_pick = pick[HB_ENGINE_W-1:0];
-      end
-    end
-    for (pick = HB_NUM_ENGINES - 1; pick >= 0; pick = pick - 1) begin
-      if (eng_free[pick]) begin
-        offer_engine_pick = pick[HB_ENGINE_W-1:0];
-      end
-    end
-  end
-
-  assign offer_engine_next = offer_engine_pick;
-
-  // A new head, a finished save or a top-up reaches the candidates one or two
-  // cycles late, so an engine that went free in the last two cycles does not
-  // take the older pick. One free for longer may, or a run of arrivals could
-  // keep every engine idle.
-  wire sel_arrival_hold = ((|sched_arriving) || sched_replenish) && !eng_settled[offer_engine_next];
-
-  assign offer_fire = sel_valid_s2 && sel_current && !sel_arrival_hold &&
-      sched_cand[sel_stream_s2] && (sel_class_now >= sel_class_s2) &&
-      (|(eng_free | eng_beside)) && disp_ready && !offer_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_valid  <= 1'b0;
-      offer_stream <= {HB_STREAM_W{1'b0}};
-      offer_engine <= {HB_ENGINE_W{1'b0}};
-      offer_wseq   <= {HB_WSEQ_W{1'b0}};
-      offer_erase  <= {HB_ROUNDS{1'b0}};
-      offer_resume <= 1'b0;
-    end else if (offer_fire) begin
-      offer_valid  <= 1'b1;
-      offer_stream <= sel_stream_s2;
-      offer_engine <= offer_engine_next;
-      offer_wseq   <= sched_head_wseq[sel_stream_s2*HB_WSEQ_W+:HB_WSEQ_W];
-      offer_erase  <= sched_head_erase[sel_stream_s2*HB_ROUNDS+:HB_ROUNDS];
-      offer_resume <= sched_preempted[sel_stream_s2];
-    end else if (offer_taken) begin
-      offer_valid <= 1'b0;
-    end
-  end
+  // dispatch offer
+  hb_sched_offer #(
+      .STREAMS (HB_NUM_STREAMS),
+      .STREAM_W(HB_STREAM_W),
+      .ENGINES (HB_NUM_ENGINES),
+      .ENGINE_W(HB_ENGINE_W),
+      .CLASS_W (ClassW),
+      .WSEQ_W  (HB_WSEQ_W),
+      .ROUNDS  (HB_ROUNDS)
+  ) u_offer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cand          (sched_cand),
+      .cand_class    (sched_class),
+      .head_preempted(sched_preempted),
+      .head_wseq     (sched_head_wseq),
+      .head_erase    (sched_head_erase),
+      .head_arriving (sched_arriving),
+      .replenish     (sched_replenish),
+      .pick_valid    (sel_valid_s2),
+      .pick_stream   (sel_stream_s2),
+      .pick_class    (sel_class_s2),
+      .eng_free      (eng_free),
+      .eng_takeable  (eng_takeable),
+      .eng_settled   (eng_settled),
+      .disp_ready    (disp_ready),
+      .fire          (offer_fire),
+      .engine_next   (offer_engine_next),
+      .taken         (offer_taken),
+      .offer_valid   (offer_valid),
+      .offer_stream  (offer_stream),
+      .offer_engine  (offer_engine),
+      .offer_wseq    (offer_wseq),
+      .offer_erase   (offer_erase),
+      .offer_resume  (offer_resume)
+  );
 
   // engine-less commit offer
   hb_sched_lane #(

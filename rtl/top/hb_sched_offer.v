@@ -1,0 +1,154 @@
+// Dispatch offer of the scheduler. The tournament's pick is two cycles old, so
+// it is offered only while no stream has since become a candidate or moved up
+// a class, and while the picked head is still a candidate of at least its
+// picked class. The offer goes to the lowest idle engine, or for a new window
+// to the lowest engine being saved with nothing loading beside it, and it is
+// registered and held until the context manager takes it.
+module hb_sched_offer #(
+    parameter integer STREAMS  = 16,
+    parameter integer STREAM_W = 4,
+    parameter integer ENGINES  = 4,
+    parameter integer ENGINE_W = 2,
+    parameter integer CLASS_W  = 2,
+    parameter integer WSEQ_W   = 16,
+    parameter integer ROUNDS   = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // candidates
+    input wire [        STREAMS-1:0] cand,
+    input wire [STREAMS*CLASS_W-1:0] cand_class,
+    input wire [        STREAMS-1:0] head_preempted,
+    input wire [ STREAMS*WSEQ_W-1:0] head_wseq,
+    input wire [ STREAMS*ROUNDS-1:0] head_erase,
+    input wire [        STREAMS-1:0] head_arriving,
+    input wire                       replenish,
+
+    // tournament pick
+    input wire                pick_valid,
+    input wire [STREAM_W-1:0] pick_stream,
+    input wire [ CLASS_W-1:0] pick_class,
+
+    // engines
+    input wire [ENGINES-1:0] eng_free,
+    input wire [ENGINES-1:0] eng_takeable,
+    input wire [ENGINES-1:0] eng_settled,
+
+    // offer to the context manager
+    input  wire                disp_ready,
+    output wire                fire,
+    output wire [ENGINE_W-1:0] engine_next,
+    output wire                taken,
+    output wire                offer_valid,
+    output wire [STREAM_W-1:0] offer_stream,
+    output wire [ENGINE_W-1:0] offer_engine,
+    output wire [  WSEQ_W-1:0] offer_wseq,
+    output wire [  ROUNDS-1:0] offer_erase,
+    output wire                offer_resume
+);
+
+  // New candidates and class rises since the pick hold the offer back. We do
+  // not wait for top-ups, since they come in every cycle while every stream
+  // is in debt and the engines would stay idle.
+  reg [STREAMS-1:0] cand_q;
+  reg [STREAMS*CLASS_W-1:0] class_q;
+  reg rise_q;
+  reg rise;
+  integer s;
+
+  always @(*) begin
+    rise = 1'b0;
+    for (s = 0; s < STREAMS; s = s + 1) begin
+      if (cand[s] && (!cand_q[s] || (cand_class[s*CLASS_W+:CLASS_W] > class_q[s*CLASS_W+:CLASS_W])))
+      begin
+        rise = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_q  <= {STREAMS{1'b0}};
+      class_q <= {(STREAMS * CLASS_W) {1'b0}};
+      rise_q  <= 1'b0;
+    end else begin
+      cand_q  <= cand;
+      class_q <= cand_class;
+      rise_q  <= rise;
+    end
+  end
+
+  wire pick_current = !rise && !rise_q;
+  wire [CLASS_W-1:0] class_now = cand_class[pick_stream*CLASS_W+:CLASS_W];
+
+  // A resume waits for an idle engine, because its restore cannot start
+  // before the release.
+  reg [ENGINE_W-1:0] engine_pick;
+  integer e;
+
+  wire [ENGINES-1:0] beside = head_preempted[pick_stream] ? {ENGINES{1'b0}} : eng_takeable;
+
+  always @(*) begin
+    engine_pick = {ENGINE_W{1'b0}};
+    for (e = ENGINES - 1; e >= 0; e = e - 1) begin
+      if (beside[e]) begin
+        engine_pick = e[ENGINE_W-1:0];
+      end
+    end
+    for (e = ENGINES - 1; e >= 0; e = e - 1) begin
+      if (eng_free[e]) begin
+        engine_pick = e[ENGINE_W-1:0];
+      end
+    end
+  end
+
+  // A new head, a finished save or a top-up reaches the candidates one or two
+  // cycles late, so an engine that went free in the last two cycles does not
+  // take the older pick. One free for longer may, or a run of arrivals could
+  // keep every engine idle.
+  wire arrival_hold = ((|head_arriving) || replenish) && !eng_settled[engine_pick];
+
+  reg offer_valid_q;
+  reg [STREAM_W-1:0] offer_stream_q;
+  reg [ENGINE_W-1:0] offer_engine_q;
+  reg [WSEQ_W-1:0] offer_wseq_q;
+  reg [ROUNDS-1:0] offer_erase_q;
+  reg offer_resume_q;
+
+  wire offer_fire = pick_valid && pick_current && !arrival_hold && cand[pick_stream] &&
+      (class_now >= pick_class) && (|(eng_free | beside)) && disp_ready && !offer_valid_q;
+  wire offer_taken = offer_valid_q && disp_ready;
+
+  // registered offer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q  <= 1'b0;
+      offer_stream_q <= {STREAM_W{1'b0}};
+      offer_engine_q <= {ENGINE_W{1'b0}};
+      offer_wseq_q   <= {WSEQ_W{1'b0}};
+      offer_erase_q  <= {ROUNDS{1'b0}};
+      offer_resume_q <= 1'b0;
+    end else if (offer_fire) begin
+      offer_valid_q  <= 1'b1;
+      offer_stream_q <= pick_stream;
+      offer_engine_q <= engine_pick;
+      offer_wseq_q   <= head_wseq[pick_stream*WSEQ_W+:WSEQ_W];
+      offer_erase_q  <= head_erase[pick_stream*ROUNDS+:ROUNDS];
+      offer_resume_q <= head_preempted[pick_stream];
+    end else if (offer_taken) begin
+      offer_valid_q <= 1'b0;
+    end
+  end
+
+  assign fire = offer_fire;
+  assign engine_next = engine_pick;
+  assign taken = offer_taken;
+  assign offer_valid = offer_valid_q;
+  assign offer_stream = offer_stream_q;
+  assign offer_engine = offer_engine_q;
+  assign offer_wseq = offer_wseq_q;
+  assign offer_erase = offer_erase_q;
+  assign offer_resume = offer_resume_q;
+
+endmodule
