@@ -252,8 +252,9 @@ assertions, and a failing one fails the test.
        retirement, the engine-less rank against the deadline order, every
        truncation, engine-less commit and load abort at or after its point,
        engine-less commits in deadline order, no dispatch, resume or stop
-       past its cut-off, a stop still outstanding at its cut-off turned into
-       a truncation in that cycle, and the load-abort handshake
+       past its cut-off, the start limit of every preempted head from its
+       first cycle as one, a stop still outstanding at its cut-off turned
+       into a truncation in that cycle, and the load-abort handshake
    * - ``hb_ctx_chk``
      - ``hb_ctx``
      - handshakes and port FIFOs, no two grants on one bank, owner checks

@@ -411,6 +411,22 @@ module hb_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rank_wrong == 16'b0)
   else $error("%m: engine-less rank differs from the deadline order");
 
+  // A preempted head's start closes at its resume limit, or at its lane point
+  // when that comes first, from its first cycle as a preempted head on.
+  logic [15:0] resume_limit_wrong;
+
+  always_comb begin
+    for (int s = 0; s < Streams; s++) begin
+      resume_limit_wrong[s] = sched_preempted[s] && bound_q1[s] && (sched_start_closed[s] !=
+          ((slack_of(s) < HB_SCHED_GUARD_RUN + second_cost(second_q[s]) + HB_SCHED_RESUME_CUT) ||
+          (slack_of(s) <= HB_SCHED_GUARD_EL + rank_cost(rank_q, s) + second_cost(second_q[s]))));
+    end
+  end
+
+  a_resume_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) resume_limit_wrong == 16'b0)
+  else $error("%m: start limit of a preempted head differs from its resume limit");
+
   // Latest landing of a stop on each engine, kept from the engine's own
   // ticks: a new leg lands after its initial pass and all its iterations, and
   // an iteration tick leaves the iterations still to do in the leg.
