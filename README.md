@@ -757,17 +757,10 @@ their reasons in `dv/tests/known_issues.txt`.
   inside the dispatch limit), its `edf_edge` check, and the load-abort check
   of `top_trunc_loading` (its window is past its dispatch limit when it
   becomes ready). `top_guard_load_abort` covers the abort itself.
-- The rule replay differs from the scheduler in three decisions of
-  `top_fairness` and one top-up of `top_guard_idle_cap`, both listed. In
-  the first cycle after a save the scheduler still takes a window's start
-  limit from its saving state, which gives the extra top-up, and the
-  `top_fairness` differences have not been traced.
 - Mutants m45 (the context port arbiter offering a request every cycle)
   and m48 (a save that ignores its stream's disable pulse) survive their
   tests and are listed as known. Neither has a stronger test or an
   equivalence proof yet, and no waiver is left.
-- `hb_sched.v` (635 lines) is past the split size of about 600 lines of
-  the house style.
 - A class with legs longer than 8 that runs beside the nominal streams
   takes away their protection: a victim with legs of 64 makes a waiting
   window's wait about 4,600 cycles, and a window of theirs that needs the
