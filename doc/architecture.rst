@@ -1375,6 +1375,19 @@ back to back, so the windows of all sixteen become ready within about 100
 cycles of each other every 16,000 cycles. The deadline target is missed
 whenever a burst holds such a window, and these misses are listed.
 
+*Soft windows.* A soft window is costed as a hard one. Its codes come
+through their own read port and are written on the engine's wide port, also
+beside a save, and a context holds no codes. A soft new window so starts
+within the same 206 cycles as a hard one and a soft restore within the same
+247 (see Cycle counts). A soft load beside a save has written every word by
+cycle 37 of an 80-cycle save and starts the cycle after the release, and a
+soft load alone takes 37 cycles, as a hard one does. The latest start, the
+stop cost, the dispatch and resume limits and the arithmetic above use only
+these figures and the save, so ``HB_SCHED_FIXED_COST``,
+``HB_SCHED_STOP_COST`` and the guard constants are the same for soft and
+hard windows. The soft restore alone is longer (89 cycles against 83), but
+no cost uses the restore alone.
+
 Dispatch and load
 ~~~~~~~~~~~~~~~~~
 
