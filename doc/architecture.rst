@@ -227,12 +227,24 @@ Memories
    * - syndrome and two parity accumulators (``hb_relay``)
      - 3 x 1,152 bits
      - flops
+   * - code memory (``hb_vnu_soft``)
+     - 36 rows of 4 measurement lanes x 8 rounds x 4 bits
+     - flops
 
 Every macro output is registered before any network, select or arithmetic,
 because the 64x64 macro gives read data 5.2 ns after the clock at the slow
 corner. The schedule cache therefore registers the output of every slot and
 picks the window's slot after those flops. Each phase reads one edge memory
 and writes the other, so no bank is read and written in one cycle.
+
+The code memory holds the readout code of every measurement variable of a
+soft window in the engine numbering. Row b, lane l, round t (bits
+``[4(8l+t)+3:4(8l+t)]`` of the row) is the code of measurement (4b + l, t).
+The wide port writes it one window round at a time, which is a column of
+every row, so it is built from flops and the transposition is done by the
+wiring of the write. Its flops have no reset. A hard window never reads
+them, and a soft window is started or resumed only after all eight rounds
+have been written (see Wide context port).
 
 Check-node update
 ~~~~~~~~~~~~~~~~~
@@ -265,9 +277,20 @@ three edges (ports 0 to 2), a measurement variable two (e0 to check (c, t)
 on slot 6 and e1 to check (c, t+1) on slot 7), and measurement (c, 7) has
 only e0, so its e1 input is taken as 0 and its e1 output is dropped.
 
-The prior L0 is the class prior of the position's type. For a measurement
-variable in a round whose erasure flag is set, a finite L0 is replaced by 0
-(the zero tag). An infinite L0 is never replaced.
+The prior L0 is the class prior of the position's type. In a soft window
+(WIN0 bit 52 set) a measurement variable (c, t) whose type prior is finite
+takes instead entry code(c, t) of the window's soft table. A type prior that
+is infinite (a padding or pinned position) is kept whatever the code. Then,
+for a measurement variable in a round whose erasure flag is set, a finite L0
+is replaced by 0 (the zero tag). An infinite L0 is never replaced, so a soft
+entry that is infinite stays infinite in an erased round.
+
+For example, with a measurement type prior of 0.02 and code(5, 3) = 9, the
+measurement (5, 3) of a soft window takes soft entry 9, the one of check 5
+in round 3 of a hard window takes the type prior, and a padding check's
+measurement keeps its pinned +infinity in both. Every later rule, the
+decision of a pinned variable and the decision weight included, uses this
+per-variable L0.
 
 Pinned variable (L0 infinite):
   every V2C output is infinite with the sign of L0, the decision is the sign
@@ -333,6 +356,13 @@ issue, and the variable-node array takes ``HB_VNU_LAT`` cycles. With the
 macro read and write cycles a full iteration takes 70 cycles: 28 for the
 check phase and 42 for the variable phase.
 
+The soft priors fit inside the variable phase's read latency, so a soft
+window has the same 70-cycle iteration as a hard one. The code row of cycle
+b is selected from the code memory in the cycle after issue and registered,
+the 4-bit codes are looked up in the soft table and erased in the next cycle
+and registered again, and the finite-type select sits in front of the node
+array as the C2V words arrive.
+
 Legs, scans and stopping
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -359,8 +389,8 @@ the (lane, address) of the check the edge belongs to. Passes alternate
 between the two scratch regions and accumulators. An accumulator is preset
 to the syndrome. The weight of the decision, the sum of ``|L0|`` over
 flipped variables (with 64 for an infinite L0 and 0 for the zero tag, and L0
-taken after the erasure replacement), and a flag that any variable is
-flipped, are accumulated during the pass.
+taken per variable after the soft and erasure replacements), and a flag that
+any variable is flipped, are accumulated during the pass.
 
 During the next phase (a check phase, or the next leg's initial pass) the
 relay scans that accumulator, one address of 48 bits per cycle, counts the
@@ -443,8 +473,8 @@ any other state it returns zero. A write is taken while the engine is idle.
    * - 0x0C0
      - write
      - WIN0: ``[3:0]`` stream, ``[15:8]`` epoch, ``[31:16]`` window sequence,
-       ``[39:32]`` cap, ``[42:40]`` S, ``[50:48]`` copy id, ``[63:56]`` erasure
-       flags of rounds 0 to 7
+       ``[39:32]`` cap, ``[42:40]`` S, ``[50:48]`` copy id, ``[52]`` soft
+       window, ``[63:56]`` erasure flags of rounds 0 to 7
    * - 0x0C1
      - write
      - WIN1: ``[31:0]`` seed
@@ -456,6 +486,11 @@ any other state it returns zero. A write is taken while the engine is idle.
      - write
      - CLS1 and CLS2: gamma table entries 0 to 7 and 8 to 15, entry e in bits
        ``[8(e mod 8)+5:8(e mod 8)]``
+   * - 0x0C5 to 0x0C7
+     - write
+     - SOFT0 to SOFT2: the soft table, 9-bit prior of entry e (0 to 15) in bits
+       ``[9(e mod 7)+8:9(e mod 7)]`` of word e div 7, so SOFT2 holds entries
+       14 and 15 only. Other bits are ignored.
    * - 0x500 + 2b + h
      - read
      - the committed decision, word b, half h (positions 6h to 6h+5,
@@ -472,9 +507,9 @@ The committed decision is the best solution when one is kept, else the best
 unconverged decision. The access port takes a read and a write in the same
 cycle, since the two have their own address.
 
-The syndrome, WIN0, WIN1 and CLS0 to CLS2 words are also taken while the
-engine is stopped, so that the next window's load can run beside the save of
-the stopped one. None of them is part of a context, and the marginals, the
+The syndrome, WIN0, WIN1, CLS0 to CLS2 and SOFT0 to SOFT2 words are also
+taken while the engine is stopped, so that the next window's load can run
+beside the save of the stopped one. None of them is part of a context, and the marginals, the
 kept decisions, the relay state words and the result do not change while the
 engine is done or stopped. ``eng_win`` shows the new WIN0 once it is
 written, so the context manager keeps its own copy of the saved window's
@@ -528,8 +563,18 @@ bits.
        ``[95:0]``
    * - 0x80 + b
      - row b of the best unconverged decision, in the same layout
+   * - 0xC0 + t
+     - write only: the codes of window round t (0 to 7) of a soft window,
+       check c's code in bits ``[4c+3:4c]``, bits above 575 ignored
 
 Bits above 95 of a decision row read as zero and are ignored on a write.
+A code row is written while the engine is idle or stopped, because the codes
+are not part of a context and the next window's load may write them beside
+the save of the stopped one. A read of a code row returns zero. A soft window
+may be started or resumed only when all eight code rows and the three SOFT
+words have been written since the engine's previous start or resume, and the
+engine checker asserts this.
+
 A read and a write of the marginals reach all twelve lanes of the marginal
 memory in one cycle, and a decision row reaches both halves of the decision
 memory. The two context ports share the decision memory's single port, so
@@ -553,6 +598,11 @@ care in which order these writes come, so the 33 access-port words fit
 beside the 72 rows and a restore takes 72 cycles of writes. The kept decision
 that is not restored holds stale words, which is harmless because the relay
 state words say it is not kept or can no longer be committed.
+
+No code is saved. A restore of a soft window writes its eight code rows and
+the three SOFT words again, read from the code ring and the class copy like
+those of a new load, so the resumed window looks up exactly the priors it
+had before the stop and stays bit-identical.
 
 Schedule cache
 ~~~~~~~~~~~~~~
@@ -615,19 +665,104 @@ round's previous raw syndrome stands in, so its events are zero, and its
 erasure flag is set. Ingest never back-pressures the shared input for one
 stream's reason.
 
+Code ring
+^^^^^^^^^
+
+A soft stream's confidence codes are kept in a code ring beside the event
+ring. It has the same slots (stream, round mod 16), and the same stored and
+missing flags, so release, the epoch tag and the owner check work for codes
+exactly as for events. The ring is nine single-port 256x64 banks behind
+``hb_ram_1p``. Bank j holds confidence word j (the codes of checks 16j to
+16j+15) at address 16 stream + slot, so one bank cycle reads or writes a
+whole round. Three 1024x64 banks would save 0.05 mm2 of the 0.84 mm2 but need
+three cycles per round.
+
+The parser stages the confidence words of a packet in flops as they arrive,
+with the codes of checks at or above m cleared. When the packet is accepted
+the whole round is written into the nine banks in one cycle, two cycles
+after the accept, and a dropped packet leaves the banks untouched. A missing
+round of a gap is not written. Its slot is stored and marked missing like
+its events, so a read of it passes the tag check and returns zero codes.
+Hard streams never write the code ring, and their input and event ring
+timing does not depend on it.
+
+``hb_ctx`` reads a whole round per request on the code port, which mirrors
+the syndrome read port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``code_rd_valid``, ``code_rd_ready``
+     - in, out
+     - request handshake
+   * - ``code_rd_stream[3:0]``, ``code_rd_epoch[7:0]``, ``code_rd_slot[3:0]``
+     - in
+     - owner and ring slot of the round
+   * - ``code_rsp_valid``
+     - out
+     - answer, exactly ``HB_CODE_RD_LAT`` = 3 cycles after the request is taken
+   * - ``code_rsp_data[575:0]``
+     - out
+     - code of check c in bits ``[4c+3:4c]``, zero for checks in words at or
+       above ceil(m/16) and for a missing round
+   * - ``code_rsp_tag_err``
+     - out
+     - the slot was not stored or the epoch was not the stream's when the
+       request was taken, with the data all zero
+
+The port takes a request in every cycle except the one after a soft packet's
+accept, so that a read never meets the round's write at the banks. A soft
+packet is at least 3 beats long (the header, one syndrome beat and one
+confidence beat) and 13 at full size, and soft accepts are at least that
+many cycles apart. With requests offered in every cycle and the input
+saturated at one beat per cycle by soft packets of B beats, at most
+ceil(L/B) of any L cycles refuse a request, so R reads are all taken within
+the smallest L with L - ceil(L/B) >= R, and the last answer comes 3 cycles
+after the last read is taken. Counting the first request's cycle as 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reads
+     - Last answer, full-size soft packets (B = 13)
+     - Last answer, shortest soft packets (B = 3)
+   * - one soft load, no input
+     - 8
+     - cycle 10
+     - cycle 10
+   * - one soft load, saturated input
+     - 8
+     - cycle 11 (L = 9)
+     - cycle 14 (L = 12)
+   * - four soft loads together, saturated input
+     - 32
+     - cycle 37 (L = 35)
+     - cycle 50 (L = 48)
+
+A soft load alone so gets its codes well inside a save alone (80 cycles),
+and four soft loads together get theirs in about a quarter of the load
+allowance, in parallel with their syndrome reads, which the code port does
+not touch.
+
 Code tables
 ~~~~~~~~~~~
 
 Four code classes have an active and a shadow copy each, eight copies in all,
 copy id = 2 x class + index. A copy holds the class sizes (m, n), the
-schedule, the four priors, the leg length, gamma0, the gamma table and the
-check offset. The host writes the shadow copy, then commits it. The commit
+schedule, the four priors, the leg length, gamma0, the gamma table, the
+check offset and the 16-entry soft prior table. The host writes the shadow
+copy, then commits it. The commit
 check refuses a schedule with two ports (used or not) on one bank in one
 cycle, a lane above 5, an address above 23, or any (lane, slot, address) word
 of slots 0 to 5 covered other than exactly once by the 864 port fields. A
 commit that changes the graph (m, n, schedule or types) of a class that an
 enabled stream selects is refused. Parameters and priors may change at any
-time and apply to windows dispatched after the commit.
+time and apply to windows dispatched after the commit. The soft prior table
+is a parameter in this sense.
 
 Each copy has a mask of the streams whose windows reference it (dispatched
 and not yet committed). A host write to a copy with a non-empty mask is
@@ -635,8 +770,8 @@ refused.
 
 The code tables keep the slots of the engines' schedule caches current with
 a broadcast. A copy is kept in the code tables in the engine's formats, as
-table words 0 to 143 for the schedule rows (row b word j at 4b + j) and 144
-to 146 for CLS0 to CLS2. Each copy has a cached bit, which reset clears and
+table words 0 to 143 for the schedule rows (row b word j at 4b + j), 144
+to 146 for CLS0 to CLS2 and 147 to 149 for SOFT0 to SOFT2. Each copy has a cached bit, which reset clears and
 every accepted host write to the copy clears. When the check of a commit
 passes and the committed copy's cached bit is clear, the code tables read
 the copy's 144 schedule words in table order and send each word to all four
@@ -653,6 +788,34 @@ copy. For example, after the host rewrites the shadow copy of class 1
 (copy 3) and commits it, the engines receive copy 3's schedule while their
 windows still run on copy 2, and windows dispatched after the commit use
 copy 3.
+
+The schedule words live in the code table SRAM and everything else in
+flops. A load's read of any table word is answered two cycles after the
+request, because loads have strict priority on the SRAM. The soft prior
+table of every copy is a bank of 8 x 16 flops of 9 bits (``hb_ctab_soft``).
+A ``SOFT_PRIOR`` write goes through the same binary32 converter and the
+same refusals as a ``PRIOR`` write, and the converted prior is written into
+the shadow copy's entry. The three SOFT words pack seven entries each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table word
+     - Access word
+     - Entries
+   * - 147
+     - SOFT0
+     - entry e = 0..6 in bits ``[9e+8:9e]``
+   * - 148
+     - SOFT1
+     - entry e = 7..13 in bits ``[9(e-7)+8:9(e-7)]``
+   * - 149
+     - SOFT2
+     - entries 14 and 15 in bits ``[8:0]`` and ``[17:9]``
+
+Unused bits read 0. A hard window's load does not read these words, and a
+soft window's load writes them to the engine's SOFT0 to SOFT2 access words
+beside the class words.
 
 .. list-table::
    :header-rows: 1
@@ -1402,6 +1565,20 @@ No schedule row is written (see Code tables).
 Every request to the syndrome SRAM and the code tables carries the stream
 tag of its window, and the owner of the region is checked.
 
+A window of a soft stream also needs its codes and its soft prior table.
+The stream's mode bit is taken at dispatch, which is safe because it cannot
+change while the stream is enabled, and it goes to the engine as WIN0 bit
+52. The sequencer then also reads the window's 8 rounds from the code ring,
+one whole round per request in round order, and writes round t through the
+wide port as row 0xC0 + t. It reads table words 147 to 149 right after the
+three class words and writes them as SOFT0 to SOFT2 once CLS2 is written,
+ahead of any syndrome word that is still waiting. A soft window so takes 32
+access-port words and 8 wide rows. A hard window issues none of these reads
+and writes and loads exactly as before. Every code read carries the stream
+and epoch of its window, and ingest checks it against the ring slot as it
+does for an event read. A code read that fails the check is handled like
+an event read that fails it.
+
 The sequencer reads the ring one ring word at a time across the rounds:
 word 0 of rounds 0 to 7, then word 1, then word 2. Syndrome word a holds
 checks 6a to 6a+5 of all 8 rounds, so words 0 to 9 can be written once the
@@ -1419,25 +1596,36 @@ answer back. Ring reads win three of every four syndrome SRAM cycles that
 an input beat also wants. A request that the port offered and did not take
 stays on the port, so a commit that asks in the next cycle waits for it.
 
+The code ring has a read port of its own, which the four sequencers share
+round robin in the same way. Ingest refuses it only in the cycle after it
+accepts a soft packet, which is at most one cycle in three because a soft
+packet has at least three beats, and it answers a round
+``HB_CODE_RD_LAT`` (3) cycles after it takes the request. In a new window
+the wide port carries nothing but code rows, so every row is written in the
+cycle its answer returns. This holds even while the engine is still stopped
+for the previous window's save, because the code memory is not part of a
+context.
+
 A dispatch may name an engine that is still stopped, whose save has not
 finished. The incoming window's syndrome, WIN0, WIN1 and class words then go
 through the access port beside the save, once the save has read the relay
-state words in its first cycles. The start pulse waits for the release of
-the saved window. A restore into a stopped engine writes nothing before the
-release, so its cycle count starts there.
+state words in its first cycles, and the code rows of a soft window go from
+the start. The start pulse waits for the release of the saved window. A
+restore into a stopped engine writes nothing but a soft window's code rows
+before the release, so its cycle count starts there.
 
 The scheduler can take a new window back before it starts. It raises
 ``load_abort_req`` for the engine and holds it until the answer. The
-sequencer then issues nothing more, waits for the ring and table answers
-already on their way and pulses ``ctx_load_abort`` for the engine through
-the report queue (see Disable and errors), within ``HB_CTX_ABORT_LAT``
-cycles of the request (see Cycle counts). No start pulse follows. Words
-already written stay in the engine, which is harmless because the next load
-writes all 29 again. The ring rounds are only read, never released, so the
-window can still be folded by an engine-less commit later. A load beside a
-save is aborted in the same way, and its engine goes idle at the save's
-release as usual. The request applies to new windows only and is never
-raised during a restore.
+sequencer then issues nothing more, waits for the ring, code ring and table
+answers already on their way and pulses ``ctx_load_abort`` for the engine
+through the report queue (see Disable and errors), within
+``HB_CTX_ABORT_LAT`` cycles of the request (see Cycle counts). No start
+pulse follows. Words already written stay in the engine, which is harmless
+because the next load writes all its words and rows again. The ring rounds
+are only read, never released, so the window can still be folded by an
+engine-less commit later. A load beside a save is aborted in the same way,
+and its engine goes idle at the save's release as usual. The request applies
+to new windows only and is never raised during a restore.
 
 The start pulse and the request can meet. When the load finishes (its last
 word written and the engine idle) in a cycle in which the request is high,
@@ -1453,7 +1641,8 @@ A preempted window's context is kept in twelve single-port 1024x64 banks,
 bank l holding lane l of the marginals. Stream s owns words 64 s to 64 s +
 63 of every bank. A context is one marginal row per variable cycle (768
 bits, one word in each bank), the 36 rows of the kept decision that can
-still be committed, and a record of eight words.
+still be committed, and a record of eight words. The codes of a soft window
+are not saved, because a restore reads them from the code ring again.
 
 .. list-table::
    :header-rows: 1
@@ -1524,6 +1713,13 @@ time it arrives. WIN0, WIN1 and the relay state words come from the record,
 the class words from the copy that WIN0 names, and the events are read from
 the ring again, which keeps them until the window is committed. The restore
 pulses resume once the 33 access-port words and the 72 rows are written.
+
+A restore of a soft window also reads its codes from the code ring again
+and writes SOFT0 to SOFT2 again, so it writes 36 words and 80 rows. The
+marginal and decision rows keep the wide port first, so a code row whose
+answer returns while they are written waits in a buffer of two rows. To
+keep that buffer from overflowing, a restore offers a code read only while
+the rows held and the reads on their way leave room for its answer.
 
 The banks are granted every cycle, greedily: the engine-less commit first,
 then one round robin over the four engines, in which each engine bids with
@@ -1627,6 +1823,17 @@ decision words are granted every six cycles from cycle 10, so the 36 words
 leave in cycles 18 to 53. A commit of a never-dispatched window reads 12
 ring words instead and takes 54 cycles.
 
+*Soft new window, 37 cycles.* The code reads go out in cycles 1 to 8 and
+their rows are written in cycles 4 to 11. The soft prior words are read
+right after the class words and written in cycles 9 to 11, before the
+first syndrome word, so start still comes in cycle 37.
+
+*Soft restore, 89 cycles.* Code rows 0 to 3 are written in cycles 4, 5, 8
+and 9, before the first marginal row. Rows 4 and 5 return in cycles 12 and
+13 and wait in the buffer until the decision rows end in cycle 81. Rows 6
+and 7 are read once the buffer has room and written in cycles 86 and 87,
+and resume comes in cycle 89.
+
 When clients overlap, the commit without an engine goes first on the banks
 and on the ring. The saves and restores share the banks in one round robin
 over the engines, and the four sequencers share the ring round robin in the
@@ -1679,7 +1886,41 @@ cycle 21 and its answer returns in cycle 24. Table reads are answered
 sooner. The sequencer reports in cycle 26, and since the report queue takes
 the sequencers first, lowest engine first, ``ctx_load_abort`` comes by
 cycle 27 + 3 = 30. The old figure of 17 cycles left out the fold ahead of
-the offered read.
+the offered read. A code read that is on the port is taken within 6 cycles
+(see below), and its answer is back well before that of the ring read.
+
+*Soft windows.* Each sequencer offers one code read at a time. In any six
+consecutive cycles ingest refuses the code port at most twice, and each of
+the other three sequencers is taken ahead of a waiting read at most once,
+so a read offered in cycle c is taken by cycle c + 5. A new window offers
+its next read in the cycle after one is taken, so its eighth read is taken
+by cycle 6 x 8 = 48 and its last row is written by cycle 51, whatever the
+other engines do (``HB_CTX_SOFT_CODE_BOUND``). For four loads the table
+reads grow from 12 to 24, which still end long before the ring reads, and
+the soft prior words go ahead of the syndrome words on each engine's own
+access port. Soft packets also load the syndrome SRAM less than hard ones,
+since their confidence beats do not go into it. Four soft loads started
+together beside a saturated input so keep the figures of four hard loads,
+140 cycles without engine-less commits and 206 with folds back to back
+(``HB_CTX_SOFT_LOAD_BOUND``).
+
+The isolation arithmetic hides the new window's load inside the victim's
+save. A soft load alone is done in 37 cycles, so one dispatched at the stop
+of a save alone (80 cycles) has written every word and row long before the
+release and starts in the cycle after it, like a hard one.
+
+A soft restore keeps the context rows first on the wide port, so its bank
+accesses, ring reads and access-port words keep the bounds of a hard
+restore. Its code rows come after them only where they meet. Without
+context rows, the first two rows are written by cycles 9 and 15 after the
+dispatch, and every later row within 9 cycles of the row two before it,
+since its read is offered in the cycle after that row leaves the buffer,
+taken within 6 cycles and answered 3 cycles later. The eighth row is so
+written by cycle 42, and each of the at most 72 cycles in which a context
+row holds the wide port delays the code rows by one cycle at most, which
+gives cycle 114 (``HB_CTX_SOFT_RESTORE_CODE_BOUND``). The resume follows
+2 cycles after the last row. A soft restore therefore keeps the restore
+bound of 247 cycles (``HB_CTX_SOFT_RESTORE_BOUND``).
 
 .. list-table::
    :header-rows: 1
@@ -1707,14 +1948,28 @@ the offered read.
    * - load abort, request to ``ctx_load_abort``
      - 30
      - ``HB_CTX_ABORT_LAT``
+   * - soft new window, four loads, saturated input and folds back to back
+     - 206
+     - ``HB_CTX_SOFT_LOAD_BOUND``
+   * - soft restore, as a restore
+     - 247
+     - ``HB_CTX_SOFT_RESTORE_BOUND``
+   * - soft new window, dispatch to its last code row
+     - 51
+     - ``HB_CTX_SOFT_CODE_BOUND``
+   * - soft restore, dispatch to its last code row
+     - 114
+     - ``HB_CTX_SOFT_RESTORE_CODE_BOUND``
 
 Two of these bounds are over the load allowance of 200 cycles in Window
-budget. A new window can take up to 206 cycles with four loads, a saturated
-input and folds back to back, and a restore up to 247 cycles beside three
-other engines that save or restore while commits from contexts run back to
-back (212 without the commits). The design does not rule these cases out.
+budget, and soft windows share them. A new window can take up to 206 cycles
+with four loads, a saturated input and folds back to back, and a restore up
+to 247 cycles beside three other engines that save or restore while commits
+from contexts run back to back (212 without the commits). The design does
+not rule these cases out.
 The testbench keeps asserting the allowance on every new window and
-restore, so a test that reaches one of them fails.
+restore, so a test that reaches one of them fails. The load checker also
+asserts the four soft bounds on every soft window.
 
 The scheduler counts a commit without an engine up to its commit cycle,
 which the context lane reaches at most 7 cycles after the last word (the

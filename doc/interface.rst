@@ -5,7 +5,8 @@ Humpback-BP takes syndrome rounds on one AXI4-Stream input, gives
 corrections on one AXI4-Stream output and is configured by a host over
 AXI4-Lite. All ports are synchronous to ``clk``. Field positions are also
 localparams in ``rtl/include/hb_defs.vh`` and ``rtl/include/hb_regs.vh``, and
-the C header ``sw/hb_regs.h`` is generated from the latter.
+the C header ``sw/hb_regs.h`` is generated from the register map and the
+error codes.
 
 Ports
 -----
@@ -116,6 +117,27 @@ interleaved. ``s_axis_tdest`` holds the stream ID on every beat.
 m is the base check count of the class that the stream selects, so a full
 size round is 4 beats. ``s_axis_tlast`` is set on the last beat.
 
+A stream whose bit in ``INPUT_MODE`` is set takes soft round packets. These
+have the same header and syndrome beats, followed by ceil(m/16) confidence
+beats that give each check the 4-bit confidence code of its readout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - 1 + ceil(m/64) + j
+     - ``[4i+3:4i]``
+     - code of base check 16j + i, with codes of checks at or above m ignored
+
+A full-size soft round is 13 beats (the header, 3 syndrome beats and 9
+confidence beats), and ``s_axis_tlast`` is set on the last confidence beat.
+For example, a soft stream of a class with m = 36 sends 5 beats: the header,
+one syndrome beat and three confidence beats, where codes 36 to 47 of the
+last beat are ignored. The mode is looked up at the header together with the
+class.
+
 Input processing
 ~~~~~~~~~~~~~~~~
 
@@ -152,7 +174,9 @@ modulo 65,536. Let g be the received number minus the expected one, modulo
    * - ``s_axis_tdest`` differs from the header's stream on any beat
      - packet dropped
      - ``BAD_TDEST`` (detail: TDEST of the first differing beat)
-   * - ``s_axis_tlast`` not exactly on beat ceil(m/64)
+   * - ``s_axis_tlast`` not exactly on the stream's last beat, which is beat
+       ceil(m/64) for a hard stream and beat ceil(m/64) + ceil(m/16) for a
+       soft one
      - packet dropped up to and including the beat with ``s_axis_tlast``
      - ``BAD_LENGTH`` (detail: beats received, at most 255)
    * - ring has no room
@@ -164,9 +188,11 @@ also counts in the ``DROPPED`` register. One packet gives at most one entry,
 for the first case that applies in this order: bad length, bad TDEST,
 disabled, halted, sync lost, ring full, gap. The detail of ``BAD_LENGTH``
 counts the beats from the header to the beat with ``s_axis_tlast``, both
-included. A packet is decided on its last beat with the stream state looked
-up at its header, and a packet during which its stream is enabled or
-disabled is dropped as ``DISABLED``.
+included, so a hard round packet of full size on a soft stream is logged
+with detail 4 and a soft one on a hard stream with detail 13. A packet is
+decided on its last beat with the stream state looked up at its header, and
+a packet during which its stream is enabled or disabled is dropped as
+``DISABLED``.
 
 ``s_axis_tready`` never depends on the state of a stream. It may be low in a
 cycle in which the syndrome SRAM serves an engine load, and an input beat
@@ -175,7 +201,9 @@ waits for at most 3 cycles for it.
 A stream's ring holds 16 rounds. A window of the stream is ready when its 8
 rounds are stored, and window w covers rounds 4w to 4w+7 counted from the
 first round after enable. Rounds 4w to 4w+3 are released when window w is
-committed. With rounds at the programmed period the ring never holds more
+committed. The codes of a soft round are kept in the same ring slot and
+released with it. The codes of a missing round read as zero, and its erasure
+flag makes them unused. With rounds at the programmed period the ring never holds more
 than 12 rounds.
 
 Correction output
@@ -337,6 +365,11 @@ Global registers
      - WO
      - 
      - ``[1:0]`` class whose shadow copy is committed
+   * - 0x0024
+     - ``INPUT_MODE``
+     - RW
+     - 0
+     - ``[15:0]`` bit s set: stream s takes soft round packets
    * - 0x0040 + 4c
      - ``CLASS_STATUS``
      - RO
@@ -344,6 +377,14 @@ Global registers
      - ``[0]`` commit busy, ``[1]`` index of the active copy, ``[2]`` active
        copy valid, ``[7:4]`` result of the last commit, ``[8]`` shadow copy
        referenced
+
+The input mode of a stream can only change while the stream is disabled. An
+``INPUT_MODE`` write that would flip the bit of a stream whose ``ENABLE`` is 1
+is refused with SLVERR, changes no bit at all and is logged as
+``MODE_REFUSED``. A write that flips only bits of disabled streams is taken
+whole. For example, with only stream 3 enabled and ``INPUT_MODE`` at 0x0000,
+a write of 0x00F0 is taken and a write of 0x00F8 is refused. Bits 31 to 16
+must be 0, else the write is refused as ``BAD_VALUE``.
 
 Per-stream registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -441,8 +482,8 @@ Per-class registers
 ~~~~~~~~~~~~~~~~~~~
 
 The host writes the shadow copy of class c through a parameter block at
-0x0800 + 0x40 c and a schedule window at 0x4000 + 0x1000 c. Reads return the
-shadow copy.
+0x0800 + 0x40 c, a soft prior table at 0x0A00 + 0x40 c and a schedule window
+at 0x4000 + 0x1000 c. Reads return the shadow copy.
 
 .. list-table::
    :header-rows: 1
@@ -469,6 +510,10 @@ shadow copy.
    * - 0x20 + 4i
      - ``GAMMA_TABLE`` i = 0..3
      - entry 4i + j in ``[8j+5:8j]``
+   * - soft prior table 4k
+     - ``SOFT_PRIOR`` k = 0..15
+     - binary32 probability when written, ``[8:0]`` converted prior when
+       read
    * - schedule window 0x20 b + 4 j
      - row b = 0..35, word j = 0..7
      - bits ``[32j+31:32j]`` of schedule row b
@@ -478,6 +523,14 @@ logged as ``COPY_BUSY``. A window references the copy it took at its
 dispatch until it is committed or retired, also while it is stopped, saved
 or waiting to resume. A prior that is NaN, negative or above 1.0 is
 refused and logged as ``PRIOR_INVALID``.
+
+``SOFT_PRIOR`` k is the error probability of a measurement whose confidence
+code is k, and it is converted exactly like ``PRIOR``. Soft windows of the
+class take their measurement priors from the table, and hard windows ignore
+it (Code tables in the microarchitecture). The table is part of the
+copy, so it is committed with ``CLASS_COMMIT`` and applies to windows
+dispatched after the commit. It is not part of the graph, so a commit that
+changes only the table passes while an enabled stream selects the class.
 
 Committing a class
 ~~~~~~~~~~~~~~~~~~
@@ -583,7 +636,7 @@ The overflow flag clears when the host writes 1 to
      - write to a referenced shadow copy
    * - 10
      - ``PRIOR_INVALID``
-     - prior write
+     - ``PRIOR`` or ``SOFT_PRIOR`` write
    * - 11
      - ``COMMIT_REFUSED``
      - commit check (detail: result code)
@@ -606,6 +659,9 @@ The overflow flag clears when the host writes 1 to
    * - 16
      - ``BAD_VALUE``
      - register value out of range
+   * - 17
+     - ``MODE_REFUSED``
+     - ``INPUT_MODE`` write that flips the bit of an enabled stream
 
 Streams
 -------

@@ -83,7 +83,7 @@ ones as a multiset. The received frames are written to a file, and the model
 checks every converged one over GF(2) against the scenario's own events,
 with the carry taken from the previous received frame of the stream.
 
-Two scenarios run a second time with ``rst_n`` asserted in the middle of
+Three scenarios run a second time with ``rst_n`` asserted in the middle of
 the traffic. That pass checks that every output named in the interface's
 reset section is low during reset, offers a transfer on every port from the
 first cycle after the reset ends, and then runs the whole scenario again.
@@ -117,6 +117,10 @@ the one whose iteration count the engine reports.
        unconverged)
    * - ``SCRUB_W <addr> <data>``
      - load of another window, run to done between the save and the restore
+   * - ``SCRUB_WX <row> <data>``
+     - a code row of that window, written on the wide port beside the save
+       while the engine is stopped (the restore then writes the stopped
+       window's own ``WX`` rows again after its context rows)
    * - ``RESTORE_RESET``
      - ``rst_n`` is pulsed before the restore
    * - ``TRUNC_REQ <k> <delay>``, ``ABORT_REQ <k> <delay>``
@@ -181,6 +185,14 @@ The top-level testbench traces unit ports for these tests through
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
+   * - ``RELEASE_FRAME <stream> <wseq> <offset or NOW>``
+     - Once an engine holds the window in DONE, the held consumer takes
+       exactly one frame, with ``m_axis_tready`` high in every cycle of it,
+       at once (``NOW``) or from the cycle that puts the window's commit at
+       its traced deadline plus the offset. That cycle is found with the
+       cycles from a release to its commit measured at the release before,
+       so an aimed release needs an earlier one. It only places the
+       release, and the checks use the traced commit.
    * - ``EDGE``, ``WAIT_TICK``
      - a counter read or a clear aimed at an offset from an iteration tick
        or a commit, and a wait for a tick (see the model's README)
@@ -214,6 +226,25 @@ The top-level testbench traces unit ports for these tests through
    * - ``EXPECT_MEETS_END <n>``
      - at least n windows of those records end on their own after their
        engine took a truncation request
+   * - ``EXPECT_LOAD_IN_SAVE <stream> <cycles>``
+     - A new window of the stream is dispatched while the save on its engine
+       runs, no other load, restore, save or commit without an engine
+       overlaps them from the stop to the start, and the window starts at
+       most that many cycles after the release.
+   * - ``EXPECT_LOAD_RUN <span> <cycles> <beats> <stream> ...``
+     - New windows of all the streams are dispatched within the span of
+       cycles, each load takes at most the given cycles from its dispatch to
+       its start, and ``s_axis`` takes at least the given beats while they
+       load.
+   * - ``RESET_PROBE_PKT``, ``RESET_PROBE_ERR``
+     - In the pass with ``rst_n`` asserted in mid-traffic, the packet (beats
+       as in ``PKT``) is offered from the first cycle after the reset in
+       place of the one-beat probe. Every beat must be taken, the first on
+       the fifth rising edge, and the error log must then hold exactly the
+       listed entries.
+   * - ``RESET_AT_BEAT <beats>``
+     - the mid-traffic reset comes right after that many input beats in place
+       of a random point
 
 Bound checkers
 ~~~~~~~~~~~~~~
@@ -241,7 +272,11 @@ assertions, and a failing one fails the test.
      - input port, ring read port, one SRAM access per cycle, ring occupancy
        and releases, windows in order from 0 after enable, every dropped
        packet logged and never as a gap, the announcement lag equal to the
-       cycles since the ready time
+       cycles since the ready time, and on the code read port the fixed
+       latency, the tag-error rule, no read beside a bank write and each
+       round's codes as the input beats gave them, both in the round written
+       into the banks and in the round read back. The read checks hold
+       vacuously while ``hb_top`` keeps the port idle.
    * - ``hb_ctab_chk``
      - ``hb_ctab``
      - reference masks, no write into a referenced copy, commit busy until
@@ -263,7 +298,15 @@ assertions, and a failing one fails the test.
        (``HB_CTX_*_BOUND``), load abort requests only during a new
        window's load and answered within 30 cycles, no start after the
        stream is disabled, the 36 words or a drop after a hand-over, start
-       only after a complete load
+       only after a complete load (3 more words and 8 code rows for a soft
+       window), code ring reads for soft streams only, code rows only
+       during a soft load and beside a save only as code rows
+   * - ``hb_ctx_codes_chk``
+     - ``hb_ctx_codes``
+     - code reads held until taken and only for soft windows, no answer
+       without a read, no overflow of the two-row buffer, a restore's reads
+       in flight within its room, every code row of a new window written as
+       it returns, all 8 rows before the load ends
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
@@ -284,7 +327,9 @@ assertions, and a failing one fails the test.
      - ``hb_eng``
      - use of the access port, the wide context port and the schedule cache,
        a stopped context left alone, every edge word written before it is
-       read, iteration spacing inside a leg
+       read, iteration spacing inside a leg, code rows and the soft table
+       held while running and all written before a soft window starts or
+       resumes, code rows reading as zero
    * - ``hb_emem_chk``
      - ``hb_emem``
      - phase order and timing, schedule fields, bank port and schedule cache
@@ -303,7 +348,12 @@ assertions, and a failing one fails the test.
      - ``hb_ctx``
      - The load allowance of 200 cycles from every dispatch handshake, or
        from the release when the engine was still stopped, to the engine's
-       start or resume pulse, and one load per engine at a time.
+       start or resume pulse, and one load per engine at a time. For a
+       soft window also its load or restore bound
+       (``HB_CTX_SOFT_LOAD_BOUND``, ``HB_CTX_SOFT_RESTORE_BOUND``), its 8
+       code rows exactly once and the last of them within
+       ``HB_CTX_SOFT_CODE_BOUND`` or ``HB_CTX_SOFT_RESTORE_CODE_BOUND``
+       cycles of the dispatch.
        It prints the cycle count of every load, restore and save and keeps
        them for the overlap records.
 
@@ -415,7 +465,12 @@ Tests
        and commit-check rules, the gamma hash, ingest and the vector records
        are checked too, and so are the accuracy scoring (a logical operator
        as residual fails, a stabilizer does not) and the orders of the
-       overlapping host scenario.
+       overlapping host scenario. For soft windows the lookup of each
+       measurement variable's prior, the padding and pinned priors it
+       leaves alone, the erasure after the lookup, the decision weight, the
+       SOFT words and code rows, the readout's flip probability, bins and
+       table against sampled readouts, and the float model's exact priors
+       are checked.
      - M: Number formats, Flooding iteration
      - runs in ``make test``
    * - ``eng_zero``
@@ -484,6 +539,49 @@ Tests
        legs and 14,632 cycles (review entry 3).
      - M: Window budget
      - runs in ``make test``
+   * - ``eng_soft_288_readout``, ``eng_soft_hard_after_soft``
+     - A soft window of the 288-qubit code with codes from the readout model
+       at a separation of 4 sigma and the host table of that readout. The
+       SOFT0 to SOFT2 words and the eight code rows are loaded, every code 0
+       to 15 gives some measurement variable its prior, the same window
+       decoded as a hard window differs, and the V2C banks and marginals
+       after iterations 0 and 1 show the looked-up priors. The same rounds
+       then run as a hard window, which must ignore the codes left in the
+       code memory.
+     - M: Variable-node update, Engine access port, Wide context port
+     - runs in ``make test``
+   * - ``eng_soft_144_sweep``, ``eng_soft_small_padding``
+     - Codes on padding checks. The 144-qubit and 72-qubit codes on the
+       full-size engine with codes on checks m to 143 (a sweep of
+       (c + 5t) mod 16, and random codes), which must leave the pinned
+       padding variables alone. The model checks that padding codes of 0 and
+       15 decode the same. The sweep's table has the zero tag (p = 0.5) at
+       code 0 and plus infinity (p = 0) at code 15.
+     - M: Variable-node update
+     - runs in ``make test``
+   * - ``eng_soft_erased_rounds``, ``eng_soft_infinite_entries_erased``
+     - Erased rounds 2 and 5 of a soft window, which give their measurement
+       variables the zero tag whatever their codes. With table entries of
+       plus and minus infinity looked up in erased rounds 1 and 4, those
+       variables stay pinned, because the erasure applies to the prior after
+       the lookup and never replaces an infinite one.
+     - M: Variable-node update
+     - runs in ``make test``
+   * - ``eng_soft_cap200``
+     - A never-converging soft window at cap 200 (readout separation of 2
+       sigma, 5% data error) ends after 200 iterations and 25 legs of 8
+       within 15,514 cycles from start to done.
+     - M: Window budget
+     - runs in ``make test``
+   * - ``eng_soft_save_restore``, ``eng_soft_save_restore_reset``
+     - A soft window stopped at a leg boundary (without a kept solution, and
+       with a solution on the last iteration of the stopped leg). The next
+       window's code rows are written while the engine is stopped, that
+       window runs, and the restore writes the stopped window's code rows
+       again (after a reset in the second case). The resumed run gives the
+       uninterrupted result, committed words and snapshots.
+     - M: Wide context port, Engine access port
+     - runs in ``make test``
    * - ``engine_iteration_time``
      - The longest interval between iterations over all engine cases is at
        most 72 cycles.
@@ -531,6 +629,16 @@ Tests
        gap, with the ``DROPPED`` count and ``SSTATUS`` (review entry 5).
      - I: Input processing
      - runs in ``make test``
+   * - ``top_soft_packets``
+     - Soft round packets on two soft streams (full size, and m = 36 with
+       every bit and code above m set), with a gap, a stray TDEST and a long
+       packet, hard packets on the soft streams and soft packets on two hard
+       streams, each refused as ``BAD_LENGTH`` with the beats received, the
+       error log, ``DROPPED``, ``INPUT_MODE`` and the windows of every
+       stream. The soft windows decode with the class priors, so the frames
+       do not check the codes.
+     - I: Syndrome input, Input processing
+     - runs in ``make test``
    * - ``top_class_rewrite``
      - New priors committed while another stream's window holds the old
        copy. Each window decodes with the copy it was dispatched with.
@@ -572,6 +680,17 @@ Tests
        refused writes to read-only registers, and the epoch over two enables.
      - I: Registers
      - runs in ``make test``
+   * - ``top_soft_registers``
+     - ``INPUT_MODE`` and ``SOFT_PRIOR``: reset values, mode writes taken
+       while every stream is disabled, bits above 15 refused with
+       ``BAD_VALUE``, a mode write that flips an enabled stream's bit
+       refused with ``MODE_REFUSED`` and no bit changed, one that flips only
+       disabled streams' bits taken. Both copies' soft tables read back
+       across two commits, NaN, negative and above-one values refused with
+       ``PRIOR_INVALID``, and writes into a shadow copy that a running window
+       references refused with ``COPY_BUSY`` until the window is committed.
+     - I: Global registers, Per-class registers, Errors
+     - runs in ``make test``
    * - ``top_axil_overlap``
      - 48 groups of overlapping writes and reads on independent channels,
        with the write data before, with and after its address. Refused
@@ -598,6 +717,12 @@ Tests
      - The accuracy run below cut to 100 windows, with every window checked
        bit-exact on the engine testbench.
      - M: Legs, scans and stopping
+     - runs in ``make test``
+   * - ``accuracy_soft_ci``
+     - The soft accuracy run below cut to 100 windows, with every soft window
+       checked bit-exact on the engine testbench, without the hard-input
+       decodes. It took 66 s on the coverage build.
+     - M: Variable-node update
      - runs in ``make test``
    * - ``top_stale_schedule``
      - Engine 0 holds copy A of class 0 after a window. With the stream
@@ -731,23 +856,34 @@ Tests
      - I: Correction output
      - runs in ``make test``
    * - ``top_deadline_edges``
-     - Windows on free engines commit at a fixed time after they are ready,
-       and the host writes ``PERIOD`` before each one so that its deadline
-       falls next to the commit. Every late flag is compared with the traced
-       deadline, every late window must log ``DEADLINE``, and the test fails
-       unless commits 2 and 1 cycles before, at, and 1 and 2 cycles after a
-       deadline were all seen. Packets with a gap of four make two windows
-       ready at once, and a first and a second window of such a pair each
-       meet their own deadline edge. The first pair carries one data error,
-       so its first window runs an iteration and is committed a cycle after
-       the deadline it shares with its second, which is then committed as
-       never dispatched. Three streams then run 40 iterations each beside a
-       weight-8 stream that keeps its credit, so they end in the same debt.
-       Their next windows wait in the third class behind blockers, with a
-       later deadline than the windows made ready just before a blocker's
-       engine goes idle, and those must be dispatched in the order the
-       replayed rules give. The first of them comes from one of the three
-       streams, so only the deadline orders it.
+     - The consumer holds its frames while one stream and then a gap stream
+       run one window at a time on engine 0, so engine 0's four frame slots
+       and the output path behind them fill (six frames in this run) and
+       every later window waits in DONE. The host then lets out one frame
+       for each window, either at once or aimed at the window's traced
+       deadline plus an offset, with the cycles from a release to its commit
+       as measured at the release before (98 in this run). Five windows are
+       aimed 2 and 1 cycles before, at, and 1 and 2 cycles after their
+       deadlines.
+       Every late flag is compared with the traced deadline, every late
+       window must log ``DEADLINE``, and the test fails unless commits at
+       each of the five offsets were seen. Packets with a gap of four make
+       two windows ready at once, with one deadline for both. In three pairs
+       the first window is let out at once, and the second, dispatched after
+       it, is aimed at its deadline. In the last pair the first window is
+       held until a cycle after the shared deadline, so its second becomes
+       the head past its deadline and is committed as never dispatched. The
+       first pair carries one data error, so its first window runs an
+       iteration. After the consumer goes on, three streams run 40
+       iterations each beside a weight-8 stream that keeps its credit, so
+       they end in the same debt, and blockers then hold the engines. Two
+       windows of other streams are made ready two cycles before a blocker's
+       engine goes idle, each with an earlier deadline than older windows of
+       its class that wait then (a preempted blocker's window, and one of
+       the three streams' next windows), and the dispatches must follow the
+       replayed rules. The test fails unless at least one such dispatch is
+       seen. The ready times of this part were placed from the idle times
+       of an earlier run.
      - M: Scheduler, Truncation
      - runs in ``make test``
    * - ``top_late``
@@ -892,14 +1028,20 @@ Tests
      - runs in ``make test``
    * - ``top_trunc_loading``
      - Four never-converging streams hold the engines. A weight-8 window
-       with a short deadline stops one of them, is loaded beside the
-       victim's save and passes its deadline before it starts. The period
-       register of its stream is then set back, so its next window decodes
-       in full. The first window must be committed from its engine (late and
-       truncated, at least one leg), and both frames must equal the model's
-       decode of that path, which for the next window differs from the
-       decode after a never-dispatched commit with its events folded into
-       the carry.
+       whose deadline is 24 cycles inside its dispatch limit when the stop
+       lands stops one of them and is loaded beside the victim's save, which
+       runs alone. In the 53 cycles after the dispatch, seven windows of
+       other streams become ready, due before it and too close to their
+       deadlines for a dispatch, so its rank rises to 7 and its loading
+       point (170 + 66 x 7 cycles before its deadline) lies 20 cycles before
+       the last of them is ready.
+       The load must be aborted (``LOAD_ABORT`` before any start), the
+       window committed as never dispatched by its deadline (truncated, not
+       late, 0 iterations), and each of the seven by its own deadline. The
+       period register of its stream is then set back, so its next window
+       decodes in full, and both frames must equal the model's frames of
+       the never-dispatched path, whose fold of the events into the carry
+       gives the next window a different frame than a cut on the engine.
      - M: Truncation
      - runs in ``make test``
    * - ``top_four_loads``
@@ -1191,6 +1333,106 @@ Tests
        next window must decode with that carry, which differs from the
        carry of a cut on the engine.
      - M: Dispatch and load, Truncation
+     - runs in ``make test``
+   * - ``top_soft_mixed``
+     - Soft and hard streams side by side: a soft and a hard stream on
+       class 0, a soft and a hard stream on class 1 with another soft table,
+       and a hard stream of the 72-qubit code on class 2. Every frame is
+       bit-exact, and the generator fails unless the codes change at least
+       one window of each soft stream against the same rounds decoded hard.
+     - I: Syndrome input; M: Soft syndrome input
+     - runs in ``make test``
+   * - ``top_soft_bad_length``
+     - A hard-length packet and a packet one confidence beat short on a soft
+       stream, and a soft-length packet on a hard stream, each carrying the
+       next round's number. Each is dropped with ``BAD_LENGTH`` and the
+       beats received as its detail, and the next packet is taken as the
+       same round, so every frame is still bit-exact.
+     - I: Syndrome input
+     - runs in ``make test``
+   * - ``top_soft_mode_switch``
+     - While a hard stream's rounds come in, the host writes ``INPUT_MODE``
+       to make it soft, once alone and once together with the bit of a
+       disabled stream. Both writes return SLVERR and log ``MODE_REFUSED``
+       (stream 0, detail 0x0024), the register reads back unchanged and the
+       stream's window decodes hard. A write that sets only the disabled
+       stream's bit is taken. Once the hard window is committed the host
+       disables the stream, sets its bit and enables it again, and the new
+       sequence is taken as soft packets and decodes as soft windows, which
+       the generator checks differ from a hard decode. A soft stream runs
+       beside it throughout.
+     - I: Registers, Streams
+     - runs in ``make test``
+   * - ``top_soft_gap``
+     - Soft streams with a gap of two rounds and a gap of one, and a hard
+       stream with a gap of one. ``GAP`` is logged with its size, the
+       missing rounds are erased, and every frame is bit-exact with the
+       missing rounds' codes taken as 0.
+     - I: Input processing; M: Soft syndrome input
+     - runs in ``make test``
+   * - ``top_soft_load_beside_save``
+     - Three pinned windows and an over-share window hold the engines when
+       a weight-8 soft window becomes ready, so the over-share window is
+       stopped and the soft window is loaded beside its save. The trace must
+       show the load dispatched inside the save with no other context
+       activity from the stop to the start, and the start at most 2 cycles
+       after the release, so the soft load fits inside a save alone. The 2
+       cycles are those of a hard load beside a save alone on the design
+       before soft input (save 80 cycles, dispatch 1 cycle after the stop,
+       start 2 after the release), which the sentence "starts it the cycle
+       after the save has released the engine" in *M* Dispatch counts
+       differently. The load checker asserts the context manager's soft
+       load bound, and every frame is bit-exact.
+     - M: Soft syndrome input, Dispatch and load
+     - runs in ``make test``
+   * - ``top_soft_four_loads``
+     - Four pinned windows of the 288-qubit code hold the engines and end
+       within a few cycles of each other, as in ``top_four_finish``. Four
+       soft windows on two classes become ready in the blockers' last leg
+       and wait, and eight more soft streams send rounds back to back from
+       the planned end of the blockers on (none of them completes a
+       window). The scheduler takes one dispatch every third cycle (four
+       engines that entered DONE within one cycle were given new windows at
+       3-cycle steps), so the four are dispatched back to back within 9
+       cycles, the closest to consecutive cycles that it allows. The trace
+       must show that, each load within 200 cycles, and at least 32 input
+       beats taken while they load. Every frame is bit-exact.
+     - M: Soft syndrome input, Dispatch and load
+     - runs in ``make test``
+   * - ``top_soft_preempt_resume``
+     - The streams of ``top_preempt_resume`` with the three over-share
+       streams and the weight-8 stream on soft input. At least two saves
+       and one resume on another engine, and every frame equals the
+       uninterrupted decode, so the codes read again from the ring at each
+       restore are the window's own.
+     - M: Soft syndrome input, Context memory
+     - runs in ``make test``
+   * - ``top_soft_table_rewrite``
+     - The streams of ``top_restore_old_copy`` on soft input. Once the
+       over-share soft window of class 1 is saved, the host rewrites only
+       the soft table of class 1 and commits it. The saved window is
+       restored on the old copy beside the load of a new soft window on the
+       new copy, and each decodes with its own copy's table, which the
+       generator checks changes the new window.
+     - M: Soft syndrome input, Code tables
+     - runs in ``make test``
+   * - ``top_soft_streams``, ``top_soft_streams_reset``
+     - Two soft streams and a hard stream, bit-exact. The second test runs
+       the scenario with ``rst_n`` asserted in mid-traffic, after two
+       confidence beats of a soft packet past the middle, offers a whole
+       soft packet from the first cycle after the reset, expects every beat
+       taken and a single ``BAD_LENGTH`` entry (the reset cleared
+       ``INPUT_MODE``), and after another reset runs the scenario again,
+       which starts by reading ``INPUT_MODE`` as 0.
+     - I: Reset, Syndrome input
+     - runs in ``make test``
+   * - ``top_soft_cap``
+     - A soft stream whose windows run to their cap of 200 beside seven
+       nominal soft streams with a round period of 1,200 cycles programmed
+       as their ``PERIOD``. Every frame is bit-exact with the late and
+       truncated flags compared, ``MISSES`` reads 0 for every stream and no
+       ``DEADLINE`` entry is logged.
+     - M: Soft syndrome input, Scheduler
      - runs in ``make test``
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
        ``top_*_stop``, ``top_*_guard``, ``top_fairness_share``,
@@ -1589,7 +1831,8 @@ and nothing but the tests named there is meant to reach them.
      - * ``cp_case``: ``read_only_refused``, ``unmapped_refused``,
          ``partial_strobe_refused``, ``irq_clear_okay``,
          ``irq_enable_okay``, ``write_only_okay``, ``write_only_refused``,
-         ``stream_okay``, ``stream_refused``, ``class_param_okay``,
+         ``mode_okay``, ``mode_refused``, ``stream_okay``,
+         ``stream_refused``, ``class_param_okay``,
          ``class_param_refused``, ``schedule_okay``, ``schedule_refused``
        * ``cp_order``: ``address_first``, ``data_first``, ``same_cycle``
        * ``cp_refused``: ``okay``, ``slverr``
@@ -1601,7 +1844,8 @@ and nothing but the tests named there is meant to reach them.
        read while a write is open, and R held
      - * ``cp_case``: ``status_okay``, ``errlog_entry``, ``errlog_empty``,
          ``level_full``, ``level_overflow``, ``irq_okay``,
-         ``write_only_okay``, ``stream_okay``, ``counter_okay``,
+         ``write_only_okay``, ``mode_okay``, ``stream_okay``,
+         ``counter_okay``,
          ``class_param_okay``, ``schedule_okay``, ``unmapped_refused``
        * ``cp_during_write``: ``alone``, ``write_open``
        * ``cp_held``: ``taken``, ``held``
@@ -1853,7 +2097,7 @@ waits at present.
 Formal proofs
 -------------
 
-``make formal`` proves six small units with SymbiYosys and then runs each
+``make formal`` proves seven small units with SymbiYosys and then runs each
 proof's harness in Verilator under random stimulus. A harness in
 ``dv/formal`` instantiates the unit, leaves its inputs free and holds a
 reference written from the specifications, not from the RTL. Yosys reads the
@@ -1907,6 +2151,25 @@ The harnesses assume the following.
   of a pass, which also means the base case never reaches the end of a pass
   and a fault shows up as an induction failure. The graph comparison with the
   active copies (``check_differs``) is not proved.
+* ``hb_ctab_read`` sees every request, reference mask, copy content and SRAM
+  word free in every cycle. The harness builds the six flop words of each
+  copy from the table word list (M: Code tables) and compares them, the
+  SRAM word and the tag error two cycles after the request.
+* ``hb_ing_code`` sees soft accepts at least three cycles apart with no
+  confidence word in the two cycles after an accept, as the parser gives
+  them (M: Code ring). The owner flags, epochs and class sizes are free in
+  every cycle. One bit of one bank address, picked freely and held, stands
+  for the nine banks, and every other bank bit reads as anything. The
+  harness knows the tracked bit once the input has given its word since
+  reset. Supporting invariants tie the tracked bit to the stage and to the
+  pending write, so they name internal signals, and the induction closes at
+  depth 2.
+* ``hb_csr`` is proved whole, with its AXI4-Lite port and every other input
+  free. The property is one the context manager relies on: a stream's
+  disable pulse comes only in a cycle in which the stream reads disabled,
+  because both registers change in the edge of the accepted write. A save
+  stops on either term, so the pulse term never decides the stop alone, and
+  the proof stands for mutant m48 in the mutant table (see Mutants).
 * ``hb_sched_select`` follows the rules in ``dv/formal/hb_sched_rules.svh``,
   a file of its own so that it can follow a change of M: Dispatch. Classes
   are 0 to 2 (2 urgent, 1 eligible, 0 any other), and a stream has a debt
@@ -1914,7 +2177,14 @@ The harnesses assume the following.
 
 The times below are from ``time taskset -c 0,1 make formal JOBS=2``, which
 took 243 s wall clock in all, Verilator builds included, on two cores of the
-shared machine at a load average of about 15, so they are upper bounds.
+shared machine at a load average of about 15, so they are upper bounds. The
+``hb_ctab_read`` rows were added later and come from
+``dv/formal/run_formal.py --only ctab_read --jobs 2`` alone, at a load
+average of about 25. The whole ``make formal`` has not been run again.
+The ``hb_csr`` proof came later, and its times and its random run are from
+``dv/formal/run_formal.py --only csr_enable`` and ``--only hb_csr_enable``
+with one job at a load average of about 20. The other proofs were not run
+again then.
 
 .. list-table::
    :header-rows: 1
@@ -1983,6 +2253,35 @@ shared machine at a load average of about 15, so they are upper bounds.
      - k-induction, 5
      - smtbmc bitwuzla
      - proved, 117 s
+   * - ``hb_ctab_read``
+     - A response two cycles after every request and none otherwise, a
+       tag error with zero data for a copy the stream does not reference,
+       the SRAM word for words 0 to 143, the reference's CLS0 to CLS2 and
+       SOFT0 to SOFT2 for words 144 to 149 and zero above, and an SRAM read
+       exactly for a referenced schedule word.
+     - k-induction, 6
+     - smtbmc bitwuzla
+     - proved, 19 s
+   * - ``hb_ing_code``
+     - An answer exactly ``HB_CODE_RD_LAT`` cycles after every taken request
+       and none otherwise, a tag error exactly when the owner check failed at
+       the request with all data zero, no read beside a bank write, a request
+       refused only in the cycle after an accept, a cleared bit for a missing
+       round or unused word, and the input's bit of the last accepted packet
+       for the slot otherwise.
+     - k-induction, 6
+     - smtbmc yices
+     - proved, 15 s (run alone)
+   * - ``hb_csr``
+     - No stream's disable pulse while the stream reads enabled.
+     - unbounded
+     - abc pdr
+     - proved, 7 s
+   * - ``hb_csr``
+     - Cover: a disable pulse, for each of the sixteen streams.
+     - 12 cycles
+     - smtbmc yices
+     - all reached, 24 s
 
 The random runs in the same ``make formal`` all passed.
 
@@ -2018,6 +2317,21 @@ The random runs in the same ``make formal`` all passed.
      - Sixteen candidates with narrow or wide deadline and debt spreads,
        so that ties are common, 100,000 cycles.
      - 99,998 picks, 33,509 in the lowest class
+   * - ``hb_ctab_read_fv_tb``
+     - Requests mostly to words 140 to 151, random masks and copy
+       contents that change every few dozen cycles, and resets, 100,000
+       cycles.
+     - 14,175 schedule, 6,196 class and 6,267 soft reads, 35,086 tag errors
+   * - ``hb_ing_code_fv_tb``
+     - Packets of 1 to 9 code words on two streams, reads in three of four
+       cycles with random owner flags, a wrong epoch in one read of 20, and
+       class changes, 100,000 cycles.
+     - 8,352 bank writes, 68,855 reads, 1,037 tracked bits checked
+   * - ``hb_csr_enable_fv_tb``
+     - Writes of 0 or 1 to the enable register of a random stream, now and
+       then to another register of it, with refusals from random active
+       streams and class commits, 100,000 cycles.
+     - 16,746 writes, 3,518 enables, 3,510 disables
 
 Mutants
 -------
@@ -2096,7 +2410,11 @@ most two surviving mutants may be waived, each with its reason in the
 proof that it is equivalent. Such a row names the module for eqy
 (``eqy hb_emem_rdnet: <reason>``), and ``make mutants`` then reruns the
 proof, the tree against the mutant copy with one partition per module,
-instead of the test.
+instead of the test. eqy compares a module with its inputs free, so it
+cannot show a fault that only the unit driving those inputs hides. Such a
+row names a proof of ``dv/formal`` instead (``sby csr_enable: <reason>``),
+which shows on the tree that the inputs telling the fault apart never
+occur, and ``make mutants`` reruns that proof.
 
 ``make mutants`` copies ``rtl``, the testbench folders and the Makefile
 for each row, applies the row's change to its line and builds the
@@ -2119,7 +2437,8 @@ they do not wait for the top level. The test runs with the same seed as in
    * - survived
      - Every verdict of the test passed.
    * - equivalent
-     - eqy proved the mutant equivalent to the tree.
+     - eqy proved the mutant equivalent to the tree, or the row's proof of
+       ``dv/formal`` passed.
    * - no build, line gone
      - The row has to leave the table.
    * - time-out, error
@@ -2196,9 +2515,13 @@ on a loaded machine:
      - survived ``top_one_stream_144``, killed by ``top_guard_waiting`` (two frames missing)
    * - m45
      - ctx
-     - port arbiter always offers a request
-     - ``top_four_loads``
-     - survived ``top_one_stream_144`` and ``top_four_loads``, listed as a known issue
+     - the syndrome port's first client (the ring reads of a commit without
+       an engine) is granted only beside a load's request
+     - ``top_guard_waiting``
+     - survived ``top_one_stream_144`` and ``top_four_loads``, which run no
+       such commit, killed by ``top_guard_waiting`` (the context checker's
+       engine-less commit bound, since the fold's reads wait with no load
+       beside them)
    * - m46
      - sched
      - truncation offer leads to an unused head state
@@ -2213,7 +2536,9 @@ on a loaded machine:
      - ctx
      - a save ignores the disable pulse
      - ``top_disable_in_save``
-     - survived, listed as a known issue
+     - survived, equivalent by the ``csr_enable`` proof (see Formal proofs):
+       the register file clears a stream's enable in the edge that raises
+       its disable pulse, so the pulse never decides the stop alone
    * - m49
      - sched
      - over-share streams in the within-share class
@@ -2224,6 +2549,16 @@ on a loaded machine:
      - stop pick never finds a candidate
      - ``top_stop_lands_first``
      - killed, one decision differs from the rules
+
+m45 and m48 were run again alone afterwards
+(``dv/mutants/run_mutants.py --all --only m45,m48``), and the table above
+gives those verdicts. m45 had been described as an arbiter that offers a
+request every cycle, but the faulty line is the grant of the first client,
+the ring reads of a commit without an engine, which the fault leaves
+waiting until a load also asks. ``top_guard_waiting`` commits a window that
+never ran while all four engines run, so its reads wait and the context
+checker's bound of 59 cycles for the fold fails. The fault makes no read
+for a client that did not ask, so no check of that kind was added for it.
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is
@@ -2244,8 +2579,8 @@ Long runs
 ---------
 
 ``make perf`` measures the deadline, fairness and accuracy targets on the
-RTL, one target per run (``make perf-overload``, ``make perf-fairness`` and
-``make perf-accuracy``). A run that does not exist yet stands in the
+RTL, one target per run (``make perf-overload``, ``make perf-fairness``,
+``make perf-accuracy`` and ``make perf-accuracy-soft``). A run that does not exist yet stands in the
 known-issues list. The deadline and fairness runs use the scenarios and
 checks of ``top_overload`` and ``top_fairness`` at full length
 (``dv/tests/cases/perf_*.json``).
@@ -2278,6 +2613,17 @@ checks of ``top_overload`` and ``top_fairness`` at full length
        logical failure when its residual error, built from the committed
        words read out of the engine, has a syndrome or flips one of the
        logical operators that galois computes.
+     - The design's logical failures are within 20% of the floating-point
+       count, or within 5, whichever is larger.
+   * - soft accuracy run
+     - The same 2,000 windows in 200 streams on soft input, at 3% data
+       error and a readout separation of 3.76 sigma (3.0% of the
+       measurements read wrong), so that both decoders fail often enough to
+       be compared. The design decodes soft windows with the host table of
+       the readout, and the floating-point model decodes the same rounds
+       with the exact readout LLRs. The failures of the bit-exact and the
+       floating-point model on hard input from the same noise are printed
+       beside them.
      - The design's logical failures are within 20% of the floating-point
        count, or within 5, whichever is larger.
 

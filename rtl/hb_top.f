@@ -18,10 +18,12 @@ rtl/eng/hb_relay_parity.v
 rtl/eng/hb_relay_seq.v
 rtl/eng/hb_vnu.v
 rtl/eng/hb_vnu_node.v
+rtl/eng/hb_vnu_soft.v
 rtl/ctab/hb_ctab.v
 rtl/ctab/hb_ctab_bcast.v
 rtl/ctab/hb_ctab_check.v
 rtl/ctab/hb_ctab_read.v
+rtl/ctab/hb_ctab_soft.v
 rtl/ctab/hb_prior_conv.v
 rtl/top/hb_cmt.v
 rtl/top/hb_cmt_arb.v
@@ -38,16 +40,19 @@ rtl/top/hb_csr_errq.v
 rtl/top/hb_ctx.v
 rtl/top/hb_ctx_bankarb.v
 rtl/top/hb_ctx_carry.v
+rtl/top/hb_ctx_codes.v
 rtl/top/hb_ctx_engines.v
 rtl/top/hb_ctx_events.v
 rtl/top/hb_ctx_mem.v
 rtl/top/hb_ctx_portarb.v
 rtl/top/hb_ctx_ports.v
 rtl/top/hb_ctx_report.v
+rtl/top/hb_ctx_restore.v
 rtl/top/hb_ctx_save.v
 rtl/top/hb_ctx_seq.v
 rtl/top/hb_ctx_trunc.v
 rtl/top/hb_ing.v
+rtl/top/hb_ing_code.v
 rtl/top/hb_ing_parse.v
 rtl/top/hb_sched.v
 rtl/top/hb_sched_engine.v

@@ -21,6 +21,7 @@ SIM_TIMEOUT = 300
 # proofs: name, sby file, task
 PROOFS = [
     ("ctab_check", "hb_ctab_check.sby", "prove"),
+    ("ctab_read", "hb_ctab_read.sby", "prove"),
     ("sched_select", "hb_sched_select.sby", "prove"),
     ("cnu_node", "hb_cnu_node.sby", "prove"),
     ("prior_conv", "hb_prior_conv.sby", "prove"),
@@ -28,16 +29,23 @@ PROOFS = [
     ("cmt_arb_cover", "hb_cmt_arb.sby", "cover"),
     ("fifo_depth4", "hb_fifo.sby", "depth4"),
     ("fifo_depth3", "hb_fifo.sby", "depth3"),
+    ("ing_code", "hb_ing_code.sby", "prove"),
+    ("csr_enable", "hb_csr_enable.sby", "prove"),
+    ("csr_enable_cover", "hb_csr_enable.sby", "cover"),
 ]
 
 # random runs: harness, design files, include folders
 SIMS = [
     ("hb_ctab_check", ["rtl/ctab/hb_ctab_check.v"], ["rtl/include"]),
+    ("hb_ctab_read", ["rtl/ctab/hb_ctab_read.v"], ["rtl/include"]),
     ("hb_prior_conv", ["rtl/ctab/hb_prior_conv.v"], ["rtl/include", "rtl/ctab"]),
     ("hb_cnu_node", ["rtl/eng/hb_cnu_node.v"], ["rtl/include", "rtl/eng"]),
     ("hb_sched_select", ["rtl/top/hb_sched_select.v"], ["rtl/include", "dv/formal"]),
     ("hb_cmt_arb", ["rtl/top/hb_cmt_arb.v"], ["rtl/include"]),
     ("hb_fifo", ["rtl/lib/hb_fifo.v"], []),
+    ("hb_ing_code", ["rtl/top/hb_ing_code.v"], ["rtl/include"]),
+    ("hb_csr_enable", ["rtl/top/hb_csr.v", "rtl/top/hb_csr_axil.v", "rtl/top/hb_csr_counters.v",
+                       "rtl/top/hb_csr_errlog.v", "rtl/top/hb_csr_errq.v"], ["rtl/include"]),
 ]
 
 

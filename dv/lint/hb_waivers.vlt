@@ -5,3 +5,4 @@
 // few of their names. A file pattern does not reach text pulled in by an
 // include, so the waiver matches the shared HB_ prefix in the message.
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'HB_*"
+

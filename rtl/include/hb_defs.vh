@@ -193,6 +193,7 @@ localparam [10:0] HB_EA_COMMIT = 11'h500;
 localparam [10:0] HB_EA_STATE = 11'h580;
 localparam integer HB_EA_STATE_WORDS = 4;
 localparam integer HB_CTAB_CLS_WORD = 144;
+localparam integer HB_CTAB_SOFT_WORD = 147;
 localparam [10:0] HB_EA_PACKED = 11'h5C0;
 localparam integer HB_PACKED_W = 48;
 
@@ -241,6 +242,29 @@ localparam integer HB_WIN0_CAP_LSB = 32;
 localparam integer HB_WIN0_SOL_LSB = 40;
 localparam integer HB_WIN0_COPY_LSB = 48;
 localparam integer HB_WIN0_ERASE_LSB = 56;
+
+// soft syndrome input
+localparam integer HB_CODE_W = 4;
+localparam integer HB_CODE_ROW_W = 576;
+localparam integer HB_SOFT_ENTRIES = 16;
+localparam integer HB_SOFT_WORDS = 3;
+localparam integer HB_SOFT_PER_WORD = 7;
+localparam integer HB_WIN0_SOFT_BIT = 52;
+localparam [10:0] HB_EA_SOFT0 = 11'h0C5;
+localparam [10:0] HB_EA_SOFT1 = 11'h0C6;
+localparam [10:0] HB_EA_SOFT2 = 11'h0C7;
+localparam [7:0] HB_ECX_CODE = 8'hC0;
+localparam integer HB_ECX_ROUND_W = 3;
+// code ring: one bank per confidence word, word 16 stream + slot
+localparam integer HB_CODE_BANKS = 9;
+localparam integer HB_CODE_BANK_WORDS = 256;
+localparam integer HB_CODE_ADDR_W = 8;
+localparam integer HB_CODE_RD_LAT = 3;
+// soft load and restore bounds
+localparam integer HB_CTX_SOFT_LOAD_BOUND = 206;
+localparam integer HB_CTX_SOFT_RESTORE_BOUND = 247;
+localparam integer HB_CTX_SOFT_CODE_BOUND = 51;
+localparam integer HB_CTX_SOFT_RESTORE_CODE_BOUND = 114;
 
 // CLS0 fields (CLS1 and CLS2 hold gamma entries 0 to 7 and 8 to 15 in bytes)
 localparam integer HB_CLS0_PRIOR_LSB = 0;
@@ -299,6 +323,7 @@ localparam [4:0] HB_ERR_INTEGRITY = 5'd13;
 localparam [4:0] HB_ERR_ENABLE_REFUSED = 5'd14;
 localparam [4:0] HB_ERR_DEADLINE = 5'd15;
 localparam [4:0] HB_ERR_BAD_VALUE = 5'd16;
+localparam [4:0] HB_ERR_MODE_REFUSED = 5'd17;
 localparam integer HB_ERR_DETAIL_W = 16;
 localparam integer HB_ERR_ENTRY_W = 32;
 localparam integer HB_ERRLOG_DEPTH = 16;

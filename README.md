@@ -45,7 +45,7 @@ reads the four engines in parallel into its own output-buffer banks.
 | `doc/architecture.rst` | number formats, engine numbering, arithmetic, legs and stop rules, shared units |
 | `doc/design_review.rst` | cases that broke the plan, their fixes and the tests that cover them |
 | `doc/test_plan.rst` | testbenches, tests, cover points, formal proofs and planned tests |
-| `sw/hb_regs.h` | C register header, generated from `rtl/include/hb_regs.vh` by `sw/gen_regs_h.py` |
+| `sw/hb_regs.h` | C register header, generated from `rtl/include/hb_regs.vh` and the error codes of `rtl/include/hb_defs.vh` by `sw/gen_regs_h.py` |
 
 ## Features
 
@@ -123,14 +123,15 @@ reasonable time.
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | CI's test step: builds both testbenches with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs every test of `make test` on them once with its verdict checked, and reports line, branch and port toggle coverage per unit (the engine units' lines and branches from the engine testbench, the shared units' from the top-level testbench) and every covergroup bin (full report in `build/cov/coverage_report.txt`). It fails on a failing test, a unit under 90% of lines or branches, or a cover point of the test plan that is missing or not hit without a listed reason, and prints each unit against the goal of 95% of lines |
 | `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the later of the last `make test` and the last `make coverage` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
-| `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
+| `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check and the table read port of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out each block in `PNR_BLOCKS` (`hb_cnu`, the syndrome ingest with its ring SRAM as `hb_ing_ram` with a power grid that joins the macro supply pins, and the scheduler `hb_sched`) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block, failing for a block without a routed view or GDS (work folder `PNR_WORK`) |
 | `make gls` | the routed netlist of each block in `GLS_BLOCKS` (`hb_cnu`, `hb_ing_ram` and `hb_sched`) in Icarus with the PDK cell and SRAM models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first; `GLS_NETLIST_<block>` takes another netlist) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
-| `make perf` | `perf-overload`, `perf-fairness` and `perf-accuracy` |
+| `make perf-accuracy-soft` | the same run on soft input (3% data error, readout Gaussians 3.76 sigma apart), against the floating-point model on the exact readout LLRs, with the hard-input counts of the same noise beside it |
+| `make perf` | `perf-overload`, `perf-fairness`, `perf-accuracy` and `perf-accuracy-soft` |
 | `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint coverage elab formal`, then `make mutants` |
 
 CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to `build/`.
@@ -219,6 +220,25 @@ Iterations per window of the design in the same run:
 | Iterations | 0 | 1 to 4 | 5 to 8 | 9 to 16 | 17 to 32 | 33 to 64 | 65 to 128 | 129 to 200 |
 |---|---|---|---|---|---|---|---|---|
 | Windows | 3 | 1,970 | 15 | 6 | 2 | 1 | 0 | 3 |
+
+At 0.5% neither decoder fails, so the soft-input run (`make
+perf-accuracy-soft`) is made at 3% data error with readouts from two
+Gaussians 3.76 sigma apart, which read 3.0% of the measurements wrong. The
+design decodes soft windows with the host table of that readout, the
+floating-point model decodes the same rounds with the exact readout LLRs,
+and both models also decode the same rounds as hard windows. All 2,000
+soft windows ran on the engine testbench and matched the model bit for bit
+(1,095 s with two simulator jobs). On the same engine the nine soft engine
+cases (`eng_soft`) and the run cut to 100 windows (`accuracy_soft_ci`, 66 s on the coverage build)
+passed bit-exact, run one by one and not yet in a whole `make test`.
+
+| Quantity | Target | Measured |
+|---|---|---|
+| logical failures of the design on soft input | within 20% of the floating-point count, or within 5, whichever is larger (13.4) | 56 |
+| logical failures of the floating-point model on the exact readout LLRs | | 67 |
+| logical failures on hard input from the same noise, bit-exact and floating-point models | | 147 and 153 |
+| windows bit-exact against the model | all | 2,000 of 2,000 |
+| unconverged windows, design and floating-point model | | 190 and 232 |
 
 The figures below were measured by one `make synth` run on the release
 RTL and constraints (`make synth SYN_WORK=<folder>` with `FLOW_HOME` and
@@ -584,17 +604,18 @@ again. The verdicts on the tree with the guard are:
 | m42 | sched | stop-sent flag set at release | `top_one_stream_144` | survived, waived as before |
 | m43 | csr | enable request ignores the written bit | `top_registers` | survived the test as it was, killed once it writes a zero to the disabled stream |
 | m44 | cmt | context lane takes a window not offered | `top_guard_waiting` | survived `top_one_stream_144`, killed by `top_guard_waiting` (two frames missing) |
-| m45 | ctx | port arbiter always offers a request | `top_four_loads` | survived `top_one_stream_144` and `top_four_loads`, listed as a known issue |
+| m45 | ctx | the syndrome port's first client (the ring reads of a commit without an engine) granted only beside a load's request | `top_guard_waiting` | survived `top_one_stream_144` and `top_four_loads`, killed by `top_guard_waiting` (engine-less commit bound) |
 | m46 | sched | truncation offer leads to an unused head state | `top_guard_waiting` | killed, one frame missing |
 | m47 | ctx | marginal rows of a restore taken as decision rows | `top_preempt_resume` | killed by the load-time assertion |
-| m48 | ctx | a save ignores the disable pulse | `top_disable_in_save` | survived, listed as a known issue |
+| m48 | ctx | a save ignores the disable pulse | `top_disable_in_save` | survived, equivalent: the `csr_enable` proof shows that the pulse never comes while the stream reads enabled |
 | m49 | sched | over-share streams in the within-share class | `top_preempt_resume` | survived `top_stop_lands_first`, killed by `top_preempt_resume` (dispatch-order assertion) |
 | m50 | sched | stop pick never finds a candidate | `top_stop_lands_first` | killed, one decision differs from the rules |
 
-m45 and m48 survive and stand in `dv/tests/known_issues.txt` as
-`mutant_m45` and `mutant_m48`, so `make mutants` reports them as KNOWN. The
-table's two waivers are taken, so each needs a test that kills it or an eqy
-proof.
+m45 and m48 were run again alone. m45 is killed once its row names
+`top_guard_waiting`, whose commit of a never-dispatched window reads the
+ring with no load beside it. m48 cannot be seen: the register file clears a
+stream's enable in the same edge that raises its disable pulse, which the
+`csr_enable` proof of `make formal` shows, so its row rests on that proof.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
@@ -699,7 +720,7 @@ Every check that is waived, excluded or allowed to fail is listed here.
 | Verilator lint | inline `UNUSEDPARAM` pragmas around the include of `hb_defs.vh` in 14 engine files, and inline `UNUSEDSIGNAL` pragmas in 19 places | the same includes, and signals that only the bound checkers and the scheduler trace read |
 | `make coverage` | six RTL lines, one branch arm and one port range in `dv/cov/exclusions.txt`, each keyed on the code text of its line | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero. Each has its reason in the file, and the report fails if a run reaches an excluded line or if an exclusion's text is missing or not unique |
 | `make coverage` | the covergroup bins listed as not hit in the test plan (Coverage, Results) | each with the reason that no test hits it. Any other bin that is not hit fails the run |
-| `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy | see Mutants |
+| `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy, m48 shown unseen by a proof of `hb_csr` | see Mutants |
 | `make test` | the tests in `dv/tests/known_issues.txt` are reported as KNOWN | the fairness and deadline misses listed under Known issues |
 | timing | `set_false_path -from rst_n` when `hb_top` is timed | the reset port only reaches the two-flop synchronizer, whose release is timed |
 
@@ -751,16 +772,6 @@ their reasons in `dv/tests/known_issues.txt`.
   when the three other engines save or restore beside context commits
   (Cycle counts in the microarchitecture). No test reaches either corner,
   and a test that did would stop on the assertion.
-- Three scenarios written for release 1.0 no longer create their situation
-  under the deadline guard and fail as listed in
-  `dv/tests/known_issues.txt`: `top_deadline_edges` (its deadlines fall
-  inside the dispatch limit), its `edf_edge` check, and the load-abort check
-  of `top_trunc_loading` (its window is past its dispatch limit when it
-  becomes ready). `top_guard_load_abort` covers the abort itself.
-- Mutants m45 (the context port arbiter offering a request every cycle)
-  and m48 (a save that ignores its stream's disable pulse) survive their
-  tests and are listed as known. Neither has a stronger test or an
-  equivalence proof yet, and no waiver is left.
 - A class with legs longer than 8 that runs beside the nominal streams
   takes away their protection: a victim with legs of 64 makes a waiting
   window's wait about 4,600 cycles, and a window of theirs that needs the

@@ -16,7 +16,7 @@ truncation) and a timing model around them that plans the sharing scenarios.
 | `hb_engine.py` | phases, gamma hash, relay stop rules, access-port words |
 | `hb_float.py` | floating-point sum-product with the same legs and stop rules |
 | `hb_gf2.py` | galois checks: events reproduced, logical operators, logical failure |
-| `hb_noise.py` | phenomenological noise source |
+| `hb_noise.py` | phenomenological noise source, and the soft readout with its code bins and host table |
 | `hb_stream.py` | ingest, windows, carry, frames |
 | `hb_sched_model.py` | scheduler rules, their timing model, and the earliest-deadline estimate that picks round periods |
 | `hb_sched_trace.py` | replay of the `hb_sched` port trace through the rules |
@@ -32,7 +32,7 @@ truncation) and a timing model around them that plans the sharing scenarios.
 | `hb_top_guard.py` | deadline guard scenarios on the stop-rule machinery, their timeline in the timing model, and the checks of their runs |
 | `hb_top_csr.py` | counter reads and clears against their increments, errors raised in one cycle, late windows under output backpressure, windows due too soon for an iteration |
 | `hb_vectors.py` | command line for `.evec` and `.tvec` files |
-| `hb_accuracy.py` | logical failures of the engine (or the bit-exact model) and the float decoder on the same noise |
+| `hb_accuracy.py` | logical failures of the engine (or the bit-exact model) and the float decoder on the same noise, on hard or soft input |
 
 ## Running it
 
@@ -74,6 +74,21 @@ come from such a search.
 `erasure_changes_decode` decodes the same syndrome again without the
 erasure flags and compares the iteration count and the committed decision,
 so it tells whether the prior replacement matters for that window.
+
+A soft case sets `"soft": true` in its window, gives the class a
+`soft_priors` table (16 probabilities, or `{"separation": s}` for the host
+table of that readout) and gives `codes`. The codes of the real checks come
+from the soft readout of the case's noise (`"source": "readout"`, with
+`separation` in place of `q` in `noise`), from a sweep with code
+(c + 5t) mod 16 (`sweep`) or from a seed (`random`). `padding` sets the
+codes of checks m to 143: a fixed code, `same` (the source runs on through
+them) or `random` from `padding_seed`. Soft cases may expect `codes_cover`
+(every code 0 to 15 gives some measurement variable its prior),
+`soft_changes_decode` (the same window decoded as a hard window differs),
+`padding_codes_ignored` (padding codes of 0 and of 15 decode the same) and
+`infinite_entry_erased` (an infinite table entry is looked up in an erased
+round). In a stop case `scrub` may give `codes_seed` for the codes of the
+window that runs between the save and the restore.
 
 A case with `"cycle_budget": true` also gets an `EXPECT_MAX_CYCLES <n>`
 record after `EXPECT_RESULT`. The engine must go from START to DONE in at
@@ -122,6 +137,7 @@ Engine vectors (`.evec`) hold one or more cases:
 | `EXPECT_C2V <iteration dec> <lane dec> <slot dec> <addr dec> <data hex16>` | C2V bank word after the check phase of that iteration |
 | `EXPECT_V2C <iteration dec> <lane dec> <slot dec> <addr dec> <data hex16>` | V2C bank word after the variable phase of that iteration (0 is the first initial pass) |
 | `EXPECT_MARG <iteration dec> <lane dec> <b dec> <data hex16>` | marginal written by the variable phase of that iteration |
+| `WX <row hex2> <data hex>` | wide-port write before start, beside the access-port writes (the code rows 0xC0 to 0xC7 of a soft window, check c's code in bits 4c+3 to 4c) |
 | `END` | ends a case |
 
 Top-level vectors (`.tvec`) hold one scenario:
@@ -213,23 +229,25 @@ stream is more than 3% of its own weighted share away.
 
 ## Deadline edges
 
-`deadline_edges` (`hb_top_edges.py`) sends windows whose commit comes at a
-fixed time after they are ready: all-zero windows, low-noise windows and the
-two windows of packets with a gap of four, on free engines. Before the last
-round of each window the host writes the stream's `PERIOD`, so the deadline
-(ready time plus four periods) can be put a cycle or two either side of the
-commit. The periods in the case file were placed from the commit times of an
-earlier run, while every late flag is judged against the deadline that the
-testbench traces in the same run. The first gap pair carries one data error
-(`data_errors`, as packet and qubit), so its first window runs an iteration
-and lands a cycle after the deadline it shares with its second. A second phase first runs three streams
+`deadline_edges` (`hb_top_edges.py`) runs its windows one at a time on
+engine 0 while the consumer holds its frames, first those of one all-zero
+stream and then the pairs of a gap stream (packets with a gap of four, so
+two windows are ready at once with one deadline). The deadlines lie beyond
+the dispatch limit, so every window gets an engine. The first `fill`
+windows fill engine 0's four frame slots, and each later window waits in
+DONE until its `RELEASE_FRAME` lets one frame out. `releases` gives for each
+later window (for each pair, first and second) `NOW` or the offset of its
+commit from its deadline, and `null` for the second of a pair in
+`second_never_dispatched`, whose first window is held past the shared
+deadline. The first gap pair carries one data error (`data_errors`, as
+packet and qubit), so its first window runs an iteration. A second phase,
+after the consumer goes on, first runs three streams
 for 40 iterations beside a weight-8 stream that keeps its credit, so they
 end in the same debt. Blockers then hold the engines, the next windows of
 the three streams wait in the third class, and other windows are made ready
-just before a blocker's engine goes idle. The `PERIOD` writes and ready
-times of this phase were placed from the commit and idle times that an
-earlier RTL run traced, because the scheduler model is not cycle-exact
-here.
+just before a blocker's engine goes idle. The ready times of this phase
+were placed from the idle times that an earlier RTL run traced, because the
+scheduler model is not cycle-exact here.
 
 | Record | Meaning |
 |---|---|
@@ -287,6 +305,39 @@ line per case).
 python3 dv/model/hb_accuracy.py --eng-bin build/eng_tb/Vhb_eng_tb --build build/perf --windows 2000
 ```
 
+With `--separation s` the run is on soft input. Every window carries its
+codes and is loaded as a soft window, the float model takes the exact
+readout LLRs, and the bit-exact and float models also decode the same
+rounds as hard windows, whose failure counts are printed beside the others.
+The class's measurement prior is then the readout's flip probability.
+`make perf-accuracy-soft` runs it at 3% data error and s = 3.76.
+
+## Soft readout
+
+`hb_noise.SoftNoise` draws the data errors as the hard source does and
+reads every check bit from one of two unit-variance Gaussians whose means
+are s apart: a 0 reads as x from N(+s/2, 1), a 1 from N(-s/2, 1), and
+the hard outcome is 1 when x < 0. A measurement is therefore read wrong
+with probability Phi(-s/2), for example 3.0% at s = 3.76 and 2.3% at s = 4.
+The readout LLR is ln(P(x | 0) / P(x | 1)) = s x, and the probability that
+the hard outcome is wrong given x is 1 / (1 + e^|s x|), so |s x| is the
+exact prior of that measurement variable, which the float model uses.
+
+The code of a readout is floor(|LLR|) for |LLR| below 15 and 15 above, so
+each of codes 0 to 14 covers an LLR interval of width 1 (4 prior LSBs).
+Entry k of the host table is the probability that a measurement with code
+k is wrong, averaged over the bin as readouts fill it:
+
+    p_k = P(wrong and code k) / P(code k),
+
+computed in closed form from the normal distribution (conditioned on a 0,
+a readout with |x| in [a/s, b/s) is wrong when x < 0). The entries come out
+close to 1 / (1 + e^(k + 1/2)), nearly independent of s, and code 15 gets
+the tail above 15, which the converter saturates at 63 (15.75). Entries
+are written as binary32 and converted like every prior. In the last four
+rounds of an accuracy stream the readout is perfect, with every |LLR| at
+40 (code 15).
+
 ## Context path
 
 `hb_top_context.py` places packets at fixed cycles as `hb_top_preempt.py`
@@ -327,6 +378,7 @@ left.
 | `CORRUPT_CTX_TAG_HANDOVER <stream>` | as `CORRUPT_CTX_TAG`, with the flip in the cycle after the commit unit takes the stream's window |
 | `DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]` | the host disables the stream as soon as its window's save, restore, run (`RUN`, once it has run more than the cycles), load beside a save (`LOAD`) or commit without an engine (`CTXC`, `FOLD`) is seen, waiting the cycles first for any kind but `RUN`, and the disable must land inside it. With `ABORTED` (a `LOAD` only) the load must end without a start pulse, and no engine may run the stream until it is enabled again. |
 | `CONSUMER_HOLD`, `CONSUMER_GO` | the consumer takes no beat until the host lets it go |
+| `RELEASE_FRAME <stream> <wseq> <offset or NOW>` | once an engine holds the window in DONE, the held consumer takes exactly one frame, at once or timed with the release-to-commit cycles of the release before so that the window is committed at its deadline plus the offset |
 | `WAIT_HELD <stream> <cycles>` | the host waits until an engine has held the stream's finished window in DONE that long |
 | `EPOCH_CUT <stream> <frames>` | the first frames of the stream are its old epoch's, and from the held window on they must not leave |
 | `TRUNC_MEETS_END <stream> <wseq> <iterations>:<legs> ...` | the window's own end (first pair, truncated flag clear) or a cut (other pairs, flag set) |
@@ -384,6 +436,38 @@ with the late flag clear, and `on_time` lists further streams whose windows
 must all be. With `carry` the check also fails when the next window decodes
 the same after a fold and after a cut on an engine.
 
+## Soft syndrome input
+
+A stream spec with `"soft": true` takes soft round packets: `setup` in
+`hb_top_preempt.py` writes its `INPUT_MODE` bit before the enables, and its
+rounds carry one code per check drawn uniformly from `code_seed`, so every
+entry of the class's table is used. A class spec may give `soft_priors`,
+sixteen probabilities written to `SOFT_PRIOR` and read back converted.
+`hs.engine_window` hands a window's codes to the engine model, so every
+scenario built on `hb_top_preempt.Stream` decodes soft windows bit-exact.
+
+`hb_top_soft.py` holds the soft scenarios. The generator fails when the
+codes change no window of a soft stream against the same rounds decoded
+hard, so a design that ignored the codes could not pass.
+
+| Scenario | What happens | Expected by the model |
+|---|---|---|
+| `soft_streams` | soft and hard streams side by side, optionally with dropped rounds (`drops`), packets whose length disagrees with the mode (`bad_packets`: `hard`, `soft` or `short` before a round, with that round's number), streams that must run to their cap (`at_cap`) and a reset inside a soft packet with a packet offered right after it (`reset_probe`) | every frame, `GAP` and `BAD_LENGTH` entries, `INPUT_MODE` read back, and after a reset a single `BAD_LENGTH` entry for the probe |
+| `soft_mode_switch` | `INPUT_MODE` writes while the target's hard rounds come in, one taken for a disabled stream, then a disable, the target's bit set and an enable | two refused writes (SLVERR, `MODE_REFUSED`), the target's hard frame, then its new sequence decoded soft |
+| `soft_four_loads` | four pinned blockers end together, four waiting soft windows are dispatched as they end, eight other soft streams send rounds back to back | every frame, and `EXPECT_LOAD_RUN` for the four |
+
+`context_overlap` takes `load_in_save` pairs (stream, cycles) for
+`EXPECT_LOAD_IN_SAVE`, and its `class_commit` may change only
+`soft_priors`.
+
+| Record | Meaning |
+|---|---|
+| `EXPECT_LOAD_IN_SAVE <stream dec> <cycles dec>` | a new window of the stream dispatched while the save on its engine runs, nothing else on the context path from the stop to the start, and the start at most that many cycles after the release |
+| `EXPECT_LOAD_RUN <span dec> <cycles dec> <beats dec> <stream dec> ...` | new windows of every listed stream dispatched within the span, each load at most that many cycles, and at least that many input beats taken while they load |
+| `RESET_PROBE_PKT <beats dec> <tlast beat dec> <tdest hex>:<data hex16> ...` | the packet offered from the first cycle after the mid-traffic reset of a `_reset` run, in place of the one-beat probe |
+| `RESET_AT_BEAT <beats dec>` | the mid-traffic reset of a `_reset` run comes right after that many input beats (two confidence beats into a soft packet past the middle of the traffic) |
+| `RESET_PROBE_ERR <code dec> <stream dec> <detail hex4>` | an entry the error log must hold after the probe, compared as a multiset with nothing else allowed |
+
 ## Readings of the specification
 
 Where the text allows more than one reading, the model takes the one below.
@@ -392,6 +476,9 @@ Where the text allows more than one reading, the model takes the one below.
 - "Legs started" leaves out a leg whose initial pass was abandoned beside a
   scan that ended the window.
 - The weight uses the prior after the erasure replacement.
+- In a soft window the erasure applies to the prior after the table
+  lookup, so a table entry of plus or minus infinity stays pinned in an
+  erased round, as an infinite type prior does.
 - `BAD_LENGTH` reports the beats up to and including the one with TLAST,
   header included.
 - A length or TDEST fault is reported before a full ring, and a length fault
