@@ -168,7 +168,8 @@ GUARD_NAMES = ("HB_SCHED_QUANTUM", "HB_ITER_COST", "HB_LEG_COST", "HB_CHECK_CYCL
                "HB_HANDOVER_MAX", "HB_SCHED_FIXED_COST", "HB_SCHED_STOP_COST",
                "HB_SCHED_REQ_LAT", "HB_CTX_ABORT_LAT", "HB_CTX_COMMIT_BOUND",
                "HB_CTX_FOLD_BOUND", "HB_CTX_SAVE_BOUND", "HB_CTX_RESTORE_BOUND",
-               "HB_CTX_LOAD_BOUND", "HB_SCHED_COMMIT_COST", "HB_SCHED_GUARD_RUN",
+               "HB_CTX_LOAD_BOUND", "HB_CTX_SOFT_LOAD_BOUND", "HB_CTX_SOFT_RESTORE_BOUND",
+               "HB_SCHED_COMMIT_COST", "HB_SCHED_GUARD_RUN",
                "HB_SCHED_GUARD_EL", "HB_SCHED_GUARD_ABORT", "HB_SCHED_STOP_GUARD",
                "HB_SCHED_START_MARGIN", "HB_SCHED_DISPATCH_CUT", "HB_SCHED_RESUME_CUT")
 # the scheduler's own decisions between a latest start and the dispatch offer
@@ -187,11 +188,13 @@ def derived_constants(defs):
     initial = defs["HB_LEG_COST"]
     request = defs["HB_SCHED_REQ_LAT"]
     save = defs["HB_CTX_SAVE_BOUND"]
-    restore = defs["HB_CTX_RESTORE_BOUND"]
+    # a soft window's start and restore have bounds of their own
+    load = max(defs["HB_CTX_LOAD_BOUND"], defs["HB_CTX_SOFT_LOAD_BOUND"])
+    restore = max(defs["HB_CTX_RESTORE_BOUND"], defs["HB_CTX_SOFT_RESTORE_BOUND"])
     commit = max(defs["HB_CTX_COMMIT_BOUND"], defs["HB_CTX_FOLD_BOUND"]) + COMMIT_CYCLE_AFTER
     margin = initial + iteration
     # a new window may be loaded beside a save and starts the cycle after its release
-    start_new = max(defs["HB_CTX_LOAD_BOUND"], save + 1)
+    start_new = max(load, save + 1)
     return {
         "HB_SCHED_COMMIT_COST": commit,
         "HB_SCHED_GUARD_RUN": request + iteration + scan + defs["HB_HANDOVER_MAX"],

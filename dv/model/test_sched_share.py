@@ -595,6 +595,11 @@ class GuardConstants(unittest.TestCase):
         with self.assertRaisesRegex(RuntimeError, "HB_SCHED_STOP_GUARD = 380, derived 424"):
             sm.guard_defs(path)
 
+    def test_soft_restore_bound_is_carried_through(self):
+        path = self.write_defs({"HB_CTX_SOFT_RESTORE_BOUND": 300})
+        with self.assertRaisesRegex(RuntimeError, "HB_SCHED_RESUME_CUT = 359, derived 412"):
+            sm.guard_defs(path)
+
     def test_missing_constant_is_refused(self):
         text = sm.DEFS_PATH.read_text().replace("HB_SCHED_COMMIT_COST", "HB_SCHED_GONE")
         handle = tempfile.NamedTemporaryFile("w", suffix=".vh", delete=False)
