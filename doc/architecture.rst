@@ -1404,6 +1404,19 @@ is never given an engine. It is committed without one at its point and spends
 no engine time, and no head is offered an engine and the lane in the same
 cycle.
 
+The scheduler counts the ranks in two registered stages and registers each
+limit after them, so both limits use the rank of three cycles before, as the
+lane offer and the other requests do. When a head leaves the lane (a
+preempted window is resumed, say), the heads behind it can be dispatched
+again, and their streams count as active again, three cycles after the
+cycle in which it left. A head whose rank rises stays dispatchable for three
+cycles more. For example, a preempted head at rank 7 closes at its lane
+point, 598 cycles before its deadline, and waits there while the lane
+commits another window. If a head ahead of it is resumed in cycle t while it
+is still more than 532 cycles from its deadline, its lane point moves back
+to 532 cycles before the deadline, and it is a candidate again from cycle
+t + 3.
+
 *Second ready window.* A packet with a gap can complete two windows of a
 stream a few cycles apart. The second can be folded only after the first
 one's carry is written, so while it waits every guard of the first window
@@ -1524,6 +1537,19 @@ All sixteen streams run at the same round period and their rounds are sent
 back to back, so the windows of all sixteen become ready within about 100
 cycles of each other every 16,000 cycles. The deadline target is missed
 whenever a burst holds such a window, and these misses are listed.
+
+*Soft windows.* A soft window is costed as a hard one. Its codes come
+through their own read port and are written on the engine's wide port, also
+beside a save, and a context holds no codes. A soft new window so starts
+within the same 206 cycles as a hard one and a soft restore within the same
+247 (see Cycle counts). A soft load beside a save has written every word by
+cycle 37 of an 80-cycle save and starts the cycle after the release, and a
+soft load alone takes 37 cycles, as a hard one does. The latest start, the
+stop cost, the dispatch and resume limits and the arithmetic above use only
+these figures and the save, so ``HB_SCHED_FIXED_COST``,
+``HB_SCHED_STOP_COST`` and the guard constants are the same for soft and
+hard windows. The soft restore alone is longer (89 cycles against 83), but
+no cost uses the restore alone.
 
 Dispatch and load
 ~~~~~~~~~~~~~~~~~
