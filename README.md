@@ -10,8 +10,8 @@ committed by its deadline. Each stream is decoded in sliding windows of 8
 syndrome rounds that commit 4 rounds and carry the measurement flips of the
 last committed round into the next window.
 
-This tree is release 1.0 with the deadline guard added. Release 1.0 had
-every feature of the specification built and tested. The tree does not meet
+This tree is release 1.0 with the deadline guard and soft syndrome input
+added. Release 1.0 had every feature of the specification built and tested. The tree does not meet
 every target: the fairness and deadline targets of the long sharing runs
 are missed, and no layout has passed `make pnr` sign-off. The measured
 figures are below and each miss is in Known issues.
@@ -100,8 +100,20 @@ Built and tested:
 - Syndrome ingest with detection events, missing rounds (gaps of 1 to 4),
   loss of synchronization, ring-full and packet checks, window assembly and
   exact ready times.
+- Soft syndrome input. A stream switched to soft input (`INPUT_MODE`, written
+  only while the stream is disabled) sends a 4-bit readout confidence code
+  for every check after the hard syndrome beats of each round. Ingest keeps
+  the codes in a ring of their own beside the events (nine 256x64 banks, one
+  per confidence word, so a round is read in one cycle), and the context
+  manager writes a soft window's eight rounds of codes and its class's
+  16-entry prior table into the engine at every load and restore, beside the
+  events. In the variable phase each measurement variable then takes the
+  table entry of its code as its prior, and padding and pinned variables and
+  erased rounds keep their rules. Codes are never saved, so a resumed soft
+  window is bit-identical. Hard streams decode exactly as before.
 - Code tables with four double-buffered classes, binary32 priors converted on
-  chip, the commit check and the reference masks.
+  chip (the soft prior tables included), the commit check and the reference
+  masks.
 - Registers, counters, error log and interrupt over AXI4-Lite, and a C header.
 - Stream and epoch tags checked on every shared-memory access.
 
