@@ -64,3 +64,4 @@ rtl/top/hb_sched_select.v
 rtl/top/hb_sched_stop.v
 rtl/top/hb_sched_stream.v
 rtl/top/hb_top.v
+rtl/top/hb_top_mem.v

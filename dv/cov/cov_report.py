@@ -26,7 +26,7 @@ UNITS = [
     ("hb_cmt", r"rtl/top/hb_cmt\w*\.v"), ("hb_csr", r"rtl/top/hb_csr\w*\.v"),
     ("hb_cnu", r"rtl/eng/hb_cnu\w*\.v"), ("hb_vnu", r"rtl/eng/hb_(vnu|gamma_hash)\w*\.v"),
     ("hb_emem", r"rtl/eng/hb_emem\w*\.v"), ("hb_relay", r"rtl/eng/hb_relay\w*\.v"),
-    ("lib", r"rtl/lib/\w+\.v"), ("hb_eng", r"rtl/eng/hb_eng\.v"), ("hb_top", r"rtl/top/hb_top\.v"),
+    ("lib", r"rtl/lib/\w+\.v"), ("hb_eng", r"rtl/eng/hb_eng\.v"), ("hb_top", r"rtl/top/hb_top\w*\.v"),
 ]
 # The test plan's cover points are the bins of its covergroup table, and a bin
 # that no run hits must be in its table of bins not hit, with the reason.

@@ -43,8 +43,6 @@ module hb_top (
   `include "hb_defs.vh"
   `include "hb_regs.vh"
 
-  localparam integer SynRamWords = 1024;
-  localparam integer TabRamWords = 2048;
   localparam integer ReadyDelay = 2;
 
   // reset and readiness
@@ -428,41 +426,6 @@ module hb_top (
       .ing_err_detail  (ing_err_detail)
   );
 
-  hb_ram_1p #(
-      .WORDS (SynRamWords),
-      .WIDTH (HB_WORD_W),
-      .ADDR_W(HB_SYN_ADDR_W)
-  ) u_synram (
-      .clk      (clk),
-      .ram_en   (synram_en),
-      .ram_we   (synram_we),
-      .ram_addr (synram_addr),
-      .ram_wdata(synram_wdata),
-      .ram_bmask({HB_WORD_W{1'b1}}),
-      .ram_rdata(synram_rdata)
-  );
-
-  // code ring banks
-  genvar bank;
-  generate
-    for (bank = 0; bank < HB_CODE_BANKS; bank = bank + 1) begin : g_coderam
-      hb_ram_1p #(
-          .WORDS (HB_CODE_BANK_WORDS),
-          .WIDTH (HB_WORD_W),
-          .ADDR_W(HB_CODE_ADDR_W)
-      ) u_coderam (
-          .clk      (clk),
-          .ram_en   (coderam_en),
-          .ram_we   (coderam_we),
-          .ram_addr (coderam_addr),
-          .ram_wdata(coderam_wdata[bank*HB_WORD_W+:HB_WORD_W]),
-          .ram_bmask({HB_WORD_W{1'b1}}),
-          .ram_rdata(coderam_rdata[bank*HB_WORD_W+:HB_WORD_W])
-      );
-    end
-  endgenerate
-
-
   // code tables
   hb_ctab u_ctab (
       .clk             (clk),
@@ -515,18 +478,25 @@ module hb_top (
       .ctab_err_detail (ctab_err_detail)
   );
 
-  hb_ram_1p #(
-      .WORDS (TabRamWords),
-      .WIDTH (HB_WORD_W),
-      .ADDR_W(HB_CTAB_ADDR_W)
-  ) u_tabram (
-      .clk      (clk),
-      .ram_en   (tabram_en),
-      .ram_we   (tabram_we),
-      .ram_addr (tabram_addr),
-      .ram_wdata(tabram_wdata),
-      .ram_bmask(tabram_bmask),
-      .ram_rdata(tabram_rdata)
+  // shared SRAMs
+  hb_top_mem u_mem (
+      .clk          (clk),
+      .synram_en    (synram_en),
+      .synram_we    (synram_we),
+      .synram_addr  (synram_addr),
+      .synram_wdata (synram_wdata),
+      .synram_rdata (synram_rdata),
+      .coderam_en   (coderam_en),
+      .coderam_we   (coderam_we),
+      .coderam_addr (coderam_addr),
+      .coderam_wdata(coderam_wdata),
+      .coderam_rdata(coderam_rdata),
+      .tabram_en    (tabram_en),
+      .tabram_we    (tabram_we),
+      .tabram_addr  (tabram_addr),
+      .tabram_wdata (tabram_wdata),
+      .tabram_bmask (tabram_bmask),
+      .tabram_rdata (tabram_rdata)
   );
 
   // scheduler
