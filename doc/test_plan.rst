@@ -1661,8 +1661,9 @@ A unit is a group of RTL files: ``hb_ing`` (``hb_ing*.v``), ``hb_ctab``
 ``hb_cmt`` (``hb_cmt*.v``), ``hb_csr`` (``hb_csr*.v``), ``hb_cnu``
 (``hb_cnu*.v``), ``hb_vnu`` (``hb_vnu*.v`` and ``hb_gamma_hash.v``),
 ``hb_emem`` (``hb_emem*.v``), ``hb_relay`` (``hb_relay*.v``) and lib
-(``rtl/lib``). ``hb_eng.v`` and ``hb_top.v`` are reported as units of their
-own. The report fails on an RTL file that belongs to none.
+(``rtl/lib``). ``hb_eng.v`` and ``hb_top*.v`` (the top level and its shared
+SRAMs) are reported as units of their own. The report fails on an RTL file
+that belongs to none.
 
 Exclusions
 ~~~~~~~~~~
