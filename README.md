@@ -317,6 +317,15 @@ in parallel and scans only the comparison bits. A scan that compared each
 candidate with the best so far, products of balance and weight included,
 missed 80 MHz by 2.17 ns at the slow corner.
 
+With soft input, one engine was synthesized again (`syn/run_syn.sh hb_eng
+<folder> synth`, the engine step of `make synth`) with the present port
+constraints. It has 291,319 cells after buffering in 4.59 mm2 and the same
+154 macros, and meets setup with +3.005 ns at the slow corner and +7.175 ns
+at the fast one. Its worst path is still the decision-weight tree of the
+variable nodes, and the soft select has at least +4.579 ns. Hold before
+clock tree synthesis is -0.810 / -0.337 ns at the SRAM data inputs, as
+before. SHARED_SOFT_PLACEHOLDER
+
 `hb_cnu` is also placed alone (global and detailed placement, the flow's
 buffering, placement parasitics, ideal clock). It has 66,475 cells in 0.79
 mm2, -0.84 ns of setup slack at the slow corner and +0.07 ns of hold slack
@@ -782,8 +791,19 @@ their reasons in `dv/tests/known_issues.txt`.
   window takes up to 206 cycles when four loads, a saturated input and
   commits without an engine back to back meet, and a restore up to 247
   when the three other engines save or restore beside context commits
-  (Cycle counts in the microarchitecture). No test reaches either corner,
-  and a test that did would stop on the assertion.
+  (Cycle counts in the microarchitecture). Soft loads and restores have
+  the same two bounds, because the code reads run beside the event and
+  context traffic. No test reaches either corner, and a test that did would
+  stop on the assertion.
+- The scheduler dispatches at most one window every third cycle, so four
+  loads cannot start in consecutive cycles. `top_four_loads` and
+  `top_soft_four_loads` start theirs within 9 cycles.
+- `rtl/top/hb_top.v` holds 689 lines of logic, past the split size of about
+  600. Its SRAMs are in `hb_top_mem`, and the rest is wiring and port maps
+  of the units, which no cut shortens much.
+- The ingest's layout block (`syn/hb_ing_ram.v`) ties the input modes low
+  and leaves out the nine code ring banks, so the laid-out ingest is the
+  hard-input one.
 - A class with legs longer than 8 that runs beside the nominal streams
   takes away their protection: a victim with legs of 64 makes a waiting
   window's wait about 4,600 cycles, and a window of theirs that needs the
