@@ -183,6 +183,19 @@ coverage` instead.
 | the stop goes to the never-converging stream although the nominal windows' stops would land first (`top_stop_lands_first`) | yes, nominal windows on time | yes: it had done 2 of its 8 iterations, the three nominal windows 6; all on time |
 | a window at the cap waiting behind a victim stopped within one iteration of its leg start (`top_stop_leg_start`) | on time | on time, the victim stopped with 0 of the 8 iterations of its leg done |
 
+The soft input tests were run one by one and in a whole `make test` of the
+merged tree before the last scheduler fixes. A soft window's load alone
+takes 37 cycles, as a hard one does, because its eight code rounds are read
+one per cycle beside the events. In `top_soft_load_beside_save` a soft load
+dispatched one cycle into an 80-cycle save finished inside it and its
+window started 2 cycles after the release. In `top_soft_four_loads` four
+soft loads dispatched within 9 cycles took 121 to 128 cycles each while 40
+input beats arrived, against the allowance of 200, and the longest soft
+restore of these tests took 89 cycles (`top_soft_cap`). Preempted soft
+windows resumed bit-identical (`top_soft_preempt_resume`), and a soft
+stream at its cap beside seven nominal soft streams left every nominal
+window on time (`top_soft_cap`).
+
 The sharing runs also replay the scheduler's port trace through the
 dispatch and preemption rules of the specification. The trace carries every
 stream's deficit and balance at every dispatch, stop request and top-up,
