@@ -350,13 +350,35 @@ def control_line(code):
     return any(word in CONTROL_WORDS for name in names for word in name.lower().split("_"))
 
 
-def candidates(units=None):
+def changed_lines(path, revision):
+    """Numbers of the lines of path that are new or changed since a git revision."""
+    listed = subprocess.run(["git", "-C", str(ROOT), "cat-file", "-e", f"{revision}:{path}"],
+                            capture_output=True)
+    if listed.returncode != 0:
+        return set(range(1, len((ROOT / path).read_text().splitlines()) + 1))
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", revision, "--", path],
+                          capture_output=True, text=True)
+    if diff.returncode != 0:
+        sys.exit(f"draw: git diff {revision} -- {path} failed: {diff.stderr.strip()}")
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff.stdout, re.M):
+        first = int(hunk.group(1))
+        count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidates(units=None, files=None, since=None):
     """Every line of the build list's RTL that some operator can change, in the
-    given units only when units is set."""
+    given units only when units is set, in the given files only when files is
+    set, and among the lines new or changed since a git revision when since is set."""
     found = []
     for path in rtl_files():
         if units and unit_of(path) not in units:
             continue
+        if files and path not in files:
+            continue
+        wanted = changed_lines(path, since) if since else None
         lines = (ROOT / path).read_text().splitlines()
         skipping = False
         reset_indent = None
@@ -385,6 +407,8 @@ def candidates(units=None):
                 reset_indent = indent
                 continue
 
+            if wanted is not None and number not in wanted:
+                continue
             options = mutations(code)
             if options:
                 found.append((path, number, code, options))
@@ -434,7 +458,7 @@ def read_table():
     return rows
 
 
-def draw(count, rows, draw_number, units=None):
+def draw(count, rows, draw_number, units=None, files=None, since=None, cap=UNIT_CAP):
     taken = {(row["file"], row["old"]) for row in rows}
 
     # The cap holds within one draw, so a later draw over changed units can
@@ -447,11 +471,11 @@ def draw(count, rows, draw_number, units=None):
 
     label = f"{SEED} {draw_number}"
     added = []
-    for path, number, code, options in shuffled(candidates(units), label):
+    for path, number, code, options in shuffled(candidates(units, files, since), label):
         if len(added) == count:
             break
         unit = unit_of(path)
-        if (path, code.strip()) in taken or per_unit.get(unit, 0) >= UNIT_CAP:
+        if (path, code.strip()) in taken or per_unit.get(unit, 0) >= cap:
             continue
         kind = "control" if control_line(code) else "data"
         if (kind == "control" and control_wanted == 0) or (kind == "data" and data_wanted == 0):
@@ -478,7 +502,22 @@ def main():
                         help="append N rows drawn over the current tree")
     parser.add_argument("--units", metavar="U,U",
                         help="with --add, draw only over the files of these units")
+    parser.add_argument("--files", metavar="F,F",
+                        help="with --add, draw only over these files of the build list")
+    parser.add_argument("--since", metavar="REV",
+                        help="with --add, draw only over lines new or changed since this "
+                        "git revision")
+    parser.add_argument("--cap", type=int, default=UNIT_CAP, metavar="N",
+                        help=f"with --add, at most N rows per unit (default {UNIT_CAP})")
     options = parser.parse_args()
+    files = set(options.files.split(",")) if options.files else None
+    if files and files - set(rtl_files()):
+        sys.exit(f"draw: not in {BUILD_LIST.relative_to(ROOT)}: "
+                 f"{', '.join(sorted(files - set(rtl_files())))}")
+    if (files or options.since or options.cap != UNIT_CAP) and options.add is None:
+        sys.exit("draw: --files, --since and --cap need --add N")
+    if options.cap < 1:
+        sys.exit("draw: --cap needs at least 1")
     units = set(options.units.split(",")) if options.units else None
     known_units = {unit for _, unit in UNITS}
     if units and units - known_units:
@@ -498,7 +537,7 @@ def main():
         draw_number = max(int(row["draw"]) for row in rows) + 1
 
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
-    added = draw(count, rows, draw_number, units)
+    added = draw(count, rows, draw_number, units, files, options.since, options.cap)
     for offset, row in enumerate(added):
         row["id"] = f"m{next_id + offset:02d}"
 
