@@ -405,6 +405,12 @@ def stop_records(case, code, schedule, graph, cls, win, result, defaults):
                                     win.copy, win.seed ^ 0x5A5A5A5A, win.soft,
                                     engine_codes(scrub_case, code))
         lines += load_records(schedule, cls, scrub_win, "SCRUB_")
+        # The scrub window's own result shows that the load written beside
+        # the save, its code rows included, is what the engine ran on.
+        scrub_result = he.decode(graph, cls, scrub_win)
+        lines.append(f"SCRUB_RESULT {scrub_result.iterations} {scrub_result.legs} "
+                     f"{scrub_result.solutions} {int(scrub_result.unconverged)} "
+                     f"{int(scrub_result.zero_exit)}")
     if stop_spec.get("reset"):
         lines.append("RESTORE_RESET")
     return lines

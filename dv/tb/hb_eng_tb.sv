@@ -74,6 +74,7 @@ module hb_eng_tb;
     logic      [ 63:0] scrub_data      [$];
     logic      [  7:0] scrub_wide_row  [$];
     logic      [767:0] scrub_wide_data [$];
+    outcome_t          scrub_outcome;
     bit                restore_reset;
 
     // truncation and abort requests
@@ -358,6 +359,19 @@ module hb_eng_tb;
           end
         end
 
+        "SCRUB_RESULT": begin
+          if (tokens.size() != 6 || !dec_fields(tokens, 1, 5, values))
+            case_error(current, line_number, "bad SCRUB_RESULT record");
+          else begin
+            current.scrub_outcome = new();
+            current.scrub_outcome.iterations = int'(values[0]);
+            current.scrub_outcome.legs = int'(values[1]);
+            current.scrub_outcome.solutions = int'(values[2]);
+            current.scrub_outcome.unconverged = values[3] != 0;
+            current.scrub_outcome.zero_exit = values[4] != 0;
+          end
+        end
+
         "SCRUB_W": begin
           logic [63:0] address;
           if (tokens.size() != 3 || !parse_hex(
@@ -439,6 +453,8 @@ module hb_eng_tb;
             case_error(current, line_number, "ABORT_REQ without EXPECT_ABORT");
           if (current.stop_request >= 0 && current.expect_stop == current.expect_no_stop)
             case_error(current, line_number, "STOP_REQ needs one of EXPECT_STOP, EXPECT_NO_STOP");
+          if ((current.scrub_addr.size() != 0) != (current.scrub_outcome != null))
+            case_error(current, line_number, "a scrub window needs exactly one SCRUB_RESULT");
           foreach (current.outcomes[k])
           for (int i = 0; i < COMMIT_WORDS; i++)
           if (!current.outcomes[k].commit_given[i]) begin
@@ -1184,6 +1200,25 @@ module hb_eng_tb;
         failures.push_back("the window between save and restore did not finish");
         return;
       end
+      result = eng_result;
+      if (int'(result[HB_RES_ITER_LSB+:HB_ITER_W]) != entry.scrub_outcome.iterations ||
+          int'(result[HB_RES_LEGS_LSB+:HB_LEG_W]) != entry.scrub_outcome.legs ||
+          int'(result[HB_RES_SOL_LSB+:HB_SOL_W]) != entry.scrub_outcome.solutions ||
+          result[HB_RES_UNCONV_BIT] != entry.scrub_outcome.unconverged ||
+          result[HB_RES_ZERO_BIT] != entry.scrub_outcome.zero_exit)
+        failures.push_back($sformatf(
+                           "window between save and restore: %0d iterations, %0d legs, %0d solutions, unconverged %0d, zero exit %0d, expected %0d, %0d, %0d, %0d, %0d",
+                           result[HB_RES_ITER_LSB+:HB_ITER_W],
+                           result[HB_RES_LEGS_LSB+:HB_LEG_W],
+                           result[HB_RES_SOL_LSB+:HB_SOL_W],
+                           result[HB_RES_UNCONV_BIT],
+                           result[HB_RES_ZERO_BIT],
+                           entry.scrub_outcome.iterations,
+                           entry.scrub_outcome.legs,
+                           entry.scrub_outcome.solutions,
+                           entry.scrub_outcome.unconverged,
+                           entry.scrub_outcome.zero_exit
+                           ));
       release_engine(idle);
       if (!idle) begin
         failures.push_back("no IDLE after the window between save and restore");
