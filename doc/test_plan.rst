@@ -2336,7 +2336,7 @@ Mutants
 -------
 
 We check that the tests catch real faults by planting them.
-``dv/mutants/mutants.tsv`` holds 40 one-line faults in the RTL, each with
+``dv/mutants/mutants.tsv`` holds 48 one-line faults in the RTL, each with
 the test that must catch it. Every row is a deliberate test bug, and it is
 only ever applied to a copy of the tree.
 
@@ -2358,8 +2358,24 @@ none, so every row stayed. A fifth draw
 m43 to m50, over the four units that the guard changed (scheduler, context
 manager, commit unit and register file). Four of them are control logic.
 
+A sixth draw took m51 to m58 over the lines that the soft syndrome input
+added or changed, with at most two rows a unit::
+
+    draw.py --add 8 --cap 2 --since d77c558 \
+        --files rtl/top/hb_csr.v,rtl/ctab/hb_ctab_soft.v,rtl/ctab/hb_ctab_read.v,\
+    rtl/top/hb_ing_code.v,rtl/top/hb_ing_parse.v,rtl/top/hb_ctx_codes.v,\
+    rtl/top/hb_ctx_ports.v,rtl/eng/hb_vnu_soft.v,rtl/eng/hb_vnu.v,rtl/eng/hb_eng.v
+
+The revision is the tree just before the soft input. The shuffle filled
+the cap of the context manager, ingest, engine and code tables before it
+reached a line of the register file or the variable nodes, so those two
+units have no row in this draw.
+
 A draw takes at most three lines from a unit and keeps the table at half
-control logic. ``--units`` limits a draw to the files of the named units.
+control logic. ``--units`` limits a draw to the files of the named units,
+``--files`` to the named files, and ``--since REV`` to the lines that are
+new or changed since a git revision. ``--cap N`` lowers the three lines a
+unit to N.
 The first four draws counted the three lines over the whole table rather
 than within the draw, and that count would have left a single line for the
 fifth draw's four units. A draw leaves reset branches out because they
@@ -2558,6 +2574,72 @@ waiting until a load also asks. ``top_guard_waiting`` commits a window that
 never ran while all four engines run, so its reads wait and the context
 checker's bound of 59 cycles for the fold fails. The fault makes no read
 for a client that did not ask, so no check of that kind was added for it.
+
+The sixth draw's rows name soft tests. ``top_soft_packets`` stops in its
+vector generation on the soft tree (a class of its soft streams has no soft
+prior table), so the ingest rows name ``top_soft_mixed``. The rows were run
+with ``run_mutants.py --all --only m51,...,m58`` after a run of the soft
+tests alone, two copies at a time on a loaded machine. ``--all`` was needed
+because that run did not hold the other tests that the four units' older
+rows name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 30 22 30
+
+   * - Row
+     - Unit
+     - Fault
+     - Test
+     - Verdict
+   * - m51
+     - ctx
+     - code ring slot of a load read one round off
+     - ``top_soft_mixed``
+     - killed, three frames of stream 0 missing
+   * - m52
+     - ing
+     - every data beat taken as a confidence beat
+     - ``top_soft_mixed``
+     - survived, listed as a known issue
+   * - m53
+     - eng
+     - code rows refused while the engine is stopped
+     - ``eng_soft``
+     - M53VERDICT
+   * - m54
+     - ing
+     - confidence word past the check count unmasked
+     - ``top_soft_mixed``
+     - survived, listed as a known issue
+   * - m55
+     - eng
+     - last soft prior word of a load not taken
+     - ``eng_soft``
+     - killed, marginals differ from the model in ``eng_soft_288_readout``
+   * - m56
+     - ctx
+     - code rows taken from the hold buffer when it is empty
+     - ``top_soft_preempt_resume``
+     - killed by the load checker (code rows written once)
+   * - m57
+     - ctab
+     - soft prior write enable inverted
+     - ``top_soft_registers``
+     - killed, a SOFT_PRIOR read differs from the model
+   * - m58
+     - ctab
+     - class words of an engine load taken from the SRAM
+     - ``top_soft_mixed``
+     - killed by the code-table checker (soft prior word data)
+
+m52 and m54 are not seen by any test because the parser's change lands only
+in words that the code ring never passes on. A syndrome beat taken as a
+confidence beat writes a word numbered 13 or above, whose mask is zero for
+every code in use, and the all-ones mask of m54 is only chosen on a beat
+that is not a confidence beat. eqy cannot show either on ``hb_ing``,
+because it compares the parser's internal mask as a matched net. Both stand
+in ``dv/tests/known_issues.txt``.
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is
