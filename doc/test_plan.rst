@@ -121,6 +121,10 @@ the one whose iteration count the engine reports.
      - a code row of that window, written on the wide port beside the save
        while the engine is stopped (the restore then writes the stopped
        window's own ``WX`` rows again after its context rows)
+   * - ``SCRUB_RESULT <iterations> <legs> <solutions> <unconverged> <zero>``
+     - result fields of that window from the model, checked when it is done
+       (a code row refused while the engine is stopped leaves it on the
+       stopped window's codes)
    * - ``RESTORE_RESET``
      - ``rst_n`` is pulsed before the restore
    * - ``TRUNC_REQ <k> <delay>``, ``ABORT_REQ <k> <delay>``
@@ -2575,13 +2579,11 @@ never ran while all four engines run, so its reads wait and the context
 checker's bound of 59 cycles for the fold fails. The fault makes no read
 for a client that did not ask, so no check of that kind was added for it.
 
-The sixth draw's rows name soft tests. ``top_soft_packets`` stops in its
-vector generation on the soft tree (a class of its soft streams has no soft
-prior table), so the ingest rows name ``top_soft_mixed``. The rows were run
-with ``run_mutants.py --all --only m51,...,m58`` after a run of the soft
-tests alone, two copies at a time on a loaded machine. ``--all`` was needed
-because that run did not hold the other tests that the four units' older
-rows name.
+The sixth draw's rows name soft tests. They were run on the tree with the
+soft input and its test fixes, with ``run_mutants.py --all --only
+m51,...,m58`` after a run of the soft tests alone (38 passed, none failed),
+two copies at a time on a loaded machine. ``--all`` was needed because that
+run did not hold the other tests that the four units' older rows name.
 
 .. list-table::
    :header-rows: 1
@@ -2600,17 +2602,17 @@ rows name.
    * - m52
      - ing
      - every data beat taken as a confidence beat
-     - ``top_soft_mixed``
+     - ``top_soft_packets``
      - survived, listed as a known issue
    * - m53
      - eng
      - code rows refused while the engine is stopped
      - ``eng_soft``
-     - M53VERDICT
+     - survived the test as it was, killed once the testbench checks the window run between the save and the restore against the model (200 iterations, expected 8)
    * - m54
      - ing
      - confidence word past the check count unmasked
-     - ``top_soft_mixed``
+     - ``top_soft_packets``
      - survived, listed as a known issue
    * - m55
      - eng
@@ -2637,9 +2639,10 @@ m52 and m54 are not seen by any test because the parser's change lands only
 in words that the code ring never passes on. A syndrome beat taken as a
 confidence beat writes a word numbered 13 or above, whose mask is zero for
 every code in use, and the all-ones mask of m54 is only chosen on a beat
-that is not a confidence beat. eqy cannot show either on ``hb_ing``,
-because it compares the parser's internal mask as a matched net. Both stand
-in ``dv/tests/known_issues.txt``.
+that is not a confidence beat. eqy on ``hb_ing``, tried for m54, fails
+because it compares the parser's internal mask as a matched net, and no
+proof was made for m52. Both stand in ``dv/tests/known_issues.txt``, and a
+proof of ``dv/formal`` on the parser would be the way to resolve them.
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is

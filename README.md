@@ -621,26 +621,24 @@ A sixth draw (`draw.py --add 8 --cap 2 --since d77c558 --files ...`, the
 command is in the test plan's Mutants section) added m51 to m58 over the
 lines that the soft syndrome input added or changed, at most two a unit.
 No line of the register file or the variable nodes was drawn. The rows name
-soft tests and were run with `run_mutants.py --all --only` after a run of
-the soft tests alone:
+soft tests and were run with `run_mutants.py --all --only` on the tree with
+the soft test fixes, after a run of the soft tests alone (38 passed):
 
 | Row | Unit | Fault | Test | Verdict |
 |---|---|---|---|---|
 | m51 | ctx | code ring slot of a load read one round off | `top_soft_mixed` | killed, three frames of stream 0 missing |
-| m52 | ing | every data beat taken as a confidence beat | `top_soft_mixed` | survived, listed as a known issue |
-| m53 | eng | code rows refused while the engine is stopped | `eng_soft` | M53VERDICT |
-| m54 | ing | confidence word past the check count unmasked | `top_soft_mixed` | survived, listed as a known issue |
+| m52 | ing | every data beat taken as a confidence beat | `top_soft_packets` | survived, listed as a known issue |
+| m53 | eng | code rows refused while the engine is stopped | `eng_soft` | survived the test as it was, killed once the testbench checks the result of the window run between the save and the restore (200 iterations, expected 8) |
+| m54 | ing | confidence word past the check count unmasked | `top_soft_packets` | survived, listed as a known issue |
 | m55 | eng | last soft prior word of a load not taken | `eng_soft` | killed, marginals differ from the model |
 | m56 | ctx | code rows taken from the hold buffer when it is empty | `top_soft_preempt_resume` | killed by the load checker |
 | m57 | ctab | soft prior write enable inverted | `top_soft_registers` | killed, a SOFT_PRIOR read differs from the model |
 | m58 | ctab | class words of an engine load taken from the SRAM | `top_soft_mixed` | killed by the code-table checker |
 
 m52 and m54 change only code words that the code ring never passes on for
-the codes in use, but eqy on `hb_ing` compares the parser's mask as a
-matched net and fails, so they stand in `dv/tests/known_issues.txt` as `mutant_m52` and `mutant_m54`.
-`top_soft_packets`, the most direct test of the parser, stops in its vector
-generation on this tree (a class of its soft streams has no soft prior
-table), so the ingest rows name `top_soft_mixed`.
+the codes in use. eqy on `hb_ing`, tried for m54, compares the parser's
+mask as a matched net and fails, and no proof was made for m52, so both
+stand in `dv/tests/known_issues.txt` as `mutant_m52` and `mutant_m54`.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
