@@ -2370,10 +2370,9 @@ added or changed, with at most two rows a unit::
     rtl/top/hb_ing_code.v,rtl/top/hb_ing_parse.v,rtl/top/hb_ctx_codes.v,\
     rtl/top/hb_ctx_ports.v,rtl/eng/hb_vnu_soft.v,rtl/eng/hb_vnu.v,rtl/eng/hb_eng.v
 
-The revision is the tree just before the soft input. The shuffle filled
-the cap of the context manager, ingest, engine and code tables before it
-reached a line of the register file or the variable nodes, so those two
-units have no row in this draw.
+The revision is the tree just before the soft input. The eight rows fell
+on the context manager, ingest, engine and code tables, two each, so the
+register file and the variable nodes have no row in this draw.
 
 A draw takes at most three lines from a unit and keeps the table at half
 control logic. ``--units`` limits a draw to the files of the named units,
