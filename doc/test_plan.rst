@@ -2642,6 +2642,8 @@ that is not a confidence beat. eqy on ``hb_ing``, tried for m54, fails
 because it compares the parser's internal mask as a matched net, and no
 proof was made for m52. Both stand in ``dv/tests/known_issues.txt``, and a
 proof of ``dv/formal`` on the parser would be the way to resolve them.
+The run printed 6 of 8 run mutants killed, 2 known survivors and 0
+problems, with each row's test running in 3 to 44 s after its build.
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is
