@@ -1673,11 +1673,11 @@ Covergroups
 ~~~~~~~~~~~
 
 The covergroups sample unit ports wherever they can, so a rewrite of a
-unit that keeps its ports keeps them working. Three of them also need a
+unit that keeps its ports keeps them working. Four of them also need a
 few internal signals, each connected in a bind file of its own
 (``dv/cov/hb_*_cov_bind.sv``): the class of the scheduler's pick and its
-offer, the free slot of each commit lane, and the scan rules and pass ends
-of the relay. Verilator ignores ``binsof``, so a combination that some
+offer, the free slot of each commit lane, the scan rules and pass ends
+of the relay, and the registered code row of a soft window's lookup. Verilator ignores ``binsof``, so a combination that some
 cases cannot reach is a named bin of its own rather than a cross with
 ignored bins.
 
@@ -1743,8 +1743,16 @@ and nothing but the tests named there is meant to reach them.
      - * ``cp_kind``: ``never_dispatched``, ``preempted``
        * ``cp_save``: ``alone``, ``during_save``
        * ``x_kind_save``: ``cp_kind`` by ``cp_save``
+   * - ``cg_ctx_soft``
+     - each dispatch of a soft stream's window taken, as a new window or a
+       resume
+     - * ``cp_window``: ``soft_load``, ``soft_restore``
+   * - ``cg_ctx_code``
+     - each answer of the code ring to the context manager
+     - * ``cp_response``: ``good``, ``tag_error``
    * - ``cg_ing_error``
-     - each ingest error
+     - each ingest error (a bad length is short or long against the
+       stream's own mode)
      - * ``cp_kind``: ``bad_tdest``, ``bad_length_short``,
          ``bad_length_long``, ``ring_full``, ``gap``,
          ``sync_lost_long_gap``, ``sync_lost_stale``,
@@ -1760,6 +1768,20 @@ and nothing but the tests named there is meant to reach them.
    * - ``cg_ing_ready``
      - each beat that waited for ``s_axis_tready``, by cycles waited
      - * ``cp_wait``: ``one``, ``two``, ``three``, ``four``
+   * - ``cg_ing_mode``
+     - each packet end of the stream's own length on an enabled stream, by
+       the stream's input mode
+     - * ``cp_mode``: ``hard_stream``, ``soft_stream``
+   * - ``cg_ing_mode_length``
+     - each ``BAD_LENGTH`` whose beat count is that of the other input mode
+     - * ``cp_length``: ``hard_length_on_soft``, ``soft_length_on_hard``
+   * - ``cg_vnu_soft_code``
+     - each cycle of a soft window's code row in the lookup stage of a
+       measurement node, once for every code value in the row
+     - * ``cp_code``: ``code_0``, ``code_1``, ``code_2``, ``code_3``,
+         ``code_4``, ``code_5``, ``code_6``, ``code_7``, ``code_8``,
+         ``code_9``, ``code_10``, ``code_11``, ``code_12``, ``code_13``,
+         ``code_14``, ``code_15``
    * - ``cg_cmt_lanes``
      - each cycle with a lane reading, by lanes reading at once
      - * ``cp_lanes``: ``one``, ``two``, ``three``, ``four``, ``five``

@@ -1,19 +1,23 @@
 // Context manager cover points at the ports of hb_ctx
 module hb_ctx_cov (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       disp_valid,
-    input logic       disp_ready,
-    input logic [1:0] disp_engine,
-    input logic       disp_resume,
-    input logic [3:0] eng_wr_valid,
-    input logic [3:0] eng_cx_wr_valid,
-    input logic [3:0] ctx_rd_valid,
-    input logic [3:0] eng_cx_rd_valid,
-    input logic       ctxc_valid,
-    input logic       trunc_valid,
-    input logic       trunc_ready,
-    input logic       trunc_saved
+    input logic        clk,
+    input logic        rst_n,
+    input logic        disp_valid,
+    input logic        disp_ready,
+    input logic [ 3:0] disp_stream,
+    input logic [ 1:0] disp_engine,
+    input logic        disp_resume,
+    input logic [15:0] cfg_soft,
+    input logic        code_rsp_valid,
+    input logic        code_rsp_tag_err,
+    input logic [ 3:0] eng_wr_valid,
+    input logic [ 3:0] eng_cx_wr_valid,
+    input logic [ 3:0] ctx_rd_valid,
+    input logic [ 3:0] eng_cx_rd_valid,
+    input logic        ctxc_valid,
+    input logic        trunc_valid,
+    input logic        trunc_ready,
+    input logic        trunc_saved
 );
 
   localparam int Engines = 4;
@@ -48,6 +52,8 @@ module hb_ctx_cov (
   overlap_e overlap;
   trunc_kind_e trunc_kind;
   logic trunc_during_save;
+  logic soft_resume;
+  logic code_tag_err;
 
   covergroup cg_ctx_overlap;
     cp_overlap: coverpoint overlap {
@@ -78,8 +84,24 @@ module hb_ctx_cov (
     x_kind_save: cross cp_kind, cp_save;
   endgroup
 
+  covergroup cg_ctx_soft;
+    cp_window: coverpoint soft_resume {
+      bins soft_load = {1'b0};
+      bins soft_restore = {1'b1};
+    }
+  endgroup
+
+  covergroup cg_ctx_code;
+    cp_response: coverpoint code_tag_err {
+      bins good = {1'b0};
+      bins tag_error = {1'b1};
+    }
+  endgroup
+
   cg_ctx_overlap cov_overlap = new();
   cg_ctx_trunc cov_trunc = new();
+  cg_ctx_soft cov_soft = new();
+  cg_ctx_code cov_code = new();
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -116,6 +138,16 @@ module hb_ctx_cov (
         cov_trunc.sample();
       end
 
+      // soft windows dispatched, and their code ring reads
+      if (disp_valid && disp_ready && cfg_soft[disp_stream]) begin
+        soft_resume = disp_resume;
+        cov_soft.sample();
+      end
+      if (code_rsp_valid) begin
+        code_tag_err = code_rsp_tag_err;
+        cov_code.sample();
+      end
+
       if (disp_valid && disp_ready) restoring[disp_engine] <= disp_resume;
     end
   end
@@ -123,18 +155,22 @@ module hb_ctx_cov (
 endmodule
 
 bind hb_ctx hb_ctx_cov u_ctx_cov (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .disp_valid     (disp_valid),
-    .disp_ready     (disp_ready),
-    .disp_engine    (disp_engine),
-    .disp_resume    (disp_resume),
-    .eng_wr_valid   (eng_wr_valid),
-    .eng_cx_wr_valid(eng_cx_wr_valid),
-    .ctx_rd_valid   (ctx_rd_valid),
-    .eng_cx_rd_valid(eng_cx_rd_valid),
-    .ctxc_valid     (ctxc_valid),
-    .trunc_valid    (trunc_valid),
-    .trunc_ready    (trunc_ready),
-    .trunc_saved    (trunc_saved)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .disp_valid      (disp_valid),
+    .disp_ready      (disp_ready),
+    .disp_stream     (disp_stream),
+    .disp_engine     (disp_engine),
+    .disp_resume     (disp_resume),
+    .cfg_soft        (cfg_soft),
+    .code_rsp_valid  (code_rsp_valid),
+    .code_rsp_tag_err(code_rsp_tag_err),
+    .eng_wr_valid    (eng_wr_valid),
+    .eng_cx_wr_valid (eng_cx_wr_valid),
+    .ctx_rd_valid    (ctx_rd_valid),
+    .eng_cx_rd_valid (eng_cx_rd_valid),
+    .ctxc_valid      (ctxc_valid),
+    .trunc_valid     (trunc_valid),
+    .trunc_ready     (trunc_ready),
+    .trunc_saved     (trunc_saved)
 );

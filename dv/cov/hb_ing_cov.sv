@@ -1,22 +1,25 @@
 // Ingest cover points, sampled at the ports of hb_ing
 module hb_ing_cov (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         s_axis_tvalid,
-    input logic         s_axis_tready,
-    input logic         s_axis_tlast,
-    input logic [  3:0] s_axis_tdest,
-    input logic [ 31:0] cfg_class,
-    input logic [ 31:0] ctab_active_m,
-    input logic         ing_err_valid,
-    input logic [  4:0] ing_err_code,
-    input logic [  3:0] ing_err_stream,
-    input logic [ 15:0] ing_err_detail
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axis_tvalid,
+    input logic        s_axis_tready,
+    input logic        s_axis_tlast,
+    input logic [ 3:0] s_axis_tdest,
+    input logic [31:0] cfg_class,
+    input logic [31:0] ctab_active_m,
+    input logic [15:0] cfg_enabled,
+    input logic [15:0] cfg_soft,
+    input logic        ing_err_valid,
+    input logic [ 4:0] ing_err_code,
+    input logic [ 3:0] ing_err_stream,
+    input logic [15:0] ing_err_detail
 );
 
   localparam int ClassW = 2;
   localparam int CheckW = 8;
   localparam int WordBits = 64;
+  localparam int CodesPerWord = 16;
 
   localparam logic [4:0] ErrBadTdest = 5'd1;
   localparam logic [4:0] ErrBadLength = 5'd2;
@@ -49,10 +52,25 @@ module hb_ing_cov (
     OtherShape
   } packet_shape_e;
 
+  typedef enum int {
+    HardLengthOnSoft,
+    SoftLengthOnHard,
+    OtherLength
+  } mode_length_e;
+
   function automatic int unsigned stream_m(input logic [3:0] stream);
     logic [ClassW-1:0] class_index;
     class_index = cfg_class[stream*ClassW+:ClassW];
     return int'(ctab_active_m[class_index*CheckW+:CheckW]);
+  endfunction
+
+  // header, syndrome words, then the code words of a soft stream
+  function automatic int unsigned hard_beats(input int unsigned m);
+    return 1 + (m + WordBits - 1) / WordBits;
+  endfunction
+
+  function automatic int unsigned soft_beats(input int unsigned m);
+    return hard_beats(m) + (m + CodesPerWord - 1) / CodesPerWord;
   endfunction
 
   error_kind_e error_kind;
@@ -60,6 +78,9 @@ module hb_ing_cov (
   packet_shape_e packet_shape;
   int unsigned ready_wait;
   int unsigned wait_count;
+  logic packet_soft;
+  int unsigned packet_beats;
+  mode_length_e mode_length;
 
   covergroup cg_ing_error;
     cp_kind: coverpoint error_kind {
@@ -105,18 +126,37 @@ module hb_ing_cov (
     }
   endgroup
 
+  covergroup cg_ing_mode;
+    cp_mode: coverpoint packet_soft {
+      bins hard_stream = {1'b0};
+      bins soft_stream = {1'b1};
+    }
+  endgroup
+
+  // a packet sent with the other mode's length
+  covergroup cg_ing_mode_length;
+    cp_length: coverpoint mode_length {
+      bins hard_length_on_soft = {HardLengthOnSoft};
+      bins soft_length_on_hard = {SoftLengthOnHard};
+    }
+  endgroup
+
   cg_ing_error cov_error = new();
   cg_ing_gap cov_gap = new();
   cg_ing_packet cov_packet = new();
   cg_ing_ready cov_ready = new();
+  cg_ing_mode cov_mode = new();
+  cg_ing_mode_length cov_mode_length = new();
 
   // error kinds
   always @(posedge clk) begin
     if (rst_n && ing_err_valid) begin
       int unsigned m;
       int unsigned expected_beats;
+      logic stream_soft;
       m = stream_m(ing_err_stream);
-      expected_beats = 1 + (m + WordBits - 1) / WordBits;
+      stream_soft = cfg_soft[ing_err_stream];
+      expected_beats = stream_soft ? soft_beats(m) : hard_beats(m);
       case (ing_err_code)
         ErrBadTdest: error_kind = KindBadTdest;
         ErrBadLength: error_kind = (int'(ing_err_detail) < expected_beats) ? KindShort : KindLong;
@@ -130,6 +170,13 @@ module hb_ing_cov (
         default: error_kind = KindOther;
       endcase
       cov_error.sample();
+      if (ing_err_code == ErrBadLength) begin
+        if (stream_soft && int'(ing_err_detail) == hard_beats(m)) mode_length = HardLengthOnSoft;
+        else if (!stream_soft && int'(ing_err_detail) == soft_beats(m))
+          mode_length = SoftLengthOnHard;
+        else mode_length = OtherLength;
+        cov_mode_length.sample();
+      end
       if (ing_err_code == ErrGap) begin
         gap_rounds = int'(ing_err_detail);
         cov_gap.sample();
@@ -149,7 +196,22 @@ module hb_ing_cov (
         default: packet_shape = OtherShape;
       endcase
       cov_packet.sample();
+
+      // a packet of the stream's own length on an enabled stream
+      packet_soft = cfg_soft[s_axis_tdest];
+      if (cfg_enabled[s_axis_tdest] && packet_beats + 1 == (packet_soft ? soft_beats(
+              m
+          ) : hard_beats(
+              m
+          ))) begin
+        cov_mode.sample();
+      end
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) packet_beats <= 0;
+    else if (s_axis_tvalid && s_axis_tready) packet_beats <= s_axis_tlast ? 0 : packet_beats + 1;
   end
 
   // beats held back by the ready
@@ -178,6 +240,8 @@ bind hb_ing hb_ing_cov u_ing_cov (
     .s_axis_tdest  (s_axis_tdest),
     .cfg_class     (cfg_class),
     .ctab_active_m (ctab_active_m),
+    .cfg_enabled   (cfg_enabled),
+    .cfg_soft      (cfg_soft),
     .ing_err_valid (ing_err_valid),
     .ing_err_code  (ing_err_code),
     .ing_err_stream(ing_err_stream),
