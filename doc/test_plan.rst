@@ -1524,6 +1524,19 @@ and its report tells which are reached.
    * - reset
      - ``rst_n`` during a packet, a frame and an engine load
      - ``top_four_engines_reset``
+   * - ingest
+     - packets of a soft and a hard stream taken, a hard-length packet on a
+       soft stream and a soft-length packet on a hard stream
+     - ``top_soft_mixed``, ``top_soft_bad_length``, ``top_soft_packets``
+   * - host
+     - an ``INPUT_MODE`` write taken and one refused
+     - ``top_soft_registers``, ``top_soft_mode_switch``
+   * - context
+     - a soft window loaded and a soft window restored
+     - ``top_soft_mixed``, ``top_soft_preempt_resume``
+   * - engine
+     - every code 0 to 15 looked up in a soft window
+     - ``eng_soft_288_readout``
 
 The vector format has no field for ``wstrb``, so the partial-write case needs
 a directed check in the top-level testbench.
