@@ -185,6 +185,14 @@ The top-level testbench traces unit ports for these tests through
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
+   * - ``RELEASE_FRAME <stream> <wseq> <offset or NOW>``
+     - Once an engine holds the window in DONE, the held consumer takes
+       exactly one frame, with ``m_axis_tready`` high in every cycle of it,
+       at once (``NOW``) or from the cycle that puts the window's commit at
+       its traced deadline plus the offset. That cycle is found with the
+       cycles from a release to its commit measured at the release before,
+       so an aimed release needs an earlier one. It only places the
+       release, and the checks use the traced commit.
    * - ``EDGE``, ``WAIT_TICK``
      - a counter read or a clear aimed at an offset from an iteration tick
        or a commit, and a wait for a tick (see the model's README)
@@ -279,8 +287,9 @@ assertions, and a failing one fails the test.
        retirement, the engine-less rank against the deadline order, every
        truncation, engine-less commit and load abort at or after its point,
        engine-less commits in deadline order, no dispatch, resume or stop
-       past its cut-off, a stop still outstanding at its cut-off turned into
-       a truncation in that cycle, and the load-abort handshake
+       past its cut-off, the start limit of every preempted head from its
+       first cycle as one, a stop still outstanding at its cut-off turned
+       into a truncation in that cycle, and the load-abort handshake
    * - ``hb_ctx_chk``
      - ``hb_ctx``
      - handshakes and port FIFOs, no two grants on one bank, owner checks
@@ -292,6 +301,12 @@ assertions, and a failing one fails the test.
        only after a complete load (3 more words and 8 code rows for a soft
        window), code ring reads for soft streams only, code rows only
        during a soft load and beside a save only as code rows
+   * - ``hb_ctx_codes_chk``
+     - ``hb_ctx_codes``
+     - code reads held until taken and only for soft windows, no answer
+       without a read, no overflow of the two-row buffer, a restore's reads
+       in flight within its room, every code row of a new window written as
+       it returns, all 8 rows before the load ends
    * - ``hb_cmt_chk``
      - ``hb_cmt``
      - output port, engine reads only while done, commits of one stream and
@@ -841,23 +856,34 @@ Tests
      - I: Correction output
      - runs in ``make test``
    * - ``top_deadline_edges``
-     - Windows on free engines commit at a fixed time after they are ready,
-       and the host writes ``PERIOD`` before each one so that its deadline
-       falls next to the commit. Every late flag is compared with the traced
-       deadline, every late window must log ``DEADLINE``, and the test fails
-       unless commits 2 and 1 cycles before, at, and 1 and 2 cycles after a
-       deadline were all seen. Packets with a gap of four make two windows
-       ready at once, and a first and a second window of such a pair each
-       meet their own deadline edge. The first pair carries one data error,
-       so its first window runs an iteration and is committed a cycle after
-       the deadline it shares with its second, which is then committed as
-       never dispatched. Three streams then run 40 iterations each beside a
-       weight-8 stream that keeps its credit, so they end in the same debt.
-       Their next windows wait in the third class behind blockers, with a
-       later deadline than the windows made ready just before a blocker's
-       engine goes idle, and those must be dispatched in the order the
-       replayed rules give. The first of them comes from one of the three
-       streams, so only the deadline orders it.
+     - The consumer holds its frames while one stream and then a gap stream
+       run one window at a time on engine 0, so engine 0's four frame slots
+       and the output path behind them fill (six frames in this run) and
+       every later window waits in DONE. The host then lets out one frame
+       for each window, either at once or aimed at the window's traced
+       deadline plus an offset, with the cycles from a release to its commit
+       as measured at the release before (98 in this run). Five windows are
+       aimed 2 and 1 cycles before, at, and 1 and 2 cycles after their
+       deadlines.
+       Every late flag is compared with the traced deadline, every late
+       window must log ``DEADLINE``, and the test fails unless commits at
+       each of the five offsets were seen. Packets with a gap of four make
+       two windows ready at once, with one deadline for both. In three pairs
+       the first window is let out at once, and the second, dispatched after
+       it, is aimed at its deadline. In the last pair the first window is
+       held until a cycle after the shared deadline, so its second becomes
+       the head past its deadline and is committed as never dispatched. The
+       first pair carries one data error, so its first window runs an
+       iteration. After the consumer goes on, three streams run 40
+       iterations each beside a weight-8 stream that keeps its credit, so
+       they end in the same debt, and blockers then hold the engines. Two
+       windows of other streams are made ready two cycles before a blocker's
+       engine goes idle, each with an earlier deadline than older windows of
+       its class that wait then (a preempted blocker's window, and one of
+       the three streams' next windows), and the dispatches must follow the
+       replayed rules. The test fails unless at least one such dispatch is
+       seen. The ready times of this part were placed from the idle times
+       of an earlier run.
      - M: Scheduler, Truncation
      - runs in ``make test``
    * - ``top_late``
@@ -1002,14 +1028,20 @@ Tests
      - runs in ``make test``
    * - ``top_trunc_loading``
      - Four never-converging streams hold the engines. A weight-8 window
-       with a short deadline stops one of them, is loaded beside the
-       victim's save and passes its deadline before it starts. The period
-       register of its stream is then set back, so its next window decodes
-       in full. The first window must be committed from its engine (late and
-       truncated, at least one leg), and both frames must equal the model's
-       decode of that path, which for the next window differs from the
-       decode after a never-dispatched commit with its events folded into
-       the carry.
+       whose deadline is 24 cycles inside its dispatch limit when the stop
+       lands stops one of them and is loaded beside the victim's save, which
+       runs alone. In the 53 cycles after the dispatch, seven windows of
+       other streams become ready, due before it and too close to their
+       deadlines for a dispatch, so its rank rises to 7 and its loading
+       point (170 + 66 x 7 cycles before its deadline) lies 20 cycles before
+       the last of them is ready.
+       The load must be aborted (``LOAD_ABORT`` before any start), the
+       window committed as never dispatched by its deadline (truncated, not
+       late, 0 iterations), and each of the seven by its own deadline. The
+       period register of its stream is then set back, so its next window
+       decodes in full, and both frames must equal the model's frames of
+       the never-dispatched path, whose fold of the events into the carry
+       gives the next window a different frame than a cut on the engine.
      - M: Truncation
      - runs in ``make test``
    * - ``top_four_loads``
@@ -1643,8 +1675,9 @@ A unit is a group of RTL files: ``hb_ing`` (``hb_ing*.v``), ``hb_ctab``
 ``hb_cmt`` (``hb_cmt*.v``), ``hb_csr`` (``hb_csr*.v``), ``hb_cnu``
 (``hb_cnu*.v``), ``hb_vnu`` (``hb_vnu*.v`` and ``hb_gamma_hash.v``),
 ``hb_emem`` (``hb_emem*.v``), ``hb_relay`` (``hb_relay*.v``) and lib
-(``rtl/lib``). ``hb_eng.v`` and ``hb_top.v`` are reported as units of their
-own. The report fails on an RTL file that belongs to none.
+(``rtl/lib``). ``hb_eng.v`` and ``hb_top*.v`` (the top level and its shared
+SRAMs) are reported as units of their own. The report fails on an RTL file
+that belongs to none.
 
 Exclusions
 ~~~~~~~~~~
@@ -2167,6 +2200,12 @@ The harnesses assume the following.
   reset. Supporting invariants tie the tracked bit to the stage and to the
   pending write, so they name internal signals, and the induction closes at
   depth 2.
+* ``hb_csr`` is proved whole, with its AXI4-Lite port and every other input
+  free. The property is one the context manager relies on: a stream's
+  disable pulse comes only in a cycle in which the stream reads disabled,
+  because both registers change in the edge of the accepted write. A save
+  stops on either term, so the pulse term never decides the stop alone, and
+  the proof stands for mutant m48 in the mutant table (see Mutants).
 * ``hb_sched_select`` follows the rules in ``dv/formal/hb_sched_rules.svh``,
   a file of its own so that it can follow a change of M: Dispatch. Classes
   are 0 to 2 (2 urgent, 1 eligible, 0 any other), and a stream has a debt
@@ -2178,6 +2217,10 @@ shared machine at a load average of about 15, so they are upper bounds. The
 ``hb_ctab_read`` rows were added later and come from
 ``dv/formal/run_formal.py --only ctab_read --jobs 2`` alone, at a load
 average of about 25. The whole ``make formal`` has not been run again.
+The ``hb_csr`` proof came later, and its times and its random run are from
+``dv/formal/run_formal.py --only csr_enable`` and ``--only hb_csr_enable``
+with one job at a load average of about 20. The other proofs were not run
+again then.
 
 .. list-table::
    :header-rows: 1
@@ -2265,6 +2308,16 @@ average of about 25. The whole ``make formal`` has not been run again.
      - k-induction, 6
      - smtbmc yices
      - proved, 15 s (run alone)
+   * - ``hb_csr``
+     - No stream's disable pulse while the stream reads enabled.
+     - unbounded
+     - abc pdr
+     - proved, 7 s
+   * - ``hb_csr``
+     - Cover: a disable pulse, for each of the sixteen streams.
+     - 12 cycles
+     - smtbmc yices
+     - all reached, 24 s
 
 The random runs in the same ``make formal`` all passed.
 
@@ -2310,6 +2363,11 @@ The random runs in the same ``make formal`` all passed.
        cycles with random owner flags, a wrong epoch in one read of 20, and
        class changes, 100,000 cycles.
      - 8,352 bank writes, 68,855 reads, 1,037 tracked bits checked
+   * - ``hb_csr_enable_fv_tb``
+     - Writes of 0 or 1 to the enable register of a random stream, now and
+       then to another register of it, with refusals from random active
+       streams and class commits, 100,000 cycles.
+     - 16,746 writes, 3,518 enables, 3,510 disables
 
 Mutants
 -------
@@ -2388,7 +2446,11 @@ most two surviving mutants may be waived, each with its reason in the
 proof that it is equivalent. Such a row names the module for eqy
 (``eqy hb_emem_rdnet: <reason>``), and ``make mutants`` then reruns the
 proof, the tree against the mutant copy with one partition per module,
-instead of the test.
+instead of the test. eqy compares a module with its inputs free, so it
+cannot show a fault that only the unit driving those inputs hides. Such a
+row names a proof of ``dv/formal`` instead (``sby csr_enable: <reason>``),
+which shows on the tree that the inputs telling the fault apart never
+occur, and ``make mutants`` reruns that proof.
 
 ``make mutants`` copies ``rtl``, the testbench folders and the Makefile
 for each row, applies the row's change to its line and builds the
@@ -2411,7 +2473,8 @@ they do not wait for the top level. The test runs with the same seed as in
    * - survived
      - Every verdict of the test passed.
    * - equivalent
-     - eqy proved the mutant equivalent to the tree.
+     - eqy proved the mutant equivalent to the tree, or the row's proof of
+       ``dv/formal`` passed.
    * - no build, line gone
      - The row has to leave the table.
    * - time-out, error
@@ -2488,9 +2551,13 @@ on a loaded machine:
      - survived ``top_one_stream_144``, killed by ``top_guard_waiting`` (two frames missing)
    * - m45
      - ctx
-     - port arbiter always offers a request
-     - ``top_four_loads``
-     - survived ``top_one_stream_144`` and ``top_four_loads``, listed as a known issue
+     - the syndrome port's first client (the ring reads of a commit without
+       an engine) is granted only beside a load's request
+     - ``top_guard_waiting``
+     - survived ``top_one_stream_144`` and ``top_four_loads``, which run no
+       such commit, killed by ``top_guard_waiting`` (the context checker's
+       engine-less commit bound, since the fold's reads wait with no load
+       beside them)
    * - m46
      - sched
      - truncation offer leads to an unused head state
@@ -2505,7 +2572,9 @@ on a loaded machine:
      - ctx
      - a save ignores the disable pulse
      - ``top_disable_in_save``
-     - survived, listed as a known issue
+     - survived, equivalent by the ``csr_enable`` proof (see Formal proofs):
+       the register file clears a stream's enable in the edge that raises
+       its disable pulse, so the pulse never decides the stop alone
    * - m49
      - sched
      - over-share streams in the within-share class
@@ -2516,6 +2585,16 @@ on a loaded machine:
      - stop pick never finds a candidate
      - ``top_stop_lands_first``
      - killed, one decision differs from the rules
+
+m45 and m48 were run again alone afterwards
+(``dv/mutants/run_mutants.py --all --only m45,m48``), and the table above
+gives those verdicts. m45 had been described as an arbiter that offers a
+request every cycle, but the faulty line is the grant of the first client,
+the ring reads of a commit without an engine, which the fault leaves
+waiting until a load also asks. ``top_guard_waiting`` commits a window that
+never ran while all four engines run, so its reads wait and the context
+checker's bound of 59 cycles for the fold fails. The fault makes no read
+for a client that did not ask, so no check of that kind was added for it.
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is

@@ -59,8 +59,10 @@ rtl/top/hb_sched_engine.v
 rtl/top/hb_sched_guard.v
 rtl/top/hb_sched_lane.v
 rtl/top/hb_sched_linger.v
+rtl/top/hb_sched_offer.v
 rtl/top/hb_sched_rank.v
 rtl/top/hb_sched_select.v
 rtl/top/hb_sched_stop.v
 rtl/top/hb_sched_stream.v
 rtl/top/hb_top.v
+rtl/top/hb_top_mem.v

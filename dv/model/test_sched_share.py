@@ -595,6 +595,11 @@ class GuardConstants(unittest.TestCase):
         with self.assertRaisesRegex(RuntimeError, "HB_SCHED_STOP_GUARD = 380, derived 424"):
             sm.guard_defs(path)
 
+    def test_soft_restore_bound_is_carried_through(self):
+        path = self.write_defs({"HB_CTX_SOFT_RESTORE_BOUND": 300})
+        with self.assertRaisesRegex(RuntimeError, "HB_SCHED_RESUME_CUT = 359, derived 412"):
+            sm.guard_defs(path)
+
     def test_missing_constant_is_refused(self):
         text = sm.DEFS_PATH.read_text().replace("HB_SCHED_COMMIT_COST", "HB_SCHED_GONE")
         handle = tempfile.NamedTemporaryFile("w", suffix=".vh", delete=False)
@@ -657,6 +662,24 @@ class TruncationPoints(unittest.TestCase):
         self.assertEqual(ref.rank(3), 3)
         ref.streams[2].halted = True
         self.assertEqual(ref.rank(3), 2)
+
+    def test_dispatch_limit_takes_the_rank_three_cycles_late(self):
+        ref = self.ref
+        for s in range(7):
+            waiting(ref, s, 20000 + s)
+        later = ref.head(6)
+        later.dispatched = True
+        later.state = sm.PREEMPTED
+        ref.note_ranks(100)
+        # rank 6: the lane point comes first, 136 + 6 x 66 before the deadline
+        self.assertEqual(ref.dispatch_limit(6, 20000 - 600), 20006 - 532 - 1)
+        # stream 0's head leaves the lane, and the limit follows three cycles later
+        ref.disable(0)
+        ref.note_ranks(20000 - 600)
+        self.assertEqual(ref.rank(6), 5)
+        self.assertEqual(ref.dispatch_limit(6, 20000 - 598), 20006 - 532 - 1)
+        self.assertEqual(ref.dispatch_limit(6, 20000 - 597), 20006 - 521)
+        self.assertEqual(ref.next_threshold(20000 - 600), 20000 - 597)
 
     def test_loading_window_is_aborted(self):
         ref = self.ref
@@ -933,6 +956,27 @@ class GuardReplay(unittest.TestCase):
         out = replay_lines(sim.trace)
         self.assertEqual(out.violations, [])
         self.assertEqual((out.load_aborts, out.truncations["waiting"]), (1, 1))
+
+    def test_lane_wait_starts_afresh_when_the_point_moves_later(self):
+        # Stream 1 is due on the lane at rank 1 while the lane is busy. Stream 0
+        # is then disabled, so its point moves 66 cycles later, and the lane
+        # takes it one cycle after that point.
+        def lane_trace(offer):
+            lines = []
+            for s in (0, 1):
+                lines += [f"0 CFG_EN {s} 1", f"0 CFG_WEIGHT {s} 1", f"0 CFG_CAP {s} 200",
+                          f"0 CFG_PERIOD {s} 100", f"0 ENABLE {s}"]
+            return lines + ["0 DISP_READY 0", "0 TRUNC_READY 0", "10 WIN 0 0 0 0",
+                            "12 WIN 1 0 0 0", "215 DISABLE 0", "216 TRUNC_READY 1",
+                            f"{offer} TRUNC_OFFER 1 0 0", f"{offer} TRUNC 1 0 0",
+                            f"{offer + 1} TRUNC_READY 0"]
+
+        out = replay_lines(lane_trace(277))
+        self.assertEqual(out.violations, [])
+        self.assertEqual(out.truncations["waiting"], 1)
+        # ten cycles after the new point is too late
+        found = replay_lines(lane_trace(286)).violations
+        self.assertTrue(any("cycle 276: stream 1 window 0 (waiting)" in v for v in found), found)
 
     def test_missing_load_abort_is_caught(self):
         lines = [line for line in self.abort.trace

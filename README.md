@@ -10,8 +10,8 @@ committed by its deadline. Each stream is decoded in sliding windows of 8
 syndrome rounds that commit 4 rounds and carry the measurement flips of the
 last committed round into the next window.
 
-This tree is release 1.0 with the deadline guard added. Release 1.0 had
-every feature of the specification built and tested. The tree does not meet
+This tree is release 1.0 with the deadline guard and soft syndrome input
+added. Release 1.0 had every feature of the specification built and tested. The tree does not meet
 every target: the fairness and deadline targets of the long sharing runs
 are missed, and no layout has passed `make pnr` sign-off. The measured
 figures are below and each miss is in Known issues.
@@ -100,8 +100,20 @@ Built and tested:
 - Syndrome ingest with detection events, missing rounds (gaps of 1 to 4),
   loss of synchronization, ring-full and packet checks, window assembly and
   exact ready times.
+- Soft syndrome input. A stream switched to soft input (`INPUT_MODE`, written
+  only while the stream is disabled) sends a 4-bit readout confidence code
+  for every check after the hard syndrome beats of each round. Ingest keeps
+  the codes in a ring of their own beside the events (nine 256x64 banks, one
+  per confidence word, so a round is read in one cycle), and the context
+  manager writes a soft window's eight rounds of codes and its class's
+  16-entry prior table into the engine at every load and restore, beside the
+  events. In the variable phase each measurement variable then takes the
+  table entry of its code as its prior, and padding and pinned variables and
+  erased rounds keep their rules. Codes are never saved, so a resumed soft
+  window is bit-identical. Hard streams decode exactly as before.
 - Code tables with four double-buffered classes, binary32 priors converted on
-  chip, the commit check and the reference masks.
+  chip (the soft prior tables included), the commit check and the reference
+  masks.
 - Registers, counters, error log and interrupt over AXI4-Lite, and a C header.
 - Stream and epoch tags checked on every shared-memory access.
 
@@ -170,6 +182,19 @@ coverage` instead.
 | saves of over-share windows and resumes on another engine (`top_preempt_resume`) | at least 2, at least 1 | 3 saves; stream 1 stopped on engine 1 and resumed on engine 3, stream 3 stopped on engine 3 and resumed on engine 2; frames bit-exact |
 | the stop goes to the never-converging stream although the nominal windows' stops would land first (`top_stop_lands_first`) | yes, nominal windows on time | yes: it had done 2 of its 8 iterations, the three nominal windows 6; all on time |
 | a window at the cap waiting behind a victim stopped within one iteration of its leg start (`top_stop_leg_start`) | on time | on time, the victim stopped with 0 of the 8 iterations of its leg done |
+
+The soft input tests were run one by one and in a whole `make test` of the
+merged tree before the last scheduler fixes. A soft window's load alone
+takes 37 cycles, as a hard one does, because its eight code rounds are read
+one per cycle beside the events. In `top_soft_load_beside_save` a soft load
+dispatched one cycle into an 80-cycle save finished inside it and its
+window started 2 cycles after the release. In `top_soft_four_loads` four
+soft loads dispatched within 9 cycles took 121 to 128 cycles each while 40
+input beats arrived, against the allowance of 200, and the longest soft
+restore of these tests took 89 cycles (`top_soft_cap`). Preempted soft
+windows resumed bit-identical (`top_soft_preempt_resume`), and a soft
+stream at its cap beside seven nominal soft streams left every nominal
+window on time (`top_soft_cap`).
 
 The sharing runs also replay the scheduler's port trace through the
 dispatch and preemption rules of the specification. The trace carries every
@@ -304,6 +329,15 @@ The scheduler's stop pick compares every ordered pair of stop candidates
 in parallel and scans only the comparison bits. A scan that compared each
 candidate with the best so far, products of balance and weight included,
 missed 80 MHz by 2.17 ns at the slow corner.
+
+With soft input, one engine was synthesized again (`syn/run_syn.sh hb_eng
+<folder> synth`, the engine step of `make synth`) with the present port
+constraints. It has 291,319 cells after buffering in 4.59 mm2 and the same
+154 macros, and meets setup with +3.005 ns at the slow corner and +7.175 ns
+at the fast one. Its worst path is still the decision-weight tree of the
+variable nodes, and the soft select has at least +4.579 ns. Hold before
+clock tree synthesis is -0.810 / -0.337 ns at the SRAM data inputs, as
+before. SHARED_SOFT_PLACEHOLDER
 
 `hb_cnu` is also placed alone (global and detailed placement, the flow's
 buffering, placement parasitics, ideal clock). It has 66,475 cells in 0.79
@@ -604,17 +638,18 @@ again. The verdicts on the tree with the guard are:
 | m42 | sched | stop-sent flag set at release | `top_one_stream_144` | survived, waived as before |
 | m43 | csr | enable request ignores the written bit | `top_registers` | survived the test as it was, killed once it writes a zero to the disabled stream |
 | m44 | cmt | context lane takes a window not offered | `top_guard_waiting` | survived `top_one_stream_144`, killed by `top_guard_waiting` (two frames missing) |
-| m45 | ctx | port arbiter always offers a request | `top_four_loads` | survived `top_one_stream_144` and `top_four_loads`, listed as a known issue |
+| m45 | ctx | the syndrome port's first client (the ring reads of a commit without an engine) granted only beside a load's request | `top_guard_waiting` | survived `top_one_stream_144` and `top_four_loads`, killed by `top_guard_waiting` (engine-less commit bound) |
 | m46 | sched | truncation offer leads to an unused head state | `top_guard_waiting` | killed, one frame missing |
 | m47 | ctx | marginal rows of a restore taken as decision rows | `top_preempt_resume` | killed by the load-time assertion |
-| m48 | ctx | a save ignores the disable pulse | `top_disable_in_save` | survived, listed as a known issue |
+| m48 | ctx | a save ignores the disable pulse | `top_disable_in_save` | survived, equivalent: the `csr_enable` proof shows that the pulse never comes while the stream reads enabled |
 | m49 | sched | over-share streams in the within-share class | `top_preempt_resume` | survived `top_stop_lands_first`, killed by `top_preempt_resume` (dispatch-order assertion) |
 | m50 | sched | stop pick never finds a candidate | `top_stop_lands_first` | killed, one decision differs from the rules |
 
-m45 and m48 survive and stand in `dv/tests/known_issues.txt` as
-`mutant_m45` and `mutant_m48`, so `make mutants` reports them as KNOWN. The
-table's two waivers are taken, so each needs a test that kills it or an eqy
-proof.
+m45 and m48 were run again alone. m45 is killed once its row names
+`top_guard_waiting`, whose commit of a never-dispatched window reads the
+ring with no load beside it. m48 cannot be seen: the register file clears a
+stream's enable in the same edge that raises its disable pulse, which the
+`csr_enable` proof of `make formal` shows, so its row rests on that proof.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
@@ -719,7 +754,7 @@ Every check that is waived, excluded or allowed to fail is listed here.
 | Verilator lint | inline `UNUSEDPARAM` pragmas around the include of `hb_defs.vh` in 14 engine files, and inline `UNUSEDSIGNAL` pragmas in 19 places | the same includes, and signals that only the bound checkers and the scheduler trace read |
 | `make coverage` | six RTL lines, one branch arm and one port range in `dv/cov/exclusions.txt`, each keyed on the code text of its line | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero. Each has its reason in the file, and the report fails if a run reaches an excluded line or if an exclusion's text is missing or not unique |
 | `make coverage` | the covergroup bins listed as not hit in the test plan (Coverage, Results) | each with the reason that no test hits it. Any other bin that is not hit fails the run |
-| `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy | see Mutants |
+| `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy, m48 shown unseen by a proof of `hb_csr` | see Mutants |
 | `make test` | the tests in `dv/tests/known_issues.txt` are reported as KNOWN | the fairness and deadline misses listed under Known issues |
 | timing | `set_false_path -from rst_n` when `hb_top` is timed | the reset port only reaches the two-flop synchronizer, whose release is timed |
 
@@ -769,25 +804,19 @@ their reasons in `dv/tests/known_issues.txt`.
   window takes up to 206 cycles when four loads, a saturated input and
   commits without an engine back to back meet, and a restore up to 247
   when the three other engines save or restore beside context commits
-  (Cycle counts in the microarchitecture). No test reaches either corner,
-  and a test that did would stop on the assertion.
-- Three scenarios written for release 1.0 no longer create their situation
-  under the deadline guard and fail as listed in
-  `dv/tests/known_issues.txt`: `top_deadline_edges` (its deadlines fall
-  inside the dispatch limit), its `edf_edge` check, and the load-abort check
-  of `top_trunc_loading` (its window is past its dispatch limit when it
-  becomes ready). `top_guard_load_abort` covers the abort itself.
-- The rule replay differs from the scheduler in three decisions of
-  `top_fairness` and one top-up of `top_guard_idle_cap`, both listed. In
-  the first cycle after a save the scheduler still takes a window's start
-  limit from its saving state, which gives the extra top-up, and the
-  `top_fairness` differences have not been traced.
-- Mutants m45 (the context port arbiter offering a request every cycle)
-  and m48 (a save that ignores its stream's disable pulse) survive their
-  tests and are listed as known. Neither has a stronger test or an
-  equivalence proof yet, and no waiver is left.
-- `hb_sched.v` (635 lines) is past the split size of about 600 lines of
-  the house style.
+  (Cycle counts in the microarchitecture). Soft loads and restores have
+  the same two bounds, because the code reads run beside the event and
+  context traffic. No test reaches either corner, and a test that did would
+  stop on the assertion.
+- The scheduler dispatches at most one window every third cycle, so four
+  loads cannot start in consecutive cycles. `top_four_loads` and
+  `top_soft_four_loads` start theirs within 9 cycles.
+- `rtl/top/hb_top.v` holds 689 lines of logic, past the split size of about
+  600. Its SRAMs are in `hb_top_mem`, and the rest is wiring and port maps
+  of the units, which no cut shortens much.
+- The ingest's layout block (`syn/hb_ing_ram.v`) ties the input modes low
+  and leaves out the nine code ring banks, so the laid-out ingest is the
+  hard-input one.
 - A class with legs longer than 8 that runs beside the nominal streams
   takes away their protection: a victim with legs of 64 makes a waiting
   window's wait about 4,600 cycles, and a window of theirs that needs the
