@@ -1892,18 +1892,18 @@ and nothing but the tests named there is meant to reach them.
 Results
 ~~~~~~~
 
-The figures below are those of the last full run, made before
-``make coverage`` became CI's test step, while the coverage builds still
-counted the testbench's own lines (which the report never read). A full run
-of the present flow on release 1.0 had not finished when this section was
-written, so the figures do not yet include the five newest top-level tests
-or the re-timed ``top_four_finish``.
-
-``make coverage JOBS=3`` on the tree just before the stop pick of
-``hb_sched.v`` was restructured for timing merged 72 runs (every engine and
-top-level scenario of ``make test``, the two reset runs and the short
-accuracy run). Every test passed or failed only as a listed known issue, and
-every unit met the goal.
+The figures below come from ``make coverage JOBS=4`` on the tree with the
+soft syndrome input, run on the shared 8-core machine beside other builds
+and three layout runs. It took about 40 minutes of wall clock, both
+coverage builds included, and merged 108 simulator runs. Every test passed
+or failed as a test listed in ``dv/tests/known_issues.txt``, except
+``top_soft_packets``, whose vector generation stopped with "a soft window
+needs sixteen soft priors" because its classes gave no soft table. The
+generator was changed afterwards to give such a class the soft table's
+reset value, and the run was not repeated, so that scenario is not in the
+figures. The tree of the run also lacked the later fix of ``hb_ctx_codes.v``
+for a soft load aborted by a disable. Every unit met the floor and the
+goal.
 
 .. list-table::
    :header-rows: 1
@@ -1914,34 +1914,34 @@ every unit met the goal.
      - Branch arms
      - Branch arms (%)
    * - ``hb_ing``
-     - 243 of 243
+     - 301 of 301
      - 100.0%
-     - 110 of 111
-     - 99.1%
-   * - ``hb_ctab``
-     - 413 of 416
+     - 133 of 134
      - 99.3%
-     - 158 of 160
-     - 98.8%
+   * - ``hb_ctab``
+     - 446 of 449
+     - 99.3%
+     - 173 of 175
+     - 98.9%
    * - ``hb_sched``
-     - 428 of 444
-     - 96.4%
-     - 170 of 178
-     - 95.5%
-   * - ``hb_ctx``
-     - 709 of 721
+     - 586 of 596
      - 98.3%
-     - 316 of 325
-     - 97.2%
+     - 224 of 229
+     - 97.8%
+   * - ``hb_ctx``
+     - 762 of 772
+     - 98.7%
+     - 349 of 356
+     - 98.0%
    * - ``hb_cmt``
      - 322 of 324
      - 99.4%
      - 145 of 146
      - 99.3%
    * - ``hb_csr``
-     - 305 of 305
+     - 311 of 311
      - 100.0%
-     - 158 of 159
+     - 163 of 164
      - 99.4%
    * - ``hb_cnu``
      - 76 of 76
@@ -1949,59 +1949,9 @@ every unit met the goal.
      - 52 of 52
      - 100.0%
    * - ``hb_vnu``
-     - 162 of 162
+     - 177 of 177
      - 100.0%
-     - 96 of 96
-     - 100.0%
-   * - ``hb_emem``
-     - 288 of 288
-     - 100.0%
-     - 102 of 102
-     - 100.0%
-   * - ``hb_relay``
-     - 349 of 349
-     - 100.0%
-     - 145 of 145
-     - 100.0%
-   * - ``lib``
-     - 30 of 30
-     - 100.0%
-     - 21 of 21
-     - 100.0%
-   * - ``hb_eng``
-     - 35 of 35
-     - 100.0%
-     - 13 of 13
-     - 100.0%
-   * - ``hb_top``
-     - 7 of 7
-     - 100.0%
-     - 4 of 4
-     - 100.0%
-
-That run still counted the engine units in both builds. Now that the
-engine testbench is their only measure, we built the engine coverage build
-of release 1.0 and ran the 74 engine cases (16 simulator runs) and the short
-accuracy run on it. Every run passed, and the engine units gave these
-figures on their own:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Lines (%)
-     - Branch arms
-     - Branch arms (%)
-   * - ``hb_cnu``
-     - 76 of 76
-     - 100.0%
-     - 52 of 52
-     - 100.0%
-   * - ``hb_vnu``
-     - 162 of 162
-     - 100.0%
-     - 96 of 96
+     - 106 of 106
      - 100.0%
    * - ``hb_emem``
      - 288 of 288
@@ -2013,28 +1963,38 @@ figures on their own:
      - 98.9%
      - 144 of 146
      - 98.6%
-   * - ``hb_eng``
-     - 35 of 35
+   * - ``lib``
+     - 30 of 30
      - 100.0%
-     - 13 of 13
+     - 21 of 21
+     - 100.0%
+   * - ``hb_eng``
+     - 47 of 47
+     - 100.0%
+     - 16 of 16
+     - 100.0%
+   * - ``hb_top``
+     - 7 of 7
+     - 100.0%
+     - 4 of 4
      - 100.0%
 
 The four lines of ``hb_relay`` that the engine testbench misses are listed
-below. The full run reached them from top-level tests, which no longer
-count for the engine units.
+below. The engine testbench alone measures ``hb_relay``.
 
-Port toggles reached 524 of 530 points of ``hb_top`` and 3,727 of 3,762 of
+Port toggles reached 524 of 530 points of ``hb_top`` and 3,729 of 3,762 of
 ``hb_eng``. The bits that never rose or never fell are bits that the
 traffic does not move in that direction: the two low address bits of both
 AXI4-Lite channels (every access is a whole word), bit 0 of ``BRESP`` and
 ``RRESP`` (the design answers OKAY or SLVERR), the reserved fields of
-``eng_win`` (bits 7 to 4, 47 to 43 and 55 to 51), ``eng_wr_addr[9]``,
-``eng_rd_addr[10:8]``, bits 63 to 48 of ``eng_rd_data``,
-``eng_wr_data[55]`` and ``eng_result[18]``.
+``eng_win`` (bits 7 to 4, 47 to 43, 51 and 55 to 53), ``eng_wr_addr[9]``,
+``eng_rd_addr[10:8]`` and bits 63 to 48 of ``eng_rd_data``.
 
-Lines that no test reached in the coverage step of ``bash .ci/run`` on the
-tree with the deadline guard, after exclusions, with their line numbers in
-that tree:
+Every line of the soft input (``hb_ing_code.v``, ``hb_ctx_codes.v``,
+``hb_vnu_soft.v``, ``hb_ctab_soft.v`` and the soft parts of ``hb_csr.v``,
+``hb_ing_parse.v`` and ``hb_ctx_ports.v``) was reached. The lines that no
+test reached, after exclusions, are listed below with their line numbers in
+the tree of that run.
 
 .. list-table::
    :header-rows: 1
@@ -2042,43 +2002,42 @@ that tree:
 
    * - Lines
      - Why no test reaches them
-   * - ``hb_relay_dec.v`` 195 and 196
+   * - ``hb_relay_dec.v`` 194 and 195
      - A read of the packed decision region (``HB_EA_PACKED``) through
        the engine's access port. No engine case makes one, and the engine
        testbench alone measures ``hb_relay``.
-   * - ``hb_relay_seq.v`` 515
+   * - ``hb_relay_seq.v`` 513 and 514
      - The integrity flag of the result, set by ``integrity_err``, which no
        engine case raises.
-   * - ``hb_ctab.v`` 451 to 453
+   * - ``hb_ctab.v`` 476 to 478
      - The SRAM read for a schedule word on the table read port. Since the
        engines cache the schedules, the context manager reads only class
-       words, which come from flops.
-   * - ``hb_ctx_save.v`` 172
+       and soft table words, which come from flops.
+   * - ``hb_ctx_save.v`` 170 and 171
      - A failed tag check on a context memory access during a save's copy.
        ``top_context_tag`` flips an owner record, but not while a save of
        that stream runs.
-   * - ``hb_ctx_trunc.v`` 354 to 358
+   * - ``hb_ctx_trunc.v`` 353 to 357
      - A failed check of a preempted window's saved record during its
        commit without an engine, and a disable during that record read. No
        test injects a tag fault or times a disable into those cycles.
-   * - ``hb_ctx_trunc.v`` 364 to 366
+   * - ``hb_ctx_trunc.v`` 363 to 365
      - A tag error on the ring read for a never-dispatched window's
        commit, which also needs an injected fault.
-   * - ``hb_cmt_ctxl.v`` 140
+   * - ``hb_cmt_ctxl.v`` 138 and 139
      - A drop from the context manager after the context lane has asked
        for its commit cycle. The drop follows a failed check of a word
        group, which no test injects at that point.
-   * - ``hb_sched_stream.v`` 196 to 199
+   * - ``hb_sched_stream.v`` 195 to 198
      - The engine already in DONE or STOPPED when the scheduler sees the end
        of its load. A window would have to end or be stopped within the
        cycle that the load is cleared in.
-   * - ``hb_sched_stream.v`` 416, 417, 419 and 426
+   * - ``hb_sched_stream.v`` 415 to 418, 424 and 425
      - The limits of the deficit and balance registers (2,047 and -2,048
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
 
-Of the 205 bins, 12 were never hit in the coverage step of ``bash .ci/run``
-on the tree with the deadline guard. The table below lists them with the
+Of the 232 bins, 13 were never hit. The table below lists them with the
 reason no test hits them, and ``make coverage`` holds every run to it (see
 Covergroups).
 
@@ -2095,12 +2054,17 @@ Covergroups).
        wait, so at most one output bank is full at a time.
    * - ``cg_cmt_finish.cp_engines.four``
      - Engines enter DONE in one cycle only when their windows are timed
-       for it. In the run on the tree with the deadline guard three engines
-       entered DONE in one cycle once, and four never did.
+       for it, and four never did.
    * - ``cg_cmt_lanes.x_lanes_output.five_x_flowing``
      - Five lanes read at once only when the context lane commits beside
        four engine lanes, and the one test that reaches it holds the output
        in those cycles.
+   * - ``cg_ctx_code.cp_response.tag_error``
+     - A code ring read fails its tag only when the slot is no longer
+       stored or the stream's epoch has changed, which a disable of a soft
+       stream while its load or restore reads codes, or an injected fault,
+       can cause. No test disables a soft stream in those cycles or injects
+       a fault into the code ring.
    * - ``cg_ing_error.cp_kind.sync_lost_stale``
      - ``top_packet_errors`` loses synchronization by a long gap and by a
        duplicate, and no test sends a stale round number.
@@ -2116,12 +2080,6 @@ Covergroups).
        ``cg_sched_stop.x_class_outcome.eligible_x_aborted``
      - No test aborts a window, by a disable or an integrity error, while
        a stop request to its engine is outstanding.
-
-These figures come from one ``bash .ci/run`` on a clean clone of the tree
-with the deadline guard, on the shared 8-core machine with ``JOBS=8`` at a
-load average of about 15, beside three layout runs. Its lint and coverage
-steps, both coverage builds included, took about 35 minutes of wall
-clock. The run was not repeated on two cores (see CI time in the README).
 
 Planned tests
 -------------

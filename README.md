@@ -372,35 +372,36 @@ gave 100% of lines and branch arms in `hb_cnu`, `hb_vnu`, `hb_emem` and
 the integrity flag, were reached only by top-level tests in the full run
 below (the test plan lists them).
 
-The figures below come from the coverage step of one `bash .ci/run` on a
-clean clone of the tree with the deadline guard, on the shared 8-core
-machine (`JOBS=8`, load average about 15, beside three layout runs). It
-merged 94 simulator runs. Every test passed or failed as a test listed in
-`dv/tests/known_issues.txt`, except `top_trunc_meets_end`, whose testbench
-expected no `DEADLINE` entry for windows truncated by their deadline; the
-testbench now expects one for every truncated window (see Known issues).
-Every unit meets the floor of 90% of lines and branch arms and the goal of
-95% of lines. Its lint and coverage steps took about 35 minutes of wall
-clock.
+The figures below come from `make coverage JOBS=4` on the tree with the
+soft syndrome input, on the shared 8-core machine beside other builds and
+three layout runs. It merged 108 simulator runs in about 40 minutes of wall
+clock, both coverage builds included. Every test passed or failed as a test
+listed in `dv/tests/known_issues.txt`, except `top_soft_packets`, whose
+vector generation stopped because its classes gave no soft table. Its
+generator was changed afterwards and the run was not repeated, so that
+scenario is missing from the figures, and the run's tree also lacked the
+later fix of `hb_ctx_codes.v` for an aborted soft load. Every unit meets the
+floor of 90% of lines and branch arms and the goal of 95% of lines, and
+every line of the soft input was reached.
 
 | Unit | Lines | Lines (%) | Branch arms | Branch arms (%) | Measured on |
 |---|---|---|---|---|---|
-| `hb_ing` | 243 of 243 | 100.0% | 110 of 111 | 99.1% | top level |
-| `hb_ctab` | 413 of 416 | 99.3% | 158 of 160 | 98.8% | top level |
+| `hb_ing` | 301 of 301 | 100.0% | 133 of 134 | 99.3% | top level |
+| `hb_ctab` | 446 of 449 | 99.3% | 173 of 175 | 98.9% | top level |
 | `hb_sched` | 586 of 596 | 98.3% | 224 of 229 | 97.8% | top level |
-| `hb_ctx` | 716 of 726 | 98.6% | 324 of 331 | 97.9% | top level |
+| `hb_ctx` | 762 of 772 | 98.7% | 349 of 356 | 98.0% | top level |
 | `hb_cmt` | 322 of 324 | 99.4% | 145 of 146 | 99.3% | top level |
-| `hb_csr` | 305 of 305 | 100.0% | 158 of 159 | 99.4% | top level |
+| `hb_csr` | 311 of 311 | 100.0% | 163 of 164 | 99.4% | top level |
 | `hb_cnu` | 76 of 76 | 100.0% | 52 of 52 | 100.0% | engine |
-| `hb_vnu` | 162 of 162 | 100.0% | 96 of 96 | 100.0% | engine |
+| `hb_vnu` | 177 of 177 | 100.0% | 106 of 106 | 100.0% | engine |
 | `hb_emem` | 288 of 288 | 100.0% | 102 of 102 | 100.0% | engine |
 | `hb_relay` | 345 of 349 | 98.9% | 144 of 146 | 98.6% | engine |
 | `lib` | 30 of 30 | 100.0% | 21 of 21 | 100.0% | both |
-| `hb_eng` | 35 of 35 | 100.0% | 13 of 13 | 100.0% | engine |
+| `hb_eng` | 47 of 47 | 100.0% | 16 of 16 | 100.0% | engine |
 | `hb_top` | 7 of 7 | 100.0% | 4 of 4 | 100.0% | top level |
 
-Port toggles reached 524 of 530 points of `hb_top` and 3,727 of 3,762 of
-`hb_eng`, and 193 of the 205 covergroup bins were hit. The test plan lists
+Port toggles reached 524 of 530 points of `hb_top` and 3,729 of 3,762 of
+`hb_eng`, and 219 of the 232 covergroup bins were hit. The test plan lists
 the lines, port bits and bins that no test reached, with the reasons.
 
 ### Layout
