@@ -1901,7 +1901,8 @@ or failed as a test listed in ``dv/tests/known_issues.txt``, except
 needs sixteen soft priors" because its classes gave no soft table. The
 generator was changed afterwards to give such a class the soft table's
 reset value, and the run was not repeated, so that scenario is not in the
-figures. The tree of the run also lacked the later fix of ``hb_ctx_codes.v``
+figures. Run alone afterwards on the coverage builds of the present tree,
+it passed and hit both bins of ``cg_ing_mode_length``. The tree of the run also lacked the later fix of ``hb_ctx_codes.v``
 for a soft load aborted by a disable. Every unit met the floor and the
 goal.
 

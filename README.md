@@ -379,7 +379,8 @@ clock, both coverage builds included. Every test passed or failed as a test
 listed in `dv/tests/known_issues.txt`, except `top_soft_packets`, whose
 vector generation stopped because its classes gave no soft table. Its
 generator was changed afterwards and the run was not repeated, so that
-scenario is missing from the figures, and the run's tree also lacked the
+scenario is missing from the figures (run alone afterwards on the coverage
+builds of the present tree, it passed), and the run's tree also lacked the
 later fix of `hb_ctx_codes.v` for an aborted soft load. Every unit meets the
 floor of 90% of lines and branch arms and the goal of 95% of lines, and
 every line of the soft input was reached.
