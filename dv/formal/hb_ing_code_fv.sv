@@ -213,7 +213,7 @@ module hb_ing_code_fv (
     end
   end
 
-  // Helper invariants for the induction: the stage and the tracked bank bit
+  // Supporting invariants for the induction: the stage and the tracked bank bit
   // agree with the input's bit, with a write of the tracked slot on its way
   // carrying it too.
   logic pending_s2;
