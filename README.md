@@ -172,7 +172,7 @@ coverage` instead.
 | cycles from an engine's done to its window's commit (`top_four_finish`, four engines done in one cycle) | at most 64 | longest 46, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
-| late windows of the 15 nominal streams over 2,000 windows while stream 0 runs at its cap (`make perf-overload`) | none | missed: 5 of 1,875, 73 to 133 cycles late; stream 0's ring at most 12 rounds |
+| nominal windows truncated or late over 2,000 windows while stream 0 runs at its cap (`make perf-overload`, on this tree) | none | missed: 5 of 1,875 truncated (164 to 199 iterations), none late; stream 0's ring at most 11 rounds |
 | share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`) | within 3% | missed: worst -38.9% at weight 1, +14.6% at weight 2, +8.3% at weight 4, -6.6% at weight 8; whole run within 3% for every stream; no heavier weight served less |
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +16.7% (+0.28 points) at weight 1, -15.0% (-0.50 points) at weight 2, +5.7% (+0.38 points) at weight 4; met at weight 8, -2.7% (-0.36 points) |
 | each stream's share over the whole of `top_fairness` | within 3% | 15 of 16; stream 0 (weight 1) +5.3%, one leg over its 187 due iterations |
@@ -201,15 +201,15 @@ dispatch and preemption rules of the specification. The trace carries every
 stream's deficit and balance at every dispatch, stop request and top-up,
 and the replay compares them with its own.
 
-`make perf-overload` ran on the release RTL. Over 2,000 windows, 5 of the
-1,875 windows of the 15 nominal streams were committed 73 to 133 cycles
-after their deadline, so the deadline target is missed. Each was first
-offered an engine 750 to 3,418 cycles after it was ready, behind the
-other windows of its burst, because all sixteen streams run in one phase,
-and four of them needed the cap of 200. Stream 0's ring stayed within 12
-rounds, the rule replay agreed with all 2,196 dispatches, 211 stop requests
-and 10,205 top-ups and with the deficits and balances at 25,212 points, and
-no engine sat idle beside a dispatchable window past the decision latency.
+`make perf-overload` ran again on this tree. Over 2,000 windows, 5 of the
+1,875 windows of the 15 nominal streams were truncated by the deadline
+guard and none was committed late (see Known issues), where the release
+RTL had committed 5 of them 73 to 133 cycles late. Stream 0 was late in
+none of its 125 windows and its ring stayed within 11 rounds, the rule
+replay agreed with all 2,210 dispatches, 229 stop requests and 10,113
+top-ups and with the deficits and balances at 25,100 points, the frames
+matched the model cut where they ended, and no engine sat idle beside a
+dispatchable window past the decision latency.
 `make perf-fairness` on the release RTL missed the fairness target at
 every weight over its 24 intervals: worst -38.9% (-0.65 points) at weight
 1, +14.6% (+0.49 points) at weight 2, +8.3% (+0.55 points) at weight 4 and
@@ -807,15 +807,18 @@ their reasons in `dv/tests/known_issues.txt`.
   `dv/tests/known_issues.txt` with its figures.
 - The deadline target (no nominal window truncated or late over 2,000
   windows while one stream runs at its cap) is missed. `make perf-overload`
-  was not run again on this tree; on the release 1.0 RTL 5 of the 1,875
-  nominal windows were committed 73 to 133 cycles late. On the scheduler's
-  timing model of the run with the deadline guard, no frame is late and 4
-  of the 1,875 nominal windows are truncated (streams 5, 7, 13 and 14, at
-  199, 191, 174 and 168 of 200 iterations). The same four are truncated
-  when the overloaded stream's windows end at once, so the overloaded
-  stream adds no miss, and all four wait behind the other windows of a
-  burst of sixteen streams in one phase, which no scheduler rule can
-  protect (Isolation in the microarchitecture).
+  on this tree truncates 5 of the 1,875 nominal windows and commits none
+  late: stream 4 window 88 at 199 of 200 iterations, 5/37 at 196, 7/71 at
+  189, 13/102 at 170 and 14/56 at 164, each committed 38 to 88 cycles
+  before its deadline. Each was first offered an engine 709 to 3,422 cycles
+  after it was ready, behind the other windows of a burst of sixteen
+  streams in one phase, which no scheduler rule protects (Isolation in the
+  microarchitecture). On the scheduler's timing model the same run
+  truncates four of them (not stream 4's) and truncates the same four when
+  the overloaded stream's windows end at once, so the model shows the
+  overloaded stream adding no miss. The RTL run has no such comparison run,
+  so whether stream 4's fifth truncation comes from the overloaded stream
+  is not known.
 - The isolation arithmetic of the deadline guard closes only for a
   victim's save of up to 182 cycles (Isolation in the microarchitecture).
   At the save's proven bound under contention it does not close, and a
