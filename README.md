@@ -201,7 +201,8 @@ dispatch and preemption rules of the specification. The trace carries every
 stream's deficit and balance at every dispatch, stop request and top-up,
 and the replay compares them with its own.
 
-`make perf-overload` ran again on this tree. Over 2,000 windows, 5 of the
+`make perf-overload` ran again on this tree, before the top level's SRAMs
+moved into a module of their own (a change of hierarchy only). Over 2,000 windows, 5 of the
 1,875 windows of the 15 nominal streams were truncated by the deadline
 guard and none was committed late (see Known issues), where the release
 RTL had committed 5 of them 73 to 133 cycles late. Stream 0 was late in
