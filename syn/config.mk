@@ -66,7 +66,14 @@ export ADDITIONAL_FAST_LIBS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/
 
 # timing corners
 export CORNERS = slow fast
-export HOLD_SLACK_MARGIN = 0.2
+# The ingest's ring macro data input lost about 0.21 ns of hold slack between
+# the global route view and the routed, extracted one, so the ingest repairs
+# hold with a wider margin.
+ifeq ($(DESIGN_NAME),hb_ing_ram)
+  export HOLD_SLACK_MARGIN = 0.4
+else
+  export HOLD_SLACK_MARGIN = 0.2
+endif
 
 # The platform's track script puts the Metal2 and Metal4 tracks at 0.42 um and
 # the Metal3 and Metal5 tracks at 0.48 um, the other way round from the
