@@ -373,25 +373,21 @@ gave 100% of lines and branch arms in `hb_cnu`, `hb_vnu`, `hb_emem` and
 the integrity flag, were reached only by top-level tests in the full run
 below (the test plan lists them).
 
-The figures below come from `make coverage JOBS=4` on the tree with the
-soft syndrome input, on the shared 8-core machine beside other builds and
-three layout runs. It merged 108 simulator runs in about 40 minutes of wall
-clock, both coverage builds included. Every test passed or failed as a test
-listed in `dv/tests/known_issues.txt`, except `top_soft_packets`, whose
-vector generation stopped because its classes gave no soft table. Its
-generator was changed afterwards and the run was not repeated, so that
-scenario is missing from the figures (run alone afterwards on the coverage
-builds of the present tree, it passed), and the run's tree also lacked the
-later fix of `hb_ctx_codes.v` for an aborted soft load. Every unit meets the
-floor of 90% of lines and branch arms and the goal of 95% of lines, and
-every line of the soft input was reached.
+The figures below come from the coverage step of one `bash .ci/run` on a
+clean clone of this tree (without this README's last edits), on the shared
+8-core machine beside two layout runs and the long sharing runs. It merged
+109 simulator runs, and 333 tests passed, none failed and 2 failed as
+listed in `dv/tests/known_issues.txt` (`top_fairness_share` and
+`top_fairness_whole`). Every unit meets the floor of 90% of lines and
+branch arms and the goal of 95% of lines, and every line of the soft input
+was reached.
 
 | Unit | Lines | Lines (%) | Branch arms | Branch arms (%) | Measured on |
 |---|---|---|---|---|---|
 | `hb_ing` | 301 of 301 | 100.0% | 133 of 134 | 99.3% | top level |
 | `hb_ctab` | 446 of 449 | 99.3% | 173 of 175 | 98.9% | top level |
 | `hb_sched` | 586 of 596 | 98.3% | 224 of 229 | 97.8% | top level |
-| `hb_ctx` | 762 of 772 | 98.7% | 349 of 356 | 98.0% | top level |
+| `hb_ctx` | 766 of 776 | 98.7% | 351 of 358 | 98.0% | top level |
 | `hb_cmt` | 322 of 324 | 99.4% | 145 of 146 | 99.3% | top level |
 | `hb_csr` | 311 of 311 | 100.0% | 163 of 164 | 99.4% | top level |
 | `hb_cnu` | 76 of 76 | 100.0% | 52 of 52 | 100.0% | engine |
