@@ -173,7 +173,7 @@ coverage` instead.
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
 | nominal windows truncated or late over 2,000 windows while stream 0 runs at its cap (`make perf-overload`, on this tree) | none | missed: 5 of 1,875 truncated (164 to 199 iterations), none late; stream 0's ring at most 11 rounds |
-| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`) | within 3% | missed: worst -38.9% at weight 1, +14.6% at weight 2, +8.3% at weight 4, -6.6% at weight 8; whole run within 3% for every stream; no heavier weight served less |
+| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`, on this tree) | within 3% | missed: worst +213.3% at weight 1, +187.2% at weight 2, +62.5% at weight 4, -61.6% at weight 8; 9 streams off by more than 3% over the whole run; a heavier weight served less 79 times |
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +16.7% (+0.28 points) at weight 1, -15.0% (-0.50 points) at weight 2, +5.7% (+0.38 points) at weight 4; met at weight 8, -2.7% (-0.36 points) |
 | each stream's share over the whole of `top_fairness` | within 3% | 15 of 16; stream 0 (weight 1) +5.3%, one leg over its 187 due iterations |
 | a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
@@ -212,18 +212,13 @@ top-ups and with the deficits and balances at 25,100 points, the frames
 matched the model cut where they ended, and no engine sat idle beside a
 dispatchable window past the decision latency.
 `make perf-fairness` on the release RTL missed the fairness target at
-every weight over its 24 intervals: worst -38.9% (-0.65 points) at weight
-1, +14.6% (+0.49 points) at weight 2, +8.3% (+0.55 points) at weight 4 and
--6.6% (-0.88 points) at weight 8, against floors from whole legs of 8 of
-about 1.9% to 4.6%, 1.9%, 1.3% and 0.8% at 3,671 to 3,770 iterations per
-interval. Every stream was within 3% of its share over the whole run (the
-largest deviation +0.6%), no heavier weight got fewer iterations than a
-lighter one in any interval, the engines ran 88.2% of the time and spent
-9.3% of their time on saves and restores, and the 2,000 frames matched the
-model. The rule replay agreed with all 5,178 dispatches, 4,894 stop
-requests and 778 top-ups and with the deficits and balances at 21,674
-points, and no engine sat idle beside a dispatchable window past the
-decision latency (12,105 engine cycles within it).
+every weight over its 24 intervals (worst -38.9%, +14.6%, +8.3% and -6.6%
+at weights 1, 2, 4 and 8), with every stream within 3% of its share over
+the whole run and no heavier weight served less. On this tree with the
+deadline guard it misses by far more (see Known issues), no engine sat idle
+beside a dispatchable window past the decision latency (5,028 engine
+cycles within it), every ring stayed within 12 rounds, and the frames and
+counters matched the model.
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
 the 144-qubit code at 0.5% data and measurement error, as 200 streams of 10
@@ -788,20 +783,21 @@ weakness that no committed test shows. The failing tests are listed with
 their reasons in `dv/tests/known_issues.txt`.
 
 - The fairness target (each stream within 3% of its own weighted share over
-  every 80,000 cycles at weights 1:2:4:8) is missed. `make perf-fairness`
-  was not run again on this tree; on the release 1.0 RTL it gave worst
-  deviations of -38.9%, +14.6%, +8.3% and -6.6% at weights 1, 2, 4 and 8.
-  On the scheduler's timing model (`dv/model/hb_fair_trace.py`) of the same
-  run with the deadline guard and the held-engine top-up, the worst
-  deviations are +24.9%, -18.0%, -22.0% and -4.4%, every stream is within
-  0.6% of its share over the whole run, and no heavier weight is served
-  less. The trace puts the misses beyond the whole-leg floor on two
-  mechanisms (Shares under saturation in the microarchitecture): legs held
-  over share while the waiting windows had no credit to ask for a stop,
-  which the held-engine top-up removes, and credit that piles up while a
-  stream's head cannot be dispatched around a burst of deadlines, which
-  the rules do not remove. `top_fairness` (three intervals) is listed in
-  `dv/tests/known_issues.txt` with its figures.
+  every 80,000 cycles at weights 1:2:4:8) is missed, and the deadline guard
+  has made the saturated run much worse than the release scheduler. `make
+  perf-fairness` on this tree (before the top level's SRAMs moved into a
+  module of their own) gives worst per-interval deviations of +213.3%,
+  +187.2%, +62.5% and -61.6% at weights 1, 2, 4 and 8, against -38.9%,
+  +14.6%, +8.3% and -6.6% on the release RTL. 9 of the 16 streams miss 3%
+  over the whole run (up to +12.3% and -11.9%), a heavier weight got fewer
+  iterations than a lighter one 79 times, and a weight-2 stream got none in
+  one interval. Of the 2,000 windows, all unconverged by design of the run,
+  500 were truncated on an engine, 1,029 committed from a context and 445
+  never dispatched. The rule replay differs in 5 of its decisions (four
+  commits without an engine and one resume), while the frames and counters
+  match. The cause has not been traced (see `dv/tests/known_issues.txt`,
+  `perf_fairness_*`). The short run `top_fairness` (three intervals) gives
+  -7.9%, +4.5%, +6.7% and -6.2%, and it is listed with its figures.
 - The deadline target (no nominal window truncated or late over 2,000
   windows while one stream runs at its cap) is missed. `make perf-overload`
   on this tree truncates 5 of the 1,875 nominal windows and commits none
