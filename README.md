@@ -686,71 +686,23 @@ plan lists each property with its depth, engine and time.
 
 ### CI time
 
-CI must finish within 100 minutes on a machine with two cores. The release
-run of `bash .ci/run`, on a clean clone pinned to two cores (`taskset -c
-6,7`) while layout runs kept the other six cores busy, passed in 4,463 s (74
-minutes, 186% of a core on average). Its test step was still `make test`.
-Lint and `make test` took 34 minutes, elaboration and `make formal` 5, and
-`make mutants` 36, of which the base copy took 9.
+CI must finish within 100 minutes on a machine with two cores. One `bash
+.ci/run` on a clean clone of this tree (before this README's last edits, a
+known-issues update and a fix of two line numbers in the mutant table), on
+the shared 8-core machine beside two layout runs, a synthesis run and the
+long sharing runs, took 35 minutes 26 seconds of wall clock and 131 CPU
+minutes (124 user, 7 system, 368% of a core on average), with an empty
+compiler cache. Lint, `make coverage` (109 simulator runs), elaboration,
+`make formal` and `make mutants` (48 rows run) all ran. Its one failure was
+a mutant row whose line number the merge of the soft input had left
+pointing at the wrong one of two identical lines (m16), and the table was
+corrected after it.
 
-One `bash .ci/run` on a clean clone of the tree with the deadline guard
-ran on the shared 8-core machine with `JOBS=8`, beside three layout runs,
-at a load average of about 15. It took 49 minutes 31 seconds of wall clock
-and 157 CPU minutes (149 user, 8 system): about 35 minutes for lint and
-`make coverage`, 2 for elaboration and `make formal` (14 of 14 harnesses in
-84 s) and the rest for `make mutants` (35 of 40 rows killed, 2 known
-survivors, m07 proved and m42 waived as before). Its verdicts are those of
-the Coverage section. The clone was taken before the last changes to the
-testbench's `DEADLINE` expectation, the known-issues list, the test plan and
-the README. The run was not repeated pinned to two cores, so the two-core
-figure is still an estimate. At the 186% of two cores that the release run
-used, 157 CPU minutes come to about 85 minutes, which agrees with the
-estimate from parts below and leaves about 15 minutes under the limit of
-100.
-
-The test step is now `make coverage`, and `bash .ci/run` has not been timed
-on two cores since. We estimate it from the CPU time of the parts that
-change, measured on the shared 8-core machine at a load average of 16 to
-33, with no compiler cache (as a clean clone starts). Builds ran with two or
-three jobs and the simulations alone. The engine coverage build of the
-present flow is the exception. It ran with a compiler cache that other
-builds share, and took as long as the earlier build without one. The first
-coverage column is the flow in which the top-level build also counted the
-engine units, and the second is the present flow, in which it leaves them
-to the engine build.
-
-| Part | Plain build (CPU s) | Coverage, engines counted in both builds (CPU s) | Coverage, engines counted on the engine build (CPU s) |
-|---|---|---|---|
-| build of the engine testbench | 149 | 254 | 258 |
-| build of the top-level testbench | 567 | 2,623 | 1,073 |
-| `eng_budget_cap200` on the engine testbench | 1.8 | 3.8 | 3.6 and 4.0 |
-| `top_four_engines` on the top-level testbench | 25.5 and 28.6, and 18.6 to 21.8 in four runs beside the present coverage build | 46.2 | 22.5 to 25.9 in four runs |
-| every engine case and the short accuracy run, with the model's vector generation and checks | | | 173 |
-| `make lint` | 60 | | |
-
-The engine build is the same in both coverage flows, so its two figures
-show the spread between runs. The top-level coverage build of the present
-flow generates 89 MB of C++ (118 MB when it counted the engines, 80 MB
-for the plain build). We ran `top_four_engines` on it and on a plain build
-of the same tree in turn, four times each, so that both saw the same load.
-The coverage build took 1.1 to 1.4 times the CPU of the plain one (24.0 s
-against 19.9 s on average), where the flow that counted the engines took
-1.6 to 1.8 times. The counters left in the top-level build are those of the
-shared units and of the library RAM wrapper (`hb_ram_1p`) inside the
-engines. Merging
-and annotating the coverage data of 19 runs took about one CPU second.
-
-At 186% of a core, the 34 minutes of lint and `make test` held about 3,800
-CPU seconds, so the simulations took about 3,000 after the plain builds and
-lint. Of those, the engine runs take less than 200. With the top-level runs
-at 1.1 to 1.4 times their plain time, lint and `make coverage` come to
-60 + 258 + 1,073 + 173 + 3,300 to 4,200, about 4,900 to 5,800 CPU seconds,
-or 44 to 52 minutes on two cores at 186%. With elaboration and
-`make formal` (5 minutes) and `make mutants` (36 minutes) as in the release
-run, all of CI comes to about 85 to 93 minutes, within the limit but with
-little margin. This is an estimate from parts and not a timed run of
-`bash .ci/run`, and the simulations of `make test` were last summed on the
-release tree, before the newest top-level tests.
+The run was not repeated pinned to two cores. The release run of `bash
+.ci/run`, pinned to two cores (`taskset -c 6,7`) beside layout runs, used
+186% of them and took 74 minutes. At that rate, 131 CPU minutes come to
+about 70 minutes on two cores, within the limit of 100, but this is an
+estimate and not a timed run.
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
@@ -904,13 +856,18 @@ their reasons in `dv/tests/known_issues.txt`.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
-- `bash .ci/run` with `make coverage` as its test step has not been timed
-  on two cores. On the shared 8-core machine it took 49.5 minutes and 157
-  CPU minutes, and the estimate for two cores is about 85 minutes, within
-  the 100 minutes allowed (see CI time). Verilator's hierarchical blocks
-  would confine a mutant's rebuild further, but the top-level testbench
-  reads engine signals and writes the V2C RAM through the hierarchy, and
-  the unit checkers bind to internal signals.
+- `bash .ci/run` has not been timed pinned to two cores on this tree. On
+  the shared 8-core machine it took 35.4 minutes and 131 CPU minutes, and
+  the estimate for two cores is about 70 minutes, within the 100 minutes
+  allowed (see CI time). Verilator's hierarchical blocks would confine a
+  mutant's rebuild further, but the top-level testbench reads engine
+  signals and writes the V2C RAM through the hierarchy, and the unit
+  checkers bind to internal signals.
+- Mutants m52 and m54 of the sixth draw survive (the parser's confidence
+  beat flag and the code mask past the check count, `dv/tests/known_issues.txt`).
+  Both look unobservable at the code ring, but no proof was made. The
+  coverage bin of a code ring tag error is not hit, because no test
+  disables a soft stream while its codes are read.
 - The proof of the schedule check leans on supporting invariants that name
   the check's registers, and it leaves out the graph comparison with the
   active copies.
