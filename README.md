@@ -418,6 +418,52 @@ can run before routing ends (`make gls
 GLS_NETLIST_hb_cnu=<work>/hb_cnu/results/ihp-sg13g2/hb_cnu/base/5_1_grt.odb.v`,
 and likewise for the other blocks).
 
+The second round of layout runs on this tree gave the following.
+
+* The ingest was taken again from its view after clock tree synthesis (its
+  RTL had not changed), with the hold margin of the repair after global
+  routing raised to 0.4 ns for this block (`syn/config.mk`), because
+  detailed routing had taken about 0.21 ns from one data input of its ring
+  macro in the first round. Global routing, detailed routing (2 hours 35
+  minutes), antenna repair, extraction, routed timing and GDS took 3 hours
+  15 minutes at a load average of about 15 to 35. It passes sign-off at
+  both corners. The wider margin left 5,031 delay cells in the netlist
+  (3,789 in the first round), and setup at the slow corner fell from
+  +0.954 ns to +0.496 ns.
+* `hb_cnu` was taken again from its view after global routing. Its detailed
+  routing left 20,499, 6,179, 5,162 and 51 violations after the first four
+  iterations and none after the seventh, 2 hours 46 minutes after it
+  started. HB_CNU_ROUTED_PLACEHOLDER
+* The scheduler with the deadline guard (the soft input does not change it)
+  was laid out from synthesis. After global routing and its repair
+  it has 92,157 cells (16,059 of them buffers) in 1.21 mm2, meets hold
+  (+0.531 / +0.200 ns) and setup at the fast corner (+2.953 ns), and misses
+  setup at the slow corner by 1.428 ns on 665 endpoints. The worst paths
+  run from the `ctx_eng_leglen` input port through the guard's arithmetic
+  into each engine's margin register (`g_engine[*].u_engine.margin_q`),
+  which the port's input delay of 3.75 ns leaves too little of the period
+  for. Its detailed routing had started when these figures were taken, and
+  it has no routed view. Registering the leg lengths at the scheduler's
+  input would take these paths off the port, but the RTL was not changed.
+
+`python3 syn/summarize_pnr.py <work> hb_ing_ram` on the routed ingest gives:
+
+| Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `hb_ing_ram` | routed, extracted parasitics | 31,458 | 0.558 | 1 (0.264) | 29.4% | +0.496 / +4.494 | +0.033 / +0.026 | 0 | 0 | 0 | 31.7 / 49.2 |
+
+The worst setup path runs from the `cfg_enable_pulse` port into a stream's
+window counter, and the worst hold paths end at data inputs of the ring
+macro (+0.026 ns at `A_DIN[7]`). `make gls-hb_ing_ram` with
+`GLS_NETLIST_hb_ing_ram` set to this routed `6_final.v` passed against the
+present RTL (the ingest with the soft input, whose input modes the layout
+wrapper ties low): from an X start through reset, every output matched in
+all 30,000 cycles from seed 1729 (3,516 packets, 720 windows, 17,249
+syndrome responses with 889 tag errors, 935 error events), in 4 minutes 25
+seconds.
+
+The rest of this section describes the first round.
+
 The scheduler was laid out from the release RTL, before the deadline guard
 added its rank and stop modules, so every scheduler figure of this section
 is of the release scheduler. The scheduler with the guard has not been laid
