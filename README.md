@@ -13,7 +13,8 @@ last committed round into the next window.
 This tree is release 1.0 with the deadline guard and soft syndrome input
 added. Release 1.0 had every feature of the specification built and tested. The tree does not meet
 every target: the fairness and deadline targets of the long sharing runs
-are missed, and no layout has passed `make pnr` sign-off. The measured
+are missed, and of the three layout blocks only the ingest has passed
+`make pnr` sign-off. The measured
 figures are below and each miss is in Known issues.
 
 ```
@@ -117,9 +118,10 @@ Built and tested:
 - Registers, counters, error log and interrupt over AXI4-Lite, and a C header.
 - Stream and epoch tags checked on every shared-memory access.
 
-`make pnr` takes `hb_cnu`, the syndrome ingest with its SRAM and the
-scheduler through global routing at 80 MHz, but no block has finished
-detailed routing yet (see Known issues).
+`make pnr` takes the syndrome ingest with its SRAM through the whole flow
+to a routed, signed-off layout at 80 MHz. `hb_cnu` has finished detailed
+routing, and the scheduler reaches global routing with a setup miss (see
+Layout and Known issues).
 
 ## Running the checks
 
@@ -859,18 +861,18 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- Only the ingest has finished the layout flow, and it misses hold after
-  routing by 15 ps (slow corner) and 10 ps (fast corner) on one data input
-  of its ring macro, so no block passes `make pnr` sign-off. `hb_cnu` and
-  the scheduler were stopped in their first iteration of detailed routing
-  (20,499 and 16,493 violations), so they have no routed slack, DRC or
-  antenna figures and no GDS. Their best views are after global routing and
-  its repair, where `hb_cnu` meets setup and hold at both corners and the
-  release scheduler misses setup by 0.266 ns (see Layout). The gate-level
-  tests of `hb_cnu` and the scheduler ran on netlists after clock tree
-  synthesis, and that of the ingest also on its routed netlist.
+- Only the ingest passes `make pnr` sign-off (routed, no router DRC or
+  antenna violation, no negative slack at either corner, GDS), after a
+  second attempt with a hold margin of 0.4 ns. HB_CNU_KNOWN_PLACEHOLDER The
+  scheduler with the deadline guard misses setup at the slow corner by
+  1.428 ns after global routing (see the next item) and had not finished
+  detailed routing. These are the second attempts at `hb_cnu` and the
+  scheduler, and their best figures are in Layout. The gate-level tests of
+  `hb_cnu` and the scheduler ran on netlists of the first round after clock
+  tree synthesis (the scheduler's of the release RTL), and that of the
+  ingest on its routed netlist of this round.
 - Hold repair still pads paths that already meet hold, because the flow's
-  margin is 0.2 ns. It added 3,800 delay cells to `hb_cnu`, 3,789 to the
+  margin is 0.2 ns (0.4 ns for the ingest). In the first round it added 3,800 delay cells to `hb_cnu`, 3,789 to the
   ingest and 2,278 to the scheduler, although no endpoint had negative hold
   slack before repair. The placed `hb_cnu` of `make synth` (-0.84 ns of
   setup on its `cnu_in_v2c` paths) was taken with the earlier port
@@ -882,12 +884,12 @@ their reasons in `dv/tests/known_issues.txt`.
   start, but the testbench's traffic falls short of its own minimums (192
   truncations against 200, no context drop), and the guard's netlist has
   not been simulated again (see Layout).
-- The release scheduler misses setup at the slow corner by up to 0.266 ns
-  after global routing, on 7 paths from its `cfg_weight`, `eng_state` and
-  `win_stream` ports into the stop pick, the dispatch selection and a queue
-  entry (see Layout). The scheduler with the deadline guard, whose stop
-  pick is a module of its own, has not been laid out, so it is not known
-  whether these paths still fail.
+- The scheduler with the deadline guard misses setup at the slow corner by
+  up to 1.428 ns after global routing and its repair, on 665 endpoints, the
+  worst from the `ctx_eng_leglen` port through the guard's arithmetic into
+  the engines' margin registers (see Layout). The release scheduler missed
+  by 0.266 ns on 7 paths. The leg lengths are not registered at the
+  scheduler's input, which would take these paths off the port.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine and in the shared part), because the macros ask for a long hold
   time. The flow's hold repair has been run only in the layout of the
