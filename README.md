@@ -335,7 +335,17 @@ constraints. It has 291,319 cells after buffering in 4.59 mm2 and the same
 at the fast one. Its worst path is still the decision-weight tree of the
 variable nodes, and the soft select has at least +4.579 ns. Hold before
 clock tree synthesis is -0.810 / -0.337 ns at the SRAM data inputs, as
-before. SHARED_SOFT_PLACEHOLDER
+before. The shared part with the soft input (the code ring's nine
+256x64 banks, the code reads of the context manager and the soft tables of
+the code tables), synthesized the same way (`FLOW_VARIANT=shared
+syn/run_syn.sh hb_top <folder> synth`, on this tree before the top level's
+SRAMs moved into `hb_top_mem`), has 323,789 cells after buffering (51,017
+of them buffers) and 28 macros in 5.23 mm2. It meets setup with +2.915 ns
+at the slow corner and +7.651 ns at the fast one, the worst path being
+the read of the code-table macro as before, and misses hold before clock
+tree synthesis by 0.809 / 0.337 ns on 2,127 / 2,174 endpoints at SRAM data
+inputs. So no soft path of either block has negative setup slack at the
+slow corner.
 
 `hb_cnu` is also placed alone (global and detailed placement, the flow's
 buffering, placement parasitics, ideal clock). It has 66,475 cells in 0.79
