@@ -13,8 +13,8 @@ last committed round into the next window.
 This tree is release 1.0 with the deadline guard and soft syndrome input
 added. Release 1.0 had every feature of the specification built and tested. The tree does not meet
 every target: the fairness and deadline targets of the long sharing runs
-are missed, and of the three layout blocks only the ingest has passed
-`make pnr` sign-off. The measured
+are missed, and the scheduler's layout misses setup (the ingest and
+`hb_cnu` pass `make pnr` sign-off). The measured
 figures are below and each miss is in Known issues.
 
 ```
@@ -118,10 +118,9 @@ Built and tested:
 - Registers, counters, error log and interrupt over AXI4-Lite, and a C header.
 - Stream and epoch tags checked on every shared-memory access.
 
-`make pnr` takes the syndrome ingest with its SRAM through the whole flow
-to a routed, signed-off layout at 80 MHz. `hb_cnu` has finished detailed
-routing, and the scheduler reaches global routing with a setup miss (see
-Layout and Known issues).
+`make pnr` takes `hb_cnu` and the syndrome ingest with its SRAM through
+the whole flow to routed, signed-off layouts at 80 MHz, and the scheduler
+reaches global routing with a setup miss (see Layout and Known issues).
 
 ## Running the checks
 
@@ -445,7 +444,12 @@ The second round of layout runs on this tree gave the following.
 * `hb_cnu` was taken again from its view after global routing. Its detailed
   routing left 20,499, 6,179, 5,162 and 51 violations after the first four
   iterations and none after the seventh, 2 hours 46 minutes after it
-  started. HB_CNU_ROUTED_PLACEHOLDER
+  started. Antenna repair, extraction, routed timing and GDS followed,
+  3 hours 45 minutes after the run was resumed, at a load average of about
+  15 to 35. It passes sign-off at both corners (table below).
+  `make gls-hb_cnu` on its routed `6_final.v` passed against the RTL: 1,522
+  valid outputs, 67 of them with the integrity flag, in 2,000 cycles from
+  seed 1729 (2 minutes 23 seconds).
 * The scheduler with the deadline guard (the soft input does not change it)
   was laid out from synthesis. After global routing and its repair
   it has 92,157 cells (16,059 of them buffers) in 1.21 mm2, meets hold
@@ -458,15 +462,19 @@ The second round of layout runs on this tree gave the following.
   it has no routed view. Registering the leg lengths at the scheduler's
   input would take these paths off the port, but the RTL was not changed.
 
-`python3 syn/summarize_pnr.py <work> hb_ing_ram` on the routed ingest gives:
+`python3 syn/summarize_pnr.py <work> <block>` on the two routed blocks gives:
 
 | Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| `hb_cnu` | routed, extracted parasitics | 69,693 | 0.863 | none | 21.8% | +0.910 / +5.487 | +0.397 / +0.083 | 0 | 0 | 0 | 72.7 / 111.9 |
 | `hb_ing_ram` | routed, extracted parasitics | 31,458 | 0.558 | 1 (0.264) | 29.4% | +0.496 / +4.494 | +0.033 / +0.026 | 0 | 0 | 0 | 31.7 / 49.2 |
 
-The worst setup path runs from the `cfg_enable_pulse` port into a stream's
-window counter, and the worst hold paths end at data inputs of the ring
-macro (+0.026 ns at `A_DIN[7]`). `make gls-hb_ing_ram` with
+The worst setup path of `hb_cnu` runs from a `cnu_in_v2c` port into the
+first stage of a check node, and its worst hold paths from a check node's
+output register to a `cnu_out_c2v` port. The worst setup path of the
+ingest runs from the `cfg_enable_pulse` port into a stream's window
+counter, and its worst hold paths end at data inputs of the ring macro
+(+0.026 ns at `A_DIN[7]`). `make gls-hb_ing_ram` with
 `GLS_NETLIST_hb_ing_ram` set to this routed `6_final.v` passed against the
 present RTL (the ingest with the soft input, whose input modes the layout
 wrapper ties low): from an X start through reset, every output matched in
@@ -871,16 +879,17 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- Only the ingest passes `make pnr` sign-off (routed, no router DRC or
-  antenna violation, no negative slack at either corner, GDS), after a
-  second attempt with a hold margin of 0.4 ns. HB_CNU_KNOWN_PLACEHOLDER The
+- Of the three blocks, only the ingest and `hb_cnu` pass `make pnr`
+  sign-off (routed, no router DRC or antenna violation, no negative slack
+  at either corner, GDS), the ingest after a second attempt with a hold
+  margin of 0.4 ns. `hb_cnu` passes it too, on its second attempt, resumed from its view after global routing. The
   scheduler with the deadline guard misses setup at the slow corner by
   1.428 ns after global routing (see the next item) and had not finished
-  detailed routing. These are the second attempts at `hb_cnu` and the
-  scheduler, and their best figures are in Layout. The gate-level tests of
-  `hb_cnu` and the scheduler ran on netlists of the first round after clock
-  tree synthesis (the scheduler's of the release RTL), and that of the
-  ingest on its routed netlist of this round.
+  detailed routing. This was the scheduler's second attempt, and its best
+  figures are in Layout. `make gls` passed on the routed netlists of
+  `hb_cnu` and the ingest. The scheduler's gate-level test ran only on a
+  netlist of the release RTL after clock tree synthesis, and on this tree
+  its traffic falls short of the testbench's own minimums (next items).
 - Hold repair still pads paths that already meet hold, because the flow's
   margin is 0.2 ns (0.4 ns for the ingest). In the first round it added 3,800 delay cells to `hb_cnu`, 3,789 to the
   ingest and 2,278 to the scheduler, although no endpoint had negative hold
