@@ -458,8 +458,9 @@ The second round of layout runs on this tree gave the following.
   run from the `ctx_eng_leglen` input port through the guard's arithmetic
   into each engine's margin register (`g_engine[*].u_engine.margin_q`),
   which the port's input delay of 3.75 ns leaves too little of the period
-  for. Its detailed routing had started when these figures were taken, and
-  it has no routed view. Registering the leg lengths at the scheduler's
+  for. Its detailed routing was stopped 40% into its first iteration
+  (4,448 violations so far) to free the machine for CI, so it has no routed
+  view. Registering the leg lengths at the scheduler's
   input would take these paths off the port, but the RTL was not changed.
 
 `python3 syn/summarize_pnr.py <work> <block>` on the two routed blocks gives:
