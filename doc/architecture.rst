@@ -2004,8 +2004,8 @@ with the commits without an engine last on the banks.
    * - a save beside a restore
      - save 128, restore 94
      - ``top_save_beside_restore``
-   * - four new windows dispatched in consecutive cycles, beside input
-       traffic
+   * - four new windows dispatched within 9 cycles (one dispatch every
+       third cycle), beside input traffic
      - 80 to 93
      - ``top_four_loads``
    * - a restore on the old copy of a class beside a new window on the new

@@ -493,5 +493,5 @@ section of the project overview, *Humpback-BP*.
        folds back to back), and a soft restore keeps 247. The load checker
        asserts the soft bounds on every soft window.
      - ``top_soft_load_beside_save`` (a soft load alone within a save
-       alone) and ``top_soft_four_loads`` (four soft loads dispatched in
-       consecutive cycles beside input traffic)
+       alone) and ``top_soft_four_loads`` (four soft loads dispatched
+       within 9 cycles, the scheduler's closest, beside input traffic)

@@ -167,7 +167,7 @@ coverage` instead.
 | top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (58 scenario files, two of them run again with a reset in mid-traffic) | all | 60 of 60 |
 | cycles of a new window's load, a save and a restore, each alone (`top_one_stream_144`, `top_preempt_resume`) | load within 200, save about 50 to 80, restore about 100 | 37, 80, 83 |
 | saves beside restores of other streams (`top_save_beside_restore`, 32 saves and 32 restores) | each within about twice its alone figure (160 and 166) | longest save 152, longest restore 91 |
-| four new windows dispatched in consecutive cycles beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
+| four new windows dispatched as close together as the scheduler allows (within 9 cycles) beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
 | longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load; on this tree, in the coverage step of CI) | at most 200 | 128 (in `top_soft_four_loads`), 175 (in `top_weight_running`) |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
 | cycles from an engine's done to its window's commit (`top_four_finish`, four engines done in one cycle) | at most 64 | longest 46, and the commit checker asserts the bound on every window of every test |
