@@ -753,23 +753,26 @@ plan lists each property with its depth, engine and time.
 
 ### CI time
 
-CI must finish within 100 minutes on a machine with two cores. One `bash
-.ci/run` on a clean clone of this tree (before this README's last edits, a
-known-issues update and a fix of two line numbers in the mutant table), on
-the shared 8-core machine beside two layout runs, a synthesis run and the
-long sharing runs, took 35 minutes 26 seconds of wall clock and 131 CPU
-minutes (124 user, 7 system, 368% of a core on average), with an empty
-compiler cache. Lint, `make coverage` (109 simulator runs), elaboration,
-`make formal` and `make mutants` (48 rows run) all ran. Its one failure was
-a mutant row whose line number the merge of the soft input had left
-pointing at the wrong one of two identical lines (m16), and the table was
-corrected after it.
+CI must finish within 100 minutes on a machine with two cores. Two `bash
+.ci/run` runs on clean clones of this tree, on the shared 8-core machine
+with an empty compiler cache, measured it. The first, beside two layout
+runs, a synthesis run and the long sharing runs, took 35 minutes 26 seconds
+of wall clock and 131 CPU minutes (368% of a core on average). Its one
+failure was a mutant row whose line number the merge of the soft input had
+left pointing at the wrong one of two identical lines (m16). After the
+table was corrected, the second run (on the tree before the last README and
+documentation edits, beside one layout run) passed in 25 minutes 48
+seconds and 134 CPU minutes (127 user, 8 system, 521% of a core): 333 tests
+passed on the coverage builds with 2 known failures, every unit above its
+floor, all 232 cover points as the test plan lists them, the formal proofs,
+and `make mutants` with 42 of 48 run rows killed, 2 known survivors and 0
+problems.
 
-The run was not repeated pinned to two cores. The release run of `bash
-.ci/run`, pinned to two cores (`taskset -c 6,7`) beside layout runs, used
-186% of them and took 74 minutes. At that rate, 131 CPU minutes come to
-about 70 minutes on two cores, within the limit of 100, but this is an
-estimate and not a timed run.
+Neither run was pinned to two cores. The release run of `bash .ci/run`,
+pinned to two cores (`taskset -c 6,7`) beside layout runs, used 186% of
+them and took 74 minutes. At that rate, 134 CPU minutes come to about 72
+minutes on two cores, within the limit of 100, but this is an estimate and
+not a timed run.
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
@@ -925,8 +928,8 @@ their reasons in `dv/tests/known_issues.txt`.
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
 - `bash .ci/run` has not been timed pinned to two cores on this tree. On
-  the shared 8-core machine it took 35.4 minutes and 131 CPU minutes, and
-  the estimate for two cores is about 70 minutes, within the 100 minutes
+  the shared 8-core machine it took 25.8 minutes and 134 CPU minutes, and
+  the estimate for two cores is about 72 minutes, within the 100 minutes
   allowed (see CI time). Verilator's hierarchical blocks would confine a
   mutant's rebuild further, but the top-level testbench reads engine
   signals and writes the V2C RAM through the hierarchy, and the unit
