@@ -83,7 +83,7 @@ module hb_ctab (
   localparam integer HALF_W = HB_WORD_W / 2;
   localparam integer RESULT_W = 4;
   localparam integer PARAM_INDEX_W = 4;
-  localparam integer SOFT_ENTRIES = 16;
+  localparam integer SOFT_ENTRIES = HB_SOFT_ENTRIES;
   localparam integer SOFT_INDEX_W = 4;
   localparam integer SOFT_TABLES_W = HB_NUM_COPIES * SOFT_ENTRIES * HB_PRIOR_W;
   localparam integer CLS_VALID_BIT = 2;

@@ -35,9 +35,9 @@ module hb_ctab_read (
   localparam integer LEGLEN_W = HB_LEGLEN_W;
   localparam integer PRIORS_W = HB_NUM_TYPES * HB_PRIOR_W;
   localparam integer GAMMAS_W = HB_GAMMA_ENTRIES * HB_GAMMA_W;
-  localparam integer SOFT_WORDS = 3;
-  localparam integer SOFT_ENTRIES = 16;
-  localparam integer SOFT_PER_WORD = 7;
+  localparam integer SOFT_WORDS = HB_SOFT_WORDS;
+  localparam integer SOFT_ENTRIES = HB_SOFT_ENTRIES;
+  localparam integer SOFT_PER_WORD = HB_SOFT_PER_WORD;
   localparam integer SOFT_TABLE_W = SOFT_ENTRIES * HB_PRIOR_W;
   localparam integer TABLE_WORD_LIMIT = HB_CTAB_SOFT_WORD + SOFT_WORDS;
   localparam [7:0] CLS_WORD_FIRST = HB_CTAB_CLS_WORD[7:0];

@@ -21,7 +21,7 @@ module hb_ctab_soft (
 );
   `include "hb_defs.vh"
 
-  localparam integer ENTRIES = 16;
+  localparam integer ENTRIES = HB_SOFT_ENTRIES;
   localparam integer TABLE_W = ENTRIES * HB_PRIOR_W;
 
   reg [HB_NUM_COPIES*TABLE_W-1:0] soft_q;
