@@ -74,7 +74,7 @@ module hb_sched_chk (
     input logic [  3:0] load_abort_req,
     input logic [  3:0] eng_iter_tick,
     input logic [  3:0] eng_leg_tick,
-    input logic [ 27:0] ctx_eng_leglen
+    input logic [ 27:0] eng_leglen
 );
 
   localparam int Engines = 4;
@@ -453,7 +453,7 @@ module hb_sched_chk (
       for (int e = 0; e < Engines; e++) begin
         int length;
         int rest;
-        length = int'(ctx_eng_leglen[e*7+:7]);
+        length = int'(eng_leglen[e*7+:7]);
         if (leg_begins[e]) begin
           leg_count[e] <= '0;
           land[e] <= sched_now + 32'(HB_LEG_COST + HB_ITER_COST * length);

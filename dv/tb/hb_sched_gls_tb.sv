@@ -57,6 +57,8 @@ module hb_sched_gls_tb;
   reg  [  3:0] eng_done;
   reg  [  3:0] ctx_load_abort;
   reg  [ 27:0] ctx_eng_leglen;
+  reg  [  3:0] ctx_leglen_load;
+  reg  [ 27:0] ctx_leglen_next;
   reg          save_done_valid;
   reg  [  3:0] save_done_stream;
   reg          ctx_drop_valid;
@@ -144,7 +146,8 @@ module hb_sched_gls_tb;
       .eng_abort_req    (rtl_eng_abort_req),
       .load_abort_req   (rtl_load_abort_req),
       .ctx_load_abort   (ctx_load_abort),
-      .ctx_eng_leglen   (ctx_eng_leglen),
+      .ctx_leglen_load  (ctx_leglen_load),
+      .ctx_leglen_next  (ctx_leglen_next),
       .save_done_valid  (save_done_valid),
       .save_done_stream (save_done_stream),
       .ctx_drop_valid   (ctx_drop_valid),
@@ -195,7 +198,8 @@ module hb_sched_gls_tb;
       .eng_abort_req    (gate_eng_abort_req),
       .load_abort_req   (gate_load_abort_req),
       .ctx_load_abort   (ctx_load_abort),
-      .ctx_eng_leglen   (ctx_eng_leglen),
+      .ctx_leglen_load  (ctx_leglen_load),
+      .ctx_leglen_next  (ctx_leglen_next),
       .save_done_valid  (save_done_valid),
       .save_done_stream (save_done_stream),
       .ctx_drop_valid   (ctx_drop_valid),
@@ -502,6 +506,7 @@ module hb_sched_gls_tb;
       eng_leg_tick[engine] = 1'b0;
       eng_done[engine] = 1'b0;
       ctx_load_abort[engine] = 1'b0;
+      ctx_leglen_load[engine] = 1'b0;
       case (phase[engine])
         PHASE_FREE: begin
           if (load_pending[engine] && idle_seen[engine]) begin
@@ -521,6 +526,9 @@ module hb_sched_gls_tb;
             end else begin
               phase[engine] = PHASE_RUN;
               timer[engine] = iteration_time[engine];
+              ctx_leglen_load[engine] = 1'b1;
+              ctx_leglen_next[engine*HB_LEGLEN_W+:HB_LEGLEN_W] =
+                  ctx_eng_leglen[engine*HB_LEGLEN_W+:HB_LEGLEN_W];
             end
           end
         end
@@ -829,6 +837,8 @@ module hb_sched_gls_tb;
     eng_done = 'x;
     ctx_load_abort = 'x;
     ctx_eng_leglen = 'x;
+    ctx_leglen_load = 'x;
+    ctx_leglen_next = 'x;
     save_done_valid = 1'bx;
     save_done_stream = 'x;
     ctx_drop_valid = 1'bx;
@@ -860,6 +870,8 @@ module hb_sched_gls_tb;
     eng_done = 4'd0;
     ctx_load_abort = 4'd0;
     ctx_eng_leglen = {HB_NUM_ENGINES{7'd8}};
+    ctx_leglen_load = 4'd0;
+    ctx_leglen_next = {HB_NUM_ENGINES{7'd8}};
     save_done_valid = 1'b0;
     save_done_stream = 4'd0;
     ctx_drop_valid = 1'b0;

@@ -262,7 +262,7 @@ bind hb_sched hb_sched_trace u_sched_trace (
     .load_abort_req   (load_abort_req),
     .eng_stop_drop    (eng_stop_drop),
     .ctx_load_abort   (ctx_load_abort),
-    .ctx_eng_leglen   (ctx_eng_leglen),
+    .ctx_eng_leglen   (eng_leglen),
     .save_done_valid  (save_done_valid),
     .save_done_stream (save_done_stream),
     .ctx_drop_valid   (ctx_drop_valid),

@@ -86,7 +86,8 @@ module hb_ctx (
     output wire [3071:0] eng_cx_wr_data,
     output wire [   3:0] eng_start,
     output wire [   3:0] eng_resume,
-    output wire [  27:0] ctx_eng_leglen,
+    output wire [   3:0] ctx_leglen_load,
+    output wire [  27:0] ctx_leglen_next,
 
     // engine saves
     input  wire [   7:0] eng_state,
@@ -329,7 +330,8 @@ module hb_ctx (
       .eng_cx_wr_data      (eng_cx_wr_data),
       .eng_start           (eng_start),
       .eng_resume          (eng_resume),
-      .ctx_eng_leglen      (ctx_eng_leglen),
+      .ctx_leglen_load     (ctx_leglen_load),
+      .ctx_leglen_next     (ctx_leglen_next),
       .eng_state           (eng_state),
       .eng_result          (eng_result),
       .ctx_rd_valid        (ctx_rd_valid),

@@ -75,7 +75,8 @@ module hb_ctx_engines (
     output wire [3071:0] eng_cx_wr_data,
     output wire [   3:0] eng_start,
     output wire [   3:0] eng_resume,
-    output wire [  27:0] ctx_eng_leglen,
+    output wire [   3:0] ctx_leglen_load,
+    output wire [  27:0] ctx_leglen_next,
 
     // engine saves
     input  wire [   7:0] eng_state,
@@ -197,7 +198,8 @@ module hb_ctx_engines (
           .seq_resume          (eng_resume[e]),
           .seq_rec_win0        (seq_rec_win0[e*HB_WORD_W+:HB_WORD_W]),
           .seq_rec_seed        (seq_rec_seed[e*HB_SEED_W+:HB_SEED_W]),
-          .seq_rec_leglen      (ctx_eng_leglen[e*HB_LEGLEN_W+:HB_LEGLEN_W]),
+          .seq_leglen_load     (ctx_leglen_load[e]),
+          .seq_leglen_next     (ctx_leglen_next[e*HB_LEGLEN_W+:HB_LEGLEN_W]),
           .seq_own_clr         (seq_own_clr[e]),
           .seq_rep_valid       (seq_rep_valid[e]),
           .seq_rep_err         (seq_rep_err[e]),

@@ -79,7 +79,8 @@ module hb_ctx_seq (
     // window in the engine
     output wire [63:0] seq_rec_win0,
     output wire [31:0] seq_rec_seed,
-    output wire [ 6:0] seq_rec_leglen,
+    output wire        seq_leglen_load,
+    output wire [ 6:0] seq_leglen_next,
 
     // owner record release and outcome
     output wire        seq_own_clr,
@@ -465,7 +466,6 @@ module hb_ctx_seq (
   end
 
   // start or resume
-  reg [HB_LEGLEN_W-1:0] rec_leglen;
   reg [  HB_WORD_W-1:0] rec_win0;
   reg [  HB_SEED_W-1:0] rec_seed;
 
@@ -474,7 +474,6 @@ module hb_ctx_seq (
       start_q    <= 1'b0;
       resume_q   <= 1'b0;
       own_clr_q  <= 1'b0;
-      rec_leglen <= {HB_LEGLEN_W{1'b0}};
       rec_win0   <= {HB_WORD_W{1'b0}};
       rec_seed   <= {HB_SEED_W{1'b0}};
     end else begin
@@ -482,7 +481,6 @@ module hb_ctx_seq (
       resume_q  <= finish && sq_restore;
       own_clr_q <= sq_restore && (finish || ((sq_state == SqDrain) && drained));
       if (finish) begin
-        rec_leglen <= cls_word[0][HB_CLS0_LEGLEN_LSB+:HB_LEGLEN_W];
         rec_win0   <= sq_win0;
         rec_seed   <= sq_seed;
       end
@@ -512,7 +510,11 @@ module hb_ctx_seq (
 
   assign seq_rec_win0 = rec_win0;
   assign seq_rec_seed = rec_seed;
-  assign seq_rec_leglen = rec_leglen;
+
+  // The scheduler holds the leg length itself, so that its guard arithmetic
+  // starts from a flop of its own block.
+  assign seq_leglen_load = finish;
+  assign seq_leglen_next = cls_word[0][HB_CLS0_LEGLEN_LSB+:HB_LEGLEN_W];
 
   assign seq_own_clr = own_clr_q;
   assign seq_rep_valid = sq_state == SqReport;

@@ -54,7 +54,8 @@ module hb_sched (
 
     // context manager events
     input wire [ 3:0] ctx_load_abort,
-    input wire [27:0] ctx_eng_leglen,
+    input wire [ 3:0] ctx_leglen_load,
+    input wire [27:0] ctx_leglen_next,
     input wire        save_done_valid,
     input wire [ 3:0] save_done_stream,
     input wire        ctx_drop_valid,
@@ -469,10 +470,26 @@ module hb_sched (
       .offer_saved   (trunc_offer_saved)
   );
 
+  // leg length of each engine's window, loaded as its start or resume pulse
+  // is registered in the context manager
+  wire [HB_NUM_ENGINES*HB_LEGLEN_W-1:0] eng_leglen;
+
   // engines
   genvar e;
   generate
     for (e = 0; e < HB_NUM_ENGINES; e = e + 1) begin : g_engine
+      reg [HB_LEGLEN_W-1:0] leglen_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          leglen_q <= {HB_LEGLEN_W{1'b0}};
+        end else if (ctx_leglen_load[e]) begin
+          leglen_q <= ctx_leglen_next[e*HB_LEGLEN_W+:HB_LEGLEN_W];
+        end
+      end
+
+      assign eng_leglen[e*HB_LEGLEN_W+:HB_LEGLEN_W] = leglen_q;
+
       hb_sched_engine #(
           .STREAMS(HB_NUM_STREAMS),
           .TIME_W (HB_TIME_W),
@@ -484,7 +501,7 @@ module hb_sched (
           .estate           (eng_state[e*HB_ESTATE_W+:HB_ESTATE_W]),
           .iter_tick        (eng_iter_tick[e]),
           .leg_tick         (eng_leg_tick[e]),
-          .leglen           (ctx_eng_leglen[e*HB_LEGLEN_W+:HB_LEGLEN_W]),
+          .leglen           (leglen_q),
           .load_abort       (ctx_load_abort[e]),
           .reserve          (offer_fire && (offer_engine_next == e)),
           .reserve_stream   (sel_stream_s2),
@@ -532,7 +549,7 @@ module hb_sched (
       .stream_weight   (sched_weight),
       .stream_covered  (sched_covered),
       .stream_miss     (sched_miss),
-      .eng_leglen      (ctx_eng_leglen),
+      .eng_leglen      (eng_leglen),
       .eng_owner       (eng_owner),
       .eng_free        (eng_free),
       .eng_takeable    (eng_takeable),

@@ -176,7 +176,8 @@ module hb_top (
   wire [                HB_NUM_ENGINES-1:0] ctx_rd_valid;
   wire [ HB_NUM_ENGINES*HB_EACC_ADDR_W-1:0] ctx_rd_addr;
   wire [                HB_NUM_ENGINES-1:0] ctx_eng_release;
-  wire [    HB_NUM_ENGINES*HB_LEGLEN_W-1:0] ctx_eng_leglen;
+  wire [                HB_NUM_ENGINES-1:0] ctx_leglen_load;
+  wire [    HB_NUM_ENGINES*HB_LEGLEN_W-1:0] ctx_leglen_next;
   wire                                      save_done_valid;
   wire [                   HB_STREAM_W-1:0] save_done_stream;
   wire                                      ctx_drop_valid;
@@ -536,7 +537,8 @@ module hb_top (
       .eng_abort_req    (eng_abort_req),
       .load_abort_req   (load_abort_req),
       .ctx_load_abort   (ctx_load_abort),
-      .ctx_eng_leglen   (ctx_eng_leglen),
+      .ctx_leglen_load  (ctx_leglen_load),
+      .ctx_leglen_next  (ctx_leglen_next),
       .save_done_valid  (save_done_valid),
       .save_done_stream (save_done_stream),
       .ctx_drop_valid   (ctx_drop_valid),
@@ -618,7 +620,8 @@ module hb_top (
       .eng_cx_wr_data      (eng_cx_wr_data),
       .eng_start           (eng_start),
       .eng_resume          (eng_resume),
-      .ctx_eng_leglen      (ctx_eng_leglen),
+      .ctx_leglen_load     (ctx_leglen_load),
+      .ctx_leglen_next     (ctx_leglen_next),
       .eng_state           (eng_state),
       .ctx_rd_valid        (ctx_rd_valid),
       .ctx_rd_addr         (ctx_rd_addr),
