@@ -58,7 +58,6 @@ module hb_eng (
   localparam integer GammaByteW = 8;
   localparam integer PriorsW = HB_NUM_TYPES * HB_PRIOR_W;
   localparam integer SoftTableW = HB_SOFT_ENTRIES * HB_PRIOR_W;
-  localparam integer SoftLastW = HB_SOFT_ENTRIES - (HB_SOFT_WORDS - 1) * HB_SOFT_PER_WORD;
 
   localparam integer RowKindW = HB_ECX_ROW_W - HB_VCYC_W;
   localparam [RowKindW-1:0] RowMarg = HB_ECX_MARG[HB_ECX_ROW_W-1:HB_VCYC_W];
@@ -139,21 +138,12 @@ module hb_eng (
                 acc_wdata[GammaByteW*entry+:HB_GAMMA_W];
           end
         end
-        HB_EA_SOFT0: begin
-          for (entry = 0; entry < HB_SOFT_PER_WORD; entry = entry + 1) begin
-            vnu_soft_table[HB_PRIOR_W*entry+:HB_PRIOR_W] <= acc_wdata[HB_PRIOR_W*entry+:HB_PRIOR_W];
-          end
-        end
-        HB_EA_SOFT1: begin
-          for (entry = 0; entry < HB_SOFT_PER_WORD; entry = entry + 1) begin
-            vnu_soft_table[HB_PRIOR_W*(HB_SOFT_PER_WORD+entry)+:HB_PRIOR_W] <=
-                acc_wdata[HB_PRIOR_W*entry+:HB_PRIOR_W];
-          end
-        end
-        HB_EA_SOFT2: begin
-          for (entry = 0; entry < SoftLastW; entry = entry + 1) begin
-            vnu_soft_table[HB_PRIOR_W*(2*HB_SOFT_PER_WORD+entry)+:HB_PRIOR_W] <=
-                acc_wdata[HB_PRIOR_W*entry+:HB_PRIOR_W];
+        HB_EA_SOFT0, HB_EA_SOFT1, HB_EA_SOFT2: begin
+          for (entry = 0; entry < HB_SOFT_ENTRIES; entry = entry + 1) begin
+            if (eng_wr_addr == HB_EA_SOFT0 + entry[10:0] / HB_SOFT_PER_WORD[10:0]) begin
+              vnu_soft_table[HB_PRIOR_W*entry+:HB_PRIOR_W] <=
+                  acc_wdata[HB_PRIOR_W*(entry%HB_SOFT_PER_WORD)+:HB_PRIOR_W];
+            end
           end
         end
         default: ;
