@@ -18,4 +18,5 @@ setundef -anyseq
 [files]
 ../../rtl/top/hb_ing_code.v
 ../../rtl/include/hb_defs.vh
+../../rtl/include/hb_ing_owner.vh
 hb_ing_code_fv.sv

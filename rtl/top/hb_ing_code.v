@@ -42,6 +42,7 @@ module hb_ing_code (
     input  wire [575:0] coderam_rdata
 );
   `include "hb_defs.vh"
+  `include "hb_ing_owner.vh"
 
   localparam integer CODES_PER_WORD = HB_WORD_W / HB_CODE_W;
 
@@ -91,13 +92,12 @@ module hb_ing_code (
   assign code_rd_ready = !ing_code_wr_s2;
 
   // owner check
-  wire [HB_RING_ROUNDS-1:0] rd_stored = st_stored[code_rd_stream*HB_RING_ROUNDS+:HB_RING_ROUNDS];
-  wire [HB_RING_ROUNDS-1:0] rd_missing = st_missing[code_rd_stream*HB_RING_ROUNDS+:HB_RING_ROUNDS];
   wire [HB_CLASS_W-1:0] rd_class = cfg_class[code_rd_stream*HB_CLASS_W+:HB_CLASS_W];
   wire [HB_CHECK_W-1:0] rd_m = ctab_active_m[rd_class*HB_CHECK_W+:HB_CHECK_W];
-  wire                      rd_tag_ok = rd_stored[code_rd_slot] &&
-      (cfg_epoch[code_rd_stream*HB_EPOCH_W+:HB_EPOCH_W] == code_rd_epoch);
-  wire rd_keep = rd_tag_ok && !rd_missing[code_rd_slot];
+  wire rd_tag_ok = hb_ing_tag_ok(st_stored, cfg_epoch, code_rd_stream, code_rd_slot, code_rd_epoch);
+  wire rd_keep = hb_ing_slot_kept(
+      st_stored, st_missing, cfg_epoch, code_rd_stream, code_rd_slot, code_rd_epoch
+  );
 
   // Confidence words past a packet's last one are not loaded into the stage
   // and still hold another packet's codes, so they are cleared on the way out.
