@@ -2096,7 +2096,7 @@ waits at present.
 Formal proofs
 -------------
 
-``make formal`` proves seven small units with SymbiYosys and then runs each
+``make formal`` proves ten small units with SymbiYosys and then runs each
 proof's harness in Verilator under random stimulus. A harness in
 ``dv/formal`` instantiates the unit, leaves its inputs free and holds a
 reference written from the specifications, not from the RTL. Yosys reads the
@@ -2163,6 +2163,21 @@ The harnesses assume the following.
   reset. Supporting invariants tie the tracked bit to the stage and to the
   pending write, so they name internal signals, and the induction closes at
   depth 2.
+* ``hb_ing_parse`` is proved together with ``hb_ing_code``, which takes its
+  confidence words. Beats, TDEST, TLAST, class sizes and input modes are
+  free, and any check byte is allowed as a class size. The harness accepts a
+  soft packet on its last beat when the parser reports no format error and a
+  free bit allows it, which covers every decision of ``hb_ing``, and the
+  accepted slot and the read port are free. The proof stands for mutants m52
+  and m54 (see Mutants). For m52 the harness marks a stage word stale when
+  the faulty line would add a confidence beat on it, and clears the mark when
+  a real confidence beat writes the word. Supporting invariants on the
+  parser's packet state name its internal signals and let the induction
+  close within the depth of 6. The proof does not cover the read side. A
+  read keeps the words below the check count of the stream at the time of
+  the read. That this equals the count of the packet that wrote the slot
+  rests on the interface rule that an enabled stream keeps its graph, and on
+  the ring being cleared at an enable.
 * ``hb_csr`` is proved whole, with its AXI4-Lite port and every other input
   free. The property is one the context manager relies on: a stream's
   disable pulse comes only in a cycle in which the stream reads disabled,
@@ -2183,7 +2198,11 @@ average of about 25. The whole ``make formal`` has not been run again.
 The ``hb_csr`` proof came later, and its times and its random run are from
 ``dv/formal/run_formal.py --only csr_enable`` and ``--only hb_csr_enable``
 with one job at a load average of about 20. The other proofs were not run
-again then.
+again then. The ``hb_ing_parse`` proof and its random run came last, from
+``dv/formal/run_formal.py --only ing_parse --jobs 2``, and the
+``hb_ing_code`` proof and random run were repeated alone
+(``--only ing_code``) after its owner check moved into a function shared
+with the syndrome port.
 
 .. list-table::
    :header-rows: 1
@@ -2271,6 +2290,14 @@ again then.
      - k-induction, 6
      - smtbmc yices
      - proved, 15 s (run alone)
+   * - ``hb_ing_parse`` with ``hb_ing_code``
+     - The code stage changes only after a confidence beat, the word of
+       every confidence beat lies below the packet's check count, and the
+       bank write of an accepted soft packet carries no stage word below its
+       check count that a beat added by m52 left stale.
+     - k-induction, 6
+     - smtbmc yices
+     - proved, 4 s (run alone)
    * - ``hb_csr``
      - No stream's disable pulse while the stream reads enabled.
      - unbounded
@@ -2326,6 +2353,13 @@ The random runs in the same ``make formal`` all passed.
        cycles with random owner flags, a wrong epoch in one read of 20, and
        class changes, 100,000 cycles.
      - 8,352 bank writes, 68,855 reads, 1,037 tracked bits checked
+   * - ``hb_ing_parse_fv_tb``
+     - Packets of random streams with idle cycles inside and between them,
+       one in ten cut short, one in ten running on by 1 to 3 beats and one
+       in ten by 16 to 22, random TDEST errors, and class sizes and input
+       modes that change every 500 cycles on average, 100,000 cycles.
+     - 7,416 packets, 1,818 soft accepts, 24,603 added beats on stage words,
+       1,164 bank writes with a stale word above the check count
    * - ``hb_csr_enable_fv_tb``
      - Writes of 0 or 1 to the enable register of a random stream, now and
        then to another register of it, with refusals from random active
@@ -2598,7 +2632,7 @@ run did not hold the other tests that the four units' older rows name.
      - ing
      - every data beat taken as a confidence beat
      - ``top_soft_packets``
-     - survived, listed as a known issue
+     - survived, equivalent by the ``ing_parse`` proof (see Formal proofs)
    * - m53
      - eng
      - code rows refused while the engine is stopped
@@ -2608,12 +2642,13 @@ run did not hold the other tests that the four units' older rows name.
      - ing
      - confidence word past the check count unmasked
      - ``top_soft_packets``
-     - survived, listed as a known issue
+     - survived, equivalent by the ``ing_parse`` proof (see Formal proofs)
    * - m55
      - eng
      - last soft prior word of a load not taken
      - ``eng_soft``
-     - killed, marginals differ from the model in ``eng_soft_288_readout``
+     - killed, marginals differ from the model in ``eng_soft_288_readout``,
+       also after the row was moved (see below)
    * - m56
      - ctx
      - code rows taken from the hold buffer when it is empty
@@ -2630,16 +2665,33 @@ run did not hold the other tests that the four units' older rows name.
      - ``top_soft_mixed``
      - killed by the code-table checker (soft prior word data)
 
+The run printed 6 of 8 run mutants killed, 2 known survivors (m52 and
+m54) and 0 problems, with each row's test running in 3 to 44 s after its
+build.
+
 m52 and m54 are not seen by any test because the parser's change lands only
-in words that the code ring never passes on. A syndrome beat taken as a
-confidence beat writes a word numbered 13 or above, whose mask is zero for
-every code in use, and the all-ones mask of m54 is only chosen on a beat
-that is not a confidence beat. eqy on ``hb_ing``, tried for m54, fails
-because it compares the parser's internal mask as a matched net, and no
-proof was made for m52. Both stand in ``dv/tests/known_issues.txt``, and a
-proof of ``dv/formal`` on the parser would be the way to resolve them.
-The run printed 6 of 8 run mutants killed, 2 known survivors and 0
-problems, with each row's test running in 3 to 44 s after its build.
+in words that the code ring never passes on. With m52 the syndrome beats,
+the idle cycles before a confidence beat and the beats past a packet's
+length also write the code stage. A syndrome beat falls on a word numbered
+12 or above, outside the nine banks, an idle cycle writes the word that the
+next beat writes again, and the extra words of a packet that ends early or
+runs on stay in the stage only above the check count of the next accepted
+packet, which the read clears. The all-ones mask of m54 is only chosen on a
+beat that is not a confidence beat, and the stage ignores the parser's word
+then. eqy on ``hb_ing``, tried for m54, failed because it compares the
+parser's internal mask as a matched net. The ``ing_parse`` proof of
+``dv/formal`` shows both on the tree (see Formal proofs), and the rows now
+name it.
+
+The three loops that write SOFT0 to SOFT2 in ``hb_eng`` were later folded
+into one loop over the sixteen entries, keyed by the word address, which
+removed m55's line. m55 was moved to the case item that now takes the three
+words, where ``HB_EA_SOFT2`` becomes ``(HB_EA_SOFT2 + 1)``. The last word of
+a load is then lost as with the old fault, because no load writes the
+address above SOFT2. ``run_mutants.py --all --only m52,m54,m55``, after a
+run of ``eng_soft`` alone, printed m55 killed (marginals differ from the
+model in ``eng_soft_288_readout``, 1,432 mismatches), m52 and m54
+equivalent by the ``ing_parse`` proof, and 0 problems.
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is

@@ -30,6 +30,7 @@ PROOFS = [
     ("fifo_depth4", "hb_fifo.sby", "depth4"),
     ("fifo_depth3", "hb_fifo.sby", "depth3"),
     ("ing_code", "hb_ing_code.sby", "prove"),
+    ("ing_parse", "hb_ing_parse.sby", "prove"),
     ("csr_enable", "hb_csr_enable.sby", "prove"),
     ("csr_enable_cover", "hb_csr_enable.sby", "cover"),
 ]
@@ -44,6 +45,7 @@ SIMS = [
     ("hb_cmt_arb", ["rtl/top/hb_cmt_arb.v"], ["rtl/include"]),
     ("hb_fifo", ["rtl/lib/hb_fifo.v"], []),
     ("hb_ing_code", ["rtl/top/hb_ing_code.v"], ["rtl/include"]),
+    ("hb_ing_parse", ["rtl/top/hb_ing_parse.v", "rtl/top/hb_ing_code.v"], ["rtl/include"]),
     ("hb_csr_enable", ["rtl/top/hb_csr.v", "rtl/top/hb_csr_axil.v", "rtl/top/hb_csr_counters.v",
                        "rtl/top/hb_csr_errlog.v", "rtl/top/hb_csr_errq.v"], ["rtl/include"]),
 ]

@@ -722,19 +722,25 @@ the soft test fixes, after a run of the soft tests alone (38 passed):
 | Row | Unit | Fault | Test | Verdict |
 |---|---|---|---|---|
 | m51 | ctx | code ring slot of a load read one round off | `top_soft_mixed` | killed, three frames of stream 0 missing |
-| m52 | ing | every data beat taken as a confidence beat | `top_soft_packets` | survived, listed as a known issue |
+| m52 | ing | every data beat taken as a confidence beat | `top_soft_packets` | survived, equivalent by the `ing_parse` proof |
 | m53 | eng | code rows refused while the engine is stopped | `eng_soft` | survived the test as it was, killed once the testbench checks the result of the window run between the save and the restore (200 iterations, expected 8) |
-| m54 | ing | confidence word past the check count unmasked | `top_soft_packets` | survived, listed as a known issue |
-| m55 | eng | last soft prior word of a load not taken | `eng_soft` | killed, marginals differ from the model |
+| m54 | ing | confidence word past the check count unmasked | `top_soft_packets` | survived, equivalent by the `ing_parse` proof |
+| m55 | eng | last soft prior word of a load not taken | `eng_soft` | killed, marginals differ from the model, also after its row moved to the folded SOFT loop |
 | m56 | ctx | code rows taken from the hold buffer when it is empty | `top_soft_preempt_resume` | killed by the load checker |
 | m57 | ctab | soft prior write enable inverted | `top_soft_registers` | killed, a SOFT_PRIOR read differs from the model |
 | m58 | ctab | class words of an engine load taken from the SRAM | `top_soft_mixed` | killed by the code-table checker |
 
-m52 and m54 change only code words that the code ring never passes on for
-the codes in use. eqy on `hb_ing`, tried for m54, compares the parser's
-mask as a matched net and fails, and no proof was made for m52, so both
-stand in `dv/tests/known_issues.txt` as `mutant_m52` and `mutant_m54`. The run printed 6 of 8 run mutants killed,
-2 known survivors and 0 problems, and each row's test ran in 3 to 44 s.
+The run printed 6 of 8 run mutants killed, 2 known survivors (m52 and
+m54) and 0 problems, and each row's test ran in 3 to 44 s. m52 and m54
+change only code words that the code ring never passes on. The `ing_parse`
+proof of `make formal` (the parser with the code ring) shows that the code
+stage takes the parser's word only on a confidence beat, where m54's branch
+is never taken, and that no bank write of an accepted packet carries a word
+below its check count that m52 changed. Both rows now rest on that proof,
+and `run_mutants.py --all --only m52,m54,m55` printed both equivalent and
+m55 killed. The proof leaves out the read side, which keeps the words below
+the stream's check count at the time of the read, so it relies on an
+enabled stream keeping its graph.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
@@ -934,9 +940,9 @@ their reasons in `dv/tests/known_issues.txt`.
   mutant's rebuild further, but the top-level testbench reads engine
   signals and writes the V2C RAM through the hierarchy, and the unit
   checkers bind to internal signals.
-- Mutants m52 and m54 of the sixth draw survive (the parser's confidence
-  beat flag and the code mask past the check count, `dv/tests/known_issues.txt`).
-  Both look unobservable at the code ring, but no proof was made. The
+- Mutants m52 and m54 of the sixth draw rest on the `ing_parse` proof,
+  which covers the parser and the code ring's writes but not its reads (see
+  Mutants). The
   coverage bin of a code ring tag error is not hit, because no test
   disables a soft stream while its codes are read.
 - The proof of the schedule check leans on supporting invariants that name
