@@ -2202,7 +2202,8 @@ again then. The ``hb_ing_parse`` proof and its random run came last, from
 ``dv/formal/run_formal.py --only ing_parse --jobs 2``, and the
 ``hb_ing_code`` proof and random run were repeated alone
 (``--only ing_code``) after its owner check moved into a function shared
-with the syndrome port.
+with the syndrome port. A whole ``make formal JOBS=2`` on that tree, not
+pinned, then passed all 23 proofs and runs in 151 s wall clock.
 
 .. list-table::
    :header-rows: 1
