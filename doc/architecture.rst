@@ -990,6 +990,15 @@ The window is urgent from the cycle in which the time reaches LS. The
 scheduler computes the cost term in two registered stages, so the LS it
 compares with the time in cycle t uses N as it was in cycle t - 3, and a
 stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
+A window has an N only while it is a waiting or preempted head, and the
+scheduler registers the head's state before those two stages. A window that
+starts to wait in cycle t (it is announced into an empty queue, the window
+ahead of it leaves, its load is aborted, or its save ends with
+``save_done_valid``) so can be urgent from cycle t + 4 on, and until then it
+is dispatched in the class of its stream. For example, a window of an
+eligible stream whose save ends in cycle 100 is still in the second class in
+cycle 103, so an urgent window with a later deadline takes a free engine
+ahead of it in that cycle.
 A window at the cap of 200 with N = 200 has LS = ready time - 137, so a
 window that needs the cap no longer fits behind a victim whose save runs
 to its bound.
@@ -1359,9 +1368,16 @@ point.
 so every request on the lane is past its point. The scheduler offers a
 commit only while the context manager is ready to take it, and then offers
 the earliest deadline among the heads past their points (the lower stream
-number on ties), so no offer stands while an earlier deadline falls due. A
-commit on the lane goes ahead of loads, saves and restores on the context
-banks and ahead of loads and restores on the ring. With the points spaced by
+number on ties), so no offer stands while an earlier deadline falls due.
+The points it compares use each head's rank of three cycles before, as the
+dispatch limits do (see Dispatch limit below). For three cycles after a
+window ahead of it has left the lane (it was resumed, say), a head can still
+be offered at the point of its old rank. When a window joins the lane
+(an engine stops, say), a head whose point had passed at its old rank can be
+offered in the next three cycles ahead of a head with an earlier deadline
+whose point has passed only at the new rank. A commit on the lane goes ahead
+of loads, saves and restores on the context banks and ahead of loads and
+restores on the ring. With the points spaced by
 66 cycles in deadline order, a window of rank r waits for at most one commit
 already on the lane and the r commits ahead of it, so it is committed by its
 deadline. For example, three windows that never ran with deadlines 10,000,

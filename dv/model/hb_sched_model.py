@@ -271,6 +271,11 @@ URGENCY_LAG = 3
 # t + HEAD_LAG, because the scheduler checks its deadline from the registered
 # head.
 HEAD_LAG = 2
+# A head that starts to wait in cycle t (announced, behind a window that left, back from an
+# aborted load, or at the end of its save) shows in the scheduler's head register from t + 1,
+# and its latest start takes the two registered stages after that, so it can be urgent from
+# t + HEAD_URGENT_LAG.
+HEAD_URGENT_LAG = 4
 # A change of a head's rank reaches its dispatch limit this many cycles later,
 # because the scheduler counts the ranks in two registered stages and
 # registers the limit after them.
@@ -317,6 +322,7 @@ class ShareWindow:
     deadline: int
     erase: int = 0
     head_from: int = None        # first cycle it can be dispatched as the head
+    urgent_from: int = None      # first cycle it can be urgent in its present wait
     state: str = WAITING
     done: int = 0
     cap: int = None              # latched at the first dispatch
@@ -551,6 +557,9 @@ class ShareScheduler:
     def urgent(self, s, now):
         # a stream that turned eligible less than URGENCY_LAG cycles ago is not urgent yet
         if self.deficit_at(s, now - URGENCY_LAG) <= 0:
+            return False
+        window = self.head(s)
+        if window.urgent_from is not None and now < window.urgent_from:
             return False
         return now >= self.latest(s, self.head(s), now)
 
@@ -804,7 +813,8 @@ class ShareScheduler:
                 continue
             if now < window.deadline - HORIZON:
                 continue
-            run, lane, loading = self.points(s)
+            # the lane and the load abort take the rank of RANK_LAG cycles before
+            run, lane, loading = self.points(s, self.lagged_rank(s, now))
             if window.state == RUNNING and not window.truncating and now >= run:
                 due.append((s, "engine"))
             elif (window.state == LOADING and not window.restoring
@@ -830,7 +840,7 @@ class ShareScheduler:
             if now < window.deadline - HORIZON:
                 times.append(window.deadline - HORIZON)
             elif self.streams[s].enabled and not self.streams[s].halted:
-                run, lane, loading = self.points(s)
+                run, lane, loading = self.points(s, self.lagged_rank(s, now))
                 times += [point for point in (run, lane, loading) if point > now]
                 edge = self.dispatch_limit(s, now) + 1
                 if edge > now:
@@ -840,6 +850,8 @@ class ShareScheduler:
                     times.append(when + RANK_LAG)
             if window.head_from is not None and window.head_from > now:
                 times.append(window.head_from)
+            if window.urgent_from is not None and window.urgent_from > now:
+                times.append(window.urgent_from)
             if window.state in (WAITING, PREEMPTED) and self.eligible(s):
                 ls = self.latest(s, window, now)
                 if ls > now:
@@ -898,6 +910,7 @@ class ShareScheduler:
         stream.queue.append(window)
         if len(stream.queue) == 1:
             window.head_from = self.clock + HEAD_LAG
+            window.urgent_from = self.clock + HEAD_URGENT_LAG
         return window
 
     def note_ready(self, window):
@@ -984,6 +997,7 @@ class ShareScheduler:
         if window.state == SAVING:
             window.state = PREEMPTED
             window.engine = None
+            window.urgent_from = self.clock + HEAD_URGENT_LAG
         return window
 
     def stop_request(self, e):
@@ -1019,6 +1033,7 @@ class ShareScheduler:
                 engine.incoming = None
         if stream.queue:
             stream.queue[0].head_from = now + HEAD_LAG
+            stream.queue[0].urgent_from = now + HEAD_URGENT_LAG
         if not window.retiring:
             stream.finished.append(window)
             # the weight is sampled again at each commit
@@ -1056,6 +1071,7 @@ class ShareScheduler:
             window.abort_requested = False
             window.aborted = True
             window.cap = None
+            window.urgent_from = now + HEAD_URGENT_LAG
             return window
         stream.halted = True
         if self.head(window.stream) is window:

@@ -58,6 +58,23 @@ class LatestStart(unittest.TestCase):
         self.assertEqual(ref.window_class(0, 103), sm.ELIGIBLE)
         self.assertEqual(ref.window_class(0, 104), sm.URGENT)
 
+    def test_preempted_window_is_urgent_four_cycles_after_its_save(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 8})
+        ref.clock = 10
+        ref.window_ready(0, 0, 1100 - 16000)
+        ref.dispatch(0, 0, 20)
+        ref.engine_state(0, sm.ESTATE_RUNNING)
+        ref.set_deficit(0, 5)
+        self.assertEqual(ref.window_class(0, 60), sm.URGENT)
+        ref.engine_state(0, sm.ESTATE_STOPPED)
+        ref.clock = 100
+        ref.save_done(0)
+        self.assertEqual(ref.head(0).state, sm.PREEMPTED)
+        self.assertEqual(ref.window_class(0, 103), sm.ELIGIBLE)
+        self.assertEqual(ref.window_class(0, 104), sm.URGENT)
+        self.assertEqual(ref.next_threshold(101), 104)
+
 
 def stream_set(ref, weights):
     for s, weight in weights.items():
@@ -680,6 +697,27 @@ class TruncationPoints(unittest.TestCase):
         self.assertEqual(ref.dispatch_limit(6, 20000 - 598), 20006 - 532 - 1)
         self.assertEqual(ref.dispatch_limit(6, 20000 - 597), 20006 - 521)
         self.assertEqual(ref.next_threshold(20000 - 600), 20000 - 597)
+
+    def test_commit_lane_takes_the_rank_three_cycles_late(self):
+        # Stream 2's head has passed its lane point at rank 1 when stream 0's
+        # window starts its save, which puts stream 1's head past its point too.
+        # The lane sees the new rank three cycles later, so until then it takes
+        # stream 2 although stream 1 has the earlier deadline.
+        ref = self.ref
+        running(ref, 0, 0, 3, deadline_from=20000 - 16000 - 10)
+        waiting(ref, 1, 20000)
+        waiting(ref, 2, 20010)
+        ref.note_ranks(100)
+        self.assertEqual([ref.points(s)[1] for s in (1, 2)], [20000 - 136, 20010 - 202])
+        now = 20010 - 202
+        ref.head(0).state = sm.SAVING
+        ref.note_ranks(now)
+        self.assertEqual(ref.rank(1), 1)
+        self.assertEqual(ref.truncations(now + 2), [(2, "waiting")])
+        self.assertEqual(ref.lane_pick(now + 2), 2)
+        self.assertEqual(ref.truncations(now + 3), [(1, "waiting"), (2, "waiting")])
+        self.assertEqual(ref.lane_pick(now + 3), 1)
+        self.assertEqual(ref.next_threshold(now), now + 3)
 
     def test_loading_window_is_aborted(self):
         ref = self.ref
