@@ -883,12 +883,19 @@ protect running windows when an engine has to be stopped.
 A stream is backlogged while it is enabled, not halted and has a window in
 any state, committing included, and also in the 4 cycles after the cycle in
 which its last window is committed (``HB_SCHED_LINGER``). When that window
-was truncated, the 4 cycles count from its deadline instead if that comes
-later, because the deadline guard commits it early and the stream's next
-window becomes ready only at that deadline. A window that becomes ready
-while its predecessor commits, or within those cycles, so finds its stream
-still backlogged, and credit is never forfeited between two windows of one
-stream. A stream is active when it is backlogged and its head window can be
+was truncated, the stream stays backlogged until 256 cycles after its
+deadline (``HB_SCHED_TRUNC_LINGER``), or 4 cycles after the commit if that
+is later. The deadline guard commits such a window early, and the stream's
+next window becomes ready only around that deadline, as late as ingest lands
+its round. Ingest gives each input beat way to up to 3 ring reads, so when
+the sixteen streams send their rounds together while loads, restores and
+folds read the ring, a stream's round can land up to 16 x 4 x 3 = 192 cycles
+later than its round before, and it is announced 2 to 3 cycles after that. A
+window that becomes ready while its predecessor commits, or within those
+cycles, so finds its stream still backlogged, and credit is never forfeited
+between two windows of one stream. A stream that has no further window after
+a truncated window keeps its credit for those 256 cycles and loses it after
+them. A stream is active when it is backlogged and its head window can be
 dispatched or is loading, running or saving.
 
 A top-up happens in every cycle in which at least one stream is active and

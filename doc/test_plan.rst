@@ -293,7 +293,9 @@ assertions, and a failing one fails the test.
        engine-less commits in deadline order, no dispatch, resume or stop
        past its cut-off, the start limit of every preempted head from its
        first cycle as one, a stop still outstanding at its cut-off turned
-       into a truncation in that cycle, and the load-abort handshake
+       into a truncation in that cycle, the load-abort handshake, and a
+       stream kept in the backlog up to the linger after a truncated
+       window's deadline
    * - ``hb_ctx_chk``
      - ``hb_ctx``
      - handshakes and port FIFOs, no two grants on one bank, owner checks
@@ -1313,6 +1315,17 @@ Tests
        committed before the second, each by its deadline, and the stream's
        third window must decode with the carry of both folds.
      - M: Truncation, Scheduler
+     - runs in ``make test``
+   * - ``top_guard_linger``
+     - Four never-converging windows hold the engines. A stream whose
+       rounds come every 150 cycles, with a period register of 100, has its
+       first window folded at its truncation point without an engine, and
+       its next window becomes ready 200 cycles after that window's
+       deadline. The stream must stay backlogged across the gap, so it keeps
+       its credit (``a_linger_after_truncation``, and the replay's deficits
+       at every top-up), and both windows must be folded by their
+       deadlines.
+     - M: Deficit and balance, Truncation
      - runs in ``make test``
    * - ``top_guard_idle_cap``
      - A stream whose first window was folded at once is idle for about

@@ -677,6 +677,57 @@ module hb_sched_chk (
   )) == 16'b0)
   else $error("%m: a stream banks credit while not backlogged");
 
+  // After a truncated window leaves, its stream stays backlogged up to
+  // HB_SCHED_TRUNC_LINGER cycles past that window's deadline. A later window of
+  // the stream that leaves starts the count afresh.
+  logic [15:0] truncating_now;
+  logic [15:0] trunc_seen;
+  logic [15:0] linger_armed;
+  logic [511:0] linger_end;
+  logic [15:0] linger_within;
+  logic [15:0] linger_open;
+
+  always_comb begin
+    truncating_now = '0;
+    if (trunc_fire) truncating_now[trunc_pick] = 1'b1;
+    for (int e = 0; e < Engines; e++) begin
+      if (eng_trunc_req[e]) truncating_now[eng_owner[e*4+:4]] = 1'b1;
+    end
+    for (int s = 0; s < Streams; s++) begin
+      linger_within[s] = $signed(linger_end[s*32+:32] - sched_now) >= 0;
+      linger_open[s] = cfg_enabled[s] && !sched_stalled[s] && !sched_retire[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trunc_seen   <= '0;
+      linger_armed <= '0;
+      linger_end   <= '0;
+    end else begin
+      for (int s = 0; s < Streams; s++) begin
+        if (cfg_enable_pulse[s] || cfg_disable_pulse[s] || sched_halt_set[s]) begin
+          trunc_seen[s]   <= 1'b0;
+          linger_armed[s] <= 1'b0;
+        end else if ((cmt_done_valid && (cmt_done_stream == s)) ||
+                     (ctx_drop_valid && (ctx_drop_stream == s))) begin
+          trunc_seen[s] <= 1'b0;
+          linger_armed[s] <= cmt_done_valid && (cmt_done_stream == s) &&
+              (trunc_seen[s] || truncating_now[s]);
+          linger_end[s*32+:32] <= sched_head_deadline[s*32+:32] + HB_SCHED_TRUNC_LINGER;
+        end else begin
+          if (truncating_now[s]) trunc_seen[s] <= 1'b1;
+          if (!linger_within[s]) linger_armed[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_linger_after_truncation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (linger_armed & linger_within & linger_open & ~sched_backlogged) == 16'b0)
+  else $error("%m: a stream left the backlog before the linger after its truncated window");
+
   // Highest class first, then the smaller debt in the third class, then the
   // earliest deadline and the lowest stream. The tournament sees debts two
   // cycles old and the offer does not wait for a top-up, so the third-class

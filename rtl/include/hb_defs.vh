@@ -106,6 +106,7 @@ localparam integer HB_SCHED_SLACK_W = 26;
 localparam integer HB_SCHED_COST_W = 15;
 localparam integer HB_SCHED_QUANTUM = 2;
 localparam integer HB_SCHED_LINGER = 4;
+localparam integer HB_SCHED_TRUNC_LINGER = 256;
 localparam integer HB_ITER_COST = 70;
 localparam integer HB_LEG_COST = 42;
 localparam integer HB_SCHED_FIXED_COST = 1087;

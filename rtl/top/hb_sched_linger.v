@@ -1,6 +1,6 @@
 // Linger of one stream after its last window. The stream stays backlogged for
 // a few cycles after the queue empties, and after a truncated last window
-// until a few cycles past that window's deadline.
+// until some time past that window's deadline.
 module hb_sched_linger (
     input wire clk,
     input wire rst_n,
@@ -37,9 +37,10 @@ module hb_sched_linger (
   end
 
   // The guard commits a truncated window ahead of its deadline, and the next
-  // window of the stream is ready only at that deadline, so after a truncated
-  // last window the stream lingers until 4 cycles past the deadline. The
-  // emptied queue keeps that window in entry 0 to count it down.
+  // window of the stream is ready only around that deadline, as late as
+  // ingest lands its round behind ring reads. So after a truncated last window
+  // the stream lingers until HB_SCHED_TRUNC_LINGER cycles past the deadline.
+  // The emptied queue keeps that window in entry 0 to count it down.
   reg  trunc_marked;
   reg  linger_hold_q;
   wire linger_start = emptied && committed && trunc_marked;

@@ -318,7 +318,7 @@ module hb_sched_stream #(
   // the registered head to keep the pop decode out of the subtract, so the
   // head is held back for one cycle after it changes.
   wire [HB_TIME_W-1:0] slack_full = entry0[EntryDeadlineLsb+:HB_TIME_W] - now_next;
-  assign linger_reach = slack_full + HB_SCHED_LINGER[HB_TIME_W-1:0];
+  assign linger_reach = slack_full + HB_SCHED_TRUNC_LINGER[HB_TIME_W-1:0];
   wire head_change = (push && (slot == 2'd0)) || pop;
   wire head_arrive = (push && (slot == 2'd0)) || (pop && (count > 2'd1));
   wire slack_negative = slack_full[HB_TIME_W-1];
