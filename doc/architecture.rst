@@ -1197,8 +1197,8 @@ its share:
 
 * A window whose stream has credit and that waits for an engine while it
   can still be dispatched holds back the top-ups of every stream.
-* The stream of a truncated window stays backlogged until the window's
-  deadline, and the credit it held goes to its next window.
+* The stream of a truncated window stays backlogged until 256 cycles after
+  the window's deadline, and the credit it held goes to its next window.
 * A stopped window waits in debt, and that wait is the repayment above.
 * A preempted window waits for an idle engine while a new window may be
   loaded beside a save, and its D does not change meanwhile.

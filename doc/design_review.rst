@@ -13,7 +13,8 @@ review of the scheduler's specification against the requirements alone.
 Entries 39 to 43 come from a review of the deadline guard. Release 1.0
 asked for a truncation only at the deadline itself, so the deadline run
 still committed 5 of 1,875 nominal windows 73 to 133 cycles late. Entry 45
-comes from the part of the same review on soft syndrome input.
+comes from the part of the same review on soft syndrome input, and entry 46
+from a trace of the share deviations of the fairness run.
 
 A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
@@ -495,3 +496,21 @@ section of the project overview, *Humpback-BP*.
      - ``top_soft_load_beside_save`` (a soft load alone within a save
        alone) and ``top_soft_four_loads`` (four soft loads dispatched
        within 9 cycles, the scheduler's closest, beside input traffic)
+   * - 46
+     - In the fairness run a stream's next window is often announced more
+       than 4 cycles after the deadline of its truncated last window,
+       because ingest lets ring reads go ahead of input beats while the
+       loads, restores and folds of a burst read the ring. The stream then
+       left the backlog for a few cycles and its credit was cut, at every
+       burst and mostly for the higher stream numbers. The streams that
+       lost their credit waited in debt until their windows passed the
+       dispatch limit, which is most of the share deviation of that run.
+     - serious
+     - After a truncated last window a stream stays backlogged until 256
+       cycles after that window's deadline (``HB_SCHED_TRUNC_LINGER``),
+       which covers a round landing 192 cycles late and its announcement.
+       A stream that has no further window loses its credit 256 cycles
+       after the deadline.
+     - scheduler checker assertion ``a_linger_after_truncation`` in every
+       top-level test, model self-test ``Deficit`` and
+       ``top_guard_linger``
