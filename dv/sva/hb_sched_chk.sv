@@ -680,12 +680,12 @@ module hb_sched_chk (
   // After a truncated window leaves, its stream stays backlogged up to
   // HB_SCHED_TRUNC_LINGER cycles past that window's deadline. A later window of
   // the stream that leaves starts the count afresh.
-  logic [15:0] truncating_now;
-  logic [15:0] trunc_seen;
-  logic [15:0] linger_armed;
+  logic [ 15:0] truncating_now;
+  logic [ 15:0] trunc_seen;
+  logic [ 15:0] linger_armed;
   logic [511:0] linger_end;
-  logic [15:0] linger_within;
-  logic [15:0] linger_open;
+  logic [ 15:0] linger_within;
+  logic [ 15:0] linger_open;
 
   always_comb begin
     truncating_now = '0;
@@ -695,7 +695,7 @@ module hb_sched_chk (
     end
     for (int s = 0; s < Streams; s++) begin
       linger_within[s] = $signed(linger_end[s*32+:32] - sched_now) >= 0;
-      linger_open[s] = cfg_enabled[s] && !sched_stalled[s] && !sched_retire[s];
+      linger_open[s]   = cfg_enabled[s] && !sched_stalled[s] && !sched_retire[s];
     end
   end
 
