@@ -959,8 +959,7 @@ Tests
        must be within 3% of its own weighted share. Engine idle time and
        context bank load are printed (review entries 4, 11 and 18).
      - M: Verification reading of the targets
-     - runs in ``make test``, ``top_fairness_share`` and
-       ``top_fairness_whole`` fail (known issues)
+     - runs in ``make test``, ``top_fairness_share`` fails (known issue)
    * - ``top_overload``
      - Stream 0 fed never-converging windows at cap 200, streams 1 to 15 at
        0.5% error with S of 4, six windows each at the minimum round period.

@@ -174,9 +174,9 @@ coverage` instead.
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
 | nominal windows truncated or late over 2,000 windows while stream 0 runs at its cap (`make perf-overload`, on this tree) | none | missed: 5 of 1,875 truncated (164 to 199 iterations), none late; stream 0's ring at most 11 rounds |
-| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`, on this tree) | within 3% | missed: worst +213.3% at weight 1, +187.2% at weight 2, +62.5% at weight 4, -61.6% at weight 8; 9 streams off by more than 3% over the whole run; a heavier weight served less 79 times |
-| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +16.7% (+0.28 points) at weight 1, -15.0% (-0.50 points) at weight 2, +5.7% (+0.38 points) at weight 4; met at weight 8, -2.7% (-0.36 points) |
-| each stream's share over the whole of `top_fairness` | within 3% | 15 of 16; stream 0 (weight 1) +5.3%, one leg over its 187 due iterations |
+| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`, on this tree) | within 3% | missed: worst +29.0% at weight 1, -15.3% at weight 2, -10.7% at weight 4, -5.6% at weight 8; every stream within 0.7% over the whole run; a heavier weight never served less |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +10.4% (+0.17 points) at weight 1, +6.3% (+0.21 points) at weight 2, -5.0% (-0.34 points) at weight 4, +7.0% (+0.94 points) at weight 8 |
+| each stream's share over the whole of `top_fairness` | within 3% | 16 of 16, worst +2.8% (stream 0, weight 1) |
 | a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
 | engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (1,598 engine cycles within the latency, 0.13% of engine time) |
 | engine time under saturation (`top_fairness`) | reported | 80.1% running, 11.5% idle, 4.7% stopped for a context save, 3.5% loading, 0.2% done |
@@ -805,21 +805,18 @@ weakness that no committed test shows. The failing tests are listed with
 their reasons in `dv/tests/known_issues.txt`.
 
 - The fairness target (each stream within 3% of its own weighted share over
-  every 80,000 cycles at weights 1:2:4:8) is missed, and the deadline guard
-  has made the saturated run much worse than the release scheduler. `make
-  perf-fairness` on this tree (before the top level's SRAMs moved into a
-  module of their own) gives worst per-interval deviations of +213.3%,
-  +187.2%, +62.5% and -61.6% at weights 1, 2, 4 and 8, against -38.9%,
-  +14.6%, +8.3% and -6.6% on the release RTL. 9 of the 16 streams miss 3%
-  over the whole run (up to +12.3% and -11.9%), a heavier weight got fewer
-  iterations than a lighter one 79 times, and a weight-2 stream got none in
-  one interval. Of the 2,000 windows, all unconverged by design of the run,
-  500 were truncated on an engine, 1,029 committed from a context and 445
-  never dispatched. The rule replay differs in 5 of its decisions (four
-  commits without an engine and one resume), while the frames and counters
-  match. The cause has not been traced (see `dv/tests/known_issues.txt`,
-  `perf_fairness_*`). The short run `top_fairness` (three intervals) gives
-  -7.9%, +4.5%, +6.7% and -6.2%, and it is listed with its figures.
+  every 80,000 cycles at weights 1:2:4:8) is missed. `make perf-fairness` on
+  this tree gives worst per-interval deviations of +29.0%, -15.3%, -10.7%
+  and -5.6% at weights 1, 2, 4 and 8, against -38.9%, +14.6%, +8.3% and
+  -6.6% on the release RTL. Every stream is within 0.7% of its weighted
+  share over the whole run, no heavier weight got fewer iterations than a
+  lighter one in any interval, and the rule replay agrees with the
+  scheduler in every decision. Of the 2,000 windows, all unconverged by
+  design of the run, 511 were truncated on an engine, 1,472 committed from a
+  context and 17 never dispatched. What lies beyond the swing of one leg and
+  one quantum has not been traced (see `dv/tests/known_issues.txt`,
+  `perf_fairness_share`). The short run `top_fairness` (three intervals)
+  gives +10.4%, +6.3%, -5.0% and +7.0%, and it is listed with its figures.
 - The deadline target (no nominal window truncated or late over 2,000
   windows while one stream runs at its cap) is missed. `make perf-overload`
   on this tree truncates 5 of the 1,875 nominal windows and commits none
