@@ -259,6 +259,10 @@ MOST_AHEAD = 2 * (16 - 1) + 1
 HORIZON = GUARD_LANE + LANE_COMMIT * MOST_AHEAD + GUARD_ABORT + DISPATCH_CUT
 # cycles a stream keeps its deficit after its last window is committed
 LINGER_CYCLES = 4
+# cycles a stream keeps its deficit after the deadline of a truncated last window: the
+# ingest lands a stream's round up to 16 packets x 4 beats x 3 ring reads = 192 cycles
+# later than its round before, and announces it 2 to 3 cycles after that
+TRUNC_LINGER_CYCLES = 256
 # The balance is a second deficit that every enabled stream is topped up in,
 # whether backlogged or not, up to about one window at the cap.
 BALANCE_MAX = 2047
@@ -271,6 +275,11 @@ URGENCY_LAG = 3
 # t + HEAD_LAG, because the scheduler checks its deadline from the registered
 # head.
 HEAD_LAG = 2
+# A head that starts to wait in cycle t (announced, behind a window that left, back from an
+# aborted load, or at the end of its save) shows in the scheduler's head register from t + 1,
+# and its latest start takes the two registered stages after that, so it can be urgent from
+# t + HEAD_URGENT_LAG.
+HEAD_URGENT_LAG = 4
 # A change of a head's rank reaches its dispatch limit this many cycles later,
 # because the scheduler counts the ranks in two registered stages and
 # registers the limit after them.
@@ -317,6 +326,7 @@ class ShareWindow:
     deadline: int
     erase: int = 0
     head_from: int = None        # first cycle it can be dispatched as the head
+    urgent_from: int = None      # first cycle it can be urgent in its present wait
     state: str = WAITING
     done: int = 0
     cap: int = None              # latched at the first dispatch
@@ -397,8 +407,10 @@ class ShareScheduler:
     timing model below, and answers what the rules decide at a given cycle.
     """
 
-    def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST):
+    def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST,
+                 trunc_linger=TRUNC_LINGER_CYCLES):
         self.streams = [ShareStream() for _ in range(STREAMS)]
+        self.trunc_linger = trunc_linger
         self.engines = [ShareEngine() for _ in range(engines)]
         self.stop_engines = set()
         self.replenishments = 0
@@ -551,6 +563,9 @@ class ShareScheduler:
     def urgent(self, s, now):
         # a stream that turned eligible less than URGENCY_LAG cycles ago is not urgent yet
         if self.deficit_at(s, now - URGENCY_LAG) <= 0:
+            return False
+        window = self.head(s)
+        if window.urgent_from is not None and now < window.urgent_from:
             return False
         return now >= self.latest(s, self.head(s), now)
 
@@ -804,7 +819,8 @@ class ShareScheduler:
                 continue
             if now < window.deadline - HORIZON:
                 continue
-            run, lane, loading = self.points(s)
+            # the lane and the load abort take the rank of RANK_LAG cycles before
+            run, lane, loading = self.points(s, self.lagged_rank(s, now))
             if window.state == RUNNING and not window.truncating and now >= run:
                 due.append((s, "engine"))
             elif (window.state == LOADING and not window.restoring
@@ -830,7 +846,7 @@ class ShareScheduler:
             if now < window.deadline - HORIZON:
                 times.append(window.deadline - HORIZON)
             elif self.streams[s].enabled and not self.streams[s].halted:
-                run, lane, loading = self.points(s)
+                run, lane, loading = self.points(s, self.lagged_rank(s, now))
                 times += [point for point in (run, lane, loading) if point > now]
                 edge = self.dispatch_limit(s, now) + 1
                 if edge > now:
@@ -840,6 +856,8 @@ class ShareScheduler:
                     times.append(when + RANK_LAG)
             if window.head_from is not None and window.head_from > now:
                 times.append(window.head_from)
+            if window.urgent_from is not None and window.urgent_from > now:
+                times.append(window.urgent_from)
             if window.state in (WAITING, PREEMPTED) and self.eligible(s):
                 ls = self.latest(s, window, now)
                 if ls > now:
@@ -898,6 +916,7 @@ class ShareScheduler:
         stream.queue.append(window)
         if len(stream.queue) == 1:
             window.head_from = self.clock + HEAD_LAG
+            window.urgent_from = self.clock + HEAD_URGENT_LAG
         return window
 
     def note_ready(self, window):
@@ -984,6 +1003,7 @@ class ShareScheduler:
         if window.state == SAVING:
             window.state = PREEMPTED
             window.engine = None
+            window.urgent_from = self.clock + HEAD_URGENT_LAG
         return window
 
     def stop_request(self, e):
@@ -1019,16 +1039,19 @@ class ShareScheduler:
                 engine.incoming = None
         if stream.queue:
             stream.queue[0].head_from = now + HEAD_LAG
+            stream.queue[0].urgent_from = now + HEAD_URGENT_LAG
         if not window.retiring:
             stream.finished.append(window)
             # the weight is sampled again at each commit
             stream.weight_sampled = stream.weight_reg
             if not stream.queue:
                 # A truncated window leaves before its deadline, and the stream's
-                # next window is ready only at that deadline, so the stream stays
-                # backlogged until then.
-                end = max(now, window.deadline) if window.truncated else now
-                stream.linger_until = end + LINGER_CYCLES
+                # next window is ready only at about that deadline, as late as the
+                # ingest lands its round, so the stream stays backlogged until then.
+                stream.linger_until = now + LINGER_CYCLES
+                if window.truncated:
+                    stream.linger_until = max(stream.linger_until,
+                                              window.deadline + self.trunc_linger)
         return window
 
     def load_request(self, s):
@@ -1056,6 +1079,7 @@ class ShareScheduler:
             window.abort_requested = False
             window.aborted = True
             window.cap = None
+            window.urgent_from = now + HEAD_URGENT_LAG
             return window
         stream.halted = True
         if self.head(window.stream) is window:
