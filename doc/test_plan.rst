@@ -235,6 +235,11 @@ The top-level testbench traces unit ports for these tests through
        runs, no other load, restore, save or commit without an engine
        overlaps them from the stop to the start, and the window starts at
        most that many cycles after the release.
+   * - ``EXPECT_CODES_AT_DISABLE <stream>``
+     - The disable of ``DISABLE_IN`` lands in a load or restore of the
+       stream after the first of its code ring reads was taken and before
+       the eighth answer returned. The reads taken after the disable and
+       the answers with a tag error are printed.
    * - ``EXPECT_LOAD_RUN <span> <cycles> <beats> <stream> ...``
      - New windows of all the streams are dispatched within the span of
        cycles, each load takes at most the given cycles from its dispatch to
@@ -1389,6 +1394,27 @@ Tests
        load bound, and every frame is bit-exact.
      - M: Soft syndrome input, Dispatch and load
      - runs in ``make test``
+   * - ``top_soft_disable_load``
+     - The streams of ``top_disable_load_beside_save`` with the weight-8
+       stream on soft input. Its stream is disabled while its new window
+       loads beside the save, and the trace must show the disable after the
+       first code read of the load was taken and before the eighth answer.
+       The load must be aborted without a start pulse, and no engine may
+       run the stream before it is enabled again. The window leaves no
+       frame, no log entry and no count, and the new soft sequence decodes
+       from a zero carry, which the old window's decision would change.
+     - I: Streams; M: Soft syndrome input, Disable and errors
+     - runs in ``make test``
+   * - ``top_soft_disable_restore``
+     - The streams of ``top_disable_in_restore`` with the over-share stream
+       on soft input. The host disables its stream 70 cycles after it sees
+       the restore of the preempted window dispatched. In the measured run
+       this was past the context reads, so the restore completed, with 2
+       code reads taken after the disable, and the scheduler then aborted
+       the engine. The checks are those of ``top_soft_disable_load``
+       without the load abort, and at least one save.
+     - I: Streams; M: Soft syndrome input, Disable and errors
+     - runs in ``make test``
    * - ``top_soft_four_loads``
      - Four pinned windows of the 288-qubit code hold the engines and end
        within a few cycles of each other, as in ``top_four_finish``. Four
@@ -2066,10 +2092,14 @@ Covergroups).
        in those cycles.
    * - ``cg_ctx_code.cp_response.tag_error``
      - A code ring read fails its tag only when the slot is no longer
-       stored or the stream's epoch has changed, which a disable of a soft
-       stream while its load or restore reads codes, or an injected fault,
-       can cause. No test disables a soft stream in those cycles or injects
-       a fault into the code ring.
+       stored or the stream's epoch has changed. A disable does neither,
+       because only the enable advances the epoch and clears the ring, and
+       it is refused until the old window is retired, after its last code
+       read. ``top_soft_disable_load`` and ``top_soft_disable_restore``
+       disable a soft stream during its code reads, with 1 and 2 reads
+       taken after the disable, and every answer passes its tag. Only an
+       injected fault into the code ring could reach the bin, and no test
+       injects one.
    * - ``cg_ing_error.cp_kind.sync_lost_stale``
      - ``top_packet_errors`` loses synchronization by a long gap and by a
        duplicate, and no test sends a stale round number.

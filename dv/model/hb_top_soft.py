@@ -6,10 +6,10 @@ import hb_engine as he
 import hb_sched_model as sm
 import hb_stream as hs
 import hb_top_vectors as tv
-from hb_top_context import settle
-from hb_top_faults import SETTLE_CYCLES, beats_through
-from hb_top_preempt import (ITERATION_MIN, final_reads, finish, hard_window, input_mode,
-                            require_soft_matters, run_end, setup)
+from hb_top_context import SSTATUS_ACTIVE, carry_changes_frame, settle
+from hb_top_faults import SETTLE_CYCLES, _status, beats_through
+from hb_top_preempt import (ITERATION_MIN, SSTATUS_MASK, decode_result, final_reads, finish,
+                            hard_window, input_mode, play, require_soft_matters, run_end, setup)
 from hb_top_vectors import Host, ScenarioError
 
 RETIRE_WAIT = 400
@@ -327,8 +327,137 @@ def scenario_soft_four_loads(spec):
     return out, summary, frames
 
 
+def soft_sequence(target, first_seq, raws, codes, start, lines):
+    """Soft rounds of a new epoch from a zero carry, decoded as they make windows ready."""
+    target.feed.model.enable()
+    cycle = start
+    for r, (raw, code) in enumerate(zip(raws, codes)):
+        packet = hs.round_packet(target.stream, (first_seq + r) % hs.SEQ_MOD, raw,
+                                 target.code_class.m, codes=code)
+        lines.append(tv.packet_line(cycle, packet))
+        found, windows = target.feed.accept(packet, cycle, decode=False)
+        if found:
+            raise ScenarioError(f"stream {target.stream} new sequence: log entries {found}")
+        for window in windows:
+            ready = cycle + len(packet.beats)
+            target.windows.append((window, ready))
+            target.feed.decode(window, ready)
+        cycle += target.spec["spacing"]
+    return cycle
+
+
+def leaked_carries(stream, window, spec):
+    """Carries the old window could leave had its frame been committed.
+
+    These are its uninterrupted decision, or the decision kept at each leg
+    boundary of stop_range where it may have been stopped for its save.
+    """
+    cls = stream.code_class
+    decisions = []
+    if "stop_range" in spec:
+        low, high = spec["stop_range"]
+        for count in range(low, high + 1):
+            if count % cls.params.leglen:
+                continue
+            stop = decode_result(stream.feed, window, stop_request=count).stop
+            if stop is None or stop.iterations != count:
+                raise ScenarioError(f"no leg boundary at iteration {count}")
+            decisions.append(stop.best_solution if stop.best_solution is not None
+                             else stop.best_unconverged)
+    else:
+        decisions.append(decode_result(stream.feed, window).committed)
+    carries = []
+    for decision in decisions:
+        _, meas = hs.split_decision(decision, cls.n, cls.m)
+        carries.append(meas[:, hs.COMMIT_ROUNDS - 1].astype(np.uint8))
+    return carries
+
+
+def scenario_soft_disable_in(spec):
+    """A soft stream disabled while its window's codes are read from the code ring.
+
+    The disable lands in the load of a new window beside another window's
+    save, or in the restore of the stream's preempted window, while the
+    context manager reads the window's codes. The window leaves no frame and
+    no log entry, the counters do not count it, the stream is retired, and
+    after the enable the new soft sequence decodes from a zero carry, which
+    the old window's decision would change.
+    """
+    during = spec["during"]
+    if during not in ("LOAD", "RESTORE"):
+        raise ScenarioError(f"codes are read only in a load or a restore, not in {during}")
+    host, _, _, streams, by_id = setup(spec)
+    target = by_id[spec["target"]]
+    if not target.spec.get("soft", False):
+        raise ScenarioError("the target must be a soft stream")
+    restart = spec["restart_rounds"]
+    if len(target.packets) < hs.ROUNDS + restart:
+        raise ScenarioError("the target needs the rounds of its new sequence")
+    new_raws = target.raws[hs.ROUNDS:hs.ROUNDS + restart]
+    new_codes = target.codes[hs.ROUNDS:hs.ROUNDS + restart]
+    target.packets = target.packets[:hs.ROUNDS]
+    leaked = []
+
+    def special(stream, window, _):
+        if stream is not target:
+            return False
+        if window.wseq != 0:
+            raise ScenarioError("the old sequence must make exactly one window")
+        leaked.extend(leaked_carries(stream, window, spec))
+        return True
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last = play(streams, start, special)
+    require_soft_matters([s for s in streams if s is not target])
+    # the old window gives no frame
+    target.windows = []
+    epoch = target.feed.model.epoch
+    end = soft_sequence(target, spec["restart_seq"], new_raws, new_codes,
+                        start + spec["restart_after"], lines)
+    if not target.feed.frames:
+        raise ScenarioError("the new sequence must give a frame")
+    require_soft_matters([target])
+    first_window = target.windows[0][0]
+    for carry in leaked:
+        if not carry.any() or not carry_changes_frame(target, first_window, carry,
+                                                      target.feed.frames[0]):
+            raise ScenarioError("a carry the old window could leave would not change the "
+                                "new epoch's first frame")
+
+    disable = f"DISABLE_IN {during} {target.stream} {spec.get('disable_cycles', 0)}"
+    if during == "LOAD":
+        disable += " ABORTED"
+    host.lines.append(disable)
+    host.lines.append(f"EXPECT_CODES_AT_DISABLE {target.stream}")
+    host.wait(RETIRE_WAIT)
+    host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(0, 0, epoch),
+              SSTATUS_MASK | SSTATUS_ACTIVE)
+    host.write(tv.stream_reg(target.stream, tv.SREG_ENABLE), 1)
+    host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(1, 0, epoch + 1),
+              SSTATUS_MASK)
+
+    end = max(run_end(streams, last), end + 3 * SETTLE_CYCLES,
+              target.feed.end() + SETTLE_CYCLES)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    target.spec["count_iterations"] = False
+    final_reads(tail, streams)
+    tail.read(tv.REG_INPUT_MODE, input_mode(streams))
+    extra = []
+    if during == "RESTORE":
+        extra.append(f"EXPECT_PREEMPT 1 0 {target.stream}")
+    activity = "load beside a save" if during == "LOAD" else "restore"
+    out, frames = finish(spec.get("title", f"soft stream disabled in its {activity}"), host,
+                         lines, tail, streams, [], end, extra)
+    summary = [f"stream {target.stream}: old soft window disabled during its {activity}, "
+               f"{len(target.feed.frames)} frames of epoch {epoch + 1}, {len(frames)} frames "
+               "in all, the old window's decision would change the first of them"]
+    return out, summary, frames
+
+
 tv.SCENARIOS.update({
     "soft_streams": scenario_soft_streams,
     "soft_mode_switch": scenario_soft_mode_switch,
     "soft_four_loads": scenario_soft_four_loads,
+    "soft_disable_in": scenario_soft_disable_in,
 })

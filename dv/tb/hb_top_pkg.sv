@@ -313,6 +313,8 @@ package hb_top_pkg;
     int          unstarted_wseqs[$];
     hb_load_in_save load_in_save[$];
     hb_load_run  load_runs[$];
+    // the stream whose disable must land while its window's codes are read
+    int          codes_at_disable = -1;
     // a packet offered from the first cycle after a reset in mid-traffic,
     // and the log entries it must leave
     hb_packet    probe_packet;
@@ -884,6 +886,12 @@ package hb_top_pkg;
               expect_entry.line = line_number;
               load_in_save.push_back(expect_entry);
             end
+          end
+
+          "EXPECT_CODES_AT_DISABLE": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS);
+            if (good) codes_at_disable = int'(values[0]);
           end
 
           "EXPECT_LOAD_RUN": begin

@@ -502,6 +502,49 @@ module hb_top_tb;
                                    stream, disabled, hb_trace_pkg::kind_name(kind)));
   endtask
 
+  // The disable must land in a load or restore of the stream after its first
+  // code read was taken and before its last code answer, so that the code
+  // reads meet it. Reads taken after the disable and tag errors are printed.
+  task automatic codes_at_disable_check(input int stream);
+    longint disabled;
+    bit landed;
+    disabled = hb_trace_pkg::disable_cycle[stream];
+    landed = 0;
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t a;
+      int taken_before;
+      int answered_before;
+      int taken_after;
+      int tag_errors;
+      a = hb_trace_pkg::intervals[i];
+      if (a.stream != stream ||
+          (a.kind != hb_trace_pkg::KindLoad && a.kind != hb_trace_pkg::KindRestore))
+        continue;
+      if (disabled < a.first || disabled > a.last) continue;
+      taken_before = 0;
+      answered_before = 0;
+      taken_after = 0;
+      tag_errors = 0;
+      foreach (hb_trace_pkg::code_reads[stream][j]) begin
+        hb_trace_pkg::code_read_t read;
+        read = hb_trace_pkg::code_reads[stream][j];
+        if (read.taken < a.first || read.taken > a.last) continue;
+        if (read.taken <= disabled) taken_before++;
+        else taken_after++;
+        if (read.answered >= 0 && read.answered <= disabled) answered_before++;
+        if (read.tag_err) tag_errors++;
+      end
+      $display("%s: code reads of the %s of stream %0d (cycles %0d to %0d): %0d taken and %0d answered by the disable at cycle %0d, %0d taken after it, %0d tag errors",
+               test_name, hb_trace_pkg::kind_name(a.kind), stream, a.first, a.last,
+               taken_before, answered_before, disabled, taken_after, tag_errors);
+      if (taken_before != 0 && answered_before < HB_ROUNDS) landed = 1;
+    end
+    if (!landed)
+      failures.push_back($sformatf(
+                         "the disable of stream %0d at cycle %0d is not inside the code reads of its load or restore",
+                         stream, disabled));
+  endtask
+
   task automatic beside_save_check(input hb_trace_pkg::interval_t load, input longint disabled);
     bit beside;
     beside = 0;
@@ -746,6 +789,7 @@ module hb_top_tb;
     end
 
     if (hb_trace_pkg::disable_in_stream >= 0) disable_in_check();
+    if (scenario.codes_at_disable >= 0) codes_at_disable_check(scenario.codes_at_disable);
 
     if (hb_trace_pkg::flip_after_handover && !hb_trace_pkg::flip_done)
       failures.push_back($sformatf("the owner record of stream %0d was never flipped at a hand-over",

@@ -174,6 +174,15 @@ package hb_trace_pkg;
     return -1;
   endfunction
 
+  // code ring reads by stream: the cycle each was taken and answered, and
+  // whether the answer failed its tag
+  typedef struct {
+    longint taken;
+    longint answered;
+    bit     tag_err;
+  } code_read_t;
+  code_read_t code_reads[Streams][$];
+
   // a disable placed in an activity of the stream's window, and the window
   // a full output bank holds in its engine
   int disable_in_stream;
@@ -252,6 +261,7 @@ package hb_trace_pkg;
       restore_open[s] = 0;
       beside_save_open[s] = 0;
       commit_open_kind[s] = -1;
+      code_reads[s].delete();
       truncated_windows[s].delete();
       dispatch_cycle[s].delete();
       start_cycle[s].delete();
@@ -437,7 +447,56 @@ module hb_csr_error_trace #(
   end
 endmodule
 
+// code ring reads at the context manager's code port
+module hb_ctx_code_trace (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       code_rd_valid,
+    input logic       code_rd_ready,
+    input logic [3:0] code_rd_stream,
+    input logic       code_rsp_valid,
+    input logic       code_rsp_tag_err
+);
+  import hb_trace_pkg::*;
+
+  int waiting_stream[$];
+  int waiting_index [$];
+
+  // Answers come in request order, so each one closes the oldest open read.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_stream.delete();
+      waiting_index.delete();
+    end else begin
+      if (code_rsp_valid && waiting_stream.size() != 0) begin
+        int stream;
+        int index;
+        stream = waiting_stream.pop_front();
+        index = waiting_index.pop_front();
+        code_reads[stream][index].answered = now();
+        code_reads[stream][index].tag_err = code_rsp_tag_err;
+      end
+      if (code_rd_valid && code_rd_ready) begin
+        code_read_t entry;
+        entry = '{now(), -1, 0};
+        code_reads[code_rd_stream].push_back(entry);
+        waiting_stream.push_back(int'(code_rd_stream));
+        waiting_index.push_back(code_reads[code_rd_stream].size() - 1);
+      end
+    end
+  end
+endmodule
+
 bind hb_sched hb_sched_deadline_trace u_hb_sched_deadline_trace (.*);
+bind hb_ctx hb_ctx_code_trace u_hb_ctx_code_trace (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .code_rd_valid   (code_rd_valid),
+    .code_rd_ready   (code_rd_ready),
+    .code_rd_stream  (code_rd_stream),
+    .code_rsp_valid  (code_rsp_valid),
+    .code_rsp_tag_err(code_rsp_tag_err)
+);
 bind hb_cmt hb_cmt_trace u_hb_cmt_trace (.*);
 bind hb_csr hb_csr_error_trace u_hb_csr_error_trace (
     .clk(clk),
