@@ -1610,9 +1610,11 @@ A dispatch may name an engine that is still stopped, whose save has not
 finished. The incoming window's syndrome, WIN0, WIN1 and class words then go
 through the access port beside the save, once the save has read the relay
 state words in its first cycles, and the code rows of a soft window go from
-the start. The start pulse waits for the release of the saved window. A
-restore into a stopped engine writes nothing but a soft window's code rows
-before the release, so its cycle count starts there.
+the start. The start pulse waits for the release of the saved window and
+comes in the cycle after it, the release being the cycle in which the save
+ends (see Cycle counts). A restore into a stopped engine writes nothing but
+a soft window's code rows before the release, so its cycle count starts
+there.
 
 The scheduler can take a new window back before it starts. It raises
 ``load_abort_req`` for the engine and holds it until the answer. The

@@ -487,11 +487,13 @@ section of the project overview, *Humpback-BP*.
      - Codes have their own ring banks and read port, shared round robin
        by the four sequencers. A new window writes each code row as its
        answer returns, also beside a save, and a restore reads the codes
-       again behind its context rows. A soft load alone takes 37 cycles
-       and starts in the cycle after a save's release, four soft loads
+       again behind its context rows. A soft load takes 37 cycles alone,
+       one loaded beside a save starts in the cycle after the save's
+       release as a hard one does, four soft loads
        started together keep the bounds of hard ones (140 cycles, 206 with
        folds back to back), and a soft restore keeps 247. The load checker
        asserts the soft bounds on every soft window.
      - ``top_soft_load_beside_save`` (a soft load alone within a save
-       alone) and ``top_soft_four_loads`` (four soft loads dispatched
+       alone, started 1 cycle after the release, which the design misses
+       by one cycle) and ``top_soft_four_loads`` (four soft loads dispatched
        within 9 cycles, the scheduler's closest, beside input traffic)

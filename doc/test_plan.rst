@@ -233,8 +233,9 @@ The top-level testbench traces unit ports for these tests through
    * - ``EXPECT_LOAD_IN_SAVE <stream> <cycles>``
      - A new window of the stream is dispatched while the save on its engine
        runs, no other load, restore, save or commit without an engine
-       overlaps them from the stop to the start, and the window starts at
-       most that many cycles after the release.
+       overlaps them from the stop to the start, and the window starts
+       exactly that many cycles after the release (the cycle in which the
+       save ends and ``ctx_eng_release`` pulses).
    * - ``EXPECT_CODES_AT_DISABLE <stream>``
      - The disable of ``DISABLE_IN`` lands in a load or restore of the
        stream after the first of its code ring reads was taken and before
@@ -1384,14 +1385,13 @@ Tests
        a weight-8 soft window becomes ready, so the over-share window is
        stopped and the soft window is loaded beside its save. The trace must
        show the load dispatched inside the save with no other context
-       activity from the stop to the start, and the start at most 2 cycles
-       after the release, so the soft load fits inside a save alone. The 2
-       cycles are those of a hard load beside a save alone on the design
-       before soft input (save 80 cycles, dispatch 1 cycle after the stop,
-       start 2 after the release), which the sentence "starts it the cycle
-       after the save has released the engine" in *M* Dispatch counts
-       differently. The load checker asserts the context manager's soft
-       load bound, and every frame is bit-exact.
+       activity from the stop to the start, and the start exactly 1 cycle
+       after the release, the cycle in which the save ends (*M* Dispatch,
+       Isolation and Cycle counts, where the latest start's cost counts the
+       same cycle). The load checker asserts the context manager's soft
+       load bound, and every frame is bit-exact. The design starts the
+       window 2 cycles after the release, so the test fails and is listed
+       as a known issue.
      - M: Soft syndrome input, Dispatch and load
      - runs in ``make test``
    * - ``top_soft_disable_load``

@@ -110,7 +110,9 @@ module hb_load_chk (
           save_busy[e] = 1'b1;
           save_begin[e] = now();
         end
+        // A load dispatched to a stopped engine counts from the release.
         if (save_busy[e] && ctx_eng_release[e]) begin
+          if (load_busy[e]) load_count_from[e] = now();
           if (load_busy[e] && !load_restore[e]) beside_save_open[load_stream[e]] = 0;
           record_interval(KindSave, running_stream[e], e, save_begin[e], now());
           save_cycles.push_back(now() - save_begin[e]);
@@ -118,9 +120,6 @@ module hb_load_chk (
                    now(), running_stream[e], e, now() - save_begin[e]);
           save_busy[e] = 1'b0;
         end
-        // A load dispatched to a stopped engine counts from the release.
-        if (load_busy[e] && stopped_before[e] && eng_state[2*e+:2] != StateStopped)
-          load_count_from[e] = now();
         stopped_before[e] = eng_state[2*e+:2] == StateStopped;
       end
 

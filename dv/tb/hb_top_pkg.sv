@@ -224,11 +224,11 @@ package hb_top_pkg;
   endclass
 
   // a new window of a stream dispatched while the save on its engine runs,
-  // with no other context-path activity, and started at most after_max
-  // cycles after the release
+  // with no other context-path activity, and started exactly after cycles
+  // after the release
   class hb_load_in_save;
     int stream;
-    int after_max;
+    int after;
     int line;
   endclass
 
@@ -882,7 +882,7 @@ package hb_top_pkg;
                    values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]);
             if (good) begin
               expect_entry.stream = int'(values[0]);
-              expect_entry.after_max = int'(values[1]);
+              expect_entry.after = int'(values[1]);
               expect_entry.line = line_number;
               load_in_save.push_back(expect_entry);
             end

@@ -379,15 +379,15 @@ module hb_top_tb;
               load.first, load.last, load.engine, save.stream, save.first, save.last,
               load.last - save.last, others)
         };
-        if (others == 0 && load.last - save.last <= longint'(expect_entry.after_max)) found = 1;
+        if (others == 0 && load.last - save.last == longint'(expect_entry.after)) found = 1;
       end
     end
     $display("%s: loads of stream %0d beside a save:%s", test_name, expect_entry.stream,
              seen.len() != 0 ? seen : " none");
     if (!found)
       failures.push_back($sformatf(
-                         "no load of stream %0d alone beside a save alone that starts within %0d cycles of the release (EXPECT_LOAD_IN_SAVE line %0d)",
-                         expect_entry.stream, expect_entry.after_max, expect_entry.line));
+                         "no load of stream %0d alone beside a save alone that starts %0d cycles after the release (EXPECT_LOAD_IN_SAVE line %0d)",
+                         expect_entry.stream, expect_entry.after, expect_entry.line));
   endtask
 
   // New windows of the listed streams dispatched within the span, each
