@@ -855,6 +855,11 @@ their reasons in `dv/tests/known_issues.txt`.
 - The scheduler dispatches at most one window every third cycle, so four
   loads cannot start in consecutive cycles. `top_four_loads` and
   `top_soft_four_loads` start theirs within 9 cycles.
+- A window loaded beside a save starts 2 cycles after the save's release,
+  one cycle later than the microarchitecture gives and than the latest
+  start's fixed cost counts, so `top_soft_load_beside_save`, which checks
+  the one cycle, fails. A hard load beside a save started at the same point
+  on the design before soft input.
 - `rtl/top/hb_top.v` holds 689 lines of logic, past the split size of about
   600. Its SRAMs are in `hb_top_mem`, and the rest is wiring and port maps
   of the units, which no cut shortens much.
@@ -937,8 +942,10 @@ their reasons in `dv/tests/known_issues.txt`.
 - Mutants m52 and m54 of the sixth draw survive (the parser's confidence
   beat flag and the code mask past the check count, `dv/tests/known_issues.txt`).
   Both look unobservable at the code ring, but no proof was made. The
-  coverage bin of a code ring tag error is not hit, because no test
-  disables a soft stream while its codes are read.
+  coverage bin of a code ring tag error is not hit. `top_soft_disable_load`
+  and `top_soft_disable_restore` disable a soft stream while its codes are
+  read, but a disable neither clears the ring nor changes the epoch, so
+  every read passes its tag, and only an injected fault could reach the bin.
 - The proof of the schedule check leans on supporting invariants that name
   the check's registers, and it leaves out the graph comparison with the
   active copies.
