@@ -24,23 +24,6 @@ package hb_tb_pkg;
     end
   endfunction
 
-  // hex without prefix, up to 64 bits
-  function automatic bit parse_hex(input string text, output logic [63:0] value);
-    value = '0;
-    if (text.len() == 0 || text.len() > 16) return 0;
-    for (int i = 0; i < text.len(); i++) begin
-      byte character;
-      logic [3:0] digit;
-      character = text.getc(i);
-      if (character >= "0" && character <= "9") digit = 4'(int'(character) - "0");
-      else if (character >= "a" && character <= "f") digit = 4'(int'(character) - "a" + 10);
-      else if (character >= "A" && character <= "F") digit = 4'(int'(character) - "A" + 10);
-      else return 0;
-      value = {value[59:0], digit};
-    end
-    return 1;
-  endfunction
-
   // hex without prefix, up to 768 bits (a wide-port row)
   function automatic bit parse_hex_wide(input string text, output logic [767:0] value);
     value = '0;
@@ -56,6 +39,17 @@ package hb_tb_pkg;
       value = {value[763:0], digit};
     end
     return 1;
+  endfunction
+
+  // hex without prefix, up to 64 bits
+  function automatic bit parse_hex(input string text, output logic [63:0] value);
+    logic [767:0] wide;
+    bit good;
+    value = '0;
+    if (text.len() > 16) return 0;
+    good  = parse_hex_wide(text, wide);
+    value = wide[63:0];
+    return good;
   endfunction
 
   // unsigned decimal

@@ -984,12 +984,35 @@ module hb_top_tb;
     foreach (state.errors[i]) $display("  %s: interrupted pass: %s", test_name, state.errors[i]);
   endtask
 
+  // Reads ERRLOG until an entry reads invalid, at most MAX_LOG_DRAIN times.
+  // full is set when the last of those reads still took an entry.
+  task automatic drain_errlog(ref logic [31:0] entries[$], output bit read_failed,
+                              output bit full);
+    read_failed = 0;
+    full = 0;
+    for (int i = 0; i < MAX_LOG_DRAIN; i++) begin
+      logic [31:0] data;
+      logic [1:0] resp;
+      bit ok;
+      host.read(HB_REG_ERRLOG, data, resp, ok);
+      if (!ok || resp != 2'b00) begin
+        read_failed = 1;
+        break;
+      end
+      if (!data[HB_ERRLOG_VALID_BIT]) break;
+      entries.push_back(data);
+      if (i == MAX_LOG_DRAIN - 1) full = 1;
+    end
+  endtask
+
   // Every beat of the probe packet taken, then its log entries and nothing
   // else, since the reset emptied the log.
   task automatic probe_check(input hb_packet probe, input int taken, input int last_edge);
     logic [31:0] entries[$];
     hb_scenario  expected;
     string       problems[$];
+    bit          read_failed;
+    bit          full;
     $display("%s: probe packet of %0d beats after reset, %0d taken by edge %0d", test_name,
              probe.data.size(), taken, last_edge);
     if (taken != probe.data.size())
@@ -999,18 +1022,8 @@ module hb_top_tb;
     // reads the log on a state of its own.
     repeat (PROBE_TIMEOUT) @(posedge clk);
     host.state = new();
-    for (int i = 0; i < MAX_LOG_DRAIN; i++) begin
-      logic [31:0] data;
-      logic [1:0] resp;
-      bit ok;
-      host.read(HB_REG_ERRLOG, data, resp, ok);
-      if (!ok || resp != 2'b00) begin
-        failures.push_back("probe packet after reset: ERRLOG read failed");
-        break;
-      end
-      if (!data[HB_ERRLOG_VALID_BIT]) break;
-      entries.push_back(data);
-    end
+    drain_errlog(entries, read_failed, full);
+    if (read_failed) failures.push_back("probe packet after reset: ERRLOG read failed");
     expected = new();
     expected.errors = scenario.probe_errors;
     compare_errlog(expected, entries, problems);
@@ -1040,6 +1053,8 @@ module hb_top_tb;
     longint start;
     logic [31:0] entries[$];
     bit timed_out;
+    bit read_failed;
+    bit full;
 
     new_pass(state);
     engines_used = '0;
@@ -1086,19 +1101,9 @@ module hb_top_tb;
     // because its entries usually tell why frames are missing.
     if (!state.host_done) state.abort = 1;
     else begin
-      for (int i = 0; i < MAX_LOG_DRAIN; i++) begin
-        logic [31:0] data;
-        logic [1:0] resp;
-        bit ok;
-        host.read(HB_REG_ERRLOG, data, resp, ok);
-        if (!ok || resp != 2'b00) begin
-          failures.push_back("ERRLOG read failed");
-          break;
-        end
-        if (!data[HB_ERRLOG_VALID_BIT]) break;
-        entries.push_back(data);
-        if (i == MAX_LOG_DRAIN - 1) failures.push_back("ERRLOG does not run empty");
-      end
+      drain_errlog(entries, read_failed, full);
+      if (read_failed) failures.push_back("ERRLOG read failed");
+      if (full) failures.push_back("ERRLOG does not run empty");
       // entries popped by AXIL_POP reads count with the drained ones
       foreach (state.popped[i]) entries.push_back(state.popped[i]);
       if (scenario.expect_edges_given || scenario.meets_end_min > 0)
