@@ -1596,6 +1596,10 @@ and its report tells which are reached.
    * - context
      - a soft window loaded and a soft window restored
      - ``top_soft_mixed``, ``top_soft_preempt_resume``
+   * - context
+     - a soft stream disabled while its window's codes are read, in a load
+       beside a save and in a restore
+     - ``top_soft_disable_load``, ``top_soft_disable_restore``
    * - engine
      - every code 0 to 15 looked up in a soft window
      - ``eng_soft_288_readout``
