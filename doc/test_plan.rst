@@ -2101,7 +2101,8 @@ Covergroups).
        it is refused until the old window is retired, after its last code
        read. ``top_soft_disable_load`` and ``top_soft_disable_restore``
        disable a soft stream during its code reads, with 1 and 2 reads
-       taken after the disable, and every answer passes its tag. Only an
+       taken after the disable, and every answer passes its tag (15 and
+       24 answers, the bin at 0, run alone on the coverage build). Only an
        injected fault into the code ring could reach the bin, and no test
        injects one.
    * - ``cg_ing_error.cp_kind.sync_lost_stale``
