@@ -184,8 +184,9 @@ The top-level testbench traces unit ports for these tests through
        a run must have begun at least 72 cycles before, end without a done
        pulse and without a stop, and complete at most one iteration after
        the disable, not counting the 8 cycles of the scheduler's decision
-       latency. With ``ABORTED`` a load must end without a start pulse, and
-       no engine may run the stream until it is enabled again.
+       latency. With ``ABORTED`` a load or a restore must end without its
+       start or resume pulse, and no engine may run the stream until it is
+       enabled again.
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
@@ -1415,6 +1416,14 @@ Tests
        without the load abort, and at least one save.
      - I: Streams; M: Soft syndrome input, Disable and errors
      - runs in ``make test``
+   * - ``top_soft_disable_restore_early``
+     - As ``top_soft_disable_restore``, with the disable 3 cycles after
+       the host sees the restore dispatched, while the restore still reads
+       the context and its first code reads are on their way. The restore
+       must leave with a load abort and no resume, and no engine may run
+       the stream before it is enabled again.
+     - I: Streams; M: Soft syndrome input, Disable and errors
+     - runs in ``make test``
    * - ``top_soft_four_loads``
      - Four pinned windows of the 288-qubit code hold the engines and end
        within a few cycles of each other, as in ``top_four_finish``. Four
@@ -1599,7 +1608,8 @@ and its report tells which are reached.
    * - context
      - a soft stream disabled while its window's codes are read, in a load
        beside a save and in a restore
-     - ``top_soft_disable_load``, ``top_soft_disable_restore``
+     - ``top_soft_disable_load``, ``top_soft_disable_restore``,
+       ``top_soft_disable_restore_early``
    * - engine
      - every code 0 to 15 looked up in a soft window
      - ``eng_soft_288_readout``
@@ -2099,10 +2109,11 @@ Covergroups).
        stored or the stream's epoch has changed. A disable does neither,
        because only the enable advances the epoch and clears the ring, and
        it is refused until the old window is retired, after its last code
-       read. ``top_soft_disable_load`` and ``top_soft_disable_restore``
-       disable a soft stream during its code reads, with 1 and 2 reads
-       taken after the disable, and every answer passes its tag (15 and
-       24 answers, the bin at 0, run alone on the coverage build). Only an
+       read. ``top_soft_disable_load``, ``top_soft_disable_restore`` and
+       ``top_soft_disable_restore_early`` disable a soft stream during its
+       code reads, with 1, 2 and 1 reads taken after the disable, and every
+       answer passes its tag (the first two run alone on the coverage
+       build gave 15 and 24 good answers and the bin at 0). Only an
        injected fault into the code ring could reach the bin, and no test
        injects one.
    * - ``cg_ing_error.cp_kind.sync_lost_stale``

@@ -425,7 +425,9 @@ def scenario_soft_disable_in(spec):
                                 "new epoch's first frame")
 
     disable = f"DISABLE_IN {during} {target.stream} {spec.get('disable_cycles', 0)}"
-    if during == "LOAD":
+    # A new window's load always leaves at once, a restore only while it
+    # still reads the context.
+    if during == "LOAD" or spec.get("aborted", False):
         disable += " ABORTED"
     host.lines.append(disable)
     host.lines.append(f"EXPECT_CODES_AT_DISABLE {target.stream}")

@@ -995,7 +995,8 @@ package hb_top_pkg;
             good = (tokens.size() == 3 || tokens.size() == 4) && op.during >= 0 &&
                    parse_dec(tokens[2], values[0]) && values[0] < longint'(NUM_STREAMS) &&
                    (tokens.size() == 3 || parse_dec(tokens[3], values[1])) &&
-                   (!op.aborts || op.during == hb_trace_pkg::KindLoad);
+                   (!op.aborts || op.during == hb_trace_pkg::KindLoad ||
+                    op.during == hb_trace_pkg::KindRestore);
             if (good) begin
               op.stream = int'(values[0]);
               op.cycles = int'(values[1]);

@@ -491,7 +491,7 @@ module hb_top_tb;
       if (disabled < a.first || disabled > a.last) continue;
       landed = 1;
       if (kind == hb_trace_pkg::KindLoad) beside_save_check(a, disabled);
-      if (kind == hb_trace_pkg::KindLoad && hb_trace_pkg::disable_in_aborts)
+      if (kind != hb_trace_pkg::KindRun && hb_trace_pkg::disable_in_aborts)
         load_abort_check(a, disabled);
       if (kind == hb_trace_pkg::KindRun) run_end_check(a, disabled);
     end
@@ -563,33 +563,41 @@ module hb_top_tb;
                                    disabled, load.engine));
   endtask
 
-  // The disabled load must end without a start pulse, and no engine may run
-  // the stream until it is enabled again.
+  // The disabled load or restore must end without its start or resume
+  // pulse, and no engine may run the stream until it is enabled again.
   task automatic load_abort_check(input hb_trace_pkg::interval_t load, input longint disabled);
     longint enabled;
+    string  what;
+    string  ending;
+    what = "load";
+    ending = "start";
+    if (load.kind == hb_trace_pkg::KindRestore) begin
+      what = "restore";
+      ending = "resume";
+    end
     enabled = -1;
     foreach (hb_trace_pkg::enable_cycles[load.stream][i])
     if (enabled < 0 && hb_trace_pkg::enable_cycles[load.stream][i] > disabled)
       enabled = hb_trace_pkg::enable_cycles[load.stream][i];
     if (!load.aborted)
       failures.push_back($sformatf(
-                         "the load of stream %0d on engine %0d (cycles %0d to %0d) ended with a start, not aborted",
-                         load.stream, load.engine, load.first, load.last));
+                         "the %s of stream %0d on engine %0d (cycles %0d to %0d) ended with a %s, not aborted",
+                         what, load.stream, load.engine, load.first, load.last, ending));
     foreach (hb_trace_pkg::intervals[i]) begin
       hb_trace_pkg::interval_t a;
       a = hb_trace_pkg::intervals[i];
       if (a.kind != hb_trace_pkg::KindRun || a.stream != load.stream) continue;
       if (a.first < load.first || (enabled >= 0 && a.first >= enabled)) continue;
       failures.push_back($sformatf(
-                         "engine %0d ran stream %0d from cycle %0d to %0d, after the disabled load began at %0d",
-                         a.engine, a.stream, a.first, a.last, load.first));
+                         "engine %0d ran stream %0d from cycle %0d to %0d, after the disabled %s began at %0d",
+                         a.engine, a.stream, a.first, a.last, what, load.first));
     end
     if (load.aborted)
-      $display("%s: the disabled load was aborted, stream %0d enabled again at cycle %0d",
-               test_name, load.stream, enabled);
+      $display("%s: the disabled %s was aborted, stream %0d enabled again at cycle %0d",
+               test_name, what, load.stream, enabled);
     else
-      $display("%s: the disabled load was not aborted, stream %0d enabled again at cycle %0d",
-               test_name, load.stream, enabled);
+      $display("%s: the disabled %s was not aborted, stream %0d enabled again at cycle %0d",
+               test_name, what, load.stream, enabled);
   endtask
 
   task automatic run_end_check(input hb_trace_pkg::interval_t run, input longint disabled);

@@ -942,8 +942,8 @@ their reasons in `dv/tests/known_issues.txt`.
 - Mutants m52 and m54 of the sixth draw survive (the parser's confidence
   beat flag and the code mask past the check count, `dv/tests/known_issues.txt`).
   Both look unobservable at the code ring, but no proof was made. The
-  coverage bin of a code ring tag error is not hit. `top_soft_disable_load`
-  and `top_soft_disable_restore` disable a soft stream while its codes are
+  coverage bin of a code ring tag error is not hit. The three
+  `top_soft_disable_*` tests disable a soft stream while its codes are
   read, but a disable neither clears the ring nor changes the epoch, so
   every read passes its tag, and only an injected fault could reach the bin.
 - The proof of the schedule check leans on supporting invariants that name

@@ -455,7 +455,7 @@ hard, so a design that ignored the codes could not pass.
 | `soft_streams` | soft and hard streams side by side, optionally with dropped rounds (`drops`), packets whose length disagrees with the mode (`bad_packets`: `hard`, `soft` or `short` before a round, with that round's number), streams that must run to their cap (`at_cap`) and a reset inside a soft packet with a packet offered right after it (`reset_probe`) | every frame, `GAP` and `BAD_LENGTH` entries, `INPUT_MODE` read back, and after a reset a single `BAD_LENGTH` entry for the probe |
 | `soft_mode_switch` | `INPUT_MODE` writes while the target's hard rounds come in, one taken for a disabled stream, then a disable, the target's bit set and an enable | two refused writes (SLVERR, `MODE_REFUSED`), the target's hard frame, then its new sequence decoded soft |
 | `soft_four_loads` | four pinned blockers end together, four waiting soft windows are dispatched as they end, eight other soft streams send rounds back to back | every frame, and `EXPECT_LOAD_RUN` for the four |
-| `soft_disable_in` | the soft target's only window is disabled (`DISABLE_IN`) in its load beside another window's save (`LOAD`) or in its restore (`RESTORE`, after `disable_cycles`), then the stream is enabled again and sends a new soft sequence | no frame, log entry or count for the old window, the stream retired in `SSTATUS`, `EXPECT_CODES_AT_DISABLE`, and the new sequence from a zero carry, which the old window's decision would change |
+| `soft_disable_in` | the soft target's only window is disabled (`DISABLE_IN`) in its load beside another window's save (`LOAD`) or in its restore (`RESTORE`, after `disable_cycles`, with `aborted` when the restore must leave with a load abort), then the stream is enabled again and sends a new soft sequence | no frame, log entry or count for the old window, the stream retired in `SSTATUS`, `EXPECT_CODES_AT_DISABLE`, and the new sequence from a zero carry, which the old window's decision would change |
 
 `context_overlap` takes `load_in_save` pairs (stream, cycles) for
 `EXPECT_LOAD_IN_SAVE`, and its `class_commit` may change only
