@@ -184,8 +184,9 @@ The top-level testbench traces unit ports for these tests through
        a run must have begun at least 72 cycles before, end without a done
        pulse and without a stop, and complete at most one iteration after
        the disable, not counting the 8 cycles of the scheduler's decision
-       latency. With ``ABORTED`` a load must end without a start pulse, and
-       no engine may run the stream until it is enabled again.
+       latency. With ``ABORTED`` a load or a restore must end without its
+       start or resume pulse, and no engine may run the stream until it is
+       enabled again.
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
@@ -233,8 +234,14 @@ The top-level testbench traces unit ports for these tests through
    * - ``EXPECT_LOAD_IN_SAVE <stream> <cycles>``
      - A new window of the stream is dispatched while the save on its engine
        runs, no other load, restore, save or commit without an engine
-       overlaps them from the stop to the start, and the window starts at
-       most that many cycles after the release.
+       overlaps them from the stop to the start, and the window starts
+       exactly that many cycles after the release (the cycle in which the
+       save ends and ``ctx_eng_release`` pulses).
+   * - ``EXPECT_CODES_AT_DISABLE <stream>``
+     - The disable of ``DISABLE_IN`` lands in a load or restore of the
+       stream after the first of its code ring reads was taken and before
+       the eighth answer returned. The reads taken after the disable and
+       the answers with a tag error are printed.
    * - ``EXPECT_LOAD_RUN <span> <cycles> <beats> <stream> ...``
      - New windows of all the streams are dispatched within the span of
        cycles, each load takes at most the given cycles from its dispatch to
@@ -1391,15 +1398,43 @@ Tests
        a weight-8 soft window becomes ready, so the over-share window is
        stopped and the soft window is loaded beside its save. The trace must
        show the load dispatched inside the save with no other context
-       activity from the stop to the start, and the start at most 2 cycles
-       after the release, so the soft load fits inside a save alone. The 2
-       cycles are those of a hard load beside a save alone on the design
-       before soft input (save 80 cycles, dispatch 1 cycle after the stop,
-       start 2 after the release), which the sentence "starts it the cycle
-       after the save has released the engine" in *M* Dispatch counts
-       differently. The load checker asserts the context manager's soft
-       load bound, and every frame is bit-exact.
+       activity from the stop to the start, and the start exactly 1 cycle
+       after the release, the cycle in which the save ends (*M* Dispatch,
+       Isolation and Cycle counts, where the latest start's cost counts the
+       same cycle). The load checker asserts the context manager's soft
+       load bound, and every frame is bit-exact. The design starts the
+       window 2 cycles after the release, so the test fails and is listed
+       as a known issue.
      - M: Soft syndrome input, Dispatch and load
+     - runs in ``make test``
+   * - ``top_soft_disable_load``
+     - The streams of ``top_disable_load_beside_save`` with the weight-8
+       stream on soft input. Its stream is disabled while its new window
+       loads beside the save, and the trace must show the disable after the
+       first code read of the load was taken and before the eighth answer.
+       The load must be aborted without a start pulse, and no engine may
+       run the stream before it is enabled again. The window leaves no
+       frame, no log entry and no count, and the new soft sequence decodes
+       from a zero carry, which the old window's decision would change.
+     - I: Streams; M: Soft syndrome input, Disable and errors
+     - runs in ``make test``
+   * - ``top_soft_disable_restore``
+     - The streams of ``top_disable_in_restore`` with the over-share stream
+       on soft input. The host disables its stream 70 cycles after it sees
+       the restore of the preempted window dispatched. In the measured run
+       this was past the context reads, so the restore completed, with 2
+       code reads taken after the disable, and the scheduler then aborted
+       the engine. The checks are those of ``top_soft_disable_load``
+       without the load abort, and at least one save.
+     - I: Streams; M: Soft syndrome input, Disable and errors
+     - runs in ``make test``
+   * - ``top_soft_disable_restore_early``
+     - As ``top_soft_disable_restore``, with the disable 3 cycles after
+       the host sees the restore dispatched, while the restore still reads
+       the context and its first code reads are on their way. The restore
+       must leave with a load abort and no resume, and no engine may run
+       the stream before it is enabled again.
+     - I: Streams; M: Soft syndrome input, Disable and errors
      - runs in ``make test``
    * - ``top_soft_four_loads``
      - Four pinned windows of the 288-qubit code hold the engines and end
@@ -1582,6 +1617,11 @@ and its report tells which are reached.
    * - context
      - a soft window loaded and a soft window restored
      - ``top_soft_mixed``, ``top_soft_preempt_resume``
+   * - context
+     - a soft stream disabled while its window's codes are read, in a load
+       beside a save and in a restore
+     - ``top_soft_disable_load``, ``top_soft_disable_restore``,
+       ``top_soft_disable_restore_early``
    * - engine
      - every code 0 to 15 looked up in a soft window
      - ``eng_soft_288_readout``
@@ -2078,10 +2118,16 @@ Covergroups).
        in those cycles.
    * - ``cg_ctx_code.cp_response.tag_error``
      - A code ring read fails its tag only when the slot is no longer
-       stored or the stream's epoch has changed, which a disable of a soft
-       stream while its load or restore reads codes, or an injected fault,
-       can cause. No test disables a soft stream in those cycles or injects
-       a fault into the code ring.
+       stored or the stream's epoch has changed. A disable does neither,
+       because only the enable advances the epoch and clears the ring, and
+       it is refused until the old window is retired, after its last code
+       read. ``top_soft_disable_load``, ``top_soft_disable_restore`` and
+       ``top_soft_disable_restore_early`` disable a soft stream during its
+       code reads, with 1, 2 and 1 reads taken after the disable, and every
+       answer passes its tag (the first two run alone on the coverage
+       build gave 15 and 24 good answers and the bin at 0). Only an
+       injected fault into the code ring could reach the bin, and no test
+       injects one.
    * - ``cg_ing_error.cp_kind.sync_lost_stale``
      - ``top_packet_errors`` loses synchronization by a long gap and by a
        duplicate, and no test sends a stale round number.

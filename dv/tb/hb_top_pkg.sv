@@ -224,11 +224,11 @@ package hb_top_pkg;
   endclass
 
   // a new window of a stream dispatched while the save on its engine runs,
-  // with no other context-path activity, and started at most after_max
-  // cycles after the release
+  // with no other context-path activity, and started exactly after cycles
+  // after the release
   class hb_load_in_save;
     int stream;
-    int after_max;
+    int after;
     int line;
   endclass
 
@@ -313,6 +313,8 @@ package hb_top_pkg;
     int          unstarted_wseqs[$];
     hb_load_in_save load_in_save[$];
     hb_load_run  load_runs[$];
+    // the stream whose disable must land while its window's codes are read
+    int          codes_at_disable = -1;
     // a packet offered from the first cycle after a reset in mid-traffic,
     // and the log entries it must leave
     hb_packet    probe_packet;
@@ -880,10 +882,16 @@ package hb_top_pkg;
                    values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]);
             if (good) begin
               expect_entry.stream = int'(values[0]);
-              expect_entry.after_max = int'(values[1]);
+              expect_entry.after = int'(values[1]);
               expect_entry.line = line_number;
               load_in_save.push_back(expect_entry);
             end
+          end
+
+          "EXPECT_CODES_AT_DISABLE": begin
+            good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS);
+            if (good) codes_at_disable = int'(values[0]);
           end
 
           "EXPECT_LOAD_RUN": begin
@@ -987,7 +995,8 @@ package hb_top_pkg;
             good = (tokens.size() == 3 || tokens.size() == 4) && op.during >= 0 &&
                    parse_dec(tokens[2], values[0]) && values[0] < longint'(NUM_STREAMS) &&
                    (tokens.size() == 3 || parse_dec(tokens[3], values[1])) &&
-                   (!op.aborts || op.during == hb_trace_pkg::KindLoad);
+                   (!op.aborts || op.during == hb_trace_pkg::KindLoad ||
+                    op.during == hb_trace_pkg::KindRestore);
             if (good) begin
               op.stream = int'(values[0]);
               op.cycles = int'(values[1]);

@@ -379,15 +379,15 @@ module hb_top_tb;
               load.first, load.last, load.engine, save.stream, save.first, save.last,
               load.last - save.last, others)
         };
-        if (others == 0 && load.last - save.last <= longint'(expect_entry.after_max)) found = 1;
+        if (others == 0 && load.last - save.last == longint'(expect_entry.after)) found = 1;
       end
     end
     $display("%s: loads of stream %0d beside a save:%s", test_name, expect_entry.stream,
              seen.len() != 0 ? seen : " none");
     if (!found)
       failures.push_back($sformatf(
-                         "no load of stream %0d alone beside a save alone that starts within %0d cycles of the release (EXPECT_LOAD_IN_SAVE line %0d)",
-                         expect_entry.stream, expect_entry.after_max, expect_entry.line));
+                         "no load of stream %0d alone beside a save alone that starts %0d cycles after the release (EXPECT_LOAD_IN_SAVE line %0d)",
+                         expect_entry.stream, expect_entry.after, expect_entry.line));
   endtask
 
   // New windows of the listed streams dispatched within the span, each
@@ -491,7 +491,7 @@ module hb_top_tb;
       if (disabled < a.first || disabled > a.last) continue;
       landed = 1;
       if (kind == hb_trace_pkg::KindLoad) beside_save_check(a, disabled);
-      if (kind == hb_trace_pkg::KindLoad && hb_trace_pkg::disable_in_aborts)
+      if (kind != hb_trace_pkg::KindRun && hb_trace_pkg::disable_in_aborts)
         load_abort_check(a, disabled);
       if (kind == hb_trace_pkg::KindRun) run_end_check(a, disabled);
     end
@@ -500,6 +500,49 @@ module hb_top_tb;
     if (!landed)
       failures.push_back($sformatf("the disable of stream %0d at cycle %0d is not inside its %s",
                                    stream, disabled, hb_trace_pkg::kind_name(kind)));
+  endtask
+
+  // The disable must land in a load or restore of the stream after its first
+  // code read was taken and before its last code answer, so that the code
+  // reads meet it. Reads taken after the disable and tag errors are printed.
+  task automatic codes_at_disable_check(input int stream);
+    longint disabled;
+    bit landed;
+    disabled = hb_trace_pkg::disable_cycle[stream];
+    landed = 0;
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t a;
+      int taken_before;
+      int answered_before;
+      int taken_after;
+      int tag_errors;
+      a = hb_trace_pkg::intervals[i];
+      if (a.stream != stream ||
+          (a.kind != hb_trace_pkg::KindLoad && a.kind != hb_trace_pkg::KindRestore))
+        continue;
+      if (disabled < a.first || disabled > a.last) continue;
+      taken_before = 0;
+      answered_before = 0;
+      taken_after = 0;
+      tag_errors = 0;
+      foreach (hb_trace_pkg::code_reads[stream][j]) begin
+        hb_trace_pkg::code_read_t read;
+        read = hb_trace_pkg::code_reads[stream][j];
+        if (read.taken < a.first || read.taken > a.last) continue;
+        if (read.taken <= disabled) taken_before++;
+        else taken_after++;
+        if (read.answered >= 0 && read.answered <= disabled) answered_before++;
+        if (read.tag_err) tag_errors++;
+      end
+      $display("%s: code reads of the %s of stream %0d (cycles %0d to %0d): %0d taken and %0d answered by the disable at cycle %0d, %0d taken after it, %0d tag errors",
+               test_name, hb_trace_pkg::kind_name(a.kind), stream, a.first, a.last,
+               taken_before, answered_before, disabled, taken_after, tag_errors);
+      if (taken_before != 0 && answered_before < HB_ROUNDS) landed = 1;
+    end
+    if (!landed)
+      failures.push_back($sformatf(
+                         "the disable of stream %0d at cycle %0d is not inside the code reads of its load or restore",
+                         stream, disabled));
   endtask
 
   task automatic beside_save_check(input hb_trace_pkg::interval_t load, input longint disabled);
@@ -520,33 +563,41 @@ module hb_top_tb;
                                    disabled, load.engine));
   endtask
 
-  // The disabled load must end without a start pulse, and no engine may run
-  // the stream until it is enabled again.
+  // The disabled load or restore must end without its start or resume
+  // pulse, and no engine may run the stream until it is enabled again.
   task automatic load_abort_check(input hb_trace_pkg::interval_t load, input longint disabled);
     longint enabled;
+    string  what;
+    string  ending;
+    what = "load";
+    ending = "start";
+    if (load.kind == hb_trace_pkg::KindRestore) begin
+      what = "restore";
+      ending = "resume";
+    end
     enabled = -1;
     foreach (hb_trace_pkg::enable_cycles[load.stream][i])
     if (enabled < 0 && hb_trace_pkg::enable_cycles[load.stream][i] > disabled)
       enabled = hb_trace_pkg::enable_cycles[load.stream][i];
     if (!load.aborted)
       failures.push_back($sformatf(
-                         "the load of stream %0d on engine %0d (cycles %0d to %0d) ended with a start, not aborted",
-                         load.stream, load.engine, load.first, load.last));
+                         "the %s of stream %0d on engine %0d (cycles %0d to %0d) ended with a %s, not aborted",
+                         what, load.stream, load.engine, load.first, load.last, ending));
     foreach (hb_trace_pkg::intervals[i]) begin
       hb_trace_pkg::interval_t a;
       a = hb_trace_pkg::intervals[i];
       if (a.kind != hb_trace_pkg::KindRun || a.stream != load.stream) continue;
       if (a.first < load.first || (enabled >= 0 && a.first >= enabled)) continue;
       failures.push_back($sformatf(
-                         "engine %0d ran stream %0d from cycle %0d to %0d, after the disabled load began at %0d",
-                         a.engine, a.stream, a.first, a.last, load.first));
+                         "engine %0d ran stream %0d from cycle %0d to %0d, after the disabled %s began at %0d",
+                         a.engine, a.stream, a.first, a.last, what, load.first));
     end
     if (load.aborted)
-      $display("%s: the disabled load was aborted, stream %0d enabled again at cycle %0d",
-               test_name, load.stream, enabled);
+      $display("%s: the disabled %s was aborted, stream %0d enabled again at cycle %0d",
+               test_name, what, load.stream, enabled);
     else
-      $display("%s: the disabled load was not aborted, stream %0d enabled again at cycle %0d",
-               test_name, load.stream, enabled);
+      $display("%s: the disabled %s was not aborted, stream %0d enabled again at cycle %0d",
+               test_name, what, load.stream, enabled);
   endtask
 
   task automatic run_end_check(input hb_trace_pkg::interval_t run, input longint disabled);
@@ -746,6 +797,7 @@ module hb_top_tb;
     end
 
     if (hb_trace_pkg::disable_in_stream >= 0) disable_in_check();
+    if (scenario.codes_at_disable >= 0) codes_at_disable_check(scenario.codes_at_disable);
 
     if (hb_trace_pkg::flip_after_handover && !hb_trace_pkg::flip_done)
       failures.push_back($sformatf("the owner record of stream %0d was never flipped at a hand-over",
@@ -940,12 +992,35 @@ module hb_top_tb;
     foreach (state.errors[i]) $display("  %s: interrupted pass: %s", test_name, state.errors[i]);
   endtask
 
+  // Reads ERRLOG until an entry reads invalid, at most MAX_LOG_DRAIN times.
+  // full is set when the last of those reads still took an entry.
+  task automatic drain_errlog(ref logic [31:0] entries[$], output bit read_failed,
+                              output bit full);
+    read_failed = 0;
+    full = 0;
+    for (int i = 0; i < MAX_LOG_DRAIN; i++) begin
+      logic [31:0] data;
+      logic [1:0] resp;
+      bit ok;
+      host.read(HB_REG_ERRLOG, data, resp, ok);
+      if (!ok || resp != 2'b00) begin
+        read_failed = 1;
+        break;
+      end
+      if (!data[HB_ERRLOG_VALID_BIT]) break;
+      entries.push_back(data);
+      if (i == MAX_LOG_DRAIN - 1) full = 1;
+    end
+  endtask
+
   // Every beat of the probe packet taken, then its log entries and nothing
   // else, since the reset emptied the log.
   task automatic probe_check(input hb_packet probe, input int taken, input int last_edge);
     logic [31:0] entries[$];
     hb_scenario  expected;
     string       problems[$];
+    bit          read_failed;
+    bit          full;
     $display("%s: probe packet of %0d beats after reset, %0d taken by edge %0d", test_name,
              probe.data.size(), taken, last_edge);
     if (taken != probe.data.size())
@@ -955,18 +1030,8 @@ module hb_top_tb;
     // reads the log on a state of its own.
     repeat (PROBE_TIMEOUT) @(posedge clk);
     host.state = new();
-    for (int i = 0; i < MAX_LOG_DRAIN; i++) begin
-      logic [31:0] data;
-      logic [1:0] resp;
-      bit ok;
-      host.read(HB_REG_ERRLOG, data, resp, ok);
-      if (!ok || resp != 2'b00) begin
-        failures.push_back("probe packet after reset: ERRLOG read failed");
-        break;
-      end
-      if (!data[HB_ERRLOG_VALID_BIT]) break;
-      entries.push_back(data);
-    end
+    drain_errlog(entries, read_failed, full);
+    if (read_failed) failures.push_back("probe packet after reset: ERRLOG read failed");
     expected = new();
     expected.errors = scenario.probe_errors;
     compare_errlog(expected, entries, problems);
@@ -996,6 +1061,8 @@ module hb_top_tb;
     longint start;
     logic [31:0] entries[$];
     bit timed_out;
+    bit read_failed;
+    bit full;
 
     new_pass(state);
     engines_used = '0;
@@ -1042,19 +1109,9 @@ module hb_top_tb;
     // because its entries usually tell why frames are missing.
     if (!state.host_done) state.abort = 1;
     else begin
-      for (int i = 0; i < MAX_LOG_DRAIN; i++) begin
-        logic [31:0] data;
-        logic [1:0] resp;
-        bit ok;
-        host.read(HB_REG_ERRLOG, data, resp, ok);
-        if (!ok || resp != 2'b00) begin
-          failures.push_back("ERRLOG read failed");
-          break;
-        end
-        if (!data[HB_ERRLOG_VALID_BIT]) break;
-        entries.push_back(data);
-        if (i == MAX_LOG_DRAIN - 1) failures.push_back("ERRLOG does not run empty");
-      end
+      drain_errlog(entries, read_failed, full);
+      if (read_failed) failures.push_back("ERRLOG read failed");
+      if (full) failures.push_back("ERRLOG does not run empty");
       // entries popped by AXIL_POP reads count with the drained ones
       foreach (state.popped[i]) entries.push_back(state.popped[i]);
       if (scenario.expect_edges_given || scenario.meets_end_min > 0)
