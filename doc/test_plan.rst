@@ -1402,9 +1402,7 @@ Tests
        after the release, the cycle in which the save ends (*M* Dispatch,
        Isolation and Cycle counts, where the latest start's cost counts the
        same cycle). The load checker asserts the context manager's soft
-       load bound, and every frame is bit-exact. The design starts the
-       window 2 cycles after the release, so the test fails and is listed
-       as a known issue.
+       load bound, and every frame is bit-exact.
      - M: Soft syndrome input, Dispatch and load
      - runs in ``make test``
    * - ``top_soft_disable_load``

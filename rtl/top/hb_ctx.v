@@ -288,6 +288,7 @@ module hb_ctx (
       .cfg_seed            (cfg_seed),
       .cfg_soft            (cfg_soft),
       .load_abort_req      (load_abort_req),
+      .eng_release         (ctx_eng_release),
       .seq_rd_valid        (seq_rd_valid),
       .seq_rd_slot         (seq_rd_slot),
       .seq_rd_word         (seq_rd_word),

@@ -23,6 +23,7 @@ module hb_ctx_engines (
     input wire [511:0] cfg_seed,
     input wire [ 15:0] cfg_soft,
     input wire [  3:0] load_abort_req,
+    input wire [  3:0] eng_release,
 
     // ring reads
     output wire [  3:0] seq_rd_valid,
@@ -157,6 +158,7 @@ module hb_ctx_engines (
           .seq_abort_req       (load_abort_req[e]),
           .seq_gone            (load_gone),
           .seq_eng_idle        (eng_idle[e]),
+          .seq_eng_release     (eng_release[e]),
           .seq_port_open       (eng_idle[e] || (eng_stopped[e] && sv_port_open[e])),
           .seq_row_open        (eng_idle[e] || eng_stopped[e]),
           .seq_rd_valid        (seq_rd_valid[e]),

@@ -26,6 +26,7 @@ module hb_ctx_seq (
     input wire seq_abort_req,
     input wire seq_gone,
     input wire seq_eng_idle,
+    input wire seq_eng_release,
     input wire seq_port_open,
     input wire seq_row_open,
 
@@ -410,7 +411,10 @@ module hb_ctx_seq (
   // sequence
   wire writes_done = (misc_ptr == misc_total) && (soft_ptr == soft_total) && (syn_ptr == SynTotal);
   wire rows_done = (!sq_restore || rows_in) && code_done;
-  wire finish = (sq_state == SqRun) && !sq_stop && writes_done && rows_done && seq_eng_idle;
+  // A new window beside a save finishes in the cycle of the save's release,
+  // so that its start meets the engine's first idle cycle.
+  wire finish = (sq_state == SqRun) && !sq_stop && writes_done && rows_done &&
+      (seq_eng_idle || seq_eng_release);
   wire load_err = ev_tag_err || code_tag_err || (seq_tab_rsp_valid && seq_tab_rsp_tag_err) ||
       ctx_bad;
   wire drained = ev_drained && code_drained && tab_drained && pipe_empty;

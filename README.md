@@ -189,7 +189,9 @@ merged tree before the last scheduler fixes. A soft window's load alone
 takes 37 cycles, as a hard one does, because its eight code rounds are read
 one per cycle beside the events. In `top_soft_load_beside_save` a soft load
 dispatched one cycle into an 80-cycle save finished inside it and its
-window started 2 cycles after the release. In `top_soft_four_loads` four
+window started 1 cycle after the release, the cycle the latest start's
+fixed cost counts (the design started it a cycle later until its load
+sequencer took the release itself as the end of the save). In `top_soft_four_loads` four
 soft loads dispatched within 9 cycles took 121 to 128 cycles each while 40
 input beats arrived, against the allowance of 200, and the longest soft
 restore of these tests took 89 cycles (`top_soft_cap`). Preempted soft
@@ -858,11 +860,6 @@ their reasons in `dv/tests/known_issues.txt`.
 - The scheduler dispatches at most one window every third cycle, so four
   loads cannot start in consecutive cycles. `top_four_loads` and
   `top_soft_four_loads` start theirs within 9 cycles.
-- A window loaded beside a save starts 2 cycles after the save's release,
-  one cycle later than the microarchitecture gives and than the latest
-  start's fixed cost counts, so `top_soft_load_beside_save`, which checks
-  the one cycle, fails. A hard load beside a save started at the same point
-  on the design before soft input.
 - `rtl/top/hb_top.v` holds 689 lines of logic, past the split size of about
   600. Its SRAMs are in `hb_top_mem`, and the rest is wiring and port maps
   of the units, which no cut shortens much.
