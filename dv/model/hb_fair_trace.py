@@ -246,13 +246,13 @@ class TracedSim(sm.ShareSim):
             cycle = end
 
 
-def run(case, cache, quantum, windows=None, watch=None):
+def run(case, cache, quantum, windows=None, watch=None, args=None):
     spec, streams = study.load_legs(case, cache)
     if windows is not None:
         for v in streams.values():
             v["windows"] = v["windows"][:windows]
     config, plans = study.plan_windows(spec, streams)
-    costs = sm.Costs(quantum=quantum)
+    costs = study.study_costs(args, quantum=quantum)
     fairness = spec["fairness"]
     announce = costs.announce
     start = max(min(p.ready for p in plans if p.stream == s) for s in streams) + announce
@@ -414,10 +414,11 @@ def main(argv=None):
                         help="print every stream interval, not only those beyond the tolerance")
     parser.add_argument("--watch", help="stream:interval whose decisions are printed")
     parser.add_argument("--json", help="write the rows to this file")
+    study.add_model_options(parser)
     args = parser.parse_args(argv)
     watch = tuple(int(x) for x in args.watch.split(":")) if args.watch else None
     spec, streams, sim, table, count = run(args.case, args.cache, args.quantum, args.windows,
-                                           watch)
+                                           watch, args)
     tolerance = spec["fairness"]["tolerance"]
     rows = rows_of(spec, streams, sim, table, count)
     split_deviation(rows, sum(v["weight"] for v in streams.values()))

@@ -259,6 +259,8 @@ MOST_AHEAD = 2 * (16 - 1) + 1
 HORIZON = GUARD_LANE + LANE_COMMIT * MOST_AHEAD + GUARD_ABORT + DISPATCH_CUT
 # cycles a stream keeps its deficit after its last window is committed
 LINGER_CYCLES = 4
+# cycles a stream keeps its deficit after the deadline of a truncated last window
+TRUNC_LINGER_CYCLES = 4
 # The balance is a second deficit that every enabled stream is topped up in,
 # whether backlogged or not, up to about one window at the cap.
 BALANCE_MAX = 2047
@@ -397,8 +399,10 @@ class ShareScheduler:
     timing model below, and answers what the rules decide at a given cycle.
     """
 
-    def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST):
+    def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST,
+                 trunc_linger=TRUNC_LINGER_CYCLES):
         self.streams = [ShareStream() for _ in range(STREAMS)]
+        self.trunc_linger = trunc_linger
         self.engines = [ShareEngine() for _ in range(engines)]
         self.stop_engines = set()
         self.replenishments = 0
@@ -1027,8 +1031,10 @@ class ShareScheduler:
                 # A truncated window leaves before its deadline, and the stream's
                 # next window is ready only at that deadline, so the stream stays
                 # backlogged until then.
-                end = max(now, window.deadline) if window.truncated else now
-                stream.linger_until = end + LINGER_CYCLES
+                stream.linger_until = now + LINGER_CYCLES
+                if window.truncated:
+                    stream.linger_until = max(stream.linger_until,
+                                              window.deadline + self.trunc_linger)
         return window
 
     def load_request(self, s):
@@ -1087,6 +1093,15 @@ class Costs:
     dispatch_gap: int = 3
     quantum: int = QUANTUM
     fixed_cost: int = FIXED_COST
+    trunc_linger: int = TRUNC_LINGER_CYCLES
+    # The ingest's SRAM port. With ingest on, a window is ready when the last beat of its
+    # round packet is written, and a beat waits behind up to read_run ring reads.
+    ingest: bool = False
+    packet_beats: int = 4
+    read_run: int = 3
+    # ring reads of a load or restore (8 rounds) and of a fold (4 rounds), 3 words a round
+    window_reads: int = 24
+    fold_reads: int = 12
 
 
 @dataclass
@@ -1099,6 +1114,8 @@ class PlannedWindow:
     leglen: int
     # iterations of each leg, whole legs up to the iterations when not given
     legs: list = None
+    # cycle at which the readout sends the window's last round, for the ingest model
+    due: int = None
 
     def leg_plan(self):
         if self.legs is not None:
@@ -1156,7 +1173,8 @@ class ShareSim:
         self.costs = costs or Costs()
         if iteration_cycles is not None:
             self.costs.iteration = iteration_cycles
-        self.ref = ShareScheduler(engines, self.costs.quantum, self.costs.fixed_cost)
+        self.ref = ShareScheduler(engines, self.costs.quantum, self.costs.fixed_cost,
+                                  self.costs.trunc_linger)
         for s, cfg in config.items():
             self.ref.configure(s, weight=cfg.get("weight", 1), cap=cfg.get("cap", 200),
                                period=cfg.get("period", 4000), enabled=1)
@@ -1184,6 +1202,11 @@ class ShareSim:
         self.conversions = 0
         self.aborts = 0
         self.lane_ready = True
+        # ingest port: packets waiting, ring reads pending, cycle of the last port update
+        self.packets = []
+        self.port_reads = 0
+        self.port_since = 0
+        self.port_busy = False
 
     def emit(self, now, tag, *args):
         self.trace.append(f"{now} {tag}" + "".join(f" {a}" for a in args))
@@ -1225,7 +1248,10 @@ class ShareSim:
 
     def run(self, until=None):
         for plan in self.plans:
-            self.push(plan.ready + self.costs.announce, "ready", plan)
+            if self.costs.ingest and plan.due is not None:
+                self.push(plan.due, "due", plan)
+            else:
+                self.push(plan.ready + self.costs.announce, "ready", plan)
         ref = self.ref
         for s, cfg in sorted(self.config.items()):
             self.emit(0, "CFG_EN", s, 1)
@@ -1349,6 +1375,8 @@ class ShareSim:
         self.lane_ready = False
         self.trunc_busy_until = now + (self.costs.trunc_commit if saved
                                        else self.costs.trunc_fold)
+        if not saved:
+            self.ring_reads(now, self.costs.fold_reads)
         self.push(self.trunc_busy_until, "commit", s)
         self.push(self.trunc_busy_until, "tick")
 
@@ -1379,16 +1407,53 @@ class ShareSim:
             if not overlap:
                 self.start_restore(now, e, window, self.costs.restore)
         else:
+            self.ring_reads(now, self.costs.window_reads)
             self.push(now + self.costs.load, "loaded", e, window)
 
     def start_restore(self, now, e, window, work):
         first = now
+        self.ring_reads(now, self.costs.window_reads)
 
         def restored(end, e=e, window=window, first=first):
             self.restore_cycles += end - first
             self.on_loaded(end, e, window)
 
         self.banks.add(now, ("restore", e), work, restored)
+
+    # ingest port
+
+    def ring_reads(self, now, count):
+        """Ring reads of a load, restore or fold join those pending on the ingest's port."""
+        if not self.costs.ingest:
+            return
+        if not self.port_busy:
+            # with no beat waiting, the reads go one a cycle
+            self.port_reads = max(0, self.port_reads - (now - self.port_since))
+            self.port_since = now
+        self.port_reads += count
+
+    def on_due(self, now, plan):
+        self.packets.append([plan, self.costs.packet_beats])
+        if not self.port_busy:
+            self.port_reads = max(0, self.port_reads - (now - self.port_since))
+            self.port_busy = True
+            self.push(now, "port")
+
+    def on_port(self, now):
+        """One input beat, after as many pending ring reads as go ahead of it."""
+        if not self.packets:
+            self.port_busy = False
+            self.port_since = now
+            return
+        reads = min(self.port_reads, self.costs.read_run)
+        self.port_reads -= reads
+        beat = now + reads
+        packet = self.packets[0]
+        packet[1] -= 1
+        if packet[1] == 0:
+            self.packets.pop(0)
+            self.push(beat + self.costs.announce, "ready", packet[0], beat)
+        self.push(beat + 1, "port")
 
     # events
 
@@ -1398,9 +1463,11 @@ class ShareSim:
     def on_banks(self, now, version):
         self.banks.on_event(now, version)
 
-    def on_ready(self, now, plan):
-        self.emit(now, "WIN", plan.stream, plan.wseq, now - plan.ready, 0)
-        window = self.ref.window_ready(plan.stream, plan.wseq, plan.ready)
+    def on_ready(self, now, plan, ready=None):
+        if ready is None:
+            ready = plan.ready
+        self.emit(now, "WIN", plan.stream, plan.wseq, now - ready, 0)
+        window = self.ref.window_ready(plan.stream, plan.wseq, ready)
         window.need = plan.iterations
         window.leglen = plan.leglen
         window.legs = plan.leg_plan()

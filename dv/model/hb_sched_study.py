@@ -85,9 +85,30 @@ def plan_windows(spec, streams):
     plans = []
     for s, v in streams.items():
         for w, legs in enumerate(v["windows"]):
-            ready = (4 * w + 7) * period + ts.ROUND_SPREAD + ts.PACKET_CYCLES * s
-            plans.append(sm.PlannedWindow(s, w, ready, sum(legs), v["leglen"], legs))
+            # the readout sends every stream's round at once, lowest stream first
+            due = (4 * w + 7) * period + ts.ROUND_SPREAD
+            ready = due + ts.PACKET_CYCLES * s
+            plans.append(sm.PlannedWindow(s, w, ready, sum(legs), v["leglen"], legs, due))
     return config, plans
+
+
+def study_costs(args=None, **changes):
+    """The model's costs for a study run, with the ingest's port between the readout and
+    the ready times unless the options ask for the planned ready times."""
+    costs = sm.Costs(ingest=True, **changes)
+    if args is not None:
+        costs.ingest = not args.planned_ready
+        if args.trunc_linger is not None:
+            costs.trunc_linger = args.trunc_linger
+    return costs
+
+
+def add_model_options(parser):
+    parser.add_argument("--planned-ready", action="store_true",
+                        help="windows ready at their planned cycles, without the ingest's port")
+    parser.add_argument("--trunc-linger", type=int, default=None,
+                        help="cycles a stream stays backlogged after the deadline of a "
+                        f"truncated last window (default {sm.TRUNC_LINGER_CYCLES})")
 
 
 class Report:
@@ -242,6 +263,7 @@ def main(argv=None):
     parser.add_argument("--compare", action="store_true",
                         help="repeat the deadline run with the overloaded stream's windows "
                         "ending at once")
+    add_model_options(parser)
     args = parser.parse_args(argv)
     spec, streams = load_legs(args.case, args.cache)
     if args.windows is not None:
@@ -250,8 +272,8 @@ def main(argv=None):
     config, plans = plan_windows(spec, streams)
     if args.quanta:
         return quantum_table(spec, streams, config, plans,
-                             [int(q) for q in args.quanta.split(",")])
-    costs = sm.Costs()
+                             [int(q) for q in args.quanta.split(",")], args)
+    costs = study_costs(args)
     if args.quantum is not None:
         costs.quantum = args.quantum
     sim = sm.ShareSim(config, plans, costs=costs).run()
@@ -282,11 +304,11 @@ def compare_overload(spec, streams, costs, report):
     return 0
 
 
-def quantum_table(spec, streams, config, plans, quanta):
+def quantum_table(spec, streams, config, plans, quanta, args=None):
     """Worst per-interval deviation at each weight, and engine time on saves and restores."""
     rows = []
     for quantum in quanta:
-        costs = sm.Costs(quantum=quantum)
+        costs = study_costs(args, quantum=quantum)
         sim = sm.ShareSim(config, plans, costs=costs).run()
         report = study_report(sim, spec, streams)
         print("\n".join([f"quantum {quantum}:"] + report.lines), flush=True)

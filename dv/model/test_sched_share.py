@@ -189,11 +189,11 @@ class Deficit(unittest.TestCase):
         # committed without an engine at its point, 136 cycles before its deadline
         ref.truncate_commit(0)
         ref.retire(0, 20000 - 136)
-        for now in (20000 - 135, 20000, 20000 + sm.LINGER_CYCLES):
+        for now in (20000 - 135, 20000, 20000 + sm.TRUNC_LINGER_CYCLES):
             cycle(ref, now, topup=False)
             self.assertEqual(ref.streams[0].deficit, credit)
         self.assertTrue(window.truncated)
-        cycle(ref, 20000 + sm.LINGER_CYCLES + 1, topup=False)
+        cycle(ref, 20000 + sm.TRUNC_LINGER_CYCLES + 1, topup=False)
         self.assertEqual(ref.streams[0].deficit, 0)
 
     def test_balance_grows_while_idle(self):
@@ -983,6 +983,27 @@ class GuardReplay(unittest.TestCase):
                  if "LOAD_ABORT" not in line and " TRUNC" not in line]
         found = replay_lines(lines).violations
         self.assertTrue(any("its load not aborted" in v for v in found), found)
+
+
+class IngestPort(unittest.TestCase):
+    """Ready times of one burst of round packets on the ingest's port."""
+
+    @staticmethod
+    def burst(ingest):
+        config = {s: {"weight": 1, "cap": 200, "period": 4000} for s in range(4)}
+        plans = [sm.PlannedWindow(s, 0, 1000 + 6 * s, 8, 8, None, 1000) for s in range(4)]
+        sim = sm.ShareSim(config, plans, costs=sm.Costs(ingest=ingest)).run()
+        return [int(line.split()[0]) - int(line.split()[4])
+                for line in sim.trace if " WIN " in line]
+
+    def test_planned_ready_without_the_port(self):
+        self.assertEqual(self.burst(False), [1000, 1006, 1012, 1018])
+
+    def test_beats_wait_behind_the_reads_of_a_load(self):
+        # Four beats a packet from cycle 1000. Stream 0's window is announced two cycles
+        # after it is ready and dispatched two cycles later, and its 24 ring reads then go
+        # three ahead of every beat.
+        self.assertEqual(self.burst(True), [1003, 1007, 1023, 1039])
 
 
 if __name__ == "__main__":
