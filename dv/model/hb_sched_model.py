@@ -259,8 +259,10 @@ MOST_AHEAD = 2 * (16 - 1) + 1
 HORIZON = GUARD_LANE + LANE_COMMIT * MOST_AHEAD + GUARD_ABORT + DISPATCH_CUT
 # cycles a stream keeps its deficit after its last window is committed
 LINGER_CYCLES = 4
-# cycles a stream keeps its deficit after the deadline of a truncated last window
-TRUNC_LINGER_CYCLES = 4
+# cycles a stream keeps its deficit after the deadline of a truncated last window: the
+# ingest lands a stream's round up to 16 packets x 4 beats x 3 ring reads = 192 cycles
+# later than its round before, and announces it 2 to 3 cycles after that
+TRUNC_LINGER_CYCLES = 256
 # The balance is a second deficit that every enabled stream is topped up in,
 # whether backlogged or not, up to about one window at the cap.
 BALANCE_MAX = 2047
@@ -1029,8 +1031,8 @@ class ShareScheduler:
             stream.weight_sampled = stream.weight_reg
             if not stream.queue:
                 # A truncated window leaves before its deadline, and the stream's
-                # next window is ready only at that deadline, so the stream stays
-                # backlogged until then.
+                # next window is ready only at about that deadline, as late as the
+                # ingest lands its round, so the stream stays backlogged until then.
                 stream.linger_until = now + LINGER_CYCLES
                 if window.truncated:
                     stream.linger_until = max(stream.linger_until,

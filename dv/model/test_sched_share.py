@@ -196,6 +196,22 @@ class Deficit(unittest.TestCase):
         cycle(ref, 20000 + sm.TRUNC_LINGER_CYCLES + 1, topup=False)
         self.assertEqual(ref.streams[0].deficit, 0)
 
+    def test_credit_kept_for_a_round_that_the_ingest_lands_late(self):
+        ref = sm.ShareScheduler()
+        stream_set(ref, {0: 4, 1: 1})
+        waiting(ref, 0, 20000)
+        ref.window_ready(1, 0, 0)
+        cycle(ref, 10)
+        credit = ref.streams[0].deficit
+        ref.truncate_commit(0)
+        ref.retire(0, 20000 - 136)
+        # the next round lands 192 cycles after its due time and is announced 2 cycles later
+        for now in (20000 + 4, 20000 + 5, 20000 + 194):
+            cycle(ref, now, topup=False)
+        ref.window_ready(0, 1, 20000 + 192)
+        cycle(ref, 20000 + 195, topup=False)
+        self.assertEqual(ref.streams[0].deficit, credit)
+
     def test_balance_grows_while_idle(self):
         ref = sm.ShareScheduler()
         stream_set(ref, {0: 1, 1: 3})
