@@ -16,7 +16,8 @@ import hb_sched_study as study  # noqa: E402
 # tallies kept per stream and interval
 ITERATION_KINDS = ("within", "leg_rest", "held_unasked", "held_elsewhere", "dispatched_over")
 CYCLE_KINDS = ("waiting_new", "waiting_preempted", "waiting_release", "blocked", "in_debt")
-EVENT_KINDS = ("credit", "credit_blocked", "credit_cut", "stops", "resumes", "resume_wait",
+EVENT_KINDS = ("credit", "credit_blocked", "credit_cut", "handover_cuts", "stops", "resumes",
+               "resume_wait",
                "passed_by_load", "trunc_engine", "trunc_abort", "trunc_saved", "trunc_waiting",
                "credit_at_trunc")
 
@@ -44,6 +45,10 @@ class TracedSim(sm.ShareSim):
         self.saved_at = {}
         self.timeline = []
         self.watch = None
+        # per stream: credit cut since its last window left, and its windows never dispatched
+        self.cut_since = [0] * sm.STREAMS
+        self.announced = [None] * sm.STREAMS
+        self.never = []
         ref = self.ref
         ref_end_cycle = ref.end_cycle
         ref_leg = ref.leg
@@ -74,6 +79,16 @@ class TracedSim(sm.ShareSim):
                 cut = deficits[s] + credit - ticks[s] - stream.deficit
                 if cut > 0:
                     self.add(ref.clock, s, "credit_cut", cut)
+                    if not self.cut_since[s]:
+                        self.add(ref.clock, s, "handover_cuts", 1)
+                    self.cut_since[s] += cut
+                # a cut in the cycle of an announcement is the new window's hand-over
+                window = self.announced[s]
+                if window is not None:
+                    window.cut_before = self.cut_since[s]
+                    window.deficit_ready = stream.deficit
+                    self.cut_since[s] = 0
+                    self.announced[s] = None
 
         def leg(e):
             ref_leg(e)
@@ -90,6 +105,8 @@ class TracedSim(sm.ShareSim):
             head = ref.head(s)
             if head is not None:
                 kind = "trunc_saved" if head.state == sm.PREEMPTED else "trunc_waiting"
+                if kind == "trunc_waiting":
+                    self.never.append(self.never_row(head))
                 self.add(ref.clock, s, kind, 1)
                 self.add(ref.clock, s, "credit_at_trunc", max(0, self.deficit(s)))
                 self.note(ref.clock, s, f"committed without an engine ({kind[6:]})")
@@ -222,6 +239,10 @@ class TracedSim(sm.ShareSim):
             head = ref.head(s)
             if head is None or head.state in (sm.LOADING, sm.RUNNING, sm.SAVING):
                 continue
+            if ref.dispatchable(s, now) and not head.dispatched:
+                if not hasattr(head, "waits"):
+                    head.waits = Counter()
+                head.waits["over" if stream.deficit <= 0 else "within"] += until - now
             if stream.deficit <= 0:
                 kind = "in_debt"
             elif not ref.dispatchable(s, now):
@@ -233,6 +254,20 @@ class TracedSim(sm.ShareSim):
             else:
                 kind = "waiting_preempted"
             self.split(now, until, s, kind)
+
+    def on_ready(self, now, plan, ready=None):
+        super().on_ready(now, plan, ready)
+        self.announced[plan.stream] = self.ref.streams[plan.stream].queue[-1]
+
+    def never_row(self, window):
+        """Why a window was never dispatched: its stream's credit, and how long it could
+        have been dispatched within and over its share."""
+        waits = getattr(window, "waits", Counter())
+        return {"stream": window.stream, "wseq": window.wseq, "ready": window.ready,
+                "cut_before": getattr(window, "cut_before", 0),
+                "deficit_ready": getattr(window, "deficit_ready", 0),
+                "deficit_end": self.deficit(window.stream),
+                "within": waits["within"], "over": waits["over"]}
 
     def split(self, first, last, s, kind):
         """Cycles first to last - 1 into the intervals they fall in."""
@@ -329,7 +364,8 @@ def summary(rows, tolerance):
         held = sum(r["held_unasked"] + r["held_elsewhere"] for r in mine)
         lines.append(f"  credit {sum(r['credit'] for r in mine)}, of it while the head could not "
                      f"be dispatched {sum(r['credit_blocked'] for r in mine)}, credit cut "
-                     f"{sum(r['credit_cut'] for r in mine)}")
+                     f"{sum(r['credit_cut'] for r in mine)} at "
+                     f"{sum(r['handover_cuts'] for r in mine)} hand-overs")
         low = min(min(r["deficit_start"], r["deficit_end"]) for r in mine)
         high = max(max(r["deficit_start"], r["deficit_end"]) for r in mine)
         lines.append(f"  deficit range {low} to {high}, iterations in legs held over share {held}, "
@@ -338,6 +374,30 @@ def summary(rows, tolerance):
                      f"aborted {sum(r['trunc_abort'] for r in mine)}, from a context "
                      f"{sum(r['trunc_saved'] for r in mine)}, never dispatched "
                      f"{sum(r['trunc_waiting'] for r in mine)}")
+    return lines
+
+
+def never_lines(sim, weights):
+    """Windows never dispatched, by weight: the credit cut at their hand-over, their stream's
+    D, and the cycles they could be dispatched within and over their share."""
+    lines = []
+    for w in sorted(set(weights.values())):
+        mine = [r for r in sim.never if weights[r["stream"]] == w]
+        if not mine:
+            lines.append(f"weight {w}: no window never dispatched")
+            continue
+        within = sum(r["within"] for r in mine)
+        over = sum(r["over"] for r in mine)
+        cut = [r for r in mine if r["cut_before"] > 0]
+        per_stream = Counter(r["stream"] for r in mine)
+        lines.append(f"weight {w}: {len(mine)} never dispatched "
+                     f"({', '.join(f'stream {s} {n}' for s, n in sorted(per_stream.items()))}), "
+                     f"{len(cut)} after a credit cut at the hand-over "
+                     f"({sum(r['cut_before'] for r in cut)} iterations cut), mean D "
+                     f"{sum(r['deficit_ready'] for r in mine) / len(mine):+.1f} at ready and "
+                     f"{sum(r['deficit_end'] for r in mine) / len(mine):+.1f} at the commit, "
+                     f"dispatchable {within / len(mine):.0f} cycles within its share and "
+                     f"{over / len(mine):.0f} over it on average")
     return lines
 
 
@@ -428,6 +488,8 @@ def main(argv=None):
     print("deviations beyond the tolerance, in iterations:")
     print("\n".join(explained(rows, tolerance)))
     print("\n".join(topup_lines(sim)))
+    print("windows never dispatched:")
+    print("\n".join(never_lines(sim, {s: v["weight"] for s, v in streams.items()})))
     report = study.Report()
     study.engine_time(sim, report)
     print("\n".join(report.lines))

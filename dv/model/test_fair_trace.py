@@ -2,6 +2,7 @@
 
 import sys
 import tempfile
+import types
 import unittest
 from pathlib import Path
 
@@ -20,6 +21,8 @@ class FairTrace(unittest.TestCase):
         with tempfile.TemporaryDirectory() as cache:
             spec, streams, sim, table, count = ft.run(CASE, cache, 2, windows=WINDOWS)
         cls.count = count
+        cls.sim = sim
+        cls.weights = {s: v["weight"] for s, v in streams.items()}
         cls.rows = ft.rows_of(spec, streams, sim, table, count)
         cls.total_weight = sum(v["weight"] for v in streams.values())
 
@@ -41,6 +44,44 @@ class FairTrace(unittest.TestCase):
         for row in self.rows:
             self.assertAlmostEqual(row["deficit_term"] + row["credit_term"],
                                    row["served"] - row["due"], places=9)
+
+    def test_never_dispatched_windows_listed(self):
+        folds = [w for w in self.sim.windows() if w.cut == "fold"]
+        self.assertEqual(sorted((r["stream"], r["wseq"]) for r in self.sim.never),
+                         sorted((w.stream, w.wseq) for w in folds))
+        for row in self.sim.never:
+            self.assertGreaterEqual(row["within"], 0)
+            self.assertGreaterEqual(row["over"], 0)
+        self.assertEqual(len(ft.never_lines(self.sim, self.weights)), 4)
+
+
+
+class FairTraceCut(unittest.TestCase):
+    """The same run with a linger of 4 cycles after a truncated window, which cuts credit at
+    the hand-overs that the ingest lands late."""
+
+    @classmethod
+    def setUpClass(cls):
+        options = types.SimpleNamespace(planned_ready=False, trunc_linger=4)
+        with tempfile.TemporaryDirectory() as cache:
+            spec, streams, sim, table, count = ft.run(CASE, cache, 2, windows=WINDOWS,
+                                                      args=options)
+        cls.sim = sim
+        cls.weights = {s: v["weight"] for s, v in streams.items()}
+        cls.rows = ft.rows_of(spec, streams, sim, table, count)
+
+    def test_handover_cuts_counted(self):
+        cuts = sum(row["handover_cuts"] for row in self.rows)
+        self.assertGreater(cuts, 0)
+        self.assertGreaterEqual(sum(row["credit_cut"] for row in self.rows), cuts)
+
+    def test_window_after_a_cut_starts_with_a_quantum_at_most(self):
+        after = [w for w in self.sim.windows() if getattr(w, "cut_before", 0) > 0]
+        self.assertGreater(len(after), 0)
+        for window in after:
+            # nothing but the quantum that a stream back from idle gets at once
+            weight = self.weights[window.stream]
+            self.assertLessEqual(window.deficit_ready, 2 * weight, window)
 
 
 if __name__ == "__main__":
