@@ -32,9 +32,12 @@ class TracedSim(sm.ShareSim):
     """The timing model, with every iteration, top-up, stop and truncation tallied per stream
     and interval and every stream's waiting time sorted by what it waited for."""
 
-    def __init__(self, config, windows, costs, start, length, count):
+    def __init__(self, config, windows, costs, length, count, watch=None):
         super().__init__(config, windows, costs=costs)
-        self.origin = start
+        # the intervals start when the last stream announces its first window
+        self.origin = None
+        self.watch_at = watch
+        self.first_seen = set()
         self.length = length
         self.count = count
         self.tally = [[Counter() for _ in range(sm.STREAMS)] for _ in range(count)]
@@ -145,6 +148,8 @@ class TracedSim(sm.ShareSim):
         ref.dispatch = dispatch
 
     def interval(self, cycle):
+        if self.origin is None:
+            return None
         k = (cycle - self.origin) // self.length
         return k if 0 <= k < self.count else None
 
@@ -226,7 +231,7 @@ class TracedSim(sm.ShareSim):
     def waste(self, now, until):
         super().waste(now, until)
         ref = self.ref
-        while (self.next_boundary <= self.count
+        while (self.origin is not None and self.next_boundary <= self.count
                and self.origin + self.next_boundary * self.length <= until):
             self.boundary_deficits[self.next_boundary] = [stream.deficit
                                                           for stream in ref.streams]
@@ -258,6 +263,12 @@ class TracedSim(sm.ShareSim):
     def on_ready(self, now, plan, ready=None):
         super().on_ready(now, plan, ready)
         self.announced[plan.stream] = self.ref.streams[plan.stream].queue[-1]
+        self.first_seen.add(plan.stream)
+        if self.origin is None and len(self.first_seen) == len(self.config):
+            self.origin = now
+            if self.watch_at is not None:
+                stream, k = self.watch_at
+                self.watch = (stream, now + k * self.length - 2000, now + (k + 1) * self.length)
 
     def never_row(self, window):
         """Why a window was never dispatched: its stream's credit, and how long it could
@@ -271,6 +282,8 @@ class TracedSim(sm.ShareSim):
 
     def split(self, first, last, s, kind):
         """Cycles first to last - 1 into the intervals they fall in."""
+        if self.origin is None:
+            return
         cycle = max(first, self.origin)
         while cycle < last:
             k = self.interval(cycle)
@@ -289,14 +302,9 @@ def run(case, cache, quantum, windows=None, watch=None, args=None):
     config, plans = study.plan_windows(spec, streams)
     costs = study.study_costs(args, quantum=quantum)
     fairness = spec["fairness"]
-    announce = costs.announce
-    start = max(min(p.ready for p in plans if p.stream == s) for s in streams) + announce
-    sim = TracedSim(config, plans, costs, start, fairness["interval"], fairness["intervals"])
-    if watch is not None:
-        stream, k = watch
-        sim.watch = (stream, start + k * fairness["interval"] - 2000,
-                     start + (k + 1) * fairness["interval"])
+    sim = TracedSim(config, plans, costs, fairness["interval"], fairness["intervals"], watch)
     sim.run()
+    start = sim.origin
     last = max(cycle for cycle, _ in sim.iterations)
     count = min(fairness["intervals"], (last - start) // fairness["interval"])
     table = study.interval_table(sim, start, fairness["interval"], count)
