@@ -883,13 +883,21 @@ protect running windows when an engine has to be stopped.
 A stream is backlogged while it is enabled, not halted and has a window in
 any state, committing included, and also in the 4 cycles after the cycle in
 which its last window is committed (``HB_SCHED_LINGER``). When that window
-was truncated, the 4 cycles count from its deadline instead if that comes
-later, because the deadline guard commits it early and the stream's next
-window becomes ready only at that deadline. A window that becomes ready
-while its predecessor commits, or within those cycles, so finds its stream
-still backlogged, and credit is never forfeited between two windows of one
-stream. A stream is active when it is backlogged and its head window can be
-dispatched or is loading, running or saving.
+was truncated, the stream stays backlogged until 256 cycles after the
+window's deadline (``HB_SCHED_TRUNC_LINGER``) if that comes later. The
+deadline guard commits such a window early, and the stream's next window
+becomes ready at about that deadline, once ingest has written its last
+round. Ring reads win three of every four syndrome SRAM cycles that an
+input beat also wants, so when all sixteen streams send a hard round of
+the full-size code at once, the last of the sixteen packets of four beats
+can land up to 16 x 4 x 3 = 192 cycles later than it would with no reads,
+and its window is announced 2 or 3 cycles after that. Soft rounds have more
+beats, so a burst of them can land later than the linger covers. A window that becomes ready while its predecessor
+commits, or within those cycles, so finds its stream still backlogged, and
+credit is never forfeited between two windows of one stream (Shares under
+saturation shows what a cut there does). A stream is active when it is
+backlogged and its head window can be dispatched or is loading, running or
+saving.
 
 A top-up happens in every cycle in which at least one stream is active and
 no active stream has D > 0. A top-up also happens in a cycle in which an
@@ -948,10 +956,12 @@ share in a fixed interval closer to its weighted share, but it costs more
 stops, saves and restores. We chose Q = 2 from a study on the scheduler
 model of the fairness run at quanta of 1, 2, 4 and 8, made before the
 deadline guard and the second top-up condition. The test plan (section Long
-runs) gives the study rerun on the present rules. No quantum brings any
-weight within 3% in every interval. In the rerun Q = 4 has smaller worst
-deviations than Q = 2 at weights 1, 2 and 4 and a larger one at weight 8,
-and it spends less engine time on saves and restores. Q has not been
+runs) gives the study rerun on the present rules, with the ingest's port
+in the model and the dispatch limit three cycles behind the ranks. No
+quantum brings any weight within 3% in every interval. In the rerun Q = 1
+has smaller worst deviations than Q = 2 at weights 2, 4 and 8 and a larger
+one at weight 1, for 14.0% of the engine time on saves and restores
+instead of 10.2%, and Q = 4 is better only at weight 1. Q has not been
 changed since that rerun. Note that a small quantum also keeps D
 small, so the latest start below protects only the iterations that a
 stream has been credited, a few per top-up.
@@ -1127,7 +1137,7 @@ the stream's own D moves across the interval. In the fairness run the 3%
 target allows a move of about 1.8 iterations at weight 1, 3.7 at weight 2,
 7.3 at weight 4 and 14.6 at weight 8.
 
-Three effects move D by more than a quantum. The first is the leg. A window
+Four effects move D by more than a quantum. The first is the leg. A window
 can only be stopped at a leg boundary, so a stream that is dispatched with a
 little credit runs a whole leg of 8 and ends about 8 iterations below that
 credit. It then needs as many top-ups as the debt takes before it is
@@ -1171,85 +1181,128 @@ burst the deadlines follow the stream numbers. A stream whose D is more
 than the rest of its leg is not a stop candidate, so the streams with the
 earliest deadlines keep their engines until their credit is spent, and a
 stream late in the order can wait with credit until its window passes its
-dispatch limit. In the model's fairness run 33% to 38% of the credit of each
-weight arrives while the stream's head cannot be dispatched, 187 of the 792
-top-ups come in runs of consecutive cycles (up to 9 long), and D reaches 90
-at weight 4 and 95 at weight 8. No rule removes this effect yet.
+dispatch limit. In the model's fairness run 16% to 21% of the credit of
+each weight arrives while the stream's head cannot be dispatched, 79 of the
+774 top-ups come in runs of consecutive cycles (up to 5 long), and D
+reaches 40 at weight 4 and 64 at weight 8. No rule removes this effect yet.
+
+The fourth effect comes from ingest, and it was the largest by far until
+the linger after a truncated window was made 256 cycles long (Deficit and
+balance). A stream's next window is ready only once ingest has written its
+last round, and ring reads win three of every four syndrome SRAM cycles that
+an input beat also wants. At every burst of deadlines the loads, restores
+and folds read the ring while the next round of every stream comes in, so a
+stream's ready time moves by multiples of 12 cycles (one packet of four
+beats, each behind three reads) from one window to the next. In the RTL's
+fairness run the ready times of stream 0 kept their spacing of 4 round
+periods exactly, while those of streams 11 to 15 moved by up to 108 cycles.
+With a linger of 4 cycles past the deadline, a window that came late found
+its stream no longer backlogged, and the stream's credit was cut to 0. In
+that run the next window was announced after the linger had ended at none of
+the 120 hand-overs of streams 0 and 1, and at 36 of stream 15's and 54 of
+stream 9's.
+
+The cut itself costs only the credit held at that moment, but the balance
+is never cut, so B grows by every cut. After a few dozen cuts B stays above
+the 200 iterations of a whole window, and the stream's running windows are
+covered (group 3 of Preemption), so they are stopped only for an urgent
+window. They then keep their engines leg after leg while eligible windows
+wait, their streams fall 150 to 200 iterations into debt, and their next
+windows wait in the third class until they pass their dispatch limit and
+are committed without an engine. At cycle 1,474,669 of the RTL run the
+credit cut so far (B - D) was 0 for streams 0 to 2, 1,104 for stream 11 and
+1,294 for stream 15, in line with the whole-run shares of that run (about
++12% for streams 0 to 2 and -11.9% for stream 15). The windows never
+dispatched followed the late announcements (stream 1 had none of either,
+stream 5 had 29 late announcements and 33 windows never dispatched, stream
+9 54 and 57, stream 13 41 and 45).
+
+The model with the ingest's port and the 4-cycle linger falls into the same
+regime, as the table below shows. There, 383 hand-overs cut 16,662
+iterations of credit, the balances reached 300 to 1,164 within 60 windows,
+and the windows of every stream with cuts were covered in 97% to 100% of
+the stop decisions that looked at them. The 586 windows never dispatched
+came from streams 71 to 81 iterations in debt on average at their ready
+time. On average each could be dispatched for about 14,000 cycles over its
+share and for less than 1,000 within it. With the 256-cycle linger no
+credit is cut in that run, the balances stay within -7 to 11 after 60
+windows, and no window is covered.
 
 The other waits of a saturated stream leave its D unchanged and do not move
 its share:
 
 * A window whose stream has credit and that waits for an engine while it
   can still be dispatched holds back the top-ups of every stream.
-* The stream of a truncated window stays backlogged until the window's
-  deadline, and the credit it held goes to its next window.
+* The stream of a truncated window stays backlogged until 256 cycles past
+  the window's deadline, and the credit it held goes to its next window.
 * A stopped window waits in debt, and that wait is the repayment above.
 * A preempted window waits for an idle engine while a new window may be
   loaded beside a save, and its D does not change meanwhile.
 
-The table gives the worst per-interval deviation of the model's fairness run
-at Q = 2, without and with the second top-up condition, on the model before
-the deadline guard and on the model with it. "Held" is the share of the
-iterations run in legs that began at a leg boundary while the stream was
-over its share and no window of the first two classes waited. The rows with
-the first condition only were measured before the second one was adopted.
+Before the deadline guard, the model's fairness run at Q = 2 gave -48.5%,
+-17.0%, -8.0% and +3.7% at weights 1, 2, 4 and 8 with the first top-up
+condition only and -21.4%, +8.0%, +5.7% and -4.3% with both, and with the
+guard the first condition alone gave -74.7%, -39.9%, +27.6% and -15.9%.
+The table gives the present model, with both top-up conditions, the
+dispatch limit three cycles behind the ranks and Q = 2, measured with
+``python3 dv/model/hb_fair_trace.py dv/tests/cases/perf_fairness.json``
+(``--planned-ready`` for the first row and ``--trunc-linger 4`` for the
+second). "Held" is the share of the iterations run in legs that began at a
+leg boundary while the stream was over its share, whether windows of the
+first two classes waited or not.
 
 .. list-table::
    :header-rows: 1
 
-   * - Model and top-up conditions
+   * - Ready times and linger after a truncated window
      - Weight 1
      - Weight 2
      - Weight 4
      - Weight 8
      - Held, weights 1 to 8
+     - Never dispatched
      - Engine time on saves and restores
-   * - before the guard, first condition only
-     - -48.5%
-     - -17.0%
-     - -8.0%
-     - +3.7%
-     - 24%, 28%, 25%, 11%
-     - 10.1%
-   * - before the guard, both conditions
-     - -21.4%
-     - +8.0%
-     - +5.7%
-     - -4.3%
-     - 0.0%, 0.2%, 0.0%, 0.0%
-     - 11.9%
-   * - with the guard, first condition only
-     - -74.7%
-     - -39.9%
-     - +27.6%
-     - -15.9%
-     - 19%, 26%, 25%, 13%
-     - 7.3%
-   * - with the guard, both conditions
-     - +24.9%
-     - -18.0%
-     - -22.0%
-     - -4.4%
-     - 1.8%, 1.3%, 0.7%, 0.2%
+   * - as planned, no port (either linger)
+     - -22.4%
+     - -9.7%
+     - +22.5%
+     - +5.1%
+     - 3.1%, 3.3%, 1.5%, 0.5%
+     - 19
      - 8.2%
+   * - through the ingest's port, 4 cycles
+     - +202.0%
+     - +119.2%
+     - +99.0%
+     - -73.7%
+     - 31%, 48%, 66%, 52%
+     - 586
+     - 3.1%
+   * - through the ingest's port, 256 cycles
+     - +23.4%
+     - +15.6%
+     - +8.2%
+     - -6.2%
+     - 3.6%, 4.2%, 2.1%, 0.6%
+     - 20
+     - 10.2%
 
-On the model before the guard, what remains with both conditions is the
-swing of one leg and one quantum. A stream's D moves over about 8 + Q w
-iterations in each turn, and an interval boundary can fall anywhere in that
-move. That is 10 of the 61 iterations due to a weight-1 stream in an
-interval, or 16%, and 9.8% at weight 2, 6.6% at weight 4 and 4.9% at weight
-8. The worst figures at weights 2, 4 and 8 lie within it. The worst interval at weight 1 adds a
-third-class dispatch (a leg run with D <= 0 because no eligible window could
-take a free engine) before a window that then waited with credit until its
-deadline.
+The RTL's run of the same case, with the 4-cycle linger, gave +213.3%,
++187.2%, +62.5% and -61.6%, with 445 windows never dispatched, close to the
+second row.
 
-With the guard, the worst deviations at weights 2 and 4 come from the credit
-gained around the bursts of deadlines (D went from -9 to 27 and from 8 to 90
-across those intervals). The worst interval at weight 1 (+24.9%) still has
-25 iterations in legs held over share. Nine of them began at leg boundaries
-where no head waited at all, so the second condition did not apply, and 16
-began while windows of the first two classes waited and were given other
-engines.
+What remains with the 256-cycle linger is mostly the swing of one leg and
+one quantum. A stream's D moves over about 8 + Q w iterations in each turn,
+and an interval boundary can fall anywhere in that move. That is 10 of the
+62 iterations due to a weight-1 stream in an interval, or 16%, and 9.7% at
+weight 2, 6.5% at weight 4 and 4.9% at weight 8. The worst intervals at
+weights 1 and 2 add legs held over share (20 and 23 iterations, 16 of each
+begun while windows of the first two classes waited and were given other
+engines), and those at weights 4 and 8 come from the credit gained around
+the bursts of deadlines (D went from 37 to -12 at weight 4 and from -11 to
+31 at weight 8 across those intervals). Of the 20 windows never dispatched, 19 belong to weight-1
+streams about 10 iterations in debt at their ready time, and one to a
+weight-4 stream that waited with 60 iterations of credit.
 
 Deadline guard
 ^^^^^^^^^^^^^^
@@ -1424,14 +1477,12 @@ grows by 66 (x = 1), and it counts twice in the ranks of other streams.
 
 Under saturation most windows end on the lane, and the guard takes engine
 time from the windows with the latest deadlines of each burst. On the
-scheduler's timing model of the fairness run (2,000 windows) with the first
-top-up condition only, 1,375 windows were committed from their contexts, 134
-never ran and 490 were truncated on their engines. The whole-run shares
-stayed within 0.4% of the weighted shares, but against the rules of release
-1.0 on the same model the worst deviation in an interval grew from -48.5% to
--74.7% at weight 1, from -17.0% to -39.9% at weight 2, from -8.0% to +27.6%
-at weight 4 and from +3.7% to -15.9% at weight 8. Shares under saturation
-explains these figures and gives them with both top-up conditions.
+scheduler's timing model of the fairness run (2,000 windows), with the
+ready times that the ingest's port gives and the rules of this
+specification, 1,470 windows were committed from their contexts, 20 never
+ran and 510 were truncated on their engines. The whole-run shares stayed
+within 0.3% of the weighted shares. Shares under saturation gives the worst
+deviations in an interval and how the guard and ingest move them.
 
 Truncation
 ^^^^^^^^^^

@@ -2739,50 +2739,56 @@ engine time spent on saves and restores.
      - Engine time on saves and restores
      - Engine time idle beside a dispatchable window
    * - 1
-     - -33.6%
-     - +16.7%
-     - -8.0%
-     - -6.6%
-     - +0.3%
-     - 12.0%
+     - -32.4%
+     - -12.8%
+     - +6.4%
+     - +5.1%
+     - +0.7%
+     - 14.0%
      - 0.00%
    * - 2
-     - +24.9%
-     - -18.0%
-     - -22.0%
-     - -4.4%
-     - +0.6%
-     - 8.2%
+     - +23.4%
+     - +15.6%
+     - +8.2%
+     - -6.2%
+     - +0.3%
+     - 10.2%
      - 0.00%
    * - 4
-     - +20.7%
-     - +17.2%
+     - +17.7%
+     - +17.3%
+     - +11.8%
      - -9.1%
-     - -9.0%
-     - +0.2%
-     - 5.1%
+     - +0.3%
+     - 6.0%
      - 0.00%
    * - 8
-     - -18.3%
-     - -18.3%
-     - -33.9%
-     - +18.2%
-     - -0.9%
-     - 2.5%
+     - +22.0%
+     - +29.3%
+     - -20.4%
+     - -7.9%
+     - +0.3%
+     - 2.7%
      - 0.00%
 
-The figures were measured on 21 December 2026 on the model of that day's
-tree, which has the deadline guard, the linger after a truncated window and
-both top-up conditions of the specification (Deficit and balance). No
+The figures were measured on the model of the present tree, which has the
+deadline guard with its dispatch limit three cycles behind the ranks, both
+top-up conditions of the specification (Deficit and balance), the linger of
+256 cycles past the deadline of a truncated window, and the ingest's port.
+In the model the readout sends every stream's round at once, lowest stream
+first, in packets of four beats, and each beat waits behind up to three
+ring reads of the loads, restores and folds in progress (24 reads for a
+load or restore, 12 for a fold), so the ready times move from window to
+window as they do in the RTL (``--planned-ready`` turns the port off). No
 quantum meets 3% at any weight in every interval. The whole-run shares are
-within 0.9% at every quantum, so the deviations come from how the
+within 0.7% at every quantum, so the deviations come from how the
 iterations fall into intervals, not from a bias. Against Q = 2, Q = 1 has a
-smaller worst deviation at weights 2 and 4 and a larger one at weights 1 and
-8, and Q = 4 has a smaller one at weights 1, 2 and 4 and a larger one at
-weight 8, with 5.1% of the engine time on saves and restores instead of
-8.2%. The floor that legs of 8 put under the deviation at each weight, and
-the swing of one leg and one quantum above it, are derived in the
-specification (Verification reading of the targets).
+smaller worst deviation at weights 2, 4 and 8 and a larger one at weight 1,
+with 14.0% of the engine time on saves and restores instead of 10.2%, and
+Q = 4 has a smaller one at weight 1 only. The floor that legs of 8 put
+under the deviation at each weight, and the swing of one leg and one
+quantum above it, are derived in the specification (Verification reading of
+the targets).
 
 We took the quantum of 2 from an earlier run of this study, made before the
 deadline guard and with the first top-up condition only, in which Q = 2 was
@@ -2790,17 +2796,19 @@ better than Q = 1 at weights 2 and 4, slightly worse at weight 8 and about
 ten points worse at weight 1, and spent four points less engine time on
 saves and restores. The quantum has not been changed after the rerun above.
 
-The same model gives the deadline run with one stream at its cap. With the
-rules of the specification, both top-up conditions included, 4 of the 1,875
-nominal windows miss their deadline (stream 5 window 37, 7 window 71, 13
-window 102 and 14 window 56, each truncated on its engine). Each of them
-needs the cap of 200 and becomes ready in a burst of fifteen windows, behind
-enough others that it is dispatched 882 to 3,134 cycles after its ready time
-(slack at the cap is about 850). Before the second top-up condition, the
-same 4 windows were late also when the overloaded stream's windows ended at
-once, so the overloaded stream does not cause them. That comparison
-(``--compare``) has not been run again with both conditions. With the earlier scheduler rules and context path, the
-model gave the same 8 late windows as the RTL run of that design.
+The same model gives the deadline run with one stream at its cap
+(``python3 dv/model/hb_sched_study.py dv/tests/cases/perf_overload.json``).
+With the rules of the specification, both top-up conditions, the ingest's
+port and the 256-cycle linger included, 4 of the 1,875 nominal windows miss
+their deadline (stream 5 window 37, 7 window 71, 13 window 102 and 14
+window 56, each truncated on its engine), the same 4 as with a linger of 4
+cycles. Each of them needs the cap of 200 and becomes ready in a burst of
+fifteen windows, behind enough others that it is dispatched 842 to 3,084
+cycles after its ready time (slack at the cap is about 850). With ``--compare`` the same 4 windows miss
+also when the overloaded stream's windows end at once, and that second run
+truncates stream 4 window 41 as well, so the overloaded stream adds no miss
+on the model. With the earlier scheduler rules and context path, the model
+gave the same 8 late windows as the RTL run of that design.
 
 Fairness trace
 ~~~~~~~~~~~~~~
@@ -2846,10 +2854,17 @@ dispatched (committing, past its dispatch limit or just made the head),
 ``waiting_release`` when it is preempted and no engine is idle while one is
 being saved, and ``waiting_new`` or ``waiting_preempted`` otherwise. The
 credit a stream receives, the part of it received while its head was
-blocked, the credit cut because the stream was not backlogged, the stops, the
-resumes with their wait, the truncations by kind and the new windows loaded
-beside a save while the stream's eligible preempted window waited are
-counted per interval as well.
+blocked, the credit cut because the stream was not backlogged and the
+hand-overs at which it was cut, the stops, the resumes with their wait, the
+truncations by kind and the new windows loaded beside a save while the
+stream's eligible preempted window waited are counted per interval as well.
+Every window committed without ever reaching an engine is listed with the
+credit cut at its hand-over, its stream's D when it was announced and when
+it was committed, and the cycles in which it could have been dispatched
+within and over its share, and the trace sums these by weight.
+``--trunc-linger`` and ``--planned-ready`` run the trace, or the quantum
+study, with another linger after a truncated window or without the ingest's
+port.
 
 A stream is served its credit less any cut plus the fall of its D over the
 interval, and it is due w / W of the same sum over all streams. The trace
@@ -2858,5 +2873,8 @@ w / W of all falls) and a credit term (the same for the credit kept), which
 is zero while every stream is backlogged throughout. The self-tests in
 ``dv/model/test_fair_trace.py`` run the first 14 windows of every stream and
 check that every iteration is sorted once, that each stream is served its
-credit less the cut plus the fall of its D, and that the two terms add up to
-the deviation.
+credit less the cut plus the fall of its D, that the two terms add up to
+the deviation and that the windows listed as never dispatched are those
+committed with their events folded. The same 14 windows with a linger of 4
+cycles must show hand-overs with a cut, and a window announced after a cut
+must start with at most the quantum that a stream back from idle gets.

@@ -18,7 +18,7 @@ truncation) and a timing model around them that plans the sharing scenarios.
 | `hb_gf2.py` | galois checks: events reproduced, logical operators, logical failure |
 | `hb_noise.py` | phenomenological noise source, and the soft readout with its code bins and host table |
 | `hb_stream.py` | ingest, windows, carry, frames |
-| `hb_sched_model.py` | scheduler rules, their timing model, and the earliest-deadline estimate that picks round periods |
+| `hb_sched_model.py` | scheduler rules, their timing model with the ingest's input port, and the earliest-deadline estimate that picks round periods |
 | `hb_sched_trace.py` | replay of the `hb_sched` port trace through the rules |
 | `hb_fair_trace.py` | the fairness run on the timing model, with each stream's iterations and waits per interval sorted by cause |
 | `hb_top_share.py` | sharing scenarios: latest start, weight change, saturation, overload |
