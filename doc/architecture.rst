@@ -883,21 +883,23 @@ protect running windows when an engine has to be stopped.
 A stream is backlogged while it is enabled, not halted and has a window in
 any state, committing included, and also in the 4 cycles after the cycle in
 which its last window is committed (``HB_SCHED_LINGER``). When that window
-was truncated, the stream stays backlogged until 256 cycles after the
-window's deadline (``HB_SCHED_TRUNC_LINGER``) if that comes later. The
-deadline guard commits such a window early, and the stream's next window
-becomes ready at about that deadline, once ingest has written its last
-round. Ring reads win three of every four syndrome SRAM cycles that an
-input beat also wants, so when all sixteen streams send a hard round of
-the full-size code at once, the last of the sixteen packets of four beats
-can land up to 16 x 4 x 3 = 192 cycles later than it would with no reads,
-and its window is announced 2 or 3 cycles after that. Soft rounds have more
-beats, so a burst of them can land later than the linger covers. A window that becomes ready while its predecessor
-commits, or within those cycles, so finds its stream still backlogged, and
-credit is never forfeited between two windows of one stream (Shares under
-saturation shows what a cut there does). A stream is active when it is
-backlogged and its head window can be dispatched or is loading, running or
-saving.
+was truncated, the stream stays backlogged until 256 cycles after its
+deadline (``HB_SCHED_TRUNC_LINGER``), or 4 cycles after the commit if that
+is later. The deadline guard commits such a window early, and the stream's
+next window becomes ready at about that deadline, once ingest has written
+its last round. Ring reads win three of every four syndrome SRAM cycles
+that an input beat also wants, so when all sixteen streams send a hard
+round of the full-size code at once, the last of the sixteen packets of
+four beats can land up to 16 x 4 x 3 = 192 cycles later than it would with
+no reads, and its window is announced 2 or 3 cycles after that. Soft rounds
+have more beats, so a burst of them can land later than the linger covers.
+A window that becomes ready while its predecessor commits, or within those
+cycles, so finds its stream still backlogged, and credit is never forfeited
+between two windows of one stream (Shares under saturation shows what a cut
+there does). A stream that has no further window after a truncated window
+keeps its credit for those 256 cycles and loses it after them. A stream is
+active when it is backlogged and its head window can be dispatched or is
+loading, running or saving.
 
 A top-up happens in every cycle in which at least one stream is active and
 no active stream has D > 0. A top-up also happens in a cycle in which an
@@ -1000,6 +1002,15 @@ The window is urgent from the cycle in which the time reaches LS. The
 scheduler computes the cost term in two registered stages, so the LS it
 compares with the time in cycle t uses N as it was in cycle t - 3, and a
 stream that becomes eligible in cycle t can be urgent from cycle t + 3 on.
+A window has an N only while it is a waiting or preempted head, and the
+scheduler registers the head's state before those two stages. A window that
+starts to wait in cycle t (it is announced into an empty queue, the window
+ahead of it leaves, its load is aborted, or its save ends with
+``save_done_valid``) so can be urgent from cycle t + 4 on, and until then it
+is dispatched in the class of its stream. For example, a window of an
+eligible stream whose save ends in cycle 100 is still in the second class in
+cycle 103, so an urgent window with a later deadline takes a free engine
+ahead of it in that cycle.
 A window at the cap of 200 with N = 200 has LS = ready time - 137, so a
 window that needs the cap no longer fits behind a victim whose save runs
 to its bound.
@@ -1233,7 +1244,7 @@ its share:
 
 * A window whose stream has credit and that waits for an engine while it
   can still be dispatched holds back the top-ups of every stream.
-* The stream of a truncated window stays backlogged until 256 cycles past
+* The stream of a truncated window stays backlogged until 256 cycles after
   the window's deadline, and the credit it held goes to its next window.
 * A stopped window waits in debt, and that wait is the repayment above.
 * A preempted window waits for an idle engine while a new window may be
@@ -1412,9 +1423,16 @@ point.
 so every request on the lane is past its point. The scheduler offers a
 commit only while the context manager is ready to take it, and then offers
 the earliest deadline among the heads past their points (the lower stream
-number on ties), so no offer stands while an earlier deadline falls due. A
-commit on the lane goes ahead of loads, saves and restores on the context
-banks and ahead of loads and restores on the ring. With the points spaced by
+number on ties), so no offer stands while an earlier deadline falls due.
+The points it compares use each head's rank of three cycles before, as the
+dispatch limits do (see Dispatch limit below). For three cycles after a
+window ahead of it has left the lane (it was resumed, say), a head can still
+be offered at the point of its old rank. When a window joins the lane
+(an engine stops, say), a head whose point had passed at its old rank can be
+offered in the next three cycles ahead of a head with an earlier deadline
+whose point has passed only at the new rank. A commit on the lane goes ahead
+of loads, saves and restores on the context banks and ahead of loads and
+restores on the ring. With the points spaced by
 66 cycles in deadline order, a window of rank r waits for at most one commit
 already on the lane and the r commits ahead of it, so it is committed by its
 deadline. For example, three windows that never ran with deadlines 10,000,
