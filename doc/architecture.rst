@@ -961,8 +961,8 @@ deadline guard and the second top-up condition. The test plan (section Long
 runs) gives the study rerun on the present rules, with the ingest's port
 in the model and the dispatch limit three cycles behind the ranks. No
 quantum brings any weight within 3% in every interval. In the rerun Q = 1
-has smaller worst deviations than Q = 2 at weights 2, 4 and 8 and a larger
-one at weight 1, for 14.0% of the engine time on saves and restores
+has smaller worst deviations than Q = 2 at weights 4 and 8 and larger ones
+at weights 1 and 2, for 13.4% of the engine time on saves and restores
 instead of 10.2%, and Q = 4 is better only at weight 1. Q has not been
 changed since that rerun. Note that a small quantum also keeps D
 small, so the latest start below protects only the iterations that a
@@ -1298,9 +1298,12 @@ first two classes waited or not.
      - 20
      - 10.2%
 
-The RTL's run of the same case, with the 4-cycle linger, gave +213.3%,
-+187.2%, +62.5% and -61.6%, with 445 windows never dispatched, close to the
-second row.
+The RTL's run of the same case (``make perf-fairness``) gave +213.3%,
++187.2%, +62.5% and -61.6% with the 4-cycle linger, with 445 windows never
+dispatched, close to the second row. With the 256-cycle linger it gives
++29.0%, -15.3%, -10.7% and -5.6%, with 17 windows never dispatched, every
+stream within 3% of its weighted share over the whole run and no interval
+in which a heavier weight was served less than a lighter one.
 
 What remains with the 256-cycle linger is mostly the swing of one leg and
 one quantum. A stream's D moves over about 8 + Q w iterations in each turn,

@@ -2752,12 +2752,12 @@ engine time spent on saves and restores.
      - Engine time on saves and restores
      - Engine time idle beside a dispatchable window
    * - 1
-     - -32.4%
-     - -12.8%
-     - +6.4%
-     - +5.1%
-     - +0.7%
-     - 14.0%
+     - +26.2%
+     - +17.1%
+     - +7.3%
+     - -4.0%
+     - +0.9%
+     - 13.4%
      - 0.00%
    * - 2
      - +23.4%
@@ -2776,32 +2776,34 @@ engine time spent on saves and restores.
      - 6.0%
      - 0.00%
    * - 8
-     - +22.0%
-     - +29.3%
-     - -20.4%
-     - -7.9%
+     - +23.8%
+     - +24.0%
+     - -32.9%
+     - +9.1%
      - +0.3%
-     - 2.7%
+     - 2.8%
      - 0.00%
 
 The figures were measured on the model of the present tree, which has the
 deadline guard with its dispatch limit three cycles behind the ranks, both
-top-up conditions of the specification (Deficit and balance), the linger of
-256 cycles past the deadline of a truncated window, and the ingest's port.
-In the model the readout sends every stream's round at once, lowest stream
-first, in packets of four beats, and each beat waits behind up to three
-ring reads of the loads, restores and folds in progress (24 reads for a
-load or restore, 12 for a fold), so the ready times move from window to
-window as they do in the RTL (``--planned-ready`` turns the port off). No
-quantum meets 3% at any weight in every interval. The whole-run shares are
-within 0.7% at every quantum, so the deviations come from how the
+top-up conditions of the specification (Deficit and balance), the commit
+lane and the load abort on ranks three cycles old, a head urgent four
+cycles after it starts to wait, the linger of 256 cycles past the deadline
+of a truncated window, and the ingest's port. In the model the readout
+sends every stream's round at once, lowest stream first, in packets of four
+beats, and each beat waits behind up to three ring reads of the loads,
+restores and folds in progress (24 reads for a load or restore, 12 for a
+fold), so the ready times move from window to window as they do in the RTL
+(``--planned-ready`` turns the port off). No quantum meets 3% at any weight
+in every interval. The whole-run shares are
+within 0.9% at every quantum, so the deviations come from how the
 iterations fall into intervals, not from a bias. Against Q = 2, Q = 1 has a
-smaller worst deviation at weights 2, 4 and 8 and a larger one at weight 1,
-with 14.0% of the engine time on saves and restores instead of 10.2%, and
-Q = 4 has a smaller one at weight 1 only. The floor that legs of 8 put
-under the deviation at each weight, and the swing of one leg and one
-quantum above it, are derived in the specification (Verification reading of
-the targets).
+smaller worst deviation at weights 4 and 8 and a larger one at weights 1
+and 2, with 13.4% of the engine time on saves and restores instead of
+10.2%, Q = 4 has a smaller one at weight 1 only, and Q = 8 has larger ones
+at every weight. The floor that legs of 8 put under the deviation at each
+weight, and the swing of one leg and one quantum above it, are derived in
+the specification (Verification reading of the targets).
 
 We took the quantum of 2 from an earlier run of this study, made before the
 deadline guard and with the first top-up condition only, in which Q = 2 was
