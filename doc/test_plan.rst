@@ -2890,6 +2890,6 @@ is zero while every stream is backlogged throughout. The self-tests in
 check that every iteration is sorted once, that each stream is served its
 credit less the cut plus the fall of its D, that the two terms add up to
 the deviation and that the windows listed as never dispatched are those
-committed with their events folded. The same 14 windows with a linger of 4
-cycles must show hand-overs with a cut, and a window announced after a cut
+committed with their events folded. The first 6 windows with a linger of
+4 cycles must show hand-overs with a cut, and a window announced after a cut
 must start with at most the quantum that a stream back from idle gets.

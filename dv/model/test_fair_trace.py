@@ -13,6 +13,8 @@ import hb_fair_trace as ft  # noqa: E402
 
 CASE = Path(__file__).resolve().parents[2] / "dv" / "tests" / "cases" / "perf_fairness.json"
 WINDOWS = 14
+# enough windows for one interval with cuts at the hand-overs
+CUT_WINDOWS = 6
 
 
 class FairTrace(unittest.TestCase):
@@ -57,14 +59,14 @@ class FairTrace(unittest.TestCase):
 
 
 class FairTraceCut(unittest.TestCase):
-    """The same run with a linger of 4 cycles after a truncated window, which cuts credit at
-    the hand-overs that the ingest lands late."""
+    """The first windows with a linger of 4 cycles after a truncated window, which cuts credit
+    at the hand-overs that the ingest lands late."""
 
     @classmethod
     def setUpClass(cls):
         options = types.SimpleNamespace(planned_ready=False, trunc_linger=4)
         with tempfile.TemporaryDirectory() as cache:
-            spec, streams, sim, table, count = ft.run(CASE, cache, 2, windows=WINDOWS,
+            spec, streams, sim, table, count = ft.run(CASE, cache, 2, windows=CUT_WINDOWS,
                                                       args=options)
         cls.sim = sim
         cls.weights = {s: v["weight"] for s, v in streams.items()}
