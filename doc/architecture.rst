@@ -1303,7 +1303,10 @@ The RTL's run of the same case (``make perf-fairness``) gave +213.3%,
 dispatched, close to the second row. With the 256-cycle linger it gives
 +29.0%, -15.3%, -10.7% and -5.6%, with 17 windows never dispatched, every
 stream within 3% of its weighted share over the whole run and no interval
-in which a heavier weight was served less than a lighter one.
+in which a heavier weight was served less than a lighter one. Its worst
+intervals show the same moves of D as the model's below: the D of stream
+12 (weight 1) fell from 5 to -14 across its worst interval, and that of
+stream 11 (weight 8) rose from -2 to 30 across its own.
 
 What remains with the 256-cycle linger is mostly the swing of one leg and
 one quantum. A stream's D moves over about 8 + Q w iterations in each turn,
