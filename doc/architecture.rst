@@ -1321,6 +1321,14 @@ the bursts of deadlines (D went from 37 to -12 at weight 4 and from -11 to
 streams about 10 iterations in debt at their ready time, and one to a
 weight-4 stream that waited with 60 iterations of credit.
 
+One order of the second class has been measured on the model and not
+taken. With the eligible windows ranked by D / w, most first, and by
+deadline only on ties, the worst deviations at Q = 2 become -15.5%, +13.0%,
+-8.4% and -5.2%, and the deadline run keeps its 4 misses
+(``hb_sched_study.py`` with ``--eligible-by-credit``). It changes the
+earliest-deadline order that the second class now has, and the RTL does
+not have it.
+
 Deadline guard
 ^^^^^^^^^^^^^^
 

@@ -408,9 +408,11 @@ class ShareScheduler:
     """
 
     def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST,
-                 trunc_linger=TRUNC_LINGER_CYCLES):
+                 trunc_linger=TRUNC_LINGER_CYCLES, eligible_by_credit=False):
         self.streams = [ShareStream() for _ in range(STREAMS)]
         self.trunc_linger = trunc_linger
+        # a studied rule, not the specification's: the second class by D / w before deadline
+        self.eligible_by_credit = eligible_by_credit
         self.engines = [ShareEngine() for _ in range(engines)]
         self.stop_engines = set()
         self.replenishments = 0
@@ -717,6 +719,9 @@ class ShareScheduler:
             cls = self.window_class(s, now)
             deadline = self.head(s).deadline
             order = (-self.streams[s].deficit, deadline) if cls == OTHER else deadline
+            if cls == ELIGIBLE and self.eligible_by_credit:
+                stream = self.streams[s]
+                order = (-Fraction(stream.deficit, max(1, stream.weight())), deadline)
             entries.append((cls, order, s))
         return sorted(entries)
 
@@ -1112,6 +1117,7 @@ class Costs:
     quantum: int = QUANTUM
     fixed_cost: int = FIXED_COST
     trunc_linger: int = TRUNC_LINGER_CYCLES
+    eligible_by_credit: bool = False
     # The ingest's SRAM port. With ingest on, a window is ready when the last beat of its
     # round packet is written, and a beat waits behind up to read_run ring reads.
     ingest: bool = False
@@ -1192,7 +1198,7 @@ class ShareSim:
         if iteration_cycles is not None:
             self.costs.iteration = iteration_cycles
         self.ref = ShareScheduler(engines, self.costs.quantum, self.costs.fixed_cost,
-                                  self.costs.trunc_linger)
+                                  self.costs.trunc_linger, self.costs.eligible_by_credit)
         for s, cfg in config.items():
             self.ref.configure(s, weight=cfg.get("weight", 1), cap=cfg.get("cap", 200),
                                period=cfg.get("period", 4000), enabled=1)

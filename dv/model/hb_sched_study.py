@@ -100,6 +100,7 @@ def study_costs(args=None, **changes):
         costs.ingest = not args.planned_ready
         if args.trunc_linger is not None:
             costs.trunc_linger = args.trunc_linger
+        costs.eligible_by_credit = getattr(args, "eligible_by_credit", False)
     return costs
 
 
@@ -109,6 +110,9 @@ def add_model_options(parser):
     parser.add_argument("--trunc-linger", type=int, default=None,
                         help="cycles a stream stays backlogged after the deadline of a "
                         f"truncated last window (default {sm.TRUNC_LINGER_CYCLES})")
+    parser.add_argument("--eligible-by-credit", action="store_true",
+                        help="a studied rule: the second class by D / w, most first, before "
+                        "the deadline")
 
 
 class Report:

@@ -64,7 +64,8 @@ class FairTraceCut(unittest.TestCase):
 
     @classmethod
     def setUpClass(cls):
-        options = types.SimpleNamespace(planned_ready=False, trunc_linger=4)
+        options = types.SimpleNamespace(planned_ready=False, trunc_linger=4,
+                                        eligible_by_credit=False)
         with tempfile.TemporaryDirectory() as cache:
             spec, streams, sim, table, count = ft.run(CASE, cache, 2, windows=CUT_WINDOWS,
                                                       args=options)

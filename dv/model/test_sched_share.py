@@ -1060,5 +1060,32 @@ class IngestPort(unittest.TestCase):
         self.assertEqual(self.burst(True), [1003, 1007, 1023, 1039])
 
 
+class EligibleByCredit(unittest.TestCase):
+    """The studied order of the second class, which the specification has not taken."""
+
+    def ranked(self, by_credit):
+        ref = sm.ShareScheduler(eligible_by_credit=by_credit)
+        stream_set(ref, {0: 1, 1: 8})
+        waiting(ref, 0, 20000)
+        waiting(ref, 1, 20010)
+        ref.set_deficit(0, 4)
+        ref.set_deficit(1, 16)
+        return [(cls, s) for cls, _, s in ref.ranked(100)]
+
+    def test_deadline_first_by_default(self):
+        self.assertEqual(self.ranked(False), [(sm.ELIGIBLE, 0), (sm.ELIGIBLE, 1)])
+
+    def test_most_credit_per_weight_first_when_studied(self):
+        # 4 / 1 against 16 / 8
+        self.assertEqual(self.ranked(True), [(sm.ELIGIBLE, 0), (sm.ELIGIBLE, 1)])
+        ref = sm.ShareScheduler(eligible_by_credit=True)
+        stream_set(ref, {0: 1, 1: 8})
+        waiting(ref, 0, 20000)
+        waiting(ref, 1, 20010)
+        ref.set_deficit(0, 1)
+        ref.set_deficit(1, 16)
+        self.assertEqual([s for _, _, s in ref.ranked(100)], [1, 0])
+
+
 if __name__ == "__main__":
     unittest.main()
