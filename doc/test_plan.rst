@@ -2878,7 +2878,8 @@ it was committed, and the cycles in which it could have been dispatched
 within and over its share, and the trace sums these by weight.
 ``--trunc-linger`` and ``--planned-ready`` run the trace, or the quantum
 study, with another linger after a truncated window or without the ingest's
-port.
+port, and ``--eligible-by-credit`` with the second class ranked by D / w,
+an order that was measured and not taken (Shares under saturation).
 
 A stream is served its credit less any cut plus the fall of its D over the
 interval, and it is due w / W of the same sum over all streams. The trace
