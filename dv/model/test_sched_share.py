@@ -1039,5 +1039,53 @@ class GuardReplay(unittest.TestCase):
         self.assertTrue(any("its load not aborted" in v for v in found), found)
 
 
+class IngestPort(unittest.TestCase):
+    """Ready times of one burst of round packets on the ingest's port."""
+
+    @staticmethod
+    def burst(ingest):
+        config = {s: {"weight": 1, "cap": 200, "period": 4000} for s in range(4)}
+        plans = [sm.PlannedWindow(s, 0, 1000 + 6 * s, 8, 8, None, 1000) for s in range(4)]
+        sim = sm.ShareSim(config, plans, costs=sm.Costs(ingest=ingest)).run()
+        return [int(line.split()[0]) - int(line.split()[4])
+                for line in sim.trace if " WIN " in line]
+
+    def test_planned_ready_without_the_port(self):
+        self.assertEqual(self.burst(False), [1000, 1006, 1012, 1018])
+
+    def test_beats_wait_behind_the_reads_of_a_load(self):
+        # Four beats a packet from cycle 1000. Stream 0's window is announced two cycles
+        # after it is ready and dispatched two cycles later, and its 24 ring reads then go
+        # three ahead of every beat.
+        self.assertEqual(self.burst(True), [1003, 1007, 1023, 1039])
+
+
+class EligibleByCredit(unittest.TestCase):
+    """The studied order of the second class, which the specification has not taken."""
+
+    def ranked(self, by_credit):
+        ref = sm.ShareScheduler(eligible_by_credit=by_credit)
+        stream_set(ref, {0: 1, 1: 8})
+        waiting(ref, 0, 20000)
+        waiting(ref, 1, 20010)
+        ref.set_deficit(0, 4)
+        ref.set_deficit(1, 16)
+        return [(cls, s) for cls, _, s in ref.ranked(100)]
+
+    def test_deadline_first_by_default(self):
+        self.assertEqual(self.ranked(False), [(sm.ELIGIBLE, 0), (sm.ELIGIBLE, 1)])
+
+    def test_most_credit_per_weight_first_when_studied(self):
+        # 4 / 1 against 16 / 8
+        self.assertEqual(self.ranked(True), [(sm.ELIGIBLE, 0), (sm.ELIGIBLE, 1)])
+        ref = sm.ShareScheduler(eligible_by_credit=True)
+        stream_set(ref, {0: 1, 1: 8})
+        waiting(ref, 0, 20000)
+        waiting(ref, 1, 20010)
+        ref.set_deficit(0, 1)
+        ref.set_deficit(1, 16)
+        self.assertEqual([s for _, _, s in ref.ranked(100)], [1, 0])
+
+
 if __name__ == "__main__":
     unittest.main()
