@@ -821,9 +821,20 @@ their reasons in `dv/tests/known_issues.txt`.
   lighter one in any interval, and the rule replay agrees with the
   scheduler in every decision. Of the 2,000 windows, all unconverged by
   design of the run, 511 were truncated on an engine, 1,472 committed from a
-  context and 17 never dispatched. What lies beyond the swing of one leg and
-  one quantum has not been traced (see `dv/tests/known_issues.txt`,
-  `perf_fairness_share`). The short run `top_fairness` (three intervals)
+  context and 17 never dispatched. The release RTL of this guard cut a
+  stream's credit when its next window was announced more than 4 cycles
+  after a truncated window's deadline, which the ingest's port causes at
+  every burst of deadlines, and the stream then waited in debt until its
+  windows passed their dispatch limits (+213.3% to -61.6%, 445 windows
+  never dispatched). A truncated window's stream now stays backlogged for
+  256 cycles after its deadline (Deficit and balance in the
+  specification). Beyond the swing of one leg and one quantum, the trace
+  on the scheduler model finds legs run over share at leg boundaries and
+  credit gained around each burst of deadlines, and no rule change removes
+  them yet (see `dv/tests/known_issues.txt`, `perf_fairness_share`). In the
+  fairness run about 17 windows an interval commit after their deadline,
+  because engine-less commits wait on a full output bank, which the model
+  leaves out. The short run `top_fairness` (three intervals)
   gives +10.4%, +6.3%, -5.0% and +7.0%, and it is listed with its figures.
 - The deadline target (no nominal window truncated or late over 2,000
   windows while one stream runs at its cap) is missed. `make perf-overload`
