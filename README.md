@@ -136,7 +136,7 @@ reasonable time.
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | CI's test step: builds both testbenches with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs every test of `make test` on them once with its verdict checked, and reports line, branch and port toggle coverage per unit (the engine units' lines and branches from the engine testbench, the shared units' from the top-level testbench) and every covergroup bin (full report in `build/cov/coverage_report.txt`). It fails on a failing test, a unit under 90% of lines or branches, or a cover point of the test plan that is missing or not hit without a listed reason, and prints each unit against the goal of 95% of lines |
 | `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the later of the last `make test` and the last `make coverage` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
-| `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check and the table read port of the code tables and the dispatch selection against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
+| `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check, the table read port of the code tables, the dispatch selection, the ingest's code port, the parser with the code ring and the enable pulses of `hb_csr` against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
 | `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out each block in `PNR_BLOCKS` (`hb_cnu`, the syndrome ingest with its ring SRAM as `hb_ing_ram` with a power grid that joins the macro supply pins, and the scheduler `hb_sched`) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block, failing for a block without a routed view or GDS (work folder `PNR_WORK`) |
 | `make gls` | the routed netlist of each block in `GLS_BLOCKS` (`hb_cnu`, `hb_ing_ram` and `hb_sched`) in Icarus with the PDK cell and SRAM models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first; `GLS_NETLIST_<block>` takes another netlist) |
@@ -750,14 +750,18 @@ time).
 
 ### Formal proofs
 
-`make formal` proved every property of the six harnesses, all unbounded
-(abc pdr for the FIFO and the commit arbiter, k-induction of depth 2 to 6
-with bitwuzla for the others), and the cover run reached the derived bound
-of five cycles for every commit lane. The schedule check is proved at full
-size. The random runs of the same harnesses passed. `make formal JOBS=2`
-pinned to two cores (`taskset -c 0,1`) took 243 s wall clock and 6.2
-CPU-minutes on the shared machine at a load average of about 15. The test
-plan lists each property with its depth, engine and time.
+`make formal` runs ten harnesses: `hb_fifo` at two depths, the commit
+arbiter, one check node, the prior converter, the schedule check, the read
+port of the code tables, the dispatch selection, the ingest's code port,
+the parser with the code ring, and the enable and disable pulses of
+`hb_csr`. Every property is proved unbounded, with abc pdr for the FIFO,
+the commit arbiter and the enable pulses, and k-induction of depth 2 to 6
+for the others (bitwuzla, or Yices 2 for the two ingest harnesses). The
+cover runs of the commit arbiter and of the enable pulses reach their
+derived bounds, and the schedule check is proved at full size. A Verilator
+run of each harness with its properties as concurrent assertions under
+random stimulus passed as well. `make formal JOBS=2` on this tree passed
+all 23 steps in 151 s on the shared machine.
 
 ### CI time
 
