@@ -23,12 +23,22 @@ module hb_sched_gls_tb;
   localparam integer QUEUE_DROP = 2;
   localparam integer QUEUES = 3;
 
+  // why a load ends in an abort
+  localparam integer ABORT_NONE = 0;
+  localparam integer ABORT_TAG = 1;
+  localparam integer ABORT_ASKED = 2;
+  localparam integer ABORT_DISABLE = 3;
+
   // odds out of 1000
   localparam integer DISP_READY_ODDS = 800;
   localparam integer TRUNC_READY_ODDS = 600;
   localparam integer LONG_WINDOW_ODDS = 400;
   localparam integer ERASE_ODDS = 125;
+  localparam integer GAP_ODDS = 150;
   localparam integer LOAD_ABORT_ODDS = 15;
+  localparam integer LONG_LOAD_ODDS = 200;
+  localparam integer LONG_SAVE_ODDS = 300;
+  localparam integer SAVE_DISABLE_ODDS = 250;
   localparam integer DROP_ODDS = 700;
   localparam integer LONG_LEG_ODDS = 150;
   localparam integer DISABLE_ODDS_PER_CYCLE = 2;
@@ -241,6 +251,9 @@ module hb_sched_gls_tb;
   integer        drops;
   integer        load_aborts;
   integer        load_abort_requests;
+  integer        tag_aborts;
+  integer        save_disables;
+  integer        gap_pairs;
   integer        late_cycles;
   integer        disables;
   integer        halts;
@@ -250,6 +263,7 @@ module hb_sched_gls_tb;
   reg     [15:0] stream_wseq         [0:HB_NUM_STREAMS-1];
   integer        next_window_at      [0:HB_NUM_STREAMS-1];
   integer        enable_at           [0:HB_NUM_STREAMS-1];
+  reg            gap_second          [0:HB_NUM_STREAMS-1];
 
   // engine model
   integer        phase               [0:HB_NUM_ENGINES-1];
@@ -262,14 +276,21 @@ module hb_sched_gls_tb;
   reg            trunc_asked         [0:HB_NUM_ENGINES-1];
   reg            load_pending        [0:HB_NUM_ENGINES-1];
   integer        pending_owner       [0:HB_NUM_ENGINES-1];
-  reg            abort_load          [0:HB_NUM_ENGINES-1];
-  reg            pending_abort       [0:HB_NUM_ENGINES-1];
+  integer        abort_load          [0:HB_NUM_ENGINES-1];
+  integer        pending_abort       [0:HB_NUM_ENGINES-1];
+  integer        pending_ready_at    [0:HB_NUM_ENGINES-1];
+  integer        save_disable_at     [0:HB_NUM_ENGINES-1];
   reg            idle_seen           [0:HB_NUM_ENGINES-1];
 
   // commit, save and drop events, one of each per cycle
   integer        queue_stream        [        0:QUEUES-1] [0:EVENT_DEPTH-1];
   integer        queue_at            [        0:QUEUES-1] [0:EVENT_DEPTH-1];
   integer        queue_count         [        0:QUEUES-1];
+
+  // The engine-less commit lane takes its next request only after the last
+  // word of the commit before.
+  integer        lane_free_at;
+  integer        lane_length;
 
   // handshakes of the cycle before the edge
   reg            disp_fire;
@@ -405,23 +426,53 @@ module hb_sched_gls_tb;
     end
   endfunction
 
-  task automatic start_load(input integer engine, input integer stream);
+  // Most loads take a few tens of cycles, and some run towards the load
+  // bound, where a rising rank can pass the loading point.
+  function integer load_length;
+    begin
+      if (draw(1000) < LONG_LOAD_ODDS) begin
+        load_length = 100 + draw(HB_CTX_LOAD_BOUND - 100);
+      end else begin
+        load_length = 4 + draw(40);
+      end
+    end
+  endfunction
+
+  task automatic start_load(input integer engine, input integer stream, input integer length);
     begin
       phase[engine] = PHASE_LOAD;
       owner[engine] = stream;
-      timer[engine] = 4 + draw(40);
+      timer[engine] = length;
       iterations_left[engine] = window_iterations(stream);
-      iteration_time[engine] = 4 + draw(10);
+      iteration_time[engine] = 8 + draw(24);
       leg_iterations[engine] = 0;
       stop_asked[engine] = 1'b0;
       trunc_asked[engine] = 1'b0;
-      abort_load[engine] = draw(1000) < LOAD_ABORT_ODDS;
+      abort_load[engine] = (draw(1000) < LOAD_ABORT_ODDS) ? ABORT_TAG : ABORT_NONE;
       ctx_eng_leglen[engine*HB_LEGLEN_W+:HB_LEGLEN_W] = (draw(1000) < LONG_LEG_ODDS) ? 16 : 8;
+    end
+  endtask
+
+  // A save runs to the save bound now and then. The host disables the
+  // saved stream during some saves, so that the context manager drops them.
+  task automatic start_save(input integer engine);
+    begin
+      phase[engine] = PHASE_SAVE;
+      if (draw(1000) < LONG_SAVE_ODDS) begin
+        timer[engine] = 100 + draw(HB_CTX_SAVE_BOUND - 100);
+      end else begin
+        timer[engine] = 20 + draw(80);
+      end
+      save_disable_at[engine] = -1;
+      if (draw(1000) < SAVE_DISABLE_ODDS) begin
+        save_disable_at[engine] = cycle + 1 + draw(timer[engine] - 1);
+      end
     end
   endtask
 
   task automatic finish_save(input integer engine);
     begin
+      save_disable_at[engine] = -1;
       if (!cfg_enabled[owner[engine]] && draw(1000) < DROP_ODDS) begin
         push_event(QUEUE_DROP, owner[engine], 0);
       end else begin
@@ -443,11 +494,12 @@ module hb_sched_gls_tb;
           resumes = resumes + 1;
         end
         if (phase[engine] == PHASE_FREE) begin
-          start_load(engine, rtl_disp_stream);
+          start_load(engine, rtl_disp_stream, load_length());
         end else if (phase[engine] == PHASE_SAVE && !load_pending[engine]) begin
           beside_saves = beside_saves + 1;
           load_pending[engine] = 1'b1;
           pending_owner[engine] = rtl_disp_stream;
+          pending_ready_at[engine] = cycle + load_length();
         end else begin
           odd_dispatches = odd_dispatches + 1;
         end
@@ -458,7 +510,9 @@ module hb_sched_gls_tb;
         if (rtl_trunc_saved) begin
           saved_truncations = saved_truncations + 1;
         end
-        push_event(QUEUE_COMMIT, rtl_trunc_stream, 2 + draw(30));
+        lane_length  = 36 + draw(HB_CTX_FOLD_BOUND - 35);
+        lane_free_at = cycle + lane_length;
+        push_event(QUEUE_COMMIT, rtl_trunc_stream, lane_length + draw(8));
       end
 
       for (engine = 0; engine < HB_NUM_ENGINES; engine = engine + 1) begin
@@ -478,22 +532,41 @@ module hb_sched_gls_tb;
 
         // the context manager answers a load abort within a few cycles
         if (load_abort_seen[engine]) begin
-          if (phase[engine] == PHASE_LOAD && !abort_load[engine]) begin
+          if (phase[engine] == PHASE_LOAD && abort_load[engine] == ABORT_NONE) begin
             load_abort_requests = load_abort_requests + 1;
-            abort_load[engine]  = 1'b1;
+            abort_load[engine]  = ABORT_ASKED;
             if (timer[engine] > 8) begin
               timer[engine] = 1 + draw(8);
             end
           end else if (phase[engine] == PHASE_SAVE && load_pending[engine] &&
-                       !pending_abort[engine]) begin
+                       pending_abort[engine] == ABORT_NONE) begin
             load_abort_requests   = load_abort_requests + 1;
-            pending_abort[engine] = 1'b1;
+            pending_abort[engine] = ABORT_ASKED;
           end
         end
       end
 
       if (rtl_stream_late !== 16'd0) begin
         late_cycles = late_cycles + 1;
+      end
+    end
+  endtask
+
+  // A tag fault halts the stream in the cycle of its abort, as the context
+  // manager's report does, and the host enables the stream again later.
+  task automatic answer_abort(input integer engine, input integer reason);
+    integer stream;
+    begin
+      stream = (phase[engine] == PHASE_SAVE) ? pending_owner[engine] : owner[engine];
+      ctx_load_abort[engine] = 1'b1;
+      load_aborts = load_aborts + 1;
+      if (reason == ABORT_TAG) begin
+        tag_aborts = tag_aborts + 1;
+        sched_halt_set[stream] = 1'b1;
+        halts = halts + 1;
+      end
+      if (reason != ABORT_ASKED && enable_at[stream] < 0) begin
+        enable_at[stream] = cycle + 20 + draw(200);
       end
     end
   endtask
@@ -511,16 +584,16 @@ module hb_sched_gls_tb;
         PHASE_FREE: begin
           if (load_pending[engine] && idle_seen[engine]) begin
             load_pending[engine] = 1'b0;
-            start_load(engine, pending_owner[engine]);
+            start_load(engine, pending_owner[engine],
+                       (pending_ready_at[engine] > cycle) ? pending_ready_at[engine] - cycle : 1);
           end
           idle_seen[engine] = 1'b1;
         end
         PHASE_LOAD: begin
           timer[engine] = timer[engine] - 1;
           if (timer[engine] <= 0) begin
-            if (abort_load[engine]) begin
-              ctx_load_abort[engine] = 1'b1;
-              load_aborts = load_aborts + 1;
+            if (abort_load[engine] != ABORT_NONE) begin
+              answer_abort(engine, abort_load[engine]);
               phase[engine] = PHASE_FREE;
               idle_seen[engine] = 1'b0;
             end else begin
@@ -548,8 +621,7 @@ module hb_sched_gls_tb;
               phase[engine] = PHASE_COMMIT;
               timer[engine] = 2 + draw(20);
             end else if (eng_leg_tick[engine] && stop_asked[engine]) begin
-              phase[engine] = PHASE_SAVE;
-              timer[engine] = 20 + draw(80);
+              start_save(engine);
             end
           end
         end
@@ -562,11 +634,10 @@ module hb_sched_gls_tb;
           end
         end
         default: begin
-          if (pending_abort[engine]) begin
-            ctx_load_abort[engine] = 1'b1;
-            load_aborts = load_aborts + 1;
-            load_pending[engine] = 1'b0;
-            pending_abort[engine] = 1'b0;
+          if (pending_abort[engine] != ABORT_NONE) begin
+            answer_abort(engine, pending_abort[engine]);
+            load_pending[engine]  = 1'b0;
+            pending_abort[engine] = ABORT_NONE;
           end
           timer[engine] = timer[engine] - 1;
           if (timer[engine] <= 0) begin
@@ -618,6 +689,8 @@ module hb_sched_gls_tb;
   endtask
 
   // Each stream announces a window every 4 rounds of its period, with jitter.
+  // A packet after a gap of missing rounds completes two windows with erased
+  // rounds, and ingest announces the second three cycles after the first.
   task automatic drive_windows;
     integer stream;
     integer first;
@@ -643,6 +716,15 @@ module hb_sched_gls_tb;
         win_erase = (draw(1000) < ERASE_ODDS) ? draw(256) : 8'd0;
         period = cfg_period[win_stream*HB_PERIOD_W+:HB_PERIOD_W];
         next_window_at[win_stream] = cycle + 4 * period - 20 + draw(40);
+        if (gap_second[win_stream]) begin
+          gap_second[win_stream] = 1'b0;
+          win_erase = 1 + draw(255);
+        end else if (draw(1000) < GAP_ODDS) begin
+          gap_second[win_stream] = 1'b1;
+          gap_pairs = gap_pairs + 1;
+          next_window_at[win_stream] = cycle + 3;
+          win_erase = 1 + draw(255);
+        end
       end
     end
   endtask
@@ -670,9 +752,50 @@ module hb_sched_gls_tb;
     end
   endfunction
 
+  // the first save picked at its start for a disable whose cycle has come
+  function integer save_to_disable;
+    integer engine;
+    begin
+      save_to_disable = -1;
+      for (engine = HB_NUM_ENGINES - 1; engine >= 0; engine = engine - 1) begin
+        if (phase[engine] == PHASE_SAVE && save_disable_at[engine] >= 0 &&
+            save_disable_at[engine] <= cycle) begin
+          save_to_disable = engine;
+        end
+      end
+    end
+  endfunction
+
+  // The context manager aborts a new window or a restore that is still
+  // loading when its stream is disabled. A load that finishes in the cycle of
+  // the disable starts, and the scheduler aborts it on the engine instead.
+  task automatic disable_stream(input integer stream);
+    integer engine;
+    begin
+      cfg_enabled[stream] = 1'b0;
+      cfg_disable_pulse[stream] = 1'b1;
+      enable_at[stream] = cycle + 50 + draw(400);
+      disables = disables + 1;
+      for (engine = 0; engine < HB_NUM_ENGINES; engine = engine + 1) begin
+        if (phase[engine] == PHASE_LOAD && owner[engine] == stream &&
+            abort_load[engine] == ABORT_NONE && timer[engine] > 1) begin
+          abort_load[engine] = ABORT_DISABLE;
+          if (timer[engine] > 10) begin
+            timer[engine] = 2 + draw(8);
+          end
+        end
+        if (phase[engine] == PHASE_SAVE && load_pending[engine] &&
+            pending_owner[engine] == stream && pending_abort[engine] == ABORT_NONE) begin
+          pending_abort[engine] = ABORT_DISABLE;
+        end
+      end
+    end
+  endtask
+
   // host: at most one enable or disable per cycle, as the register file does
   task automatic drive_host;
     integer stream;
+    integer engine;
     reg     done;
     begin
       cfg_enable_pulse = 16'd0;
@@ -691,16 +814,22 @@ module hb_sched_gls_tb;
           done = 1'b1;
         end
       end
+      engine = save_to_disable();
+      if (!done && engine >= 0) begin
+        save_disable_at[engine] = -1;
+        if (cfg_enabled[owner[engine]]) begin
+          disable_stream(owner[engine]);
+          save_disables = save_disables + 1;
+          done = 1'b1;
+        end
+      end
       if (!done && draw(1000) < DISABLE_ODDS_PER_CYCLE) begin
         stream = saving_stream();
         if (stream < 0 || draw(2) == 0) begin
           stream = draw(HB_NUM_STREAMS);
         end
         if (cfg_enabled[stream]) begin
-          cfg_enabled[stream] = 1'b0;
-          cfg_disable_pulse[stream] = 1'b1;
-          enable_at[stream] = cycle + 50 + draw(400);
-          disables = disables + 1;
+          disable_stream(stream);
           done = 1'b1;
         end
       end
@@ -718,19 +847,6 @@ module hb_sched_gls_tb;
     end
   endtask
 
-  // A stream stalled by a load abort waits for its next enable, as after a
-  // tag fault.
-  task automatic recover_aborts;
-    integer engine;
-    begin
-      for (engine = 0; engine < HB_NUM_ENGINES; engine = engine + 1) begin
-        if (ctx_load_abort[engine] && enable_at[owner[engine]] < 0) begin
-          enable_at[owner[engine]] = cycle + 20 + draw(200);
-        end
-      end
-    end
-  endtask
-
   task automatic drive_inputs;
     integer engine;
     begin
@@ -740,9 +856,8 @@ module hb_sched_gls_tb;
       for (engine = 0; engine < HB_NUM_ENGINES; engine = engine + 1) begin
         step_engine(engine);
       end
-      recover_aborts;
       disp_ready  = draw(1000) < DISP_READY_ODDS;
-      trunc_ready = draw(1000) < TRUNC_READY_ODDS;
+      trunc_ready = cycle >= lane_free_at && draw(1000) < TRUNC_READY_ODDS;
     end
   endtask
 
@@ -788,12 +903,16 @@ module hb_sched_gls_tb;
     drops = 0;
     load_aborts = 0;
     load_abort_requests = 0;
+    tag_aborts = 0;
+    save_disables = 0;
+    gap_pairs = 0;
     late_cycles = 0;
     disables = 0;
     halts = 0;
     odd_dispatches = 0;
     disp_fire = 1'b0;
     trunc_fire = 1'b0;
+    lane_free_at = 0;
     stop_seen = 4'd0;
     trunc_seen = 4'd0;
     abort_seen = 4'd0;
@@ -807,13 +926,17 @@ module hb_sched_gls_tb;
       owner[engine] = 0;
       timer[engine] = 0;
       load_pending[engine] = 1'b0;
-      pending_abort[engine] = 1'b0;
+      pending_abort[engine] = ABORT_NONE;
+      pending_ready_at[engine] = 0;
+      save_disable_at[engine] = -1;
+      abort_load[engine] = ABORT_NONE;
       idle_seen[engine] = 1'b1;
     end
     for (stream = 0; stream < HB_NUM_STREAMS; stream = stream + 1) begin
       stream_wseq[stream] = draw_word();
       next_window_at[stream] = 0;
       enable_at[stream] = 2 * stream;
+      gap_second[stream] = 1'b0;
     end
 
     // inputs and reset start unknown, so every flop starts from X
@@ -903,15 +1026,18 @@ module hb_sched_gls_tb;
       @(negedge clk);
     end
 
-    $display("gls: %0d cycles compared, %0d windows announced", compared, windows);
+    $display("gls: %0d cycles compared, %0d windows announced, %0d pairs after a gap", compared,
+             windows, gap_pairs);
     $display("gls: %0d dispatches, %0d of them resumes, %0d beside a save, %0d to a busy engine",
              dispatches, resumes, beside_saves, odd_dispatches);
     $display("gls: %0d stop, %0d truncate and %0d abort requests", stop_requests, trunc_requests,
              abort_requests);
     $display("gls: %0d truncations (%0d of saved windows), %0d commits, %0d saves, %0d drops",
              truncations, saved_truncations, commits, saves, drops);
-    $display("gls: %0d load aborts, %0d of them asked for, %0d disables, %0d halts", load_aborts,
-             load_abort_requests, disables, halts);
+    $display("gls: %0d load aborts, %0d of them asked for and %0d on a tag fault", load_aborts,
+             load_abort_requests, tag_aborts);
+    $display("gls: %0d disables, %0d of them during a save, %0d halts", disables, save_disables,
+             halts);
     $display("gls: %0d cycles with a late stream", late_cycles);
 
     // a run in which nothing happened fails
@@ -925,6 +1051,7 @@ module hb_sched_gls_tb;
     require(trunc_requests, 1, "truncate requests");
     require(abort_requests, 1, "abort requests");
     require(saves, 1, "saves");
+    require(saved_truncations, 1, "truncations of saved windows");
     require(drops, 1, "context drops");
     require(load_aborts, 1, "load aborts");
     if (errors == 0) begin
