@@ -629,17 +629,27 @@ guard (20,000 cycles and shorter deadlines).
 
 The scheduler's testbench (`hb_sched_gls_tb`) models the engines, the
 context manager and the commit unit around both copies. An engine loads a
-dispatched window, runs iterations of 4 to 13 cycles in legs of 8 or 16,
+dispatched window, runs iterations of 8 to 31 cycles in legs of 8 or 16,
 finishes after a few iterations or at the cap, stops at a leg boundary when
-asked, is saved and goes idle, and a load can be aborted. Truncations are
-committed some cycles after they are taken. The host enables streams with
-random weights, caps and periods, and disables and halts them now and then,
-often while their window is being saved. The run fails unless it reaches
-the minimums of `dv/tests/cases/gls_sched.args` and at least one load
-beside a save, truncate request, abort request, save, context drop and load
-abort. A one-gate fault in a scratch copy of its netlist after clock tree
-synthesis (a NAND in the fan-in of the preemption counter pulses turned into
-a NOR) was reported as 559 mismatches, the first in cycle 892. In a copy of
+asked, is saved and goes idle. Most loads take 4 to 43 cycles and saves 20
+to 99, but one load in five takes from 100 cycles up to the load bound of
+206, and three saves in ten take up to the save bound of 356. A window
+dispatched beside a save starts once the save has released the engine. The
+context manager answers the scheduler's load abort within 8 cycles, aborts a
+load whose stream is disabled, and now and then aborts one on a tag fault,
+which halts the stream in the same cycle. The engine-less commit lane takes
+one truncation at a time and stays busy for 36 to 59 cycles with it, so
+heads wait on it as they do on the chip. The host enables streams with
+random weights, caps and periods, and disables and halts them now and then.
+It sends some windows in pairs, as ingest does after a gap of missing
+rounds, and it picks a quarter of the saves for a disable of their stream
+while they run, which the context manager mostly answers with a drop. The
+run fails unless it reaches the minimums of `dv/tests/cases/gls_sched.args`
+and at least one load beside a save, truncate request, abort request, save,
+truncation of a saved window, context drop and load abort. A one-gate
+fault in a scratch copy of its release netlist after clock tree synthesis
+(a NAND in the fan-in of the preemption counter pulses turned into a NOR)
+was reported as 559 mismatches, the first in cycle 892. In a copy of
 the `hb_cnu` netlist after clock tree synthesis, a NOR in the fan-in of the
 integrity flag turned into a NAND was reported from the second cycle after
 reset on (1,484 mismatches). The ingest's testbench was checked the same way
@@ -655,11 +665,43 @@ earlier tree it failed: the netlist offered stream 4 an engine in cycle 43
 and the RTL only in cycle 45, because the start-closed flags
 (`sched_start_closed`) were computed from queue entries that reset did not
 clear, so the RTL's dispatch decision was X in cycles 42 and 43. The queue
-entries are now reset. On this tree the RTL alone in place of the netlist
-gives no X on any output in 30,000 cycles from the X start, but the run
-falls short of the testbench's minimums for its traffic (192 truncations
-against 200, no context drop against one), so the test fails there. The
-guard's netlist has not been simulated again.
+entries are now reset.
+
+On this tree the earlier traffic fell short of the testbench's minimums
+(192 truncations against 200 and no context drop against one, in 30,000
+cycles). Windows that miss their dispatch limit are committed on the lane
+without an engine, and few saves met a disable. The model above replaced
+it, and the run grew to 40,000 cycles with its minimums raised in
+proportion (from 250 dispatches, 10 resumes, 20 stop requests, 200
+truncations and 450 commits in 30,000 cycles). No routed netlist of this
+scheduler exists yet, so we ran the test on a netlist that Yosys
+synthesized from the RTL (`read_slang` of the `hb_sched` files, `synth
+-flatten -top hb_sched`, 82,658 cells of the Yosys gate library, which need
+no cell models), with the `make gls` command for Icarus less the PDK
+models. It passed with every output equal in every cycle, in 331 s of
+simulation after about 3 minutes of compilation on the shared machine.
+
+| Seed 1729, 40,000 cycles | Minimum | Reached |
+|---|---|---|
+| dispatches | 334 | 367 (33 resumes, 42 beside a save) |
+| resumes | 14 | 33 |
+| stop requests | 27 | 88 |
+| truncations | 267 | 467 (2 of saved windows) |
+| commits | 600 | 748 |
+| truncate and abort requests | 1 each | 40 and 20 |
+| saves and context drops | 1 each | 46 and 7 |
+| load aborts | 1 | 9 (6 on a tag fault, the rest after a disable) |
+
+The RTL against itself reached every minimum with seeds 2 to 8 as well, the
+lowest counts being 362 dispatches, 25 resumes, 77 stop requests, 380
+truncations, 666 commits, 2 truncations of saved windows and 7 drops. The
+load abort that the guard asks for (`load_abort_req`) is raised in none of
+the runs with seed 1729 and in one of the eight seeds (seed 6), so it has
+no minimum. A new window is offered an engine only while its loading point
+is at least 469 cycles away, so the point passes during its load only when
+its rank and second window together rise by four within a load at the load
+bound (206 cycles), or by two within a load beside a save at the save
+bound. The port is still compared in every cycle.
 
 ### Mutants
 
@@ -891,9 +933,10 @@ their reasons in `dv/tests/known_issues.txt`.
   1.428 ns after global routing (see the next item) and had not finished
   detailed routing. This was the scheduler's second attempt, and its best
   figures are in Layout. `make gls` passed on the routed netlists of
-  `hb_cnu` and the ingest. The scheduler's gate-level test ran only on a
+  `hb_cnu` and the ingest. The scheduler's gate-level test ran on a
   netlist of the release RTL after clock tree synthesis, and on this tree
-  its traffic falls short of the testbench's own minimums (next items).
+  only on a netlist synthesized by Yosys, not on a layout netlist (next
+  items).
 - Hold repair still pads paths that already meet hold, because the flow's
   margin is 0.2 ns (0.4 ns for the ingest). In the first round it added 3,800 delay cells to `hb_cnu`, 3,789 to the
   ingest and 2,278 to the scheduler, although no endpoint had negative hold
@@ -903,10 +946,10 @@ their reasons in `dv/tests/known_issues.txt`.
 - The scheduler with the deadline guard failed its gate-level test on its
   synthesized netlist of an earlier tree, because its start-closed flags
   were computed from queue entries that reset did not clear. The entries
-  are now reset. On this tree the RTL alone gives known outputs from an X
-  start, but the testbench's traffic falls short of its own minimums (192
-  truncations against 200, no context drop), and the guard's netlist has
-  not been simulated again (see Layout).
+  are now reset. On this tree the test passes on a netlist that Yosys
+  synthesized from the RTL, but no layout netlist of the guard has been
+  simulated, and the traffic with seed 1729 never makes the guard ask for a
+  load abort (see Layout).
 - The scheduler with the deadline guard misses setup at the slow corner by
   up to 1.428 ns after global routing and its repair, on 665 endpoints, the
   worst from the `ctx_eng_leglen` port through the guard's arithmetic into
