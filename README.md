@@ -679,7 +679,14 @@ synthesized from the RTL (`read_slang` of the `hb_sched` files, `synth
 -flatten -top hb_sched`, 82,658 cells of the Yosys gate library, which need
 no cell models), with the `make gls` command for Icarus less the PDK
 models. It passed with every output equal in every cycle, in 331 s of
-simulation after about 3 minutes of compilation on the shared machine.
+simulation after about 3 minutes of compilation on the shared machine. The
+layout of this scheduler had then reached clock tree synthesis, and its
+netlist after it (`4_cts.odb.v`, with the PDK cell models as `make gls`
+loads them) passed too, with the same counts, in 414 s of simulation. In a
+scratch copy of the Yosys netlist, the AND that decodes a context drop for
+the even-numbered streams was tied low. The run reported 713 mismatches,
+the first in cycle 1998 (`sched_ref_clr` of stream 6). The earlier
+traffic, with no drop, could not have shown that fault.
 
 | Seed 1729, 40,000 cycles | Minimum | Reached |
 |---|---|---|
