@@ -942,8 +942,8 @@ their reasons in `dv/tests/known_issues.txt`.
   figures are in Layout. `make gls` passed on the routed netlists of
   `hb_cnu` and the ingest. The scheduler's gate-level test ran on a
   netlist of the release RTL after clock tree synthesis, and on this tree
-  only on a netlist synthesized by Yosys, not on a layout netlist (next
-  items).
+  on a netlist synthesized by Yosys and on the layout netlist after clock
+  tree synthesis, not yet on a routed one (next items).
 - Hold repair still pads paths that already meet hold, because the flow's
   margin is 0.2 ns (0.4 ns for the ingest). In the first round it added 3,800 delay cells to `hb_cnu`, 3,789 to the
   ingest and 2,278 to the scheduler, although no endpoint had negative hold
@@ -954,9 +954,10 @@ their reasons in `dv/tests/known_issues.txt`.
   synthesized netlist of an earlier tree, because its start-closed flags
   were computed from queue entries that reset did not clear. The entries
   are now reset. On this tree the test passes on a netlist that Yosys
-  synthesized from the RTL, but no layout netlist of the guard has been
-  simulated, and the traffic with seed 1729 never makes the guard ask for a
-  load abort (see Layout).
+  synthesized from the RTL and on the layout netlist after clock tree
+  synthesis, but no routed netlist of the guard has been simulated, and the
+  traffic with seed 1729 never makes the guard ask for a load abort (see
+  Layout).
 - The scheduler with the deadline guard misses setup at the slow corner by
   up to 1.428 ns after global routing and its repair, on 665 endpoints, the
   worst from the `ctx_eng_leglen` port through the guard's arithmetic into
