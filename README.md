@@ -680,13 +680,14 @@ synthesized from the RTL (`read_slang` of the `hb_sched` files, `synth
 no cell models), with the `make gls` command for Icarus less the PDK
 models. It passed with every output equal in every cycle, in 331 s of
 simulation after about 3 minutes of compilation on the shared machine. The
-layout of this scheduler had then reached clock tree synthesis, and its
-netlist after it (`4_cts.odb.v`, with the PDK cell models as `make gls`
-loads them) passed too, with the same counts, in 414 s of simulation. In a
-scratch copy of the Yosys netlist, the AND that decodes a context drop for
-the even-numbered streams was tied low. The run reported 713 mismatches,
-the first in cycle 1998 (`sched_ref_clr` of stream 6). The earlier
-traffic, with no drop, could not have shown that fault.
+layout of this scheduler then reached clock tree synthesis and global
+routing, and its netlists after them (`4_cts.odb.v` with 90,718 cells and
+`5_1_grt.odb.v` with 91,119, run with the PDK cell models as `make gls`
+loads them) passed too, with the same counts, in 414 s and 390 s of
+simulation. In a scratch copy of the Yosys netlist, the AND that decodes a
+context drop for the even-numbered streams was tied low. The run reported
+713 mismatches, the first in cycle 1998 (`sched_ref_clr` of stream 6). The
+earlier traffic, with no drop, could not have shown that fault.
 
 | Seed 1729, 40,000 cycles | Minimum | Reached |
 |---|---|---|
@@ -942,8 +943,8 @@ their reasons in `dv/tests/known_issues.txt`.
   figures are in Layout. `make gls` passed on the routed netlists of
   `hb_cnu` and the ingest. The scheduler's gate-level test ran on a
   netlist of the release RTL after clock tree synthesis, and on this tree
-  on a netlist synthesized by Yosys and on the layout netlist after clock
-  tree synthesis, not yet on a routed one (next items).
+  on a netlist synthesized by Yosys and on the layout netlists after clock
+  tree synthesis and global routing, not yet on a routed one (next items).
 - Hold repair still pads paths that already meet hold, because the flow's
   margin is 0.2 ns (0.4 ns for the ingest). In the first round it added 3,800 delay cells to `hb_cnu`, 3,789 to the
   ingest and 2,278 to the scheduler, although no endpoint had negative hold
@@ -954,10 +955,10 @@ their reasons in `dv/tests/known_issues.txt`.
   synthesized netlist of an earlier tree, because its start-closed flags
   were computed from queue entries that reset did not clear. The entries
   are now reset. On this tree the test passes on a netlist that Yosys
-  synthesized from the RTL and on the layout netlist after clock tree
-  synthesis, but no routed netlist of the guard has been simulated, and the
-  traffic with seed 1729 never makes the guard ask for a load abort (see
-  Layout).
+  synthesized from the RTL and on the layout netlists after clock tree
+  synthesis and global routing, but no routed netlist of the guard has been
+  simulated, and the traffic with seed 1729 never makes the guard ask for a
+  load abort (see Layout).
 - The scheduler with the deadline guard misses setup at the slow corner by
   up to 1.428 ns after global routing and its repair, on 665 endpoints, the
   worst from the `ctx_eng_leglen` port through the guard's arithmetic into
