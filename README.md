@@ -453,17 +453,27 @@ The second round of layout runs on this tree gave the following.
   valid outputs, 67 of them with the integrity flag, in 2,000 cycles from
   seed 1729 (2 minutes 23 seconds).
 * The scheduler with the deadline guard (the soft input does not change it)
-  was laid out from synthesis. After global routing and its repair
-  it has 92,157 cells (16,059 of them buffers) in 1.21 mm2, meets hold
-  (+0.531 / +0.200 ns) and setup at the fast corner (+2.953 ns), and misses
-  setup at the slow corner by 1.428 ns on 665 endpoints. The worst paths
-  run from the `ctx_eng_leglen` input port through the guard's arithmetic
-  into each engine's margin register (`g_engine[*].u_engine.margin_q`),
-  which the port's input delay of 3.75 ns leaves too little of the period
-  for. Its detailed routing was stopped 40% into its first iteration
-  (4,448 violations so far) to free the machine for CI, so it has no routed
-  view. Registering the leg lengths at the scheduler's
-  input would take these paths off the port, but the RTL was not changed.
+  was laid out twice from synthesis. In the first of these runs, after
+  global routing and its repair, it missed setup at the slow corner by
+  1.428 ns on 665 endpoints, from the leg length input port through the
+  guard's arithmetic into each engine's margin register
+  (`g_engine[*].u_engine.margin_q`), because the port's input delay of
+  3.75 ns left too little of the period. Its detailed routing was stopped
+  40% into its first iteration. The scheduler now holds each engine's leg
+  length itself, loaded as the context manager finishes a load (inputs
+  `ctx_leglen_load` and `ctx_leglen_next`), with decisions cycle for cycle
+  as before. The second run, from that RTL (before the linger rule of a
+  truncated window changed one constant compare in `hb_sched_stream`),
+  has 75,695 cells (15,077 of them buffers) and 1.05 mm2 of cell area
+  after global routing and its repair. It meets hold (+0.423 / +0.174 ns)
+  and setup at the fast corner (+3.271 ns), and misses setup at the slow
+  corner by 0.966 ns on 755 endpoints (from -1.063 ns after clock tree
+  synthesis). The worst paths now run from the `win_stream` input port
+  through the period select and the deadline sum into the stream slots'
+  queue entries (`g_stream[*].u_stream.entry*`). The window announcement
+  is registered in the ingest, so the same move of its register into the
+  scheduler would take these paths off the port too, but it was not made.
+  This is the scheduler's third layout, and its figures stand as its best.
 
 `python3 syn/summarize_pnr.py <work> <block>` on the two routed blocks gives:
 
@@ -980,11 +990,12 @@ their reasons in `dv/tests/known_issues.txt`.
   simulated, and the traffic with seed 1729 never makes the guard ask for a
   load abort (see Layout).
 - The scheduler with the deadline guard misses setup at the slow corner by
-  up to 1.428 ns after global routing and its repair, on 665 endpoints, the
-  worst from the `ctx_eng_leglen` port through the guard's arithmetic into
-  the engines' margin registers (see Layout). The release scheduler missed
-  by 0.266 ns on 7 paths. The leg lengths are not registered at the
-  scheduler's input, which would take these paths off the port.
+  0.966 ns after global routing and its repair, on 755 endpoints, the
+  worst from the `win_stream` port through the period select and the
+  deadline sum into the stream slots' queue entries (see Layout). The
+  release scheduler missed by 0.266 ns on 7 paths. The window
+  announcement is not registered inside the scheduler, which would take
+  these paths off the port.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine and in the shared part), because the macros ask for a long hold
   time. The flow's hold repair has been run only in the layout of the
