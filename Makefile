@@ -58,8 +58,8 @@ ENG_BIN := $(BUILD)/eng_tb/Vhb_eng_tb
 TOP_BIN := $(BUILD)/top_tb/Vhb_top_tb
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants sim-build list-checkers clean \
-        synth pnr gls perf perf-fairness perf-overload perf-accuracy perf-accuracy-soft formal \
-        coverage
+        synth pnr gls perf perf-fairness perf-overload perf-overload-quiet perf-accuracy \
+        perf-accuracy-soft formal coverage
 
 all: lint test elab
 
@@ -208,11 +208,14 @@ ACCURACY_WINDOWS ?= 2000
 ACCURACY_SOFT_P ?= 0.03
 ACCURACY_SOFT_SEPARATION ?= 3.76
 
-perf: perf-fairness perf-overload perf-accuracy perf-accuracy-soft
+perf: perf-fairness perf-overload perf-overload-quiet perf-accuracy perf-accuracy-soft
 
-perf-fairness perf-overload: $(TOP_BIN)
+# The quiet run repeats the deadline run with the overloaded stream's windows
+# ending at once. It compares its misses with the frames that the last make
+# perf-overload left on the same testbench build, so that run comes first.
+perf-fairness perf-overload perf-overload-quiet: $(TOP_BIN)
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --eng-bin $(ENG_BIN) --top-bin $(TOP_BIN) \
-	  --perf $(subst perf-,,$@)
+	  --perf $(subst -,_,$(subst perf-,,$@))
 
 perf-accuracy: $(ENG_BIN)
 	$(PYTHON) dv/model/hb_accuracy.py --eng-bin $(ENG_BIN) --build $(BUILD)/perf \

@@ -35,6 +35,12 @@ ACCURACY_SHORT_RUNS = {
     "accuracy_soft_ci": ["--p", "0.03", "--separation", "3.76", "--no-hard"],
 }
 
+# A perf run whose nominal misses are compared window by window with those of
+# another run of the same traffic. The deadline run is repeated with the
+# overloaded stream's windows ending at once, and a miss of the deadline run
+# that the repeat does not have is one that the overloaded stream adds.
+PERF_BASELINES = {"overload_quiet": "overload"}
+
 # make coverage: the folder that takes one coverage file per simulator run, and
 # the files the runs are expected to write
 COVERAGE_DIR = None
@@ -425,9 +431,65 @@ def perf_run(name, build, binary, known):
     check_log = build / "logs" / f"perf_{name}.share.log"
     if check_log.exists():
         print(check_log.read_text(), end="")
+    if name in PERF_BASELINES:
+        results.append(perf_compare(name, PERF_BASELINES[name], case, build, binary))
+        print_result(results[-1], known)
     failed = sum(1 for r in results if not r.passed and r.name not in known)
     print(f"{sum(1 for r in results if r.passed)} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def perf_compare(name, baseline, case, build, binary):
+    """Nominal misses of a perf run beside those of its baseline run, window by window."""
+    sys.dont_write_bytecode = True
+    sys.path.insert(0, str(MODEL))
+    import hb_share_check as share
+    import hb_top_vectors as vectors
+
+    verdict = f"perf_{baseline}_added"
+    overloaded = json.loads(case.read_text())["overload"]["stream"]
+    received = {}
+    for run_name in (baseline, name):
+        frames = build / "frames" / f"perf_{run_name}.frames"
+        target = f"make perf-{run_name.replace('_', '-')}"
+        if not frames.exists():
+            return Result(verdict, False, f"no frames of perf_{run_name}, run {target} first")
+        if frames.stat().st_mtime < binary.stat().st_mtime:
+            return Result(verdict, False, f"the frames of perf_{run_name} are older than "
+                          f"{binary.name}, run {target} again")
+        received[run_name] = vectors.read_frames(frames)
+    counts = {run_name: {s: len(f) for s, f in frames.items() if s != overloaded}
+              for run_name, frames in received.items()}
+    if counts[baseline] != counts[name]:
+        return Result(verdict, False, f"the runs committed different numbers of nominal "
+                      f"frames: {counts[baseline]} and {counts[name]}")
+
+    misses = {run_name: {(f["stream"], f["wseq"]): f
+                         for f in share.nominal_misses(frames, overloaded)}
+              for run_name, frames in received.items()}
+    loaded, quiet = misses[baseline], misses[name]
+
+    def entry(fields):
+        if fields is None:
+            return "-"
+        kind = " and ".join(k for k in ("truncated", "late") if fields[k])
+        return f"{fields['iterations']} iterations, {kind}"
+
+    print(f"nominal misses, perf_{baseline} (stream {overloaded} overloaded) against "
+          f"perf_{name} (its windows ending at once):")
+    for key in sorted(set(loaded) | set(quiet)):
+        where = ("both" if key in loaded and key in quiet
+                 else "overloaded only" if key in loaded else "quiet only")
+        print(f"  stream {key[0]} window {key[1]}: {entry(loaded.get(key))} | "
+              f"{entry(quiet.get(key))} | {where}")
+    added = sorted(set(loaded) - set(quiet))
+    both = set(loaded) & set(quiet)
+    detail = (f"{len(loaded)} nominal misses with stream {overloaded} overloaded, "
+              f"{len(quiet)} with its windows ending at once, {len(both)} in both, "
+              f"{len(added)} added by the overloaded stream"
+              + (f" ({', '.join(f'stream {s} window {w}' for s, w in added)})" if added else "")
+              + f", {len(set(quiet) - set(loaded))} only with it quiet")
+    return Result(verdict, not added, detail)
 
 
 def print_result(result, known):

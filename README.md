@@ -141,10 +141,11 @@ reasonable time.
 | `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out each block in `PNR_BLOCKS` (`hb_cnu`, the syndrome ingest with its ring SRAM as `hb_ing_ram` with a power grid that joins the macro supply pins, and the scheduler `hb_sched`) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block, failing for a block without a routed view or GDS (work folder `PNR_WORK`) |
 | `make gls` | the routed netlist of each block in `GLS_BLOCKS` (`hb_cnu`, `hb_ing_ram` and `hb_sched`) in Icarus with the PDK cell and SRAM models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first; `GLS_NETLIST_<block>` takes another netlist) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
+| `make perf-overload-quiet` | the deadline run again with the overloaded stream's windows ending in their initial pass, and its nominal misses compared window by window with those of the last `make perf-overload` on the same build |
 | `make perf-fairness` | the fairness run: 16 saturated streams at weights 1, 2, 4 and 8, 2,000 windows |
 | `make perf-accuracy` | the accuracy run: 2,000 windows of the 144-qubit code on the engine testbench against the floating-point model |
 | `make perf-accuracy-soft` | the same run on soft input (3% data error, readout Gaussians 3.76 sigma apart), against the floating-point model on the exact readout LLRs, with the hard-input counts of the same noise beside it |
-| `make perf` | `perf-overload`, `perf-fairness`, `perf-accuracy` and `perf-accuracy-soft` |
+| `make perf` | `perf-fairness`, `perf-overload`, `perf-overload-quiet`, `perf-accuracy` and `perf-accuracy-soft` |
 | `bash .ci/run` | installs what it needs (ccache, NumPy, galois) and runs `make lint coverage elab formal`, then `make mutants` |
 
 CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to `build/`.
