@@ -2769,8 +2769,8 @@ Long runs
 ---------
 
 ``make perf`` measures the deadline, fairness and accuracy targets on the
-RTL, one target per run (``make perf-overload``, ``make perf-fairness``,
-``make perf-accuracy`` and ``make perf-accuracy-soft``). A run that does not exist yet stands in the
+RTL, one target per run (``make perf-overload``, ``make perf-overload-quiet``,
+``make perf-fairness``, ``make perf-accuracy`` and ``make perf-accuracy-soft``). A run that does not exist yet stands in the
 known-issues list. The deadline and fairness runs use the scenarios and
 checks of ``top_overload`` and ``top_fairness`` at full length
 (``dv/tests/cases/perf_*.json``).
@@ -2787,6 +2787,15 @@ checks of ``top_overload`` and ``top_fairness`` at full length
        the other 15 streams run at nominal load, for 2,000 windows
        (125 per stream).
      - No window of the other 15 streams misses its deadline.
+   * - deadline comparison run
+     - The deadline run's traffic, seeds and streams, with the overloaded
+       stream noiseless, so that each of its windows converges in the
+       initial pass (``perf_overload_quiet.json``). Its frames are checked
+       against the model cut where they ended, as in the deadline run.
+     - A diagnosis of the deadline run. The nominal misses of both runs are
+       listed window by window (iterations done, truncated or late), and
+       ``perf_overload_added`` fails for every miss of the deadline run
+       that this run has not, since the overloaded stream adds it.
    * - fairness run
      - Saturated streams with weights 1, 2, 4 and 8, shares measured in
        every 80,000-cycle interval, 2,000 windows (24 intervals).
@@ -2816,6 +2825,17 @@ checks of ``top_overload`` and ``top_fairness`` at full length
        beside them.
      - The design's logical failures are within 20% of the floating-point
        count, or within 5, whichever is larger.
+
+The deadline run and its comparison run are made one after the other on
+the same build (``make perf-overload``, then ``make perf-overload-quiet``).
+On the final RTL of this tree the overloaded stream adds one miss. Stream 4
+window 88 is truncated after 199 of its 200 iterations with stream 0
+overloaded and finishes all 200 in time with stream 0 quiet. The other
+four misses of the deadline run (stream 5 window 37, 7 window 71, 13 window
+102 and 14 window 56) are misses of both runs, and the comparison run also
+truncates stream 4 window 41. The model's comparison below has the same
+four in both runs and the same extra miss of stream 4 window 41, but not
+the miss of stream 4 window 88.
 
 Quantum study
 ~~~~~~~~~~~~~

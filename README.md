@@ -175,6 +175,7 @@ coverage` instead.
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
 | nominal windows truncated or late over 2,000 windows while stream 0 runs at its cap (`make perf-overload`, on this tree) | none | missed: 5 of 1,875 truncated (164 to 199 iterations), none late; stream 0's ring at most 11 rounds |
+| nominal misses that the overloaded stream adds, against the same run with its windows ending at once (`make perf-overload-quiet` beside `make perf-overload`, on this tree) | none | missed: 1 (stream 4 window 88); 4 misses in both runs, and stream 4 window 41 only with stream 0 quiet |
 | share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`, on this tree) | within 3% | missed: worst +29.0% at weight 1, -15.3% at weight 2, -10.7% at weight 4, -5.6% at weight 8; every stream within 0.7% over the whole run; a heavier weight never served less |
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +10.4% (+0.17 points) at weight 1, +6.3% (+0.21 points) at weight 2, -5.0% (-0.34 points) at weight 4, +7.0% (+0.94 points) at weight 8 |
 | each stream's share over the whole of `top_fairness` | within 3% | 16 of 16, worst +2.8% (stream 0, weight 1) |
@@ -205,16 +206,21 @@ dispatch and preemption rules of the specification. The trace carries every
 stream's deficit and balance at every dispatch, stop request and top-up,
 and the replay compares them with its own.
 
-`make perf-overload` ran again on this tree, before the top level's SRAMs
-moved into a module of their own (a change of hierarchy only). Over 2,000 windows, 5 of the
-1,875 windows of the 15 nominal streams were truncated by the deadline
-guard and none was committed late (see Known issues), where the release
-RTL had committed 5 of them 73 to 133 cycles late. Stream 0 was late in
-none of its 125 windows and its ring stayed within 11 rounds, the rule
-replay agreed with all 2,210 dispatches, 229 stop requests and 10,113
-top-ups and with the deficits and balances at 25,100 points, the frames
-matched the model cut where they ended, and no engine sat idle beside a
-dispatchable window past the decision latency.
+`make perf-overload` ran again on the final RTL of this tree and took 13
+minutes with the testbench build. Over 2,000 windows, 5 of the 1,875
+windows of the 15 nominal streams were truncated by the deadline guard and
+none was committed late (see Known issues), where the release RTL had
+committed 5 of them 73 to 133 cycles late. Stream 0 was late in none of its
+125 windows and its ring stayed within 11 rounds, the rule replay agreed
+with all 2,210 dispatches, 228 stop requests and 10,113 top-ups and with
+the deficits and balances at 25,102 points, the frames matched the model
+cut where they ended, and no engine sat idle beside a dispatchable window
+past the decision latency. `make perf-overload-quiet` then ran the same
+traffic with stream 0 noiseless (11.5 minutes on the same build). Its 125
+windows of stream 0 all converged in the initial pass and matched the
+model, the rule replay agreed with all 2,643 dispatches, 810 stop requests
+and 1,912 top-ups, and 5 nominal windows were truncated, 4 of them the same
+as in the deadline run (see Known issues).
 `make perf-fairness` on the release RTL missed the fairness target at
 every weight over its 24 intervals (worst -38.9%, +14.6%, +8.3% and -6.6%
 at weights 1, 2, 4 and 8), with every stream within 3% of its share over
@@ -852,9 +858,19 @@ their reasons in `dv/tests/known_issues.txt`.
   microarchitecture). On the scheduler's timing model the same run
   truncates four of them (not stream 4's) and truncates the same four when
   the overloaded stream's windows end at once, so the model shows the
-  overloaded stream adding no miss. The RTL run has no such comparison run,
-  so whether stream 4's fifth truncation comes from the overloaded stream
-  is not known.
+  overloaded stream adding no miss. On the RTL, `make perf-overload-quiet`
+  repeats the run with stream 0's windows ending in their initial pass and
+  compares the nominal misses of the two runs window by window. It
+  truncates the same four (5/37 at 196, 7/71 at 193, 13/102 at 176 and
+  14/56 at 168 iterations) and also stream 4 window 41 at 163, which the
+  deadline run finishes in time, as the model's comparison does. Stream 4
+  window 88 is truncated only with stream 0 overloaded, so on the RTL the
+  overloaded stream adds one miss. That window needs the cap, and it was
+  first offered an engine 709 cycles after it was ready with stream 0
+  overloaded and 194 cycles after with stream 0 quiet, when it finished all
+  200 iterations 527 cycles before its deadline. The four misses of both
+  runs are those that the one-phase bursts cause alone, and the three
+  verdicts of the comparison run are listed as known issues.
 - The isolation arithmetic of the deadline guard closes only for a
   victim's save of up to 182 cycles (Isolation in the microarchitecture).
   At the save's proven bound under contention it does not close, and a
