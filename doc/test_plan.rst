@@ -2769,9 +2769,10 @@ Long runs
 ---------
 
 ``make perf`` measures the deadline, fairness and accuracy targets on the
-RTL, one target per run (``make perf-overload``, ``make perf-overload-quiet``,
-``make perf-fairness``, ``make perf-accuracy`` and ``make perf-accuracy-soft``). A run that does not exist yet stands in the
-known-issues list. The deadline and fairness runs use the scenarios and
+RTL, one target per run (``make perf-overload``,
+``make perf-overload-quiet``, ``make perf-fairness``,
+``make perf-accuracy`` and ``make perf-accuracy-soft``). A run that does
+not exist yet stands in the known-issues list. The deadline and fairness runs use the scenarios and
 checks of ``top_overload`` and ``top_fairness`` at full length
 (``dv/tests/cases/perf_*.json``).
 
@@ -2795,7 +2796,9 @@ checks of ``top_overload`` and ``top_fairness`` at full length
      - A diagnosis of the deadline run. The nominal misses of both runs are
        listed window by window (iterations done, truncated or late), and
        ``perf_overload_added`` fails for every miss of the deadline run
-       that this run has not, since the overloaded stream adds it.
+       that this run has not, since the overloaded stream adds it. It also
+       fails when the deadline run's frames are missing, older than the
+       testbench build, or hold another number of nominal frames.
    * - fairness run
      - Saturated streams with weights 1, 2, 4 and 8, shares measured in
        every 80,000-cycle interval, 2,000 windows (24 intervals).
