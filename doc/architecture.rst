@@ -1078,6 +1078,22 @@ A request goes out in the cycle after its pick. The pick sees every request
 made up to its own cycle, but only the iterations that the engines completed
 before that cycle.
 
+An engine is not a candidate in the cycle in which a leg begins on it (the
+window starts or resumes, or passes a leg boundary) or in the next cycle,
+and no request goes out to it in those two cycles. The scheduler's count of
+the iterations left follows the new leg one cycle later and the stop
+cut-off two cycles later. The engine decided at the end of the old leg's
+last pass whether to stop there, so a stop asked now lands at the end of
+the new leg whichever of these cycles it is asked in, and the wait delays
+no landing. A pick of that engine made in the cycle before its leg begins
+is dropped, and the scheduler picks again. Meanwhile another candidate can
+be stopped instead, and with legs of equal length its stop lands no later.
+For example, engine 0 passes a leg boundary in cycle 100 while engine 3,
+with the same leg length, is still in the initial pass of a leg that began
+earlier. Both have L iterations left, but in cycles 100 and 101 only
+engine 3 is a candidate, so it is picked even when engine 0's stream is
+further over its share. From cycle 102 on the smaller B / w wins.
+
 The candidates are the engines running a window that is not being truncated
 and has no stop request, of a stream whose D is no more than the iterations
 left in the engine's current leg, so that the stream is over its share by

@@ -284,6 +284,11 @@ HEAD_URGENT_LAG = 4
 # because the scheduler counts the ranks in two registered stages and
 # registers the limit after them.
 RANK_LAG = 3
+# An engine is no stop candidate in the cycle its leg begins or the next one,
+# because its count of iterations left and its stop cut-off follow the new
+# leg only after that. A stop asked in those cycles would land at the end of
+# the new leg anyway.
+LEG_SETTLE = 2
 
 # head window states
 WAITING = "waiting"
@@ -769,6 +774,11 @@ class ShareScheduler:
         cost = self.left_cost(window) + STOP_COST + ITER_COST * self.longest_leg()
         return window.deadline - now < cost
 
+    @staticmethod
+    def leg_settling(engine, now):
+        """The engine's leg began in this cycle or the one before."""
+        return engine.leg_start is not None and now - engine.leg_start < LEG_SETTLE
+
     def stop_pick(self, now):
         """The engine the rules ask to stop at this cycle, or None."""
         ranked = self.ranked(now)
@@ -788,6 +798,8 @@ class ShareScheduler:
             if engine.state != ESTATE_RUNNING or window is None or window.truncating:
                 continue
             if window.state != RUNNING or window.retiring:
+                continue
+            if self.leg_settling(engine, now):
                 continue
             # a stop that could not be committed from its context by the deadline
             if not self.stop_in_time(e):
@@ -880,6 +892,9 @@ class ShareScheduler:
             for when, _ in self.deficit_log[s] + self.balance_log[s]:
                 if now < when + URGENCY_LAG:
                     times.append(when + URGENCY_LAG)
+        for engine in self.engines:
+            if self.leg_settling(engine, now):
+                times.append(engine.leg_start + LEG_SETTLE)
         return min(times) if times else None
 
     # events

@@ -427,6 +427,25 @@ class Preemption(unittest.TestCase):
         ref.set_balance(3, -150)
         self.assertEqual(ref.stop_pick(200), 3)
 
+    def test_no_stop_in_the_cycles_a_leg_begins(self):
+        ref = self.ref
+        for e in range(4):
+            running(ref, e, e, leg_done=0)
+            ref.set_deficit(e, 9)
+        for s, balance in ((0, -2), (3, 3)):
+            ref.set_deficit(s, -2)
+            ref.set_balance(s, balance)
+        ref.window_ready(4, 0, 0)
+        ref.set_deficit(4, 8)
+        ref.clock = 200
+        # engine 3 began its leg in cycle 100 and engine 0 begins one now;
+        # stream 0 is further over its share
+        ref.leg(0)
+        self.assertEqual(ref.stop_pick(200), 3)
+        self.assertEqual(ref.stop_pick(201), 3)
+        self.assertLessEqual(ref.next_threshold(201), 202)
+        self.assertEqual(ref.stop_pick(202), 0)
+
     def test_covered_window_only_for_an_urgent_one(self):
         ref = self.ref
         # a window at the cap with its deadline close, and a balance that covers it
