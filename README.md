@@ -177,7 +177,7 @@ coverage` instead.
 | nominal windows truncated or late over 2,000 windows while stream 0 runs at its cap (`make perf-overload`, on this tree) | none | missed: 5 of 1,875 truncated (164 to 199 iterations), none late; stream 0's ring at most 11 rounds |
 | nominal misses that the overloaded stream adds, against the same run with its windows ending at once (`make perf-overload-quiet` beside `make perf-overload`, on this tree) | none | missed: 1 (stream 4 window 88); 4 misses in both runs, and stream 4 window 41 only with stream 0 quiet |
 | share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`, on this tree) | within 3% | missed: worst +29.0% at weight 1, -15.3% at weight 2, -10.7% at weight 4, -5.6% at weight 8; every stream within 0.7% over the whole run; a heavier weight never served less |
-| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed: worst +10.4% (+0.17 points) at weight 1, +6.3% (+0.21 points) at weight 2, -5.0% (-0.34 points) at weight 4, +7.0% (+0.94 points) at weight 8 |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed at weights 1 and 8: worst -9.0% (-0.15 points) at weight 1, +3.2% (+0.11 points) at weight 2, -2.5% (-0.16 points) at weight 4, +5.7% (+0.75 points) at weight 8 |
 | each stream's share over the whole of `top_fairness` | within 3% | 16 of 16, worst +2.8% (stream 0, weight 1) |
 | a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
 | engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (1,598 engine cycles within the latency, 0.13% of engine time) |
@@ -906,7 +906,7 @@ their reasons in `dv/tests/known_issues.txt`.
   fairness run about 17 windows an interval commit after their deadline,
   because engine-less commits wait on a full output bank, which the model
   leaves out. The short run `top_fairness` (three intervals)
-  gives +10.4%, +6.3%, -5.0% and +7.0%, and it is listed with its figures.
+  gives -9.0%, +3.2%, -2.5% and +5.7%, and it is listed with its figures.
 - The deadline target (no nominal window truncated or late over 2,000
   windows while one stream runs at its cap) is missed. `make perf-overload`
   on this tree truncates 5 of the 1,875 nominal windows and commits none
