@@ -1402,7 +1402,7 @@ those of Cycle counts.
    * - ``HB_SCHED_REQ_LAT``
      - 4
      - the scheduler, from the cycle a point is reached to its request on
-       the port, using ranks up to three cycles old
+       the port, using ranks three cycles behind the head registers
    * - ``HB_CTX_ABORT_LAT``
      - 30
      - the context manager, from ``load_abort_req`` to ``ctx_load_abort``
@@ -1454,21 +1454,22 @@ so every request on the lane is past its point. The scheduler offers a
 commit only while the context manager is ready to take it, and then offers
 the earliest deadline among the heads past their points (the lower stream
 number on ties), so no offer stands while an earlier deadline falls due.
-The points it compares use each head's rank of three cycles before, as the
-dispatch limits do (see Dispatch limit below). For three cycles after a
-window ahead of it has left the lane (it was resumed, say), a head can still
-be offered at the point of its old rank. When a window joins the lane
-(an engine stops, say), a head whose point had passed at its old rank can be
-offered in the next three cycles ahead of a head with an earlier deadline
-whose point has passed only at the new rank. A commit on the lane goes ahead
-of loads, saves and restores on the context banks and ahead of loads and
-restores on the ring. With the points spaced by
-66 cycles in deadline order, a window of rank r waits for at most one commit
-already on the lane and the r commits ahead of it, so it is committed by its
-deadline. For example, three windows that never ran with deadlines 10,000,
-10,010 and 10,020 and nothing else on the lane have their points at 9,864,
-9,808 and 9,752. The third asks by 9,756 and is committed by 9,822, the
-second by 9,888 and the first by 9,954 at the latest.
+The points it compares use each head's rank with the same delay as the
+dispatch limits (see Dispatch limit below). When a window ahead of a head
+leaves the lane with an offer that shows in cycle t (it is resumed, say),
+the head can still be offered at the point of its old rank up to cycle
+t + 2. When a window joins the lane because its engine shows stopped in
+cycle t, a head whose point had passed at its old rank can be offered up to
+cycle t + 3 ahead of a head with an earlier deadline whose point has passed
+only at the new rank. A commit on the lane goes ahead of loads, saves and
+restores on the context banks and ahead of loads and restores on the ring.
+With the points spaced by 66 cycles in deadline order, a window of rank r
+waits for at most one commit already on the lane and the r commits ahead of
+it, so it is committed by its deadline. For example, three windows that
+never ran with deadlines 10,000, 10,010 and 10,020 and nothing else on the
+lane have their points at 9,864, 9,808 and 9,752. The third asks by 9,756
+and is committed by 9,822, the second by 9,888 and the first by 9,954 at the
+latest.
 
 The spacing assumes that no window joins the lane's windows ahead of one
 whose point has passed. A window that does so can delay a window already
@@ -1505,17 +1506,25 @@ is never given an engine. It is committed without one at its point and spends
 no engine time, and no head is offered an engine and the lane in the same
 cycle.
 
-The scheduler counts the ranks in two registered stages and registers each
-limit after them, so both limits use the rank of three cycles before, as the
-lane offer and the other requests do. When a head leaves the lane (a
-preempted window is resumed, say), the heads behind it can be dispatched
-again, and their streams count as active again, three cycles after the
-cycle in which it left. A head whose rank rises stays dispatchable for three
-cycles more. For example, a preempted head at rank 7 closes at its lane
-point, 598 cycles before its deadline, and waits there while the lane
-commits another window. If a head ahead of it is resumed in cycle t while it
-is still more than 532 cycles from its deadline, its lane point moves back
-to 532 cycles before the deadline, and it is a candidate again from cycle
+The ranks are counted from the scheduler's head registers. These take an
+event at the ports (an engine's state, the end of a save, a commit, an
+aborted load, a halt or a new window) in the next cycle, and the scheduler's
+own offers (a dispatch or a commit on the lane) in the cycle the offer shows
+on its port. The scheduler then counts the ranks in two registered stages
+and registers each limit after them. A rank change from an event at the
+ports in cycle t so reaches both limits in cycle t + 4, as it reaches the
+lane offer and the other requests, and one from an offer that shows in cycle
+t reaches them in cycle t + 3. A disable is seen in cycle t + 3 too, because
+the enable bit enters the count without the head register. When a head
+leaves the lane with an offer in cycle t (a preempted window is resumed,
+say), the heads behind it can be dispatched again, and their streams count
+as active again, from cycle t + 3. A head whose rank rises because an engine
+stops or a window is announced in cycle t stays dispatchable up to cycle
+t + 3. For example, a preempted head at rank 7 closes at its lane point, 598
+cycles before its deadline, and waits there while the lane commits another
+window. If a head ahead of it is offered its resume in cycle t while it is
+still more than 532 cycles from its deadline, its lane point moves back to
+532 cycles before the deadline, and it is a candidate again from cycle
 t + 3.
 
 *Second ready window.* A packet with a gap can complete two windows of a

@@ -280,10 +280,17 @@ HEAD_LAG = 2
 # and its latest start takes the two registered stages after that, so it can be urgent from
 # t + HEAD_URGENT_LAG.
 HEAD_URGENT_LAG = 4
-# A change of a head's rank reaches its dispatch limit this many cycles later,
-# because the scheduler counts the ranks in two registered stages and
-# registers the limit after them.
+# A change of a head's rank reaches its dispatch limit and the lane this many
+# cycles after the scheduler's head registers show it, because the scheduler
+# counts the ranks in two registered stages and registers each point compare
+# after them.
 RANK_LAG = 3
+# The head registers take an event at the ports one cycle later (an engine
+# that shows stopped in cycle t puts its head in the save state in t + 1), so
+# such a rank change reaches the limits and the lane in t + 4. The scheduler's
+# own offers change the head register in the cycle the offer shows, and the
+# enable bit enters the count at once, so a dispatch, a lane offer and a
+# disable are seen in t + 3.
 # An engine is no stop candidate in the cycle its leg begins or the next one,
 # because its count of iterations left and its stop cut-off follow the new
 # leg only after that. A stop asked in those cycles would land at the end of
@@ -431,8 +438,12 @@ class ShareScheduler:
         self.ticks = [0] * STREAMS
         self.before = None
         self.backlogged_last = [False] * STREAMS
-        # each head's rank at the end of the cycles in which it changed
+        # each head's rank from the cycle the head registers show its change
         self.rank_log = [[] for _ in range(STREAMS)]
+        # each stream's place on the lane as its head registers hold it, and the
+        # streams whose change of this cycle shows there at once
+        self.lane_view = [None] * STREAMS
+        self.seen_at_once = set()
 
     # stream status
 
@@ -619,20 +630,44 @@ class ShareScheduler:
         lane = window.deadline - GUARD_LANE - LANE_COMMIT * rank - extra
         return run, lane, min(run, lane - GUARD_ABORT)
 
+    def lane_entry(self, s):
+        """(lane bound, second window, deadline) of the stream's head, or None."""
+        window = self.head(s)
+        if window is None:
+            return None
+        return (self.lane_bound(s), self.behind(s), window.deadline)
+
+    @staticmethod
+    def view_rank(view, s):
+        if view[s] is None:
+            return None
+        key = (view[s][2], s)
+        return sum(1 + entry[1] for j, entry in enumerate(view)
+                   if j != s and entry is not None and entry[0] and (entry[2], j) < key)
+
+    def log_rank(self, s, when, value, now):
+        log = self.rank_log[s]
+        if log and log[-1][1] == value:
+            return
+        if log and log[-1][0] == when:
+            log[-1] = (when, value)
+        else:
+            log.append((when, value))
+        while len(log) > 1 and log[1][0] <= now - RANK_LAG:
+            log.pop(0)
+
     def note_ranks(self, now):
-        """Logs the heads' ranks after the events of cycle now. The driver calls this once
-        the cycle's events are applied."""
+        """Logs the heads' ranks after the events of cycle now, dated by the cycle in which
+        the head registers show them. The driver calls this once the cycle's events are
+        applied."""
+        present = [self.lane_entry(s) for s in range(STREAMS)]
+        held = [present[s] if s in self.seen_at_once else self.lane_view[s]
+                for s in range(STREAMS)]
+        self.seen_at_once = set()
+        self.lane_view = present
         for s in range(STREAMS):
-            value = self.rank(s) if self.head(s) is not None else None
-            log = self.rank_log[s]
-            if log and log[-1][1] == value:
-                continue
-            if log and log[-1][0] == now:
-                log[-1] = (now, value)
-            else:
-                log.append((now, value))
-            while len(log) > 1 and log[1][0] <= now - RANK_LAG:
-                log.pop(0)
+            self.log_rank(s, now, self.view_rank(held, s), now)
+            self.log_rank(s, now + 1, self.view_rank(present, s), now)
 
     def lagged_rank(self, s, now):
         """The head's rank as the dispatch limit sees it in cycle now: as logged RANK_LAG
@@ -908,6 +943,8 @@ class ShareScheduler:
         if period is not None:
             stream.period_reg = period
         if enabled is not None:
+            if stream.enabled and not enabled:
+                self.seen_at_once.add(s)
             stream.enabled = bool(enabled)
 
     def enable(self, s):
@@ -923,6 +960,7 @@ class ShareScheduler:
     def disable(self, s):
         stream = self.streams[s]
         stream.enabled = False
+        self.seen_at_once.add(s)
         keep = []
         for window in stream.queue:
             if window.engine is not None or window.state == COMMITTING:
@@ -960,6 +998,7 @@ class ShareScheduler:
         window.dispatched = True
         window.state = LOADING
         window.engine = e
+        self.seen_at_once.add(s)
         stream.weight_sampled = stream.weight_reg
         engine = self.engines[e]
         if engine.state == ESTATE_STOPPED:
@@ -1042,6 +1081,7 @@ class ShareScheduler:
         if window is not None:
             window.cut = "context" if window.state == PREEMPTED else "fold"
             window.state = COMMITTING
+            self.seen_at_once.add(s)
             window.truncated = True
         return window
 

@@ -733,11 +733,12 @@ class TruncationPoints(unittest.TestCase):
         self.assertEqual(ref.dispatch_limit(6, 20000 - 597), 20006 - 521)
         self.assertEqual(ref.next_threshold(20000 - 600), 20000 - 597)
 
-    def test_commit_lane_takes_the_rank_three_cycles_late(self):
+    def test_commit_lane_takes_a_stop_four_cycles_late(self):
         # Stream 2's head has passed its lane point at rank 1 when stream 0's
-        # window starts its save, which puts stream 1's head past its point too.
-        # The lane sees the new rank three cycles later, so until then it takes
-        # stream 2 although stream 1 has the earlier deadline.
+        # engine shows stopped, which puts stream 1's head past its point too.
+        # The head register takes the stop a cycle later and the ranks and the
+        # point compare three more, so until then the lane takes stream 2
+        # although stream 1 has the earlier deadline.
         ref = self.ref
         running(ref, 0, 0, 3, deadline_from=20000 - 16000 - 10)
         waiting(ref, 1, 20000)
@@ -745,13 +746,40 @@ class TruncationPoints(unittest.TestCase):
         ref.note_ranks(100)
         self.assertEqual([ref.points(s)[1] for s in (1, 2)], [20000 - 136, 20010 - 202])
         now = 20010 - 202
-        ref.head(0).state = sm.SAVING
+        ref.clock = now
+        ref.engine_state(0, sm.ESTATE_STOPPED)
         ref.note_ranks(now)
         self.assertEqual(ref.rank(1), 1)
-        self.assertEqual(ref.truncations(now + 2), [(2, "waiting")])
-        self.assertEqual(ref.lane_pick(now + 2), 2)
-        self.assertEqual(ref.truncations(now + 3), [(1, "waiting"), (2, "waiting")])
-        self.assertEqual(ref.lane_pick(now + 3), 1)
+        self.assertEqual(ref.truncations(now + 3), [(2, "waiting")])
+        self.assertEqual(ref.lane_pick(now + 3), 2)
+        self.assertEqual(ref.truncations(now + 4), [(1, "waiting"), (2, "waiting")])
+        self.assertEqual(ref.lane_pick(now + 4), 1)
+        self.assertEqual(ref.next_threshold(now), now + 4)
+
+    def test_dispatch_limit_follows_the_head_registers(self):
+        # A window announced in cycle t reaches stream 6's limit in t + 4,
+        # after the head register, and a resume offered in cycle t in t + 3.
+        ref = self.ref
+        for s in range(7):
+            waiting(ref, s, 20000 + s)
+        for s in (0, 6):
+            ref.head(s).dispatched = True
+            ref.head(s).state = sm.PREEMPTED
+        ref.note_ranks(100)
+        now = 20000 - 600
+        ref.clock = now
+        waiting(ref, 7, 20003)
+        ref.note_ranks(now)
+        self.assertEqual(ref.rank(6), 7)
+        self.assertEqual(ref.dispatch_limit(6, now + 3), 20006 - 532 - 1)
+        self.assertEqual(ref.dispatch_limit(6, now + 4), 20006 - 598 - 1)
+        now += 10
+        ref.clock = now
+        ref.dispatch(0, 0, now)
+        ref.note_ranks(now)
+        self.assertEqual(ref.rank(6), 6)
+        self.assertEqual(ref.dispatch_limit(6, now + 2), 20006 - 598 - 1)
+        self.assertEqual(ref.dispatch_limit(6, now + 3), 20006 - 532 - 1)
         self.assertEqual(ref.next_threshold(now), now + 3)
 
     def test_loading_window_is_aborted(self):
