@@ -1317,10 +1317,12 @@ first two classes waited or not.
 The RTL's run of the same case (``make perf-fairness``) gave +213.3%,
 +187.2%, +62.5% and -61.6% with the 4-cycle linger, with 445 windows never
 dispatched, close to the second row. With the 256-cycle linger it gives
-+29.0%, -15.3%, -10.7% and -5.6%, with 17 windows never dispatched, every
++23.1%, -23.5%, +25.5% and +6.4%, with 20 windows never dispatched, every
 stream within 3% of its weighted share over the whole run and no interval
-in which a heavier weight was served less than a lighter one. Its worst
-intervals show the same moves of D as the model's below: the D of stream
+in which a heavier weight was served less than a lighter one. A run
+before a window loaded beside a save started one cycle earlier gave
++29.0%, -15.3%, -10.7% and -5.6%, and its worst intervals showed the same
+moves of D as the model's below: the D of stream
 12 (weight 1) fell from 5 to -14 across its worst interval, and that of
 stream 11 (weight 8) rose from -2 to 30 across its own.
 

@@ -176,7 +176,7 @@ coverage` instead.
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
 | nominal windows truncated or late over 2,000 windows while stream 0 runs at its cap (`make perf-overload`, on this tree) | none | missed: 5 of 1,875 truncated (164 to 199 iterations), none late; stream 0's ring at most 11 rounds |
 | nominal misses that the overloaded stream adds, against the same run with its windows ending at once (`make perf-overload-quiet` beside `make perf-overload`, on this tree) | none | missed: 1 (stream 4 window 88); 4 misses in both runs, and stream 4 window 41 only with stream 0 quiet |
-| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`, on this tree) | within 3% | missed: worst +29.0% at weight 1, -15.3% at weight 2, -10.7% at weight 4, -5.6% at weight 8; every stream within 0.7% over the whole run; a heavier weight never served less |
+| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`, on this tree) | within 3% | missed: worst +23.1% at weight 1, -23.5% at weight 2, +25.5% at weight 4, +6.4% at weight 8; every stream within 0.4% over the whole run; a heavier weight never served less |
 | share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed at weights 1 and 8: worst -9.0% (-0.15 points) at weight 1, +3.2% (+0.11 points) at weight 2, -2.5% (-0.16 points) at weight 4, +5.7% (+0.75 points) at weight 8 |
 | each stream's share over the whole of `top_fairness` | within 3% | 16 of 16, worst +2.8% (stream 0, weight 1) |
 | a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
@@ -885,14 +885,14 @@ their reasons in `dv/tests/known_issues.txt`.
 
 - The fairness target (each stream within 3% of its own weighted share over
   every 80,000 cycles at weights 1:2:4:8) is missed. `make perf-fairness` on
-  this tree gives worst per-interval deviations of +29.0%, -15.3%, -10.7%
-  and -5.6% at weights 1, 2, 4 and 8, against -38.9%, +14.6%, +8.3% and
-  -6.6% on the release RTL. Every stream is within 0.7% of its weighted
+  this tree gives worst per-interval deviations of +23.1%, -23.5%, +25.5%
+  and +6.4% at weights 1, 2, 4 and 8, against -38.9%, +14.6%, +8.3% and
+  -6.6% on the release RTL. Every stream is within 0.4% of its weighted
   share over the whole run, no heavier weight got fewer iterations than a
   lighter one in any interval, and the rule replay agrees with the
   scheduler in every decision. Of the 2,000 windows, all unconverged by
-  design of the run, 511 were truncated on an engine, 1,472 committed from a
-  context and 17 never dispatched. The release RTL of this guard cut a
+  design of the run, 505 were truncated on an engine, 1,475 committed from a
+  context and 20 never dispatched. The release RTL of this guard cut a
   stream's credit when its next window was announced more than 4 cycles
   after a truncated window's deadline, which the ingest's port causes at
   every burst of deadlines, and the stream then waited in debt until its
