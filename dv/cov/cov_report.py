@@ -21,7 +21,7 @@ GOAL = 95.0
 
 # units in report order: the first matching file pattern names a file's unit
 UNITS = [
-    ("hb_ing", r"rtl/top/hb_ing\w*\.v"), ("hb_ctab", r"rtl/ctab/\w+\.v"),
+    ("hb_ing", r"rtl/(top/hb_ing\w*\.v|include/hb_ing\w*\.vh)"), ("hb_ctab", r"rtl/ctab/\w+\.v"),
     ("hb_sched", r"rtl/top/hb_sched\w*\.v"), ("hb_ctx", r"rtl/top/hb_ctx\w*\.v"),
     ("hb_cmt", r"rtl/top/hb_cmt\w*\.v"), ("hb_csr", r"rtl/top/hb_csr\w*\.v"),
     ("hb_cnu", r"rtl/eng/hb_cnu\w*\.v"), ("hb_vnu", r"rtl/eng/hb_(vnu|gamma_hash)\w*\.v"),
