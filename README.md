@@ -389,20 +389,22 @@ the integrity flag, were reached only by top-level tests in the full run
 below (the test plan lists them).
 
 The figures below come from the coverage step of one `bash .ci/run` on a
-clean clone of this tree (without this README's last edits), on the shared
-8-core machine beside two layout runs and the long sharing runs. It merged
-109 simulator runs, and 333 tests passed, none failed and 2 failed as
-listed in `dv/tests/known_issues.txt` (`top_fairness_share` and
-`top_fairness_whole`). Every unit meets the floor of 90% of lines and
+clean clone of this tree, pinned to two cores of the shared 8-core machine
+(see CI time). It merged 113 simulator runs, and 345 tests passed, none
+failed and one failed as listed in `dv/tests/known_issues.txt`
+(`top_fairness_share`). That run stopped its coverage report on the new
+include file of the ingest's owner check, which the report did not yet
+count under a unit. The report, corrected to count it under `hb_ing`, was
+then run on the data of the same run, and gave these figures. Every unit meets the floor of 90% of lines and
 branch arms and the goal of 95% of lines, and every line of the soft input
 was reached.
 
 | Unit | Lines | Lines (%) | Branch arms | Branch arms (%) | Measured on |
 |---|---|---|---|---|---|
-| `hb_ing` | 301 of 301 | 100.0% | 133 of 134 | 99.3% | top level |
+| `hb_ing` | 307 of 307 | 100.0% | 133 of 134 | 99.3% | top level |
 | `hb_ctab` | 446 of 449 | 99.3% | 173 of 175 | 98.9% | top level |
-| `hb_sched` | 586 of 596 | 98.3% | 224 of 229 | 97.8% | top level |
-| `hb_ctx` | 766 of 776 | 98.7% | 351 of 358 | 98.0% | top level |
+| `hb_sched` | 591 of 601 | 98.3% | 227 of 232 | 97.8% | top level |
+| `hb_ctx` | 764 of 774 | 98.7% | 351 of 358 | 98.0% | top level |
 | `hb_cmt` | 322 of 324 | 99.4% | 145 of 146 | 99.3% | top level |
 | `hb_csr` | 311 of 311 | 100.0% | 163 of 164 | 99.4% | top level |
 | `hb_cnu` | 76 of 76 | 100.0% | 52 of 52 | 100.0% | engine |
@@ -410,7 +412,7 @@ was reached.
 | `hb_emem` | 288 of 288 | 100.0% | 102 of 102 | 100.0% | engine |
 | `hb_relay` | 345 of 349 | 98.9% | 144 of 146 | 98.6% | engine |
 | `lib` | 30 of 30 | 100.0% | 21 of 21 | 100.0% | both |
-| `hb_eng` | 47 of 47 | 100.0% | 16 of 16 | 100.0% | engine |
+| `hb_eng` | 41 of 41 | 100.0% | 16 of 16 | 100.0% | engine |
 | `hb_top` | 7 of 7 | 100.0% | 4 of 4 | 100.0% | top level |
 
 Port toggles reached 524 of 530 points of `hb_top` and 3,729 of 3,762 of
