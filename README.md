@@ -120,7 +120,8 @@ Built and tested:
 
 `make pnr` takes `hb_cnu` and the syndrome ingest with its SRAM through
 the whole flow to routed, signed-off layouts at 80 MHz, and the scheduler
-reaches global routing with a setup miss (see Layout and Known issues).
+to a routed layout and GDS that misses setup at the slow corner by
+0.346 ns (see Layout and Known issues).
 
 ## Running the checks
 
@@ -473,23 +474,28 @@ The second round of layout runs on this tree gave the following.
   `ctx_leglen_load` and `ctx_leglen_next`), with decisions cycle for cycle
   as before. The second run, from that RTL (before the linger rule of a
   truncated window changed one constant compare in `hb_sched_stream`),
-  has 75,695 cells (15,077 of them buffers) and 1.05 mm2 of cell area
-  after global routing and its repair. It meets hold (+0.423 / +0.174 ns)
-  and setup at the fast corner (+3.271 ns), and misses setup at the slow
-  corner by 0.966 ns on 755 endpoints (from -1.063 ns after clock tree
-  synthesis). The worst paths now run from the `win_stream` input port
-  through the period select and the deadline sum into the stream slots'
-  queue entries (`g_stream[*].u_stream.entry*`). The window announcement
-  is registered in the ingest, so the same move of its register into the
-  scheduler would take these paths off the port too, but it was not made.
-  This is the scheduler's third layout, and its figures stand as its best.
+  missed setup at the slow corner by 0.966 ns on 755 endpoints after global
+  routing and its repair (-1.063 ns after clock tree synthesis), the worst
+  from the `win_stream` input port through the period select and the
+  deadline sum into the stream slots' queue entries. Its detailed routing
+  reached 0 violations, and antenna repair, extraction, routed timing and
+  GDS followed, 3 hours 10 minutes after synthesis began (`NUM_CORES=4`,
+  beside a CI run and the long sharing runs). Routed, it misses setup at
+  the slow corner by 0.346 ns on 37 endpoints, the worst from the
+  scheduler's time counter (`sched_now`) into a stream's start-closed flag
+  (`g_stream[3].u_stream.u_guard.start_closed`), then the counter into a
+  head's urgency register (-0.134 ns) and the `win_stream` port into a
+  queue entry (-0.089 ns), and meets hold at both corners and setup at the
+  fast corner (table below). This is the scheduler's third layout, and
+  its figures stand as its best.
 
-`python3 syn/summarize_pnr.py <work> <block>` on the two routed blocks gives:
+`python3 syn/summarize_pnr.py <work> <block>` on the three routed blocks gives:
 
 | Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hb_cnu` | routed, extracted parasitics | 69,693 | 0.863 | none | 21.8% | +0.910 / +5.487 | +0.397 / +0.083 | 0 | 0 | 0 | 72.7 / 111.9 |
 | `hb_ing_ram` | routed, extracted parasitics | 31,458 | 0.558 | 1 (0.264) | 29.4% | +0.496 / +4.494 | +0.033 / +0.026 | 0 | 0 | 0 | 31.7 / 49.2 |
+| `hb_sched` | routed, extracted parasitics | 90,772 | 1.199 | none | 26.6% | -0.346 / +3.316 | +0.393 / +0.091 | 0 | 0 | 0 | 49.4 / 75.4 |
 
 The worst setup path of `hb_cnu` runs from a `cnu_in_v2c` port into the
 first stage of a check node, and its worst hold paths from a check node's
@@ -639,14 +645,15 @@ detailed routing adds only antenna diodes and fill, so these netlists differ
 from the final ones by those cells. Each block is simulated with the PDK's
 cell models in Icarus beside its RTL, from an X start through reset, and
 every output is compared in every cycle. All three passed. The `hb_sched`
-row is of the release scheduler, with the testbench as it was before the
-guard (20,000 cycles and shorter deadlines).
+row is of the routed scheduler with the deadline guard, against the RTL it
+was laid out from (before the 256-cycle linger of this tree), with its
+compile and run together on the shared machine beside CI.
 
 | Block | Seed and cycles | Activity checked | Time |
 |---|---|---|---|
 | `hb_cnu` | 1729, 2,000 | 1,522 valid outputs, 67 of them with the integrity flag | 4 min 41 s |
 | `hb_ing_ram` | 1729, 30,000 | 3,516 packets, 720 windows, 17,249 syndrome responses (889 tag errors), 935 error events of all seven kinds | 6 min 0 s |
-| `hb_sched` | 1729, 20,000 | 624 dispatches (54 resumes, 105 beside a save), 199 stop, 67 truncate and 9 abort requests, 78 truncations, 571 commits, 105 saves, 3 context drops, 10 load aborts | 5 min 8 s |
+| `hb_sched` | 1729, 40,000 | 367 dispatches (33 resumes, 42 beside a save), 88 stop, 40 truncate and 20 abort requests, 467 truncations (2 of saved windows), 748 commits, 46 saves, 7 context drops, 9 load aborts | 8 min 27 s |
 
 The scheduler's testbench (`hb_sched_gls_tb`) models the engines, the
 context manager and the commit unit around both copies. An engine loads a
@@ -705,7 +712,11 @@ layout of this scheduler then reached clock tree synthesis and global
 routing, and its netlists after them (`4_cts.odb.v` with 90,718 cells and
 `5_1_grt.odb.v` with 91,119, run with the PDK cell models as `make gls`
 loads them) passed too, with the same counts, in 414 s and 390 s of
-simulation. In a scratch copy of the Yosys netlist, the AND that decodes a
+simulation. Its routed `6_final.v` then passed `make gls-hb_sched` with the
+same counts and every output equal in every cycle, against the RTL it was
+laid out from. Against the RTL of this tree, whose linger after a
+truncated window is 256 cycles instead of 4, it differs from cycle 5,644
+on (`stream_active` of stream 0 first), as it must. In a scratch copy of the Yosys netlist, the AND that decodes a
 context drop for the even-numbered streams was tied low. The run reported
 713 mismatches, the first in cycle 1998 (`sched_ref_clr` of stream 6). The
 earlier traffic, with no drop, could not have shown that fault.
@@ -986,14 +997,12 @@ their reasons in `dv/tests/known_issues.txt`.
   sign-off (routed, no router DRC or antenna violation, no negative slack
   at either corner, GDS), the ingest after a second attempt with a hold
   margin of 0.4 ns. `hb_cnu` passes it too, on its second attempt, resumed from its view after global routing. The
-  scheduler with the deadline guard misses setup at the slow corner by
-  1.428 ns after global routing (see the next item) and had not finished
-  detailed routing. This was the scheduler's second attempt, and its best
-  figures are in Layout. `make gls` passed on the routed netlists of
-  `hb_cnu` and the ingest. The scheduler's gate-level test ran on a
-  netlist of the release RTL after clock tree synthesis, and on this tree
-  on a netlist synthesized by Yosys and on the layout netlists after clock
-  tree synthesis and global routing, not yet on a routed one (next items).
+  scheduler with the deadline guard is routed with no router DRC, antenna
+  or unrouted net and has its GDS, but misses setup at the slow corner by
+  0.346 ns (see the next items). This was its third layout, and its
+  figures in Layout stand as its best. `make gls` passed on the routed
+  netlists of all three blocks, the scheduler's against the RTL it was
+  laid out from, which precedes the 256-cycle linger of this tree.
 - Hold repair still pads paths that already meet hold, because the flow's
   margin is 0.2 ns (0.4 ns for the ingest). In the first round it added 3,800 delay cells to `hb_cnu`, 3,789 to the
   ingest and 2,278 to the scheduler, although no endpoint had negative hold
@@ -1004,17 +1013,16 @@ their reasons in `dv/tests/known_issues.txt`.
   synthesized netlist of an earlier tree, because its start-closed flags
   were computed from queue entries that reset did not clear. The entries
   are now reset. On this tree the test passes on a netlist that Yosys
-  synthesized from the RTL and on the layout netlists after clock tree
-  synthesis and global routing, but no routed netlist of the guard has been
-  simulated, and the traffic with seed 1729 never makes the guard ask for a
-  load abort (see Layout).
+  synthesized from the RTL, on the layout netlists after clock tree
+  synthesis and global routing and on the routed one, but the traffic with
+  seed 1729 never makes the guard ask for a load abort (see Layout).
 - The scheduler with the deadline guard misses setup at the slow corner by
-  0.966 ns after global routing and its repair, on 755 endpoints, the
-  worst from the `win_stream` port through the period select and the
-  deadline sum into the stream slots' queue entries (see Layout). The
-  release scheduler missed by 0.266 ns on 7 paths. The window
-  announcement is not registered inside the scheduler, which would take
-  these paths off the port.
+  0.346 ns on 37 endpoints after routing, the worst from its time counter
+  into a stream's start-closed flag, and from the `win_stream` port into
+  the queue entries (see Layout). The release scheduler missed by 0.266 ns
+  on 7 paths after global routing. The window announcement is not
+  registered inside the scheduler, which would take the port paths off
+  the port, and the counter paths were not reworked.
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine and in the shared part), because the macros ask for a long hold
   time. The flow's hold repair has been run only in the layout of the
