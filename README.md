@@ -845,26 +845,25 @@ all 23 steps in 151 s on the shared machine.
 
 ### CI time
 
-CI must finish within 100 minutes on a machine with two cores. Two `bash
-.ci/run` runs on clean clones of this tree, on the shared 8-core machine
-with an empty compiler cache, measured it. The first, beside two layout
-runs, a synthesis run and the long sharing runs, took 35 minutes 26 seconds
-of wall clock and 131 CPU minutes (368% of a core on average). Its one
-failure was a mutant row whose line number the merge of the soft input had
-left pointing at the wrong one of two identical lines (m16). After the
-table was corrected, the second run (on the tree before the last README and
-documentation edits, beside one layout run) passed in 25 minutes 48
-seconds and 134 CPU minutes (127 user, 8 system, 521% of a core): 333 tests
-passed on the coverage builds with 2 known failures, every unit above its
-floor, all 232 cover points as the test plan lists them, the formal proofs,
-and `make mutants` with 42 of 48 run rows killed, 2 known survivors and 0
-problems.
+CI must finish within 100 minutes on a machine with two cores. One `bash
+.ci/run` on a clean clone of this tree, with an empty compiler cache and
+pinned to two cores of the shared 8-core machine (`taskset -c 6,7`, with
+every other process of the machine moved to the other six cores), took 72
+minutes 13 seconds of wall clock. The steps took, in order: lint 38 s, the
+two coverage builds 10 minutes, the 345 tests on them 25 minutes, elab 45 s,
+formal 2 minutes, and `make mutants` 34 minutes (42 of 48 run rows killed,
+m52 and m54 shown unobservable by the parser proof, 0 problems). That run
+was of the tree before its last documentation edits, the coverage report's
+count of the ingest's owner check include under `hb_ing`, and the rule
+replay's dating of rank changes by the head registers. It stopped on the
+coverage report alone (the include file belonged to no unit). The
+corrected report on the same run's data passed every unit and every cover
+point, and the corrected rules replayed the traces of all 27 traced tests
+of that run with the same verdicts and passed the model's 163 self-tests.
 
-Neither run was pinned to two cores. The release run of `bash .ci/run`,
-pinned to two cores (`taskset -c 6,7`) beside layout runs, used 186% of
-them and took 74 minutes. At that rate, 134 CPU minutes come to about 72
-minutes on two cores, within the limit of 100, but this is an estimate and
-not a timed run.
+An earlier run of the tree before this round's last changes, pinned the
+same way but beside processes that were not kept off its two cores, took
+103 minutes 17 seconds, so the figure depends on the two cores being free.
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
