@@ -861,7 +861,7 @@ corrected report on the same run's data passed every unit and every cover
 point, and the corrected rules replayed the traces of all 27 traced tests
 of that run with the same verdicts and passed the model's 163 self-tests.
 
-An earlier run of the tree before this round's last changes, pinned the
+An earlier run, of the tree as it stood before this work, pinned the
 same way but beside processes that were not kept off its two cores, took
 103 minutes 17 seconds, so the figure depends on the two cores being free.
 
@@ -1036,10 +1036,10 @@ their reasons in `dv/tests/known_issues.txt`.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
-- `bash .ci/run` has not been timed pinned to two cores on this tree. On
-  the shared 8-core machine it took 25.8 minutes and 134 CPU minutes, and
-  the estimate for two cores is about 72 minutes, within the 100 minutes
-  allowed (see CI time). Verilator's hierarchical blocks would confine a
+- `bash .ci/run` took 72 minutes pinned to two free cores, within the 100
+  minutes allowed, but 103 minutes when other processes shared those two
+  cores, and it was timed on the tree before its last small changes (see
+  CI time). Verilator's hierarchical blocks would confine a
   mutant's rebuild further, but the top-level testbench reads engine
   signals and writes the V2C RAM through the hierarchy, and the unit
   checkers bind to internal signals.
