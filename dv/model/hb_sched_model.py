@@ -585,7 +585,7 @@ class ShareScheduler:
         window = self.head(s)
         if window.urgent_from is not None and now < window.urgent_from:
             return False
-        return now >= self.latest(s, self.head(s), now)
+        return now >= self.latest(s, window, now)
 
     def dispatchable(self, s, now):
         stream = self.streams[s]

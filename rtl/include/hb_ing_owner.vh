@@ -13,17 +13,3 @@ function hb_ing_tag_ok;
         (epoch[stream*HB_EPOCH_W+:HB_EPOCH_W] == reader_epoch);
   end
 endfunction
-
-// owned slot that holds a received round
-function hb_ing_slot_kept;
-  input [HB_NUM_STREAMS*HB_RING_ROUNDS-1:0] stored;
-  input [HB_NUM_STREAMS*HB_RING_ROUNDS-1:0] missing;
-  input [HB_NUM_STREAMS*HB_EPOCH_W-1:0] epoch;
-  input [HB_STREAM_W-1:0] stream;
-  input [HB_RING_W-1:0] slot;
-  input [HB_EPOCH_W-1:0] reader_epoch;
-  begin
-    hb_ing_slot_kept = hb_ing_tag_ok(stored, epoch, stream, slot, reader_epoch) &&
-        !missing[{stream, slot}];
-  end
-endfunction

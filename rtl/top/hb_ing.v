@@ -533,11 +533,8 @@ module hb_ing (
   wire [HB_CLASS_W-1:0] rd_class = cfg_class[syn_rd_stream*HB_CLASS_W+:HB_CLASS_W];
   wire [HB_CHECK_W-1:0] rd_m = ctab_active_m[rd_class*HB_CHECK_W+:HB_CHECK_W];
   wire rd_tag_ok = hb_ing_tag_ok(st_stored, cfg_epoch, syn_rd_stream, syn_rd_slot, syn_rd_epoch);
-  wire rd_slot_kept = hb_ing_slot_kept(
-      st_stored, st_missing, cfg_epoch, syn_rd_stream, syn_rd_slot, syn_rd_epoch
-  );
   wire rd_word_used = ({syn_rd_word, 6'd0} < rd_m);
-  wire rd_keep = rd_slot_kept && rd_word_used;
+  wire rd_keep = rd_tag_ok && !st_missing[{syn_rd_stream, syn_rd_slot}] && rd_word_used;
 
   reg ing_rd_valid_s1;
   reg [HB_SYN_ADDR_W-1:0] ing_rd_addr_s1;

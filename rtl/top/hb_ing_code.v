@@ -95,9 +95,7 @@ module hb_ing_code (
   wire [HB_CLASS_W-1:0] rd_class = cfg_class[code_rd_stream*HB_CLASS_W+:HB_CLASS_W];
   wire [HB_CHECK_W-1:0] rd_m = ctab_active_m[rd_class*HB_CHECK_W+:HB_CHECK_W];
   wire rd_tag_ok = hb_ing_tag_ok(st_stored, cfg_epoch, code_rd_stream, code_rd_slot, code_rd_epoch);
-  wire rd_keep = hb_ing_slot_kept(
-      st_stored, st_missing, cfg_epoch, code_rd_stream, code_rd_slot, code_rd_epoch
-  );
+  wire rd_keep = rd_tag_ok && !st_missing[{code_rd_stream, code_rd_slot}];
 
   // Confidence words past a packet's last one are not loaded into the stage
   // and still hold another packet's codes, so they are cleared on the way out.
