@@ -132,6 +132,7 @@ module hb_sched (
   wire [HB_NUM_STREAMS-1:0] sched_cand;
   wire [HB_NUM_STREAMS*ClassW-1:0] sched_class;
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_debt;
+  wire [HB_NUM_STREAMS*(HB_DEFICIT_W+SlackW)-1:0] sched_order;
   wire [HB_NUM_STREAMS-1:0] sched_trunc_need;
   reg [HB_NUM_STREAMS-1:0] sched_trunc_request;
   wire sched_replenish;
@@ -378,6 +379,10 @@ module hb_sched (
       assign sched_debt[s*HB_DEFICIT_W+:HB_DEFICIT_W] =
           (sched_eligible[s] || !sched_deficit[s*HB_DEFICIT_W+HB_DEFICIT_W-1]) ?
           {HB_DEFICIT_W{1'b0}} : (~sched_deficit[s*HB_DEFICIT_W+:HB_DEFICIT_W] + 1'b1);
+      // the tournament's order key after the class
+      assign sched_order[s*(HB_DEFICIT_W+SlackW)+:(HB_DEFICIT_W+SlackW)] = {
+        sched_debt[s*HB_DEFICIT_W+:HB_DEFICIT_W], sched_head_slack[s*SlackW+:SlackW]
+      };
     end
   endgenerate
 
@@ -417,12 +422,14 @@ module hb_sched (
       .ENGINE_W(HB_ENGINE_W),
       .CLASS_W (ClassW),
       .WSEQ_W  (HB_WSEQ_W),
-      .ROUNDS  (HB_ROUNDS)
+      .ROUNDS  (HB_ROUNDS),
+      .ORDER_W (HB_DEFICIT_W + SlackW)
   ) u_offer (
       .clk           (clk),
       .rst_n         (rst_n),
       .cand          (sched_cand),
       .cand_class    (sched_class),
+      .cand_order    (sched_order),
       .head_preempted(sched_preempted),
       .head_wseq     (sched_head_wseq),
       .head_erase    (sched_head_erase),

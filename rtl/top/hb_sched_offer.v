@@ -1,7 +1,7 @@
 // Dispatch offer of the scheduler. The tournament's pick is two cycles old, so
-// it is offered only while no stream has since become a candidate or moved up
-// a class, and while the picked head is still a candidate of at least its
-// picked class. The offer goes to the lowest idle engine, or for a new window
+// it is offered only while no stream that has since become a candidate or
+// moved up a class outranks it on the present keys, and while the picked head
+// is still a candidate of at least its picked class. The offer goes to the lowest idle engine, or for a new window
 // to the lowest engine being saved with nothing loading beside it, and it is
 // registered and held until the context manager takes it.
 module hb_sched_offer #(
@@ -11,7 +11,8 @@ module hb_sched_offer #(
     parameter integer ENGINE_W = 2,
     parameter integer CLASS_W  = 2,
     parameter integer WSEQ_W   = 16,
-    parameter integer ROUNDS   = 8
+    parameter integer ROUNDS   = 8,
+    parameter integer ORDER_W  = 38
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,6 +20,7 @@ module hb_sched_offer #(
     // candidates
     input wire [        STREAMS-1:0] cand,
     input wire [STREAMS*CLASS_W-1:0] cand_class,
+    input wire [STREAMS*ORDER_W-1:0] cand_order,
     input wire [        STREAMS-1:0] head_preempted,
     input wire [ STREAMS*WSEQ_W-1:0] head_wseq,
     input wire [ STREAMS*ROUNDS-1:0] head_erase,
@@ -48,22 +50,32 @@ module hb_sched_offer #(
     output wire                offer_resume
 );
 
-  // New candidates and class rises since the pick hold the offer back. We do
+  // A stream that became a candidate or moved up a class in this cycle or the
+  // last one is not yet in the pick. It holds the offer back only while it
+  // ranks above the pick, on the tournament's keys of this cycle (class, then
+  // the order key of debt and slack, then the lower stream), so a train of
+  // arrivals that rank below the pick does not keep the engines idle. We do
   // not wait for top-ups, since they come in every cycle while every stream
-  // is in debt and the engines would stay idle.
-  reg [STREAMS-1:0] cand_q;
-  reg [STREAMS*CLASS_W-1:0] class_q;
-  reg rise_q;
-  reg rise;
-  integer s;
+  // is in debt.
+  reg  [        STREAMS-1:0] cand_q;
+  reg  [STREAMS*CLASS_W-1:0] class_q;
+  reg  [        STREAMS-1:0] rise;
+  reg  [        STREAMS-1:0] rise_q;
+  reg  [        STREAMS-1:0] outranks;
+  integer                    s;
+
+  wire [        CLASS_W-1:0] class_now = cand_class[pick_stream*CLASS_W+:CLASS_W];
+  wire [        ORDER_W-1:0] order_now = cand_order[pick_stream*ORDER_W+:ORDER_W];
 
   always @(*) begin
-    rise = 1'b0;
     for (s = 0; s < STREAMS; s = s + 1) begin
-      if (cand[s] && (!cand_q[s] || (cand_class[s*CLASS_W+:CLASS_W] > class_q[s*CLASS_W+:CLASS_W])))
-      begin
-        rise = 1'b1;
-      end
+      rise[s] = cand[s] &&
+          (!cand_q[s] || (cand_class[s*CLASS_W+:CLASS_W] > class_q[s*CLASS_W+:CLASS_W]));
+      outranks[s] = cand[s] && (rise[s] || rise_q[s]) &&
+          ((cand_class[s*CLASS_W+:CLASS_W] > class_now) ||
+           ((cand_class[s*CLASS_W+:CLASS_W] == class_now) &&
+            ((cand_order[s*ORDER_W+:ORDER_W] < order_now) ||
+             ((cand_order[s*ORDER_W+:ORDER_W] == order_now) && (s[STREAM_W-1:0] < pick_stream)))));
     end
   end
 
@@ -71,7 +83,7 @@ module hb_sched_offer #(
     if (!rst_n) begin
       cand_q  <= {STREAMS{1'b0}};
       class_q <= {(STREAMS * CLASS_W) {1'b0}};
-      rise_q  <= 1'b0;
+      rise_q  <= {STREAMS{1'b0}};
     end else begin
       cand_q  <= cand;
       class_q <= cand_class;
@@ -79,8 +91,7 @@ module hb_sched_offer #(
     end
   end
 
-  wire pick_current = !rise && !rise_q;
-  wire [CLASS_W-1:0] class_now = cand_class[pick_stream*CLASS_W+:CLASS_W];
+  wire pick_current = outranks == {STREAMS{1'b0}};
 
   // A resume waits for an idle engine, because its restore cannot start
   // before the release.
