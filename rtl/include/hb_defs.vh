@@ -108,9 +108,9 @@ localparam integer HB_SCHED_QUANTUM = 2;
 localparam integer HB_SCHED_LINGER = 4;
 localparam integer HB_SCHED_TRUNC_LINGER = 256;
 localparam integer HB_ITER_COST = 70;
-localparam integer HB_LEG_COST = 42;
-localparam integer HB_SCHED_FIXED_COST = 1087;
-localparam integer HB_SCHED_STOP_COST = 781;
+localparam integer HB_LEG_COST = 43;
+localparam integer HB_SCHED_FIXED_COST = 1088;
+localparam integer HB_SCHED_STOP_COST = 782;
 // deadline guard
 localparam integer HB_SCHED_REQ_LAT = 4;
 localparam integer HB_CTX_ABORT_LAT = 30;
@@ -124,9 +124,9 @@ localparam integer HB_SCHED_GUARD_RUN = 162;
 localparam integer HB_SCHED_GUARD_EL = 136;
 localparam integer HB_SCHED_GUARD_ABORT = 34;
 localparam integer HB_SCHED_STOP_GUARD = 380;
-localparam integer HB_SCHED_START_MARGIN = 112;
-localparam integer HB_SCHED_DISPATCH_CUT = 469;
-localparam integer HB_SCHED_RESUME_CUT = 359;
+localparam integer HB_SCHED_START_MARGIN = 113;
+localparam integer HB_SCHED_DISPATCH_CUT = 470;
+localparam integer HB_SCHED_RESUME_CUT = 360;
 localparam integer HB_WIN_LAG_W = 3;
 
 // schedule row: one per variable cycle, 24 port fields then 12 position types

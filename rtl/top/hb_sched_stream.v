@@ -445,7 +445,7 @@ module hb_sched_stream #(
 
   wire deficit_positive = !deficit_q[HB_DEFICIT_W-1] && (deficit_q != {HB_DEFICIT_W{1'b0}});
 
-  // Latest start, as slack <= 70 N + 42 ceil(N / 8) + fixed cost with
+  // Latest start, as slack <= 70 N + 43 ceil(N / 8) + fixed cost with
   // N = min(cap - done, D). N, the cost and the urgency are registered in
   // turn, so a change of N shows in the urgency three cycles later, and the compare uses
   // the slack of the cycle it is registered for.
