@@ -68,8 +68,10 @@ export ADDITIONAL_FAST_LIBS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/
 export CORNERS = slow fast
 # The ingest's ring macro data input lost about 0.21 ns of hold slack between
 # the global route view and the routed, extracted one, so the ingest repairs
-# hold with a wider margin.
-ifeq ($(DESIGN_NAME),hb_ing_ram)
+# hold with a wider margin after global routing (HB_LATE_REPAIR, set by
+# syn/run_pnr.sh from that stage on). The wider margin at clock tree synthesis
+# runs past the repair's buffer limit, so that stage keeps 0.2 ns.
+ifeq ($(DESIGN_NAME)$(HB_LATE_REPAIR),hb_ing_ram1)
   export HOLD_SLACK_MARGIN = 0.4
 else
   export HOLD_SLACK_MARGIN = 0.2

@@ -27,6 +27,10 @@ reports="$work/reports/ihp-sg13g2/$block/base"
 # figures. The flow skips a stage whose result is newer than its inputs.
 for stage in synth floorplan place cts grt route finish; do
   echo "pnr: $stage of $block in $work"
+  # hold margin of the later repairs (syn/config.mk)
+  if [ "$stage" = grt ]; then
+    flow+=(HB_LATE_REPAIR=1)
+  fi
   "${flow[@]}" "$stage"
   case $stage in
     cts | grt)
