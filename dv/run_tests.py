@@ -57,11 +57,17 @@ LOAD_FIGURES = {}
 
 
 class Result:
-    def __init__(self, name, passed, detail, log=None):
+    def __init__(self, name, passed, detail, log=None, may_be_known=True):
         self.name = name
         self.passed = passed
         self.detail = detail
         self.log = log
+        self.may_be_known = may_be_known
+
+
+def is_known(result, known):
+    """A failure excused by the known-issues list. A checker that did not run is never excused."""
+    return not result.passed and result.may_be_known and result.name in known
 
 
 def seed_of(name):
@@ -206,18 +212,67 @@ def share_check(case, name, frames, trace, log, build):
     """Scheduler trace, timing-dependent frames, counters, shares and rings of a sharing run."""
     check_log = build / "logs" / f"{name}.share.log"
     if not trace.exists():
-        return [Result(f"{name}_sched", False, "no scheduler trace", check_log)]
+        return [share_check_failure(name, "no scheduler trace", check_log)]
     code, text = run([sys.executable, "dv/model/hb_share_check.py", str(case), "--name", name,
                       "--trace", str(trace), "--frames", str(frames), "--log", str(log)],
                      check_log, CHECK_TIMEOUT * 4)
-    results = []
-    for match in re.finditer(r"^(PASS|FAIL) (\S+?): (.*)$", text, re.M):
-        results.append(Result(match.group(2), match.group(1) == "PASS", match.group(3),
-                              check_log))
-    if code != 0 and all(r.passed for r in results):
-        results.append(Result(f"{name}_share", False, f"checker exit {code}", check_log))
-    if not results:
-        results.append(Result(f"{name}_sched", False, "checker gave no verdict", check_log))
+    return share_results(case, name, code, text, check_log)
+
+
+def share_check_failure(name, detail, log=None):
+    # a name that no verdict takes, and one the known-issues list cannot excuse
+    return Result(f"{name}_share_check", False, detail, log, may_be_known=False)
+
+
+def share_verdicts(case, name):
+    """Names of the verdicts that a sharing case asks of the checker."""
+    sys.dont_write_bytecode = True
+    if str(MODEL) not in sys.path:
+        sys.path.insert(0, str(MODEL))
+    import hb_share_check
+    spec = json.loads(case.read_text())
+    return [f"{name}_{suffix}" for suffix in hb_share_check.verdicts_asked(spec)]
+
+
+def share_results(case, name, code, text, log):
+    """The verdicts in the checker's output, and the checker's own failure when it did not
+    run to its end, gave a verdict that the case does not ask for or left one out."""
+    problems = []
+    verdicts = {}
+    failed = any(line.startswith("FAIL ") for line in text.splitlines())
+    last = next((line.strip() for line in reversed(text.splitlines()) if line.strip()), "")
+    if code is None:
+        problems.append("timed out")
+    elif not re.search(rf"^END {re.escape(name)}:", text, re.M):
+        problems.append(f"stopped before its end with exit {code} (\"{last[:100]}\")")
+    elif code != int(failed):
+        given = "a failed verdict" if failed else "passing verdicts"
+        problems.append(f"exit {code} after {given}")
+
+    try:
+        asked = share_verdicts(case, name)
+    except Exception as error:
+        asked = None
+        problems.append(f"cannot tell the verdicts that the case asks for ({error})")
+
+    for line in text.splitlines():
+        if not line.startswith(("PASS ", "FAIL ")):
+            continue
+        match = re.match(r"^(PASS|FAIL) (\S+?): (.*)$", line)
+        verdict = match.group(2) if match else None
+        if verdict is None or (asked is not None and verdict not in asked):
+            problems.append(f"unexpected line \"{line[:100]}\"")
+        elif verdict in verdicts:
+            problems.append(f"{verdict} given twice")
+        else:
+            verdicts[verdict] = Result(verdict, match.group(1) == "PASS", match.group(3), log)
+    missing = [verdict[len(name) + 1:] for verdict in asked or [] if verdict not in verdicts]
+    if missing:
+        problems.append(f"no verdict for {', '.join(missing)}")
+
+    results = list(verdicts.values())
+    if problems:
+        results.append(share_check_failure(name, "; ".join(problems), log))
     return results
 
 
@@ -250,6 +305,8 @@ def run_top(binary, case, vector, build, reset_test=False, timeout=SIM_TIMEOUT):
         # the trace tells why a run failed, so it is read whenever the run finished
         if code is not None:
             results += share_check(case, name, frames, trace, log, build)
+        else:
+            results.append(share_check_failure(name, "not run, the simulation timed out"))
     elif result.passed and not reset_test:
         checked = frames_check(case, frames, build)
         if checked:
@@ -409,8 +466,8 @@ def main():
             {r.name: {"passed": r.passed, "detail": r.detail} for r in results}, indent=1) + "\n")
 
     passed = sum(1 for r in results if r.passed)
-    failed = sum(1 for r in results if not r.passed and r.name not in known)
-    known_failing = sum(1 for r in results if not r.passed and r.name in known)
+    failed = sum(1 for r in results if not r.passed and not is_known(r, known))
+    known_failing = sum(1 for r in results if is_known(r, known))
     if known_failing:
         print(f"{known_failing} known issues, not counted as failures")
     print(f"{passed} passed, {failed} failed")
@@ -434,7 +491,7 @@ def perf_run(name, build, binary, known):
     if name in PERF_BASELINES:
         results.append(perf_compare(name, PERF_BASELINES[name], case, build, binary))
         print_result(results[-1], known)
-    failed = sum(1 for r in results if not r.passed and r.name not in known)
+    failed = sum(1 for r in results if not r.passed and not is_known(r, known))
     print(f"{sum(1 for r in results if r.passed)} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -498,10 +555,12 @@ def print_result(result, known):
     if result.passed:
         note = " (listed as a known issue, but passes)" if result.name in known else ""
         print(f"PASS {result.name}: {result.detail}{note}", flush=True)
-    elif result.name in known:
+    elif is_known(result, known):
         print(f"KNOWN {result.name}: {result.detail}{log} ({known[result.name]})", flush=True)
     else:
-        print(f"FAIL {result.name}: {result.detail}{log}", flush=True)
+        note = " (listed as a known issue, which does not excuse a checker that did not run)" \
+            if result.name in known else ""
+        print(f"FAIL {result.name}: {result.detail}{log}{note}", flush=True)
 
 
 if __name__ == "__main__":

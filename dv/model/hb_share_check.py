@@ -36,10 +36,37 @@ class Verdicts:
     def __init__(self, name):
         self.name = name
         self.failed = False
+        self.count = 0
 
     def say(self, suffix, passed, detail):
         print(f"{'PASS' if passed else 'FAIL'} {self.name}_{suffix}: {detail}", flush=True)
         self.failed |= not passed
+        self.count += 1
+
+
+def verdicts_asked(spec):
+    """Suffixes of the verdicts that a sharing case asks for, in the order they are given."""
+    asked = ["sched", "frames"]
+    if spec.get("edf_edge"):
+        asked.append("edf_edge")
+    asked.append("counters")
+    if "fairness" in spec:
+        asked += ["share", "whole", "order"]
+    if "weight_change" in spec:
+        asked.append("weight")
+        if spec["weight_change"].get("while_running"):
+            asked.append("boundary")
+    if "stop_check" in spec:
+        asked.append("stop")
+    if "guard_check" in spec:
+        asked.append("guard")
+    if "fairness" in spec:
+        asked.append("idle")
+    if "ring_max" in spec:
+        asked.append("rings")
+    if "overload" in spec:
+        asked.append("overload")
+    return asked
 
 
 def header_fields(header):
@@ -288,13 +315,17 @@ def weight_check(out, spec, verdicts, trace=None):
     change = spec["weight_change"]
     stream = change["stream"]
     writes = [(c, w) for c, s, w in out.weight_writes if s == stream and c > out.first_cycle]
-    if not writes:
-        verdicts.say("weight", False, f"no weight write to stream {stream} in the trace")
-        return
-    written = writes[0][0]
-    later = [c for c, s, _, _, _, _ in out.dispatch_log if s == stream and c > written]
+    later = []
+    reason = f"no weight write to stream {stream} in the trace"
+    if writes:
+        written = writes[0][0]
+        later = [c for c, s, _, _, _, _ in out.dispatch_log if s == stream and c > written]
+        reason = f"stream {stream} never dispatched after the weight write"
     if not later:
-        verdicts.say("weight", False, f"stream {stream} never dispatched after the weight write")
+        # the boundary check needs the write too, so it fails with the same reason
+        verdicts.say("weight", False, reason)
+        if change.get("while_running"):
+            verdicts.say("boundary", False, reason)
         return
     start = max(out.win_cycles[s][0] for s in out.win_cycles)
     end = min(out.win_cycles[s][-1] for s in out.win_cycles)
@@ -944,6 +975,9 @@ def main(argv=None):
                      f"{cfg['stream']} late in {mine} of "
                      f"{sum(1 for w in out.windows if w.stream == cfg['stream'])} windows, "
                      f"its ring peaks at {worst} rounds")
+
+    # the runner takes a missing end line as a checker that stopped early
+    print(f"END {args.name}: {verdicts.count} verdicts", flush=True)
     return 1 if verdicts.failed else 0
 
 
