@@ -433,6 +433,47 @@ apart. The generator plays the same rounds through the scheduler's timing
 model and prints its timeline of the watched streams with the same checks,
 so the situation can be compared before a run.
 
+The check gives one verdict per item, named after the test with a suffix.
+Which verdicts a test gets is fixed by the keys of its case file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Asked for by
+   * - ``_sched``, ``_frames``, ``_counters``
+     - every sharing case
+   * - ``_edf_edge``
+     - ``edf_edge``
+   * - ``_share``, ``_whole``, ``_order``, ``_idle``
+     - ``fairness``
+   * - ``_weight``
+     - ``weight_change``
+   * - ``_boundary``
+     - ``weight_change`` with ``while_running``
+   * - ``_stop``
+     - ``stop_check``
+   * - ``_guard``
+     - ``guard_check``
+   * - ``_rings``
+     - ``ring_max``
+   * - ``_overload``
+     - ``overload``
+
+The checker prints ``END <test>: <count> verdicts`` as its last line and
+exits with 1 when a verdict failed and 0 otherwise. The runner fails the test
+under ``<test>_share_check`` when the checker crashes, times out or is never
+started (no trace, or a simulation that timed out), stops before its end
+line, or exits with a code that does not match its verdicts. The same
+failure is given when a verdict that the case asks for is missing or given
+twice, or when a line starting with ``PASS`` or ``FAIL`` is not a verdict of
+the case. The verdicts that did run are still reported. For example, a checker
+that fails ``top_fairness_share`` and then crashes shows the share miss as
+known and fails the run under ``top_fairness_share_check`` with the
+verdicts it left out. No verdict takes that name, and the runner does not
+excuse it even when it is listed as a known issue, because a check that did
+not run cannot stand for a known miss.
+
 Gate-level tests
 ~~~~~~~~~~~~~~~~
 
@@ -457,7 +498,8 @@ Running the tests
 runs both testbenches on fixed seeds in parallel and prints one verdict per
 test. An engine scenario file gives one verdict per case it holds, under the
 case name. A test listed in the known-issues file is reported as known and
-not counted as a failure. ``make lint`` and ``make elab`` are not tests in
+not counted as a failure, except a sharing check that did not run to its end
+(see Scheduler trace). ``make lint`` and ``make elab`` are not tests in
 this sense and are not listed here.
 
 Tests
@@ -483,7 +525,10 @@ Tests
        leaves alone, the erasure after the lookup, the decision weight, the
        SOFT words and code rows, the readout's flip probability, bins and
        table against sampled readouts, and the float model's exact priors
-       are checked.
+       are checked. The runner's reading of the sharing check is run on
+       checker outputs written by the test, from a crash before any verdict
+       to a clean run, and the verdicts that the case keys ask for are
+       compared with the ones the checker can give.
      - M: Number formats, Flooding iteration
      - runs in ``make test``
    * - ``eng_zero``
@@ -1486,7 +1531,7 @@ Tests
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
        ``top_*_stop``, ``top_*_guard``, ``top_fairness_share``,
        ``top_fairness_whole``, ``top_fairness_order``, ``top_fairness_idle``,
-       ``top_overload_overload``
+       ``top_overload_overload``, ``top_*_share_check``
      - The checks after each sharing run described under Scheduler trace.
        ``_whole`` holds each stream's share over the whole run to 3% of its
        weighted share, ``_order`` fails any interval in which a heavier
