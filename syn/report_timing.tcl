@@ -43,9 +43,26 @@ proc metric { view key value } {
   close $out
 }
 
+proc check_name { delay group } {
+  if { $group eq "asynchronous" } {
+    return [expr { $delay eq "max" ? "reset recovery" : "reset removal" }]
+  }
+  return [expr { $delay eq "max" ? "setup" : "hold" }]
+}
+
 # Endpoint slacks are summed here because report_tns has no corner option.
+# A group that the design does not have is written as "none", which the
+# summary counts as a failure.
 proc corner_summary { out view corner delay group } {
   upvar #0 path_limit path_limit endpoint_limit endpoint_limit
+  puts $out "corner $corner, $delay delay, group $group ([check_name $delay $group])"
+  if { ![sta::is_path_group_name $group] } {
+    puts $out "  no constrained path"
+    puts $out ""
+    metric $view "slack_${corner}_${delay}_${group}" none
+    return
+  }
+
   set failing [find_timing_paths -scenes $corner -path_delay $delay -path_group $group \
     -group_path_count $endpoint_limit -endpoint_path_count 1 -slack_max 0.0]
   set tns 0.0
@@ -55,7 +72,6 @@ proc corner_summary { out view corner delay group } {
   set worst [find_timing_paths -scenes $corner -path_delay $delay -path_group $group \
     -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
 
-  puts $out "corner $corner, $delay delay, group $group"
   if { [llength $worst] == 0 } {
     puts $out "  no constrained path"
     puts $out ""
@@ -163,13 +179,14 @@ proc timing_view { view title } {
   puts $out "== $title"
   puts $out ""
   cell_table $out $view
-  corner_summary $out $view slow max $data_group
-  corner_summary $out $view fast min $data_group
-  corner_summary $out $view fast max $data_group
-  corner_summary $out $view slow min $data_group
-  if { [sta::is_path_group_name asynchronous] } {
-    corner_summary $out $view slow max asynchronous
-    corner_summary $out $view fast min asynchronous
+  set groups [list $data_group]
+  if { [sta::recovery_removal_checks_enabled] } {
+    lappend groups asynchronous
+  }
+  foreach group $groups {
+    foreach {corner delay} {slow max fast min fast max slow min} {
+      corner_summary $out $view $corner $delay $group
+    }
   }
   close $out
 

@@ -9,6 +9,12 @@ from summarize import MissingReport, number, read_metrics
 
 PLATFORM = "ihp-sg13g2"
 CORNERS = (("slow", "max"), ("fast", "max"), ("slow", "min"), ("fast", "min"))
+CHECKS = {
+    ("clk", "max"): "setup",
+    ("clk", "min"): "hold",
+    ("asynchronous", "max"): "reset recovery",
+    ("asynchronous", "min"): "reset removal",
+}
 
 
 def drc_count(path):
@@ -39,13 +45,20 @@ def block_figures(reports, results):
         "power_fast": number(view, "power_fast_mw", path),
         "drc": drc_count(reports / "5_route_drc.rpt"),
     }
+    figures.update(slack_figures(view, path))
+    return figures
+
+
+# Every block has flops with an asynchronous reset, so a missing recovery or
+# removal figure is a failed check rather than a design without one.
+def slack_figures(view, path):
+    figures = {}
     for corner, delay in CORNERS:
         for group in ("clk", "asynchronous"):
             key = f"slack_{corner}_{delay}_{group}"
-            if group == "clk" or key in view:
-                if view.get(key) == "none":
-                    raise MissingReport(f"{path}: no constrained path in {group} at {corner} {delay}")
-                figures[f"{corner}_{delay}_{group}"] = number(view, key, path)
+            if view.get(key) == "none":
+                raise MissingReport(f"{path}: no constrained path in {group} at {corner} {delay}")
+            figures[f"{corner}_{delay}_{group}"] = number(view, key, path)
     return figures
 
 
@@ -74,13 +87,7 @@ def stage_figures(reports):
             "power_slow": number(view, "power_slow_mw", path),
             "power_fast": number(view, "power_fast_mw", path),
         }
-        for corner, delay in CORNERS:
-            for group in ("clk", "asynchronous"):
-                key = f"slack_{corner}_{delay}_{group}"
-                if group == "clk" or key in view:
-                    if view.get(key) == "none":
-                        raise MissingReport(f"{path}: no constrained path in {group} at {corner} {delay}")
-                    figures[f"{corner}_{delay}_{group}"] = number(view, key, path)
+        figures.update(slack_figures(view, path))
         return stage, figures
     return None
 
@@ -93,13 +100,15 @@ def worst(figures, corner, delay):
 def misses(figures):
     found = []
     for corner, delay in CORNERS:
-        if worst(figures, corner, delay) < 0.0:
-            kind = "setup" if delay == "max" else "hold"
-            found.append(f"negative {kind} slack at {corner}")
+        for group in ("clk", "asynchronous"):
+            if figures[f"{corner}_{delay}_{group}"] < 0.0:
+                found.append(f"negative {CHECKS[group, delay]} slack at {corner}")
     if figures["unrouted"]:
         found.append(f"{figures['unrouted']:.0f} unrouted nets")
     if figures["drc"]:
         found.append(f"{figures['drc']} router DRC violations")
+    if figures["antenna"]:
+        found.append(f"{figures['antenna']:.0f} nets with antenna violations")
     if figures["grid_open"]:
         found.append("open power grid nodes")
     return found
@@ -145,7 +154,8 @@ def main():
         failures += [f"{block}: {miss}" for miss in misses(figures)]
     lines.append("")
     if not failures and not unfinished:
-        lines.append("Every block is routed with no router DRC violation and no negative slack.")
+        lines.append("Every block is routed with no unrouted net, no router DRC or antenna "
+                     "violation, a connected power grid and no negative slack.")
     lines += failures
 
     # A block that did not finish routing fails, with its last timing view.
