@@ -27,11 +27,12 @@ HEADING = """\
 # where that one exercises the line more directly or in less time.
 # A row leaves the table only when it does not build or its line is gone,
 # and later draws (draw.py --add N) only append rows. The resolution column
-# is "-", "waived: <reason>" for at most two survivors,
-# "eqy <module>: <reason>" for a survivor that eqy proves equivalent, or
-# "sby <proof>: <reason>" for a survivor that a proof of dv/formal shows
-# cannot differ from the tree, in which case make mutants reruns the proof
-# instead of the test.
+# is "-", "eqy <module>: <reason>" for a survivor that eqy proves equivalent,
+# "sby <harness>: <reason>" for a survivor that the miter harness
+# dv/formal/hb_<harness>_fv.sv proves equivalent, or "waived: <reason>".
+# make mutants runs either proof on the mutant copy in place of the test.
+# A waived row and a survivor listed as a known issue both count toward the
+# limit of two rows that are neither killed nor proved.
 """
 
 # unit of each file, by path prefix

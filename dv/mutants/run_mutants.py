@@ -24,6 +24,8 @@ import run_tests  # noqa: E402
 # what a copy needs to build a testbench
 COPIED = ("Makefile", "rtl", "dv/tb", "dv/sva", "dv/lint")
 WAIVER_LIMIT = 2
+# k-induction depth of the miter harnesses, whose supporting invariants close it
+MITER_DEPTH = 4
 BUILD_TIMEOUT = 3600
 
 # Mutant copies build without Verilator's DFG optimizer, because it numbers
@@ -199,7 +201,7 @@ def run_one(row, options):
         proved, detail = prove_equivalent(row, number, options)
         return row, "equivalent" if proved else "unproved", detail, now() - start
     if row["resolution"].startswith("sby "):
-        proved, detail = prove_unseen(row, options)
+        proved, detail = prove_miter(row, number, options)
         return row, "equivalent" if proved else "unproved", detail, now() - start
     copy = make_copy(row, number, options.scratch)
     target = bench_target(row["test"])
@@ -240,10 +242,10 @@ def prove_equivalent(row, number, options):
     try:
         completed = subprocess.run(["eqy", "-f", "-d", str(copy / "eqy"), str(config)],
                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                   errors="replace", timeout=options.timeout)
+                                   errors="replace", timeout=options.proof_timeout)
         code, text = completed.returncode, completed.stdout
     except subprocess.TimeoutExpired:
-        code, text = None, f"eqy time-out after {options.timeout} s\n"
+        code, text = None, f"eqy time-out after {options.proof_timeout} s\n"
     except OSError as error:
         code, text = None, f"cannot run eqy: {error}\n"
     log.write_text(text)
@@ -252,23 +254,57 @@ def prove_equivalent(row, number, options):
     return False, f"eqy did not prove {module} equivalent, see {log}"
 
 
-def prove_unseen(row, options):
-    """Runs the proof of dv/formal that the row names. It shows on the tree that
-    the faulty line cannot differ from the original in any reachable state, so
-    it needs no mutant copy."""
+def prove_miter(row, number, options):
+    """Runs the row's miter harness of dv/formal with sby: the tree's module
+    beside the mutant copy's, renamed <module>_gate, and the harness asserts
+    that every output agrees."""
     match = re.match(r"^sby (\w+): ", row["resolution"])
     if not match:
-        return False, "the resolution names no proof of dv/formal"
+        return False, "the resolution names no miter of dv/formal"
     name = match.group(1)
-    proofs = {proof[0]: proof for proof in run_formal.PROOFS}
-    if name not in proofs:
-        return False, f"dv/formal has no proof {name}"
-    run_formal.PROOF_TIMEOUT = options.timeout
-    work = options.scratch / f"{row['id']}_sby"
-    result = run_formal.prove(*proofs[name], work)
-    if result.passed:
-        return True, f"sby proved {name} ({result.detail})"
-    return False, f"sby did not prove {name}: {result.detail}, see {work / 'logs'}"
+    harness = ROOT / "dv" / "formal" / f"hb_{name}_fv.sv"
+    if not harness.exists():
+        return False, f"dv/formal has no harness hb_{name}_fv.sv"
+    module = Path(row["file"]).stem
+    gate_module = f"{module}_gate"
+    if not re.search(rf"^\s*{gate_module}\s+\w+\s*\(", harness.read_text(), re.M):
+        return False, f"hb_{name}_fv.sv does not instantiate {gate_module}"
+
+    # the mutant's module under its own name, so both can be read at once
+    copy = make_copy(dict(row, id=f"{row['id']}_sby"), number, options.scratch)
+    header = re.compile(rf"^module\s+{module}\b", re.M)
+    text = (copy / row["file"]).read_text()
+    if len(header.findall(text)) != 1:
+        return False, f"{row['file']} does not hold module {module} exactly once"
+    gate = copy / f"{gate_module}.v"
+    gate.write_text(header.sub(f"module {gate_module}", text))
+
+    files = [ROOT / line.strip() for line in (ROOT / "rtl" / "hb_top.f").read_text().splitlines()
+             if line.strip().endswith(".v")]
+    includes = " ".join(f"-I {ROOT / folder}" for folder in ("rtl/include", "rtl/eng", "rtl/ctab"))
+    sources = " ".join(str(path) for path in files + [gate, harness])
+    top = f"hb_{name}_fv"
+
+    # Registers without a reset start at zero on both sides. Left free, they
+    # would start apart and the miter would fail on power-up contents.
+    config = copy / "miter.sby"
+    config.write_text(f"[options]\nmode prove\ndepth {MITER_DEPTH}\n\n"
+                      "[engines]\nsmtbmc yices\n\n[script]\n"
+                      f"read_slang -D FORMAL {includes} {sources} --top {top}\n"
+                      f"prep -top {top}\nflatten\nmemory_map\n"
+                      "techmap t:$shiftx t:$shift\nsetundef -anyseq\nsetundef -zero -init\n")
+    log = copy / "sby.log"
+    code, text = run_formal.run(["sby", "-f", "-j", "1", "-d", str(copy / "sby"), str(config)],
+                                copy, log, options.proof_timeout,
+                                dict(os.environ, TMPDIR="/tmp"))
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
+    if code == 0 and done and done[-1][0] == "PASS":
+        return True, f"sby proved {top} on the mutant"
+    if code is None:
+        return False, f"sby time-out after {options.proof_timeout} s, see {log}"
+    failed = re.findall(r"failed assertion (\S+)", text)
+    status = done[-1][0] if done else f"no verdict (exit {code})"
+    return False, f"sby {status} on {top}{', ' + failed[0] if failed else ''}, see {log}"
 
 
 # what a test run reads: a change to any of these makes its verdicts stale
@@ -322,6 +358,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="mutants run at the same time")
     parser.add_argument("--build-jobs", type=int, default=1, help="compile jobs of one mutant")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per run")
+    parser.add_argument("--proof-timeout", type=int, default=1800,
+                        help="wall-clock seconds per eqy or sby proof")
     parser.add_argument("--all", action="store_true",
                         help="run every row, also of units whose tests do not pass")
     parser.add_argument("--only", help="comma-separated row ids")
@@ -365,22 +403,30 @@ def main():
                       f"({', '.join(failing)})")
                 problems += len(share)
 
-    # a survivor listed as mutant_<id> is reported as KNOWN, as make test does
+    # A survivor listed as mutant_<id> is reported as KNOWN, as make test does.
+    # It is neither killed nor proved, so it counts as a waiver like a row
+    # waived in the table. Rows past the limit fail unless the overrun is
+    # listed as mutant_waivers.
     known = run_tests.load_known_issues()
-    waived = [row for row in rows if row["resolution"].startswith("waived:")]
+    waived = [row for row in rows if row["resolution"].startswith("waived:") or
+              f"mutant_{row['id']}" in known]
     if len(waived) > WAIVER_LIMIT:
-        print(f"FAIL more than {WAIVER_LIMIT} rows are waived: "
-              f"{', '.join(row['id'] for row in waived)}")
-        problems += 1
+        overrun = (f"{len(waived)} rows are neither killed nor proved, against at most "
+                   f"{WAIVER_LIMIT}: {', '.join(row['id'] for row in waived)}")
+        if "mutant_waivers" in known:
+            print(f"KNOWN {overrun} ({known['mutant_waivers']})")
+        else:
+            print(f"FAIL {overrun}")
+            problems += 1
 
     # A failed base build leaves the mutants to build in full, so it is a
     # problem but not a reason to stop.
     built = [row for row in selected
              if not row["resolution"].startswith(("eqy ", "sby ")) and locate(row) is not None]
     base_built, base_time = build_base(built, options)
-    if base_built:
+    if base_built and base_time:
         print(f"base copy built in {base_time}")
-    else:
+    elif not base_built:
         print(f"FAIL base copy did not build, see {options.scratch / 'base' / 'build.log'}")
         problems += 1
 
@@ -404,8 +450,9 @@ def main():
             elif listed and accepted:
                 detail += " (listed as a known issue, but no longer survives)"
             outcome[row["id"]] = (row, verdict, accepted)
+            proof = resolution.startswith(("eqy ", "sby "))
             print(f"{label} {row['id']} {row['unit']} {row['file']}:{row['line']} "
-                  f"{verdict} by {row['test']}: {detail}", flush=True)
+                  f"{verdict}{'' if proof else ' by ' + row['test']}: {detail}", flush=True)
             if not accepted:
                 problems += 1
 
