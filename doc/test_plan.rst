@@ -2224,22 +2224,19 @@ The harnesses assume the following.
   free, and any check byte is allowed as a class size. The harness accepts a
   soft packet on its last beat when the parser reports no format error and a
   free bit allows it, which covers every decision of ``hb_ing``, and the
-  accepted slot and the read port are free. The proof stands for mutants m52
-  and m54 (see Mutants). For m52 the harness marks a stage word stale when
-  the faulty line would add a confidence beat on it, and clears the mark when
-  a real confidence beat writes the word. Supporting invariants on the
-  parser's packet state name its internal signals and let the induction
-  close within the depth of 6. The proof does not cover the read side. A
-  read keeps the words below the check count of the stream at the time of
-  the read. That this equals the count of the packet that wrote the slot
-  rests on the interface rule that an enabled stream keeps its graph, and on
-  the ring being cleared at an enable.
+  accepted slot and the read port are free. The harness marks a stage word
+  stale when a beat that is not a confidence beat falls in the packet's
+  confidence range or on a data beat (the change of mutant m52), and clears
+  the mark when a real confidence beat writes the word. Supporting
+  invariants on the parser's packet state name its internal signals and let
+  the induction close within the depth of 6. The proof does not cover the
+  read side. The mutant rows of the parser are proved on the mutant by their
+  own miter harness (see Mutants).
 * ``hb_csr`` is proved whole, with its AXI4-Lite port and every other input
   free. The property is one the context manager relies on: a stream's
   disable pulse comes only in a cycle in which the stream reads disabled,
   because both registers change in the edge of the accepted write. A save
-  stops on either term, so the pulse term never decides the stop alone, and
-  the proof stands for mutant m48 in the mutant table (see Mutants).
+  stops on either term, so the pulse term never decides the stop alone.
 * ``hb_sched_select`` follows the rules in ``dv/formal/hb_sched_rules.svh``,
   a file of its own so that it can follow a change of M: Dispatch. Classes
   are 0 to 2 (2 urgent, 1 eligible, 0 any other), and a stream has a debt
@@ -2509,17 +2506,60 @@ so that a fault does not change a width.
 
 The table is kept as written. A row leaves it only when its mutant does
 not build or its line is gone from the RTL, and a later draw
-(``draw.py --add N``) appends rows without touching the existing ones. At
-most two surviving mutants may be waived, each with its reason in the
-``resolution`` column. Any other survivor needs a test that kills it or a
-proof that it is equivalent. Such a row names the module for eqy
-(``eqy hb_emem_rdnet: <reason>``), and ``make mutants`` then reruns the
-proof, the tree against the mutant copy with one partition per module,
-instead of the test. eqy compares a module with its inputs free, so it
-cannot show a fault that only the unit driving those inputs hides. Such a
-row names a proof of ``dv/formal`` instead (``sby csr_enable: <reason>``),
-which shows on the tree that the inputs telling the fault apart never
-occur, and ``make mutants`` reruns that proof.
+(``draw.py --add N``) appends rows without touching the existing ones.
+A surviving mutant needs a test that kills it or a proof, run on the
+mutant itself, that it is equivalent to the tree. Such a row names the
+module for eqy (``eqy hb_emem_rdnet: <reason>``), and ``make mutants``
+then runs eqy on the tree against the mutant copy, with one partition per
+module, instead of the test. eqy compares a module with its inputs free,
+so it cannot show a fault that only the unit driving those inputs hides.
+Such a row names a miter harness of ``dv/formal`` instead
+(``sby ctx_save_miter: <reason>`` for ``hb_ctx_save_miter_fv.sv``).
+
+A miter harness instantiates the tree's module as the gold side and the
+mutant's as the gate side, under the name ``<module>_gate``. Both sides
+take the same inputs, from the units that constrain them or from free
+inputs, and the harness asserts that every output agrees. ``make mutants``
+writes the mutant's file under the gate name into the copy, reads it with
+every RTL file of the tree, and proves the harness with sby (k-induction of
+depth 4, smtbmc with yices). Registers without a reset start at zero on
+both sides, since two different power-up contents would tell the sides
+apart at once. The supporting invariants hold the registers of the two
+sides equal, except the code stage, so a fault that changes a register
+fails the proof even where no output shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Harness
+     - Sides
+     - Environment
+   * - ``hb_ctx_save_miter_fv``
+     - ``hb_ctx_save``
+     - ``hb_csr`` whole, with its AXI4-Lite port free, drives the enables,
+       disable pulses and epochs. Every other input is free.
+   * - ``hb_ing_parse_miter_fv``
+     - ``hb_ing_parse``, each with its own ``hb_ing_code``
+     - Beats, class sizes and input modes are free. A soft packet is
+       accepted on its last beat without a format error when a free bit
+       allows it, and its check count is not zero. One tracked bit of one
+       bank address stands for the code ring banks of each side. A read of
+       the tracked slot that passes the owner check finds the slot written
+       since the reset, and the stream still at the check count of that
+       packet. The answer's data is compared only when it is valid.
+
+The read rule of ``hb_ing_parse_miter_fv`` is assumed, not proved. It holds
+because the register file refuses a ``CLASS`` write to another graph and
+the code tables refuse a commit that changes the graph while an enabled
+stream selects the class, and an enable clears the stream's ring (Streams
+and Committing a class in the interface specification).
+
+A row that is neither killed nor proved on the mutant counts as a waiver,
+whether its ``resolution`` says ``waived: <reason>`` or the row is listed
+as a known survivor (see below). At most two rows may be waived, and
+``make mutants`` fails when more are, unless the overrun is listed as
+``mutant_waivers`` in ``dv/tests/known_issues.txt``.
 
 ``make mutants`` copies ``rtl``, the testbench folders and the Makefile
 for each row, applies the row's change to its line and builds the
@@ -2542,17 +2582,19 @@ they do not wait for the top level. The test runs with the same seed as in
    * - survived
      - Every verdict of the test passed.
    * - equivalent
-     - eqy proved the mutant equivalent to the tree, or the row's proof of
-       ``dv/formal`` passed.
+     - eqy or the row's miter harness proved the mutant equivalent to the
+       tree.
+   * - unproved
+     - The proof failed, timed out or gave no verdict.
    * - no build, line gone
      - The row has to leave the table.
    * - time-out, error
      - The run hit its wall-clock limit or stopped without a verdict. This
        is not a kill.
 
-A killed or equivalent mutant or a waived survivor passes. A survivor
-that no test kills yet is listed in ``dv/tests/known_issues.txt`` under
-the test name ``mutant_<id>`` (for example ``mutant_m31``) with its
+A killed or equivalent mutant or a waived survivor passes, and an
+unproved row fails. A survivor that no test kills yet is listed in
+``dv/tests/known_issues.txt`` under the test name ``mutant_<id>`` (for example ``mutant_m31``) with its
 reason, and ``make mutants`` reports it as KNOWN without failing, as
 ``make test`` does for its own known issues. A survivor that is not listed
 fails. A unit's rows run once every test that its rows name has passed in
@@ -2641,9 +2683,8 @@ on a loaded machine:
      - ctx
      - a save ignores the disable pulse
      - ``top_disable_in_save``
-     - survived, equivalent by the ``csr_enable`` proof (see Formal proofs):
-       the register file clears a stream's enable in the edge that raises
-       its disable pulse, so the pulse never decides the stop alone
+     - survived, proved equivalent on the mutant by
+       ``hb_ctx_save_miter_fv``
    * - m49
      - sched
      - over-share streams in the within-share class
@@ -2655,15 +2696,22 @@ on a loaded machine:
      - ``top_stop_lands_first``
      - killed, one decision differs from the rules
 
-m45 and m48 were run again alone afterwards
+m45 was run again alone afterwards
 (``dv/mutants/run_mutants.py --all --only m45,m48``), and the table above
-gives those verdicts. m45 had been described as an arbiter that offers a
+gives its verdict. m45 had been described as an arbiter that offers a
 request every cycle, but the faulty line is the grant of the first client,
 the ring reads of a commit without an engine, which the fault leaves
 waiting until a load also asks. ``top_guard_waiting`` commits a window that
 never ran while all four engines run, so its reads wait and the context
 checker's bound of 59 cycles for the fold fails. The fault makes no read
 for a client that did not ask, so no check of that kind was added for it.
+
+No test can kill m48. The register file clears a stream's enable in the
+edge that raises its disable pulse, so the pulse never comes while the
+stream reads enabled, and the dropped term never decides the stop alone.
+``run_mutants.py --all --only m48`` proved ``hb_ctx_save_miter_fv`` on
+the mutant in 218 s at a load average of about 20, with
+``top_disable_in_save`` passing on the tree.
 
 The sixth draw's rows name soft tests. They were run on the tree with the
 soft input and its test fixes, with ``run_mutants.py --all --only
@@ -2689,7 +2737,8 @@ run did not hold the other tests that the four units' older rows name.
      - ing
      - every data beat taken as a confidence beat
      - ``top_soft_packets``
-     - survived, equivalent by the ``ing_parse`` proof (see Formal proofs)
+     - survived, proved equivalent on the mutant by
+       ``hb_ing_parse_miter_fv``
    * - m53
      - eng
      - code rows refused while the engine is stopped
@@ -2699,7 +2748,8 @@ run did not hold the other tests that the four units' older rows name.
      - ing
      - confidence word past the check count unmasked
      - ``top_soft_packets``
-     - survived, equivalent by the ``ing_parse`` proof (see Formal proofs)
+     - survived, proved equivalent on the mutant by
+       ``hb_ing_parse_miter_fv``
    * - m55
      - eng
      - last soft prior word of a load not taken
@@ -2736,9 +2786,10 @@ runs on stay in the stage only above the check count of the next accepted
 packet, which the read clears. The all-ones mask of m54 is only chosen on a
 beat that is not a confidence beat, and the stage ignores the parser's word
 then. eqy on ``hb_ing``, tried for m54, failed because it compares the
-parser's internal mask as a matched net. The ``ing_parse`` proof of
-``dv/formal`` shows both on the tree (see Formal proofs), and the rows now
-name it.
+parser's internal mask as a matched net. Both rows name
+``hb_ing_parse_miter_fv``, whose read rule is assumed (see above).
+``run_mutants.py --all --only m52`` and ``--only m54``, each after a run of
+``top_soft_packets`` alone, proved it on each mutant in 34 s and 32 s.
 
 The three loops that write SOFT0 to SOFT2 in ``hb_eng`` were later folded
 into one loop over the sixteen entries, keyed by the word address, which
@@ -2747,8 +2798,7 @@ words, where ``HB_EA_SOFT2`` becomes ``(HB_EA_SOFT2 + 1)``. The last word of
 a load is then lost as with the old fault, because no load writes the
 address above SOFT2. ``run_mutants.py --all --only m52,m54,m55``, after a
 run of ``eng_soft`` alone, printed m55 killed (marginals differ from the
-model in ``eng_soft_288_readout``, 1,432 mismatches), m52 and m54
-equivalent by the ``ing_parse`` proof, and 0 problems.
+model in ``eng_soft_288_readout``, 1,432 mismatches).
 
 A top-level mutant copy rebuilds in one to three minutes on a loaded
 machine, because the testbench builds use ccache and every unit that is
