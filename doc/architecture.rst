@@ -307,8 +307,9 @@ Other variables, with every value in LSB as a signed integer:
    as its value, an infinite C2V as +31 or -31 by its sign, and the input of
    an unused port or a forced-zero initial pass as 0. M is kept at full
    width (it lies within -347 to 347).
-3. V2C on each used edge: v = M - C2V of that edge, limited to -31..31, and
-   written canonically.
+3. V2C on each used edge: v = M - C2V of that edge, where an infinite C2V
+   again counts as +31 or -31 by its sign, limited to -31..31, and written
+   canonically.
 4. Decision: 1 (flipped) when M < 0.
 5. Marginal written: M limited to -128..127.
 

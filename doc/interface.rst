@@ -77,9 +77,10 @@ control flop is cleared, and ``s_axis_tready``, ``m_axis_tvalid``,
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
 ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low. The release of
 ``rst_n`` passes a two-flop synchronizer, so the internal reset ends on the
-second rising edge of ``clk`` after ``rst_n`` rises. From the fourth rising
-edge after ``rst_n`` rises the input ports are ready (``STATUS.READY`` reads
-1), and a transfer offered in any earlier cycle simply waits for its ready.
+second rising edge of ``clk`` after ``rst_n`` rises. The readies of the input
+ports rise just after the fourth rising edge (``STATUS.READY`` then reads 1),
+so the earliest transfer is taken on the fifth, and a transfer offered in any
+earlier cycle simply waits for its ready.
 No port accepts a transfer while the logic behind it is in reset.
 
 A reset clears every stream (disabled, epoch 0), every class copy (empty and
@@ -115,7 +116,8 @@ interleaved. ``s_axis_tdest`` holds the stream ID on every beat.
      - raw syndrome of base check 64w + i, with bits at or above m ignored
 
 m is the base check count of the class that the stream selects, so a full
-size round is 4 beats. ``s_axis_tlast`` is set on the last beat.
+size round is 4 beats. A class with no valid active copy has m = 0, so its
+packets are the header alone. ``s_axis_tlast`` is set on the last beat.
 
 A stream whose bit in ``INPUT_MODE`` is set takes soft round packets. These
 have the same header and syndrome beats, followed by ceil(m/16) confidence
@@ -304,8 +306,9 @@ write-only register reads 0 with OKAY. Only full-word accesses are
 supported, so a write with ``wstrb`` other than ``4'hF`` is refused. Every
 refused write returns SLVERR and changes nothing. A read of an unmapped
 address returns SLVERR and 0, and a write to an unmapped or read-only
-address returns SLVERR. The slave takes one write and one read at a time,
-and the write address and data may arrive in either order.
+address returns SLVERR. These refusals and a partial write are not logged.
+The slave takes one write and one read at a time, and the write address
+and data may arrive in either order.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -384,7 +387,8 @@ is refused with SLVERR, changes no bit at all and is logged as
 ``MODE_REFUSED``. A write that flips only bits of disabled streams is taken
 whole. For example, with only stream 3 enabled and ``INPUT_MODE`` at 0x0000,
 a write of 0x00F0 is taken and a write of 0x00F8 is refused. Bits 31 to 16
-must be 0, else the write is refused as ``BAD_VALUE``.
+must be 0, else the write is refused as ``BAD_VALUE``. When both refusals
+apply, ``BAD_VALUE`` is logged.
 
 Per-stream registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -502,7 +506,8 @@ at 0x4000 + 0x1000 c. Reads return the shadow copy.
      - ``[5:0]`` gamma of leg 0
    * - 0x0C
      - ``LEGLEN``
-     - ``[6:0]`` leg length, 8 to 64
+     - ``[6:0]`` leg length, 8 to 64 (a write outside this range is refused
+       with ``BAD_VALUE``)
    * - 0x10 + 4i
      - ``PRIOR`` i = 0..3
      - binary32 probability when written, ``[8:0]`` converted prior when
@@ -517,6 +522,10 @@ at 0x4000 + 0x1000 c. Reads return the shadow copy.
    * - schedule window 0x20 b + 4 j
      - row b = 0..35, word j = 0..7
      - bits ``[32j+31:32j]`` of schedule row b
+
+A write to ``SIZE``, ``OFFSET``, ``GAMMA0`` or ``GAMMA_TABLE`` ignores the bits
+outside the fields, and a read returns the fields alone. The ``LEGLEN`` range
+covers the whole word.
 
 A write to a shadow copy that a window still references is refused and
 logged as ``COPY_BUSY``. A window references the copy it took at its
@@ -571,11 +580,11 @@ passed commit then sends the copy's schedule to the engines if the host has
 written the copy since reset or since its last passed commit, whichever is
 later. ``CLASS_STATUS[c].busy`` therefore reads 1 for 724 cycles from the
 cycle after the code tables take the request, or for 871 cycles when the
-schedule is sent. While a commit runs, host accesses to the class registers
-and writes to ``ENABLE`` and ``CLASS`` are held (their response comes after
-the commit) rather than refused, so a stream can never be enabled on a class
-in the cycle its graph changes. A commit request while a commit is busy is
-refused with SLVERR and is not logged.
+schedule is sent. While a commit runs, host accesses to the registers of
+every class and writes to ``ENABLE`` and ``CLASS`` are held (their response
+comes after the commit) rather than refused, so a stream can never be
+enabled on a class in the cycle its graph changes. A commit request while a
+commit is busy is refused with SLVERR and is not logged.
 
 The class registers reset to 0, so a shadow copy must be written before it
 can be committed. The schedule window is SRAM and a reset does not clear it,
@@ -667,10 +676,11 @@ Streams
 -------
 
 Writing 1 to ``ENABLE`` of a disabled stream advances its epoch, clears its
-ring, previous syndrome, carry and sequence, and enables it. Writing 0
-disables it at once. Its input is then dropped and its window is retired, a
-running one at its next iteration boundary, a preempted or waiting one at
-once, and one being saved when its save ends. Frames already in the output
+ring, previous syndrome, carry and sequence, and enables it. Writing 1 to an
+enabled stream, halted or not, has no effect. Writing 0 disables it at once.
+Its input is then dropped and its window is retired, a running one at its
+next iteration boundary, a preempted or waiting one at once, and one being
+saved when its save ends. Frames already in the output
 buffer still leave. An enable is refused until the old window is retired
 (``SSTATUS[2]``, window in flight, reads 0).
 
