@@ -1894,6 +1894,21 @@ drop to the scheduler. One already handed over fails its next context read,
 because the disable cleared the record, and is dropped with ``ctxc_drop``
 without an error.
 
+A halted stream loses its window in the same way. The ingest halts a
+stream by itself on ``SYNC_LOST``, and the top level passes that log report
+to the scheduler as a halt, which retires the stream's windows as a disable
+does and also stalls the stream. The context manager and the commit unit see
+every halted stream as disabled, because the top level masks their enable
+bits with the ingest's halted flags and adds the ``SYNC_LOST`` report to their
+disable pulses. A window running when the report arrives so ends at its next
+iteration boundary, a waiting one is never dispatched, and one in a load, a
+save, a restore or a commit is dropped exactly where a disable in that cycle
+would drop it. A halt of the context manager or the commit unit comes with
+its own window already dropped, and a stream has no other window outside the
+scheduler, so these halts go to the scheduler and the ingest only. We do not
+derive the scheduler's halt from the rise of the ingest's halted flag, because
+that would hand every such halt to the scheduler a second time.
+
 The record is cleared after the last context read of a restore or a commit,
 also when the window was aborted. A save that finds the record of its
 stream still valid is a mismatch. Its writes are dropped, the engine is

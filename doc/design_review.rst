@@ -516,3 +516,16 @@ section of the project overview, *Humpback-BP*.
      - scheduler checker assertion ``a_linger_after_truncation`` in every
        top-level test, model self-test ``Deficit`` and
        ``top_guard_linger``
+   * - 48
+     - A stream that loses synchronization is halted by the ingest alone.
+       The scheduler never learns of it, so a running window runs to its
+       cap and a waiting one is dispatched later, and both leave a frame
+       that ``WINDOWS`` counts.
+     - serious
+     - The top level passes the ingest's ``SYNC_LOST`` report to the
+       scheduler as a halt, and the context manager and the commit unit see
+       a halted stream as disabled. A running window ends at its next
+       iteration boundary, a waiting one is never dispatched, and no window
+       of a halted stream leaves a frame.
+     - top-level checker assertion ``a_no_frame_halted`` in every top-level
+       test, ``top_halt_running`` and ``top_halt_waiting``

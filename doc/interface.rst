@@ -674,6 +674,14 @@ once, and one being saved when its save ends. Frames already in the output
 buffer still leave. An enable is refused until the old window is retired
 (``SSTATUS[2]``, window in flight, reads 0).
 
+A stream halted by ``SYNC_LOST``, ``TAG_MISMATCH`` or ``INTEGRITY`` stays
+enabled and reads 1 in ``SSTATUS[1]``. Its window is retired without a frame
+as for a disable, and so are the windows it has waiting. For example, when
+``SYNC_LOST`` is logged 300 cycles after a window became ready, the window
+leaves its engine at its next iteration boundary. ``ITERATIONS`` keeps the
+iterations it ran, and ``WINDOWS`` does not count it. The host disables and
+enables the stream to start a new sequence.
+
 While a stream is enabled, its class may change only to a class whose active
 copy has the same graph, and the change applies from the next window
 dispatch. A class change to another graph goes through disable and enable.

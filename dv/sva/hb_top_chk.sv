@@ -18,7 +18,10 @@ module hb_top_chk (
     input logic [ 43:0] eng_wr_addr,
     input logic [  3:0] eng_start,
     input logic [  7:0] eng_state,
-    input logic [255:0] eng_win
+    input logic [255:0] eng_win,
+    input logic [ 15:0] ing_halted,
+    input logic         release_valid,
+    input logic [  3:0] release_stream
 );
 
   localparam int Engines = 4;
@@ -79,6 +82,12 @@ module hb_top_chk (
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       syn_rd_valid |-> syn_rd_epoch == cfg_epoch[syn_rd_stream*8+:8])
   else $error("%m: ring read with a stale epoch");
+
+  // A halted stream commits no frame, whichever unit halted it.
+  a_no_frame_halted :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      release_valid |-> !ing_halted[release_stream])
+  else $error("%m: frame committed for a halted stream");
 
   // no ready right after reset
   a_not_ready_early :

@@ -133,6 +133,11 @@ module hb_top (
   wire                                      ing_drop;
   wire                                      ing_sync_lost;
 
+  // stream halts
+  wire [                HB_NUM_STREAMS-1:0] top_lost_halt;
+  wire [                HB_NUM_STREAMS-1:0] top_enabled;
+  wire [                HB_NUM_STREAMS-1:0] top_disable_pulse;
+
   // syndrome SRAM
   wire                                      synram_en;
   wire                                      synram_we;
@@ -273,14 +278,24 @@ module hb_top (
   wire [                HB_NUM_ENGINES-1:0] engine_busy;
 
   // glue
-  assign ing_halt_set   = ctx_halt_set | cmt_halt_set;
-  assign sched_halt_set = ctx_halt_set | cmt_halt_set;
-  assign ctab_ref_clr   = sched_ref_clr | cmt_ref_clr;
+  assign ing_halt_set      = ctx_halt_set | cmt_halt_set;
+  assign sched_halt_set    = ctx_halt_set | cmt_halt_set | top_lost_halt;
+  assign ctab_ref_clr      = sched_ref_clr | cmt_ref_clr;
+
+  // The ingest sets its own halt on SYNC_LOST, and the scheduler takes that
+  // halt from the log report. The rise of ing_halted is not used, because it
+  // would repeat every halt of the context manager and the commit unit.
+  assign top_lost_halt     = {{(HB_NUM_STREAMS - 1) {1'b0}}, ing_sync_lost} << ing_err_stream;
+
+  // The context manager and the commit unit treat a halted stream as a
+  // disabled one, so its window is dropped without a frame wherever it is.
+  assign top_enabled       = cfg_enabled & ~ing_halted;
+  assign top_disable_pulse = cfg_disable_pulse | top_lost_halt;
 
   // The commit unit reads finished engines and the context manager reads
   // stopped ones, so the two never address one engine at once.
-  assign eng_rd_valid   = cmt_rd_valid | ctx_rd_valid;
-  assign eng_release    = cmt_eng_release | ctx_eng_release;
+  assign eng_rd_valid      = cmt_rd_valid | ctx_rd_valid;
+  assign eng_release       = cmt_eng_release | ctx_eng_release;
 
   // reset synchronizer and readiness delay
   hb_reset_sync u_reset_sync (
@@ -570,9 +585,9 @@ module hb_top (
       .trunc_wseq          (trunc_wseq),
       .trunc_erase         (trunc_erase),
       .trunc_saved         (trunc_saved),
-      .cfg_enabled         (cfg_enabled),
+      .cfg_enabled         (top_enabled),
       .cfg_enable_pulse    (cfg_enable_pulse),
-      .cfg_disable_pulse   (cfg_disable_pulse),
+      .cfg_disable_pulse   (top_disable_pulse),
       .cfg_epoch           (cfg_epoch),
       .cfg_class           (cfg_class),
       .cfg_cap             (cfg_cap),
@@ -680,7 +695,7 @@ module hb_top (
       .ctxc_word_valid  (ctxc_word_valid),
       .ctxc_word        (ctxc_word),
       .ctxc_drop        (ctxc_drop),
-      .cfg_enabled      (cfg_enabled),
+      .cfg_enabled      (top_enabled),
       .cfg_epoch        (cfg_epoch),
       .cfg_class        (cfg_class),
       .ctab_active_m    (ctab_active_m),
