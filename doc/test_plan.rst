@@ -167,6 +167,13 @@ The top-level testbench traces unit ports for these tests through
        epoch (``ctx_owner_epoch_q``) is flipped once
    * - ``READ_PREEMPTIONS <stream>``
      - the host reads ``PREEMPTIONS`` and compares it with the traced saves
+   * - ``READ_ITERATIONS <stream>``
+     - the host reads ``ITERATIONS`` and compares it with the iteration
+       ticks traced while engines ran the stream
+   * - ``HALT_IN RUN <stream>``, ``HALT_IN WAIT <stream> <wseq>``
+     - The stream's halted flag must rise inside a run of its window, and
+       the run must then end as after ``DISABLE_IN RUN``. With ``WAIT`` the
+       window must be announced before the halt and never dispatched.
    * - ``CORRUPT_CTX_TAG_HANDOVER <stream>``
      - the host waits as for ``WAIT_PREEMPTED`` and arms the flip, which
        lands in the cycle after the commit unit takes the stream's window
@@ -335,7 +342,8 @@ assertions, and a failing one fails the test.
    * - ``hb_top_chk``
      - ``hb_top``
      - one window of a stream in the engines, dispatch only to idle engines,
-       ring reads of the current epoch, readiness delay
+       ring reads of the current epoch, readiness delay, no frame committed
+       for a halted stream
    * - ``hb_eng_chk``
      - ``hb_eng``
      - use of the access port, the wide context port and the schedule cache,
@@ -1104,6 +1112,27 @@ Tests
        window would leave changes the new frame, and the frames of two other
        streams are bit-exact.
      - I: Streams, Requests that meet
+     - runs in ``make test``
+   * - ``top_halt_running``
+     - One stream with legs of 8 and a cap of 40 runs a window that never
+       converges. 300 cycles after its ready beat a round 100 ahead of the
+       expected number arrives, so ``SYNC_LOST`` is logged and the stream
+       halts inside the run. The engine must leave RUNNING without a done
+       pulse or a stop and complete at most one iteration after the halt,
+       not counting the 8 cycles of decision latency. No frame may leave,
+       ``WINDOWS`` reads 0, ``ITERATIONS`` equals the iteration ticks
+       traced in the run, and ``SSTATUS`` shows the stream halted with its
+       window retired (review entry 48).
+     - I: Streams; M: Disable and errors, Truncation
+     - runs in ``make test``
+   * - ``top_halt_waiting``
+     - Four windows at a cap of 200 hold the engines when a fifth stream's
+       window becomes ready, and a round 100 ahead of the expected one halts
+       that stream about 14 cycles later. The window must be announced
+       before the halt and never dispatched. It leaves no frame, its
+       ``WINDOWS`` and ``ITERATIONS`` read 0, ``SSTATUS`` shows it retired,
+       and the four long windows are bit-exact (review entry 48).
+     - I: Streams; M: Dispatch, Disable and errors
      - runs in ``make test``
    * - ``top_disable_load_beside_save``
      - Four long windows hold the engines when a weight-8 window becomes

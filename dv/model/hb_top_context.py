@@ -3,6 +3,7 @@
 import numpy as np
 
 import hb_engine as he
+import hb_sched_model as sm
 import hb_stream as hs
 import hb_top_vectors as tv
 from hb_top_faults import SETTLE_CYCLES, _status, beats_through
@@ -544,6 +545,98 @@ def scenario_disable_in(spec):
 tv.SCENARIOS.update({
     "tag_after_handover": scenario_tag_after_handover,
     "disable_in": scenario_disable_in,
+})
+
+
+# activities a SYNC_LOST halt can be placed in, by their HALT_IN keyword
+HALT_ACTIVITIES = {
+    "RUN": "run on an engine",
+    "WAIT": "wait for an engine",
+}
+# the round that loses synchronization is this far ahead of the expected one
+HALT_GAP = 100
+
+
+def scenario_halt_in(spec):
+    """A SYNC_LOST halt while the target's only window runs or waits for an engine.
+
+    The target's window would run to its cap. A round 100 ahead of the
+    expected number arrives a set number of cycles after the window's ready
+    beat, so the ingest logs SYNC_LOST and halts the stream. A running window
+    must leave its engine at its next iteration boundary and a waiting one
+    must never be dispatched. Neither leaves a frame, WINDOWS stays 0, and
+    ITERATIONS holds exactly the iterations the engines ran for the stream.
+    For the wait, the other streams hold all four engines with long windows.
+    """
+    during = spec["during"]
+    if during not in HALT_ACTIVITIES:
+        raise ScenarioError(f"no halt in {during}")
+    host, _, _, streams, by_id = setup(spec)
+    target = by_id[spec["target"]]
+    if len(target.packets) != hs.ROUNDS:
+        raise ScenarioError("the target must have exactly one window")
+    halt_after = spec["halt_after"]
+    readies = []
+
+    def special(stream, window, ready):
+        if stream is not target:
+            return False
+        natural = decode_result(stream.feed, window)
+        if not natural.unconverged or natural.iterations != stream.spec["cap"]:
+            raise ScenarioError("the target's window must run to its cap")
+        if ITERATION_MIN * natural.iterations < halt_after + RUN_MARGIN:
+            raise ScenarioError("the target's window ends too soon for the halt")
+        readies.append(ready)
+        return True
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last = play(streams, start, special)
+    ready = readies[0]
+    halt = ready + halt_after
+    if halt <= last:
+        raise ScenarioError("the halting round must come after every other packet")
+    if during == "WAIT":
+        holders = [stream for stream in streams if stream is not target]
+        if len(holders) != sm.ENGINES:
+            raise ScenarioError("the wait needs one long window per engine")
+        for stream in holders:
+            (_, held_ready), = stream.windows
+            frame, = stream.feed.frames
+            if held_ready > ready or held_ready + ITERATION_MIN * frame.result.iterations \
+                    < halt + RUN_MARGIN:
+                raise ScenarioError(f"stream {stream.stream} does not hold its engine over "
+                                    "the halt")
+
+    seq = (target.spec.get("first_seq", 0) + hs.ROUNDS + HALT_GAP) % hs.SEQ_MOD
+    packet = hs.round_packet(target.stream, seq, target.raws[-1], target.code_class.m)
+    lines.append(tv.packet_line(halt, packet))
+    errors, _ = target.feed.accept(packet, halt, decode=False)
+    if errors != [(hs.ERR_SYNC_LOST, target.stream, HALT_GAP)]:
+        raise ScenarioError(f"the halting round gives {errors}")
+
+    end = max(run_end(streams, last), halt + 3 * SETTLE_CYCLES)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    target.spec["count_iterations"] = False
+    final_reads(tail, streams)
+    tail.read(tv.stream_reg(target.stream, tv.SREG_STATUS),
+              _status(1, 1, target.feed.model.epoch), SSTATUS_MASK | SSTATUS_ACTIVE)
+    if during == "RUN":
+        tail.lines.append(f"READ_ITERATIONS {target.stream}")
+        extra = [f"HALT_IN RUN {target.stream}"]
+    else:
+        tail.read(tv.count_reg(target.stream, tv.CREG_ITERATIONS), 0)
+        extra = [f"HALT_IN WAIT {target.stream} 0"]
+    activity = HALT_ACTIVITIES[during]
+    title = spec.get("title", f"SYNC_LOST halt during a {activity}")
+    out, frames = finish(title, host, lines, tail, streams, errors, end, extra)
+    summary = [f"stream {target.stream}: halted {halt_after} cycles after its window was ready, "
+               f"during its {activity}; {len(frames)} frames of the other streams"]
+    return out, summary, frames
+
+
+tv.SCENARIOS.update({
+    "halt_in": scenario_halt_in,
 })
 
 

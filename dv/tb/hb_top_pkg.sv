@@ -89,6 +89,7 @@ package hb_top_pkg;
     HOST_WAIT_PREEMPTED,
     HOST_CORRUPT_TAG,
     HOST_READ_PREEMPTIONS,
+    HOST_READ_ITERATIONS,
     HOST_DUMP,
     HOST_GROUP,
     HOST_DISABLE_IN,
@@ -311,6 +312,10 @@ package hb_top_pkg;
     // windows that must never be dispatched to an engine
     int          unstarted_streams[$];
     int          unstarted_wseqs[$];
+    // halts that must land in a run of the stream's window, or while the
+    // given window waits (wseq -1 for a run)
+    int          halt_in_streams[$];
+    int          halt_in_wseqs[$];
     hb_load_in_save load_in_save[$];
     hb_load_run  load_runs[$];
     // the stream whose disable must land while its window's codes are read
@@ -556,6 +561,19 @@ package hb_top_pkg;
               end
             end
             if (good) host_ops.push_back(op);
+          end
+
+          "HALT_IN": begin
+            good = ((tokens.size() == 3 && tokens[1] == "RUN") ||
+                    (tokens.size() == 4 && tokens[1] == "WAIT")) &&
+                   parse_dec(tokens[2], values[0]) && values[0] < longint'(NUM_STREAMS);
+            if (good && tokens[1] == "WAIT")
+              good = parse_dec(tokens[3], values[1]) && values[1] <= 65535;
+            else values[1] = -1;
+            if (good) begin
+              halt_in_streams.push_back(int'(values[0]));
+              halt_in_wseqs.push_back(int'(values[1]));
+            end
           end
 
           "NEVER_STARTED": begin
@@ -822,11 +840,13 @@ package hb_top_pkg;
             end
           end
 
-          "WAIT_PREEMPTED", "CORRUPT_CTX_TAG", "CORRUPT_CTX_TAG_HANDOVER", "READ_PREEMPTIONS": begin
+          "WAIT_PREEMPTED", "CORRUPT_CTX_TAG", "CORRUPT_CTX_TAG_HANDOVER", "READ_PREEMPTIONS",
+              "READ_ITERATIONS": begin
             hb_host_op op;
             op = new();
             op.kind = (tokens[0] == "WAIT_PREEMPTED") ? HOST_WAIT_PREEMPTED :
-                (tokens[0] == "READ_PREEMPTIONS") ? HOST_READ_PREEMPTIONS : HOST_CORRUPT_TAG;
+                (tokens[0] == "READ_PREEMPTIONS") ? HOST_READ_PREEMPTIONS :
+                (tokens[0] == "READ_ITERATIONS") ? HOST_READ_ITERATIONS : HOST_CORRUPT_TAG;
             op.at_done = tokens[0] == "CORRUPT_CTX_TAG_HANDOVER";
             op.line = line_number;
             // WAIT_PREEMPTED may name several streams and returns on the first
@@ -1736,6 +1756,35 @@ package hb_top_pkg;
                  hb_trace_pkg::engine_log[op.stream]);
     endtask
 
+    // ITERATIONS must equal the iteration ticks of the engines while they ran
+    // the stream, so a window cut short counts exactly the iterations it ran.
+    task read_iterations(input hb_host_op op);
+      logic [31:0] data;
+      logic [1:0] resp;
+      bit ok;
+      int traced;
+      read(HB_REG_COUNT_BASE + 16'(HB_REG_COUNT_STRIDE * op.stream) + HB_CREG_ITERATIONS, data,
+           resp, ok);
+      if (!ok) return;
+      traced = 0;
+      foreach (hb_trace_pkg::intervals[i]) begin
+        hb_trace_pkg::interval_t run;
+        run = hb_trace_pkg::intervals[i];
+        if (run.kind != hb_trace_pkg::KindRun || run.stream != op.stream) continue;
+        foreach (hb_trace_pkg::iteration_ticks[run.engine][j])
+        if (hb_trace_pkg::iteration_ticks[run.engine][j] >= run.first &&
+            hb_trace_pkg::iteration_ticks[run.engine][j] <= run.last)
+          traced++;
+      end
+      if (resp != 2'b00 || int'(data) != traced)
+        state.error($sformatf(
+                    "line %0d: ITERATIONS of stream %0d reads %0d (resp %0d), %0d iteration ticks traced in its runs",
+                    op.line, op.stream, data, resp, traced));
+      else
+        $display("line %0d: ITERATIONS of stream %0d is %0d, as traced in its runs", op.line,
+                 op.stream, data);
+    endtask
+
     // commit cycle less done cycle of the last window placed against, by stream
     longint commit_latency[NUM_STREAMS];
 
@@ -2058,6 +2107,10 @@ package hb_top_pkg;
             ok = 1;
             read_preemptions(op);
             end
+          HOST_READ_ITERATIONS: begin
+            ok = 1;
+            read_iterations(op);
+          end
           HOST_DUMP: begin
             read(op.addr, data, resp, ok);
             if (ok) $display("DUMP %04h %08h %0d", op.addr, data, resp);

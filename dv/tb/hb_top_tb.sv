@@ -158,6 +158,19 @@ module hb_top_tb;
       hb_trace_pkg::input_beat_cycles.push_back(hb_trace_pkg::now());
   end
 
+  // stream halts, from whichever unit, as the ingest's halted flags rise
+  logic [HB_NUM_STREAMS-1:0] halted_before = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) halted_before = '0;
+    else begin
+      for (int s = 0; s < HB_NUM_STREAMS; s++)
+      if (u_dut.ing_halted[s] && !halted_before[s])
+        hb_trace_pkg::halt_cycle[s] = hb_trace_pkg::now();
+      halted_before = u_dut.ing_halted;
+    end
+  end
+
   // engines that ran a window in this pass
   logic [HB_NUM_ENGINES-1:0] engines_used = '0;
 
@@ -281,6 +294,8 @@ module hb_top_tb;
     foreach (scenario.load_runs[i]) load_run_check(scenario.load_runs[i]);
     edge_checks();
     if (scenario.errors_meet_min > 0) errors_meet_check();
+    foreach (scenario.halt_in_streams[i])
+    halt_in_check(scenario.halt_in_streams[i], scenario.halt_in_wseqs[i]);
     foreach (scenario.unstarted_streams[i]) begin
       int stream;
       int wseq;
@@ -493,7 +508,7 @@ module hb_top_tb;
       if (kind == hb_trace_pkg::KindLoad) beside_save_check(a, disabled);
       if (kind != hb_trace_pkg::KindRun && hb_trace_pkg::disable_in_aborts)
         load_abort_check(a, disabled);
-      if (kind == hb_trace_pkg::KindRun) run_end_check(a, disabled);
+      if (kind == hb_trace_pkg::KindRun) run_end_check(a, disabled, "disable");
     end
     $display("%s: stream %0d disabled at cycle %0d, %s of the stream at%s", test_name, stream,
              disabled, hb_trace_pkg::kind_name(kind), seen.len() != 0 ? seen : " no cycle");
@@ -600,7 +615,8 @@ module hb_top_tb;
                test_name, what, load.stream, enabled);
   endtask
 
-  task automatic run_end_check(input hb_trace_pkg::interval_t run, input longint disabled);
+  task automatic run_end_check(input hb_trace_pkg::interval_t run, input longint disabled,
+                               input string cause);
     int after;
     after = 0;
     foreach (hb_trace_pkg::iteration_ticks[run.engine][i]) begin
@@ -608,18 +624,64 @@ module hb_top_tb;
       tick = hb_trace_pkg::iteration_ticks[run.engine][i];
       if (tick > disabled + longint'(DECISION_LATENCY) && tick <= run.last) after++;
     end
-    $display("%s: engine %0d ran the window from %0d to %0d, left RUNNING %0d cycles after the disable for state %0d, done pulse %0d, %0d iterations completed past the decision latency",
-             test_name, run.engine, run.first, run.last, run.last - disabled, run.ending,
+    $display("%s: engine %0d ran the window from %0d to %0d, left RUNNING %0d cycles after the %s for state %0d, done pulse %0d, %0d iterations completed past the decision latency",
+             test_name, run.engine, run.first, run.last, run.last - disabled, cause, run.ending,
              run.finished, after);
     if (disabled - run.first < longint'(RUN_BEFORE_DISABLE))
-      failures.push_back($sformatf("the run began only %0d cycles before the disable",
-                                   disabled - run.first));
+      failures.push_back($sformatf("the run began only %0d cycles before the %s",
+                                   disabled - run.first, cause));
     if (after > 1)
-      failures.push_back($sformatf("the engine completed %0d iterations after the disable before it left RUNNING",
-                                   after));
+      failures.push_back($sformatf("the engine completed %0d iterations after the %s before it left RUNNING",
+                                   after, cause));
     if (run.finished || run.ending == int'(HB_ESTATE_STOPPED))
-      failures.push_back($sformatf("the disabled window left RUNNING %s",
+      failures.push_back($sformatf("the window left RUNNING after the %s %s", cause,
                                    run.finished ? "with a done pulse" : "stopped"));
+  endtask
+
+  // A halt placed in a run must retire the window as a disable does, at the
+  // next iteration boundary. A window announced before the halt and still
+  // waiting for an engine must never be dispatched.
+  task automatic halt_in_check(input int stream, input int wseq);
+    longint halted;
+    bit landed;
+    string seen;
+    halted = hb_trace_pkg::halt_cycle[stream];
+    landed = 0;
+    seen = "";
+    if (halted < 0) begin
+      failures.push_back($sformatf("stream %0d never halted", stream));
+      return;
+    end
+    if (wseq >= 0) begin
+      if (!hb_trace_pkg::ready_time[stream].exists(wseq))
+        failures.push_back($sformatf("stream %0d window %0d was never announced", stream, wseq));
+      else if (hb_trace_pkg::ready_time[stream][wseq] >= halted)
+        failures.push_back($sformatf("stream %0d window %0d was ready at cycle %0d, not before the halt at %0d",
+                                     stream, wseq, hb_trace_pkg::ready_time[stream][wseq],
+                                     halted));
+      else
+        $display("%s: stream %0d window %0d ready at cycle %0d, halted at cycle %0d", test_name,
+                 stream, wseq, hb_trace_pkg::ready_time[stream][wseq], halted);
+      if (hb_trace_pkg::dispatched[stream].exists(wseq))
+        failures.push_back($sformatf("stream %0d window %0d was dispatched at cycle %0d, halt at %0d",
+                                     stream, wseq, hb_trace_pkg::dispatched[stream][wseq],
+                                     halted));
+      return;
+    end
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t a;
+      a = hb_trace_pkg::intervals[i];
+      if (a.kind != hb_trace_pkg::KindRun || a.stream != stream) continue;
+      seen = {seen, $sformatf(" %0d..%0d", a.first, a.last)};
+      if (halted < a.first || halted > a.last) continue;
+      landed = 1;
+      run_end_check(a, halted, "halt");
+    end
+    $display("%s: stream %0d halted at cycle %0d, runs of the stream at%s", test_name, stream,
+             halted, seen.len() != 0 ? seen : " no cycle");
+    if (!landed)
+      failures.push_back($sformatf("the halt of stream %0d at cycle %0d is not inside a run",
+                                   stream, halted));
   endtask
 
   // Accesses placed against counter increments. For each kind of access

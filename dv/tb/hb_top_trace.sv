@@ -102,6 +102,9 @@ package hb_trace_pkg;
   // disabled
   longint enable_cycles[Streams][$];
 
+  // cycle in which the ingest's halted flag of a stream last rose, -1 before
+  longint halt_cycle[Streams];
+
   // counter increment pulses at the unit ports, by counter and stream
   localparam int CounterWindows = 0;
   localparam int CounterIterations = 1;
@@ -269,6 +272,7 @@ package hb_trace_pkg;
       done_cycle[s].delete();
       dispatched[s].delete();
       enable_cycles[s].delete();
+      halt_cycle[s] = -1;
       for (int counter = 0; counter < Counters; counter++) increment_cycle[counter][s].delete();
     end
     edge_accesses.delete();

@@ -354,6 +354,7 @@ load of every test.
 | `context_overlap` | Over-share windows are stopped for eligible ones, optionally with a class commit once a window of it is saved (`class_commit`) and targets saved past their deadline (`truncated`). | frames of the uninterrupted decode, windows of `new_streams` on the new copy, targets committed from the state at a leg boundary in `stop_range` |
 | `tag_after_handover` | the owner record of a saved window is flipped right after the commit unit takes it at its deadline | no frame for the window, `TAG_MISMATCH` with its sequence, the stream halted |
 | `disable_in` | a disable while the target's context is saved (`during` = `SAVE`) or restored (`RESTORE`), while its window runs (`RUN`), loads beside another window's save (`LOAD`) or is committed without an engine (`CTXC`, `FOLD`), then an enable and a new sequence | no frame and no entry for the old window (a `DEADLINE` entry is optional after a commit without an engine), the new epoch from a zero carry |
+| `halt_in` | a round `HALT_GAP` (100) ahead of the expected number arrives `halt_after` cycles after the target's only window is ready, while the window runs (`during` = `RUN`) or waits behind four long windows that hold the engines (`WAIT`) | `SYNC_LOST` with detail 100, no frame and no `WINDOWS` count for the window, the stream halted with its window retired in `SSTATUS`, `ITERATIONS` as traced for a run and 0 for a wait |
 | `epoch_full_buffer` | the consumer holds every frame until the target's finished window waits in its engine, then a disable, an enable and a new sequence | the old frames before the held window, none from it on, the new epoch from a zero carry |
 | `class_switch` | the target's weight and class (same graph, other priors) are written while its window `after` runs | windows up to `after` on the old class, later ones on the new class, and at least one frame that the new class changes |
 | `trunc_meets_end` | pinned windows run to their cap with deadlines placed across the last iteration | the cap's frame with the truncated flag clear, or a cut with it set |
@@ -377,6 +378,8 @@ left.
 | `EXPECT_BESIDE <kind>:<stream or *> <kind>:<stream or *> [OTHER_COPY or WITHIN_TWICE]` | Two activities of different streams overlap in time. A kind is `LOAD`, `RESTORE`, `SAVE`, `CTXC` (commit from a context) or `FOLD` (commit of a never-dispatched window). `OTHER_COPY` asks for the two copies of one class, and `WITHIN_TWICE` for each of the pair in at most twice the cycles of the shortest activity of its kind. |
 | `CORRUPT_CTX_TAG_HANDOVER <stream>` | as `CORRUPT_CTX_TAG`, with the flip in the cycle after the commit unit takes the stream's window |
 | `DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]` | the host disables the stream as soon as its window's save, restore, run (`RUN`, once it has run more than the cycles), load beside a save (`LOAD`) or commit without an engine (`CTXC`, `FOLD`) is seen, waiting the cycles first for any kind but `RUN`, and the disable must land inside it. With `ABORTED` (a `LOAD` only) the load must end without a start pulse, and no engine may run the stream until it is enabled again. |
+| `HALT_IN RUN <stream>`, `HALT_IN WAIT <stream> <wseq>` | The rise of the stream's halted flag must land in a run of its window, which must then end as a run does after `DISABLE_IN RUN`. For `WAIT` the window must be announced before the halt and never dispatched. |
+| `READ_ITERATIONS <stream>` | the host reads `ITERATIONS` and compares it with the iteration ticks traced while engines ran the stream |
 | `CONSUMER_HOLD`, `CONSUMER_GO` | the consumer takes no beat until the host lets it go |
 | `RELEASE_FRAME <stream> <wseq> <offset or NOW>` | once an engine holds the window in DONE, the held consumer takes exactly one frame, at once or timed with the release-to-commit cycles of the release before so that the window is committed at its deadline plus the offset |
 | `WAIT_HELD <stream> <cycles>` | the host waits until an engine has held the stream's finished window in DONE that long |
