@@ -1902,12 +1902,14 @@ every halted stream as disabled, because the top level masks their enable
 bits with the ingest's halted flags and adds the ``SYNC_LOST`` report to their
 disable pulses. A window running when the report arrives so ends at its next
 iteration boundary, a waiting one is never dispatched, and one in a load, a
-save, a restore or a commit is dropped exactly where a disable in that cycle
+save, a restore or a commit is dropped where a disable in that cycle
 would drop it. A halt of the context manager or the commit unit comes with
 its own window already dropped, and a stream has no other window outside the
-scheduler, so these halts go to the scheduler and the ingest only. We do not
-derive the scheduler's halt from the rise of the ingest's halted flag, because
-that would hand every such halt to the scheduler a second time.
+scheduler. These halts go straight to the scheduler and the ingest, and they
+reach the other two units only through the masked enable bits a cycle later,
+when nothing of the stream is left there. We do not derive the scheduler's
+halt from the rise of the ingest's halted flag, because that would hand
+every such halt to the scheduler a second time.
 
 The record is cleared after the last context read of a restore or a commit,
 also when the window was aborted. A save that finds the record of its
