@@ -247,6 +247,12 @@ The top-level testbench traces unit ports for these tests through
        cycles, each load takes at most the given cycles from its dispatch to
        its start, and ``s_axis`` takes at least the given beats while they
        load.
+   * - ``EXPECT_LEG_COST <stream> <reference> <wseq>``
+     - Both windows are timed from the ready time traced at the scheduler's
+       ports to the first cycle ``m_axis`` offers their header. The second
+       must run more legs than the reference and may take at most the
+       reference's time plus ``HB_ITER_COST`` for each further iteration and
+       ``HB_LEG_COST`` for each further leg, as the headers count them.
    * - ``RESET_PROBE_PKT``, ``RESET_PROBE_ERR``
      - In the pass with ``rst_n`` asserted in mid-traffic, the packet (beats
        as in ``PKT``) is offered from the first cycle after the reset in
@@ -356,7 +362,9 @@ assertions, and a failing one fails the test.
        output encodings
    * - ``hb_relay_chk``
      - ``hb_relay``
-     - phase order, scans, decision region roles, counters
+     - phase order, scans, decision region roles, counters, every initial
+       pass ended within ``HB_LEG_COST`` cycles of the start or resume pulse
+       or of the end of the phase before it (``a_leg_within_cost``)
    * - ``hb_load_chk``
      - ``hb_ctx``
      - The load allowance of 200 cycles from every dispatch handshake, or
@@ -1169,6 +1177,16 @@ Tests
        decode on the old class and every later one on the new class, frame
        by frame.
      - I: Per-stream registers, Streams; M: Deficit
+     - runs in ``make test``
+   * - ``top_leg_cost``
+     - One stream alone on the 288-qubit code with never-converging windows
+       run to a cap of 64. Window 0 runs one leg of 64, and a class switch
+       while it runs puts window 1 on legs of 8 with the same graph and
+       priors. Window 1 may take at most the time of window 0 from its ready
+       time to its header plus ``HB_LEG_COST`` for each of its 7 further
+       legs (``EXPECT_LEG_COST``, review entry 49). It takes 301 cycles more,
+       so each later leg costs 43 cycles.
+     - M: Window budget, Latest start
      - runs in ``make test``
    * - ``top_trunc_meets_end``
      - Fourteen streams with one pinned window each that runs to a cap of

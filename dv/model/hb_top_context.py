@@ -233,12 +233,22 @@ def scenario_class_switch(spec):
     host.read(tv.stream_reg(target.stream, tv.SREG_WEIGHT), switch["weight"])
     host.read(tv.stream_reg(target.stream, tv.SREG_CLASS), switch["class"])
 
+    # the window before the switch against the first one after it, when they differ in legs
+    extra = []
+    if spec.get("leg_cost"):
+        before = target.feed.frames[after].result
+        later = target.feed.frames[after + 1].result
+        if later.legs <= before.legs:
+            raise ScenarioError(f"window {after + 1} runs {later.legs} legs against "
+                                f"{before.legs}, so no leg cost is compared")
+        extra.append(f"EXPECT_LEG_COST {target.stream} {after} {after + 1}")
+
     end = run_end(streams, last)
     tail = Host()
     settle(tail, streams, lines, end)
     final_reads(tail, streams)
     out, frames = finish(spec.get("title", "weight and class switch at a window boundary"), host,
-                         lines, tail, streams, [], end)
+                         lines, tail, streams, [], end, extra)
     summary = [f"stream {target.stream}: windows 0 to {after} on class {target.spec['class']}, "
                f"{len(target.feed.frames) - after - 1} on class {switch['class']}, frames "
                f"changed by the new priors: {changed}; {len(frames)} frames in all"]

@@ -35,6 +35,7 @@ module hb_relay_chk (
   localparam logic [2:0] SeqLast = 3'd4;
   localparam logic [1:0] BesideLast = 2'd2;
   localparam logic [1:0] ReasonLast = 2'd2;
+  localparam int LegSpanW = 8;
 
   // phase in flight and last kind
   logic chk_busy;
@@ -48,6 +49,9 @@ module hb_relay_chk (
   logic chk_wrote_end_q;
   logic chk_running_q;
 
+  // cycles since the last phase end, start or resume
+  logic [LegSpanW-1:0] chk_leg_span;
+
   wire chk_start_check = phase_start && phase_kind == HB_PHASE_CHECK;
   wire chk_start_var = phase_start && phase_kind == HB_PHASE_VAR;
   wire chk_start_first = phase_start && phase_kind == HB_PHASE_INIT
@@ -58,6 +62,8 @@ module hb_relay_chk (
   wire chk_last_wrote = chk_last_kind == HB_PHASE_VAR || chk_last_first;
   wire chk_wrote_end = phase_done && chk_busy && chk_last_wrote;
   wire chk_running = rly_state == HB_ESTATE_RUNNING;
+  wire chk_launch_pulse = rly_state == HB_ESTATE_IDLE && (rly_start || rly_resume);
+  wire chk_init_end = phase_done && chk_busy && chk_last_kind == HB_PHASE_INIT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,6 +88,16 @@ module hb_relay_chk (
       chk_resume_q    <= rly_resume;
       chk_wrote_end_q <= chk_wrote_end;
       chk_running_q   <= chk_running;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_leg_span <= '0;
+    end else if (chk_launch_pulse || phase_done) begin
+      chk_leg_span <= LegSpanW'(1);
+    end else if (chk_leg_span != '1) begin
+      chk_leg_span <= chk_leg_span + 1'b1;
     end
   end
 
@@ -122,6 +138,14 @@ module hb_relay_chk (
   assert property (@(posedge clk) disable iff (!rst_n) vnu_marg_swap |-> chk_wrote_end_q);
   a_swap_before_later_init :
   assert property (@(posedge clk) disable iff (!rst_n) vnu_marg_swap |-> !chk_start_later);
+
+  // leg cost
+  // The scheduler charges HB_LEG_COST for every initial pass, so a pass may
+  // end no later than that after the start or resume pulse, or after the
+  // phase it follows, which is the leg's last pass or a dropped check phase.
+  a_leg_within_cost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_init_end |-> chk_leg_span <= LegSpanW'(HB_LEG_COST));
 
   // scans
   a_scan_starts_idle :

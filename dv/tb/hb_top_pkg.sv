@@ -77,6 +77,8 @@ package hb_top_pkg;
     int          stream;
     int          line;
     logic [63:0] beats[$];
+    // cycle in which m_axis first offered the header, for received frames
+    longint      offered = -1;
   endclass
 
   typedef enum {
@@ -243,6 +245,16 @@ package hb_top_pkg;
     int line;
   endclass
 
+  // Two windows of a stream that differ in their legs: the later one may take
+  // no more from its ready time to its header than the earlier one plus the
+  // scheduler's charge for the iterations and legs it has in addition.
+  class hb_leg_cost;
+    int stream;
+    int reference;
+    int wseq;
+    int line;
+  endclass
+
   class hb_err_entry;
     int          code;
     int          stream;
@@ -313,6 +325,7 @@ package hb_top_pkg;
     int          unstarted_wseqs[$];
     hb_load_in_save load_in_save[$];
     hb_load_run  load_runs[$];
+    hb_leg_cost  leg_costs[$];
     // the stream whose disable must land while its window's codes are read
     int          codes_at_disable = -1;
     // a packet offered from the first cycle after a reset in mid-traffic,
@@ -892,6 +905,22 @@ package hb_top_pkg;
             good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) &&
                    values[0] < longint'(NUM_STREAMS);
             if (good) codes_at_disable = int'(values[0]);
+          end
+
+          "EXPECT_LEG_COST": begin
+            hb_leg_cost cost_entry;
+            cost_entry = new();
+            good = tokens.size() == 4 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535 && parse_dec(tokens[3], values[2]) &&
+                   values[2] <= 65535 && values[1] != values[2];
+            if (good) begin
+              cost_entry.stream = int'(values[0]);
+              cost_entry.reference = int'(values[1]);
+              cost_entry.wseq = int'(values[2]);
+              cost_entry.line = line_number;
+              leg_costs.push_back(cost_entry);
+            end
           end
 
           "EXPECT_LOAD_RUN": begin
@@ -2266,6 +2295,7 @@ package hb_top_pkg;
     int                ready_percent;
     logic [63:0]       beats[$];
     logic [ 3:0]       frame_dest;
+    longint            header_offered;
     hb_frame           received[$];
 
     function new(virtual hb_axis_if vif, input int unsigned seed, input int ready_percent);
@@ -2283,6 +2313,7 @@ package hb_top_pkg;
       bit releasing;
       stall = 0;
       beats.delete();
+      header_offered = -1;
       forever begin
         // mostly short gaps, now and then a long stall
         if (stall > 0) stall--;
@@ -2295,6 +2326,8 @@ package hb_top_pkg;
           vif.tready <= 1'b0;
           return;
         end
+        if (vif.tvalid && beats.size() == 0 && header_offered < 0)
+          header_offered = hb_trace_pkg::now();
         if (vif.tvalid && vif.tready) begin
           if (beats.size() == 0) frame_dest = vif.tdest;
           else if (vif.tdest != frame_dest)
@@ -2306,8 +2339,10 @@ package hb_top_pkg;
             frame = new();
             frame.stream = int'(frame_dest);
             frame.beats = beats;
+            frame.offered = header_offered;
             received.push_back(frame);
             beats.delete();
+            header_offered = -1;
             if (releasing) state.release_frames--;
           end
         end
@@ -2331,6 +2366,9 @@ package hb_top_pkg;
     bit         window_truncated[NUM_STREAMS][int];
     int         commits_seen[NUM_STREAMS];
     int         meetings;
+    // received header and its offer cycle, by stream and window sequence
+    logic [63:0] header_seen[NUM_STREAMS][int];
+    longint     header_offered[NUM_STREAMS][int];
 
     function new(input hb_scenario scenario, input int file);
       this.scenario = scenario;
@@ -2344,6 +2382,8 @@ package hb_top_pkg;
 
       stream = frame.stream;
       received[stream]++;
+      header_seen[stream][int'(frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W])] = frame.beats[0];
+      header_offered[stream][int'(frame.beats[0][HB_FRM_WSEQ_LSB+:HB_WSEQ_W])] = frame.offered;
       if (file != 0) begin
         $fwrite(file, "FRAME %0d %0d", stream, frame.beats.size());
         foreach (frame.beats[i]) $fwrite(file, " %016h", frame.beats[i]);
@@ -2632,6 +2672,54 @@ package hb_top_pkg;
                                    stream, edge_entry.wseq, disabled - finished));
     endfunction
 
+    // Latency from the ready time traced at the scheduler's ports to the
+    // header offer, with the iterations and legs that the header gives.
+    function bit window_latency(input int stream, input int wseq, input int line,
+                                output longint latency, output int iterations, output int legs);
+      if (!header_seen[stream].exists(wseq) || header_offered[stream][wseq] < 0) begin
+        errors.push_back($sformatf("stream %0d window %0d: no frame received (EXPECT_LEG_COST line %0d)",
+                                   stream, wseq, line));
+        return 0;
+      end
+      if (!hb_trace_pkg::ready_time[stream].exists(wseq)) begin
+        errors.push_back($sformatf("stream %0d window %0d: no ready time traced (EXPECT_LEG_COST line %0d)",
+                                   stream, wseq, line));
+        return 0;
+      end
+      latency = header_offered[stream][wseq] - hb_trace_pkg::ready_time[stream][wseq];
+      iterations = int'(header_seen[stream][wseq][HB_FRM_ITER_LSB+:HB_ITER_W]);
+      legs = int'(header_seen[stream][wseq][HB_FRM_LEGS_LSB+:HB_LEG_W]);
+      return 1;
+    endfunction
+
+    function void leg_cost_check(input hb_leg_cost cost_entry);
+      longint base_latency;
+      longint latency;
+      longint charged;
+      int base_iterations;
+      int base_legs;
+      int iterations;
+      int legs;
+      if (!window_latency(cost_entry.stream, cost_entry.reference, cost_entry.line, base_latency,
+                          base_iterations, base_legs) ||
+          !window_latency(cost_entry.stream, cost_entry.wseq, cost_entry.line, latency,
+                          iterations, legs))
+        return;
+      charged = base_latency + longint'(HB_ITER_COST) * (iterations - base_iterations) +
+          longint'(HB_LEG_COST) * (legs - base_legs);
+      $display("  stream %0d: window %0d took %0d cycles from ready to header for %0d iterations in %0d legs, window %0d %0d cycles for %0d in %0d legs, charged %0d",
+               cost_entry.stream, cost_entry.reference, base_latency, base_iterations, base_legs,
+               cost_entry.wseq, latency, iterations, legs, charged);
+      if (legs <= base_legs)
+        errors.push_back($sformatf("stream %0d window %0d: %0d legs against %0d in window %0d, so no leg is compared (EXPECT_LEG_COST line %0d)",
+                                   cost_entry.stream, cost_entry.wseq, legs, base_legs,
+                                   cost_entry.reference, cost_entry.line));
+      else if (latency > charged)
+        errors.push_back($sformatf("stream %0d window %0d: %0d cycles from ready to header, %0d more than charged for its %0d further legs at %0d cycles (EXPECT_LEG_COST line %0d)",
+                                   cost_entry.stream, cost_entry.wseq, latency, latency - charged,
+                                   legs - base_legs, HB_LEG_COST, cost_entry.line));
+    endfunction
+
     function void check_loose(input hb_frame frame);
       int stream;
       logic [HB_WSEQ_W-1:0] wseq;
@@ -2694,6 +2782,7 @@ package hb_top_pkg;
                                      meetings, scenario.meets_end_min));
       end
       foreach (scenario.disable_edges[i]) disable_edge_check(scenario.disable_edges[i]);
+      foreach (scenario.leg_costs[i]) leg_cost_check(scenario.leg_costs[i]);
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (scenario.epoch_cut[s] > 0) begin
           if (hb_trace_pkg::held_wseq[s] < 0)
