@@ -436,11 +436,19 @@ Window budget
 ~~~~~~~~~~~~~
 
 Load takes at most 200 cycles (events and parameters, since the schedule is
-already in the engine's cache), an initial pass at most 42 cycles per leg,
+already in the engine's cache), an initial pass at most 43 cycles per leg,
 and the final scan and hand-over to commit at most 64 cycles. At the
-200-iteration cap with legs of 8 a window takes at most 200 x 72 + 25 x 42 +
-264 = 15,714 cycles on a free engine, inside the 16,000-cycle deadline at
+200-iteration cap with legs of 8 a window takes at most 200 x 72 + 25 x 43 +
+264 = 15,739 cycles on a free engine, inside the 16,000-cycle deadline at
 the minimum round period.
+
+The 43 cycles of an initial pass are counted from the end of the phase
+before it, or from the start or resume pulse. The pass itself is a
+42-cycle variable phase. A later leg's pass that follows the leg's last
+variable pass starts one cycle late, after the marginal swap, because the
+variable-node array reads the read copy in its issue cycle. The first
+leg's pass and a resumed leg's pass take 42 cycles. The scheduler charges
+43 for every leg, so it overcharges those by one cycle.
 
 Engine access port
 ~~~~~~~~~~~~~~~~~~
@@ -975,16 +983,17 @@ For a waiting or preempted window of an eligible stream let N = min(cap -
 done, D), where done is the number of iterations the window has completed.
 Its latest start is
 
-    LS = deadline - (70 N + 42 ceil(N / 8) + 1087)
+    LS = deadline - (70 N + 43 ceil(N / 8) + 1088)
 
-in cycles. 70 is the engine's iteration time and 42 its initial pass, and a
+in cycles. 70 is the engine's iteration time and 43 its longest initial
+pass (see Window budget), and a
 window with legs of at least 8 needs at most ceil(N / 8) initial passes for
-N iterations (computed as (N + 7) shifted right by 3). The constant 1087
+N iterations (computed as (N + 7) shifted right by 3). The constant 1088
 (``HB_SCHED_FIXED_COST``) covers what an urgent window may wait for beyond
 its own iterations when the engines it may stop run legs of 8 (see
 Isolation below):
 
-* the victim's leg and scan, 42 + 8 x 70 + 24 = 626 cycles;
+* the victim's leg and scan, 43 + 8 x 70 + 24 = 627 cycles;
 * the victim's save at its arbitration bound of 356 cycles (see Cycle
   counts), beside which the new window is loaded within its own bound of
   206, and the start one cycle after the release, 357 cycles;
@@ -1011,7 +1020,7 @@ is dispatched in the class of its stream. For example, a window of an
 eligible stream whose save ends in cycle 100 is still in the second class in
 cycle 103, so an urgent window with a later deadline takes a free engine
 ahead of it in that cycle.
-A window at the cap of 200 with N = 200 has LS = ready time - 137, so a
+A window at the cap of 200 with N = 200 has LS = ready time - 163, so a
 window that needs the cap no longer fits behind a victim whose save runs
 to its bound.
 
@@ -1112,11 +1121,11 @@ before it are empty:
 A window would miss its deadline if it were stopped now when the time left
 to its deadline is less than
 
-    70 n + 42 ceil(n / 8) + 781 + 70 L,  with n = cap - done,
+    70 n + 43 ceil(n / 8) + 782 + 70 L,  with n = cap - done,
 
-where L is the longest leg that any engine is running. The constant 781
+where L is the longest leg that any engine is running. The constant 782
 (``HB_SCHED_STOP_COST``) adds up the scan of its last pass (24), the initial
-pass and scan of the leg it waits for on another engine (42 + 24), that
+pass and scan of the leg it waits for on another engine (43 + 24), that
 engine's save (356) and its own restore (247), both at their arbitration
 bounds (see Cycle counts), and the final scan and hand-over (88). The leg it
 waits for is the 70 L.
@@ -1427,14 +1436,14 @@ those of Cycle counts.
      - 380
      - the scan (24) and the save at its bound (356)
    * - ``HB_SCHED_START_MARGIN``
-     - 112
-     - one initial pass and one iteration, 42 + 70
+     - 113
+     - one initial pass and one iteration, 43 + 70
    * - ``HB_SCHED_DISPATCH_CUT``
-     - 469
+     - 470
      - the start of a new window at its bound (357, the larger of the load
        bound 206 and the save bound 356 + 1) and the start margin
    * - ``HB_SCHED_RESUME_CUT``
-     - 359
+     - 360
      - the restore at its bound (247) and the start margin
 
 A running window asked to truncate ends at its next iteration boundary, or
@@ -1487,7 +1496,7 @@ the lane (a stream with a much shorter round period) can still do so.
 where LAND is the latest cycle at which a stop of its engine lands: the cycle
 of the engine's last iteration tick plus 70 for each iteration left in its
 leg, or, while a leg's initial pass runs, the cycle the leg began plus
-42 + 70 L. 380 is the scan and the save at its bound, and 136 + 66 (r + x)
+43 + 70 L. 380 is the scan and the save at its bound, and 136 + 66 (r + x)
 the commit from its context. A stop request that is still outstanding when
 the test fails turns into a truncation: the scheduler raises
 ``eng_trunc_req`` on that engine and drops the stop, and since a pending
@@ -1497,12 +1506,12 @@ only when the rank rises or when the leg ends before the request reached
 the engine and the stop would land a leg later.
 
 *Dispatch limit.* A new window is offered an engine only while its loading
-point is at least 469 cycles away, and a preempted window only while its
-running point is at least 359 cycles away. With r = x = 0 that is 639 and
-521 cycles before the deadline. In both cases the window must also be short
+point is at least 470 cycles away, and a preempted window only while its
+running point is at least 360 cycles away. With r = x = 0 that is 640 and
+522 cycles before the deadline. In both cases the window must also be short
 of its lane point (136 + 66 (r + x) before the deadline). A new window's
 loading limit always comes first, but from r = 6 a preempted window reaches
-its lane point before its resume limit (532 against 521 cycles with x = 0),
+its lane point before its resume limit (532 against 522 cycles with x = 0),
 and the lane point then ends its time as a candidate. A window past its limit
 is never given an engine. It is committed without one at its point and spends
 no engine time, and no head is offered an engine and the lane in the same
@@ -1585,12 +1594,12 @@ lane by deadline like any other.
 Isolation
 ^^^^^^^^^
 
-A window at the cap of 200 with legs of 8 takes 200 x 70 + 25 x 42 =
-15,050 cycles of iterations and initial passes. With the load of a new
+A window at the cap of 200 with legs of 8 takes 200 x 70 + 25 x 43 =
+15,075 cycles of iterations and initial passes. With the load of a new
 window (37 cycles alone, within the allowance of 200) and the final scan
-and hand-over (24, and 43 to 64), it needs 15,154 to 15,175 of its 16,000
+and hand-over (24, and 43 to 64), it needs 15,179 to 15,200 of its 16,000
 cycles at the minimum round period when it starts at once, so it can start
-825 to 846 cycles after its ready time. The running guard does not shorten
+800 to 821 cycles after its ready time. The running guard does not shorten
 this, because its last iteration only has to end 88 cycles before the
 deadline (see Latest start).
 
@@ -1600,18 +1609,18 @@ a stop within the scheduler's 16 cycles of decisions. The stop lands at the
 victim's next leg boundary. The longest wait comes from a victim whose leg
 has just started:
 
-* its initial pass and 8 iterations, 42 + 8 x 70 = 602 cycles;
+* its initial pass and 8 iterations, 43 + 8 x 70 = 603 cycles;
 * its scan, 24 cycles;
 * its save, 80 cycles alone, 112 when two saves meet and 128 beside a
   restore (measured at top level), and 356 at its arbitration bound;
 * one cycle to the start, since the new window loads beside the save;
 * the scheduler's decisions, 16 cycles.
 
-That is 723 cycles with the save alone and 771 with the longest save
-measured, inside the 825 with 102 and 54 cycles to spare. The arithmetic
-closes for any save of up to 182 cycles. With the save at its bound of 356
-it does not close: the wait is 999 cycles, 174 more than the 825 (153 more
-than the 846). The bound needs three other saves and a run of commits from
+That is 724 cycles with the save alone and 772 with the longest save
+measured, inside the 800 with 76 and 28 cycles to spare. The arithmetic
+closes for any save of up to 156 cycles. With the save at its bound of 356
+it does not close: the wait is 1,000 cycles, 200 more than the 800 (179 more
+than the 821). The bound needs three other saves and a run of commits from
 contexts on the banks at once, and a window that needs the cap behind such
 a save is truncated up to 3 iterations short of it and misses its deadline.
 
@@ -1626,7 +1635,7 @@ has spent its quantum, so its balance need not fall, and it can be covered
 too. It then keeps its engine against an eligible window.
 
 The protection holds only against victims with legs of 8. A victim with
-legs of 64 makes the wait 42 + 64 x 70 + 24 + 80 + 1 = 4,627 cycles, which
+legs of 64 makes the wait 43 + 64 x 70 + 24 + 80 + 1 = 4,628 cycles, which
 no window at the cap can absorb. The leg length of 8 to 64 is a class
 parameter, so a class with legs longer than 8 may run beside the nominal
 streams, but the nominal streams' windows are then not protected, and a

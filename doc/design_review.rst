@@ -516,3 +516,23 @@ section of the project overview, *Humpback-BP*.
      - scheduler checker assertion ``a_linger_after_truncation`` in every
        top-level test, model self-test ``Deficit`` and
        ``top_guard_linger``
+   * - 49
+     - A later leg's initial pass starts one cycle after the marginal swap of
+       the leg's last pass, so it ends 43 cycles after that pass, while the
+       latest start, the stop cost, the start margin and the stop cut-off
+       charged 42 a leg. One stream alone with never-converging windows at
+       a cap of 64 took 4,983 cycles from its ready time to its
+       header with legs of 8 against 4,682 with one leg of 64, 43
+       cycles for each of the 7 further legs. A window at the cap of 200
+       with legs of 8 needs 24 cycles more than it was charged.
+     - minor
+     - The engine is unchanged and ``HB_LEG_COST`` is 43, so a first or
+       resumed leg, which takes 42 cycles, is charged one cycle more. The
+       constants built on it follow: a latest-start cost of 1,088, a stop
+       cost of 782, a start margin of 113 and dispatch and resume cut-offs
+       of 470 and 360. The window budget and the isolation arithmetic count
+       43 a leg, which leaves the arithmetic closed for saves of up to 156
+       cycles and 200 cycles short at the save bound of 356.
+     - relay checker assertion ``a_leg_within_cost`` in every engine and
+       top-level test, ``top_leg_cost``, and model self-tests
+       ``GuardConstants``, ``LatestStart`` and ``StopCutoff``

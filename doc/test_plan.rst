@@ -555,9 +555,9 @@ Tests
      - runs in ``make test``
    * - ``eng_budget_cap200``
      - A never-converging 288-qubit window at cap 200 ends after 200
-       iterations and 25 legs of 8, unconverged, within 15,514 cycles from
-       start to done (200 x 72 + 25 x 42 + 64). With legs of 64 it takes 4
-       legs and 14,632 cycles (review entry 3).
+       iterations and 25 legs of 8, unconverged, within 15,539 cycles from
+       start to done (200 x 72 + 25 x 43 + 64). With legs of 64 it takes 4
+       legs and at most 14,636 cycles (review entry 3).
      - M: Window budget
      - runs in ``make test``
    * - ``eng_soft_288_readout``, ``eng_soft_hard_after_soft``
@@ -591,7 +591,7 @@ Tests
    * - ``eng_soft_cap200``
      - A never-converging soft window at cap 200 (readout separation of 2
        sigma, 5% data error) ends after 200 iterations and 25 legs of 8
-       within 15,514 cycles from start to done.
+       within 15,539 cycles from start to done.
      - M: Window budget
      - runs in ``make test``
    * - ``eng_soft_save_restore``, ``eng_soft_save_restore_reset``

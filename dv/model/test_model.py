@@ -698,8 +698,8 @@ class EngineCases(unittest.TestCase):
         result = next(line.split() for line in lines if line.startswith("EXPECT_RESULT"))
         budget = [line.split() for line in lines if line.startswith("EXPECT_MAX_CYCLES")]
         iterations, legs = int(result[1]), int(result[2])
-        # 72 cycles per iteration, 42 per initial pass and 64 for the final scan
-        self.assertEqual(budget, [["EXPECT_MAX_CYCLES", str(72 * iterations + 42 * legs + 64)]])
+        # 72 cycles per iteration, 43 per initial pass and 64 for the final scan
+        self.assertEqual(budget, [["EXPECT_MAX_CYCLES", str(72 * iterations + 43 * legs + 64)]])
         lines, _ = hv.engine_case(self.case(), {})
         self.assertFalse(any(line.startswith("EXPECT_MAX_CYCLES") for line in lines))
 

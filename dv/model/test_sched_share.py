@@ -33,17 +33,17 @@ def replay_lines(lines):
 
 class LatestStart(unittest.TestCase):
     def test_formula(self):
-        # N = 64: 70 x 64 + 42 x 8 + 1087 = 5,903 cycles before the deadline
-        self.assertEqual(sm.latest_start(16000, 200, 0, 64), 16000 - 5903)
+        # N = 64: 70 x 64 + 43 x 8 + 1088 = 5,912 cycles before the deadline
+        self.assertEqual(sm.latest_start(16000, 200, 0, 64), 16000 - 5912)
         # N is limited by the iterations left under the cap
-        self.assertEqual(sm.latest_start(16000, 10, 4, 64), 16000 - (70 * 6 + 42 + 1087))
+        self.assertEqual(sm.latest_start(16000, 10, 4, 64), 16000 - (70 * 6 + 43 + 1088))
         # N = 9 takes two initial passes
-        self.assertEqual(sm.latest_start(0, 200, 0, 9), -(630 + 84 + 1087))
+        self.assertEqual(sm.latest_start(0, 200, 0, 9), -(630 + 86 + 1088))
 
     def test_window_at_the_cap_starts_before_its_ready_time(self):
-        # with the victim's save at its bound, a share of 200 is urgent 137 cycles
+        # with the victim's save at its bound, a share of 200 is urgent 163 cycles
         # before the window is ready
-        self.assertEqual(sm.latest_start(16000, 200, 0, 200), -137)
+        self.assertEqual(sm.latest_start(16000, 200, 0, 200), -163)
 
     def test_deficit_reaches_urgency_three_cycles_late(self):
         ref = sm.ShareScheduler()
@@ -581,12 +581,12 @@ class RegisteredDecisions(unittest.TestCase):
 
     @staticmethod
     def deadline_trace(offer):
-        # The window becomes the head in cycle 48, with its deadline 639 cycles
+        # The window becomes the head in cycle 48, with its deadline 640 cycles
         # after cycle 50. So 50 is the last cycle in which it may be offered an
         # engine (its loading guard of 170, then the start of a new window at
         # its bound, an initial pass and an iteration).
         lines = configured({0: 1})
-        lines += [f"48 WIN 0 0 {48 - (689 - 16000)} 0",
+        lines += [f"48 WIN 0 0 {48 - (690 - 16000)} 0",
                   f"{offer} DISP_OFFER 0 0 0 0", f"{offer} DISP 0 0 0 0"]
         return lines
 
@@ -636,9 +636,9 @@ class GuardConstants(unittest.TestCase):
         # the figures that the specification derives
         expected = {"HB_SCHED_COMMIT_COST": 66, "HB_SCHED_GUARD_RUN": 162,
                     "HB_SCHED_GUARD_EL": 136, "HB_SCHED_GUARD_ABORT": 34,
-                    "HB_SCHED_STOP_GUARD": 380, "HB_SCHED_START_MARGIN": 112,
-                    "HB_SCHED_DISPATCH_CUT": 469, "HB_SCHED_RESUME_CUT": 359,
-                    "HB_SCHED_FIXED_COST": 1087, "HB_SCHED_STOP_COST": 781}
+                    "HB_SCHED_STOP_GUARD": 380, "HB_SCHED_START_MARGIN": 113,
+                    "HB_SCHED_DISPATCH_CUT": 470, "HB_SCHED_RESUME_CUT": 360,
+                    "HB_SCHED_FIXED_COST": 1088, "HB_SCHED_STOP_COST": 782}
         for name, value in expected.items():
             self.assertEqual(sm.DEFS[name], value, name)
 
@@ -649,7 +649,7 @@ class GuardConstants(unittest.TestCase):
 
     def test_soft_restore_bound_is_carried_through(self):
         path = self.write_defs({"HB_CTX_SOFT_RESTORE_BOUND": 300})
-        with self.assertRaisesRegex(RuntimeError, "HB_SCHED_RESUME_CUT = 359, derived 412"):
+        with self.assertRaisesRegex(RuntimeError, "HB_SCHED_RESUME_CUT = 360, derived 413"):
             sm.guard_defs(path)
 
     def test_missing_constant_is_refused(self):
@@ -730,7 +730,7 @@ class TruncationPoints(unittest.TestCase):
         ref.note_ranks(20000 - 600)
         self.assertEqual(ref.rank(6), 5)
         self.assertEqual(ref.dispatch_limit(6, 20000 - 598), 20006 - 532 - 1)
-        self.assertEqual(ref.dispatch_limit(6, 20000 - 597), 20006 - 521)
+        self.assertEqual(ref.dispatch_limit(6, 20000 - 597), 20006 - 522)
         self.assertEqual(ref.next_threshold(20000 - 600), 20000 - 597)
 
     def test_commit_lane_takes_a_stop_four_cycles_late(self):
@@ -830,18 +830,18 @@ class DispatchLimit(unittest.TestCase):
         stream_set(ref, {0: 1, 1: 1})
         window = waiting(ref, 0, 20000)
         ref.set_deficit(0, 4)
-        self.assertTrue(ref.dispatchable(0, 20000 - 639))
-        self.assertFalse(ref.dispatchable(0, 20000 - 638))
+        self.assertTrue(ref.dispatchable(0, 20000 - 640))
+        self.assertFalse(ref.dispatchable(0, 20000 - 639))
         window.dispatched = True
         window.state = sm.PREEMPTED
-        self.assertTrue(ref.dispatchable(0, 20000 - 521))
-        self.assertFalse(ref.dispatchable(0, 20000 - 520))
+        self.assertTrue(ref.dispatchable(0, 20000 - 522))
+        self.assertFalse(ref.dispatchable(0, 20000 - 521))
         # a lane-bound window ahead moves only the new window's limit
         waiting(ref, 1, 19000)
-        self.assertTrue(ref.dispatchable(0, 20000 - 521))
+        self.assertTrue(ref.dispatchable(0, 20000 - 522))
         window.dispatched = False
         window.state = sm.WAITING
-        self.assertEqual(ref.dispatch_limit(0), 20000 - 34 - 136 - 66 - 469)
+        self.assertEqual(ref.dispatch_limit(0), 20000 - 34 - 136 - 66 - 470)
 
 
 class StopCutoff(unittest.TestCase):
@@ -891,7 +891,7 @@ class StopCutoff(unittest.TestCase):
         ref = self.ref
         ref.clock = 2000
         ref.leg(1)
-        self.assertEqual(ref.land(1), 2000 + 42 + 8 * 70)
+        self.assertEqual(ref.land(1), 2000 + 43 + 8 * 70)
 
 
 class QuantumAtOnce(unittest.TestCase):

@@ -93,9 +93,9 @@ window that runs between the save and the restore.
 A case with `"cycle_budget": true` also gets an `EXPECT_MAX_CYCLES <n>`
 record after `EXPECT_RESULT`. The engine must go from START to DONE in at
 most n cycles, where n is the window budget less the load:
-72 per iteration, 42 per leg initial pass and 64 for the final scan and
+72 per iteration, 43 per leg initial pass and 64 for the final scan and
 hand-over. At the cap of 200 with legs of 8 that is
-200 x 72 + 25 x 42 + 64 = 15,514.
+200 x 72 + 25 x 43 + 64 = 15,539.
 
 Top-level cases name a `scenario`. `streams` programs the listed classes and
 streams, feeds each stream from the noise source with the listed drops, and
