@@ -1021,8 +1021,8 @@ Tests
        covered the iterations it had left, it was clear of the threshold by
        less than one leg (600 cycles), and the other three were past it, so only the
        balance rule kept the stop off the covered window. With the period
-       register at 2,390 the covered window is 327 cycles clear of the
-       threshold at the stop and the other three are 759 to 783 cycles past
+       register at 2,390 the covered window is 564 cycles clear of the
+       threshold at the stop and the other three are 517 to 541 cycles past
        it.
      - M: Preemption
      - runs in ``make test``
@@ -1048,7 +1048,7 @@ Tests
      - runs in ``make test``
    * - ``top_trunc_loading``
      - Four never-converging streams hold the engines. A weight-8 window
-       whose deadline is 24 cycles inside its dispatch limit when the stop
+       whose deadline is 23 cycles inside its dispatch limit when the stop
        lands stops one of them and is loaded beside the victim's save, which
        runs alone. In the 53 cycles after the dispatch, seven windows of
        other streams become ready, due before it and too close to their
