@@ -254,6 +254,12 @@ The top-level testbench traces unit ports for these tests through
        cycles, each load takes at most the given cycles from its dispatch to
        its start, and ``s_axis`` takes at least the given beats while they
        load.
+   * - ``EXPECT_LEG_COST <stream> <reference> <wseq>``
+     - Both windows are timed from the ready time traced at the scheduler's
+       ports to the first cycle ``m_axis`` offers their header. The second
+       must run more legs than the reference and may take at most the
+       reference's time plus ``HB_ITER_COST`` for each further iteration and
+       ``HB_LEG_COST`` for each further leg, as the headers count them.
    * - ``RESET_PROBE_PKT``, ``RESET_PROBE_ERR``
      - In the pass with ``rst_n`` asserted in mid-traffic, the packet (beats
        as in ``PKT``) is offered from the first cycle after the reset in
@@ -364,7 +370,9 @@ assertions, and a failing one fails the test.
        output encodings
    * - ``hb_relay_chk``
      - ``hb_relay``
-     - phase order, scans, decision region roles, counters
+     - phase order, scans, decision region roles, counters, every initial
+       pass ended within ``HB_LEG_COST`` cycles of the start or resume pulse
+       or of the end of the phase before it (``a_leg_within_cost``)
    * - ``hb_load_chk``
      - ``hb_ctx``
      - The load allowance of 200 cycles from every dispatch handshake, or
@@ -600,9 +608,9 @@ Tests
      - runs in ``make test``
    * - ``eng_budget_cap200``
      - A never-converging 288-qubit window at cap 200 ends after 200
-       iterations and 25 legs of 8, unconverged, within 15,514 cycles from
-       start to done (200 x 72 + 25 x 42 + 64). With legs of 64 it takes 4
-       legs and 14,632 cycles (review entry 3).
+       iterations and 25 legs of 8, unconverged, within 15,539 cycles from
+       start to done (200 x 72 + 25 x 43 + 64). With legs of 64 it takes 4
+       legs and at most 14,636 cycles (review entry 3).
      - M: Window budget
      - runs in ``make test``
    * - ``eng_soft_288_readout``, ``eng_soft_hard_after_soft``
@@ -636,7 +644,7 @@ Tests
    * - ``eng_soft_cap200``
      - A never-converging soft window at cap 200 (readout separation of 2
        sigma, 5% data error) ends after 200 iterations and 25 legs of 8
-       within 15,514 cycles from start to done.
+       within 15,539 cycles from start to done.
      - M: Window budget
      - runs in ``make test``
    * - ``eng_soft_save_restore``, ``eng_soft_save_restore_reset``
@@ -1066,8 +1074,8 @@ Tests
        covered the iterations it had left, it was clear of the threshold by
        less than one leg (600 cycles), and the other three were past it, so only the
        balance rule kept the stop off the covered window. With the period
-       register at 2,390 the covered window is 327 cycles clear of the
-       threshold at the stop and the other three are 759 to 783 cycles past
+       register at 2,390 the covered window is 564 cycles clear of the
+       threshold at the stop and the other three are 517 to 541 cycles past
        it.
      - M: Preemption
      - runs in ``make test``
@@ -1093,7 +1101,7 @@ Tests
      - runs in ``make test``
    * - ``top_trunc_loading``
      - Four never-converging streams hold the engines. A weight-8 window
-       whose deadline is 24 cycles inside its dispatch limit when the stop
+       whose deadline is 23 cycles inside its dispatch limit when the stop
        lands stops one of them and is loaded beside the victim's save, which
        runs alone. In the 53 cycles after the dispatch, seven windows of
        other streams become ready, due before it and too close to their
@@ -1243,6 +1251,16 @@ Tests
        decode on the old class and every later one on the new class, frame
        by frame.
      - I: Per-stream registers, Streams; M: Deficit
+     - runs in ``make test``
+   * - ``top_leg_cost``
+     - One stream alone on the 288-qubit code with never-converging windows
+       run to a cap of 64. Window 0 runs one leg of 64, and a class switch
+       while it runs puts window 1 on legs of 8 with the same graph and
+       priors. Window 1 may take at most the time of window 0 from its ready
+       time to its header plus ``HB_LEG_COST`` for each of its 7 further
+       legs (``EXPECT_LEG_COST``, review entry 49). It takes 301 cycles more,
+       so each later leg costs 43 cycles.
+     - M: Window budget, Latest start
      - runs in ``make test``
    * - ``top_trunc_meets_end``
      - Fourteen streams with one pinned window each that runs to a cap of
