@@ -1155,6 +1155,8 @@ class Costs:
     """Cycle figures of the timing model (the engine's and the context path's)."""
     iteration: int = 70
     initial_pass: int = 42
+    # a later leg's pass waits one cycle for the marginal swap
+    later_pass: int = 43
     load: int = 37
     save: int = 80
     restore: int = 91
@@ -1613,8 +1615,8 @@ class ShareSim:
             else:
                 ref.leg(e)
                 self.emit(now, "LEG", e)
-                window.initial_end = now + costs.initial_pass
-                self.push(now + costs.initial_pass + costs.iteration, "iteration", e, window,
+                window.initial_end = now + costs.later_pass
+                self.push(now + costs.later_pass + costs.iteration, "iteration", e, window,
                           token)
         else:
             self.push(now + costs.iteration, "iteration", e, window, token)
