@@ -207,6 +207,21 @@ The top-level testbench traces unit ports for these tests through
      - at least n cycles in which two or more error sources push
    * - ``NEVER_STARTED <stream> <wseq>``
      - the window must never be dispatched to an engine
+   * - ``WRITE_AT_BEAT <stream> <beats> <offset> <addr> <data>``
+     - The host write's address and data handshake is aimed at the given
+       cycles after ``s_axis`` took that beat of the stream (counted from 1).
+       Both channels go out in one cycle and every ready is taken at once.
+   * - ``ANNOUNCED_AT_DISABLE <stream> <wseq>``
+     - the window's announcement must show at the scheduler in the first
+       cycle in which its stream reads disabled
+   * - ``WAIT_LOAD <stream> <wseq> <cycles>``
+     - the host waits until the window is dispatched as a new window, then
+       the cycles
+   * - ``DISABLE_BESIDE_LOAD <disabled> <loading>``
+     - The disable of the first stream must land in the load of a new
+       window of the second stream, at least two cycles before that load's
+       start pulse, and the load must start. The first stream's window must
+       have started last on another engine.
    * - ``WAIT_HELD <stream> <cycles>``
      - the host waits until an engine has held the stream's finished window
        in DONE for that many cycles, and the window is noted as held
@@ -1115,6 +1130,25 @@ Tests
        stopped window resumes and is bit-exact, and the new sequence decodes
        from a zero carry.
      - I: Streams; M: Dispatch and load, Truncation
+     - runs in ``make test``
+   * - ``top_disable_at_announce``
+     - One stream sends the eight rounds of its first window. The last beat
+       of the eighth round waits 24 cycles, and the host's write of 0 to
+       ``ENABLE`` is aimed from the beat before it so that the stream reads
+       disabled from the cycle in which the window is announced, which the
+       trace must show. The window must never be dispatched, no frame may
+       leave, ``WINDOWS`` reads 0, nothing is logged and ``SSTATUS`` shows
+       the stream retired.
+     - I: Streams; M: Scheduler
+     - runs in ``make test``
+   * - ``top_disable_beside_load``
+     - Stream 1's window runs to its cap on one engine, and stream 0's
+       window becomes ready just after it starts. Stream 1 is disabled while
+       stream 0's window loads on another engine, at least two cycles before
+       its start, which the trace must show. Stream 0's window starts and is
+       bit-exact, and stream 1's leaves no frame and is retired. Every
+       engine's ``a_start_live`` must read its own load record.
+     - I: Streams; M: Disable and errors
      - runs in ``make test``
    * - ``top_disable_trunc_commit``
      - A preempted window stays saved past its deadline, and its stream is

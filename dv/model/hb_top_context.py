@@ -6,9 +6,9 @@ import hb_engine as he
 import hb_stream as hs
 import hb_top_vectors as tv
 from hb_top_faults import SETTLE_CYCLES, _status, beats_through
-from hb_top_preempt import (IRQ_DEADLINE, ITERATION_MIN, SSTATUS_MASK, decode_result,
-                            final_reads, finish, play, relax_period, require_soft_matters,
-                            run_end, setup, truncated_range, window_frame)
+from hb_top_preempt import (IRQ_DEADLINE, ITERATION_MIN, LOAD_MIN, SSTATUS_MASK,
+                            decode_result, final_reads, finish, play, relax_period,
+                            require_soft_matters, run_end, setup, truncated_range, window_frame)
 from hb_top_vectors import Host, ScenarioError
 
 # window in flight in SSTATUS
@@ -544,6 +544,64 @@ def scenario_disable_in(spec):
 tv.SCENARIOS.update({
     "tag_after_handover": scenario_tag_after_handover,
     "disable_in": scenario_disable_in,
+})
+
+
+def scenario_disable_beside_load(spec):
+    """A stream disabled while another stream's new window loads on a second engine.
+
+    The disabled stream's only window is ready first and runs on one engine
+    with events that no decision explains, so it is still running at the
+    disable and leaves no frame. The other stream's window becomes ready
+    just after that start, and the host disables the first stream a few
+    cycles into its load. That load is not the disabled stream's, so it
+    starts and its window decodes as usual.
+    """
+    host, _, _, streams, by_id = setup(spec)
+    disabled = by_id[spec["disabled"]]
+    loading = by_id[spec["loading"]]
+    for stream in (disabled, loading):
+        if len(stream.packets) != hs.ROUNDS:
+            raise ScenarioError(f"stream {stream.stream} must have exactly one window")
+
+    def special(stream, window, _):
+        if stream is not disabled:
+            return False
+        natural = decode_result(stream.feed, window)
+        if not natural.unconverged or natural.iterations < 2:
+            raise ScenarioError("the disabled stream's window must run to its cap")
+        return True
+
+    start = host.latest() + SETTLE_CYCLES
+    lines, last = play(streams, start, special)
+    (_, disabled_ready), = disabled.windows
+    (_, loading_ready), = loading.windows
+    if loading_ready <= disabled_ready + LOAD_MIN:
+        raise ScenarioError("the loading stream's window must be ready after the other starts")
+
+    epoch = disabled.feed.model.epoch
+    host.lines.append(f"WAIT_LOAD {loading.stream} 0 {spec['disable_delay']}")
+    host.write(tv.stream_reg(disabled.stream, tv.SREG_ENABLE), 0)
+    host.read(tv.stream_reg(disabled.stream, tv.SREG_STATUS), _status(0, 0, epoch),
+              SSTATUS_MASK)
+
+    end = run_end(streams, last)
+    tail = Host()
+    settle(tail, streams, lines, end)
+    final_reads(tail, [loading])
+    tail.read(tv.count_reg(disabled.stream, tv.CREG_WINDOWS), 0)
+    tail.read(tv.stream_reg(disabled.stream, tv.SREG_STATUS), _status(0, 0, epoch),
+              SSTATUS_MASK | SSTATUS_ACTIVE)
+    extra = [f"DISABLE_BESIDE_LOAD {disabled.stream} {loading.stream}"]
+    out, frames = finish(spec.get("title", "disable beside another stream's load"), host, lines,
+                         tail, streams, [], end, extra)
+    summary = [f"stream {disabled.stream} disabled {spec['disable_delay']} cycles into the load "
+               f"of stream {loading.stream}, {len(frames)} frames"]
+    return out, summary, frames
+
+
+tv.SCENARIOS.update({
+    "disable_beside_load": scenario_disable_beside_load,
 })
 
 

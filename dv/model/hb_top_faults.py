@@ -166,6 +166,71 @@ def scenario_disable_midpacket(spec):
     return out, summary, frames
 
 
+def scenario_disable_at_announce(spec):
+    """A disable that lands in the cycle in which the stream's first window is announced.
+
+    The last beat of the window's eighth round waits after a stall, and the
+    host's write of 0 to ENABLE is aimed from the beat before the stall, so
+    that the stream reads disabled from the cycle of the announcement. The
+    window is never dispatched and leaves no frame.
+    """
+    host = Host()
+    tables = tv.ClassTables()
+    classes = _setup(spec, host, tables)
+    sspec = spec["stream"]
+    stream = sspec["stream"]
+    code_class = classes[sspec["class"]]
+    feed = StreamFeed(stream, sspec, code_class)
+    tv.configure_stream(host, stream, sspec, tv.MAX_PERIOD)
+    feed.model.enable()
+    tv.enable_stream(host, stream, feed.model)
+
+    spacing = sspec["spacing"]
+    stall = sspec["stall"]
+    raws = noise_raws(code_class, sspec, hs.ROUNDS)
+    first = sspec.get("first_seq", 0)
+    packets = [hs.round_packet(stream, (first + r) % hs.SEQ_MOD, raws[r], code_class.m)
+               for r in range(hs.ROUNDS)]
+    last_beat = len(packets[-1].beats) - 1
+
+    lines = []
+    cycle = host.latest() + SETTLE_CYCLES
+    first_cycle = cycle
+    ready = []
+    for r, packet in enumerate(packets):
+        if r == len(packets) - 1:
+            lines.append(stalled_packet_line(cycle, packet, {last_beat: stall}))
+        else:
+            lines.append(tv.packet_line(cycle, packet))
+        found, windows = feed.accept(packet, cycle, decode=False)
+        if found:
+            raise ScenarioError(f"round {r}: unexpected log entries {found}")
+        ready += [window.wseq for window in windows]
+        cycle += spacing
+    if ready != [0]:
+        raise ScenarioError("the eighth round must make window 0 ready, and only it")
+
+    # aimed from the beat in front of the stall
+    beats = beats_through(packets, len(packets) - 1) - 1
+    enable = tv.stream_reg(stream, tv.SREG_ENABLE)
+    host.lines.append(f"WRITE_AT_BEAT {stream} {beats} {sspec['write_offset']} {enable:04X} "
+                      "00000000")
+    host.read(tv.stream_reg(stream, tv.SREG_STATUS), _status(0, 0, 1), SSTATUS_MASK)
+
+    end = cycle + stall + SETTLE_CYCLES
+    tail = Host()
+    tail.wait(end - first_cycle)
+    tail.read(tv.stream_reg(stream, tv.SREG_STATUS), _status(0, 0, 1), SSTATUS_MASK | 0x4)
+    tail.read(tv.count_reg(stream, tv.CREG_WINDOWS), 0)
+    tail.read(tv.REG_DROPPED, 0)
+    out, frames = _finish(spec.get("title", "disable at the announcement"), host, lines, tail,
+                          [feed], feed.errors, end)
+    out[1:1] = [f"ANNOUNCED_AT_DISABLE {stream} 0", f"NEVER_STARTED {stream} 0"]
+    summary = [f"stream {stream}: window 0 announced as the disable lands, write aimed "
+               f"{sspec['write_offset']} cycles after beat {beats}, stall {stall}"]
+    return out, summary, frames
+
+
 def scenario_disable_commit(spec):
     """Disable while the commit unit reads a finished window out of its engine."""
     host = Host()
@@ -470,6 +535,7 @@ def scenario_axil_strobes(spec):
 
 tv.SCENARIOS.update({
     "disable_midpacket": scenario_disable_midpacket,
+    "disable_at_announce": scenario_disable_at_announce,
     "disable_commit": scenario_disable_commit,
     "late": scenario_late,
     "integrity_abort": scenario_integrity_abort,

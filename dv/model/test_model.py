@@ -774,6 +774,24 @@ class FaultScenarios(unittest.TestCase):
         # the first window of the frames
         self.assertEqual([frame.wseq for frame in frames], [0, 1])
 
+    def test_disable_at_announce(self):
+        lines, frames = self.scenario("top_disable_at_announce")
+        self.assertFalse(frames)
+        packets = self.records(lines, "PKT")
+        self.assertTrue(all("STALL" not in record for record in packets[:-1]))
+        self.assertIn("STALL", packets[-1])
+        aimed = self.records(lines, "WRITE_AT_BEAT")
+        self.assertEqual(len(aimed), 1)
+        stream = aimed[0][1]
+        # aimed from the beat in front of the stalled last beat
+        beats = sum(int(record[2]) for record in packets)
+        self.assertEqual(int(aimed[0][2]), beats - 1)
+        self.assertEqual(aimed[0][5], "00000000")
+        self.assertEqual(self.records(lines, "ANNOUNCED_AT_DISABLE"), [["ANNOUNCED_AT_DISABLE",
+                                                                       stream, "0"]])
+        self.assertEqual(self.records(lines, "NEVER_STARTED"), [["NEVER_STARTED", stream, "0"]])
+        self.assertFalse(self.records(lines, "ERR"))
+
     def test_integrity_abort(self):
         lines, frames = self.scenario("top_integrity_abort")
         self.assertEqual(len(self.records(lines, "CORRUPT_V2C")), 1)
@@ -848,6 +866,19 @@ class ContextScenarios(unittest.TestCase):
             self.assertEqual([frame.wseq for frame in frames if frame.stream == target], [0])
             optional = [record for record in records if record[0] == "ERR_OPTIONAL"]
             self.assertEqual(len(optional), int(during in ("CTXC", "FOLD")))
+
+    def test_disable_beside_load(self):
+        import json
+        spec = json.loads((self.CASES / "top_disable_beside_load.json").read_text())
+        records, frames = self.scenario("top_disable_beside_load")
+        disabled, loading = str(spec["disabled"]), str(spec["loading"])
+        self.assertIn(["DISABLE_BESIDE_LOAD", disabled, loading], records)
+        self.assertIn(["WAIT_LOAD", loading, "0", str(spec["disable_delay"])], records)
+        # the host's only write of 0 after the wait disables the other stream
+        wait = records.index(["WAIT_LOAD", loading, "0", str(spec["disable_delay"])])
+        self.assertEqual(records[wait + 1][:3],
+                         ["REG_W", f"{0x100 + 0x20 * int(disabled):04X}", "00000000"])
+        self.assertEqual([(frame.stream, frame.wseq) for frame in frames], [(int(loading), 0)])
 
     def test_meets_end_pairs(self):
         records, _ = self.scenario("top_trunc_meets_end")

@@ -96,7 +96,9 @@ package hb_top_pkg;
     HOST_WAIT_HELD,
     HOST_EDGE,
     HOST_WAIT_TICK,
-    HOST_RELEASE
+    HOST_RELEASE,
+    HOST_WRITE_AT_BEAT,
+    HOST_WAIT_LOAD
   } host_kind_t;
 
   // requests that meet on the host port, counted by the concurrent host
@@ -202,6 +204,15 @@ package hb_top_pkg;
     int stream;
     int wseq;
     bit want_frame;
+    int line;
+  endclass
+
+  // a disable that must land in the load of another stream's new window, at
+  // least two cycles before its start, on an engine other than the one the
+  // disabled stream's window last started on
+  class hb_disable_beside;
+    int disabled;
+    int loading;
     int line;
   endclass
 
@@ -311,6 +322,12 @@ package hb_top_pkg;
     // windows that must never be dispatched to an engine
     int          unstarted_streams[$];
     int          unstarted_wseqs[$];
+    // windows that must be announced in the first cycle in which their
+    // stream reads disabled
+    int          overlap_streams[$];
+    int          overlap_wseqs[$];
+    // disables that must land in another stream's load, which then starts
+    hb_disable_beside disable_beside[$];
     hb_load_in_save load_in_save[$];
     hb_load_run  load_runs[$];
     // the stream whose disable must land while its window's codes are read
@@ -556,6 +573,66 @@ package hb_top_pkg;
               end
             end
             if (good) host_ops.push_back(op);
+          end
+
+          "WRITE_AT_BEAT": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_WRITE_AT_BEAT;
+            op.line = line_number;
+            good = tokens.size() == 6 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] >= 1 && parse_dec(tokens[3], values[2]) && values[2] >= 1 &&
+                   parse_hex(tokens[4], hex[0]) && hex[0] <= 64'hFFFF &&
+                   parse_hex(tokens[5], hex[1]) && hex[1] <= 64'hFFFF_FFFF;
+            if (good) begin
+              op.stream = int'(values[0]);
+              op.beats = int'(values[1]);
+              op.offset = int'(values[2]);
+              op.addr = hex[0][15:0];
+              op.data = hex[1][31:0];
+              host_ops.push_back(op);
+            end
+          end
+
+          "WAIT_LOAD": begin
+            hb_host_op op;
+            op = new();
+            op.kind = HOST_WAIT_LOAD;
+            op.line = line_number;
+            good = tokens.size() == 4 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535 && parse_dec(tokens[3], values[2]);
+            if (good) begin
+              op.stream = int'(values[0]);
+              op.wseq = int'(values[1]);
+              op.cycles = int'(values[2]);
+              host_ops.push_back(op);
+            end
+          end
+
+          "ANNOUNCED_AT_DISABLE": begin
+            good = tokens.size() == 3 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] <= 65535;
+            if (good) begin
+              overlap_streams.push_back(int'(values[0]));
+              overlap_wseqs.push_back(int'(values[1]));
+            end
+          end
+
+          "DISABLE_BESIDE_LOAD": begin
+            hb_disable_beside beside_entry;
+            beside_entry = new();
+            good = tokens.size() == 3 && parse_dec(tokens[1], values[0]) &&
+                   values[0] < longint'(NUM_STREAMS) && parse_dec(tokens[2], values[1]) &&
+                   values[1] < longint'(NUM_STREAMS) && values[0] != values[1];
+            if (good) begin
+              beside_entry.disabled = int'(values[0]);
+              beside_entry.loading = int'(values[1]);
+              beside_entry.line = line_number;
+              disable_beside.push_back(beside_entry);
+            end
           end
 
           "NEVER_STARTED": begin
@@ -2008,6 +2085,103 @@ package hb_top_pkg;
       end
     endtask
 
+    // A write whose address and data handshake is aimed at the given cycles
+    // after the stream's input beat of that number. Both channels go out in
+    // one cycle with every ready taken at once, as for an edge access.
+    task write_at_beat(input hb_host_op op);
+      longint target;
+      longint handshake;
+      bit aw_done;
+      bit w_done;
+      int cycles;
+
+      cycles = 0;
+      while (hb_trace_pkg::stream_beat_cycles[op.stream].size() < op.beats) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: beat %0d of stream %0d not taken in %0d cycles",
+                                op.line, op.beats, op.stream, EVENT_TIMEOUT));
+          return;
+        end
+      end
+      target = hb_trace_pkg::stream_beat_cycles[op.stream][op.beats-1] + longint'(op.offset);
+      if (hb_trace_pkg::now() > target - 1) begin
+        state.error($sformatf("line %0d: beat %0d of stream %0d seen at cycle %0d, too late to aim the write at cycle %0d",
+                              op.line, op.beats, op.stream, hb_trace_pkg::now(), target));
+        return;
+      end
+      while (hb_trace_pkg::now() < target - 1) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+      end
+
+      aw_done = 0;
+      w_done = 0;
+      handshake = -1;
+      vif.awvalid <= 1'b1;
+      vif.awaddr <= op.addr;
+      vif.awprot <= 3'b000;
+      vif.wvalid <= 1'b1;
+      vif.wdata <= op.data;
+      vif.wstrb <= 4'hF;
+      vif.bready <= 1'b1;
+      cycles = 0;
+      while (!(aw_done && w_done)) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (vif.awvalid && vif.awready) begin
+          aw_done = 1;
+          vif.awvalid <= 1'b0;
+        end
+        if (vif.wvalid && vif.wready) begin
+          w_done = 1;
+          vif.wvalid <= 1'b0;
+        end
+        if (aw_done && w_done) handshake = hb_trace_pkg::now();
+        if (++cycles > HOST_TIMEOUT) begin
+          state.error($sformatf("line %0d: write %04h not taken", op.line, op.addr));
+          idle();
+          return;
+        end
+      end
+      forever begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (vif.bvalid && vif.bready) break;
+        if (++cycles > HOST_TIMEOUT) begin
+          state.error($sformatf("line %0d: no BVALID for the write of %04h", op.line, op.addr));
+          idle();
+          return;
+        end
+      end
+      vif.bready <= 1'b0;
+      if (vif.bresp != 2'b00)
+        state.error($sformatf("line %0d: write %04h got resp %0d", op.line, op.addr, vif.bresp));
+      $display("line %0d: write %04h aimed at cycle %0d, taken at cycle %0d", op.line, op.addr,
+               target, handshake);
+    endtask
+
+    // Waits until the window of the stream is dispatched to an engine as a
+    // new window, then the given cycles.
+    task wait_load(input hb_host_op op);
+      int cycles;
+      cycles = 0;
+      while (!hb_trace_pkg::dispatched[op.stream].exists(op.wseq)) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+        if (++cycles > EVENT_TIMEOUT) begin
+          state.error($sformatf("line %0d: window %0d of stream %0d not dispatched in %0d cycles",
+                                op.line, op.wseq, op.stream, EVENT_TIMEOUT));
+          return;
+        end
+      end
+      repeat (op.cycles) begin
+        @(posedge vif.clk);
+        if (state.abort) return;
+      end
+    endtask
+
     // host records in file order
     task run(input hb_scenario scenario);
       foreach (scenario.host_ops[i]) begin
@@ -2089,6 +2263,14 @@ package hb_top_pkg;
           HOST_RELEASE: begin
             ok = 1;
             release_frame(op);
+          end
+          HOST_WRITE_AT_BEAT: begin
+            ok = 1;
+            write_at_beat(op);
+          end
+          HOST_WAIT_LOAD: begin
+            ok = 1;
+            wait_load(op);
           end
           default: begin
             ok = 1;

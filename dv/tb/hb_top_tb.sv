@@ -154,8 +154,10 @@ module hb_top_tb;
   end
 
   always @(posedge clk) begin
-    if (rst_n && syn_if.tvalid && syn_if.tready)
+    if (rst_n && syn_if.tvalid && syn_if.tready) begin
       hb_trace_pkg::input_beat_cycles.push_back(hb_trace_pkg::now());
+      hb_trace_pkg::stream_beat_cycles[syn_if.tdest].push_back(hb_trace_pkg::now());
+    end
   end
 
   // engines that ran a window in this pass
@@ -292,6 +294,9 @@ module hb_top_tb;
       else
         $display("%s: stream %0d window %0d was never dispatched", test_name, stream, wseq);
     end
+    foreach (scenario.overlap_streams[i])
+      announced_at_disable_check(scenario.overlap_streams[i], scenario.overlap_wseqs[i]);
+    foreach (scenario.disable_beside[i]) disable_beside_check(scenario.disable_beside[i]);
     foreach (scenario.preempt_expects[i]) begin
       hb_preempt_expect expect_entry;
       int saves;
@@ -462,6 +467,73 @@ module hb_top_tb;
       failures.push_back($sformatf(
                          "no loads of all %0d listed streams dispatched within %0d cycles (EXPECT_LOAD_RUN line %0d)",
                          expect_entry.streams.size(), expect_entry.span, expect_entry.line));
+  endtask
+
+  // The window's announcement must show at the scheduler's port in the
+  // first cycle in which its stream reads disabled.
+  task automatic announced_at_disable_check(input int stream, input int wseq);
+    longint disabled;
+    disabled = hb_trace_pkg::disable_cycle[stream];
+    if (!hb_trace_pkg::announce_cycle[stream].exists(wseq)) begin
+      failures.push_back($sformatf("stream %0d window %0d was never announced", stream, wseq));
+      return;
+    end
+    $display("%s: stream %0d window %0d announced at cycle %0d, stream disabled at cycle %0d",
+             test_name, stream, wseq, hb_trace_pkg::announce_cycle[stream][wseq], disabled);
+    if (disabled == 0 || hb_trace_pkg::announce_cycle[stream][wseq] != disabled)
+      failures.push_back($sformatf(
+                         "stream %0d window %0d announced at cycle %0d, not in the first disabled cycle %0d",
+                         stream,
+                         wseq,
+                         hb_trace_pkg::announce_cycle[stream][wseq],
+                         disabled
+                         ));
+  endtask
+
+  // The disable must land in the load of a new window of the other stream at
+  // least two cycles before that load's start, and the disabled stream's
+  // window must have started on another engine before it.
+  task automatic disable_beside_check(input hb_disable_beside expect_entry);
+    longint disabled;
+    int earlier_engine;
+    longint earlier_start;
+    bit landed;
+    disabled = hb_trace_pkg::disable_cycle[expect_entry.disabled];
+    earlier_engine = -1;
+    earlier_start = -1;
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t a;
+      a = hb_trace_pkg::intervals[i];
+      if (a.kind != hb_trace_pkg::KindLoad || a.stream != expect_entry.disabled || a.aborted ||
+          a.last >= disabled)
+        continue;
+      if (a.last > earlier_start) begin
+        earlier_start  = a.last;
+        earlier_engine = a.engine;
+      end
+    end
+    landed = 0;
+    foreach (hb_trace_pkg::intervals[i]) begin
+      hb_trace_pkg::interval_t a;
+      a = hb_trace_pkg::intervals[i];
+      if (a.kind != hb_trace_pkg::KindLoad || a.stream != expect_entry.loading) continue;
+      if (disabled < a.first || disabled > a.last) continue;
+      $display(
+          "%s: stream %0d started on engine %0d at cycle %0d, stream %0d loaded on engine %0d from cycle %0d to %0d (aborted %0d), stream %0d disabled at cycle %0d",
+          test_name, expect_entry.disabled, earlier_engine, earlier_start, expect_entry.loading,
+          a.engine, a.first, a.last, a.aborted, expect_entry.disabled, disabled);
+      if (!a.aborted && disabled <= a.last - 2 && earlier_engine >= 0 && earlier_engine != a.engine)
+        landed = 1;
+    end
+    if (!landed)
+      failures.push_back($sformatf(
+                         "the disable of stream %0d at cycle %0d is not two or more cycles before the start of a load of stream %0d on an engine other than stream %0d's (DISABLE_BESIDE_LOAD line %0d)",
+                         expect_entry.disabled,
+                         disabled,
+                         expect_entry.loading,
+                         expect_entry.disabled,
+                         expect_entry.line
+                         ));
   endtask
 
   // The disable must reach the commit unit inside the activity it was placed

@@ -15,6 +15,7 @@ package hb_trace_pkg;
   // deadline of every announced window, by stream and window sequence
   longint deadline[Streams][int];
   longint ready_time[Streams][int];
+  longint announce_cycle[Streams][int];
 
   // commit cycles in commit order, and where each window came from
   longint commit_cycle[Streams][$];
@@ -127,8 +128,9 @@ package hb_trace_pkg;
   } edge_access_t;
   edge_access_t edge_accesses[$];
 
-  // cycles in which s_axis took a beat
+  // cycles in which s_axis took a beat, in all and by stream
   longint input_beat_cycles[$];
+  longint stream_beat_cycles[Streams][$];
 
   function automatic int input_beats_in(input longint first, input longint last);
     int count;
@@ -245,6 +247,8 @@ package hb_trace_pkg;
     for (int s = 0; s < Streams; s++) begin
       deadline[s].delete();
       ready_time[s].delete();
+      announce_cycle[s].delete();
+      stream_beat_cycles[s].delete();
       commit_cycle[s].delete();
       engine_done[s].delete();
       handover[s].delete();
@@ -362,6 +366,7 @@ module hb_sched_deadline_trace (
       if (win_valid) begin
         longint ready;
         ready = now() - longint'(win_lag);
+        announce_cycle[win_stream][int'(win_wseq)] = now();
         ready_time[win_stream][int'(win_wseq)] = ready;
         deadline[win_stream][int'(win_wseq)] =
             ready + 4 * longint'(cfg_period[PeriodW*win_stream+:PeriodW]);

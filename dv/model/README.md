@@ -170,6 +170,7 @@ corruption lands at the same point of the traffic on every run.
 |---|---|---|
 | `disable_midpacket` | a round stalls 1,000 cycles after its header and first data beat, the host disables and enables the stream in the gap | that round is logged `DISABLED`, the next round starts a new sequence at epoch 2 |
 | `integrity_abort` | window 0 of a pinned class runs to its cap while windows 1 and 2 queue, then a V2C word of window 1 gets the invalid tag | no frame for windows 1 and 2, `INTEGRITY` with detail 1, the stream halted until it is enabled again, the other stream unchanged |
+| `disable_at_announce` | the last beat of a stream's eighth round waits `stall` cycles, and the host's write of 0 to `ENABLE` is aimed `write_offset` cycles after the beat before it, so that the stream reads disabled from the cycle in which window 0 is announced | window 0 never dispatched, no frame, `WINDOWS` 0, nothing logged |
 | `disable_commit` | the host disables a stream 30 cycles after a window reaches DONE, or (with `side` given per stream) a few cycles before or after the commit cycle of that window | no frame for that window when the disable comes first, its frame when the commit comes first, no later frame, `WINDOWS` counting the frames that leave |
 | `late` | `PERIOD` is 16, so every deadline passes before the window can finish, and the stream is loose | every frame late and truncated and equal to the model cut where it ended, `WINDOWS`, `MISSES` and the `DEADLINE` entries equal to the window count |
 | `axil_strobes` | writes with every strobe other than `4'hF`, reads and writes of unmapped addresses | SLVERR, register unchanged, unmapped reads return 0, nothing logged |
@@ -185,6 +186,8 @@ These scenarios use records on top of the ones the model always writes:
 | `CORRUPT_V2C <stream dec> <wseq dec> <lane dec> <slot dec> <addr dec> <round dec>` | the host waits as for `WAIT_ENGINE RUN`, then the testbench writes exn `2'b11` into byte `round` of that V2C word in every cycle while the engine still runs the window |
 | `CHECK_LATE` | header bit 50 is compared too, for every frame of the scenario |
 | `CHECK_TRUNC` | header bit 51 is compared too, for every frame of the scenario |
+| `WRITE_AT_BEAT <stream dec> <beats dec> <offset dec> <addr hex4> <data hex8>` | host write whose address and data handshake is aimed at the given cycles after the cycle in which `s_axis` took that beat (counted from 1) with `s_axis_tdest` = stream, both channels in one cycle and every ready taken at once |
+| `ANNOUNCED_AT_DISABLE <stream dec> <wseq dec>` | the window's `win_valid` at the scheduler must show in the first cycle in which its stream reads disabled |
 | `DISABLE_EDGE <stream dec> <wseq dec> <FRAME or NONE>` | the side of the commit edge the disable must reach. With `FRAME` the window's commit comes before the cycle in which the commit unit sees the stream disabled, and with `NONE` the window leaves no frame and the disable came at most 64 cycles after its engine reported done. |
 
 The `CORRUPT_V2C` write is repeated because the variable phase rewrites
@@ -357,6 +360,7 @@ load of every test.
 | `epoch_full_buffer` | the consumer holds every frame until the target's finished window waits in its engine, then a disable, an enable and a new sequence | the old frames before the held window, none from it on, the new epoch from a zero carry |
 | `class_switch` | the target's weight and class (same graph, other priors) are written while its window `after` runs | windows up to `after` on the old class, later ones on the new class, and at least one frame that the new class changes |
 | `trunc_meets_end` | pinned windows run to their cap with deadlines placed across the last iteration | the cap's frame with the truncated flag clear, or a cut with it set |
+| `disable_beside_load` | The `disabled` stream's pinned window starts on one engine, and the `loading` stream's window becomes ready just after. The host disables the first stream `disable_delay` cycles after the second one's dispatch. | no frame for the disabled window, the other window's frame as usual |
 
 A `disable_in` case gives the cycles of its `DISABLE_IN` record as
 `disable_cycles`, and `aborted_in_load` adds `ABORTED` to it. With `carry_check` the generator fails unless every carry
@@ -377,6 +381,8 @@ left.
 | `EXPECT_BESIDE <kind>:<stream or *> <kind>:<stream or *> [OTHER_COPY or WITHIN_TWICE]` | Two activities of different streams overlap in time. A kind is `LOAD`, `RESTORE`, `SAVE`, `CTXC` (commit from a context) or `FOLD` (commit of a never-dispatched window). `OTHER_COPY` asks for the two copies of one class, and `WITHIN_TWICE` for each of the pair in at most twice the cycles of the shortest activity of its kind. |
 | `CORRUPT_CTX_TAG_HANDOVER <stream>` | as `CORRUPT_CTX_TAG`, with the flip in the cycle after the commit unit takes the stream's window |
 | `DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]` | the host disables the stream as soon as its window's save, restore, run (`RUN`, once it has run more than the cycles), load beside a save (`LOAD`) or commit without an engine (`CTXC`, `FOLD`) is seen, waiting the cycles first for any kind but `RUN`, and the disable must land inside it. With `ABORTED` (a `LOAD` only) the load must end without a start pulse, and no engine may run the stream until it is enabled again. |
+| `WAIT_LOAD <stream> <wseq> <cycles>` | the host waits until the window is dispatched as a new window, then the cycles |
+| `DISABLE_BESIDE_LOAD <disabled stream> <loading stream>` | The disable of the first stream lands in a load of the second stream's new window, at least two cycles before its start pulse, and the load starts. The first stream's window last started, before the disable, on another engine. |
 | `CONSUMER_HOLD`, `CONSUMER_GO` | the consumer takes no beat until the host lets it go |
 | `RELEASE_FRAME <stream> <wseq> <offset or NOW>` | once an engine holds the window in DONE, the held consumer takes exactly one frame, at once or timed with the release-to-commit cycles of the release before so that the window is committed at its deadline plus the offset |
 | `WAIT_HELD <stream> <cycles>` | the host waits until an engine has held the stream's finished window in DONE that long |
