@@ -871,6 +871,14 @@ with it, so that both windows made ready by one packet with a gap get exact
 deadlines. A window is late when it is committed in a cycle after
 its deadline.
 
+Ingest forms an announcement from the stream's enable in the cycle before
+the announcement shows. A disable that takes effect in that cycle therefore
+meets an announcement of its stream in the first cycle in which the stream
+reads disabled, and never later. The scheduler takes an announcement only
+while its stream is enabled and has no disable pulse, so it drops this one.
+The window is never dispatched and leaves no frame, as for any window that
+waits at a disable.
+
 Deficit and balance
 ^^^^^^^^^^^^^^^^^^^
 

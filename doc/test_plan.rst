@@ -279,6 +279,12 @@ Protocol checkers sit on the ports of ``hb_top``, and every unit has a
 checker that carries its own ``bind`` statement. They are concurrent
 assertions, and a failing one fails the test.
 
+A checker never applies ``$past``, ``$rose``, ``$fell``, ``$stable``,
+``$changed`` or ``|=>`` to a variable declared in a generate block, because
+Verilator 5.052 evaluates them from the first iteration's copy in every
+iteration. Such a check keeps the history in registers of its own
+iteration instead.
+
 .. list-table::
    :header-rows: 1
 
@@ -296,7 +302,8 @@ assertions, and a failing one fails the test.
    * - ``hb_ing_chk``
      - ``hb_ing``
      - input port, ring read port, one SRAM access per cycle, ring occupancy
-       and releases, windows in order from 0 after enable, every dropped
+       and releases, windows in order from 0 after enable, each announced
+       with its stream enabled in the cycle before, every dropped
        packet logged and never as a gap, the announcement lag equal to the
        cycles since the ready time, and on the code read port the fixed
        latency, the tag-error rule, no read beside a bank write and each

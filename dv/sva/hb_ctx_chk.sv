@@ -409,9 +409,13 @@ module hb_ctx_chk (
           load_abort_req[e] |-> (load_open && !load_restore) || $past(eng_start[e]))
       else $error("%m: load abort request on engine %0d outside a new window's load", e);
 
+      // The simulator (Verilator 5.052) evaluates $past, $rose, $fell, $stable,
+      // $changed and |=> of a variable declared in a generate block from the
+      // first iteration's copy, so these checks read registers of their own
+      // engine instead. abort_wait is non-zero exactly when the request was
+      // open and unanswered in the cycle before.
       a_abort_req_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          load_abort_req[e] && load_open && !eng_start[e] && !ctx_load_abort[e] |=> load_abort_req[e])
+      assert property (@(posedge clk) disable iff (!rst_n) abort_wait != 0 |-> load_abort_req[e])
       else $error("%m: load abort request on engine %0d withdrawn before its answer", e);
 
       a_abort_answer :
@@ -422,9 +426,19 @@ module hb_ctx_chk (
       assert property (@(posedge clk) disable iff (!rst_n) !(ctx_load_abort[e] && (eng_start[e] || eng_resume[e])))
       else $error("%m: engine %0d aborted and started in one cycle", e);
 
+      // stream enabled and in its epoch, two cycles back
+      logic [1:0] live_history;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) live_history <= '0;
+        else
+          live_history <= {
+            live_history[0], cfg_enabled[load_stream] && cfg_epoch[8*load_stream+:8] == load_epoch
+          };
+      end
+
       a_start_live :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          eng_start[e] |-> $past(cfg_enabled[load_stream] && cfg_epoch[8*load_stream+:8] == load_epoch, 2))
+      assert property (@(posedge clk) disable iff (!rst_n) eng_start[e] |-> live_history[1])
       else $error("%m: new window started on engine %0d after its stream was disabled", e);
 
       a_start_complete :

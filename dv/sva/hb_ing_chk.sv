@@ -147,22 +147,27 @@ module hb_ing_chk (
   end
 
   // window order after enable
-  logic [15:0] next_wseq     [16];
+  logic [15:0] next_wseq      [16];
+  logic [15:0] enabled_before;
   logic        win_order_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < 16; s++) next_wseq[s] <= 16'd0;
+      enabled_before <= '0;
     end else begin
       if (win_valid) next_wseq[win_stream] <= win_wseq + 16'd1;
       for (int s = 0; s < 16; s++) begin
         if (cfg_enable_pulse[s]) next_wseq[s] <= 16'd0;
       end
+      enabled_before <= cfg_enabled;
     end
   end
 
+  // An announcement leaves a cycle after ingest sampled its stream's enable,
+  // so it can show in the first cycle in which the stream reads disabled.
   assign win_order_bad = win_valid && ((win_wseq != next_wseq[win_stream]) ||
-      !cfg_enabled[win_stream]);
+      !enabled_before[win_stream]);
 
   a_window_order :
   assert property (@(posedge clk) disable iff (!rst_n) !win_order_bad);
