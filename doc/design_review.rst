@@ -517,38 +517,6 @@ section of the project overview, *Humpback-BP*.
      - scheduler checker assertion ``a_linger_after_truncation`` in every
        top-level test, model self-test ``Deficit`` and
        ``top_guard_linger``
-   * - 50
-     - Ingest forms a window's announcement from the stream's enable one
-       cycle before the announcement shows. A disable that takes effect in
-       that cycle lets the announcement out in the first cycle in which the
-       stream reads disabled. The scheduler drops it, so the ports were
-       right, but the ingest checker asked for the stream to be enabled in
-       the cycle of the announcement and fired on legal input.
-     - minor
-     - The one-cycle overlap is part of the contract between ingest and the
-       scheduler (Scheduler in the microarchitecture). ``a_window_order``
-       asks for the stream to be enabled in the cycle before the
-       announcement, so it accepts the overlap and still catches an
-       announcement of a stream disabled earlier.
-     - ``top_disable_at_announce``
-   * - 51
-     - ``a_start_live`` took ``$past`` of the load record that the context
-       checker keeps per engine inside a generate loop. Verilator 5.052
-       evaluates a sampled-value function of a variable declared in a
-       generate block from the first iteration's copy, so engines 1 to 3
-       checked engine 0's record. The check fired when a window started on
-       engine 1 after the stream of engine 0's last window was disabled,
-       and it could miss a start after a disable of the engine's own
-       stream. ``a_abort_req_held`` read engine 0's load state the same way
-       through ``|=>``.
-     - serious
-     - Both checks read registers of their own engine. No checker or
-       testbench in the project applies ``$past``, ``$rose``, ``$fell``,
-       ``$stable``, ``$changed`` or ``|=>`` to a variable declared in a
-       generate block (Bound checkers in the test plan).
-     - ``top_disable_beside_load``, and a copy of the design that lets a
-       window start after its stream was disabled in its load on engine 1,
-       caught by the rewritten ``a_start_live``
    * - 48
      - A stream that loses synchronization is halted by the ingest alone.
        The scheduler never learns of it, so a running window runs to its
@@ -582,3 +550,35 @@ section of the project overview, *Humpback-BP*.
      - relay checker assertion ``a_leg_within_cost`` in every engine and
        top-level test, ``top_leg_cost``, and model self-tests
        ``GuardConstants``, ``LatestStart`` and ``StopCutoff``
+   * - 50
+     - Ingest forms a window's announcement from the stream's enable one
+       cycle before the announcement shows. A disable that takes effect in
+       that cycle lets the announcement out in the first cycle in which the
+       stream reads disabled. The scheduler drops it, so the ports were
+       right, but the ingest checker asked for the stream to be enabled in
+       the cycle of the announcement and fired on legal input.
+     - minor
+     - The one-cycle overlap is part of the contract between ingest and the
+       scheduler (Scheduler in the microarchitecture). ``a_window_order``
+       asks for the stream to be enabled in the cycle before the
+       announcement, so it accepts the overlap and still catches an
+       announcement of a stream disabled earlier.
+     - ``top_disable_at_announce``
+   * - 51
+     - ``a_start_live`` took ``$past`` of the load record that the context
+       checker keeps per engine inside a generate loop. Verilator 5.052
+       evaluates a sampled-value function of a variable declared in a
+       generate block from the first iteration's copy, so engines 1 to 3
+       checked engine 0's record. The check fired when a window started on
+       engine 1 after the stream of engine 0's last window was disabled,
+       and it could miss a start after a disable of the engine's own
+       stream. ``a_abort_req_held`` read engine 0's load state the same way
+       through ``|=>``.
+     - serious
+     - Both checks read registers of their own engine. No checker or
+       testbench in the project applies ``$past``, ``$rose``, ``$fell``,
+       ``$stable``, ``$changed`` or ``|=>`` to a variable declared in a
+       generate block (Bound checkers in the test plan).
+     - ``top_disable_beside_load``, and a copy of the design that lets a
+       window start after its stream was disabled in its load on engine 1,
+       caught by the rewritten ``a_start_live``
