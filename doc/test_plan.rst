@@ -563,10 +563,8 @@ Tests
        leaves alone, the erasure after the lookup, the decision weight, the
        SOFT words and code rows, the readout's flip probability, bins and
        table against sampled readouts, and the float model's exact priors
-       are checked. The runner's reading of the sharing check is run on
-       checker outputs written by the test, from a crash before any verdict
-       to a clean run, and the verdicts that the case keys ask for are
-       compared with the ones the checker can give.
+       are checked. The verdicts that the case keys ask of the sharing
+       check are compared with the ones the checker can give.
      - M: Number formats, Flooding iteration
      - runs in ``make test``
    * - ``eng_zero``

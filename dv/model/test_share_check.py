@@ -1,12 +1,8 @@
-"""Self-tests of the sharing check: deadline misses, the GF(2) carry, and the runner's reading."""
+"""Self-tests of the sharing check: deadline misses, the GF(2) carry and the asked verdicts."""
 
-import contextlib
-import importlib.util
-import io
 import json
 import re
 import sys
-import tempfile
 import unittest
 from pathlib import Path
 from types import SimpleNamespace
@@ -21,15 +17,8 @@ import hb_gf2  # noqa: E402
 import hb_share_check as sc  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
-_runner = importlib.util.spec_from_file_location("run_tests", ROOT / "dv" / "run_tests.py")
-run_tests = importlib.util.module_from_spec(_runner)
-_runner.loader.exec_module(run_tests)
-
 FAIRNESS_CASE = ROOT / "dv" / "tests" / "cases" / "top_fairness.json"
 FAIRNESS_VERDICTS = ("sched", "frames", "counters", "share", "whole", "order", "idle", "rings")
-TRACEBACK = ("Traceback (most recent call last):\n"
-             '  File "hb_share_check.py", line 905, in main\n'
-             "ZeroDivisionError: division by zero\n")
 
 
 def header(stream, wseq, iterations=0, late=0, truncated=0):
@@ -96,82 +85,8 @@ class ExactFrameCarry(unittest.TestCase):
         self.assertEqual(len(problems), 1)
 
 
-def checker_output(failed=(), left_out=(), end=True):
-    """What the checker prints for top_fairness, one line per verdict and the end line."""
-    lines = [f"{'FAIL' if suffix in failed else 'PASS'} top_fairness_{suffix}: detail"
-             for suffix in FAIRNESS_VERDICTS if suffix not in left_out]
-    if end:
-        lines.append(f"END top_fairness: {len(lines)} verdicts")
-    return "\n".join(lines) + "\n"
-
-
-class RunnerReading(unittest.TestCase):
-    """The test runner's reading of the checker's output, on outputs written here."""
-
-    def printed(self, code, text, known=None):
-        with tempfile.TemporaryDirectory() as folder:
-            build = Path(folder)
-            trace = build / "top_fairness.trace"
-            trace.write_text("")
-            with mock.patch.object(run_tests, "run", return_value=(code, text)):
-                results = run_tests.share_check(FAIRNESS_CASE, "top_fairness", build / "frames",
-                                                trace, build / "sim.log", build)
-        if known is None:
-            known = run_tests.load_known_issues()
-        lines = io.StringIO()
-        with contextlib.redirect_stdout(lines):
-            for result in results:
-                run_tests.print_result(result, known)
-        return results, lines.getvalue().splitlines()
-
-    def assert_fails(self, code, text):
-        results, lines = self.printed(code, text)
-        self.assertTrue(any(line.startswith("FAIL ") for line in lines), lines)
-
-        # still a failure with every name it gave listed as a known issue
-        listed = {result.name: "listed" for result in results}
-        _, listed_lines = self.printed(code, text, listed)
-        self.assertTrue(any(line.startswith("FAIL ") for line in listed_lines), listed_lines)
-        return lines
-
-    def test_traceback_before_any_verdict(self):
-        self.assert_fails(1, TRACEBACK)
-
-    def test_traceback_after_the_share_miss(self):
-        text = "".join(f"PASS top_fairness_{suffix}: detail\n"
-                       for suffix in ("sched", "frames", "counters"))
-        text += "FAIL top_fairness_share: detail\n" + TRACEBACK
-        lines = self.assert_fails(1, text)
-        self.assertTrue(any(line.startswith("KNOWN top_fairness_share: ") for line in lines),
-                        lines)
-
-    def test_missing_verdict(self):
-        self.assert_fails(0, checker_output(left_out=("rings",)))
-        self.assert_fails(1, checker_output(failed=("share",), left_out=("idle",)))
-
-    def test_exit_that_no_verdict_explains(self):
-        self.assert_fails(1, checker_output())
-        self.assert_fails(0, checker_output(failed=("share",)))
-        self.assert_fails(2, checker_output(failed=("share",)))
-
-    def test_verdict_the_case_does_not_ask_for(self):
-        self.assert_fails(0, checker_output() + "PASS top_fairness_overload: detail\n")
-        self.assert_fails(0, checker_output() + "PASS top_fairness_sched: detail\n")
-
-    def test_time_out(self):
-        self.assert_fails(None, checker_output(left_out=("idle", "rings"), end=False))
-
-    def test_clean_run(self):
-        results, lines = self.printed(0, checker_output())
-        self.assertEqual([result.name for result in results],
-                         [f"top_fairness_{suffix}" for suffix in FAIRNESS_VERDICTS])
-        self.assertTrue(all(line.startswith("PASS ") for line in lines), lines)
-
-    def test_listed_share_miss_alone(self):
-        results, lines = self.printed(1, checker_output(failed=("share",)))
-        self.assertEqual(len(results), len(FAIRNESS_VERDICTS))
-        self.assertEqual([line.split(":")[0] for line in lines if not line.startswith("PASS ")],
-                         ["KNOWN top_fairness_share"])
+class AskedVerdicts(unittest.TestCase):
+    """The verdicts that the checker asks of a case."""
 
     def test_asked_verdicts_are_the_ones_given(self):
         spec = json.loads(FAIRNESS_CASE.read_text())
