@@ -61,7 +61,7 @@ module hb_sched_chk (
     input logic [255:0] sched_head_wseq,
     input logic         offer_fire,
     input logic         offer_valid,
-    input logic [  3:0] sel_stream_s2,
+    input logic [  3:0] offer_next_stream,
     input logic         trunc_fire,
     input logic [  3:0] trunc_pick,
     input logic [ 31:0] sched_now,
@@ -172,14 +172,14 @@ module hb_sched_chk (
 
   a_dispatch_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      offer_fire |-> !sched_start_closed[sel_stream_s2] &&
-      (sched_waiting[sel_stream_s2] || sched_preempted[sel_stream_s2]))
+      offer_fire |-> !sched_start_closed[offer_next_stream] &&
+      (sched_waiting[offer_next_stream] || sched_preempted[offer_next_stream]))
   else $error("%m: dispatch of a head that is not waiting, or past its dispatch cut-off");
 
   // never an engine and the lane for one head
   a_offer_lane_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      offer_fire && trunc_fire |-> sel_stream_s2 != trunc_pick)
+      offer_fire && trunc_fire |-> offer_next_stream != trunc_pick)
   else $error("%m: one head offered an engine and the commit lane in the same cycle");
 
   a_offer_lane_ports_apart :
@@ -190,7 +190,7 @@ module hb_sched_chk (
   logic offer_preempted;
   logic trunc_preempted;
 
-  assign offer_preempted = sched_preempted[sel_stream_s2];
+  assign offer_preempted = sched_preempted[offer_next_stream];
   assign trunc_preempted = sched_preempted[trunc_pick];
 
   a_resume_preempted :
@@ -579,9 +579,9 @@ module hb_sched_chk (
   // no dispatch or resume past the cut-off
   a_dispatch_cutoff :
   assert property (@(posedge clk) disable iff (!rst_n)
-      offer_fire |-> slack_of(sel_stream_s2) >= (preempted_q[sel_stream_s2] ?
-      HB_SCHED_GUARD_RUN + second_cost(second_q[sel_stream_s2]) + HB_SCHED_RESUME_CUT :
-      load_guard(rank_q, second_q, sel_stream_s2) + HB_SCHED_DISPATCH_CUT))
+      offer_fire |-> slack_of(offer_next_stream) >= (preempted_q[offer_next_stream] ?
+      HB_SCHED_GUARD_RUN + second_cost(second_q[offer_next_stream]) + HB_SCHED_RESUME_CUT :
+      load_guard(rank_q, second_q, offer_next_stream) + HB_SCHED_DISPATCH_CUT))
   else $error("%m: dispatch past the window's dispatch cut-off");
 
   // Load abort: only after the dispatch handshake of a new window and before
@@ -753,19 +753,19 @@ module hb_sched_chk (
     int debt_other;
     logic found;
     found = 1'b0;
-    class_pick = sched_class[sel_stream_s2*2+:2];
+    class_pick = sched_class[offer_next_stream*2+:2];
     debt_pick = (class_pick == 2'd0) ?
-        -int'($signed(deficit[sel_stream_s2*DeficitW+:DeficitW])) : 0;
+        -int'($signed(deficit[offer_next_stream*DeficitW+:DeficitW])) : 0;
     if (debt_pick < 0) debt_pick = 0;
     for (int s = 0; s < Streams; s++) begin
-      lead = sched_head_deadline[sel_stream_s2*32+:32] - sched_head_deadline[s*32+:32];
+      lead = sched_head_deadline[offer_next_stream*32+:32] - sched_head_deadline[s*32+:32];
       class_other = sched_class[s*2+:2];
       debt_other = (class_other == 2'd0) ? -int'($signed(deficit[s*DeficitW+:DeficitW])) : 0;
       if (debt_other < 0) debt_other = 0;
-      if (offer_fire && sched_cand[s] && (s != int'(sel_stream_s2)) &&
+      if (offer_fire && sched_cand[s] && (s != int'(offer_next_stream)) &&
           ((class_other > class_pick) || ((class_other == class_pick) && ((debt_other < debt_pick) ||
           ((debt_other == debt_pick) && ((!lead[31] && (lead != 32'd0)) ||
-          ((lead == 32'd0) && (s < int'(sel_stream_s2))))))))) begin
+          ((lead == 32'd0) && (s < int'(offer_next_stream))))))))) begin
         found = 1'b1;
       end
     end
@@ -870,7 +870,7 @@ module hb_sched_chk (
 
   a_halted_not_dispatched :
   assert property (@(posedge clk) disable iff (!rst_n)
-      offer_fire |-> !halted[sel_stream_s2] && !sched_halt_set[sel_stream_s2])
+      offer_fire |-> !halted[offer_next_stream] && !sched_halt_set[offer_next_stream])
   else $error("%m: dispatch of a halted stream");
 
 endmodule

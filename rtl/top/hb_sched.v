@@ -184,6 +184,7 @@ module hb_sched (
   wire [HB_ROUNDS-1:0] offer_erase;
   wire offer_resume;
   wire offer_fire;
+  wire [HB_STREAM_W-1:0] offer_next_stream;
   wire offer_taken;
   wire [HB_ENGINE_W-1:0] offer_engine_next;
 
@@ -299,7 +300,7 @@ module hb_sched (
           .win_deadline     (push_deadline),
           .win_wseq         (win_wseq),
           .win_erase        (win_erase),
-          .dispatch         (offer_fire && (sel_stream_s2 == s)),
+          .dispatch         (offer_fire && (offer_next_stream == s)),
           .dispatch_engine  (offer_engine_next),
           .dispatch_taken   (offer_taken && (offer_stream == s)),
           .trunc_offer      (trunc_fire && (trunc_pick == s)),
@@ -443,6 +444,7 @@ module hb_sched (
       .eng_settled   (eng_settled),
       .disp_ready    (disp_ready),
       .fire          (offer_fire),
+      .stream_next   (offer_next_stream),
       .engine_next   (offer_engine_next),
       .taken         (offer_taken),
       .offer_valid   (offer_valid),
@@ -511,7 +513,7 @@ module hb_sched (
           .leglen           (leglen_q),
           .load_abort       (ctx_load_abort[e]),
           .reserve          (offer_fire && (offer_engine_next == e)),
-          .reserve_stream   (sel_stream_s2),
+          .reserve_stream   (offer_next_stream),
           .stream_retire    (sched_retire),
           .stream_run_due   (sched_run_due),
           .stream_abort_load(sched_abort_load),

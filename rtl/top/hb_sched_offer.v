@@ -1,9 +1,10 @@
 // Dispatch offer of the scheduler. The tournament's pick is two cycles old, so
-// it is offered only while no stream that has since become a candidate or
-// moved up a class outranks it on the present keys, and while the picked head
-// is still a candidate of at least its picked class. The offer goes to the lowest idle engine, or for a new window
-// to the lowest engine being saved with nothing loading beside it, and it is
-// registered and held until the context manager takes it.
+// a stream that has since become a candidate or moved up a class is compared
+// with it on the present keys. The pick is offered while no such stream
+// outranks it, and a lone stream that does is offered in its place. The offer
+// goes to the lowest idle engine, or for a new window to the lowest engine
+// being saved with nothing loading beside it, and it is registered and held
+// until the context manager takes it.
 module hb_sched_offer #(
     parameter integer STREAMS  = 16,
     parameter integer STREAM_W = 4,
@@ -40,6 +41,7 @@ module hb_sched_offer #(
     // offer to the context manager
     input  wire                disp_ready,
     output wire                fire,
+    output wire [STREAM_W-1:0] stream_next,
     output wire [ENGINE_W-1:0] engine_next,
     output wire                taken,
     output wire                offer_valid,
@@ -51,12 +53,14 @@ module hb_sched_offer #(
 );
 
   // A stream that became a candidate or moved up a class in this cycle or the
-  // last one is not yet in the pick. It holds the offer back only while it
-  // ranks above the pick, on the tournament's keys of this cycle (class, then
-  // the order key of debt and slack, then the lower stream), so a train of
-  // arrivals that rank below the pick does not keep the engines idle. We do
-  // not wait for top-ups, since they come in every cycle while every stream
-  // is in debt.
+  // last one is not yet in the pick. It is compared with the pick on the
+  // tournament's keys of this cycle (class, then the order key of debt and
+  // slack, then the lower stream). One such stream that outranks the pick
+  // ranks above every other candidate, so it is offered in the pick's place,
+  // and a train of arrivals a cycle or two apart cannot keep the engines
+  // idle. Two or more of them hold the offer until the tournament has seen
+  // them. We do not wait for top-ups, since they come in every cycle while
+  // every stream is in debt.
   reg  [        STREAMS-1:0] cand_q;
   reg  [STREAMS*CLASS_W-1:0] class_q;
   reg  [        STREAMS-1:0] rise;
@@ -91,14 +95,29 @@ module hb_sched_offer #(
     end
   end
 
-  wire pick_current = outranks == {STREAMS{1'b0}};
+  // lone arrival above the pick
+  reg [STREAM_W-1:0] arrival_stream;
+
+  always @(*) begin
+    arrival_stream = {STREAM_W{1'b0}};
+    for (s = 0; s < STREAMS; s = s + 1) begin
+      if (outranks[s]) begin
+        arrival_stream = s[STREAM_W-1:0];
+      end
+    end
+  end
+
+  wire arrival_none = outranks == {STREAMS{1'b0}};
+  wire arrival_one = !arrival_none && ((outranks & (outranks - 1'b1)) == {STREAMS{1'b0}});
+  wire pick_current = arrival_none || arrival_one;
+  wire [STREAM_W-1:0] next_stream = arrival_one ? arrival_stream : pick_stream;
 
   // A resume waits for an idle engine, because its restore cannot start
   // before the release.
   reg [ENGINE_W-1:0] engine_pick;
   integer e;
 
-  wire [ENGINES-1:0] beside = head_preempted[pick_stream] ? {ENGINES{1'b0}} : eng_takeable;
+  wire [ENGINES-1:0] beside = head_preempted[next_stream] ? {ENGINES{1'b0}} : eng_takeable;
 
   always @(*) begin
     engine_pick = {ENGINE_W{1'b0}};
@@ -142,17 +161,18 @@ module hb_sched_offer #(
       offer_resume_q <= 1'b0;
     end else if (offer_fire) begin
       offer_valid_q  <= 1'b1;
-      offer_stream_q <= pick_stream;
+      offer_stream_q <= next_stream;
       offer_engine_q <= engine_pick;
-      offer_wseq_q   <= head_wseq[pick_stream*WSEQ_W+:WSEQ_W];
-      offer_erase_q  <= head_erase[pick_stream*ROUNDS+:ROUNDS];
-      offer_resume_q <= head_preempted[pick_stream];
+      offer_wseq_q   <= head_wseq[next_stream*WSEQ_W+:WSEQ_W];
+      offer_erase_q  <= head_erase[next_stream*ROUNDS+:ROUNDS];
+      offer_resume_q <= head_preempted[next_stream];
     end else if (offer_taken) begin
       offer_valid_q <= 1'b0;
     end
   end
 
   assign fire = offer_fire;
+  assign stream_next = next_stream;
   assign engine_next = engine_pick;
   assign taken = offer_taken;
   assign offer_valid = offer_valid_q;
