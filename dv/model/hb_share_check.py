@@ -707,6 +707,88 @@ def stop_check(out, spec, feeds, verdicts, trace=None, received=None):
                  f"the stop rules held for stream {watched} ({cfg['kind']}), its windows on time")
 
 
+def offer_check(out, trace, spec, verdicts):
+    """Trains of announcements beside idle engines: each train's first offer within the decision
+    latency, every window of a train given an engine, and the folded windows never."""
+    cfg = spec["offer_check"]
+    wins = {}
+    offers = []
+    dispatched = {}
+    folded = set()
+    engine_events = []
+    for cycle, events in trace:
+        for tag, args in events:
+            if tag == "WIN":
+                wins.setdefault(args[0], []).append((cycle, args[1]))
+            elif tag == "ESTATE":
+                engine_events.append((cycle, args[0], args[1]))
+            elif tag == "DISP_OFFER":
+                offers.append(cycle)
+            elif tag == "DISP":
+                dispatched.setdefault((args[0], args[2]), cycle)
+                engine_events.append((cycle, args[1], None))
+            elif tag == "TRUNC" and not args[2]:
+                folded.add((args[0], args[1]))
+
+    def free_engines(at):
+        # idle, and no dispatch since the engine last changed state
+        free = set(range(sm.ENGINES))
+        for cycle, e, state in engine_events:
+            if cycle >= at:
+                break
+            if state != sm.ESTATE_IDLE:
+                free.discard(e)
+            else:
+                free.add(e)
+        return free
+
+    problems = []
+    for k in cfg.get("folded", []):
+        for s in sorted(wins):
+            if len(wins[s]) <= k:
+                problems.append(f"stream {s} has no window {k}")
+                continue
+            key = (s, wins[s][k][1])
+            if key in dispatched or key not in folded:
+                problems.append(f"stream {s} window {key[1]} was not committed without an engine")
+    for k in cfg["trains"]:
+        members = [(s, wins[s][k]) for s in sorted(wins) if len(wins[s]) > k]
+        if len(members) != sm.STREAMS:
+            problems.append(f"train of window {k}: {len(members)} streams announced it")
+            continue
+        first = min(cycle for _, (cycle, _) in members)
+        last = max(cycle for _, (cycle, _) in members)
+        free = free_engines(first)
+        if len(free) != sm.ENGINES:
+            problems.append(f"train of window {k}: engines {sorted(free)} free at its first "
+                            f"announcement in cycle {first}, not all four")
+        mine = [c for c in offers if c >= first]
+        missing = [f"{s}:{wseq}" for s, (_, wseq) in members if (s, wseq) not in dispatched]
+        if not mine:
+            problems.append(f"train of window {k}: no dispatch offer after cycle {first}")
+            continue
+        wait = mine[0] - (first + sm.HEAD_LAG)
+        during = sum(1 for c in mine if c <= last)
+        ends = max((dispatched.get((s, wseq), 0) for s, (_, wseq) in members), default=0)
+        print(f"train of window {k}: announced in cycles {first} to {last}, first offer in cycle "
+              f"{mine[0]} ({wait} cycles after the first window could go), {during} offers "
+              f"before the last announcement, last window of the train dispatched in cycle {ends}")
+        if wait > st.SELECT_LATENCY:
+            problems.append(f"train of window {k}: first offer {wait} cycles after the first "
+                            f"window could go, past the decision latency of {st.SELECT_LATENCY}")
+        if missing:
+            problems.append(f"train of window {k}: never given an engine: {' '.join(missing)}")
+    if out.idle_excess:
+        problems.append(f"{out.idle_excess} engine cycles idle beside a dispatchable window "
+                        "past the decision latency")
+    for line in problems[:20]:
+        print(f"  {line}")
+    verdicts.say("offer", not problems,
+                 f"{len(problems)} problems" if problems else
+                 f"{len(cfg['trains'])} trains offered within the decision latency and every "
+                 "window of them dispatched, no engine idle past the latency")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("case")
@@ -903,6 +985,8 @@ def main(argv=None):
         stop_check(out, spec, feeds, verdicts, trace, received)
     if "guard_check" in spec:
         hb_top_guard.guard_check(out, trace, spec, feeds, received, verdicts)
+    if "offer_check" in spec:
+        offer_check(out, trace, spec, verdicts)
     idle = load_report(out, out.first_cycle, out.last_cycle)
     print(f"engines idle {100 * idle:.1f}% of the run")
     engine_total = sum(out.engine_cycles.values()) or 1

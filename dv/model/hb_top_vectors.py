@@ -517,6 +517,7 @@ def run_scenario(scenario):
     import hb_top_guard  # noqa: F401  (registers the deadline guard scenarios)
     import hb_top_csr  # noqa: F401  (registers the counter, error-log and late-flag scenarios)
     import hb_top_soft  # noqa: F401  (registers the soft syndrome input scenarios)
+    import hb_top_offer  # noqa: F401  (registers the announcement train scenarios)
     kind = scenario.get("scenario", "streams")
     if kind not in SCENARIOS:
         raise ScenarioError(f"unknown scenario {kind}")

@@ -621,6 +621,32 @@ class RegisteredDecisions(unittest.TestCase):
         self.assertTrue(found[0].startswith("cycle 37: stop request to engine 0;"))
 
 
+class OfferTrain(unittest.TestCase):
+    """Windows announced every second cycle while all four engines are idle."""
+
+    @staticmethod
+    def train(first_offer):
+        lines = configured({s: 8 if s == 15 else 1 for s in range(16)})
+        lines += [f"{100 + 2 * s} WIN {s} 0 0 0" for s in range(16)]
+        # the four earliest deadlines, one offer every three cycles
+        for s in range(4):
+            at = first_offer + 3 * s
+            lines += [f"{at} DISP_OFFER {s} {s} 0 0", f"{at} DISP {s} {s} 0 0"]
+        return lines
+
+    def test_offers_during_the_train(self):
+        # stream 0 can go from cycle 102
+        out = replay_lines(sorted(self.train(104), key=lambda line: int(line.split()[0])))
+        self.assertEqual(out.violations, [])
+        self.assertEqual(out.idle_excess, 0)
+
+    def test_offers_held_until_the_train_ends_are_caught(self):
+        out = replay_lines(sorted(self.train(132), key=lambda line: int(line.split()[0])))
+        self.assertTrue(any(v.startswith("cycle 102: no dispatch offered") for v in
+                            out.violations), out.violations)
+        self.assertGreater(out.idle_excess, 0)
+
+
 class GuardConstants(unittest.TestCase):
     def write_defs(self, change):
         text = sm.DEFS_PATH.read_text()

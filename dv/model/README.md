@@ -30,6 +30,7 @@ truncation) and a timing model around them that plans the sharing scenarios.
 | `hb_top_random.py` | all sixteen streams with their own periods, jitter, dropped rounds and consumer backpressure |
 | `hb_top_context.py` | the context path: four loads together, saves beside restores, owner checks after the hand-over, disables in a save or a restore, epochs behind a full output bank, class switches, truncations next to a window's end |
 | `hb_top_guard.py` | deadline guard scenarios on the stop-rule machinery, their timeline in the timing model, and the checks of their runs |
+| `hb_top_offer.py` | trains of window announcements two cycles apart beside idle engines, optionally after a phase of windows committed without an engine |
 | `hb_top_csr.py` | counter reads and clears against their increments, errors raised in one cycle, late windows under output backpressure, windows due too soon for an iteration |
 | `hb_vectors.py` | command line for `.evec` and `.tvec` files |
 | `hb_accuracy.py` | logical failures of the engine (or the bit-exact model) and the float decoder on the same noise, on hard or soft input |
@@ -435,6 +436,29 @@ untruncated). Every kind also needs the window committed by its deadline
 with the late flag clear, and `on_time` lists further streams whose windows
 must all be. With `carry` the check also fails when the next window decodes
 the same after a fold and after a cut on an engine.
+
+## Announcement trains
+
+`hb_top_offer.py` (`"scenario": "offer_train"`) sends one round of every
+stream in each sweep, back to back in stream order, with sweeps 40 cycles
+apart. A sweep that completes a window of every stream comes 3,000 cycles
+after the one before, so the engines are idle again when it starts, and with
+the 72-qubit code (two beats a round) its windows are announced two cycles
+apart. A stream may give its own `period_register`. With `fold_windows` set
+to k, every period register is 1 for the first k windows of each stream, so
+they are committed without an engine, and the host writes the period
+registers back 300 cycles after the last of those rounds is sent. Every
+stream is then loose.
+
+Any sharing case may give `offer_check`:
+
+| Field | Meaning |
+|---|---|
+| `trains` | window indices, counted per stream from 0, whose announcements form a train. All four engines must be free at the first announcement, the first dispatch offer must come within `SELECT_LATENCY` cycles of the cycle in which that window can be dispatched (`HEAD_LAG` after its announcement), and every window of the train must be dispatched. |
+| `folded` | window indices that every stream must commit without an engine and never dispatch |
+
+The check also fails when the replay counts any engine cycle idle beside a
+dispatchable window past the decision latency, anywhere in the run.
 
 ## Soft syndrome input
 
