@@ -1056,12 +1056,27 @@ the next cycle and is treated the same way. Its truncation points still
 apply from then on.
 
 An engine is never idle for more than the scheduler's decision latency
-while a window can be dispatched. For that reason the offer does not wait
-for a top-up to reach the selection. While every active stream is in debt
-a top-up comes in every cycle until one of them has credit, and the order
-within the third class may then use debts up to two cycles old. The sharing
-runs measure the engine time spent idle beside a dispatchable window, and
-any such time past that latency is a defect.
+while a window can be dispatched. A stream that has just become a candidate
+or moved up a class may not have reached the selection's pick yet, and its
+window could then be passed over for one that it outranks. The offer waits
+only while a stream that became a candidate or moved up a class in this
+cycle or the one before ranks above the pick, on the keys that the selection
+uses in this cycle: the class, then D in the third class, then the deadline,
+then the lower stream number. An arrival that ranks below the pick does not
+hold the offer. For example, when sixteen windows are announced two cycles
+apart, each due after the one before, the first is offered within a few
+cycles of the cycle it can be dispatched, and the next ones go to the other
+idle engines as they arrive. Note that arrivals two cycles apart, each of
+which outranks the one before, hold the offer for as long as they keep
+coming, so a train of more than a few such windows leaves the engines idle
+past the decision latency.
+
+The offer does not wait for a top-up to change the debts within a class.
+While every active stream is in debt a top-up comes in every cycle until one
+of them has credit, and the order within the third class may then use debts
+up to two cycles old. The sharing runs measure the engine time spent idle
+beside a dispatchable window, and any such time past that latency is a
+defect.
 
 Preemption
 ^^^^^^^^^^

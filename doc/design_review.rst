@@ -14,7 +14,9 @@ Entries 39 to 43 come from a review of the deadline guard. Release 1.0
 asked for a truncation only at the deadline itself, so the deadline run
 still committed 5 of 1,875 nominal windows 73 to 133 cycles late. Entry 45
 comes from the part of the same review on soft syndrome input, and entry 46
-from a trace of the share deviations of the fairness run.
+from a trace of the share deviations of the fairness run. Entry 47 was
+seen at the top level, as engines left idle beside a train of announced
+windows.
 
 A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
@@ -516,3 +518,24 @@ section of the project overview, *Humpback-BP*.
      - scheduler checker assertion ``a_linger_after_truncation`` in every
        top-level test, model self-test ``Deficit`` and
        ``top_guard_linger``
+   * - 47
+     - The dispatch offer waited while any stream had become a candidate or
+       moved up a class in this cycle or the one before. Sixteen windows
+       announced two cycles apart while every engine was idle held back
+       every offer for the whole train, about 32 cycles, so the engines
+       stayed idle past the decision latency of 8 cycles. The same happened
+       after a phase in which every window of the sixteen streams was
+       committed without an engine, and in bursts of windows within their
+       share. A hold capped at a few cycles instead passes over a window
+       that outranks the pick and breaks the earliest-deadline order.
+     - serious
+     - The offer waits only while a stream that became a candidate or moved
+       up a class in this cycle or the one before ranks above the pick, on
+       the keys the selection uses in the present cycle. Arrivals that each
+       outrank the one before still hold the offer for as long as they
+       keep coming.
+     - scheduler checker assertions ``a_work_conserving`` and
+       ``a_dispatch_order`` in every top-level test, model self-test
+       ``OfferTrain``, ``top_offer_train``, ``top_offer_train_folded`` and
+       ``top_offer_in_share``, and ``top_offer_train_descending``, which
+       fails and is listed as a known issue

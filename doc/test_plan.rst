@@ -932,6 +932,35 @@ Tests
        ``top_weights``.
      - M: Latest start, Dispatch
      - runs in ``make test``
+   * - ``top_offer_train``, ``top_offer_train_folded``,
+       ``top_offer_in_share``
+     - Sixteen streams of the 72-qubit code (a hard round is the header and
+       one syndrome beat), one at weight 8 and fifteen at weight 1, with a
+       ``PERIOD`` of 4,000. While every engine is idle, the rounds that
+       complete a window of each stream come back to back, so a window is
+       announced every second cycle for about 32 cycles. In
+       ``top_offer_train`` these are the first windows, after seven rounds
+       of each stream. In ``top_offer_train_folded`` the first windows are
+       due at once (``PERIOD`` of 1) and all sixteen are committed without
+       an engine, ``PERIOD`` is written back, and the train is of the
+       second windows. ``top_offer_in_share`` sends the rounds of all
+       streams back to back every period, so three bursts of windows within
+       their share are announced. The first dispatch offer of every train
+       must come within the decision latency of 8 cycles of the cycle in
+       which its first window can be dispatched, every window of a train
+       must be given an engine, no engine may stay idle beside a
+       dispatchable window past the latency anywhere in the run, and every
+       dispatch must follow the replayed rules (review entry 47).
+     - M: Dispatch
+     - runs in ``make test``
+   * - ``top_offer_train_descending``
+     - The train of ``top_offer_train`` with period registers of 4,000 less
+       the stream number, so every window announced is due before all the
+       windows announced ahead of it. The checks are the same. Each arrival
+       outranks the pick and holds the offer, so no window is offered
+       during the train, and ``a_work_conserving`` stops the run.
+     - M: Dispatch
+     - runs in ``make test``, fails (known issue)
    * - ``top_weights``
      - Eight saturated streams of weight 1. The weight of stream 2 is written
        to 8 just after its third window is ready, while the others run. The
@@ -1484,16 +1513,17 @@ Tests
      - M: Soft syndrome input, Scheduler
      - runs in ``make test``
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
-       ``top_*_stop``, ``top_*_guard``, ``top_fairness_share``,
-       ``top_fairness_whole``, ``top_fairness_order``, ``top_fairness_idle``,
-       ``top_overload_overload``
+       ``top_*_stop``, ``top_*_guard``, ``top_*_offer``,
+       ``top_fairness_share``, ``top_fairness_whole``, ``top_fairness_order``,
+       ``top_fairness_idle``, ``top_overload_overload``
      - The checks after each sharing run described under Scheduler trace.
        ``_whole`` holds each stream's share over the whole run to 3% of its
        weighted share, ``_order`` fails any interval in which a heavier
        weight got fewer iterations than a lighter one, ``_idle`` fails any
        engine time spent idle beside a dispatchable window past the decision
-       latency, ``_stop`` checks the stop of the stop-rule tests and
-       ``_guard`` the point of each deadline guard test.
+       latency, ``_stop`` checks the stop of the stop-rule tests,
+       ``_guard`` the point of each deadline guard test and ``_offer`` the
+       trains of announcements of the offer tests.
      - M: Scheduler
      - runs in ``make test``
 
