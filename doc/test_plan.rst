@@ -937,8 +937,10 @@ Tests
      - Sixteen streams of the 72-qubit code (a hard round is the header and
        one syndrome beat), one at weight 8 and fifteen at weight 1, with a
        ``PERIOD`` of 4,000. While every engine is idle, the rounds that
-       complete a window of each stream come back to back, so a window is
-       announced every second cycle for about 32 cycles. In
+       complete a window of each stream come back to back, so windows are
+       announced two cycles apart until the loads of the first dispatches
+       hold back the input, and the sixteen announcements take about 100
+       cycles. In
        ``top_offer_train`` these are the first windows, after seven rounds
        of each stream. In ``top_offer_train_folded`` the first windows are
        due at once (``PERIOD`` of 1) and all sixteen are committed without
