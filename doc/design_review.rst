@@ -14,8 +14,11 @@ Entries 39 to 43 come from a review of the deadline guard. Release 1.0
 asked for a truncation only at the deadline itself, so the deadline run
 still committed 5 of 1,875 nominal windows 73 to 133 cycles late. Entry 45
 comes from the part of the same review on soft syndrome input, and entry 46
-from a trace of the share deviations of the fairness run. Entries 50 and 51
-are bound checkers that fired on legal input in top-level runs.
+from a trace of the share deviations of the fairness run. Entries 47 to
+51 were seen in top-level runs after release 1.0: engines left idle
+beside a train of announced windows, a halt the scheduler never saw, a
+leg charged one cycle short, and two bound checkers that fired on legal
+input.
 
 A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
@@ -517,6 +520,27 @@ section of the project overview, *Humpback-BP*.
      - scheduler checker assertion ``a_linger_after_truncation`` in every
        top-level test, model self-test ``Deficit`` and
        ``top_guard_linger``
+   * - 47
+     - The dispatch offer waited while any stream had become a candidate or
+       moved up a class in this cycle or the one before. Sixteen windows
+       announced two cycles apart while every engine was idle held back
+       every offer for the whole train, about 32 cycles, so the engines
+       stayed idle past the decision latency of 8 cycles. The same happened
+       after a phase in which every window of the sixteen streams was
+       committed without an engine, and in bursts of windows within their
+       share. A hold capped at a few cycles instead passes over a window
+       that outranks the pick and breaks the earliest-deadline order.
+     - serious
+     - A stream that became a candidate or moved up a class in this cycle or
+       the one before is compared with the pick on the keys the selection
+       uses in the present cycle. The pick is offered while no such stream
+       ranks above it, a lone one that does is offered in its place, and
+       only two or more of them hold the offer until the selection has seen
+       them.
+     - scheduler checker assertions ``a_work_conserving`` and
+       ``a_dispatch_order`` in every top-level test, model self-test
+       ``OfferTrain``, ``top_offer_train``, ``top_offer_train_folded`` and
+       ``top_offer_in_share`` and ``top_offer_train_descending``
    * - 48
      - A stream that loses synchronization is halted by the ingest alone.
        The scheduler never learns of it, so a running window runs to its
