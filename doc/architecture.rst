@@ -1076,18 +1076,21 @@ apply from then on.
 An engine is never idle for more than the scheduler's decision latency
 while a window can be dispatched. A stream that has just become a candidate
 or moved up a class may not have reached the selection's pick yet, and its
-window could then be passed over for one that it outranks. The offer waits
-only while a stream that became a candidate or moved up a class in this
-cycle or the one before ranks above the pick, on the keys that the selection
-uses in this cycle: the class, then D in the third class, then the deadline,
-then the lower stream number. An arrival that ranks below the pick does not
-hold the offer. For example, when sixteen windows are announced two cycles
-apart, each due after the one before, the first is offered within a few
-cycles of the cycle it can be dispatched, and the next ones go to the other
-idle engines as they arrive. Note that arrivals two cycles apart, each of
-which outranks the one before, hold the offer for as long as they keep
-coming, so a train of more than a few such windows leaves the engines idle
-past the decision latency.
+window could then be passed over for one that it outranks. Such a stream,
+if it became a candidate or moved up a class in this cycle or the one
+before, is compared with the pick on the keys that the selection uses in
+this cycle: the class, then D in the third class, then the deadline, then
+the lower stream number. The pick is offered while no such stream ranks
+above it. A lone one that does ranks above every other candidate, so it is
+offered in the pick's place, and two or more of them hold the offer until
+the selection has seen them. For example, when sixteen windows are
+announced two cycles apart, the first is offered within a few cycles of the
+cycle it can be dispatched and the next ones go to the other idle engines
+as they arrive, whether each is due after or before the ones ahead of it.
+Announcements of new heads are at least two cycles apart, since a round
+packet has at least one beat after its header, so the offer is held only
+when streams move up a class within a cycle of an announcement or of each
+other.
 
 The offer does not wait for a top-up to change the debts within a class.
 While every active stream is in debt a top-up comes in every cycle until one
