@@ -493,6 +493,8 @@ Which verdicts a test gets is fixed by the keys of its case file:
      - ``stop_check``
    * - ``_guard``
      - ``guard_check``
+   * - ``_offer``
+     - ``offer_check``
    * - ``_rings``
      - ``ring_max``
    * - ``_overload``
@@ -1040,10 +1042,10 @@ Tests
      - The train of ``top_offer_train`` with period registers of 4,000 less
        the stream number, so every window announced is due before all the
        windows announced ahead of it. The checks are the same. Each arrival
-       outranks the pick and holds the offer, so no window is offered
-       during the train, and ``a_work_conserving`` stops the run.
+       outranks the pick, so it is the lone arrival offered in the pick's
+       place (review entry 47).
      - M: Dispatch
-     - runs in ``make test``, fails (known issue)
+     - runs in ``make test``
    * - ``top_weights``
      - Eight saturated streams of weight 1. The weight of stream 2 is written
        to 8 just after its third window is ready, while the others run. The

@@ -60,6 +60,8 @@ def verdicts_asked(spec):
         asked.append("stop")
     if "guard_check" in spec:
         asked.append("guard")
+    if "offer_check" in spec:
+        asked.append("offer")
     if "fairness" in spec:
         asked.append("idle")
     if "ring_max" in spec:
