@@ -1155,9 +1155,8 @@ where L is the longest leg that any engine is running. The constant 782
 pass and scan of the leg it waits for on another engine (43 + 24), that
 engine's save (356) and its own restore (247), both at their arbitration
 bounds (see Cycle counts), and the final scan and hand-over (88). The leg it
-waits for is the 70 L.
-done, and the balance for group 3, are taken as they were 3 cycles before,
-as for the latest start. A covered window is never
+waits for is the 70 L. The count done in this test, and the balance of
+group 3, are taken as they were 3 cycles before, as for the latest start. A covered window is never
 stopped for a window that is only eligible. Once stopped, its stream has no
 credit left (its D was no more than the leg's last iterations), so it would
 come back only after the other streams have used theirs, and its deadline

@@ -438,9 +438,8 @@ section of the project overview, *Humpback-BP*.
        came back with D = 0 every window and took an engine first in each
        burst, and the heavy streams lost their credit. The isolation
        arithmetic is closed again with the save at its arbitration bound. It
-       closes for saves of up to 182 cycles and misses by 174 cycles at the
-       bound of 356. Soft syndrome input is not built in this design, so its
-       load figures are not closed.
+       closes for saves of up to 156 cycles and misses by 200 cycles at the
+       bound of 356, with legs charged 43 cycles (entry 49).
      - model self-tests ``QuantumAtOnce`` and ``Deficit``,
        ``top_guard_idle_cap`` and ``make perf-overload``. On the
        timing model the overloaded stream adds no miss.
