@@ -64,7 +64,10 @@ Built and tested:
   and stop requests at leg boundaries to engines of over-share streams.
   Among the candidates the stop that lands first is taken, windows that
   would then miss their deadline go last, and a window that its stream's
-  balance covers is stopped only for an urgent window.
+  balance covers is stopped only for an urgent window. A window announced
+  after the selection's pick was made is offered in the pick's place when
+  it alone outranks it, so trains of announcements never leave engines
+  idle.
 - Preemption through a wide context port (one marginal row of all twelve
   lanes, or one decision row, per cycle) into twelve lane-interleaved
   context banks, so a save takes 80 cycles and a restore 83 when alone.
@@ -100,7 +103,8 @@ Built and tested:
   backpressure and the carry.
 - Syndrome ingest with detection events, missing rounds (gaps of 1 to 4),
   loss of synchronization, ring-full and packet checks, window assembly and
-  exact ready times.
+  exact ready times. A stream halted by a loss of synchronization drops its
+  windows without frames, as a disable does.
 - Soft syndrome input. A stream switched to soft input (`INPUT_MODE`, written
   only while the stream is disabled) sends a 4-bit readout confidence code
   for every check after the hard syndrome beats of each round. Ingest keeps
@@ -136,10 +140,10 @@ reasonable time.
 | `make test` | model self-tests, the engine testbench and the top-level testbench on every scenario in `dv/tests/cases`, on plain builds, which compile and run faster (CI runs the same tests through `make coverage`) |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | CI's test step: builds both testbenches with line and user coverage and port toggle cover points into `build/cov_eng_tb` and `build/cov_top_tb`, runs every test of `make test` on them once with its verdict checked, and reports line, branch and port toggle coverage per unit (the engine units' lines and branches from the engine testbench, the shared units' from the top-level testbench) and every covergroup bin (full report in `build/cov/coverage_report.txt`). It fails on a failing test, a unit under 90% of lines or branches, or a cover point of the test plan that is missing or not hit without a listed reason, and prints each unit against the goal of 95% of lines |
-| `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the later of the last `make test` and the last `make coverage` (a survivor listed in `dv/tests/known_issues.txt` as `mutant_<id>` is reported as KNOWN) |
+| `make mutants` | applies each fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the test named with it, once the tests that the unit's rows name have passed in the later of the last `make test` and the last `make coverage`, or proves a row equivalent with the miter harness it names, built on the mutated file. A row that is neither killed nor proved counts as a waiver, and more than two fail the run |
 | `make formal` | SymbiYosys proofs of `hb_fifo`, the commit arbiter, one check node, the prior converter, the schedule check, the table read port of the code tables, the dispatch selection, the ingest's code port, the parser with the code ring and the enable pulses of `hb_csr` against references written from the specifications, then a Verilator run of each harness with its properties as concurrent assertions under random stimulus (needs SymbiYosys with bitwuzla, Yices 2 and yosys-abc) |
 | `make synth` | OpenROAD flow for IHP SG13G2, not run by CI: synthesizes one engine and the shared part apart, times both at 80 MHz at both corners, places `hb_cnu` alone, and prints cells, area and slack per block (needs `FLOW_HOME` and `PDK_ROOT`, work folder `SYN_WORK`) |
-| `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out each block in `PNR_BLOCKS` (`hb_cnu`, the syndrome ingest with its ring SRAM as `hb_ing_ram` with a power grid that joins the macro supply pins, and the scheduler `hb_sched`) from synthesis to GDS, and prints post-route slack at both corners, DRC, antenna, area, utilization and power per block, failing for a block without a routed view or GDS (work folder `PNR_WORK`) |
+| `make pnr` | OpenROAD flow for IHP SG13G2 at 80 MHz, not run by CI: lays out each block in `PNR_BLOCKS` (`hb_cnu`, the syndrome ingest with its ring SRAM as `hb_ing_ram` with a power grid that joins the macro supply pins, and the scheduler `hb_sched`) from synthesis to GDS, and prints post-route setup, hold, recovery and removal slack at both corners, DRC, antenna, area, utilization and power per block, failing for a block without a routed view or GDS, with a negative or missing slack, a router DRC or antenna violation, an unrouted net or an open power grid node (work folder `PNR_WORK`) |
 | `make gls` | the routed netlist of each block in `GLS_BLOCKS` (`hb_cnu`, `hb_ing_ram` and `hb_sched`) in Icarus with the PDK cell and SRAM models, started from X through reset, against its RTL on seeded random inputs, cycle by cycle (needs `make pnr` first; `GLS_NETLIST_<block>` takes another netlist) |
 | `make perf-overload` | the deadline run: one stream at its cap, 15 at nominal load, 2,000 windows |
 | `make perf-overload-quiet` | the deadline run again with the overloaded stream's windows ending in their initial pass, and its nominal misses compared window by window with those of the last `make perf-overload` on the same build |
@@ -784,15 +788,16 @@ again. The verdicts on the tree with the guard are:
 | m45 | ctx | the syndrome port's first client (the ring reads of a commit without an engine) granted only beside a load's request | `top_guard_waiting` | survived `top_one_stream_144` and `top_four_loads`, killed by `top_guard_waiting` (engine-less commit bound) |
 | m46 | sched | truncation offer leads to an unused head state | `top_guard_waiting` | killed, one frame missing |
 | m47 | ctx | marginal rows of a restore taken as decision rows | `top_preempt_resume` | killed by the load-time assertion |
-| m48 | ctx | a save ignores the disable pulse | `top_disable_in_save` | survived, equivalent: the `csr_enable` proof shows that the pulse never comes while the stream reads enabled |
+| m48 | ctx | a save ignores the disable pulse | `top_disable_in_save` | survived, proved equivalent on the mutant by `hb_ctx_save_miter_fv` |
 | m49 | sched | over-share streams in the within-share class | `top_preempt_resume` | survived `top_stop_lands_first`, killed by `top_preempt_resume` (dispatch-order assertion) |
 | m50 | sched | stop pick never finds a candidate | `top_stop_lands_first` | killed, one decision differs from the rules |
 
 m45 and m48 were run again alone. m45 is killed once its row names
 `top_guard_waiting`, whose commit of a never-dispatched window reads the
-ring with no load beside it. m48 cannot be seen: the register file clears a
-stream's enable in the same edge that raises its disable pulse, which the
-`csr_enable` proof of `make formal` shows, so its row rests on that proof.
+ring with no load beside it. m48 cannot be seen, because the register file
+clears a stream's enable in the same edge that raises its disable pulse.
+Its miter harness puts the tree's `hb_ctx_save` and the mutated one behind
+one whole `hb_csr` and proves all 21 outputs equal (173 s).
 
 A sixth draw (`draw.py --add 8 --cap 2 --since d77c558 --files ...`, the
 command is in the test plan's Mutants section) added m51 to m58 over the
@@ -804,25 +809,29 @@ the soft test fixes, after a run of the soft tests alone (38 passed):
 | Row | Unit | Fault | Test | Verdict |
 |---|---|---|---|---|
 | m51 | ctx | code ring slot of a load read one round off | `top_soft_mixed` | killed, three frames of stream 0 missing |
-| m52 | ing | every data beat taken as a confidence beat | `top_soft_packets` | survived, equivalent by the `ing_parse` proof |
+| m52 | ing | every data beat taken as a confidence beat | `top_soft_packets` | survived, proved equivalent on the mutant by `hb_ing_parse_miter_fv` |
 | m53 | eng | code rows refused while the engine is stopped | `eng_soft` | survived the test as it was, killed once the testbench checks the result of the window run between the save and the restore (200 iterations, expected 8) |
-| m54 | ing | confidence word past the check count unmasked | `top_soft_packets` | survived, equivalent by the `ing_parse` proof |
+| m54 | ing | confidence word past the check count unmasked | `top_soft_packets` | survived, proved equivalent on the mutant by `hb_ing_parse_miter_fv` |
 | m55 | eng | last soft prior word of a load not taken | `eng_soft` | killed, marginals differ from the model, also after its row moved to the folded SOFT loop |
 | m56 | ctx | code rows taken from the hold buffer when it is empty | `top_soft_preempt_resume` | killed by the load checker |
 | m57 | ctab | soft prior write enable inverted | `top_soft_registers` | killed, a SOFT_PRIOR read differs from the model |
 | m58 | ctab | class words of an engine load taken from the SRAM | `top_soft_mixed` | killed by the code-table checker |
 
-The run printed 6 of 8 run mutants killed, 2 known survivors (m52 and
-m54) and 0 problems, and each row's test ran in 3 to 44 s. m52 and m54
-change only code words that the code ring never passes on. The `ing_parse`
-proof of `make formal` (the parser with the code ring) shows that the code
-stage takes the parser's word only on a confidence beat, where m54's branch
-is never taken, and that no bank write of an accepted packet carries a word
-below its check count that m52 changed. Both rows now rest on that proof,
-and `run_mutants.py --all --only m52,m54,m55` printed both equivalent and
-m55 killed. The proof leaves out the read side, which keeps the words below
-the stream's check count at the time of the read, so it relies on an
-enabled stream keeping its graph.
+The run printed 6 of 8 run mutants killed and 0 problems, and each row's
+test ran in 3 to 44 s. m52 and m54 change only code words that the code
+ring never passes on. Their miter harness pairs the tree's `hb_ing_parse`
+and the mutated one, each with its own `hb_ing_code` and one tracked bit of
+the code ring's banks, and proves the read responses equal (16 s and 14 s).
+It assumes that a read that passes the owner check finds the check count
+its slot was written with, which the register file, the code tables and
+the ring's clear at an enable keep, but which no proof or checker shows.
+
+A row whose resolution names a miter harness (`sby <name>:` in the table)
+is proved by `make mutants` on the mutant itself: the runner writes the
+mutated file with its module renamed, reads it beside the tree's RTL and
+proves the harness with k-induction. Registers without a reset start at
+zero on both sides. A row that is neither killed nor proved counts toward
+the two waivers, and the runner fails past them.
 
 Mutant copies build with `-fno-dfg` from a base copy that `make mutants`
 builds first, so that a fault rebuilds only its own unit's files (see CI
@@ -885,8 +894,8 @@ Every check that is waived, excluded or allowed to fail is listed here.
 | Verilator lint | inline `UNUSEDPARAM` pragmas around the include of `hb_defs.vh` in 14 engine files, and inline `UNUSEDSIGNAL` pragmas in 19 places | the same includes, and signals that only the bound checkers and the scheduler trace read |
 | `make coverage` | six RTL lines, one branch arm and one port range in `dv/cov/exclusions.txt`, each keyed on the code text of its line | default arms of state machines whose named states fill or cover every value, a hold state that the pipeline never enters, and reserved result bits tied to zero. Each has its reason in the file, and the report fails if a run reaches an excluded line or if an exclusion's text is missing or not unique |
 | `make coverage` | the covergroup bins listed as not hit in the test plan (Coverage, Results) | each with the reason that no test hits it. Any other bin that is not hit fails the run |
-| `make mutants` | m02 and m42 waived as equivalent, m07 proved equivalent by eqy, m48 shown unseen by a proof of `hb_csr` | see Mutants |
-| `make test` | the tests in `dv/tests/known_issues.txt` are reported as KNOWN | the fairness and deadline misses listed under Known issues |
+| `make mutants` | m02 and m42 waived as equivalent, the two allowed. m07 is proved equivalent by eqy, and m48, m52 and m54 by miter proofs on the mutated file | see Mutants |
+| `make test` | the tests in `dv/tests/known_issues.txt` are reported as KNOWN, except a crash or a missing verdict of the sharing check (`<test>_share_check`), which always fails | the fairness, deadline and commit lane misses listed under Known issues |
 | timing | `set_false_path -from rst_n` when `hb_top` is timed | the reset port only reaches the two-flop synchronizer, whose release is timed |
 
 ## Known issues
@@ -1043,9 +1052,10 @@ their reasons in `dv/tests/known_issues.txt`.
   mutant's rebuild further, but the top-level testbench reads engine
   signals and writes the V2C RAM through the hierarchy, and the unit
   checkers bind to internal signals.
-- Mutants m52 and m54 of the sixth draw rest on the `ing_parse` proof,
-  which covers the parser and the code ring's writes but not its reads (see
-  Mutants).
+- The miter proof of mutants m52 and m54 assumes that a code ring read
+  that passes the owner check finds the check count its slot was written
+  with. The register file and the code tables keep this, but no proof or
+  checker shows it (see Mutants).
 - The coverage bin of a code ring tag error is not hit. The three
   `top_soft_disable_*` tests disable a soft stream while its codes are
   read, but a disable neither clears the ring nor changes the epoch, so
