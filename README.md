@@ -168,7 +168,7 @@ coverage` instead.
 | Quantity | Target | Measured |
 |---|---|---|
 | cycles per full-size iteration (`engine_iteration_time`, `top_iteration_time`) | at most 72 | 70 |
-| cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,514 (the window budget less the load) | 15,103 |
+| cycles from start to done of a 200-iteration window with legs of 8 (`eng_budget_cap200`) | at most 15,539 (the window budget less the load) | 15,103 |
 | engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, wide save and restore, truncation and abort) | all | 74 of 74 |
 | top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (58 scenario files, two of them run again with a reset in mid-traffic) | all | 60 of 60 |
 | cycles of a new window's load, a save and a restore, each alone (`top_one_stream_144`, `top_preempt_resume`) | load within 200, save about 50 to 80, restore about 100 | 37, 80, 83 |
@@ -742,7 +742,7 @@ truncations, 666 commits, 2 truncations of saved windows and 7 drops. The
 load abort that the guard asks for (`load_abort_req`) is raised in none of
 the runs with seed 1729 and in one of the eight seeds (seed 6), so it has
 no minimum. A new window is offered an engine only while its loading point
-is at least 469 cycles away, so the point passes during its load only when
+is at least 470 cycles away, so the point passes during its load only when
 its rank and second window together rise by four within a load at the load
 bound (206 cycles), or by two within a load beside a save at the save
 bound. The port is still compared in every cycle.
@@ -953,7 +953,7 @@ their reasons in `dv/tests/known_issues.txt`.
   runs are those that the one-phase bursts cause alone, and the three
   verdicts of the comparison run are listed as known issues.
 - The isolation arithmetic of the deadline guard closes only for a
-  victim's save of up to 182 cycles (Isolation in the microarchitecture).
+  victim's save of up to 156 cycles (Isolation in the microarchitecture).
   At the save's proven bound under contention it does not close, and a
   window that needs the cap of 200 is then truncated up to 3 iterations
   short. A save of 80 cycles alone and the longest measured in the tests
