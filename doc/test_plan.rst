@@ -1402,6 +1402,25 @@ Tests
        carry of a cut on the engine.
      - M: Dispatch and load, Truncation
      - runs in ``make test``
+   * - ``top_guard_lane_gap_burst``, ``top_guard_lane_burst_159``,
+       ``top_guard_lane_burst_330``, ``top_guard_lane_burst_547``
+     - Bursts of commits from the lane with the consumer ready in every
+       cycle (``CONSUMER 100`` with ``CONSUMER_NO_STALL``, under which the
+       run fails if ``m_axis_tready`` is ever low beside a valid beat). All
+       sixteen streams run never-converging windows. In the gap burst,
+       rounds 7 to 10 are dropped in every stream at the rated period, so
+       one packet per stream makes two windows ready at once, and a third
+       window follows a period later. In the other three every stream sends
+       rounds 0 to 7 at the same cycles, with ``PERIOD`` 159, 330 or 547,
+       so sixteen windows are ready within about 160 cycles. Every window
+       must be committed by its deadline with the late flag clear, and at
+       least 8 must be offered to the lane. The check lists each lane
+       commit with its rank, point and cycles from offer to commit, and for
+       each late window the lane commits that went ahead of it after its
+       point.
+     - I: Correction output; M: Deadline guard, Commit
+     - runs in ``make test``, the four ``_guard`` verdicts fail (known
+       issues)
    * - ``top_soft_mixed``
      - Soft and hard streams side by side: a soft and a hard stream on
        class 0, a soft and a hard stream on class 1 with another soft table,

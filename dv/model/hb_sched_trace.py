@@ -93,6 +93,8 @@ class Replay:
     free_dispatches: list = field(default_factory=list)
     # (cycle, engine, the engines as (stream, iterations done in the leg, leg length))
     stop_log: list = field(default_factory=list)
+    # lane offers: (cycle, stream, wseq, saved, deadline, rank, lane point, first cycle due)
+    lane_log: list = field(default_factory=list)
 
     def violate(self, cycle, text):
         self.violation_count += 1
@@ -116,6 +118,7 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
     topup_since = None
     waste_since = None
     trunc_due = {}              # id(window) -> first cycle due
+    lane_due = {}               # id(window) -> first cycle past its lane point
     engine_since = [None] * engines
     engine_kind = [None] * engines
     save_since = {}             # engine -> (cycle, stream)
@@ -214,6 +217,8 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
             window = ref.head(s)
             key = id(window)
             trunc_due.setdefault(key, first)
+            if kind in ("saved", "waiting"):
+                lane_due.setdefault(key, first)
             # A commit without an engine waits while the lane is busy and while
             # a window with an earlier deadline goes first.
             if kind in ("saved", "waiting") and (trunc_offer is not None
@@ -531,6 +536,9 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                     out.violate(cycle, f"commit without an engine for stream {s} window {wseq}; "
                                 f"the lane takes {snap.lane} (truncation points "
                                 f"{ref.points(s)}, deadline {window.deadline})")
+                rank = ref.lagged_rank(s, cycle)
+                out.lane_log.append((cycle, s, wseq, saved, window.deadline, rank,
+                                     ref.points(s, rank)[1], lane_due.get(id(window))))
                 expected = window.state == sm.PREEMPTED
                 if window.state not in (sm.PREEMPTED, sm.WAITING) or saved != int(expected):
                     out.violate(cycle, f"commit without an engine for stream {s} window {wseq} "

@@ -121,6 +121,12 @@ def model_run(spec, feeds):
     return GuardSim(config, windows, periods).run()
 
 
+def watched_streams(cfg):
+    if cfg["kind"] == "lane_burst":
+        return set(range(sm.STREAMS))
+    return {cfg["stream"]} | set(cfg.get("also", []))
+
+
 def model_trace(sim):
     groups = {}
     for line in sim.trace:
@@ -180,6 +186,8 @@ def scenario_guard(spec):
     lines, summary, frames = stops.scenario_stops(spec)
     feeds = ts.build_feeds(spec, tv.Host(), tv.ClassTables())[1]
     extra = ["CHECK_DEADLINES"]
+    if spec.get("consumer_no_stall"):
+        extra += ["CONSUMER 100", "CONSUMER_NO_STALL"]
     for first, second in spec.get("beside", []):
         extra.append(f"EXPECT_BESIDE {first} {second}")
     errors = [tv.err_line(entry) for feed in feeds for entry in feed.errors]
@@ -187,7 +195,7 @@ def scenario_guard(spec):
 
     # the situation as the timing model plays it, with its own checks
     cfg = spec["guard_check"]
-    watched = {cfg["stream"]} | set(cfg.get("also", []))
+    watched = watched_streams(cfg)
     sim = model_run(spec, feeds)
     trace = model_trace(sim)
     out = st.replay(trace)
@@ -197,6 +205,8 @@ def scenario_guard(spec):
     summary += timeline(trace, out, watched)
     if spec.get("place"):
         summary.append(placement(spec, trace, out))
+    if cfg["kind"] == "lane_burst":
+        summary += lane_lines(Run(trace, out))
     problems = points(cfg, trace, out, None, feeds)
     summary += [f"timing model against the test's points: {'met' if not problems else 'missed'}"]
     summary += [f"  {line}" for line in problems]
@@ -398,6 +408,8 @@ def points(cfg, trace, out, received, feeds):
     run = Run(trace, out)
     problems = []
     kind = cfg["kind"]
+    if kind == "lane_burst":
+        return lane_burst(run, cfg, received)
     stream = cfg["stream"]
     wseq = cfg.get("wseq", 0)
     window = run.window(stream, wseq)
@@ -583,6 +595,57 @@ def points(cfg, trace, out, received, feeds):
     return problems
 
 
+def lane_lines(run):
+    """One line per commit from the lane, in offer order, with its place on the lane, and the
+    lane commits that went ahead of each late one after its point."""
+    lines = []
+    offers = run.out.lane_log
+    taken = {(args[0], args[1]): cycle for cycle, args in run.events.get("TRUNC", [])}
+    spans = []
+    for cycle, s, wseq, saved, deadline, rank, point, due in offers:
+        window = run.window(s, wseq)
+        committed = window.committed if window is not None else None
+        spans.append((cycle, s, wseq, deadline, committed))
+        cost = "never committed" if committed is None else f"{committed - cycle} cycles"
+        lines.append(f"lane: stream {s} window {wseq} {'context' if saved else 'fold'}, ready "
+                     f"{window.ready if window else None}, deadline {deadline}, rank {rank}, "
+                     f"point {point}, due {due}, offered {cycle}, taken {taken.get((s, wseq))}, "
+                     f"committed {committed} ({cost} from the offer)")
+    for cycle, s, wseq, deadline, committed in spans:
+        if committed is None or committed <= deadline:
+            continue
+        entry = next(e for e in offers if e[1] == s and e[2] == wseq)
+        due = entry[7] if entry[7] is not None else cycle
+        ahead = [(c, x, w, d, done) for c, x, w, d, done in spans
+                 if due <= c < cycle or (c < due and done is not None and done > due)]
+        text = ", ".join(f"{x}:{w} (deadline {d}, {done - c if done else None} cycles)"
+                         for c, x, w, d, done in ahead)
+        lines.append(f"late by {committed - deadline}: stream {s} window {wseq}, due {due}, "
+                     f"offered {cycle}, lane commits after its point: {len(ahead)}, "
+                     f"its rank {entry[5]}: {text}")
+    return lines
+
+
+def lane_burst(run, cfg, received):
+    """Every window of the run committed by its deadline with the late flag clear, and at
+    least lane_min of them committed from the lane."""
+    problems = []
+    windows = [w for w in run.out.windows if not w.retiring]
+    for window in windows:
+        label = f"stream {window.stream} window {window.wseq}"
+        fields = frame_of(received, window.stream, window.wseq)
+        if fields == "missing":
+            problems.append(f"{label}: no frame received")
+            continue
+        on_time(run, window, fields, problems, label)
+    lane = len(run.out.lane_log)
+    print(f"{len(windows)} windows, {lane} offered to the lane")
+    if lane < cfg.get("lane_min", 1):
+        problems.append(f"{lane} windows offered to the lane, at least "
+                        f"{cfg.get('lane_min', 1)} expected")
+    return problems
+
+
 def carry_distinguished(feed, path_frames, same_frame, wseq):
     """The next window decodes differently after a fold than after a cut on an engine, so the
     frame check can tell which carry it got."""
@@ -594,7 +657,7 @@ def carry_distinguished(feed, path_frames, same_frame, wseq):
 def guard_check(out, trace, spec, feeds, received, verdicts):
     import hb_share_check as sc
     cfg = spec["guard_check"]
-    watched = {cfg["stream"]} | set(cfg.get("also", []))
+    watched = watched_streams(cfg)
     print("timeline of the watched streams:")
     for line in timeline(trace, out, watched):
         print(line)
@@ -606,8 +669,21 @@ def guard_check(out, trace, spec, feeds, received, verdicts):
         elif not carry_distinguished(feed, sc.path_frames, sc.same_frame, 0):
             problems.append(f"stream {cfg['stream']} window 1 decodes the same after a fold and "
                             "after a cut on an engine, so its frame cannot tell the carry")
+    if cfg["kind"] == "lane_burst":
+        for line in lane_lines(Run(trace, out)):
+            print(line)
     for line in problems:
         print(f"  {line}")
-    verdicts.say("guard", not problems, f"{len(problems)} problems" if problems else
-                 f"{cfg['kind']}: stream {cfg['stream']} window {cfg.get('wseq', 0)} committed "
-                 "by its deadline as the guard requires")
+    failed = f"{len(problems)} problems"
+    if cfg["kind"] == "lane_burst":
+        done = "every window committed by its deadline with the late flag clear"
+        windows = [w for w in out.windows if not w.retiring]
+        late = [w.committed - w.deadline for w in windows
+                if w.committed is not None and w.committed > w.deadline]
+        if late:
+            failed += (f", {len(late)} of {len(windows)} windows committed late, by up to "
+                       f"{max(late)} cycles")
+    else:
+        done = (f"{cfg['kind']}: stream {cfg['stream']} window {cfg.get('wseq', 0)} committed "
+                "by its deadline as the guard requires")
+    verdicts.say("guard", not problems, failed if problems else done)

@@ -306,6 +306,8 @@ package hb_top_pkg;
     bit          expect_overlap;
     bit          expect_engines;
     int          ready_percent = -1;
+    // the consumer's long random stalls are left out
+    bit          consumer_no_stall;
     // cycles in which two or more error sources push, at least this many
     int          errors_meet_min = -1;
     // windows that must never be dispatched to an engine
@@ -691,6 +693,11 @@ package hb_top_pkg;
             good = tokens.size() == 2 && parse_dec(tokens[1], values[0]) && values[0] >= 1 &&
                    values[0] <= 100;
             if (good) ready_percent = int'(values[0]);
+          end
+
+          "CONSUMER_NO_STALL": begin
+            good = tokens.size() == 1;
+            consumer_no_stall = 1;
           end
 
           "CHECK_LATE": begin
@@ -2264,14 +2271,17 @@ package hb_top_pkg;
     hb_run_state       state;
     bit                stop;
     int                ready_percent;
+    bit                no_stall;
     logic [63:0]       beats[$];
     logic [ 3:0]       frame_dest;
     hb_frame           received[$];
 
-    function new(virtual hb_axis_if vif, input int unsigned seed, input int ready_percent);
+    function new(virtual hb_axis_if vif, input int unsigned seed, input int ready_percent,
+                 input bit no_stall);
       this.vif = vif;
       random = new(seed);
       this.ready_percent = ready_percent;
+      this.no_stall = no_stall;
     endfunction
 
     function bit in_frame();
@@ -2281,12 +2291,14 @@ package hb_top_pkg;
     task run();
       int stall;
       bit releasing;
+      bit reported;
       stall = 0;
+      reported = 0;
       beats.delete();
       forever begin
         // mostly short gaps, now and then a long stall
         if (stall > 0) stall--;
-        else if (random.chance(2)) stall = random.range(20, 200);
+        else if (!no_stall && random.chance(2)) stall = random.range(20, 200);
         releasing = state.release_frames > 0 && hb_trace_pkg::now() + 1 >= state.release_at;
         vif.tready <= releasing ||
             ((stall == 0) && !state.consumer_hold && random.chance(ready_percent));
@@ -2294,6 +2306,12 @@ package hb_top_pkg;
         if (state.abort || stop) begin
           vif.tready <= 1'b0;
           return;
+        end
+        // a case without stalls checks its deadlines with no output backpressure
+        if (no_stall && vif.tvalid && !vif.tready && !reported) begin
+          state.error($sformatf("m_axis_tready low at cycle %0d under CONSUMER_NO_STALL",
+                                hb_trace_pkg::now()));
+          reported = 1;
         end
         if (vif.tvalid && vif.tready) begin
           if (beats.size() == 0) frame_dest = vif.tdest;

@@ -1177,7 +1177,7 @@ module hb_top_tb;
     host = new(host_if, seed * 3 + 1);
     host.probe = probe_if;
     readout = new(syn_if, seed * 3 + 2);
-    consumer = new(cor_if, seed * 3 + 3, ready_percent);
+    consumer = new(cor_if, seed * 3 + 3, ready_percent, scenario.consumer_no_stall);
 
     // rst_n falls after time zero, so the asynchronous reset sees an edge
     #1;

@@ -290,6 +290,7 @@ deadline, and programs `PERIOD` with the period it keeps.
 | Record | Meaning |
 |---|---|
 | `CONSUMER <percent dec>` | the correction consumer is ready in that share of cycles (the `+ready` plusarg overrides it) |
+| `CONSUMER_NO_STALL` | the consumer leaves out its long random stalls, and the run fails if `m_axis_tready` is low while `m_axis_tvalid` is high |
 | `EXPECT_ENGINES` | fail unless every engine entered RUNNING during the pass |
 
 ## Accuracy run
@@ -406,6 +407,7 @@ two windows). On top of that a case may give:
 | `place` | `stream`, `phase` (`check`, `variable` or `scan`) and `iteration`: the generator sets that stream's period register so that the truncation request of its window 0 falls at the start of the check phase after that iteration, in the middle of its variable phase, or in the final scan after the window's cap |
 | `beside` | pairs of activities for `EXPECT_BESIDE` |
 | `guard_check` | the watched window (`stream`, `wseq`), what must have happened to it (`kind`) and the figures of that kind |
+| `consumer_no_stall` | the consumer takes a beat in every cycle (`CONSUMER 100` and `CONSUMER_NO_STALL`), so no window is held by output backpressure |
 
 The placement aims with the running guard of `hb_sched_model.py` and with
 the cycles from a window's ready time to its start on an idle engine that a
@@ -435,6 +437,13 @@ untruncated). Every kind also needs the window committed by its deadline
 with the late flag clear, and `on_time` lists further streams whose windows
 must all be. With `carry` the check also fails when the next window decodes
 the same after a fold and after a cut on an engine.
+
+`lane_burst` watches no single window. It needs every window of the run
+committed by its deadline with the late flag clear, and at least `lane_min`
+of them offered to the lane. It prints each lane commit with its rank, lane
+point and cycles from offer to commit, and for each late window the lane
+commits that went ahead of it after its point, from the rank and point that
+the replay logs at every lane offer.
 
 ## Soft syndrome input
 
