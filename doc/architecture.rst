@@ -1468,11 +1468,20 @@ only at the new rank. A commit on the lane goes ahead of loads, saves and
 restores on the context banks and ahead of loads and restores on the ring.
 With the points spaced by 66 cycles in deadline order, a window of rank r
 waits for at most one commit already on the lane and the r commits ahead of
-it, so it is committed by its deadline. For example, three windows that
+it, so it is committed by its deadline as long as its point does not lie
+before its ready time. For example, three windows that
 never ran with deadlines 10,000, 10,010 and 10,020 and nothing else on the
 lane have their points at 9,864, 9,808 and 9,752. The third asks by 9,756
 and is committed by 9,822, the second by 9,888 and the first by 9,954 at the
-latest.
+latest. Every point lies after its ready time while 4 ``PERIOD`` >= 136 + 66
+(r + x), which with sixteen streams holds at a ``PERIOD`` of at least 546
+cycles (r + x up to 31), or 282 with one window per stream. Below that,
+windows committed from the lane can be late. The tests also find late
+windows above that limit and at the rated period (Known issues in
+*Humpback-BP*). Commits back to back fill the context lane's frame slots and
+then take up to 84 cycles (``top_guard_lane_burst_547``), and after a gap in
+every stream the second windows of the pairs wait behind other windows
+(``top_guard_lane_gap_burst``).
 
 The spacing assumes that no window joins the lane's windows ahead of one
 whose point has passed. A window that does so can delay a window already
@@ -2174,8 +2183,10 @@ The truncated flag comes from the window's result. A window with either flag
 is a miss. It adds one to ``MISSES``, logs ``DEADLINE`` with its window
 sequence and raises ``IRQ_STATUS.DEADLINE``. The scheduler truncates a
 window early enough for its commit to come by the deadline, so a truncated
-window normally has the truncated flag without the late flag, and only
-output backpressure that holds a frame slot makes a window late.
+window normally has the truncated flag without the late flag. Output
+backpressure that holds a frame slot makes a window late, and so does the
+commit lane when more windows need it than its spacing allows (below a
+``PERIOD`` of 546 cycles, and in the bursts named under Deadline guard).
 
 The context manager hands a window to the context lane before it has read
 the window's decision from the context memory. If one of those reads then

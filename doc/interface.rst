@@ -275,9 +275,15 @@ in window order. The order of frames of different streams is free.
 A window still unfinished when its truncation point passes is truncated and
 committed with the truncated flag. The truncation point lies ahead of the
 deadline by the time the window's commit needs (Scheduler in the
-microarchitecture), so a truncated window is committed by its deadline and
-has the late flag clear, unless output backpressure holds it past the
-deadline. A window that was running ends at its next iteration boundary and
+microarchitecture), so a truncated window is normally committed by its
+deadline with the late flag clear. The late flag marks a commit after the
+deadline. Output backpressure can cause it, and so can the commit lane when
+more windows need it than its spacing allows. This can happen with
+``PERIOD`` below 546 cycles (282 with one window per stream). Bursts of
+commits from the lane can also make windows late above that limit and at
+the rated period, for example when all sixteen streams return from a gap of
+four rounds together (Known issues in *Humpback-BP*). A window that was
+running ends at its next iteration boundary and
 carries its best decision so far. A preempted window carries the decision it
 had kept when it was preempted. A window that never reached an engine
 carries a zero correction, the unconverged flag and 0 iterations, legs and

@@ -89,8 +89,11 @@ Built and tested:
   commit in time turns into a truncation, a window too close to its
   deadline for one iteration is never given an engine, and a load whose
   point passes, or whose stream is disabled, is aborted before its start.
-  The late flag means a commit after the deadline, which only output
-  backpressure can cause, and `MISSES` counts truncated and late windows.
+  The late flag means a commit after the deadline. Output backpressure can
+  cause it, and so can the commit lane with `PERIOD` below 546 cycles (282
+  with one window per stream) and in the bursts of the `top_guard_lane_*`
+  tests, one of them at the rated period (see Known issues). `MISSES`
+  counts truncated and late windows.
 - A stream that becomes backlogged with no credit receives its quantum at
   once, and a top-up also comes while an engine runs an over-share window
   and only over-share windows wait, so that no window keeps its engine leg
