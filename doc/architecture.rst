@@ -1616,8 +1616,8 @@ At its truncation point a window is ended as follows.
 
 A truncated window carries the truncated flag. The late flag is set only
 when the window's commit cycle comes after its deadline, which with the
-guard happens only when a full output buffer holds the commit under
-backpressure. A truncated window has not ended on its own by its deadline,
+guard happens when a full output buffer holds the commit under
+backpressure or when the commit lane falls behind (Deadline guard). A truncated window has not ended on its own by its deadline,
 so it counts as a deadline miss in ``MISSES``, logs ``DEADLINE`` and raises
 the ``DEADLINE`` interrupt cause whether it is late or not, and so does a
 late window. Its rounds 0 to 3 are released at the commit, so the stream's
@@ -1909,8 +1909,9 @@ the ring, folds them into the carry and passes an all-zero decision.
 These commits go ahead of every save, restore and load on the banks and
 on the ring. The scheduler asks for each one at its truncation point, so the
 commit must end in a known time whatever the loads do (see Cycle counts).
-Only output backpressure, which can fill the frame slots of the context
-lane, holds a commit back. One commit runs at a time, and the next request
+A commit is held back only while the frame slots of the context lane are
+full, which output backpressure and commits back to back can both cause
+(``top_guard_lane_burst_547``). One commit runs at a time, and the next request
 is taken at the earliest in the cycle after the previous commit's 36th
 word.
 
@@ -2347,8 +2348,9 @@ its deadline when it is truncated (it has not ended on its own by its
 deadline) or when its frame is committed after its deadline, and none may
 miss, including a window that itself needs the cap. The overloaded stream's
 ring must stay within 12 rounds. Reading a miss as a late commit alone
-would not do, because with the guard only backpressure makes a frame late,
-and a within-share window truncated short of its cap in a burst would pass.
+would not do, because the guard commits most truncated windows by their
+deadlines, and a within-share window truncated short of its cap in a burst
+would pass.
 
 The deadline run lists every nominal miss with the iterations the window
 had done, and repeats with the overloaded stream's windows ending at once.
