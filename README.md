@@ -11,11 +11,13 @@ syndrome rounds that commit 4 rounds and carry the measurement flips of the
 last committed round into the next window.
 
 This tree is release 1.0 with the deadline guard and soft syndrome input
-added. Release 1.0 had every feature of the specification built and tested. The tree does not meet
-every target: the fairness and deadline targets of the long sharing runs
-are missed, and the scheduler's layout misses setup (the ingest and
-`hb_cnu` pass `make pnr` sign-off). The measured
-figures are below and each miss is in Known issues.
+added. Release 1.0 had every feature of the specification built and tested.
+The tree does not meet every target: the fairness and deadline targets of
+the long sharing runs are missed, windows committed from the deadline
+guard's commit lane can be late without backpressure, and the scheduler
+has no signed-off layout of this RTL (the ingest and `hb_cnu` pass `make
+pnr` sign-off). The measured figures are below and each miss is in Known
+issues.
 
 ```
  syndromes        +--------+   +---------------+   +--------+   +--------+       corrections
@@ -161,7 +163,11 @@ CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to
 ## Measured results
 
 The figures in the first table were measured by one `make test` run of
-release 1.0 on the scenarios in `dv/tests/cases`. The deadline guard
+release 1.0 on the scenarios in `dv/tests/cases`. The long sharing runs (`make
+perf-fairness`, `make perf-overload`, `make perf-overload-quiet`) were not
+run again after the dispatch offer, the SYNC_LOST halt and the leg cost of
+43 cycles changed the scheduler's timing, so their rows and the Known
+issues that quote them are of the tree before those repairs. The deadline guard
 changes the sharing, load and restore figures, and those rows have not been
 measured again on this tree, which adds the guard's tests and its checker
 assertions (each truncated frame committed by its deadline, every load,
@@ -182,10 +188,10 @@ coverage` instead.
 | cycles from an engine's done to its window's commit (`top_four_finish`, four engines done in one cycle) | at most 64 | longest 46, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
-| nominal windows truncated or late over 2,000 windows while stream 0 runs at its cap (`make perf-overload`, on this tree) | none | missed: 5 of 1,875 truncated (164 to 199 iterations), none late; stream 0's ring at most 11 rounds |
-| nominal misses that the overloaded stream adds, against the same run with its windows ending at once (`make perf-overload-quiet` beside `make perf-overload`, on this tree) | none | missed: 1 (stream 4 window 88); 4 misses in both runs, and stream 4 window 41 only with stream 0 quiet |
-| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`, on this tree) | within 3% | missed: worst +23.1% at weight 1, -23.5% at weight 2, +25.5% at weight 4, +6.4% at weight 8; every stream within 0.4% over the whole run; a heavier weight never served less |
-| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed at weights 1 and 8: worst -9.0% (-0.15 points) at weight 1, +3.2% (+0.11 points) at weight 2, -2.5% (-0.16 points) at weight 4, +5.7% (+0.75 points) at weight 8 |
+| nominal windows truncated or late over 2,000 windows while stream 0 runs at its cap (`make perf-overload`, on the tree before the offer, halt and leg cost repairs) | none | missed: 5 of 1,875 truncated (164 to 199 iterations), none late; stream 0's ring at most 11 rounds |
+| nominal misses that the overloaded stream adds, against the same run with its windows ending at once (`make perf-overload-quiet` beside `make perf-overload`, on the tree before the offer, halt and leg cost repairs) | none | missed: 1 (stream 4 window 88); 4 misses in both runs, and stream 4 window 41 only with stream 0 quiet |
+| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`, on the tree before the offer, halt and leg cost repairs) | within 3% | missed: worst +23.1% at weight 1, -23.5% at weight 2, +25.5% at weight 4, +6.4% at weight 8; every stream within 0.4% over the whole run; a heavier weight never served less |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed at weights 1, 2 and 4: worst -9.1% (-0.15 points) at weight 1, +12.0% (+0.40 points) at weight 2, -6.8% (-0.45 points) at weight 4, -2.2% (-0.29 points) at weight 8 (`make test` on this tree) |
 | each stream's share over the whole of `top_fairness` | within 3% | 16 of 16, worst +2.8% (stream 0, weight 1) |
 | a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
 | engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (1,598 engine cycles within the latency, 0.13% of engine time) |
@@ -930,7 +936,7 @@ their reasons in `dv/tests/known_issues.txt`.
   fairness run about 17 windows an interval commit after their deadline,
   because engine-less commits wait on a full output bank, which the model
   leaves out. The short run `top_fairness` (three intervals)
-  gives -9.0%, +3.2%, -2.5% and +5.7%, and it is listed with its figures.
+  gives -9.1%, +12.0%, -6.8% and -2.2% on this tree, and it is listed with its figures.
 - The deadline target (no nominal window truncated or late over 2,000
   windows while one stream runs at its cap) is missed. `make perf-overload`
   on this tree truncates 5 of the 1,875 nominal windows and commits none
