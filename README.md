@@ -1017,6 +1017,11 @@ their reasons in `dv/tests/known_issues.txt`.
 - A dispatch to an engine that has just gone idle waits up to 5 cycles for
   windows and top-ups still on their way into the selection.
 
+- The latest start charges ceil(N / 8) legs of 43 cycles. A leg that a
+  solution ends early when more than one solution is asked for (S > 1) is
+  followed by a dropped check phase of 28 cycles and one more leg, which
+  that count does not charge, so such a window can need more than the
+  latest start allows. Found by reading the cost model, no test runs it.
 - The nominal streams of the sharing runs (0.5% error, S of 4, legs of 8)
   average about 12 iterations a window, so they load the engines less than
   the 25 iterations the deadline target assumes.
