@@ -2294,10 +2294,10 @@ Covergroups).
    * - ``cg_cmt_finish.cp_engines.four``
      - Engines enter DONE in one cycle only when their windows are timed
        for it, and four never did.
-   * - ``cg_cmt_lanes.x_lanes_output.five_x_flowing``
+   * - ``cg_cmt_lanes.x_lanes_output.five_x_held``
      - Five lanes read at once only when the context lane commits beside
-       four engine lanes, and the one test that reaches it holds the output
-       in those cycles.
+       four engine lanes. On this tree the run that reaches it has the
+       output flowing in those cycles, and no test holds the consumer then.
    * - ``cg_ctx_code.cp_response.tag_error``
      - A code ring read fails its tag only when the slot is no longer
        stored or the stream's epoch has changed. A disable does neither,
