@@ -440,101 +440,60 @@ the lines, port bits and bins that no test reached, with the reasons.
 `syn/constraint.sdc`. They are `hb_cnu`, the syndrome ingest with its
 1024x64 ring SRAM (`hb_ing_ram`, the wrapper in `syn/hb_ing_ram.v`) and the
 scheduler with its sixteen stream slots (`hb_sched`, from `rtl/hb_top.f`
-without a wrapper). The macro's power grid (`syn/pdn_sram.tcl`) joins its
-VDD!, VDDARRAY! and VSS! bars on Metal4 to Metal5 stripes, which reach the
-core grid through TopMetal1. The flow repairs hold with a margin of 0.2 ns
-after clock tree synthesis and again after global routing, and
-`syn/run_pnr.sh` reports timing and power at both corners after clock tree
-synthesis, after global routing and after routing. `python3
-syn/summarize_pnr.py <work> <blocks>` prints the routed figures and fails for
-a block that has no routed view or no GDS, giving its last view instead. The
-netlists after clock tree synthesis and after global routing are written as
-`4_cts.odb.v` and `5_1_grt.odb.v` beside the flow's results, so `make gls`
-can run before routing ends (`make gls
-GLS_NETLIST_hb_cnu=<work>/hb_cnu/results/ihp-sg13g2/hb_cnu/base/5_1_grt.odb.v`,
+without a wrapper). The scheduler is over the 40,000 cells up to which the
+specification lays a block out whole, but we lay it out whole at all
+sixteen streams, because its port widths are written for sixteen streams.
+The macro's power grid (`syn/pdn_sram.tcl`) joins its VDD!, VDDARRAY! and
+VSS! bars on Metal4 to Metal5 stripes, which reach the core grid through
+TopMetal1. The flow repairs hold with a margin of 0.2 ns after clock tree
+synthesis and after global routing, and the ingest with 0.4 ns after global
+routing, because detailed routing takes about 0.2 ns from the data inputs
+of its ring macro. `syn/run_pnr.sh` reports timing and power at both
+corners after clock tree synthesis, after global routing and after
+routing: setup, hold, reset recovery and reset removal, each at the slow
+corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for the cells,
+-55 C for the SRAM). `python3 syn/summarize_pnr.py <work> <blocks>` prints
+the routed figures and fails for a block with no routed view or GDS, a
+missing or negative slack, a router DRC or antenna violation, an unrouted
+net or an open power grid node. The netlists after clock tree synthesis
+and after global routing are written as `4_cts.odb.v` and `5_1_grt.odb.v`
+beside the flow's results, so `make gls` can run before routing ends
+(`make gls GLS_NETLIST_hb_sched=<work>/hb_sched/results/ihp-sg13g2/hb_sched/base/5_1_grt.odb.v`,
 and likewise for the other blocks).
 
-The second round of layout runs on this tree gave the following.
+The ingest and the scheduler were laid out from synthesis on this tree
+(`NUM_CORES=3 bash syn/run_pnr.sh hb_ing_ram <work>` and `NUM_CORES=6 bash
+syn/run_pnr.sh hb_sched <work>`, side by side and beside the test runs on
+the 8-core machine). `hb_cnu` was not laid out again, because its RTL has
+not changed since its routed layout. `python3 syn/summarize_pnr.py` gives:
 
-* The ingest was taken again from its view after clock tree synthesis (its
-  RTL had not changed), with the hold margin of the repair after global
-  routing raised to 0.4 ns for this block (`syn/config.mk`), because
-  detailed routing had taken about 0.21 ns from one data input of its ring
-  macro in the first round. Global routing, detailed routing (2 hours 35
-  minutes), antenna repair, extraction, routed timing and GDS took 3 hours
-  15 minutes at a load average of about 15 to 35. It passes sign-off at
-  both corners. The wider margin left 5,031 delay cells in the netlist
-  (3,789 in the first round), and setup at the slow corner fell from
-  +0.954 ns to +0.496 ns.
-* `hb_cnu` was taken again from its view after global routing. Its detailed
-  routing left 20,499, 6,179, 5,162 and 51 violations after the first four
-  iterations and none after the seventh, 2 hours 46 minutes after it
-  started. Antenna repair, extraction, routed timing and GDS followed,
-  3 hours 45 minutes after the run was resumed, at a load average of about
-  15 to 35. It passes sign-off at both corners (table below).
-  `make gls-hb_cnu` on its routed `6_final.v` passed against the RTL: 1,522
-  valid outputs, 67 of them with the integrity flag, in 2,000 cycles from
-  seed 1729 (2 minutes 23 seconds).
-* The scheduler with the deadline guard (the soft input does not change it)
-  was laid out twice from synthesis. In the first of these runs, after
-  global routing and its repair, it missed setup at the slow corner by
-  1.428 ns on 665 endpoints, from the leg length input port through the
-  guard's arithmetic into each engine's margin register
-  (`g_engine[*].u_engine.margin_q`), because the port's input delay of
-  3.75 ns left too little of the period. Its detailed routing was stopped
-  40% into its first iteration. The scheduler now holds each engine's leg
-  length itself, loaded as the context manager finishes a load (inputs
-  `ctx_leglen_load` and `ctx_leglen_next`), with decisions cycle for cycle
-  as before. The second run, from that RTL (before the linger rule of a
-  truncated window changed one constant compare in `hb_sched_stream`),
-  missed setup at the slow corner by 0.966 ns on 755 endpoints after global
-  routing and its repair (-1.063 ns after clock tree synthesis), the worst
-  from the `win_stream` input port through the period select and the
-  deadline sum into the stream slots' queue entries. Its detailed routing
-  reached 0 violations, and antenna repair, extraction, routed timing and
-  GDS followed, 3 hours 10 minutes after synthesis began (`NUM_CORES=4`,
-  beside a CI run and the long sharing runs). Routed, it misses setup at
-  the slow corner by 0.346 ns on 37 endpoints, the worst from the
-  scheduler's time counter (`sched_now`) into a stream's start-closed flag
-  (`g_stream[3].u_stream.u_guard.start_closed`), then the counter into a
-  head's urgency register (-0.134 ns) and the `win_stream` port into a
-  queue entry (-0.089 ns), and meets hold at both corners and setup at the
-  fast corner (table below). This is the scheduler's third layout, and
-  its figures stand as its best.
+| Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Recovery slack, slow / fast | Removal slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `hb_cnu` | routed, extracted parasitics, earlier run | 69,693 | 0.863 | none | 21.8% | +0.910 / +5.487 | +0.397 / +0.083 | not reported | not reported | 0 | 0 | 0 | 72.7 / 111.9 |
+| `hb_ing_ram` | routed, extracted parasitics | 31,159 | 0.551 | 1 (0.264) | 29.1% | +0.539 / +4.489 | +0.249 / +0.131 | +4.515 / +6.918 | +1.700 / +0.958 | 0 | 0 | 0 | 32.0 / 49.7 |
+| `hb_sched` | after global routing and its repair, global route parasitics (routing not finished) | 79,995 | 1.102 | none | not reported | -1.161 / +3.233 | +0.525 / +0.200 | +3.433 / +6.294 | +2.463 / +1.325 | not routed | not routed | not routed | not reported |
 
-`python3 syn/summarize_pnr.py <work> <block>` on the three routed blocks gives:
+The ingest passes sign-off at both corners with every check of the
+summary. Its flow steps took 88 minutes from synthesis to GDS, 35 of them in
+detailed routing. `hb_cnu` passed the sign-off of its own run (2 hours 46
+minutes of detailed routing on the shared machine), whose report gave
+reset recovery at the slow corner and removal at the fast one only, so
+its recovery and removal at both corners have not been read, and it has
+not been run through the present summary.
 
-| Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `hb_cnu` | routed, extracted parasitics | 69,693 | 0.863 | none | 21.8% | +0.910 / +5.487 | +0.397 / +0.083 | 0 | 0 | 0 | 72.7 / 111.9 |
-| `hb_ing_ram` | routed, extracted parasitics | 31,458 | 0.558 | 1 (0.264) | 29.4% | +0.496 / +4.494 | +0.033 / +0.026 | 0 | 0 | 0 | 31.7 / 49.2 |
-| `hb_sched` | routed, extracted parasitics | 90,772 | 1.199 | none | 26.6% | -0.346 / +3.316 | +0.393 / +0.091 | 0 | 0 | 0 | 49.4 / 75.4 |
-
-The worst setup path of `hb_cnu` runs from a `cnu_in_v2c` port into the
-first stage of a check node, and its worst hold paths from a check node's
-output register to a `cnu_out_c2v` port. The worst setup path of the
-ingest runs from the `cfg_enable_pulse` port into a stream's window
-counter, and its worst hold paths end at data inputs of the ring macro
-(+0.026 ns at `A_DIN[7]`). `make gls-hb_ing_ram` with
-`GLS_NETLIST_hb_ing_ram` set to this routed `6_final.v` passed against the
-present RTL (the ingest with the soft input, whose input modes the layout
-wrapper ties low): from an X start through reset, every output matched in
-all 30,000 cycles from seed 1729 (3,516 packets, 720 windows, 17,249
-syndrome responses with 889 tag errors, 935 error events), in 4 minutes 25
-seconds.
-
-The rest of this section describes the first round.
-
-The scheduler was laid out from the release RTL, before the deadline guard
-added its rank and stop modules, so every scheduler figure of this section
-is of the release scheduler. The scheduler with the guard has not been laid
-out. The scheduler is over the 40,000 cells up to which the specification lays
-a block out whole. It has 106,109 cells as synthesized, 50,027 of them
-other than the mapper's buffers, and 64,631 after global routing and its
-repair. We lay it out whole at all sixteen streams all the same. It is
-smaller than `hb_cnu` after clock tree synthesis (64,515 cells against
-69,625), and its port widths are written for sixteen streams, so a reduced
-stream count would need a change to the RTL.
+The scheduler of this tree has no routed view yet. Its run reached
+detailed routing 65 minutes after synthesis began, and these
+figures are from the report after global routing and its repair, which
+misses setup at the slow corner by 1.161 ns on 1,193 endpoints (-1.417 ns
+on 1,075 after clock tree synthesis). Every one of the ten worst paths runs
+from the `cfg_period` input port through the period select and the
+deadline sum of a window announcement into a stream slot's queue entry, as
+the `win_stream` port's paths did in the earlier layouts. The scheduler's
+earlier RTL (before the dispatch offer and leg cost repairs) was routed
+and missed setup by 0.346 ns after routing (-0.966 ns after global
+routing), so routing may recover part of the miss, but no routed figure of
+this RTL exists. Registering the window announcement inside the scheduler
+would take these paths off the ports (see Known issues).
 
 Port delays are taken against the clock as it arrives at one flop of the
 block (`-reference_pin` on the clock pin of the first register in sorted
@@ -542,131 +501,32 @@ order, for example `cnu_addr_s1[0]` in `hb_cnu`). Before clock tree
 synthesis that is the ideal clock. After it each corner uses its own
 propagated tree, so the port paths are timed as if the flops on the other
 side of the port sat on the same tree. Every port has its own minimum and
-maximum input or output delay. The floorplan of each block read the
-constraints without error and kept the reference pin on every port delay.
-The ports are not otherwise excluded, and the only timing exception is the
-reset port of `hb_top` (see Waivers), which applies to no layout block.
-
-The table gives the latest view of each block from the `make pnr` runs
-on this tree (`NUM_CORES=3 bash syn/run_pnr.sh <block> <work>`, the three
-blocks side by side on the shared machine). Slack is in ns at the slow
-corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for the cells,
--55 C for the SRAM), with reset recovery and removal included, and power
-uses the flow's default activity. Utilization is the cell area of the table
-over the core less the macro.
-
-| Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Power, slow / fast (mW) |
-|---|---|---|---|---|---|---|---|---|
-| `hb_cnu` | after global routing and its repair, global route parasitics | 69,693 | 0.863 | none | 22% of a 2.03 mm square die | +0.055 / +5.023 | +0.546 / +0.192 | 78.3 / 123.4 |
-| `hb_ing_ram` | after global routing and its repair, global route parasitics | 30,216 | 0.538 | 1 (0.264) | 28% of a 1.51 mm square die | +0.156 / +4.446 | +0.281 / +0.202 | 32.5 / 51.4 |
-| `hb_sched` | after global routing and its repair, global route parasitics | 64,631 | 0.893 | none | 24% of a 1.96 mm square die | -0.266 / +3.328 | +0.536 / +0.202 | 35.3 / 54.9 |
-
-Global routing left no overflow in any block, and with Metal2 and Metal3
-halved it put 38% of the wiring demand of `hb_cnu` on Metal4 and Metal5,
-26% of the ingest's and 30% of the scheduler's. `hb_cnu` and the ingest
-meet setup and hold at both corners in this view. The worst setup path of
-`hb_cnu` ends in the first stage of a check node, and that of the ingest
-runs from the `cfg_class` port into the stream state.
-
-The scheduler misses setup at the slow corner on 7 endpoints, each reached
-from an input port through logic that the port's budget of 3.75 ns leaves
-too little time for. The worst four run from `cfg_weight` through the
-balance-times-weight products of the stop pick into `stop_pick_q` (-0.266
-to -0.221 ns), two from `eng_state` into the first stage of the dispatch
-selection (-0.047 and -0.029 ns) and one from `win_stream` into a queue
-entry (-0.020 ns). The stop pick already missed by 0.020 ns after clock
-tree synthesis. Global route parasitics took the block to -0.719 ns on 343
-endpoints, and the repair after global routing left these 7. The worst path
-of every failing endpoint starts at an input port.
-
-The ingest then finished the flow: detailed routing, antenna repair,
-extraction, routed timing at both corners and GDS (3 hours 25 minutes of
-wall clock from synthesis, 1 hour 57 minutes of it in detailed routing). `python3
-syn/summarize_pnr.py <work> hb_ing_ram` on the routed view gives:
-
-| Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `hb_ing_ram` | routed, extracted parasitics | 30,216 | 0.538 | 1 (0.264) | 28.3% | +0.954 / +4.494 | -0.015 / -0.010 | 0 | 0 | 0 | 31.5 / 49.0 |
-
-`make gls-hb_ing_ram` with `GLS_NETLIST_hb_ing_ram` set to the routed
-`6_final.v` passed: from an X start through reset, the routed netlist
-matched the RTL on every output in all 30,000 cycles from seed 1729 (3,516
-packets, 720 windows, 17,249 syndrome responses with 889 tag errors, 935
-error events). The simulation has no timing, so it does not show the hold
-miss below.
-
-The ingest misses hold after routing on one endpoint, the ring macro's data
-input `A_DIN[44]` from `ing_pkt_prev[108]`, by 15 ps at the slow corner and
-10 ps at the fast one. The macro asks for a long hold time (0.823 ns at the
-fast corner), and the detours of detailed routing took that path below the
-margin that the repair after global routing left. The flow runs no hold
-repair after detailed routing. `hb_cnu` and the scheduler had 20,499 and
-16,493 violations after their first detailed-routing iteration when these
-figures were taken, so neither has a routed view. The machine ran at a load average of
-about 20 to 30 through these runs. On the ingest the router left 8,191 violations after
-its first iteration (40 minutes, 21 CPU minutes on three threads), 1,861,
-1,537 and 25 after the next three and none after the fifth, 1 hour 23
-minutes (63 CPU minutes) after it started. The antenna check then found 2
-nets with violations, and the flow's antenna repair was routing again
-around its diodes when these figures were taken. `hb_cnu` had 2,500
-violations halfway through its first iteration. The ingest reached the detailed router
-1 hour 28 minutes after its run started, `hb_cnu` after 2 hours 40 minutes
-and the scheduler after 2 hours 52 minutes. Pin access alone took 42
-minutes in the global routing step of `hb_cnu`.
-
-Hold repair no longer starts from violations at the ports. The earlier
-constraints took the port delays against a virtual clock with one early and
-one late latency for both corners, and there `hb_cnu` started with 6,098
-endpoints below the margin (worst -0.84 ns, at a `cnu_out_c2v` port) and
-took 12,797 delay cells, and the ingest 3,794 endpoints (worst -0.57 ns, at
-an `ing_err_code` port) took 4,050. With the reference pin, no endpoint of
-any block had negative hold slack before repair, and the cells that the
-repair still adds lift paths of 0 to 0.2 ns up to the margin. In `hb_cnu`
-2,851 of the 3,732 cells after clock tree synthesis lie on nets that lead to
-an output port, against 72 of 3,760 in the ingest and 106 of 2,270 in the
-scheduler (counted in the netlists after clock tree synthesis).
-
-| Block | Endpoints below 0.2 ns after clock tree synthesis | Worst before repair (ns) | Delay cells after clock tree synthesis | Delay cells after global routing | Delay cells with the earlier constraints |
-|---|---|---|---|---|---|
-| `hb_cnu` | 5,872 | 0.000 (`cnu_out_c2v[1487]`) | 3,732 | 68 | 12,797 |
-| `hb_ing_ram` | 3,765 | +0.024 (`ing_err_code[0]`) | 3,760 | 29 | 4,050 |
-| `hb_sched` | 2,288 | +0.032 (`cnt_iter_inc[0]`) | 2,270 | 8 | not laid out |
-
-`hb_cnu` has 6,211 ports. With the ports one track apart, the pin placer
-put them along one edge, and global routing failed with horizontal overflow
-beside that edge after 30 extra iterations. Two tracks apart the ports
-spread over the die's edges.
+maximum input or output delay. The ports are not otherwise excluded, and
+the only timing exception is the reset port of `hb_top` (see Waivers),
+which applies to no layout block. `hb_cnu` has 6,211 ports, which the pin
+placer spreads over the die's edges two tracks apart.
 
 `syn/grt_layers.tcl` halves the global routing capacity of Metal2 and
-Metal3, so that the longer wires move up to Metal4 and Metal5. With the
-platform's derating of 5% on every layer, an earlier ingest run left 18,138
-violations after the detailed router's first iteration, 12,828 of them
-Metal2 shorts and spacing, and about 8,000 after the third. With the halved
-layers it left 8,591, 1,754, 1,606 and none after four iterations.
-
+Metal3, so that the longer wires move up to Metal4 and Metal5, which keeps
+the detailed router's Metal2 shorts and spacing violations few.
 `syn/make_tracks.tcl` lays the routing tracks on the pitches of the
-technology LEF. The platform's track script puts the Metal2 and Metal4
-tracks at 0.42 um and the Metal3 and Metal5 tracks at 0.48 um, so the tracks
-miss the 0.48 um site and the 3.78 um row, and pin access then took 43 to 58
-CPU minutes a block.
+technology LEF, because the platform's track script puts the tracks off
+the 0.48 um site and the 3.78 um row, where pin access took 43 to 58 CPU
+minutes a block.
 
-`make gls` ran on the netlists after clock tree synthesis and hold repair
-of these runs (`make gls-<block> GLS_NETLIST_<block>=<work>/<block>/results/ihp-sg13g2/<block>/base/4_cts.odb.v`),
-because no block had a routed netlist yet. Global routing and its repair
-added 68 cells to `hb_cnu`, 30 to the ingest and 116 to the scheduler, and
-detailed routing adds only antenna diodes and fill, so these netlists differ
-from the final ones by those cells. Each block is simulated with the PDK's
-cell models in Icarus beside its RTL, from an X start through reset, and
-every output is compared in every cycle. All three passed. The `hb_sched`
-row is of the routed scheduler with the deadline guard, against the RTL it
-was laid out from (before the 256-cycle linger of this tree), with its
-compile and run together on the shared machine beside CI.
+`make gls` simulates a block's netlist with the PDK's cell models in Icarus
+beside its RTL, from an X start through reset, and compares every output
+in every cycle.
 
-| Block | Seed and cycles | Activity checked | Time |
-|---|---|---|---|
-| `hb_cnu` | 1729, 2,000 | 1,522 valid outputs, 67 of them with the integrity flag | 4 min 41 s |
-| `hb_ing_ram` | 1729, 30,000 | 3,516 packets, 720 windows, 17,249 syndrome responses (889 tag errors), 935 error events of all seven kinds | 6 min 0 s |
-| `hb_sched` | 1729, 40,000 | 367 dispatches (33 resumes, 42 beside a save), 88 stop, 40 truncate and 20 abort requests, 467 truncations (2 of saved windows), 748 commits, 46 saves, 7 context drops, 9 load aborts | 8 min 27 s |
+| Block | Netlist | Seed and cycles | Activity checked | Result |
+|---|---|---|---|---|
+| `hb_cnu` | routed, earlier run | 1729, 2,000 | 1,522 valid outputs, 67 of them with the integrity flag | passed |
+| `hb_ing_ram` | routed, this tree | 1729, 30,000 | 3,516 packets, 720 windows (719 loads), 17,249 syndrome responses (889 tag errors), 935 error events of all seven kinds, 70 halt pulses | passed |
+| `hb_sched` | after clock tree synthesis, this tree (79,987 cells) | 1729, 40,000 | the counts in the table below, 99 disables (21 during a save) and 49 halts | passed (326 s with compile) |
+
+The ingest's layout wrapper ties the input modes low, so the routed ingest
+is the hard-input one, compared against the present RTL with soft input
+off.
 
 The scheduler's testbench (`hb_sched_gls_tb`) models the engines, the
 context manager and the commit unit around both copies. An engine loads a
@@ -700,61 +560,26 @@ turned into an OR).
 On the scheduler with the deadline guard, the testbench also compares the
 load abort request (`load_abort_req`) and answers it as the context manager
 would, and its windows have longer deadlines, because the guard truncates
-most windows of the earlier traffic (478 of 580). Against the guard's
-synthesized netlist (`1_2_yosys.v` of the flow, 152,394 cells) of an
-earlier tree it failed: the netlist offered stream 4 an engine in cycle 43
-and the RTL only in cycle 45, because the start-closed flags
-(`sched_start_closed`) were computed from queue entries that reset did not
-clear, so the RTL's dispatch decision was X in cycles 42 and 43. The queue
-entries are now reset.
+most windows of the earlier traffic (478 of 580). The run fails unless it reaches these minimums:
 
-On this tree the earlier traffic fell short of the testbench's minimums
-(192 truncations against 200 and no context drop against one, in 30,000
-cycles). Windows that miss their dispatch limit are committed on the lane
-without an engine, and few saves met a disable. The model above replaced
-it, and the run grew to 40,000 cycles with its minimums raised in
-proportion (from 250 dispatches, 10 resumes, 20 stop requests, 200
-truncations and 450 commits in 30,000 cycles). No routed netlist of this
-scheduler exists yet, so we ran the test on a netlist that Yosys
-synthesized from the RTL (`read_slang` of the `hb_sched` files, `synth
--flatten -top hb_sched`, 82,658 cells of the Yosys gate library, which need
-no cell models), with the `make gls` command for Icarus less the PDK
-models. It passed with every output equal in every cycle, in 331 s of
-simulation after about 3 minutes of compilation on the shared machine. The
-layout of this scheduler then reached clock tree synthesis and global
-routing, and its netlists after them (`4_cts.odb.v` with 90,718 cells and
-`5_1_grt.odb.v` with 91,119, run with the PDK cell models as `make gls`
-loads them) passed too, with the same counts, in 414 s and 390 s of
-simulation. Its routed `6_final.v` then passed `make gls-hb_sched` with the
-same counts and every output equal in every cycle, against the RTL it was
-laid out from. Against the RTL of this tree, whose linger after a
-truncated window is 256 cycles instead of 4, it differs from cycle 5,644
-on (`stream_active` of stream 0 first), as it must. In a scratch copy of the Yosys netlist, the AND that decodes a
-context drop for the even-numbered streams was tied low. The run reported
-713 mismatches, the first in cycle 1998 (`sched_ref_clr` of stream 6). The
-earlier traffic, with no drop, could not have shown that fault.
-
-| Seed 1729, 40,000 cycles | Minimum | Reached |
+| Seed 1729, 40,000 cycles | Minimum | Reached on the netlist after clock tree synthesis of this tree |
 |---|---|---|
-| dispatches | 334 | 367 (33 resumes, 42 beside a save) |
-| resumes | 14 | 33 |
-| stop requests | 27 | 88 |
-| truncations | 267 | 467 (2 of saved windows) |
-| commits | 600 | 748 |
-| truncate and abort requests | 1 each | 40 and 20 |
-| saves and context drops | 1 each | 46 and 7 |
-| load aborts | 1 | 9 (6 on a tag fault, the rest after a disable) |
+| dispatches | 334 | 369 (39 resumes, 62 beside a save) |
+| resumes | 14 | 39 |
+| stop requests | 27 | 101 |
+| truncations | 267 | 546 (4 of saved windows) |
+| commits | 600 | 809 |
+| truncate and abort requests | 1 each | 32 and 24 |
+| saves and context drops | 1 each | 58 and 13 |
+| load aborts | 1 | 6 (2 on a tag fault, the rest after a disable) |
 
-The RTL against itself reached every minimum with seeds 2 to 8 as well, the
-lowest counts being 362 dispatches, 25 resumes, 77 stop requests, 380
-truncations, 666 commits, 2 truncations of saved windows and 7 drops. The
-load abort that the guard asks for (`load_abort_req`) is raised in none of
-the runs with seed 1729 and in one of the eight seeds (seed 6), so it has
-no minimum. A new window is offered an engine only while its loading point
-is at least 470 cycles away, so the point passes during its load only when
-its rank and second window together rise by four within a load at the load
-bound (206 cycles), or by two within a load beside a save at the save
-bound. The port is still compared in every cycle.
+The load abort that the guard asks for (`load_abort_req`) is raised in
+none of these runs with seed 1729, so it has no minimum. A new window is
+offered an engine only while its loading point is at least 470 cycles
+away, so the point passes during its load only when its rank and second
+window together rise by four within a load at the load bound (206 cycles),
+or by two within a load beside a save at the save bound. The port is still
+compared in every cycle.
 
 ### Mutants
 
@@ -1030,36 +855,25 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- Of the three blocks, only the ingest and `hb_cnu` pass `make pnr`
-  sign-off (routed, no router DRC or antenna violation, no negative slack
-  at either corner, GDS), the ingest after a second attempt with a hold
-  margin of 0.4 ns. `hb_cnu` passes it too, on its second attempt, resumed from its view after global routing. The
-  scheduler with the deadline guard is routed with no router DRC, antenna
-  or unrouted net and has its GDS, but misses setup at the slow corner by
-  0.346 ns (see the next items). This was its third layout, and its
-  figures in Layout stand as its best. `make gls` passed on the routed
-  netlists of all three blocks, the scheduler's against the RTL it was
-  laid out from, which precedes the 256-cycle linger of this tree.
+- The scheduler of this tree has no routed layout, so it has not passed
+  `make pnr` sign-off. After global routing and its repair it misses setup
+  at the slow corner by 1.161 ns on 1,193 endpoints, the worst from the
+  `cfg_period` port through a window announcement's deadline sum into the
+  queue entries (see Layout). Its routing had not finished when this tree
+  was written up. The scheduler's earlier RTL was routed three times and
+  missed setup in each, by 0.346 ns at best. The window announcement is
+  not registered inside the scheduler, which would take the port paths off
+  the port, and the time counter's paths into the start-closed flags were
+  not reworked. `make gls` passed on this scheduler's netlist after clock
+  tree synthesis, not on a routed one. The ingest and `hb_cnu` pass
+  sign-off, `hb_cnu` from an earlier run whose report read reset recovery
+  only at the slow corner and removal only at the fast one.
 - Hold repair still pads paths that already meet hold, because the flow's
-  margin is 0.2 ns (0.4 ns for the ingest). In the first round it added 3,800 delay cells to `hb_cnu`, 3,789 to the
-  ingest and 2,278 to the scheduler, although no endpoint had negative hold
-  slack before repair. The placed `hb_cnu` of `make synth` (-0.84 ns of
-  setup on its `cnu_in_v2c` paths) was taken with the earlier port
-  constraints and has not been run again.
-- The scheduler with the deadline guard failed its gate-level test on its
-  synthesized netlist of an earlier tree, because its start-closed flags
-  were computed from queue entries that reset did not clear. The entries
-  are now reset. On this tree the test passes on a netlist that Yosys
-  synthesized from the RTL, on the layout netlists after clock tree
-  synthesis and global routing and on the routed one, but the traffic with
-  seed 1729 never makes the guard ask for a load abort (see Layout).
-- The scheduler with the deadline guard misses setup at the slow corner by
-  0.346 ns on 37 endpoints after routing, the worst from its time counter
-  into a stream's start-closed flag, and from the `win_stream` port into
-  the queue entries (see Layout). The release scheduler missed by 0.266 ns
-  on 7 paths after global routing. The window announcement is not
-  registered inside the scheduler, which would take the port paths off
-  the port, and the counter paths were not reworked.
+  margin is 0.2 ns (0.4 ns for the ingest after global routing). The placed
+  `hb_cnu` of `make synth` (-0.84 ns of setup on its `cnu_in_v2c` paths)
+  was taken with the earlier port constraints and has not been run again.
+- The scheduler's gate-level traffic with seed 1729 never makes the guard
+  ask for a load abort (see Layout).
 - Hold fails before clock tree synthesis at SRAM data inputs (0.81 ns in the
   engine and in the shared part), because the macros ask for a long hold
   time. The flow's hold repair has been run only in the layout of the
