@@ -128,9 +128,10 @@ Built and tested:
 - Stream and epoch tags checked on every shared-memory access.
 
 `make pnr` takes `hb_cnu` and the syndrome ingest with its SRAM through
-the whole flow to routed, signed-off layouts at 80 MHz, and the scheduler
-to a routed layout and GDS that misses setup at the slow corner by
-0.346 ns (see Layout and Known issues).
+the whole flow to routed, signed-off layouts at 80 MHz. The scheduler of
+this tree misses setup at the slow corner by 1.161 ns after global
+routing, and its routed layout has not been finished (see Layout and Known
+issues).
 
 ## Running the checks
 
