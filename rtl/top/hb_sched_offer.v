@@ -61,15 +61,15 @@ module hb_sched_offer #(
   // idle. Two or more of them hold the offer until the tournament has seen
   // them. We do not wait for top-ups, since they come in every cycle while
   // every stream is in debt.
-  reg  [        STREAMS-1:0] cand_q;
-  reg  [STREAMS*CLASS_W-1:0] class_q;
-  reg  [        STREAMS-1:0] rise;
-  reg  [        STREAMS-1:0] rise_q;
-  reg  [        STREAMS-1:0] outranks;
-  integer                    s;
+  reg     [        STREAMS-1:0] cand_q;
+  reg     [STREAMS*CLASS_W-1:0] class_q;
+  reg     [        STREAMS-1:0] rise;
+  reg     [        STREAMS-1:0] rise_q;
+  reg     [        STREAMS-1:0] outranks;
+  integer                       s;
 
-  wire [        CLASS_W-1:0] class_now = cand_class[pick_stream*CLASS_W+:CLASS_W];
-  wire [        ORDER_W-1:0] order_now = cand_order[pick_stream*ORDER_W+:ORDER_W];
+  wire    [        CLASS_W-1:0] class_now = cand_class[pick_stream*CLASS_W+:CLASS_W];
+  wire    [        ORDER_W-1:0] order_now = cand_order[pick_stream*ORDER_W+:ORDER_W];
 
   always @(*) begin
     for (s = 0; s < STREAMS; s = s + 1) begin
@@ -97,12 +97,13 @@ module hb_sched_offer #(
 
   // lone arrival above the pick
   reg [STREAM_W-1:0] arrival_stream;
+  integer a;
 
   always @(*) begin
     arrival_stream = {STREAM_W{1'b0}};
-    for (s = 0; s < STREAMS; s = s + 1) begin
-      if (outranks[s]) begin
-        arrival_stream = s[STREAM_W-1:0];
+    for (a = 0; a < STREAMS; a = a + 1) begin
+      if (outranks[a]) begin
+        arrival_stream = a[STREAM_W-1:0];
       end
     end
   end
