@@ -404,21 +404,21 @@ the integrity flag, were reached only by top-level tests in the full run
 below (the test plan lists them).
 
 The figures below come from the coverage step of one `bash .ci/run` on a
-clean clone of this tree, pinned to two cores of the shared 8-core machine
-(see CI time). It merged 113 simulator runs, and 345 tests passed, none
-failed and one failed as listed in `dv/tests/known_issues.txt`
-(`top_fairness_share`). That run stopped its coverage report on the new
-include file of the ingest's owner check, which the report did not yet
-count under a unit. The report, corrected to count it under `hb_ing`, was
-then run on the data of the same run, and gave these figures. Every unit meets the floor of 90% of lines and
-branch arms and the goal of 95% of lines, and every line of the soft input
-was reached.
+clean clone of this tree before its last changes (see CI time). It merged
+126 simulator runs, and 387 tests passed, none failed and five failed as
+listed in `dv/tests/known_issues.txt` (`top_fairness_share` and the four
+`top_guard_lane_*` deadline verdicts). Its cover point check stopped on two
+bins of the five-lane commit, whose hit and missed halves had swapped with
+the scheduler's new timing. The test plan's list of bins not hit was
+corrected, and the report run again on the data of the same run gave these
+figures. Every unit meets the floor of 90% of lines and branch arms and the
+goal of 95% of lines.
 
 | Unit | Lines | Lines (%) | Branch arms | Branch arms (%) | Measured on |
 |---|---|---|---|---|---|
-| `hb_ing` | 307 of 307 | 100.0% | 133 of 134 | 99.3% | top level |
+| `hb_ing` | 304 of 304 | 100.0% | 133 of 134 | 99.3% | top level |
 | `hb_ctab` | 446 of 449 | 99.3% | 173 of 175 | 98.9% | top level |
-| `hb_sched` | 591 of 601 | 98.3% | 227 of 232 | 97.8% | top level |
+| `hb_sched` | 595 of 605 | 98.3% | 229 of 234 | 97.9% | top level |
 | `hb_ctx` | 764 of 774 | 98.7% | 351 of 358 | 98.0% | top level |
 | `hb_cmt` | 322 of 324 | 99.4% | 145 of 146 | 99.3% | top level |
 | `hb_csr` | 311 of 311 | 100.0% | 163 of 164 | 99.4% | top level |
