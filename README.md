@@ -689,25 +689,23 @@ all 23 steps in 151 s on the shared machine.
 
 ### CI time
 
-CI must finish within 100 minutes on a machine with two cores. One `bash
-.ci/run` on a clean clone of this tree, with an empty compiler cache and
-pinned to two cores of the shared 8-core machine (`taskset -c 6,7`, with
-every other process of the machine moved to the other six cores), took 72
-minutes 13 seconds of wall clock. The steps took, in order: lint 38 s, the
-two coverage builds 10 minutes, the 345 tests on them 25 minutes, elab 45 s,
-formal 2 minutes, and `make mutants` 34 minutes (42 of 48 run rows killed,
-m52 and m54 shown unobservable by the parser proof, 0 problems). That run
-was of the tree before its last documentation edits, the coverage report's
-count of the ingest's owner check include under `hb_ing`, and the rule
-replay's dating of rank changes by the head registers. It stopped on the
-coverage report alone (the include file belonged to no unit). The
-corrected report on the same run's data passed every unit and every cover
-point, and the corrected rules replayed the traces of all 27 traced tests
-of that run with the same verdicts and passed the model's 163 self-tests.
+CI must finish within 100 minutes on a machine with two cores. This tree
+has not been timed on two cores. One `bash .ci/run` on a clean clone of it,
+before the last changes, took 35 minutes 46 seconds of wall clock on the
+shared 8-core machine beside a layout run of the scheduler on six threads.
+It ran 387 tests, 23 formal runs in 63 s and 48 mutant rows (42 killed,
+m07 by eqy and m48, m52 and m54 by miter proofs on the mutant, m02 and m42
+waived, 0 problems). It failed on the elaboration check (one loop variable
+driven from two blocks, since given its own) and on the cover point check
+(see Coverage), and a second run on the tree with both mended was made
+before landing.
 
-An earlier run, of the tree as it stood before this work, pinned the
-same way but beside processes that were not kept off its two cores, took
-103 minutes 17 seconds, so the figure depends on the two cores being free.
+The tree before this one took 72 minutes 13 seconds pinned to two free
+cores of the same machine (`taskset -c 6,7`, every other process moved to
+the other six), with 345 tests and no miter proofs, and 103 minutes when
+other processes shared those two cores. This tree adds 42 tests and the
+three miter proofs (about 3.5 minutes), so its two-core time is expected
+above 72 minutes, but it has not been measured.
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
@@ -889,10 +887,11 @@ their reasons in `dv/tests/known_issues.txt`.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
-- `bash .ci/run` took 72 minutes pinned to two free cores, within the 100
+- `bash .ci/run` has not been timed on two cores on this tree. The tree
+  before it took 72 minutes pinned to two free cores, within the 100
   minutes allowed, but 103 minutes when other processes shared those two
-  cores, and it was timed on the tree before its last small changes (see
-  CI time). Verilator's hierarchical blocks would confine a
+  cores, and this tree adds 42 tests and three miter proofs (see CI time).
+  Verilator's hierarchical blocks would confine a
   mutant's rebuild further, but the top-level testbench reads engine
   signals and writes the V2C RAM through the hierarchy, and the unit
   checkers bind to internal signals.
