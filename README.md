@@ -697,8 +697,10 @@ It ran 387 tests, 23 formal runs in 63 s and 48 mutant rows (42 killed,
 m07 by eqy and m48, m52 and m54 by miter proofs on the mutant, m02 and m42
 waived, 0 problems). It failed on the elaboration check (one loop variable
 driven from two blocks, since given its own) and on the cover point check
-(see Coverage), and a second run on the tree with both mended was made
-before landing.
+(see Coverage). A second run on a clean clone of the tree with both
+mended, before its last README edits, passed in 41 minutes 29 seconds on
+the same machine beside the layout (387 tests passed, 5 known, every unit
+and cover point as listed, formal 23 of 23, mutants as above).
 
 The tree before this one took 72 minutes 13 seconds pinned to two free
 cores of the same machine (`taskset -c 6,7`, every other process moved to
