@@ -880,6 +880,14 @@ with it, so that both windows made ready by one packet with a gap get exact
 deadlines. A window is late when it is committed in a cycle after
 its deadline.
 
+The scheduler keeps each stream's present time plus four periods in a
+register, so an announcement only selects its stream's sum and subtracts the
+lag before the deadline enters the queue. This keeps the period sum off the
+path from the announcement ports into the queue entries, which missed setup
+at the slow corner when the sum was formed after the stream select. The
+deadline so uses the period as it read in the cycle before the announcement,
+and a window ready after a ``PERIOD`` write always takes the new period.
+
 Ingest forms an announcement from the stream's enable in the cycle before
 the announcement shows. A disable that takes effect in that cycle therefore
 meets an announcement of its stream in the first cycle in which the stream

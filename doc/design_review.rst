@@ -18,7 +18,7 @@ from a trace of the share deviations of the fairness run. Entries 47 to
 51 were seen in top-level runs after release 1.0: engines left idle
 beside a train of announced windows, a halt the scheduler never saw, a
 leg charged one cycle short, and two bound checkers that fired on legal
-input.
+input. Entry 52 comes from the scheduler's layout.
 
 A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
@@ -605,3 +605,17 @@ section of the project overview, *Humpback-BP*.
      - ``top_disable_beside_load``, and a copy of the design that lets a
        window start after its stream was disabled in its load on engine 1,
        caught by the rewritten ``a_start_live``
+   * - 52
+     - A window announcement selected its stream's period and formed the
+       deadline sum (time, minus the lag, plus four periods) in the cycle it
+       was written into the queue entries. Behind the ports' input delay of
+       3.75 ns that path missed setup at the slow corner by 1.161 ns on
+       1,193 endpoints after global routing of the scheduler.
+     - serious
+     - The scheduler registers every stream's time plus four periods each
+       cycle, and an announcement only selects its stream's sum and
+       subtracts the lag. No window joins its queue later, and the deadline
+       takes the period of the cycle before the announcement (Scheduler in
+       the microarchitecture).
+     - ``a_push_deadline`` in every top-level test, mutant m37, and the
+       scheduler's layout with ``make pnr``

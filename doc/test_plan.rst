@@ -329,8 +329,9 @@ iteration instead.
        its result, broadcast, read latency
    * - ``hb_sched_chk``
      - ``hb_sched``
-     - no stream on two engines, dispatch handshake, window queue and
-       retirement, the engine-less rank against the deadline order, every
+     - no stream on two engines, dispatch handshake, the deadline of every
+       announcement from its ready time and the period of the cycle before
+       (``a_push_deadline``), window queue and retirement, the engine-less rank against the deadline order, every
        truncation, engine-less commit and load abort at or after its point,
        engine-less commits in deadline order, no dispatch, resume or stop
        past its cut-off, the start limit of every preempted head from its

@@ -7,6 +7,9 @@ module hb_sched_chk (
     input logic [ 15:0] cfg_disable_pulse,
     input logic         win_valid,
     input logic [  3:0] win_stream,
+    input logic [  2:0] win_lag,
+    input logic [383:0] cfg_period,
+    input logic [ 31:0] push_deadline,
     input logic         disp_valid,
     input logic         disp_ready,
     input logic [  3:0] disp_stream,
@@ -256,6 +259,18 @@ module hb_sched_chk (
       trunc_preempted
   ))
   else $error("%m: saved flag does not match the head state");
+
+  // A window's deadline is its ready time plus four periods, the period as it
+  // read in the cycle before the announcement.
+  logic [383:0] period_q;
+
+  always_ff @(posedge clk) period_q <= cfg_period;
+
+  a_push_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_valid |-> push_deadline == sched_now - 32'(win_lag) +
+      {6'd0, period_q[24*win_stream+:24], 2'b00})
+  else $error("%m: announced deadline is not the ready time plus four periods");
 
   // window queue and retirement
   a_queue_room :

@@ -214,11 +214,35 @@ module hb_sched (
     end
   end
 
-  // The ready time is win_lag cycles before the window is announced.
-  wire [HB_PERIOD_W-1:0] push_period = cfg_period[win_stream*HB_PERIOD_W+:HB_PERIOD_W];
-  wire [HB_TIME_W-1:0] push_deadline = sched_now -
-      {{(HB_TIME_W - HB_WIN_LAG_W) {1'b0}}, win_lag} +
-      {{(HB_TIME_W - HB_PERIOD_W - 2) {1'b0}}, push_period, 2'b00};
+  // The ready time is win_lag cycles before the window is announced. Each
+  // stream's deadline base, the time plus four of its periods, is registered
+  // for the next cycle, so an announcement only selects its stream's base and
+  // subtracts the lag, and the period sum stays off the path from the
+  // announcement ports into the queue entries. An announcement in cycle t so
+  // takes the period of cycle t - 1.
+  reg [HB_NUM_STREAMS*HB_TIME_W-1:0] push_base;
+  reg [HB_NUM_STREAMS*HB_TIME_W-1:0] push_base_next;
+  integer based;
+
+  always @(*) begin
+    for (based = 0; based < HB_NUM_STREAMS; based = based + 1) begin
+      push_base_next[based*HB_TIME_W+:HB_TIME_W] = sched_now_next + {
+          {(HB_TIME_W - HB_PERIOD_W - 2) {1'b0}},
+          cfg_period[based*HB_PERIOD_W+:HB_PERIOD_W],
+          2'b00};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_base <= {(HB_NUM_STREAMS * HB_TIME_W) {1'b0}};
+    end else begin
+      push_base <= push_base_next;
+    end
+  end
+
+  wire [HB_TIME_W-1:0] push_deadline = push_base[win_stream*HB_TIME_W+:HB_TIME_W] -
+      {{(HB_TIME_W - HB_WIN_LAG_W) {1'b0}}, win_lag};
 
   always @(*) begin
     sched_trunc_request = {HB_NUM_STREAMS{1'b0}};
