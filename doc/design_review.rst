@@ -618,4 +618,6 @@ section of the project overview, *Humpback-BP*.
        takes the period of the cycle before the announcement (Scheduler in
        the microarchitecture).
      - ``a_push_deadline`` in every top-level test, mutant m37, and the
-       scheduler's layout with ``make pnr``
+       scheduler's layout with ``make pnr``, whose routed view has no
+       failing endpoint that fails only through the announcement ports
+       (the block still misses setup on other paths)

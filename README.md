@@ -14,10 +14,10 @@ This tree is release 1.0 with the deadline guard and soft syndrome input
 added. Release 1.0 had every feature of the specification built and tested.
 The tree does not meet every target: the fairness and deadline targets of
 the long sharing runs are missed, windows committed from the deadline
-guard's commit lane can be late without backpressure, and the scheduler
-has no signed-off layout of this RTL (the ingest and `hb_cnu` pass `make
-pnr` sign-off). The measured figures are below and each miss is in Known
-issues.
+guard's commit lane can be late without backpressure, and the routed
+scheduler misses setup by 1.083 ns at the slow corner, so it fails `make
+pnr` sign-off (the ingest and `hb_cnu` pass it). The measured figures are
+below and each miss is in Known issues.
 
 ```
  syndromes        +--------+   +---------------+   +--------+   +--------+       corrections
@@ -129,9 +129,8 @@ Built and tested:
 
 `make pnr` takes `hb_cnu` and the syndrome ingest with its SRAM through
 the whole flow to routed, signed-off layouts at 80 MHz. The scheduler of
-this tree misses setup at the slow corner by 1.161 ns after global
-routing, and its routed layout has not been finished (see Layout and Known
-issues).
+this tree is routed with no DRC or antenna violation but misses setup at
+the slow corner by 1.083 ns (see Layout and Known issues).
 
 ## Running the checks
 
@@ -404,21 +403,17 @@ the integrity flag, were reached only by top-level tests in the full run
 below (the test plan lists them).
 
 The figures below come from the coverage step of one `bash .ci/run` on a
-clean clone of this tree before its last changes (see CI time). It merged
+clean clone of this tree before its README edits (see CI time). It merged
 126 simulator runs, and 387 tests passed, none failed and five failed as
 listed in `dv/tests/known_issues.txt` (`top_fairness_share` and the four
-`top_guard_lane_*` deadline verdicts). Its cover point check stopped on two
-bins of the five-lane commit, whose hit and missed halves had swapped with
-the scheduler's new timing. The test plan's list of bins not hit was
-corrected, and the report run again on the data of the same run gave these
-figures. Every unit meets the floor of 90% of lines and branch arms and the
-goal of 95% of lines.
+`top_guard_lane_*` deadline verdicts). Every unit meets the floor of 90% of
+lines and branch arms and the goal of 95% of lines.
 
 | Unit | Lines | Lines (%) | Branch arms | Branch arms (%) | Measured on |
 |---|---|---|---|---|---|
 | `hb_ing` | 304 of 304 | 100.0% | 133 of 134 | 99.3% | top level |
 | `hb_ctab` | 446 of 449 | 99.3% | 173 of 175 | 98.9% | top level |
-| `hb_sched` | 595 of 605 | 98.3% | 229 of 234 | 97.9% | top level |
+| `hb_sched` | 606 of 616 | 98.4% | 231 of 236 | 97.9% | top level |
 | `hb_ctx` | 764 of 774 | 98.7% | 351 of 358 | 98.0% | top level |
 | `hb_cmt` | 322 of 324 | 99.4% | 145 of 146 | 99.3% | top level |
 | `hb_csr` | 311 of 311 | 100.0% | 163 of 164 | 99.4% | top level |
@@ -463,16 +458,17 @@ beside the flow's results, so `make gls` can run before routing ends
 and likewise for the other blocks).
 
 The ingest and the scheduler were laid out from synthesis on this tree
-(`NUM_CORES=3 bash syn/run_pnr.sh hb_ing_ram <work>` and `NUM_CORES=6 bash
-syn/run_pnr.sh hb_sched <work>`, side by side and beside the test runs on
-the 8-core machine). `hb_cnu` was not laid out again, because its RTL has
-not changed since its routed layout. `python3 syn/summarize_pnr.py` gives:
+(`NUM_CORES=3 bash syn/run_pnr.sh hb_ing_ram <work>` on the tree before
+the scheduler's deadline base register, which changes no ingest file, and
+`NUM_CORES=5 bash syn/run_pnr.sh hb_sched <work>` beside a CI run on the
+8-core machine). `hb_cnu` was not laid out again, because its RTL has not
+changed since its routed layout. `python3 syn/summarize_pnr.py` gives:
 
 | Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Recovery slack, slow / fast | Removal slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `hb_cnu` | routed, extracted parasitics, earlier run | 69,693 | 0.863 | none | 21.8% | +0.910 / +5.487 | +0.397 / +0.083 | not reported | not reported | 0 | 0 | 0 | 72.7 / 111.9 |
 | `hb_ing_ram` | routed, extracted parasitics | 31,159 | 0.551 | 1 (0.264) | 29.1% | +0.539 / +4.489 | +0.249 / +0.131 | +4.515 / +6.918 | +1.700 / +0.958 | 0 | 0 | 0 | 32.0 / 49.7 |
-| `hb_sched` | after global routing and its repair, global route parasitics (routing not finished) | 79,995 | 1.102 | none | not reported | -1.161 / +3.233 | +0.525 / +0.200 | +3.433 / +6.294 | +2.463 / +1.325 | not routed | not routed | not routed | not reported |
+| `hb_sched` | routed, extracted parasitics | 99,044 | 1.313 | none | 26.9% | -1.083 / +3.476 | +0.446 / +0.154 | +4.682 / +6.927 | +1.789 / +0.983 | 0 | 0 | 0 | 48.0 / 73.3 |
 
 The ingest passes sign-off at both corners with every check of the
 summary. Its flow steps took 88 minutes from synthesis to GDS, 35 of them in
@@ -482,19 +478,27 @@ reset recovery at the slow corner and removal at the fast one only, so
 its recovery and removal at both corners have not been read, and it has
 not been run through the present summary.
 
-The scheduler of this tree has no routed view yet. Its run reached
-detailed routing 65 minutes after synthesis began, and these
-figures are from the report after global routing and its repair, which
-misses setup at the slow corner by 1.161 ns on 1,193 endpoints (-1.417 ns
-on 1,075 after clock tree synthesis). Every one of the ten worst paths runs
-from the `cfg_period` input port through the period select and the
-deadline sum of a window announcement into a stream slot's queue entry, as
-the `win_stream` port's paths did in the earlier layouts. The scheduler's
-earlier RTL (before the dispatch offer and leg cost repairs) was routed
-and missed setup by 0.346 ns after routing (-0.966 ns after global
-routing), so routing may recover part of the miss, but no routed figure of
-this RTL exists. Registering the window announcement inside the scheduler
-would take these paths off the ports (see Known issues).
+The scheduler is routed and its GDS written, with no router DRC or
+antenna violation, no unrouted net and no open power grid node, and it
+meets hold, recovery and removal at both corners. It misses setup at the
+slow corner by 1.083 ns on 380 endpoints, so the summary fails it. Its flow
+steps took 177 minutes from synthesis to GDS, 87 of them in detailed
+routing and its two rounds of antenna repair. After clock tree synthesis
+it missed by 1.758 ns and after global routing by 1.198 ns (725
+endpoints). We timed the routed view with its extracted parasitics once
+more in OpenROAD (a run outside `make pnr`), leaving out the paths of one
+group of input ports after another. The registered deadline base (see the
+scheduler in the microarchitecture) has taken the announcement's paths out
+of the failing set: with the enable, halt and engine state ports left out,
+leaving out the announcement ports as well changes neither the worst
+slack nor the 296 failing endpoints. The failing paths start at the
+enable and halt ports (worst -1.083 ns) and, with no port delay at all,
+at the stream slots' deficit registers (-0.756 ns on 296 endpoints). Both
+run through the dispatch offer's comparison of new candidates with the
+pick on the present keys, then through the dispatch decode into the
+stream slots' head registers (`done_q`, `engine`) and into the offer
+register. That comparison came in with this tree's dispatch offer repair.
+The scheduler's RTL before it was routed at -0.346 ns.
 
 Port delays are taken against the clock as it arrives at one flop of the
 block (`-reference_pin` on the clock pin of the first register in sorted
@@ -523,7 +527,7 @@ in every cycle.
 |---|---|---|---|---|
 | `hb_cnu` | routed, earlier run | 1729, 2,000 | 1,522 valid outputs, 67 of them with the integrity flag | passed |
 | `hb_ing_ram` | routed, this tree | 1729, 30,000 | 3,516 packets, 720 windows (719 loads), 17,249 syndrome responses (889 tag errors), 935 error events of all seven kinds, 70 halt pulses | passed |
-| `hb_sched` | after clock tree synthesis, this tree (79,987 cells) | 1729, 40,000 | the counts in the table below, 99 disables (21 during a save) and 49 halts | passed (326 s with compile) |
+| `hb_sched` | routed, this tree | 1729, 40,000 | the counts in the table below, 99 disables (21 during a save) and 49 halts | passed (232 s with compile) |
 
 The ingest's layout wrapper ties the input modes low, so the routed ingest
 is the hard-input one, compared against the present RTL with soft input
@@ -563,7 +567,7 @@ load abort request (`load_abort_req`) and answers it as the context manager
 would, and its windows have longer deadlines, because the guard truncates
 most windows of the earlier traffic (478 of 580). The run fails unless it reaches these minimums:
 
-| Seed 1729, 40,000 cycles | Minimum | Reached on the netlist after clock tree synthesis of this tree |
+| Seed 1729, 40,000 cycles | Minimum | Reached on the routed netlist of this tree |
 |---|---|---|
 | dispatches | 334 | 369 (39 resumes, 62 beside a save) |
 | resumes | 14 | 39 |
@@ -689,25 +693,16 @@ all 23 steps in 151 s on the shared machine.
 
 ### CI time
 
-CI must finish within 100 minutes on a machine with two cores. This tree
-has not been timed on two cores. One `bash .ci/run` on a clean clone of it,
-before the last changes, took 35 minutes 46 seconds of wall clock on the
-shared 8-core machine beside a layout run of the scheduler on six threads.
-It ran 387 tests, 23 formal runs in 63 s and 48 mutant rows (42 killed,
-m07 by eqy and m48, m52 and m54 by miter proofs on the mutant, m02 and m42
-waived, 0 problems). It failed on the elaboration check (one loop variable
-driven from two blocks, since given its own) and on the cover point check
-(see Coverage). A second run on a clean clone of the tree with both
-mended, before its last README edits, passed in 41 minutes 29 seconds on
-the same machine beside the layout (387 tests passed, 5 known, every unit
-and cover point as listed, formal 23 of 23, mutants as above).
-
-The tree before this one took 72 minutes 13 seconds pinned to two free
-cores of the same machine (`taskset -c 6,7`, every other process moved to
-the other six), with 345 tests and no miter proofs, and 103 minutes when
-other processes shared those two cores. This tree adds 42 tests and the
-three miter proofs (about 3.5 minutes), so its two-core time is expected
-above 72 minutes, but it has not been measured.
+CI must finish within 100 minutes on a machine with two cores. One `bash
+.ci/run` on a clean clone of this tree, before its README edits, passed in
+95 minutes 51 seconds pinned to two cores of the 8-core machine (`taskset
+-c 6,7`), with an empty home and so an empty compiler cache, while the
+scheduler's layout ran on the other six cores. Lint took 1 minute, the two
+coverage builds 13, the 387 tests 32 (387 passed, 5 known), elaboration and
+formal 3.5 (23 of 23 in 141 s), and the mutants 47 (42 killed, m07 by eqy
+and m48, m52 and m54 by miter proofs on the mutant, m02 and m42 waived, 0
+problems). That is within the limit by 4 minutes only, so a test or mutant
+row added to this tree can take CI past it on two cores.
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
@@ -856,19 +851,27 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- The scheduler of this tree has no routed layout, so it has not passed
-  `make pnr` sign-off. After global routing and its repair it misses setup
-  at the slow corner by 1.161 ns on 1,193 endpoints, the worst from the
-  `cfg_period` port through a window announcement's deadline sum into the
-  queue entries (see Layout). Its routing had not finished when this tree
-  was written up. The scheduler's earlier RTL was routed three times and
-  missed setup in each, by 0.346 ns at best. The window announcement is
-  not registered inside the scheduler, which would take the port paths off
-  the port, and the time counter's paths into the start-closed flags were
-  not reworked. `make gls` passed on this scheduler's netlist after clock
-  tree synthesis, not on a routed one. The ingest and `hb_cnu` pass
-  sign-off, `hb_cnu` from an earlier run whose report read reset recovery
-  only at the slow corner and removal only at the fast one.
+- The routed scheduler misses setup at the slow corner by 1.083 ns on 380
+  endpoints, so it fails `make pnr` sign-off (see Layout). This is its
+  second layout of this tree's RTL after the repairs: the first, before the
+  deadline base register, missed by 1.161 ns after global routing, where
+  the announcement's paths led, and was not routed to the end. The
+  scheduler's earlier RTL was routed three times and missed setup in each,
+  by 0.346 ns at best.
+  The failing paths run from the deficit registers and the enable and halt
+  ports through the dispatch offer's present-key comparison and the
+  dispatch decode (-0.756 ns with no port delay). Mending them needs the
+  offer logic split over a further register stage, which adds a cycle to
+  the decision latency and needs the scheduler's tests and layout again.
+  The time counter's paths into the guard's start-closed and urgency flags
+  were not reworked either (-0.808 ns after clock tree synthesis in a
+  separate OpenROAD run with placement parasitics). After global routing the worst paths (-1.198 ns) ran from the
+  engine state port through 50 single-fanout buffers in a row that
+  the flow's setup repair had placed (named `rebuffer`), and 29 of the
+  routed view's failing endpoints fail only through that port. The
+  ingest and `hb_cnu` pass sign-off, `hb_cnu` from an earlier run whose
+  report read reset recovery only at the slow corner and removal only at
+  the fast one.
 - Hold repair still pads paths that already meet hold, because the flow's
   margin is 0.2 ns (0.4 ns for the ingest after global routing). The placed
   `hb_cnu` of `make synth` (-0.84 ns of setup on its `cnu_in_v2c` paths)
@@ -889,11 +892,10 @@ their reasons in `dv/tests/known_issues.txt`.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
-- `bash .ci/run` has not been timed on two cores on this tree. The tree
-  before it took 72 minutes pinned to two free cores, within the 100
-  minutes allowed, but 103 minutes when other processes shared those two
-  cores, and this tree adds 42 tests and three miter proofs (see CI time).
-  Verilator's hierarchical blocks would confine a
+- `bash .ci/run` took 95 minutes 51 seconds on two cores with an empty
+  compiler cache, 4 minutes inside the 100 allowed (see CI time), so the
+  next test or mutant row may push it over. Verilator's hierarchical
+  blocks would confine a
   mutant's rebuild further, but the top-level testbench reads engine
   signals and writes the V2C RAM through the hierarchy, and the unit
   checkers bind to internal signals.
