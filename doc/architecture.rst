@@ -883,10 +883,9 @@ its deadline.
 The scheduler keeps each stream's present time plus four periods in a
 register, so an announcement only selects its stream's sum and subtracts the
 lag before the deadline enters the queue. This keeps the period sum off the
-path from the announcement ports into the queue entries, which missed setup
-at the slow corner when the sum was formed after the stream select. The
-deadline so uses the period as it read in the cycle before the announcement,
-and a window ready after a ``PERIOD`` write always takes the new period.
+path from the announcement ports into the queue entries. The deadline so
+uses the period as it read in the cycle before the announcement, and a
+window ready after a ``PERIOD`` write always takes the new period.
 
 Ingest forms an announcement from the stream's enable in the cycle before
 the announcement shows. A disable that takes effect in that cycle therefore

@@ -331,9 +331,10 @@ iteration instead.
      - ``hb_sched``
      - no stream on two engines, dispatch handshake, the deadline of every
        announcement from its ready time and the period of the cycle before
-       (``a_push_deadline``), window queue and retirement, the engine-less rank against the deadline order, every
-       truncation, engine-less commit and load abort at or after its point,
-       engine-less commits in deadline order, no dispatch, resume or stop
+       (``a_push_deadline``), window queue and retirement, the engine-less
+       rank against the deadline order, every truncation, engine-less
+       commit and load abort at or after its point, engine-less commits in
+       deadline order, no dispatch, resume or stop
        past its cut-off, the start limit of every preempted head from its
        first cycle as one, a stop still outstanding at its cut-off turned
        into a truncation in that cycle, the load-abort handshake, and a
