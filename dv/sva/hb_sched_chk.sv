@@ -356,7 +356,6 @@ module hb_sched_chk (
   logic [15:0] second_q2;
   logic [79:0] rank_q;
   logic [79:0] rank_q2;
-  logic [15:0] preempted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,13 +363,11 @@ module hb_sched_chk (
       second_q2   <= '0;
       rank_q      <= '0;
       rank_q2     <= '0;
-      preempted_q <= '0;
     end else begin
       second_q    <= sched_second_valid;
       second_q2   <= second_q;
       rank_q      <= sched_rank;
       rank_q2     <= rank_q;
-      preempted_q <= sched_preempted;
     end
   end
 
@@ -591,10 +588,11 @@ module hb_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !trunc_order_broken)
   else $error("%m: engine-less commit passed over an earlier deadline");
 
-  // no dispatch or resume past the cut-off
+  // No dispatch or resume past the cut-off. A head offered in its first
+  // preempted cycle is a resume, so the flag of the offer's own cycle decides.
   a_dispatch_cutoff :
   assert property (@(posedge clk) disable iff (!rst_n)
-      offer_fire |-> slack_of(offer_next_stream) >= (preempted_q[offer_next_stream] ?
+      offer_fire |-> slack_of(offer_next_stream) >= (sched_preempted[offer_next_stream] ?
       HB_SCHED_GUARD_RUN + second_cost(second_q[offer_next_stream]) + HB_SCHED_RESUME_CUT :
       load_guard(rank_q, second_q, offer_next_stream) + HB_SCHED_DISPATCH_CUT))
   else $error("%m: dispatch past the window's dispatch cut-off");
