@@ -1542,6 +1542,22 @@ Tests
      - I: Correction output; M: Deadline guard, Commit
      - runs in ``make test``, the four ``_guard`` verdicts fail (known
        issues)
+   * - ``top_share_burst_legs8``, ``top_share_burst_legs8_staggered``
+     - One class of the 72-qubit code with legs of 8 and never-converging
+       windows, S of 4, ``PERIOD`` 4,000 and the consumer always ready.
+       Stream 0 has weight 8 and cap 120, and streams 1 to 15 have weight 1
+       and cap 34. Every stream sends seven rounds. Then, with all engines
+       idle, the eighth rounds of streams 1 to 15 go out back to back and
+       stream 0's right after them, so sixteen windows are ready within
+       about 100 cycles. They need 630 iterations against about 850 that
+       the engines give by the deadlines, and each is within its weighted
+       share. Every window must run to its cap and be committed by its
+       deadline, neither truncated nor late, and the generator fails unless
+       the model decode of each one runs to its cap unconverged. In the
+       staggered test the eighth rounds come 16 cycles apart, so the
+       engines reach their leg boundaries out of step.
+     - M: Isolation, Preemption
+     - runs in ``make test``, ``top_share_burst_legs8_guard`` fails
    * - ``top_soft_mixed``
      - Soft and hard streams side by side: a soft and a hard stream on
        class 0, a soft and a hard stream on class 1 with another soft table,

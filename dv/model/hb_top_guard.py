@@ -122,7 +122,7 @@ def model_run(spec, feeds):
 
 
 def watched_streams(cfg):
-    if cfg["kind"] == "lane_burst":
+    if cfg["kind"] in ("lane_burst", "cap_burst"):
         return set(range(sm.STREAMS))
     return {cfg["stream"]} | set(cfg.get("also", []))
 
@@ -195,6 +195,8 @@ def scenario_guard(spec):
 
     # the situation as the timing model plays it, with its own checks
     cfg = spec["guard_check"]
+    if cfg["kind"] == "cap_burst":
+        summary += caps_reached(spec)
     watched = watched_streams(cfg)
     sim = model_run(spec, feeds)
     trace = model_trace(sim)
@@ -211,6 +213,21 @@ def scenario_guard(spec):
     summary += [f"timing model against the test's points: {'met' if not problems else 'missed'}"]
     summary += [f"  {line}" for line in problems]
     return lines, summary, frames
+
+
+def caps_reached(spec):
+    """Fails unless the model decode of every window runs to its stream's cap unconverged, so
+    that a window cut short shows in its iteration count."""
+    exact = dict(spec, stream_defaults=dict(spec.get("stream_defaults", {}), loose=False),
+                 streams=[dict(entry, loose=False) for entry in spec["streams"]])
+    feeds = ts.build_feeds(exact, tv.Host(), tv.ClassTables())[1]
+    early = [f"stream {feed.stream} window {frame.wseq} after {frame.result.iterations}"
+             for feed in feeds for frame in feed.frames
+             if not frame.result.unconverged or frame.result.iterations != feed.spec["cap"]]
+    if early:
+        raise ScenarioError("windows that end before their cap: " + ", ".join(early))
+    return [f"model decode: all {sum(len(feed.frames) for feed in feeds)} windows run to their "
+            "caps unconverged"]
 
 
 tv.SCENARIOS.update({
@@ -410,6 +427,8 @@ def points(cfg, trace, out, received, feeds):
     kind = cfg["kind"]
     if kind == "lane_burst":
         return lane_burst(run, cfg, received)
+    if kind == "cap_burst":
+        return cap_burst(run, received, feeds)
     stream = cfg["stream"]
     wseq = cfg.get("wseq", 0)
     window = run.window(stream, wseq)
@@ -646,6 +665,24 @@ def lane_burst(run, cfg, received):
     return problems
 
 
+def cap_burst(run, received, feeds):
+    """Every window of the run ran to its stream's cap and was committed by its deadline,
+    neither truncated nor late."""
+    problems = []
+    caps = {feed.stream: feed.spec.get("cap", 200) for feed in feeds}
+    windows = [w for w in run.out.windows if not w.retiring]
+    for window in windows:
+        label = f"stream {window.stream} window {window.wseq}"
+        fields = frame_of(received, window.stream, window.wseq)
+        frame_flags(fields, problems, label, truncated=False)
+        if isinstance(fields, dict) and fields["iterations"] != caps[window.stream]:
+            problems.append(f"{label}: {fields['iterations']} iterations, its cap is "
+                            f"{caps[window.stream]}")
+        on_time(run, window, fields, problems, label)
+    print(f"{len(windows)} windows")
+    return problems
+
+
 def carry_distinguished(feed, path_frames, same_frame, wseq):
     """The next window decodes differently after a fold than after a cut on an engine, so the
     frame check can tell which carry it got."""
@@ -675,7 +712,23 @@ def guard_check(out, trace, spec, feeds, received, verdicts):
     for line in problems:
         print(f"  {line}")
     failed = f"{len(problems)} problems"
-    if cfg["kind"] == "lane_burst":
+    if cfg["kind"] == "cap_burst":
+        done = "every window ran to its cap and was committed by its deadline, neither " \
+            "truncated nor late"
+        caps = {feed.stream: feed.spec.get("cap", 200) for feed in feeds}
+        windows = [w for w in out.windows if not w.retiring]
+        fields = [(w, frame_of(received, w.stream, w.wseq)) for w in windows]
+        short = [f"{w.stream}/{w.wseq}" for w, f in fields
+                 if isinstance(f, dict) and (f["truncated"] or f["iterations"] != caps[w.stream])]
+        late = [f"{w.stream}/{w.wseq}" for w, f in fields
+                if (isinstance(f, dict) and f["late"]) or w.committed is None
+                or w.committed > w.deadline]
+        if short:
+            failed += (f", {len(short)} of {len(windows)} windows short of their caps "
+                       f"({', '.join(short)})")
+        if late:
+            failed += f", {len(late)} late ({', '.join(late)})"
+    elif cfg["kind"] == "lane_burst":
         done = "every window committed by its deadline with the late flag clear"
         windows = [w for w in out.windows if not w.retiring]
         late = [w.committed - w.deadline for w in windows

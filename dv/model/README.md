@@ -455,6 +455,12 @@ point and cycles from offer to commit, and for each late window the lane
 commits that went ahead of it after its point, from the rank and point that
 the replay logs at every lane offer.
 
+`cap_burst` watches no single window either. Every window of the run must
+run to its stream's cap and be committed by its deadline, neither truncated
+nor late. The generator decodes every window first and fails unless each
+one reaches its cap unconverged, so that a window cut short shows in its
+iteration count.
+
 ## Announcement trains
 
 `hb_top_offer.py` (`"scenario": "offer_train"`) sends one round of every
