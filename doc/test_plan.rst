@@ -1558,6 +1558,18 @@ Tests
        engines reach their leg boundaries out of step.
      - M: Isolation, Preemption
      - runs in ``make test``, ``top_share_burst_legs8_guard`` fails
+   * - ``top_guard_lane_gap_pairs``
+     - Sixteen streams of the 288-qubit code with never-converging windows,
+       cap 200, legs of 8, S of 1, ``PERIOD`` 4,000 and the consumer always
+       ready. Every stream sends rounds 0 to 6, drops rounds 7 to 10 and
+       sends round 11, which makes two windows ready at once. The sixteen
+       round-11 packets go out back to back and rounds 12 to 14 follow at
+       the period, so all 32 windows are due 16,000 cycles after round 11
+       and no third window joins them. Every window must be committed by
+       its deadline with the late flag clear, and at least 8 must be
+       offered to the lane.
+     - I: Correction output; M: Deadline guard, Commit
+     - runs in ``make test``, ``top_guard_lane_gap_pairs_guard`` fails
    * - ``top_soft_mixed``
      - Soft and hard streams side by side: a soft and a hard stream on
        class 0, a soft and a hard stream on class 1 with another soft table,
