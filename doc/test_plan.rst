@@ -497,6 +497,8 @@ Which verdicts a test gets is fixed by the keys of its case file:
      - ``guard_check``
    * - ``_offer``
      - ``offer_check``
+   * - ``_resume``
+     - ``resume_first``
    * - ``_rings``
      - ``ring_max``
    * - ``_overload``
@@ -1570,6 +1572,24 @@ Tests
        offered to the lane.
      - I: Correction output; M: Deadline guard, Commit
      - runs in ``make test``, ``top_guard_lane_gap_pairs_guard`` fails
+   * - ``top_resume_first_cycle``
+     - Twelve streams of the 72-qubit code (legs of 8, cap 200, S of 4)
+       drawn from the case's seed: weights 1 to 3 and 8 on two streams,
+       round periods of 300 to 600 cycles programmed as each stream's
+       ``PERIOD``, seven streams fed random rounds and five at 1%, a burst
+       of seven rounds from every stream and then one round a period, and
+       gaps of one to four rounds in a few streams. The short deadlines
+       keep windows stopping, resuming and leaving from the lane. Stream
+       4's ``PERIOD`` is 458 for its window 6 alone. That window's save
+       ends with no load beside it while a preempted window with a later
+       deadline waits for an idle engine, so it is offered the freed engine
+       as a resume in its first preempted cycle, 758 cycles before its
+       deadline at rank 2. This lies between its resume cut-off (522) and
+       the new-window cut-off of its rank (772). The run must pass every
+       checker and the replay, and ``_resume`` needs at least one resume
+       offered in a head's first preempted cycle inside its resume cut-off.
+     - M: Deadline guard, Dispatch
+     - runs in ``make test``, stopped by ``a_dispatch_cutoff``
    * - ``top_soft_mixed``
      - Soft and hard streams side by side: a soft and a hard stream on
        class 0, a soft and a hard stream on class 1 with another soft table,
@@ -1697,7 +1717,7 @@ Tests
      - M: Soft syndrome input, Scheduler
      - runs in ``make test``
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
-       ``top_*_stop``, ``top_*_guard``, ``top_*_offer``,
+       ``top_*_stop``, ``top_*_guard``, ``top_*_offer``, ``top_*_resume``,
        ``top_fairness_share``, ``top_fairness_whole``, ``top_fairness_order``,
        ``top_fairness_idle``, ``top_overload_overload``, ``top_*_share_check``
      - The checks after each sharing run described under Scheduler trace.
@@ -1706,8 +1726,9 @@ Tests
        weight got fewer iterations than a lighter one, ``_idle`` fails any
        engine time spent idle beside a dispatchable window past the decision
        latency, ``_stop`` checks the stop of the stop-rule tests,
-       ``_guard`` the point of each deadline guard test and ``_offer`` the
-       trains of announcements of the offer tests.
+       ``_guard`` the point of each deadline guard test, ``_offer`` the
+       trains of announcements of the offer tests and ``_resume`` the resume
+       offered in a head's first preempted cycle.
      - M: Scheduler
      - runs in ``make test``
 

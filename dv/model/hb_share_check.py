@@ -19,6 +19,7 @@ import hb_sched_model as sm  # noqa: E402
 import hb_sched_trace as st  # noqa: E402
 import hb_stream as hs  # noqa: E402
 import hb_top_guard  # noqa: E402
+import hb_top_random  # noqa: E402
 import hb_top_share as ts  # noqa: E402
 import hb_top_vectors as tv  # noqa: E402
 
@@ -62,6 +63,8 @@ def verdicts_asked(spec):
         asked.append("guard")
     if "offer_check" in spec:
         asked.append("offer")
+    if spec.get("resume_first"):
+        asked.append("resume")
     if "fairness" in spec:
         asked.append("idle")
     if "ring_max" in spec:
@@ -822,6 +825,42 @@ def offer_check(out, trace, spec, verdicts):
                  "window of them dispatched, no engine idle past the latency")
 
 
+def resume_first_check(out, trace, verdicts):
+    """A preempted window offered its resume in the first cycle in which its head shows
+    preempted: the scheduler sees the end of the save a cycle after the port, and its offer
+    shows on the port a cycle after it is made, so the offer comes two cycles after the save's
+    end."""
+    saves = {}
+    found = []
+    for cycle, events in trace:
+        for tag, args in events:
+            if tag == "SAVE_DONE":
+                saves[args[0]] = cycle
+            elif tag == "DISP_OFFER" and args[3] and saves.get(args[0]) == cycle - 2:
+                found.append((cycle, args[0], args[2]))
+    legal = 0
+    for cycle, stream, wseq in found:
+        window = next((w for w in out.windows if w.stream == stream and w.wseq == wseq), None)
+        if window is None:
+            continue
+        second = int(any(w.stream == stream and w is not window and w.ready <= cycle
+                         and (w.committed is None or w.committed > cycle) for w in out.windows))
+        resume_cut = sm.GUARD_RUN + sm.LANE_COMMIT * second + sm.RESUME_CUT
+        new_cut = (max(sm.GUARD_ABORT + sm.GUARD_LANE, sm.GUARD_RUN)
+                   + sm.LANE_COMMIT * second + sm.DISPATCH_CUT)
+        # the offer is made in the cycle before it shows on the port
+        slack = window.deadline - (cycle - 1)
+        legal += int(slack >= resume_cut)
+        print(f"stream {stream} window {wseq}: resume on the port at {cycle}, two cycles after "
+              f"its save ended, offered {slack} cycles before its deadline (second window "
+              f"{second}, resume cut-off {resume_cut}, new-window cut-off at rank 0 {new_cut})")
+    verdicts.say("resume", legal > 0,
+                 f"{legal} resumes offered in the first cycle their heads showed preempted, "
+                 "inside their resume cut-off" if legal else
+                 f"no resume offered in the first cycle its head showed preempted inside its "
+                 f"resume cut-off ({len(found)} in all)")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("case")
@@ -831,7 +870,7 @@ def main(argv=None):
     parser.add_argument("--log", required=True)
     args = parser.parse_args(argv)
 
-    spec = json.loads(Path(args.case).read_text())
+    spec = hb_top_random.stop_spec(json.loads(Path(args.case).read_text()))
     verdicts = Verdicts(args.name)
     feeds = feeds_of(spec)
     received = tv.read_frames(Path(args.frames))
@@ -1020,6 +1059,8 @@ def main(argv=None):
         hb_top_guard.guard_check(out, trace, spec, feeds, received, verdicts)
     if "offer_check" in spec:
         offer_check(out, trace, spec, verdicts)
+    if spec.get("resume_first"):
+        resume_first_check(out, trace, verdicts)
     idle = load_report(out, out.first_cycle, out.last_cycle)
     print(f"engines idle {100 * idle:.1f}% of the run")
     engine_total = sum(out.engine_cycles.values()) or 1

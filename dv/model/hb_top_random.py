@@ -1,9 +1,11 @@
-"""Random traffic on all sixteen streams: own periods, jitter, dropped rounds and backpressure."""
+"""Random traffic: own periods, jitter, dropped rounds and backpressure, or short deadlines."""
 
 import random
 
 import hb_sched_model as sm
 import hb_stream as hs
+import hb_top_share as ts
+import hb_top_stops as stops
 import hb_top_vectors as tv
 from hb_top_vectors import Host, ScenarioError, StreamPlan
 
@@ -142,6 +144,57 @@ def scenario_random_streams(spec):
     return lines, summary, frames
 
 
+def stop_spec(spec):
+    """The streams of a random sharing run drawn from the seed, as a stop-rule scenario.
+
+    Every stream sends its first seven rounds in one burst and the rest at a
+    round period of its own, which is also its period register. The drawn
+    streams take the class and the other fields from stream_defaults.
+    """
+    if spec.get("scenario") != "random_stops":
+        return spec
+    rng = random.Random(spec["seed"])
+    draw = spec["draw"]
+    count = draw["streams"]
+    heavy = rng.sample(range(count), draw["heavy"])
+    noisy = rng.sample(range(count), draw["random"])
+    streams = []
+    for stream in range(count):
+        period = rng.randint(*draw["period"])
+        rate = draw["random_rate"] if stream in noisy else draw["rate"]
+        streams.append({"stream": stream, "seed": rng.getrandbits(32),
+                        "noise_seed": spec["seed"] * 100 + stream, "p": rate, "q": rate,
+                        "weight": 8 if stream in heavy else rng.randint(*draw["weight"]),
+                        "first": rng.randrange(draw["first_spread"]), "burst": hs.ROUNDS - 1,
+                        "spacing": period, "period_register": period})
+
+    # one run of dropped rounds in each of a few streams, after the first window
+    for size in draw["gaps"]:
+        entry = streams[rng.randrange(count)]
+        if "drops" in entry:
+            continue
+        start = rng.randint(hs.ROUNDS, spec["rounds"] - size - 1)
+        entry["drops"] = list(range(start, start + size))
+    return dict(spec, scenario="stops", streams=streams)
+
+
+def scenario_random_stops(spec):
+    """Streams drawn from the seed, with their own round periods and short deadlines."""
+    expanded = stop_spec(spec)
+    lines, summary, frames = stops.scenario_stops(expanded)
+    feeds = ts.build_feeds(expanded, Host(), tv.ClassTables())[1]
+    # The deadline entries of the loose streams can fill the log before a gap
+    # is logged, so the gap entries are allowed rather than required.
+    errors = sorted({f"ERR_OPTIONAL {code} {stream}" for feed in feeds
+                     for code, stream, _ in feed.errors})
+    lines = lines[:-1] + errors + lines[-1:]
+    summary = [f"stream {entry['stream']}: weight {entry['weight']}, rate {entry['p']}, period "
+               f"{entry['spacing']}, first round at {entry['first']}, drops "
+               f"{entry.get('drops', [])}" for entry in expanded["streams"]] + summary
+    return lines, summary, frames
+
+
 tv.SCENARIOS.update({
     "random_streams": scenario_random_streams,
+    "random_stops": scenario_random_stops,
 })

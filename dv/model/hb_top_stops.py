@@ -17,10 +17,12 @@ def timed_packets(feeds, start, period):
         first = feed.spec.get("first", 0)
         spacing = feed.spec.get("spacing", period)
         pause_round, pause = feed.spec.get("pause", [0, 0])
+        burst = feed.spec.get("burst", 0)
         for r, _, drop, packet in feed.run.packets():
             if not drop:
                 delay = pause if pause_round and r >= pause_round else 0
-                packets.append((start + first + r * spacing + delay, feed.stream, packet))
+                step = max(0, r - burst + 1) if burst else r
+                packets.append((start + first + step * spacing + delay, feed.stream, packet))
     packets.sort(key=lambda item: (item[0], item[1]))
     return packets
 
@@ -33,8 +35,9 @@ def scenario_stops(spec):
     A stream may program a period register of its own, and may have it set
     back to the scenario's period once its first window is ready, so that only
     that window gets the short deadline. A stream's rounds may pause before a
-    given round, and the host may write one stream's weight once a given
-    window of it runs.
+    given round, its first rounds may go out in one burst at its first cycle
+    with the rest following at its spacing, and the host may write one
+    stream's weight once a given window of it runs.
     """
     host = Host()
     tables = tv.ClassTables()
@@ -63,6 +66,14 @@ def scenario_stops(spec):
         beats = sum(len(packet.beats) for packet in rounds[:hs.ROUNDS])
         host.lines.append(f"WAIT_BEATS {feed.stream} {beats}")
         host.write(tv.stream_reg(feed.stream, tv.SREG_PERIOD), period)
+
+    # period registers written between two rounds of a stream, in the order given
+    for write in spec.get("period_writes", []):
+        feed = next(f for f in feeds if f.stream == write["stream"])
+        sent = [packet for r, _, drop, packet in feed.run.packets()
+                if not drop and r < write["round"]]
+        host.lines.append(f"WAIT_BEATS {feed.stream} {sum(len(p.beats) for p in sent)}")
+        host.write(tv.stream_reg(feed.stream, tv.SREG_PERIOD), write["period"])
 
     # a weight written while one of the stream's windows runs
     change = spec.get("weight_change")

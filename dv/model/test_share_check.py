@@ -94,8 +94,8 @@ class AskedVerdicts(unittest.TestCase):
 
         # every key that asks for a verdict, against every verdict in the sources
         every = {"edf_edge": True, "fairness": {}, "weight_change": {"while_running": True},
-                 "stop_check": {}, "guard_check": {}, "offer_check": {}, "ring_max": 10,
-                 "overload": {}}
+                 "stop_check": {}, "guard_check": {}, "offer_check": {}, "resume_first": True,
+                 "ring_max": 10, "overload": {}}
         given = set()
         for source in ("hb_share_check.py", "hb_top_guard.py"):
             text = (Path(__file__).resolve().parent / source).read_text()

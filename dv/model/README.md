@@ -27,7 +27,7 @@ truncation) and a timing model around them that plans the sharing scenarios.
 | `hb_top_host.py` | host-only scenarios: every register, a write into a busy copy |
 | `hb_top_faults.py` | directed scenarios: disables mid-packet and mid-commit, an integrity abort, late windows, refused strobes |
 | `hb_top_axil.py` | overlapping host writes and reads on independent channels |
-| `hb_top_random.py` | all sixteen streams with their own periods, jitter, dropped rounds and consumer backpressure |
+| `hb_top_random.py` | all sixteen streams with their own periods, jitter, dropped rounds and consumer backpressure, and streams drawn for short deadlines |
 | `hb_top_context.py` | the context path: four loads together, saves beside restores, owner checks after the hand-over, disables in a save or a restore, epochs behind a full output bank, class switches, truncations next to a window's end |
 | `hb_top_guard.py` | deadline guard scenarios on the stop-rule machinery, their timeline in the timing model, and the checks of their runs |
 | `hb_top_offer.py` | trains of window announcements two cycles apart beside idle engines, optionally after a phase of windows committed without an engine |
@@ -296,6 +296,27 @@ deadline, and programs `PERIOD` with the period it keeps.
 | `CONSUMER <percent dec>` | the correction consumer is ready in that share of cycles (the `+ready` plusarg overrides it) |
 | `CONSUMER_NO_STALL` | the consumer leaves out its long random stalls, and the run fails if `m_axis_tready` is low while `m_axis_tvalid` is high |
 | `EXPECT_ENGINES` | fail unless every engine entered RUNNING during the pass |
+
+`random_stops` draws its streams from the seed and runs them as a stop-rule
+scenario (`hb_top_stops.py`), so the sharing checks read the same drawn
+streams. `draw` gives the number of streams, how many have weight 8
+(`heavy`, the others take `weight` from a range), how many are fed at
+`random_rate` (the others at `rate`), the range of round periods, each of
+which is also the stream's `PERIOD`, the spread of the first rounds and the
+sizes of the gaps, each placed on one stream after its first window. Every
+stream sends its first seven rounds in one burst (`burst`) and the rest one
+period apart. With the short deadlines most windows are truncated or
+committed without an engine, so every stream is loose. The deadline entries
+can fill the log before a gap is logged, so gap entries are optional there.
+`period_writes` lists writes of a stream's `PERIOD` that land after the
+rounds before `round` were sent and before that round, in the order given.
+
+With `resume_first` the sharing check asks for a `_resume` verdict. It needs
+at least one resume offered two cycles after the end of its stream's save on
+the port, which is the first cycle in which the head shows preempted, with
+the window at least its resume cut-off from its deadline. Each such resume
+is printed with its distance to the deadline and the new-window cut-off at
+rank 0.
 
 ## Accuracy run
 
