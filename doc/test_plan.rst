@@ -1589,7 +1589,8 @@ Tests
        checker and the replay, and ``_resume`` needs at least one resume
        offered in a head's first preempted cycle inside its resume cut-off.
      - M: Deadline guard, Dispatch
-     - runs in ``make test``, stopped by ``a_dispatch_cutoff``
+     - runs in ``make test``, stopped by ``a_dispatch_cutoff`` in the
+       cycle of that offer, so every verdict but ``_sched`` fails
    * - ``top_soft_mixed``
      - Soft and hard streams side by side: a soft and a hard stream on
        class 0, a soft and a hard stream on class 1 with another soft table,
