@@ -497,6 +497,8 @@ Which verdicts a test gets is fixed by the keys of its case file:
      - ``guard_check``
    * - ``_offer``
      - ``offer_check``
+   * - ``_resume``
+     - ``resume_first``
    * - ``_rings``
      - ``ring_max``
    * - ``_overload``
@@ -1542,6 +1544,53 @@ Tests
      - I: Correction output; M: Deadline guard, Commit
      - runs in ``make test``, the four ``_guard`` verdicts fail (known
        issues)
+   * - ``top_share_burst_legs8``, ``top_share_burst_legs8_staggered``
+     - One class of the 72-qubit code with legs of 8 and never-converging
+       windows, S of 4, ``PERIOD`` 4,000 and the consumer always ready.
+       Stream 0 has weight 8 and cap 120, and streams 1 to 15 have weight 1
+       and cap 34. Every stream sends seven rounds. Then, with all engines
+       idle, the eighth rounds of streams 1 to 15 go out back to back and
+       stream 0's right after them, so sixteen windows are ready within
+       about 100 cycles. They need 630 iterations against about 850 that
+       the engines give by the deadlines, and each is within its weighted
+       share. Every window must run to its cap and be committed by its
+       deadline, neither truncated nor late, and the generator fails unless
+       the model decode of each one runs to its cap unconverged. In the
+       staggered test the eighth rounds come 16 cycles apart, so the
+       engines reach their leg boundaries out of step.
+     - M: Isolation, Preemption
+     - runs in ``make test``, ``top_share_burst_legs8_guard`` fails
+   * - ``top_guard_lane_gap_pairs``
+     - Sixteen streams of the 288-qubit code with never-converging windows,
+       cap 200, legs of 8, S of 1, ``PERIOD`` 4,000 and the consumer always
+       ready. Every stream sends rounds 0 to 6, drops rounds 7 to 10 and
+       sends round 11, which makes two windows ready at once. The sixteen
+       round-11 packets go out back to back and rounds 12 to 14 follow at
+       the period, so all 32 windows are due 16,000 cycles after round 11
+       and no third window joins them. Every window must be committed by
+       its deadline with the late flag clear, and at least 8 must be
+       offered to the lane.
+     - I: Correction output; M: Deadline guard, Commit
+     - runs in ``make test``, ``top_guard_lane_gap_pairs_guard`` fails
+   * - ``top_resume_first_cycle``
+     - Twelve streams of the 72-qubit code (legs of 8, cap 200, S of 4)
+       drawn from the case's seed: weights 1 to 3 and 8 on two streams,
+       round periods of 300 to 600 cycles programmed as each stream's
+       ``PERIOD``, seven streams fed random rounds and five at 1%, a burst
+       of seven rounds from every stream and then one round a period, and
+       gaps of one to four rounds in a few streams. The short deadlines
+       keep windows stopping, resuming and leaving from the lane. Stream
+       4's ``PERIOD`` is 458 for its window 6 alone. That window's save
+       ends with no load beside it while a preempted window with a later
+       deadline waits for an idle engine, so it is offered the freed engine
+       as a resume in its first preempted cycle, 758 cycles before its
+       deadline at rank 2. This lies between its resume cut-off (522) and
+       the new-window cut-off of its rank (772). The run must pass every
+       checker and the replay, and ``_resume`` needs at least one resume
+       offered in a head's first preempted cycle inside its resume cut-off.
+     - M: Deadline guard, Dispatch
+     - runs in ``make test``, stopped by ``a_dispatch_cutoff`` in the
+       cycle of that offer, so every verdict but ``_sched`` fails
    * - ``top_soft_mixed``
      - Soft and hard streams side by side: a soft and a hard stream on
        class 0, a soft and a hard stream on class 1 with another soft table,
@@ -1669,7 +1718,7 @@ Tests
      - M: Soft syndrome input, Scheduler
      - runs in ``make test``
    * - ``top_*_sched``, ``top_*_frames``, ``top_*_counters``,
-       ``top_*_stop``, ``top_*_guard``, ``top_*_offer``,
+       ``top_*_stop``, ``top_*_guard``, ``top_*_offer``, ``top_*_resume``,
        ``top_fairness_share``, ``top_fairness_whole``, ``top_fairness_order``,
        ``top_fairness_idle``, ``top_overload_overload``, ``top_*_share_check``
      - The checks after each sharing run described under Scheduler trace.
@@ -1678,8 +1727,9 @@ Tests
        weight got fewer iterations than a lighter one, ``_idle`` fails any
        engine time spent idle beside a dispatchable window past the decision
        latency, ``_stop`` checks the stop of the stop-rule tests,
-       ``_guard`` the point of each deadline guard test and ``_offer`` the
-       trains of announcements of the offer tests.
+       ``_guard`` the point of each deadline guard test, ``_offer`` the
+       trains of announcements of the offer tests and ``_resume`` the resume
+       offered in a head's first preempted cycle.
      - M: Scheduler
      - runs in ``make test``
 
