@@ -1519,10 +1519,8 @@ latest. Every point lies after its ready time while 4 ``PERIOD`` >= 136 + 66
 cycles (r + x up to 31), or 282 with one window per stream. Below that,
 windows committed from the lane can be late. The tests also find late
 windows above that limit and at the rated period (Known issues in
-*Humpback-BP*). Commits back to back fill the context lane's frame slots and
-then take up to 84 cycles (``top_guard_lane_burst_547``), and after a gap in
-every stream the second windows of the pairs wait behind other windows
-(``top_guard_lane_gap_burst``).
+*Humpback-BP*). After a gap in every stream the second windows of the pairs
+wait behind other windows (``top_guard_lane_gap_burst``).
 
 The spacing assumes that no window joins the lane's windows ahead of one
 whose point has passed. A window that does so can delay a window already
@@ -1916,11 +1914,13 @@ the ring, folds them into the carry and passes an all-zero decision.
 These commits go ahead of every save, restore and load on the banks and
 on the ring. The scheduler asks for each one at its truncation point, so the
 commit must end in a known time whatever the loads do (see Cycle counts).
-A commit is held back only while the frame slots of the context lane are
-full, which output backpressure and commits back to back can both cause
-(``top_guard_lane_burst_547``). One commit runs at a time, and the next request
-is taken at the earliest in the cycle after the previous commit's 36th
-word.
+A commit is held back only while the four frame slots of the context lane
+are full. The output reader never waits for that lane's writes and starts a
+frame every 41 cycles, sooner than the lane can commit, so with the consumer
+ready the slots fill only when frames of the engine lanes, committed ahead,
+hold the reader for several of the lane's commits. Output backpressure
+fills them too. One commit runs at a time, and the next request is taken at
+the earliest in the cycle after the previous commit's 36th word.
 
 When a context read fails its owner check after the window has been handed
 over, the context manager sends no more words and pulses ``ctxc_drop`` to
@@ -2201,8 +2201,10 @@ Commit
 ~~~~~~
 
 The commit unit has five lanes, one per engine and one for the context
-manager, each with its own output-buffer bank of four frame slots (five
-single-port 256x64 macros). A lane reads the committed decision of rounds 0
+manager, each with its own output-buffer bank of four frame slots. An engine
+lane's bank is a single-port 256x64 macro, and the context lane's bank is
+built from two two-port 256x32 macros side by side (see the output reader
+below). A lane reads the committed decision of rounds 0
 to 3 in the packed format, one word per variable cycle b (36 words, engine
 words 0x5C0 + b), writes it and
 the header into a free slot of its bank and releases its engine after the
@@ -2269,11 +2271,18 @@ send have ended. A dropped window leaves the lane within 8 cycles.
 
 The output reader reads the header and the 36 words of the oldest committed
 frame into one of two expansion buffers, in natural qubit and check order,
-while the other buffer sends its frame through a four-beat FIFO. Lane writes
-have priority on a bank, and the reader waits while a lane writes the bank
-it reads. Reading a frame takes at least 37 cycles, so full-size frames sent
-back to back have a few idle cycles between them, while the beats of one
-frame always follow each other as fast as ``m_axis_tready`` allows.
+while the other buffer sends its frame through a four-beat FIFO. On an
+engine lane's bank the lane's writes have priority, and the reader waits
+while the lane writes. The context lane's bank has a write port for the lane
+and the header and a read port for the reader, so the reader never waits for
+it. That lane can commit every 54 cycles, and the 37 writes and 37 reads of
+each frame would not fit one port in that time. The macros do not order a
+read and a write of the same address, which cannot happen here because the
+lane writes only a slot that holds no unread frame. Reading a frame takes
+37 cycles at the least, and the next frame's reads start 41 cycles after
+the first read of the one before, so full-size frames sent back to back
+have a few idle cycles between them, while the beats of one frame always
+follow each other as fast as ``m_axis_tready`` allows.
 
 Isolation
 ~~~~~~~~~

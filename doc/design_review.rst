@@ -18,7 +18,8 @@ from a trace of the share deviations of the fairness run. Entries 47 to
 51 were seen in top-level runs after release 1.0: engines left idle
 beside a train of announced windows, a halt the scheduler never saw, a
 leg charged one cycle short, and two bound checkers that fired on legal
-input. Entry 52 comes from the scheduler's layout.
+input. Entry 52 comes from the scheduler's layout, and entry 53 from the
+commit lane bursts of the deadline guard's tests.
 
 A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
@@ -621,3 +622,24 @@ section of the project overview, *Humpback-BP*.
        scheduler's layout with ``make pnr``, whose routed view has no
        failing endpoint that fails only through the announcement ports
        (the block still misses setup on other paths)
+   * - 53
+     - The context lane of the commit unit wrote each window's 36 words and
+       header into a single-port bank that the output reader read too, and
+       the lane's writes came first. The lane can commit every 54 cycles,
+       but a frame needs 37 writes and 37 reads of that port, so in a burst
+       of lane commits the reader fell behind, the four frame slots filled
+       and each commit waited for a slot. With the consumer always ready,
+       lane commits took 71 to 84 cycles from their offer against the 66 of
+       ``HB_SCHED_COMMIT_COST``, and windows were late in the lane bursts at
+       a ``PERIOD`` of 547 and at the rated period.
+     - serious
+     - The context lane's bank is two two-port 256x32 macros side by side,
+       written by the lane and the header on one port and read by the
+       reader on the other, so the reader never waits for the lane (Commit
+       in the microarchitecture). The lane writes only a slot that holds no
+       unread frame, so the ports never meet on one address, which the
+       macros do not order. The engine lanes keep their single-port banks.
+     - ``top_guard_lane_burst_547``, whose lane commits now take 56 or 57
+       cycles from their offer (56 to 62 in the other ``top_guard_lane_*``
+       tests), commit checker assertions ``a_ctx_read_unbroken`` and
+       ``a_ctx_read_other_slot`` in every top-level test, and mutant m59

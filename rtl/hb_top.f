@@ -3,6 +3,7 @@
 +incdir+rtl/ctab
 rtl/lib/hb_fifo.v
 rtl/lib/hb_ram_1p.v
+rtl/lib/hb_ram_2p.v
 rtl/lib/hb_reset_sync.v
 rtl/eng/hb_cnu.v
 rtl/eng/hb_cnu_node.v

@@ -49,14 +49,15 @@ else
   export VERILOG_FILES = $(HB_SOURCES)
 endif
 
-# SRAM macros behind hb_ram_1p
+# SRAM macros behind hb_ram_1p and hb_ram_2p
 HB_SRAM_DIR ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 HB_SRAM_MACROS = \
   RM_IHPSG13_1P_64x64_c2_bm_bist \
   RM_IHPSG13_1P_256x48_c2_bm_bist \
   RM_IHPSG13_1P_256x64_c2_bm_bist \
   RM_IHPSG13_1P_1024x64_c2_bm_bist \
-  RM_IHPSG13_1P_2048x64_c2_bm_bist
+  RM_IHPSG13_1P_2048x64_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist
 
 export ADDITIONAL_LEFS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_GDS += $(foreach macro,$(HB_SRAM_MACROS),$(HB_SRAM_DIR)/gds/$(macro).gds)

@@ -41,9 +41,14 @@ module hb_cmt_chk (
     input logic [  4:0] lane_framed,
     input logic [  4:0] lane_slot_free,
     input logic [  4:0] lane_wr_valid,
+    input logic [ 39:0] lane_wr_addr,
     input logic         hdr_wr_valid,
     input logic [  2:0] hdr_wr_lane,
+    input logic [  7:0] hdr_wr_addr,
     input logic [ 63:0] hdr_wr_data,
+    input logic         rd_valid,
+    input logic [  2:0] rd_lane,
+    input logic [  7:0] rd_addr,
     input logic         order_push,
     input logic         order_full,
     input logic         out_push,
@@ -56,6 +61,7 @@ module hb_cmt_chk (
   localparam int EACC_RD_LAT = 3;
   localparam int HANDOVER_MAX = 64;
   localparam int PACKED_WORDS = 36;
+  localparam logic [5:0] LAST_WORD = 6'd36;
   localparam int CTX_LANE = 4;
   localparam int DROP_RETIRE_MAX = 8;
   localparam int LATE_BIT = 50;
@@ -111,6 +117,38 @@ module hb_cmt_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         !(lane_wr_valid[l] && hdr_wr_valid && (hdr_wr_lane == l)));
   end
+
+  // The context lane's bank is two-port. The reader takes a frame of it in
+  // 37 reads back to back, and never reads the slot that the lane or the
+  // header writes in that cycle, whose address the macro would not order.
+  logic       ctx_read;
+  logic       ctx_write;
+  logic [1:0] ctx_write_slot;
+
+  assign ctx_read = rd_valid && (rd_lane == 3'(CTX_LANE));
+  assign ctx_write = lane_wr_valid[CTX_LANE] || (hdr_wr_valid && (hdr_wr_lane == 3'(CTX_LANE)));
+  assign ctx_write_slot = lane_wr_valid[CTX_LANE] ? lane_wr_addr[CTX_LANE*8+6+:2] : hdr_wr_addr[7:6];
+
+  logic       ctx_read_due;
+  logic [7:0] ctx_read_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_read_due  <= 1'b0;
+      ctx_read_next <= 8'd0;
+    end else begin
+      ctx_read_due  <= ctx_read && (rd_addr[5:0] != LAST_WORD);
+      ctx_read_next <= rd_addr + 8'd1;
+    end
+  end
+
+  a_ctx_read_unbroken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_read_due |-> ctx_read && (rd_addr == ctx_read_next));
+
+  a_ctx_read_other_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_read && ctx_write |-> ctx_write_slot != rd_addr[7:6]);
 
   // engine reads only while done
   for (genvar e = 0; e < 4; e++) begin : g_engine

@@ -1,8 +1,10 @@
 // Window commit. Each engine has its own lane and the context manager a fifth,
 // and every lane writes its windows into four frame slots of its own buffer
-// bank, so engines are read out in parallel. The commit effects of a window
-// happen in one commit cycle picked round robin between the lanes, and an
-// output reader sends the frames in commit order.
+// bank, so engines are read out in parallel. The context lane commits back to
+// back, so its bank is two-port and the reader never waits for its writes.
+// The commit effects of a window happen in one commit cycle picked round
+// robin between the lanes, and an output reader sends the frames in commit
+// order.
 module hb_cmt (
     input wire clk,
     input wire rst_n,
@@ -264,29 +266,53 @@ module hb_cmt (
       wire [HB_WORD_W-1:0] lane_data = {
         {(HB_WORD_W - HB_PACKED_W) {1'b0}}, lane_wr_data[l*HB_PACKED_W+:HB_PACKED_W]
       };
-      wire bank_en = lane_wr || hdr_wr || rd;
       wire bank_we = lane_wr || hdr_wr;
-      wire [BANK_ADDR_W-1:0] bank_addr = lane_wr ? lane_addr : (hdr_wr ? hdr_wr_addr : rd_addr);
+      wire [BANK_ADDR_W-1:0] bank_wr_addr = lane_wr ? lane_addr : hdr_wr_addr;
       wire [HB_WORD_W-1:0] bank_wdata = lane_wr ? lane_data : hdr_wr_data;
       wire [HB_WORD_W-1:0] bank_rdata;
       reg bank_rd_s1;
       reg [HB_WORD_W-1:0] bank_rdata_s2;
 
-      assign bank_busy[l] = lane_wr || hdr_wr;
+      if (l == CTX_LANE) begin : g_two_port
+        // The macro does not order a read and a write of one address. The
+        // lane writes only a slot that holds no unread frame, so the reader
+        // never reads where it writes.
+        assign bank_busy[l] = 1'b0;
 
-      hb_ram_1p #(
-          .WORDS (BANK_WORDS),
-          .WIDTH (HB_WORD_W),
-          .ADDR_W(BANK_ADDR_W)
-      ) u_obuf (
-          .clk      (clk),
-          .ram_en   (bank_en),
-          .ram_we   (bank_we),
-          .ram_addr (bank_addr),
-          .ram_wdata(bank_wdata),
-          .ram_bmask({HB_WORD_W{1'b1}}),
-          .ram_rdata(bank_rdata)
-      );
+        hb_ram_2p #(
+            .WORDS (BANK_WORDS),
+            .WIDTH (HB_WORD_W),
+            .ADDR_W(BANK_ADDR_W)
+        ) u_obuf (
+            .clk         (clk),
+            .ram_wr_en   (bank_we),
+            .ram_wr_addr (bank_wr_addr),
+            .ram_wr_data (bank_wdata),
+            .ram_wr_bmask({HB_WORD_W{1'b1}}),
+            .ram_rd_en   (rd),
+            .ram_rd_addr (rd_addr),
+            .ram_rd_data (bank_rdata)
+        );
+      end else begin : g_one_port
+        wire bank_en = bank_we || rd;
+        wire [BANK_ADDR_W-1:0] bank_addr = bank_we ? bank_wr_addr : rd_addr;
+
+        assign bank_busy[l] = bank_we;
+
+        hb_ram_1p #(
+            .WORDS (BANK_WORDS),
+            .WIDTH (HB_WORD_W),
+            .ADDR_W(BANK_ADDR_W)
+        ) u_obuf (
+            .clk      (clk),
+            .ram_en   (bank_en),
+            .ram_we   (bank_we),
+            .ram_addr (bank_addr),
+            .ram_wdata(bank_wdata),
+            .ram_bmask({HB_WORD_W{1'b1}}),
+            .ram_rdata(bank_rdata)
+        );
+      end
 
       // registered macro output
       always @(posedge clk or negedge rst_n) begin

@@ -2,7 +2,8 @@
 // the head frame's header and 36 packed words from its lane's bank into one of
 // two expansion buffers, while the other buffer sends its frame beat by beat
 // through a small prefetch FIFO, so the beats of a frame leave at full rate.
-// Lane writes have priority on a bank, and a read they displace is retried.
+// Lane writes have priority on an engine lane's bank, and a read they displace
+// is retried. The context lane's bank has a read port of its own.
 module hb_cmt_out (
     input wire clk,
     input wire rst_n,

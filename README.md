@@ -105,7 +105,9 @@ Built and tested:
   after leg while others wait without asking for a stop.
 - Commit through five parallel lanes, each with its own output-buffer bank,
   within 64 cycles of an engine's done, with frames in window order, output
-  backpressure and the carry.
+  backpressure and the carry. The context manager's lane has a two-port bank
+  (two 256x32 two-port macros), so the output reader never waits for its
+  writes when it commits back to back.
 - Syndrome ingest with detection events, missing rounds (gaps of 1 to 4),
   loss of synchronization, ring-full and packet checks, window assembly and
   exact ready times. A stream halted by a loss of synchronization drops its
