@@ -791,23 +791,19 @@ their reasons in `dv/tests/known_issues.txt`.
   short. A save of 80 cycles alone and the longest measured in the tests
   leave it closed.
 - Windows committed from the deadline guard's commit lane can be late with
-  no output backpressure. The four `top_guard_lane_*` tests run sixteen
-  never-converging streams with the consumer ready in every cycle and fail
-  (listed in `dv/tests/known_issues.txt`): after a gap of four rounds in
-  every stream at the rated `PERIOD` of 4,000, 8 of 48 windows are late by
-  up to 480 cycles, and one window a stream in one burst leaves 6 late at a
-  `PERIOD` of 159, 5 at 330 and 1 (by 17 cycles) at 547. The replay agrees
-  with every scheduler decision, so the lane's spacing assumptions fail.
-  Commits back to back fill the context lane's four frame slots, because
-  the output reader takes frames in commit order, and then take 71 to 84
-  cycles (once 164) against the 66 the guard allows. A gap pair's second
-  window becomes a head only when its first window commits, and a waiting
-  window with a later deadline can take the lane first. Windows stopped on
-  their engines join the lane ahead of others whose points then pass, and
-  second windows that fold behind a first window truncated on an engine
-  need the lane at once. Below a `PERIOD` of 546 (282 with one window a
-  stream) the lane's points can lie before the windows are ready. No RTL
-  change for this has been made.
+  no output backpressure. Three of the four `top_guard_lane_*` tests, which
+  run sixteen never-converging streams with the consumer ready in every
+  cycle, fail (listed in `dv/tests/known_issues.txt`): after a gap of four
+  rounds in every stream at the rated `PERIOD` of 4,000, 2 of 48 windows are
+  late by up to 83 cycles, and one window a stream in one burst leaves 5
+  late at a `PERIOD` of 159 and 1 (by 13 cycles) at 330. Every lane commit
+  in these tests takes 56 to 62 cycles from its offer, within the 66 that
+  the guard charges, and the replay agrees with every scheduler decision,
+  so the lane's spacing assumptions fail. Windows stopped on their engines
+  join the lane ahead of others whose points then pass, and second windows
+  that fold behind a first window truncated on an engine need the lane at
+  once. Below a `PERIOD` of 546 (282 with one window a stream) the lane's
+  points can lie before the windows are ready.
 - Two proven bounds of the context path exceed the 200-cycle load
   allowance that the testbench asserts on every load and restore: a new
   window takes up to 206 cycles when four loads, a saturated input and
