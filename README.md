@@ -592,9 +592,9 @@ compared in every cycle.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the test the row names. Every row is a deliberate test bug, a
-one-line fault drawn by `dv/mutants/draw.py`. The table has 48 rows from six
+one-line fault drawn by `dv/mutants/draw.py`. The table has 49 rows from seven
 draws. A row leaves the table only when its line is gone from the RTL, and a
-later draw then adds rows, so the ids run from m01 to m58 with gaps.
+later draw then adds rows, so the ids run from m01 to m59 with gaps.
 
 29 rows are killed by their tests. m07 survives and is proved equivalent by
 eqy on `hb_emem_rdnet`. m02 and m42 survive and are waived as equivalent,
@@ -666,6 +666,14 @@ the code ring's banks, and proves the read responses equal (16 s and 14 s).
 It assumes that a read that passes the owner check finds the check count
 its slot was written with, which the register file, the code tables and
 the ring's clear at an enable keep, but which no proof or checker shows.
+
+A seventh draw (`draw.py --add 1 --files rtl/top/hb_cmt.v,rtl/lib/hb_ram_2p.v
+--since 40d1f8a`) added m59 over the lines of the context lane's two-port
+bank. It ties that bank's busy bit high, so the output reader waits for the
+bank forever. Its row names `top_guard_waiting`, whose never-dispatched
+window is committed through the context lane, and `run_mutants.py --all
+--only m59` killed it there with two frames of stream 0 missing (build
+243 s, run 57 s).
 
 A row whose resolution names a miter harness (`sby <name>:` in the table)
 is proved by `make mutants` on the mutant itself: the runner writes the
