@@ -105,7 +105,9 @@ Built and tested:
   after leg while others wait without asking for a stop.
 - Commit through five parallel lanes, each with its own output-buffer bank,
   within 64 cycles of an engine's done, with frames in window order, output
-  backpressure and the carry.
+  backpressure and the carry. The context manager's lane has a two-port bank
+  (two 256x32 two-port macros), so the output reader never waits for its
+  writes when it commits back to back.
 - Syndrome ingest with detection events, missing rounds (gaps of 1 to 4),
   loss of synchronization, ring-full and packet checks, window assembly and
   exact ready times. A stream halted by a loss of synchronization drops its
@@ -590,9 +592,9 @@ compared in every cycle.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the test the row names. Every row is a deliberate test bug, a
-one-line fault drawn by `dv/mutants/draw.py`. The table has 48 rows from six
+one-line fault drawn by `dv/mutants/draw.py`. The table has 49 rows from seven
 draws. A row leaves the table only when its line is gone from the RTL, and a
-later draw then adds rows, so the ids run from m01 to m58 with gaps.
+later draw then adds rows, so the ids run from m01 to m59 with gaps.
 
 29 rows are killed by their tests. m07 survives and is proved equivalent by
 eqy on `hb_emem_rdnet`. m02 and m42 survive and are waived as equivalent,
@@ -664,6 +666,14 @@ the code ring's banks, and proves the read responses equal (16 s and 14 s).
 It assumes that a read that passes the owner check finds the check count
 its slot was written with, which the register file, the code tables and
 the ring's clear at an enable keep, but which no proof or checker shows.
+
+A seventh draw (`draw.py --add 1 --files rtl/top/hb_cmt.v,rtl/lib/hb_ram_2p.v
+--since 40d1f8a`) added m59 over the lines of the context lane's two-port
+bank. It ties that bank's busy bit high, so the output reader waits for the
+bank forever. Its row names `top_guard_waiting`, whose never-dispatched
+window is committed through the context lane, and `run_mutants.py --all
+--only m59` killed it there with two frames of stream 0 missing (build
+243 s, run 57 s).
 
 A row whose resolution names a miter harness (`sby <name>:` in the table)
 is proved by `make mutants` on the mutant itself: the runner writes the
@@ -789,23 +799,19 @@ their reasons in `dv/tests/known_issues.txt`.
   short. A save of 80 cycles alone and the longest measured in the tests
   leave it closed.
 - Windows committed from the deadline guard's commit lane can be late with
-  no output backpressure. The four `top_guard_lane_*` tests run sixteen
-  never-converging streams with the consumer ready in every cycle and fail
-  (listed in `dv/tests/known_issues.txt`): after a gap of four rounds in
-  every stream at the rated `PERIOD` of 4,000, 8 of 48 windows are late by
-  up to 480 cycles, and one window a stream in one burst leaves 6 late at a
-  `PERIOD` of 159, 5 at 330 and 1 (by 17 cycles) at 547. The replay agrees
-  with every scheduler decision, so the lane's spacing assumptions fail.
-  Commits back to back fill the context lane's four frame slots, because
-  the output reader takes frames in commit order, and then take 71 to 84
-  cycles (once 164) against the 66 the guard allows. A gap pair's second
-  window becomes a head only when its first window commits, and a waiting
-  window with a later deadline can take the lane first. Windows stopped on
-  their engines join the lane ahead of others whose points then pass, and
-  second windows that fold behind a first window truncated on an engine
-  need the lane at once. Below a `PERIOD` of 546 (282 with one window a
-  stream) the lane's points can lie before the windows are ready. No RTL
-  change for this has been made.
+  no output backpressure. Three of the four `top_guard_lane_*` tests, which
+  run sixteen never-converging streams with the consumer ready in every
+  cycle, fail (listed in `dv/tests/known_issues.txt`): after a gap of four
+  rounds in every stream at the rated `PERIOD` of 4,000, 2 of 48 windows are
+  late by up to 83 cycles, and one window a stream in one burst leaves 5
+  late at a `PERIOD` of 159 and 1 (by 13 cycles) at 330. Every lane commit
+  in these tests takes 56 to 62 cycles from its offer, within the 66 that
+  the guard charges, and the replay agrees with every scheduler decision,
+  so the lane's spacing assumptions fail. Windows stopped on their engines
+  join the lane ahead of others whose points then pass, and second windows
+  that fold behind a first window truncated on an engine need the lane at
+  once. Below a `PERIOD` of 546 (282 with one window a stream) the lane's
+  points can lie before the windows are ready.
 - Two proven bounds of the context path exceed the 200-cycle load
   allowance that the testbench asserts on every load and restore: a new
   window takes up to 206 cycles when four loads, a saturated input and
