@@ -132,7 +132,6 @@ module hb_sched (
   wire [HB_NUM_STREAMS-1:0] sched_cand;
   wire [HB_NUM_STREAMS*ClassW-1:0] sched_class;
   wire [HB_NUM_STREAMS*HB_DEFICIT_W-1:0] sched_debt;
-  wire [HB_NUM_STREAMS*(HB_DEFICIT_W+SlackW)-1:0] sched_order;
   wire [HB_NUM_STREAMS-1:0] sched_trunc_need;
   reg [HB_NUM_STREAMS-1:0] sched_trunc_request;
   wire sched_replenish;
@@ -183,10 +182,16 @@ module hb_sched (
   wire [HB_WSEQ_W-1:0] offer_wseq;
   wire [HB_ROUNDS-1:0] offer_erase;
   wire offer_resume;
-  wire offer_fire;
+  wire [HB_NUM_STREAMS-1:0] offer_dispatch;
+  wire [HB_NUM_ENGINES-1:0] offer_reserve;
   wire [HB_STREAM_W-1:0] offer_next_stream;
   wire offer_taken;
   wire [HB_ENGINE_W-1:0] offer_engine_next;
+
+  // read by the checker and the cover points
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire offer_fire;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // truncation offer
   wire trunc_offer_valid;
@@ -224,12 +229,14 @@ module hb_sched (
   reg [HB_NUM_STREAMS*HB_TIME_W-1:0] push_base_next;
   integer based;
 
+  // Four periods end in two zero bits, so the one of the next cycle's time
+  // goes into bit 0 of the sum rather than through an increment first.
   always @(*) begin
     for (based = 0; based < HB_NUM_STREAMS; based = based + 1) begin
-      push_base_next[based*HB_TIME_W+:HB_TIME_W] = sched_now_next + {
+      push_base_next[based*HB_TIME_W+:HB_TIME_W] = sched_now + {
           {(HB_TIME_W - HB_PERIOD_W - 2) {1'b0}},
           cfg_period[based*HB_PERIOD_W+:HB_PERIOD_W],
-          2'b00};
+          2'b01};
     end
   end
 
@@ -241,7 +248,22 @@ module hb_sched (
     end
   end
 
-  wire [HB_TIME_W-1:0] push_deadline = push_base[win_stream*HB_TIME_W+:HB_TIME_W] -
+  // The announced stream's base is selected as an AND-OR of the stream
+  // decode, so the stream port drives sixteen compares and not the selects of
+  // a 32-bit mux tree.
+  reg [HB_TIME_W-1:0] push_base_win;
+  integer picked;
+
+  always @(*) begin
+    push_base_win = {HB_TIME_W{1'b0}};
+    for (picked = 0; picked < HB_NUM_STREAMS; picked = picked + 1) begin
+      push_base_win = push_base_win |
+          ({HB_TIME_W{win_stream == picked[HB_STREAM_W-1:0]}} &
+           push_base[picked*HB_TIME_W+:HB_TIME_W]);
+    end
+  end
+
+  wire [HB_TIME_W-1:0] push_deadline = push_base_win -
       {{(HB_TIME_W - HB_WIN_LAG_W) {1'b0}}, win_lag};
 
   always @(*) begin
@@ -313,7 +335,7 @@ module hb_sched (
       ) u_stream (
           .clk              (clk),
           .rst_n            (rst_n),
-          .now_next         (sched_now_next),
+          .now              (sched_now),
           .cfg_enabled      (cfg_enabled[s]),
           .cfg_enable_pulse (cfg_enable_pulse[s]),
           .cfg_disable_pulse(cfg_disable_pulse[s]),
@@ -324,7 +346,7 @@ module hb_sched (
           .win_deadline     (push_deadline),
           .win_wseq         (win_wseq),
           .win_erase        (win_erase),
-          .dispatch         (offer_fire && (offer_next_stream == s)),
+          .dispatch         (offer_dispatch[s]),
           .dispatch_engine  (offer_engine_next),
           .dispatch_taken   (offer_taken && (offer_stream == s)),
           .trunc_offer      (trunc_fire && (trunc_pick == s)),
@@ -404,10 +426,6 @@ module hb_sched (
       assign sched_debt[s*HB_DEFICIT_W+:HB_DEFICIT_W] =
           (sched_eligible[s] || !sched_deficit[s*HB_DEFICIT_W+HB_DEFICIT_W-1]) ?
           {HB_DEFICIT_W{1'b0}} : (~sched_deficit[s*HB_DEFICIT_W+:HB_DEFICIT_W] + 1'b1);
-      // the tournament's order key after the class
-      assign sched_order[s*(HB_DEFICIT_W+SlackW)+:(HB_DEFICIT_W+SlackW)] = {
-        sched_debt[s*HB_DEFICIT_W+:HB_DEFICIT_W], sched_head_slack[s*SlackW+:SlackW]
-      };
     end
   endgenerate
 
@@ -441,20 +459,22 @@ module hb_sched (
 
   // dispatch offer
   hb_sched_offer #(
-      .STREAMS (HB_NUM_STREAMS),
-      .STREAM_W(HB_STREAM_W),
-      .ENGINES (HB_NUM_ENGINES),
-      .ENGINE_W(HB_ENGINE_W),
-      .CLASS_W (ClassW),
-      .WSEQ_W  (HB_WSEQ_W),
-      .ROUNDS  (HB_ROUNDS),
-      .ORDER_W (HB_DEFICIT_W + SlackW)
+      .STREAMS  (HB_NUM_STREAMS),
+      .STREAM_W (HB_STREAM_W),
+      .ENGINES  (HB_NUM_ENGINES),
+      .ENGINE_W (HB_ENGINE_W),
+      .CLASS_W  (ClassW),
+      .DEFICIT_W(HB_DEFICIT_W),
+      .SLACK_W  (SlackW),
+      .WSEQ_W   (HB_WSEQ_W),
+      .ROUNDS   (HB_ROUNDS)
   ) u_offer (
       .clk           (clk),
       .rst_n         (rst_n),
       .cand          (sched_cand),
       .cand_class    (sched_class),
-      .cand_order    (sched_order),
+      .cand_deficit  (sched_deficit),
+      .cand_slack    (sched_head_slack),
       .head_preempted(sched_preempted),
       .head_wseq     (sched_head_wseq),
       .head_erase    (sched_head_erase),
@@ -468,6 +488,8 @@ module hb_sched (
       .eng_settled   (eng_settled),
       .disp_ready    (disp_ready),
       .fire          (offer_fire),
+      .dispatch      (offer_dispatch),
+      .reserve       (offer_reserve),
       .stream_next   (offer_next_stream),
       .engine_next   (offer_engine_next),
       .taken         (offer_taken),
@@ -536,7 +558,7 @@ module hb_sched (
           .leg_tick         (eng_leg_tick[e]),
           .leglen           (leglen_q),
           .load_abort       (ctx_load_abort[e]),
-          .reserve          (offer_fire && (offer_engine_next == e)),
+          .reserve          (offer_reserve[e]),
           .reserve_stream   (offer_next_stream),
           .stream_retire    (sched_retire),
           .stream_run_due   (sched_run_due),

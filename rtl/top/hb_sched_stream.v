@@ -12,7 +12,7 @@ module hb_sched_stream #(
     input wire rst_n,
 
     // time and stream configuration
-    input wire [31:0] now_next,
+    input wire [31:0] now,
     input wire        cfg_enabled,
     input wire        cfg_enable_pulse,
     input wire        cfg_disable_pulse,
@@ -316,8 +316,10 @@ module hb_sched_stream #(
   // Slack for the next cycle. A deadline lies at most 4 x (2^24 - 1) cycles
   // ahead, so a slack that is not negative fits in 26 bits. We take it from
   // the registered head to keep the pop decode out of the subtract, so the
-  // head is held back for one cycle after it changes.
-  wire [HB_TIME_W-1:0] slack_full = entry0[EntryDeadlineLsb+:HB_TIME_W] - now_next;
+  // head is held back for one cycle after it changes. The next cycle's time
+  // is one more than now, so we add the inverted time rather than subtract an
+  // incremented one, which keeps the increment out of the path.
+  wire [HB_TIME_W-1:0] slack_full = entry0[EntryDeadlineLsb+:HB_TIME_W] + ~now;
   assign linger_reach = slack_full + HB_SCHED_TRUNC_LINGER[HB_TIME_W-1:0];
   wire head_change = (push && (slot == 2'd0)) || pop;
   wire head_arrive = (push && (slot == 2'd0)) || (pop && (count > 2'd1));
