@@ -1148,9 +1148,11 @@ before it are empty:
 
 1. windows that can be stopped without harm;
 2. windows that would miss their deadline if they were stopped now;
-3. windows whose stream's balance covers the rest of the window
-   (B >= cap - done), which are so within their share over their recent
-   windows. These are stopped only for an urgent window.
+3. windows within their share: those whose stream's balance covers the
+   rest of the window (B >= cap - done), which are so within their share
+   over their recent windows, and those whose rest fits their stream's share
+   of the engines until their deadline while no waiting stream is owed a leg
+   (see below). These are stopped only for an urgent window.
 
 A window would miss its deadline if it were stopped now when the time left
 to its deadline is less than
@@ -1171,6 +1173,51 @@ would be at risk however early it was. A stream that takes every engine it
 can get has too small a balance to be covered while the engines are
 contended, so a hard stream is stopped before a nominal window that has
 been running long (see Isolation for light load).
+
+The second test of group 3 looks ahead to the deadline. A running window
+fits its stream's share of the engines until its deadline when
+
+    (70 n + 43 ceil(n / 8)) W <= 4 w T,  with n = cap - done,
+
+where W is the sum of the weights of the backlogged streams, w the weight of
+the window's stream and T the cycles left to its deadline, counted up to
+32,767. The left side is the window's remaining work scaled by W, and the
+right side is what a share of w / W of the four engines gives in T cycles.
+The scheduler selects each engine's figures, forms both products and compares
+them in three registered stages, away from the pick's compare chain, so the
+test takes the count done of 4 cycles before and T of 3 cycles before.
+
+Such a window is protected only while no waiting window of the first two
+classes belongs to a stream with D >= 8. A stop hands the engine over for at
+least a leg, and 8 is the shortest one, so a stream that is owed a whole leg
+may still take the engine from a protected window. A stream with less credit
+waits for an engine to free, or for its window to become urgent.
+
+For example, take sixteen never-converging windows with legs of 8 that become
+ready within 100 cycles of each other, stream 0 at weight 8 and cap 120 and
+streams 1 to 15 at weight 1 and cap 34. W is 23, and a weight-1 window with 34
+iterations left needs 2,595 x 23 = 59,685 against 4 x 16,000 = 64,000, so it
+fits its share from its ready time on and keeps fitting as it runs. The
+weight-1 windows waiting beside it hold one quantum (2 iterations) and do not
+stop it, so each of them runs to its cap with one load once it has an engine.
+Stream 0 receives 16 iterations of credit at once, and while its window waits
+the running weight-1 windows are stopped for it at their leg boundaries. Each
+stop hands its engine to the waiting window with the earliest deadline, so
+some weight-1 windows change places before stream 0's window starts. On the
+scheduler model the burst takes 18 stops, and the last window is committed
+2,031 cycles before its deadline (2,176 cycles with the rounds sent 16 cycles
+apart). A stop after every leg for a window holding one quantum would cost a
+save, a restore and an initial pass per 8 iterations, and engines dispatched
+together reach their leg boundaries together, so their saves and restores
+would also meet on the context banks.
+
+A protected window keeps its engine leg after leg while windows of weight 1
+and 2 wait with less than a leg of credit, and its stream goes into debt
+meanwhile. The hold lasts no longer than the window's own share until its
+deadline. Under saturation at weights 1, 2, 4 and 8 (W = 60) a window at the
+cap of 200 fits its share only in its last few iterations, so the fairness
+run and the deadline run keep the figures given in Shares under saturation
+and Isolation.
 
 Note that an urgent window that finds no candidate in the first two groups
 still stops a covered window. That window is then preempted with no credit,
@@ -1686,8 +1733,17 @@ victim. The stop rules still use the longest leg that any engine runs, so
 a window that would miss its deadline behind such a leg is stopped last.
 
 A window that waits for an engine behind other windows, and not behind a
-stop, has no such bound. When more than four windows that may each need the
-cap of 200 become ready within a few hundred cycles of each other, the fifth
+stop, is bounded only by the caps of the windows ahead of it. When every
+window of a burst fits its stream's share of the engines until its deadline
+(Preemption), the running windows keep their engines against windows that
+are only eligible, so the burst costs no more saves than the stops that
+streams owed a leg ask for. The burst of sixteen windows with legs of 8
+given there needs 630 iterations against about 850 that four engines give
+in the 16,000 cycles to the deadlines, and every one of its windows runs to
+its cap by its deadline.
+When more than four windows that may each need the
+cap of 200 become ready within a few hundred cycles of each other, the caps
+no longer bound the burst inside what the engines give, and the fifth
 one starts only when one of the first four ends or is stopped. If it needs
 200 iterations and starts more than about 850 cycles after its ready time,
 it is truncated short of its cap and misses its deadline, and stopping one

@@ -18,7 +18,8 @@ from a trace of the share deviations of the fairness run. Entries 47 to
 51 were seen in top-level runs after release 1.0: engines left idle
 beside a train of announced windows, a halt the scheduler never saw, a
 leg charged one cycle short, and two bound checkers that fired on legal
-input. Entry 52 comes from the scheduler's layout.
+input. Entry 52 comes from the scheduler's layout, and entry 53 from a
+top-level run of a burst of windows within their shares.
 
 A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
@@ -621,3 +622,22 @@ section of the project overview, *Humpback-BP*.
        scheduler's layout with ``make pnr``, whose routed view has no
        failing endpoint that fails only through the announcement ports
        (the block still misses setup on other paths)
+   * - 53
+     - A burst of sixteen never-converging windows with legs of 8, ready
+       within 100 cycles of each other while every engine was idle (stream 0
+       at weight 8 and cap 120, streams 1 to 15 at weight 1 and cap 34, each
+       window within its share). Every weight-1 window was stopped after each
+       leg for another weight-1 window holding one quantum, 47 stops in all.
+       The four engines reached their leg boundaries together, their saves
+       and restores met on the context banks, and the windows of streams 13
+       to 15 were truncated after 32 of their 34 iterations.
+     - serious
+     - A running window whose rest fits its stream's share of the engines
+       until its deadline, (70 n + 43 ceil(n / 8)) W <= 4 w T, joins the
+       group that only an urgent window stops, unless a waiting window of the
+       first two classes has a leg of credit (D >= 8). The test takes three
+       registered stages beside the pick (Preemption in the
+       microarchitecture).
+     - ``top_share_burst_legs8`` and ``top_share_burst_legs8_staggered``,
+       ``a_share_only_urgent_or_owed`` in every top-level test, the model's
+       ``test_window_within_its_share_over_its_deadline``, and mutant m59

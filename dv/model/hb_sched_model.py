@@ -271,6 +271,18 @@ QUEUE_DEPTH = 3
 # cycles between a deficit or iteration count change and the urgency or
 # protection that uses it
 URGENCY_LAG = 3
+# The share test of a running window takes its iterations done SHARE_LAG
+# cycles before and its time to the deadline SHARE_SLACK_LAG cycles before,
+# because the scheduler selects each engine's window figures, forms the
+# products and compares them in three registered stages.
+SHARE_LAG = 4
+SHARE_SLACK_LAG = 3
+# the time to the deadline in that test, counted up to 2^15 - 1 cycles
+SHARE_SLACK_MAX = 32767
+# A window within its share over its deadline is stopped for a window that is
+# only eligible when a waiting stream holds at least this much credit, the
+# shortest leg.
+STOP_CREDIT = DEFS["HB_LEGLEN_MIN"]
 # A window that becomes the head in cycle t can be dispatched from cycle
 # t + HEAD_LAG, because the scheduler checks its deadline from the registered
 # head.
@@ -369,7 +381,7 @@ class ShareWindow:
             self.done_log[-1] = (cycle, done)
         else:
             self.done_log.append((cycle, done))
-        while len(self.done_log) > 1 and self.done_log[1][0] <= cycle - URGENCY_LAG:
+        while len(self.done_log) > 1 and self.done_log[1][0] <= cycle - SHARE_LAG:
             self.done_log.pop(0)
 
     def done_at(self, cycle):
@@ -804,6 +816,38 @@ class ShareScheduler:
         balance = self.balance_at(window.stream, self.clock - URGENCY_LAG)
         return balance >= self.window_cap(window.stream, window) - done
 
+    def weight_total(self):
+        """Sum of the weights of the backlogged streams."""
+        return sum(self.streams[s].weight() for s in range(STREAMS) if self.backlogged(s))
+
+    def share_need(self, window):
+        """Cycles of the window's iterations left under its cap, as counted SHARE_LAG ago,
+        times the sum of the weights."""
+        done = window.done_at(self.clock - SHARE_LAG)
+        left = max(0, self.window_cap(window.stream, window) - done)
+        return work_cost(left) * self.weight_total()
+
+    def in_share(self, window, now):
+        """The rest of the window fits its stream's weighted share of the engines until
+        its deadline: work(cap - done) W <= 4 w (deadline - now)."""
+        slack = min(SHARE_SLACK_MAX, window.deadline - (now - SHARE_SLACK_LAG))
+        room = len(self.engines) * self.streams[window.stream].weight() * max(0, slack)
+        return self.share_need(window) <= room
+
+    def share_end(self, window, now):
+        """First cycle after now at which the window's share test fails by time alone."""
+        room = len(self.engines) * self.streams[window.stream].weight()
+        if room == 0:
+            return None
+        need = self.share_need(window)
+        edge = window.deadline + SHARE_SLACK_LAG + 1 - (need + room - 1) // room
+        return edge if edge > now else None
+
+    def credit_waiting(self, ranked):
+        """A waiting window of the first two classes whose stream holds STOP_CREDIT."""
+        return any(cls != OTHER and self.streams[s].deficit >= STOP_CREDIT
+                   for cls, _, s in ranked)
+
     def would_miss(self, window, now):
         """The window would miss its deadline if it were stopped now."""
         cost = self.left_cost(window) + STOP_COST + ITER_COST * self.longest_leg()
@@ -825,6 +869,7 @@ class ShareScheduler:
         if sum(1 for entry in ranked if entry[0] != OTHER) <= serving:
             return None
         urgent = ranked[0][0] == URGENT
+        credit = self.credit_waiting(ranked)
         plain, late, guarded = [], [], []
         for e, engine in enumerate(self.engines):
             window = engine.window
@@ -845,14 +890,16 @@ class ShareScheduler:
             if deficit > left:
                 continue
             entry = (left, -self.overshare(window.stream), e)
-            if self.covered(window):
+            # within its share over its deadline, and no waiting stream owed a leg
+            if self.covered(window) or (self.in_share(window, now) and not credit):
                 guarded.append(entry)
             elif self.would_miss(window, now):
                 late.append(entry)
             else:
                 plain.append(entry)
         # A window that would miss its deadline is stopped only when no other
-        # candidate exists, and a covered window only for an urgent one and last.
+        # candidate exists, and a covered or protected window only for an urgent
+        # one and last.
         picks = plain or late or (guarded if urgent else [])
         return min(picks)[2] if picks else None
 
@@ -920,8 +967,12 @@ class ShareScheduler:
                 if edge > now:
                     times.append(edge)
                 for when, _ in window.done_log:
-                    if now < when + URGENCY_LAG:
-                        times.append(when + URGENCY_LAG)
+                    for lag in (URGENCY_LAG, SHARE_LAG):
+                        if now < when + lag:
+                            times.append(when + lag)
+                edge = self.share_end(window, now)
+                if edge is not None:
+                    times.append(edge)
             # a deficit or balance change reaches the latest start and the
             # protection URGENCY_LAG cycles later
             for when, _ in self.deficit_log[s] + self.balance_log[s]:

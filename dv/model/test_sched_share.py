@@ -480,8 +480,9 @@ class Preemption(unittest.TestCase):
             ref.set_deficit(s, 50)
         for s in (0, 1):
             ref.set_deficit(s, -5)
+        # a leg of credit, so that the window within its share is no longer protected
         ref.window_ready(4, 0, 0)
-        ref.set_deficit(4, 1)
+        ref.set_deficit(4, sm.STOP_CREDIT)
         ref.clock = 200
         self.assertTrue(ref.would_miss(near, 200))
         self.assertFalse(ref.would_miss(far, 200))
@@ -489,6 +490,44 @@ class Preemption(unittest.TestCase):
         self.assertEqual(ref.stop_pick(200), 1)
         ref.engine_state(1, sm.ESTATE_DONE)
         self.assertEqual(ref.stop_pick(200), 0)
+
+    def test_window_within_its_share_over_its_deadline(self):
+        ref = self.ref
+        windows = [running(ref, e, e, leg_done=2, cap=100) for e in range(4)]
+        for s in range(4):
+            ref.set_deficit(s, -6)
+        ref.window_ready(4, 0, 0)
+        ref.set_deficit(4, sm.QUANTUM)
+        ref.clock = 200
+        # five backlogged streams of weight 1: 100 iterations fit the share of 4 / 5 engines
+        self.assertTrue(ref.in_share(windows[0], 200))
+        self.assertEqual(ref.window_class(4, 200), sm.ELIGIBLE)
+        self.assertIsNone(ref.stop_pick(200))
+        # a waiting stream owed a whole leg may stop it
+        ref.set_deficit(4, sm.STOP_CREDIT)
+        self.assertEqual(ref.stop_pick(200), 0)
+        ref.set_deficit(4, sm.QUANTUM)
+        # the share ends as the deadline nears, and the window is a plain candidate again
+        edge = ref.share_end(windows[0], 200)
+        need = sm.work_cost(100) * 5
+        self.assertEqual(edge, windows[0].deadline + sm.SHARE_SLACK_LAG + 1 - (need + 3) // 4)
+        self.assertTrue(ref.in_share(windows[0], edge - 1))
+        self.assertFalse(ref.in_share(windows[0], edge))
+        self.assertLessEqual(ref.next_threshold(200), edge)
+        ref.clock = edge
+        self.assertFalse(ref.would_miss(windows[0], edge))
+        self.assertEqual(ref.stop_pick(edge), 0)
+
+    def test_share_takes_the_iterations_four_cycles_late(self):
+        ref = self.ref
+        window = running(ref, 0, 0, leg_done=0, cap=100)
+        ref.clock = 200
+        need = ref.share_need(window)
+        ref.iteration(0)
+        ref.clock = 200 + sm.SHARE_LAG
+        self.assertEqual(ref.share_need(window), need)
+        ref.clock = 201 + sm.SHARE_LAG
+        self.assertLess(ref.share_need(window), need)
 
     def test_longer_legs_make_the_stop_dearer(self):
         ref = self.ref

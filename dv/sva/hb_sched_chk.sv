@@ -58,6 +58,9 @@ module hb_sched_chk (
     input logic [191:0] sched_deficit,
     input logic [191:0] sched_balance,
     input logic [ 15:0] sched_covered,
+    input logic [ 63:0] sched_weight,
+    input logic [127:0] sched_left,
+    input logic [415:0] sched_head_slack,
     input logic [  3:0] stop_pick_q,
     input logic [  1:0] sel_class_s2,
     input logic [511:0] sched_head_deadline,
@@ -86,6 +89,7 @@ module hb_sched_chk (
   localparam logic [1:0] EngineIdle = 2'd0;
   localparam logic [1:0] EngineRunning = 2'd1;
   localparam logic [1:0] EngineStopped = 2'd3;
+  localparam logic [1:0] ClassOther = 2'd0;
   localparam logic [1:0] ClassUrgent = 2'd2;
   localparam int RankW = 5;
   `include "hb_defs.vh"
@@ -874,6 +878,46 @@ module hb_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (stop_pick_q & $past(stop_covered)) != 4'b0 |-> $past(sel_class_s2 == ClassUrgent))
   else $error("%m: a covered window asked to stop for a window that is not urgent");
+
+  // A window within its share of the engines until its deadline, work(cap -
+  // done) W <= 4 w (deadline - now) with the time counted up to 32,767 cycles,
+  // is stopped only for an urgent window or while a waiting window of the first
+  // two classes has a leg of credit. The scheduler registers the figures, the
+  // products and the compare, and the credit once, before the registered pick,
+  // so the share is taken four cycles before the request and the credit two.
+  localparam int ShareSlackMax = 32767;
+  logic [3:0] share_now;
+  logic credit_now;
+
+  always_comb begin
+    longint unsigned weights;
+    longint unsigned left;
+    longint unsigned slack;
+    longint unsigned cost;
+    weights = 0;
+    credit_now = 1'b0;
+    for (int s = 0; s < Streams; s++) begin
+      if (sched_backlogged[s]) weights += sched_weight[s*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+      if (sched_cand[s] && (sched_class[s*2+:2] != ClassOther) &&
+          ($signed(sched_deficit[s*DeficitW+:DeficitW]) >= HB_LEGLEN_MIN)) begin
+        credit_now = 1'b1;
+      end
+    end
+    for (int e = 0; e < Engines; e++) begin
+      left = sched_left[eng_owner[e*4+:4]*HB_ITER_W+:HB_ITER_W];
+      slack = sched_head_slack[eng_owner[e*4+:4]*HB_SCHED_SLACK_W+:HB_SCHED_SLACK_W];
+      if (slack > ShareSlackMax) slack = ShareSlackMax;
+      cost = HB_ITER_COST * left + HB_LEG_COST * ((left + 7) / 8);
+      share_now[e] = cost * weights <=
+          Engines * sched_weight[eng_owner[e*4+:4]*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] * slack;
+    end
+  end
+
+  a_share_only_urgent_or_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stop_pick_q & $past(share_now, 4)) != 4'b0 |->
+      $past(sel_class_s2 == ClassUrgent) || $past(credit_now, 2))
+  else $error("%m: a window within its share asked to stop for one neither urgent nor owed a leg");
 
   // no dispatch while halted
   logic [15:0] halted;

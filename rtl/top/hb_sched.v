@@ -99,6 +99,7 @@ module hb_sched (
   wire [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] sched_weight;
   wire [HB_NUM_STREAMS-1:0] sched_covered;
   wire [HB_NUM_STREAMS-1:0] sched_miss;
+  wire [HB_NUM_STREAMS*HB_ITER_W-1:0] sched_left;
   wire [HB_SCHED_COST_W-1:0] stop_extra;
 
   // read by the checker and trace
@@ -366,6 +367,7 @@ module hb_sched (
           .weight_used      (sched_weight[s*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W]),
           .covered          (sched_covered[s]),
           .would_miss       (sched_miss[s]),
+          .left             (sched_left[s*HB_ITER_W+:HB_ITER_W]),
           .run_due          (sched_run_due[s]),
           .engineless_due   (sched_engineless_due[s]),
           .start_closed     (sched_start_closed[s]),
@@ -582,6 +584,9 @@ module hb_sched (
       .stream_weight   (sched_weight),
       .stream_covered  (sched_covered),
       .stream_miss     (sched_miss),
+      .stream_backlog  (sched_backlogged),
+      .stream_left     (sched_left),
+      .stream_slack    (sched_head_slack),
       .eng_leglen      (eng_leglen),
       .eng_owner       (eng_owner),
       .eng_free        (eng_free),

@@ -1,9 +1,11 @@
 // Preemption pick and the stop cost of the longest leg. While more windows of
 // the first two classes wait than engines will take them, we ask one more
 // running engine to stop, at most one per cycle. A window that would miss its
-// deadline is stopped only when no other candidate exists, and a covered one
-// only for an urgent window. The stop that lands first wins, then the smallest
-// balance per unit of weight, then the lower engine.
+// deadline is stopped only when no other candidate exists, and a covered one,
+// or one within its share of the engines until its deadline while no waiting
+// stream holds a leg of credit, only for an urgent window. The stop that lands
+// first wins, then the smallest balance per unit of weight, then the lower
+// engine.
 module hb_sched_stop (
     input wire clk,
     input wire rst_n,
@@ -22,6 +24,9 @@ module hb_sched_stop (
     input wire [ 63:0] stream_weight,
     input wire [ 15:0] stream_covered,
     input wire [ 15:0] stream_miss,
+    input wire [ 15:0] stream_backlog,
+    input wire [127:0] stream_left,
+    input wire [415:0] stream_slack,
 
     // engines
     input wire [27:0] eng_leglen,
@@ -96,6 +101,133 @@ module hb_sched_stop (
 
   wire stop_wanted = pick_valid && (pick_class != ClassOther) && (high_waiting > engines_serving);
 
+  // A waiting window of the first two classes whose stream is owed at least
+  // the shortest leg, which is what a stop hands over.
+  localparam [HB_DEFICIT_W-1:0] StopCredit = HB_LEGLEN_MIN[HB_DEFICIT_W-1:0];
+
+  reg credit_waiting;
+  reg credit_waiting_q;
+  integer owed;
+
+  always @(*) begin
+    credit_waiting = 1'b0;
+    for (owed = 0; owed < HB_NUM_STREAMS; owed = owed + 1) begin
+      if (cand[owed] && (cand_class[owed*ClassW+:ClassW] != ClassOther) &&
+          !stream_deficit[owed*HB_DEFICIT_W+HB_DEFICIT_W-1] &&
+          (stream_deficit[owed*HB_DEFICIT_W+:HB_DEFICIT_W] >= StopCredit)) begin
+        credit_waiting = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_waiting_q <= 1'b0;
+    end else begin
+      credit_waiting_q <= credit_waiting;
+    end
+  end
+
+  // Share of the engines until the deadline. A running window is within it
+  // when work(cap - done) W <= 4 w (deadline - now), with W the sum of the
+  // backlogged streams' weights. Three registered stages select each engine's
+  // window figures, form both products and compare them, so the flag takes the
+  // iterations done 4 cycles before and the slack of 3 cycles before, and no
+  // product sits on the pick's compare chain.
+  localparam integer WeightSumW = 8;
+  localparam integer CostW = HB_SCHED_COST_W;
+  localparam integer NeedW = CostW + WeightSumW;
+  localparam integer RoomW = CostW + HB_WEIGHT_CFG_W + HB_ENGINE_W;
+  localparam [RoomW-1:0] EngineCount = HB_NUM_ENGINES[RoomW-1:0];
+  localparam integer SlackW = HB_SCHED_SLACK_W;
+  localparam [CostW-1:0] CostSaturated = {CostW{1'b1}};
+  localparam [CostW-1:0] LegCost = HB_LEG_COST[CostW-1:0];
+  localparam [CostW-1:0] PassRound = 15'd7;
+
+  reg [WeightSumW-1:0] weight_sum;
+  reg [WeightSumW-1:0] weight_sum_q;
+  integer summed;
+
+  always @(*) begin
+    weight_sum = {WeightSumW{1'b0}};
+    for (summed = 0; summed < HB_NUM_STREAMS; summed = summed + 1) begin
+      if (stream_backlog[summed]) begin
+        weight_sum = weight_sum + {{(WeightSumW - HB_WEIGHT_CFG_W) {1'b0}},
+            stream_weight[summed*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_sum_q <= {WeightSumW{1'b0}};
+    end else begin
+      weight_sum_q <= weight_sum;
+    end
+  end
+
+  // cycles of n iterations with their initial passes
+  function automatic [CostW-1:0] work_cost;
+    input [HB_ITER_W-1:0] iterations;
+    reg [CostW-1:0] passes;
+    begin
+      passes = ({{(CostW - HB_ITER_W) {1'b0}}, iterations} + PassRound) >> 3;
+      work_cost = {{(CostW - HB_ITER_W) {1'b0}}, iterations} * IterCost + passes * LegCost;
+    end
+  endfunction
+
+  reg [HB_NUM_ENGINES*CostW-1:0] share_cost_q;
+  reg [HB_NUM_ENGINES*CostW-1:0] share_slack_q;
+  reg [HB_NUM_ENGINES*HB_WEIGHT_CFG_W-1:0] share_weight_q;
+  reg [HB_NUM_ENGINES*NeedW-1:0] share_need_q;
+  reg [HB_NUM_ENGINES*RoomW-1:0] share_room_q;
+  reg [HB_NUM_ENGINES-1:0] share_in_q;
+  reg [HB_NUM_ENGINES*CostW-1:0] share_cost;
+  reg [HB_NUM_ENGINES*CostW-1:0] share_slack;
+  reg [HB_NUM_ENGINES*HB_WEIGHT_CFG_W-1:0] share_weight;
+  reg [HB_STREAM_W-1:0] share_stream;
+  reg [SlackW-1:0] slack_full;
+  integer shared;
+  integer staged;
+
+  always @(*) begin
+    for (shared = 0; shared < HB_NUM_ENGINES; shared = shared + 1) begin
+      share_stream = eng_owner[shared*HB_STREAM_W+:HB_STREAM_W];
+      slack_full = stream_slack[share_stream*SlackW+:SlackW];
+      share_cost[shared*CostW+:CostW] = work_cost(stream_left[share_stream*HB_ITER_W+:HB_ITER_W]);
+      share_slack[shared*CostW+:CostW] = (slack_full[SlackW-1:CostW] != {(SlackW - CostW) {1'b0}}) ?
+          CostSaturated : slack_full[CostW-1:0];
+      share_weight[shared*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] =
+          stream_weight[share_stream*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_cost_q   <= {(HB_NUM_ENGINES * CostW) {1'b0}};
+      share_slack_q  <= {(HB_NUM_ENGINES * CostW) {1'b0}};
+      share_weight_q <= {(HB_NUM_ENGINES * HB_WEIGHT_CFG_W) {1'b0}};
+      share_need_q   <= {(HB_NUM_ENGINES * NeedW) {1'b0}};
+      share_room_q   <= {(HB_NUM_ENGINES * RoomW) {1'b0}};
+      share_in_q     <= {HB_NUM_ENGINES{1'b0}};
+    end else begin
+      share_cost_q   <= share_cost;
+      share_slack_q  <= share_slack;
+      share_weight_q <= share_weight;
+      for (staged = 0; staged < HB_NUM_ENGINES; staged = staged + 1) begin
+        share_need_q[staged*NeedW+:NeedW] <=
+            {{(NeedW - CostW) {1'b0}}, share_cost_q[staged*CostW+:CostW]} *
+            {{(NeedW - WeightSumW) {1'b0}}, weight_sum_q};
+        share_room_q[staged*RoomW+:RoomW] <=
+            {{(RoomW - CostW) {1'b0}}, share_slack_q[staged*CostW+:CostW]} *
+            {{(RoomW - HB_WEIGHT_CFG_W) {1'b0}},
+             share_weight_q[staged*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W]} * EngineCount;
+        share_in_q[staged] <= share_need_q[staged*NeedW+:NeedW] <=
+            {{(NeedW - RoomW) {1'b0}}, share_room_q[staged*RoomW+:RoomW]};
+      end
+    end
+  end
+
   // D no more than the iterations left, so the stream is over its share by the
   // leg boundary
   function automatic runs_out;
@@ -156,8 +288,9 @@ module hb_sched_stop (
           !eng_stop_pending[victim] && stream_running[victim_stream] &&
           !stream_retire[victim_stream] && !eng_stop_closed[victim] &&
           runs_out(stream_deficit[victim_stream*HB_DEFICIT_W+:HB_DEFICIT_W], victim_left[victim]);
-      stop_group[victim*GroupW+:GroupW] = stream_covered[victim_stream] ? GroupCovered :
-          stream_miss[victim_stream] ? GroupMiss : GroupPlain;
+      stop_group[victim*GroupW+:GroupW] =
+          (stream_covered[victim_stream] || (share_in_q[victim] && !credit_waiting_q)) ?
+          GroupCovered : stream_miss[victim_stream] ? GroupMiss : GroupPlain;
     end
 
     // The scan below reads only a later engine against an earlier best, so

@@ -75,6 +75,7 @@ module hb_sched_stream #(
     output wire [ 3:0] weight_used,
     output wire        covered,
     output wire        would_miss,
+    output wire [ 7:0] left,
 
     // deadline guard
     output wire run_due,
@@ -590,5 +591,6 @@ module hb_sched_stream #(
   assign weight_used = weight;
   assign covered = covered_q && in_run;
   assign would_miss = miss_q && in_run;
+  assign left = left_q;
 
 endmodule
