@@ -602,32 +602,43 @@ class ShareScheduler:
         """1 while the stream holds a second window behind its head."""
         return int(sum(1 for w in self.streams[s].queue if not w.retiring) > 1)
 
-    def lane_bound(self, s):
-        """The stream's head may still be committed without an engine."""
+    def open_stream(self, s):
         stream = self.streams[s]
+        return stream.enabled and not stream.halted
+
+    def lane_bound(self, s):
+        """The stream's head may still be committed without an engine: any head that is not
+        committing, since a running window can still be stopped and join the lane."""
         window = self.head(s)
-        if window is None or window.retiring or not stream.enabled or stream.halted:
+        if window is None or window.retiring or not self.open_stream(s):
             return False
-        if window.state in (WAITING, PREEMPTED, SAVING):
-            return True
-        return window.state == LOADING and not window.restoring
+        return window.state != COMMITTING
+
+    def second_bound(self, s):
+        """1 while the stream holds a second window, whatever its head's state."""
+        if not self.open_stream(s) or self.head(s) is None:
+            return 0
+        return self.behind(s)
 
     def rank(self, s):
         """Windows ahead of the head of stream s on the commit lane: the lane-bound heads of
-        other streams with an earlier deadline (lower stream on ties), twice for a stream
-        with a second window."""
+        other streams with an earlier deadline (lower stream on ties), and their second
+        windows."""
         key = (self.head(s).deadline, s)
-        return sum(1 + self.behind(j) for j in range(STREAMS)
-                   if j != s and self.lane_bound(j) and (self.head(j).deadline, j) < key)
+        return sum(int(self.lane_bound(j)) + self.second_bound(j) for j in range(STREAMS)
+                   if j != s and self.head(j) is not None and (self.head(j).deadline, j) < key)
 
     def points(self, s, rank=None):
-        """Truncation points of the stream's head: (running, lane, loading)."""
+        """Truncation points of the stream's head: (running, lane, loading). A head with a
+        second window must be committed from its engine by the second window's lane point."""
         window = self.head(s)
-        extra = LANE_COMMIT * self.behind(s)
+        second = self.behind(s)
         if rank is None:
             rank = self.rank(s)
-        run = window.deadline - GUARD_RUN - extra
-        lane = window.deadline - GUARD_LANE - LANE_COMMIT * rank - extra
+        lane = window.deadline - GUARD_LANE - LANE_COMMIT * (rank + second)
+        run = window.deadline - GUARD_RUN
+        if second:
+            run -= GUARD_LANE + LANE_COMMIT * rank
         return run, lane, min(run, lane - GUARD_ABORT)
 
     def lane_entry(self, s):
@@ -635,15 +646,15 @@ class ShareScheduler:
         window = self.head(s)
         if window is None:
             return None
-        return (self.lane_bound(s), self.behind(s), window.deadline)
+        return (self.lane_bound(s), self.second_bound(s), window.deadline)
 
     @staticmethod
     def view_rank(view, s):
         if view[s] is None:
             return None
         key = (view[s][2], s)
-        return sum(1 + entry[1] for j, entry in enumerate(view)
-                   if j != s and entry is not None and entry[0] and (entry[2], j) < key)
+        return sum(int(entry[0]) + entry[1] for j, entry in enumerate(view)
+                   if j != s and entry is not None and (entry[2], j) < key)
 
     def log_rank(self, s, when, value, now):
         log = self.rank_log[s]
@@ -727,10 +738,24 @@ class ShareScheduler:
 
     def lane_pick(self, now):
         """The window the commit lane takes next: the earliest deadline among the heads past
-        their lane truncation point."""
+        their lane truncation point. A head on the lane with a second window keeps the
+        second window's place, so nothing behind it is taken until that window is the head."""
         due = [(self.head(s).deadline, s) for s, kind in self.truncations(now)
                if kind in ("saved", "waiting")]
-        return min(due)[1] if due else None
+        if not due:
+            return None
+        first = min(due)
+        held = [(self.head(s).deadline, s) for s in range(STREAMS) if self.lane_held(s)]
+        if held and min(held) < first:
+            return None
+        return first[1]
+
+    def lane_held(self, s):
+        """The stream's head is being committed from the lane and a second window waits."""
+        window = self.head(s)
+        return (window is not None and not window.retiring and self.open_stream(s)
+                and window.state == COMMITTING and window.cut in ("context", "fold")
+                and self.behind(s) > 0)
 
     def window_class(self, s, now):
         if not self.eligible(s):

@@ -704,11 +704,15 @@ class TruncationPoints(unittest.TestCase):
         self.assertEqual(ref.points(0)[0], 16000 - 162)
         self.assertEqual(ref.truncations(16000 - 163), [])
         self.assertEqual(ref.truncations(16000 - 162), [(0, "engine")])
-        # a second ready window moves every point of the first by one commit
+        # With a second ready window the head is committed from its engine by
+        # that window's lane point, which has the head's rank.
         ref.window_ready(0, 1, 10)
-        self.assertEqual(ref.points(0)[0], 16000 - 162 - 66)
+        self.assertEqual(ref.points(0)[0], 16000 - 162 - 136)
+        waiting(ref, 1, 15000)
+        self.assertEqual(ref.points(0)[0], 16000 - 162 - 136 - 66)
+        self.assertEqual(ref.points(0)[1], 16000 - 136 - 2 * 66)
         window.truncating = True
-        self.assertEqual(ref.truncations(16000), [])
+        self.assertEqual(ref.truncations(16000), [(1, "waiting")])
 
     def test_commit_lane_in_deadline_order(self):
         # the example of the specification: three windows that never ran
@@ -724,22 +728,25 @@ class TruncationPoints(unittest.TestCase):
         self.assertEqual(ref.rank(0), 0)
         self.assertEqual(ref.rank(3), 1)
 
-    def test_rank_counts_lane_bound_heads_only(self):
+    def test_rank_counts_heads_short_of_their_commit(self):
         ref = self.ref
         waiting(ref, 1, 10000)
         running(ref, 0, 2, 0, deadline_from=10000 - 16000 - 50)
         later = waiting(ref, 3, 10100)
-        # the running head of stream 2 will not need the lane
-        self.assertEqual(ref.rank(3), 1)
-        # a stream with a second window counts twice
-        ref.window_ready(1, 1, 0)
+        # the running head of stream 2 can still be stopped and join the lane
         self.assertEqual(ref.rank(3), 2)
-        self.assertEqual(ref.points(3)[1], later.deadline - 136 - 2 * 66)
-        # a preempted window and one being saved count, a halted stream does not
+        # a second window counts as well
+        ref.window_ready(1, 1, 0)
+        self.assertEqual(ref.rank(3), 3)
+        self.assertEqual(ref.points(3)[1], later.deadline - 136 - 3 * 66)
+        # a head being saved counts, a halted stream does not
         ref.head(2).state = sm.SAVING
         self.assertEqual(ref.rank(3), 3)
         ref.streams[2].halted = True
         self.assertEqual(ref.rank(3), 2)
+        # a committing head does not count, its second window does
+        ref.truncate_commit(1)
+        self.assertEqual(ref.rank(3), 1)
 
     def test_dispatch_limit_takes_the_rank_three_cycles_late(self):
         ref = self.ref
@@ -759,28 +766,42 @@ class TruncationPoints(unittest.TestCase):
         self.assertEqual(ref.dispatch_limit(6, 20000 - 597), 20006 - 522)
         self.assertEqual(ref.next_threshold(20000 - 600), 20000 - 597)
 
-    def test_commit_lane_takes_a_stop_four_cycles_late(self):
-        # Stream 2's head has passed its lane point at rank 1 when stream 0's
-        # engine shows stopped, which puts stream 1's head past its point too.
-        # The head register takes the stop a cycle later and the ranks and the
-        # point compare three more, so until then the lane takes stream 2
-        # although stream 1 has the earlier deadline.
+    def test_commit_lane_takes_an_engine_end_four_cycles_late(self):
+        # Stream 0's running head comes first in the ranks of streams 1 and 2.
+        # Its engine shows done, which moves stream 1's point past the present
+        # cycle. The head register takes the end a cycle later and the ranks
+        # and the point compare three more, so until then stream 1 is still
+        # due and goes ahead of stream 2.
         ref = self.ref
         running(ref, 0, 0, 3, deadline_from=20000 - 16000 - 10)
         waiting(ref, 1, 20000)
         waiting(ref, 2, 20010)
         ref.note_ranks(100)
-        self.assertEqual([ref.points(s)[1] for s in (1, 2)], [20000 - 136, 20010 - 202])
-        now = 20010 - 202
+        self.assertEqual([ref.points(s)[1] for s in (1, 2)], [20000 - 202, 20010 - 268])
+        now = 20000 - 170
         ref.clock = now
-        ref.engine_state(0, sm.ESTATE_STOPPED)
+        ref.engine_state(0, sm.ESTATE_DONE)
         ref.note_ranks(now)
-        self.assertEqual(ref.rank(1), 1)
-        self.assertEqual(ref.truncations(now + 3), [(2, "waiting")])
-        self.assertEqual(ref.lane_pick(now + 3), 2)
-        self.assertEqual(ref.truncations(now + 4), [(1, "waiting"), (2, "waiting")])
-        self.assertEqual(ref.lane_pick(now + 4), 1)
+        self.assertEqual(ref.rank(1), 0)
+        self.assertEqual(ref.truncations(now + 3), [(1, "waiting"), (2, "waiting")])
+        self.assertEqual(ref.lane_pick(now + 3), 1)
+        self.assertEqual(ref.truncations(now + 4), [(2, "waiting")])
+        self.assertEqual(ref.lane_pick(now + 4), 2)
         self.assertEqual(ref.next_threshold(now), now + 4)
+
+    def test_lane_keeps_the_place_of_a_second_window(self):
+        ref = self.ref
+        waiting(ref, 0, 20000)
+        ref.window_ready(0, 1, 20000 - 16000)
+        waiting(ref, 1, 20000)
+        ref.note_ranks(100)
+        self.assertEqual(ref.lane_pick(20000 - 200), 0)
+        ref.truncate_commit(0)
+        # stream 1 is due, but stream 0's second window comes first
+        self.assertEqual(ref.truncations(20000 - 130), [(1, "waiting")])
+        self.assertIsNone(ref.lane_pick(20000 - 130))
+        ref.retire(0, 20000 - 130)
+        self.assertEqual(ref.lane_pick(20000 - 130), 0)
 
     def test_dispatch_limit_follows_the_head_registers(self):
         # A window announced in cycle t reaches stream 6's limit in t + 4,
@@ -801,7 +822,15 @@ class TruncationPoints(unittest.TestCase):
         self.assertEqual(ref.dispatch_limit(6, now + 4), 20006 - 598 - 1)
         now += 10
         ref.clock = now
+        # stream 0's resume keeps it on the ranks, its offer on the lane does not
         ref.dispatch(0, 0, now)
+        ref.note_ranks(now)
+        self.assertEqual(ref.rank(6), 7)
+        ref.engines[0].window = None
+        ref.head(0).state = sm.PREEMPTED
+        now += 10
+        ref.clock = now
+        ref.truncate_commit(0)
         ref.note_ranks(now)
         self.assertEqual(ref.rank(6), 6)
         self.assertEqual(ref.dispatch_limit(6, now + 2), 20006 - 598 - 1)

@@ -344,12 +344,21 @@ module hb_sched_chk (
     return HB_SCHED_COMMIT_COST * int'(rank[stream*RankW+:RankW]);
   endfunction
 
+  // A head with a second window is committed from its engine by that
+  // window's lane point.
+  function automatic int run_guard(input logic [79:0] rank, input logic [15:0] second,
+                                   input logic [3:0] stream);
+    if (!second[stream]) return HB_SCHED_GUARD_RUN;
+    return HB_SCHED_GUARD_RUN + HB_SCHED_GUARD_EL + rank_cost(rank, stream);
+  endfunction
+
   function automatic int load_guard(input logic [79:0] rank, input logic [15:0] second,
                                     input logic [3:0] stream);
     int guard;
+    if (second[stream]) return run_guard(rank, second, stream);
     guard = HB_SCHED_GUARD_ABORT + HB_SCHED_GUARD_EL + rank_cost(rank, stream);
     if (guard < HB_SCHED_GUARD_RUN) guard = HB_SCHED_GUARD_RUN;
-    return guard + second_cost(second[stream]);
+    return guard;
   endfunction
 
   logic [15:0] second_q;
@@ -374,9 +383,9 @@ module hb_sched_chk (
     end
   end
 
-  // The rank of a head counts the other streams whose engine-less-bound head
-  // comes first in deadline order, twice when that stream holds a second
-  // ready window, from the state two cycles before.
+  // The rank of a head counts the other streams whose head comes first in
+  // deadline order and is short of its commit, and those of them that hold a
+  // second ready window, from the state two cycles before.
   function automatic int rank_of(input int stream, input logic [511:0] deadline,
                                  input logic [15:0] bound, input logic [15:0] second);
     int count;
@@ -384,8 +393,8 @@ module hb_sched_chk (
     count = 0;
     for (int t = 0; t < Streams; t++) begin
       lead = deadline[t*32+:32] - deadline[stream*32+:32];
-      if ((t != stream) && bound[t] && (lead[31] || ((lead == 32'd0) && (t < stream)))) begin
-        count += second[t] ? 2 : 1;
+      if ((t != stream) && (lead[31] || ((lead == 32'd0) && (t < stream)))) begin
+        count += (bound[t] ? 1 : 0) + (second[t] ? 1 : 0);
       end
     end
     return count;
@@ -433,7 +442,7 @@ module hb_sched_chk (
   always_comb begin
     for (int s = 0; s < Streams; s++) begin
       resume_limit_wrong[s] = sched_preempted[s] && bound_q1[s] && (sched_start_closed[s] !=
-          ((slack_of(s) < HB_SCHED_GUARD_RUN + second_cost(second_q[s]) + HB_SCHED_RESUME_CUT) ||
+          ((slack_of(s) < run_guard(rank_q, second_q, s) + HB_SCHED_RESUME_CUT) ||
           (slack_of(s) <= HB_SCHED_GUARD_EL + rank_cost(rank_q, s) + second_cost(second_q[s]))));
     end
   end
@@ -554,7 +563,7 @@ module hb_sched_chk (
     for (int e = 0; e < Engines; e++) begin
       owner = eng_owner[e*4+:4];
       if (eng_trunc_req[e] && !(stop_outstanding[e] && cutoff_passed[e]) &&
-          (slack_of(owner) > HB_SCHED_GUARD_RUN + second_cost(second_q[owner]))) begin
+          (slack_of(owner) > run_guard(rank_q, second_q, owner))) begin
         trunc_early = 1'b1;
       end
     end
@@ -590,6 +599,48 @@ module hb_sched_chk (
   a_engineless_order :
   assert property (@(posedge clk) disable iff (!rst_n) !trunc_order_broken)
   else $error("%m: engine-less commit passed over an earlier deadline");
+
+  // A head committed from the lane with a second window keeps the lane for
+  // that window: no later deadline is offered from the head's offer until the
+  // window has been the head for three cycles.
+  logic [15:0] pair_on_lane;
+  logic [15:0] promoted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_on_lane <= '0;
+      promoted <= '0;
+    end else begin
+      for (int s = 0; s < Streams; s++) begin
+        if (head_new[s]) begin
+          pair_on_lane[s] <= 1'b0;
+          promoted[s] <= second_q[s];
+        end else if (trunc_fire && (int'(trunc_pick) == s) && sched_second_valid[s]) begin
+          pair_on_lane[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic pair_passed;
+
+  always_comb begin
+    logic [31:0] lead;
+    pair_passed = 1'b0;
+    for (int s = 0; s < Streams; s++) begin
+      lead = sched_head_deadline[s*32+:32] - sched_head_deadline[trunc_pick*32+:32];
+      if (trunc_fire && (s != int'(trunc_pick)) && cfg_enabled[s] && !sched_retire[s] &&
+          !sched_stalled[s] && (pair_on_lane[s] || (promoted[s] &&
+          (head_new_q1[s] || head_new_q2[s]))) &&
+          (lead[31] || ((lead == 32'd0) && (s < int'(trunc_pick))))) begin
+        pair_passed = 1'b1;
+      end
+    end
+  end
+
+  a_engineless_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) !pair_passed)
+  else $error("%m: engine-less commit passed over a second window whose head is on the lane");
 
   // no dispatch or resume past the cut-off
   a_dispatch_cutoff :

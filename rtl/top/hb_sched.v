@@ -142,6 +142,8 @@ module hb_sched (
   wire [HB_NUM_STREAMS-1:0] sched_engineless_due;
   wire [HB_NUM_STREAMS-1:0] sched_start_closed;
   wire [HB_NUM_STREAMS-1:0] sched_abort_load;
+  wire [HB_NUM_STREAMS-1:0] sched_lane_hold;
+  wire [HB_NUM_STREAMS-1:0] sched_hold;
   wire [HB_NUM_STREAMS-1:0] sched_head_bound;
   wire [HB_NUM_STREAMS-1:0] sched_second_valid;
   wire [HB_NUM_STREAMS*HB_NUM_STREAMS-1:0] sched_head_before;
@@ -369,7 +371,8 @@ module hb_sched (
           .run_due          (sched_run_due[s]),
           .engineless_due   (sched_engineless_due[s]),
           .start_closed     (sched_start_closed[s]),
-          .abort_load       (sched_abort_load[s])
+          .abort_load       (sched_abort_load[s]),
+          .lane_hold        (sched_lane_hold[s])
       );
 
       // A stream whose previous window still holds an engine waits for the
@@ -396,6 +399,7 @@ module hb_sched (
           !sched_start_closed[s] && !engine_held;
       assign sched_trunc_need[s] = (sched_waiting[s] || sched_preempted[s]) && stream_open &&
           !sched_stalled[s] && sched_engineless_due[s];
+      assign sched_hold[s] = sched_lane_hold[s] && stream_open;
       assign sched_class[s*ClassW+:ClassW] = sched_urgent[s] ? ClassUrgent :
           sched_eligible[s] ? ClassEligible : ClassOther;
 
@@ -489,6 +493,7 @@ module hb_sched (
       .clk           (clk),
       .rst_n         (rst_n),
       .trunc_need    (sched_trunc_need),
+      .lane_hold     (sched_hold),
       .head_before   (sched_head_before),
       .head_wseq     (sched_head_wseq),
       .head_erase    (sched_head_erase),

@@ -1,7 +1,9 @@
 // Truncation points of one stream's head window. Each point is the deadline
 // less a guard that depends on the head's state, its rank on the commit lane
 // and a second ready window, and each compare is registered for the cycle it
-// is used in.
+// is used in. A head with a second window also holds the lane's order for
+// that window while the head is committed from the lane and until the
+// window's own rank has settled.
 module hb_sched_guard #(
     parameter integer COST_W = 15,
     parameter integer RANK_W = 5
@@ -22,21 +24,24 @@ module hb_sched_guard #(
     input wire in_save,
     input wire new_load,
     input wire retire,
+    input wire promote,
 
-    // dispatch handshake
+    // dispatch and lane handshakes
     input wire dispatch,
     input wire dispatch_taken,
+    input wire trunc_offer,
 
     output wire run_due,
     output wire engineless_due,
     output wire start_closed,
-    output wire abort_load
+    output wire abort_load,
+    output wire lane_hold
 );
   `include "hb_defs.vh"
 
   localparam integer CostW = COST_W;
 
-  // A second ready window moves every point of the head one
+  // A second ready window moves every lane point of the head one
   // engine-less commit earlier, because it can be folded only after the head.
   localparam [CostW-1:0] GuardRun = HB_SCHED_GUARD_RUN[CostW-1:0];
   localparam [CostW-1:0] GuardEngineless = HB_SCHED_GUARD_EL[CostW-1:0];
@@ -44,16 +49,20 @@ module hb_sched_guard #(
   localparam [CostW-1:0] CommitCost = HB_SCHED_COMMIT_COST[CostW-1:0];
   localparam [CostW-1:0] DispatchCut = HB_SCHED_DISPATCH_CUT[CostW-1:0];
   localparam [CostW-1:0] ResumeCut = HB_SCHED_RESUME_CUT[CostW-1:0];
+  localparam [CostW-1:0] GuardPair = GuardRun + GuardEngineless;
 
   wire [CostW-1:0] second_cost = second_now ? CommitCost : {CostW{1'b0}};
   wire [CostW-1:0] rank_cost = CommitCost * {{(CostW - RANK_W) {1'b0}}, rank};
 
-  // A new window that still loads is aborted early enough for its
-  // engine-less commit, and never before the running point.
+  // A head with a second window is committed from its engine by that
+  // window's lane point, which has the head's rank. A new window that still
+  // loads is aborted early enough for its engine-less commit, and never
+  // before the running point.
   wire [CostW-1:0] engineless_guard = GuardEngineless + rank_cost + second_cost;
-  wire [CostW-1:0] run_guard = GuardRun + second_cost;
+  wire [CostW-1:0] run_guard = second_now ? (GuardPair + rank_cost) : GuardRun;
   wire [CostW-1:0] abort_base = GuardAbort + GuardEngineless + rank_cost;
-  wire [CostW-1:0] load_guard = ((abort_base > GuardRun) ? abort_base : GuardRun) + second_cost;
+  wire [CostW-1:0] load_guard = second_now ? run_guard :
+      ((abort_base > GuardRun) ? abort_base : GuardRun);
   // A head being saved already takes the resume limit. Its start limit is
   // read only once it is preempted, and the register then holds the right
   // guard from that first cycle on.
@@ -115,9 +124,31 @@ module hb_sched_guard #(
     end
   end
 
+  // The context manager is ready for the next offer up to 7 cycles before the
+  // head's commit cycle, and the second window is due on its own rank only 3
+  // cycles after it became the head, so the lane is held for it meanwhile.
+  // Otherwise a later deadline could take the lane in between.
+  reg pair_lane_q;
+  reg promoted_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_lane_q <= 1'b0;
+      promoted_q  <= 1'b0;
+    end else begin
+      if (head_change) begin
+        pair_lane_q <= 1'b0;
+        promoted_q  <= promote;
+      end else if (trunc_offer && second_now) begin
+        pair_lane_q <= 1'b1;
+      end
+    end
+  end
+
   assign run_due = run_due_q && (in_load || in_run);
   assign engineless_due = engineless_due_q && rank_settled && (in_wait || in_preempt);
   assign start_closed = start_closed_q;
   assign abort_load = load_due_q && rank_settled && new_load && load_taken && !retire;
+  assign lane_hold = pair_lane_q || (promoted_q && !rank_settled);
 
 endmodule

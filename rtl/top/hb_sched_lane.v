@@ -1,6 +1,8 @@
 // Offer of the commit lane, which commits a window without an engine. Of the
 // heads past their lane points the earliest deadline is offered, the lower
-// stream first on ties, and only while the context manager is ready.
+// stream first on ties, and only while the context manager is ready. A stream
+// that holds the lane for its second window keeps every later deadline back
+// as if its head were past its point.
 module hb_sched_lane #(
     parameter integer STREAMS  = 16,
     parameter integer STREAM_W = 4,
@@ -12,6 +14,7 @@ module hb_sched_lane #(
 
     // heads past their lane points
     input wire [        STREAMS-1:0] trunc_need,
+    input wire [        STREAMS-1:0] lane_hold,
     input wire [STREAMS*STREAMS-1:0] head_before,
     input wire [ STREAMS*WSEQ_W-1:0] head_wseq,
     input wire [ STREAMS*ROUNDS-1:0] head_erase,
@@ -30,6 +33,7 @@ module hb_sched_lane #(
 
   // A window past its point is waiting or preempted, so its order against the other heads has
   // been registered for at least a cycle and no wide compare is needed here.
+  wire [STREAMS-1:0] lane_ahead = trunc_need | lane_hold;
   reg [STREAMS-1:0] trunc_first;
   reg [STREAM_W-1:0] pick_stream;
   reg pick_valid;
@@ -45,7 +49,7 @@ module hb_sched_lane #(
     for (need = 0; need < STREAMS; need = need + 1) begin
       trunc_first[need] = trunc_need[need];
       for (rival = 0; rival < STREAMS; rival = rival + 1) begin
-        if (trunc_need[rival] && head_before[need*STREAMS+rival]) begin
+        if (lane_ahead[rival] && head_before[need*STREAMS+rival]) begin
           trunc_first[need] = 1'b0;
         end
       end

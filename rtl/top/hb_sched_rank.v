@@ -1,8 +1,8 @@
-// Deadline order of the engine-less-bound heads. Every pair of head deadlines
-// is compared in one registered stage, and the rank of each head is counted
-// in the next: the other streams whose head is engine-less-bound and comes
-// first, a stream that also holds a second ready window counting twice. The
-// order bits also serve the engine-less commit pick.
+// Deadline order of the heads on the commit lane. Every pair of head
+// deadlines is compared in one registered stage, and the rank of each head is
+// counted in the next: the other streams whose head comes first and may still
+// be committed without an engine, and those of them that hold a second ready
+// window, whatever their head does. The order bits also serve the lane's pick.
 module hb_sched_rank #(
     parameter integer STREAMS = 16,
     parameter integer TIME_W  = 32,
@@ -97,8 +97,8 @@ module hb_sched_rank #(
 
   always @(*) begin
     for (r = 0; r < HB_NUM_STREAMS; r = r + 1) begin
-      ahead = head_order_q[r*HB_NUM_STREAMS+:HB_NUM_STREAMS] & head_bound_q;
-      rank_next[r*HB_SCHED_RANK_W+:HB_SCHED_RANK_W] = count16(ahead) +
+      ahead = head_order_q[r*HB_NUM_STREAMS+:HB_NUM_STREAMS];
+      rank_next[r*HB_SCHED_RANK_W+:HB_SCHED_RANK_W] = count16(ahead & head_bound_q) +
           count16(ahead & second_valid_q);
     end
   end

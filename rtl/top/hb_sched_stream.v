@@ -80,7 +80,8 @@ module hb_sched_stream #(
     output wire run_due,
     output wire engineless_due,
     output wire start_closed,
-    output wire abort_load
+    output wire abort_load,
+    output wire lane_hold
 );
   `include "hb_defs.vh"
 
@@ -528,12 +529,13 @@ module hb_sched_stream #(
     end
   end
 
-  // engine-less bound: its commit may still need the lane
+  // Any head short of its commit may still need the lane, a running one
+  // through a stop.
   wire stream_open = cfg_enabled && !stalled_q && !retire_q;
   wire new_load = in_load && fresh;
   wire second_now = count > 2'd1;
 
-  assign head_bound   = stream_open && has_head && (in_wait || in_preempt || in_save || new_load);
+  assign head_bound   = stream_open && has_head && !in_commit;
   assign second_valid = stream_open && second_now;
 
   // deadline guard
@@ -555,12 +557,15 @@ module hb_sched_stream #(
       .in_save       (in_save),
       .new_load      (new_load),
       .retire        (retire_q),
+      .promote       (pop && second_now),
       .dispatch      (dispatch),
       .dispatch_taken(dispatch_taken),
+      .trunc_offer   (trunc_offer),
       .run_due       (run_due),
       .engineless_due(engineless_due),
       .start_closed  (start_closed),
-      .abort_load    (abort_load)
+      .abort_load    (abort_load),
+      .lane_hold     (lane_hold)
   );
 
   assign head_waiting = in_wait && has_head && fresh_q;
