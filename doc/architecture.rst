@@ -1399,13 +1399,15 @@ it depends on the window's state, on the windows ahead of it on the commit
 lane and on whether its stream holds a second ready window.
 
 Windows committed without an engine share one lane in the context manager.
-The rank r of a stream's head counts the heads of other streams that may
-still be committed that way and have an earlier deadline (the lower stream
-number first on equal deadlines). These are windows that never ran,
-preempted windows, windows being saved and new windows still loading. A
-stream that also holds a second ready window counts twice. x is 1 while the
-window's own stream holds a second ready window and 0 otherwise, because the
-second window can be folded only after the first one's carry is written.
+The rank r of a stream's head counts the windows of other streams that may
+still be committed that way and come first in deadline order (the lower
+stream number first on equal deadlines). A head counts in every state short
+of its commit. A running window counts too, because it can still be stopped
+and join the lane ahead of windows whose points have passed. A second ready
+window counts whatever its head does, since it will need the lane once its
+head has committed. x is 1 while the window's own stream holds a second
+ready window and 0 otherwise, because the second window can be folded only
+after the first one's carry is written.
 
 .. list-table::
    :header-rows: 1
@@ -1414,13 +1416,13 @@ second window can be folded only after the first one's carry is written.
      - Guard G (cycles)
      - At its truncation point
    * - running
-     - 162 + 66 x
+     - 162, or 298 + 66 r with a second window
      - asked to truncate (``eng_trunc_req``)
    * - resuming, before its resume pulse
-     - 162 + 66 x
+     - 162, or 298 + 66 r with a second window
      - asked to truncate once it runs
    * - new window loading, before its start pulse
-     - 170 + 66 (r + x)
+     - 170 + 66 r, or 298 + 66 r with a second window
      - its load is aborted (``load_abort_req``)
    * - being saved
      - none while the save runs
@@ -1517,12 +1519,17 @@ and is committed by 9,822, the second by 9,888 and the first by 9,954 at the
 latest. Every point lies after its ready time while 4 ``PERIOD`` >= 136 + 66
 (r + x), which with sixteen streams holds at a ``PERIOD`` of at least 546
 cycles (r + x up to 31), or 282 with one window per stream. Below that,
-windows committed from the lane can be late. The tests also find late
-windows above that limit and at the rated period (Known issues in
-*Humpback-BP*). Commits back to back fill the context lane's frame slots and
-then take up to 84 cycles (``top_guard_lane_burst_547``), and after a gap in
-every stream the second windows of the pairs wait behind other windows
-(``top_guard_lane_gap_burst``).
+windows committed from the lane can be late.
+
+A second window joins the lane only when its head has committed, so its
+head must be gone by the second window's point. A head on an engine is
+therefore truncated 298 + 66 r before its deadline (the running guard and
+the second window's lane point at the head's rank). A head committed from
+the lane holds the lane for its second window from its offer until the
+second window's rank has settled, 3 cycles after it becomes the head, and
+no later deadline is offered meanwhile. The context manager is ready for the
+next offer at the last word, up to 7 cycles before the commit cycle, so the
+wait fits inside the 66 cycles of the head's commit.
 
 The spacing assumes that no window joins the lane's windows ahead of one
 whose point has passed. A window that does so can delay a window already
@@ -1582,8 +1589,10 @@ t + 3.
 
 *Second ready window.* A packet with a gap can complete two windows of a
 stream a few cycles apart. The second can be folded only after the first
-one's carry is written, so while it waits every guard of the first window
-grows by 66 (x = 1), and it counts twice in the ranks of other streams.
+one's carry is written, so while it waits every lane point of the first
+window moves 66 cycles earlier (x = 1), its running point lies at the second
+window's lane point less the running guard, and the second window counts in
+the ranks of other streams whatever its head does.
 
 Under saturation most windows end on the lane, and the guard takes engine
 time from the windows with the latest deadlines of each burst. On the
@@ -1624,7 +1633,7 @@ At its truncation point a window is ended as follows.
 A truncated window carries the truncated flag. The late flag is set only
 when the window's commit cycle comes after its deadline, which with the
 guard happens when a full output buffer holds the commit under
-backpressure or when the commit lane falls behind (Deadline guard). A truncated window has not ended on its own by its deadline,
+backpressure or when ``PERIOD`` is below the limit of the commit lane (Deadline guard). A truncated window has not ended on its own by its deadline,
 so it counts as a deadline miss in ``MISSES``, logs ``DEADLINE`` and raises
 the ``DEADLINE`` interrupt cause whether it is late or not, and so does a
 late window. Its rounds 0 to 3 are released at the commit, so the stream's
@@ -2245,7 +2254,7 @@ window early enough for its commit to come by the deadline, so a truncated
 window normally has the truncated flag without the late flag. Output
 backpressure that holds a frame slot makes a window late, and so does the
 commit lane when more windows need it than its spacing allows (below a
-``PERIOD`` of 546 cycles, and in the bursts named under Deadline guard).
+``PERIOD`` of 546 cycles, see Deadline guard).
 
 The context manager hands a window to the context lane before it has read
 the window's decision from the context memory. If one of those reads then

@@ -279,10 +279,7 @@ microarchitecture), so a truncated window is normally committed by its
 deadline with the late flag clear. The late flag marks a commit after the
 deadline. Output backpressure can cause it, and so can the commit lane when
 more windows need it than its spacing allows. This can happen with
-``PERIOD`` below 546 cycles (282 with one window per stream). Bursts of
-commits from the lane can also make windows late above that limit and at
-the rated period, for example when all sixteen streams return from a gap of
-four rounds together (Known issues in *Humpback-BP*). A window that was
+``PERIOD`` below 546 cycles (282 with one window per stream). A window that was
 running ends at its next iteration boundary and
 carries its best decision so far. A preempted window carries the decision it
 had kept when it was preempted. A window that never reached an engine
