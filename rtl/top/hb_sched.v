@@ -250,21 +250,32 @@ module hb_sched (
 
   // The announced stream's base is selected as an AND-OR of the stream
   // decode, so the stream port drives sixteen compares and not the selects of
-  // a 32-bit mux tree.
+  // a 32-bit mux tree. The lag is subtracted from the low bits alone, and a
+  // borrow out of them takes the upper bits as already decremented for every
+  // stream, so no carry runs from the lag port through the upper bits.
+  localparam integer PushUpperW = HB_TIME_W - HB_WIN_LAG_W;
+
   reg [HB_TIME_W-1:0] push_base_win;
+  reg [PushUpperW-1:0] push_upper_less;
   integer picked;
 
   always @(*) begin
-    push_base_win = {HB_TIME_W{1'b0}};
+    push_base_win   = {HB_TIME_W{1'b0}};
+    push_upper_less = {PushUpperW{1'b0}};
     for (picked = 0; picked < HB_NUM_STREAMS; picked = picked + 1) begin
       push_base_win = push_base_win |
           ({HB_TIME_W{win_stream == picked[HB_STREAM_W-1:0]}} &
            push_base[picked*HB_TIME_W+:HB_TIME_W]);
+      push_upper_less = push_upper_less |
+          ({PushUpperW{win_stream == picked[HB_STREAM_W-1:0]}} &
+           (push_base[picked*HB_TIME_W+HB_WIN_LAG_W+:PushUpperW] - 1'b1));
     end
   end
 
-  wire [HB_TIME_W-1:0] push_deadline = push_base_win -
-      {{(HB_TIME_W - HB_WIN_LAG_W) {1'b0}}, win_lag};
+  wire [HB_WIN_LAG_W:0] push_low = {1'b0, push_base_win[HB_WIN_LAG_W-1:0]} - {1'b0, win_lag};
+  wire [HB_TIME_W-1:0] push_deadline = {
+      push_low[HB_WIN_LAG_W] ? push_upper_less : push_base_win[HB_TIME_W-1:HB_WIN_LAG_W],
+      push_low[HB_WIN_LAG_W-1:0]};
 
   always @(*) begin
     sched_trunc_request = {HB_NUM_STREAMS{1'b0}};

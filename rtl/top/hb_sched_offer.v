@@ -190,8 +190,12 @@ module hb_sched_offer #(
   wire arrival_near = (|head_arriving) || replenish;
   wire free_settled = |(free_first & eng_settled);
   wire take_settled = |(take_first & eng_settled);
-  wire go_resume = free_any && (!arrival_near || free_settled);
-  wire go_new = go_resume || (!free_any && take_any && (!arrival_near || take_settled));
+
+  // engine terms without and with an arrival near
+  wire go_resume_quiet = free_any;
+  wire go_new_quiet = free_any || take_any;
+  wire go_resume_near = free_any && free_settled;
+  wire go_new_near = go_resume_near || (!free_any && take_any && take_settled);
 
   // An offered resume always has an idle engine, so the engine granted with
   // an offer does not depend on the stream and is ready before it.
@@ -205,15 +209,25 @@ module hb_sched_offer #(
   reg [ROUNDS-1:0] offer_erase_q;
   reg offer_resume_q;
 
-  // per-stream dispatch enables
+  // Per-stream dispatch enables. The arrival term comes from the announcement
+  // and engine ports through every stream's queue, so the enables and the
+  // fire are built for both of its values and it selects between them last.
   wire offer_open = pick_valid && cand_pick && (class_now >= pick_class) && disp_ready &&
       !offer_valid_q;
-  wire pick_go = arrival_none && (preempted_pick ? go_resume : go_new);
-  wire [STREAMS-1:0] arrival_go = lone & ((head_preempted & {STREAMS{go_resume}}) |
-      (~head_preempted & {STREAMS{go_new}}));
-  wire [STREAMS-1:0] dispatch_hot = {STREAMS{offer_open}} &
-      ((pick_hot & {STREAMS{pick_go}}) | arrival_go);
-  wire offer_fire = offer_open && (pick_go || (|arrival_go));
+  wire pick_go_quiet = arrival_none && (preempted_pick ? go_resume_quiet : go_new_quiet);
+  wire pick_go_near = arrival_none && (preempted_pick ? go_resume_near : go_new_near);
+  wire [STREAMS-1:0] arrival_go_quiet = lone & ((head_preempted & {STREAMS{go_resume_quiet}}) |
+      (~head_preempted & {STREAMS{go_new_quiet}}));
+  wire [STREAMS-1:0] arrival_go_near = lone & ((head_preempted & {STREAMS{go_resume_near}}) |
+      (~head_preempted & {STREAMS{go_new_near}}));
+  wire [STREAMS-1:0] dispatch_quiet = {STREAMS{offer_open}} &
+      ((pick_hot & {STREAMS{pick_go_quiet}}) | arrival_go_quiet);
+  wire [STREAMS-1:0] dispatch_near = {STREAMS{offer_open}} &
+      ((pick_hot & {STREAMS{pick_go_near}}) | arrival_go_near);
+  wire fire_quiet = offer_open && (pick_go_quiet || (|arrival_go_quiet));
+  wire fire_near = offer_open && (pick_go_near || (|arrival_go_near));
+  wire [STREAMS-1:0] dispatch_hot = arrival_near ? dispatch_near : dispatch_quiet;
+  wire offer_fire = arrival_near ? fire_near : fire_quiet;
   wire offer_taken = offer_valid_q && disp_ready;
 
   // Offered stream and head. With an offer at most one stream outranks the

@@ -321,8 +321,12 @@ module hb_sched_stream #(
   // incremented one, which keeps the increment out of the path.
   wire [HB_TIME_W-1:0] slack_full = entry0[EntryDeadlineLsb+:HB_TIME_W] + ~now;
   assign linger_reach = slack_full + HB_SCHED_TRUNC_LINGER[HB_TIME_W-1:0];
-  wire head_change = (push && (slot == 2'd0)) || pop;
-  wire head_arrive = (push && (slot == 2'd0)) || (pop && (count > 2'd1));
+  // A push reaches the head when the queue is empty after the pop, so the
+  // announcement hit is ANDed in last and the full check is left out.
+  wire push_open = cfg_enabled && !cfg_disable_pulse && !stalled_q;
+  wire push_to_head = push_open && (pop ? (count == 2'd1) : (count == 2'd0));
+  wire head_change = (win_hit && push_to_head) || pop;
+  wire head_arrive = (win_hit && push_to_head) || (pop && (count > 2'd1));
   wire slack_negative = slack_full[HB_TIME_W-1];
   wire [CostW-1:0] slack_short = (slack_full[HB_TIME_W-1:CostW] != {(HB_TIME_W - CostW) {1'b0}}) ?
       CostSaturated : slack_full[CostW-1:0];
