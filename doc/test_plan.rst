@@ -977,9 +977,10 @@ Tests
        iteration. After the consumer goes on, three streams run 40
        iterations each beside a weight-8 stream that keeps its credit, so
        they end in the same debt, and blockers then hold the engines. Two
-       windows of other streams are made ready two cycles before a blocker's
-       engine goes idle, each with an earlier deadline than older windows of
-       its class that wait then (a preempted blocker's window, and one of
+       windows of other streams are made ready two cycles before an engine
+       goes idle, the first as a blocker's engine frees and the second as
+       the engine that took the first one frees. Each has an earlier
+       deadline than an older window of its class that waits then (one of
        the three streams' next windows), and the dispatches must follow the
        replayed rules. The test fails unless at least one such dispatch is
        seen. The ready times of this part were placed from the idle times
@@ -1580,17 +1581,17 @@ Tests
        of seven rounds from every stream and then one round a period, and
        gaps of one to four rounds in a few streams. The short deadlines
        keep windows stopping, resuming and leaving from the lane. Stream
-       4's ``PERIOD`` is 458 for its window 6 alone. That window's save
-       ends with no load beside it while a preempted window with a later
-       deadline waits for an idle engine, so it is offered the freed engine
-       as a resume in its first preempted cycle, 758 cycles before its
-       deadline at rank 2. This lies between its resume cut-off (522) and
-       the new-window cut-off of its rank (772). The run must pass every
-       checker and the replay, and ``_resume`` needs at least one resume
-       offered in a head's first preempted cycle inside its resume cut-off.
+       11's ``PERIOD`` is 381 for its window 15 alone. That window's save
+       ends with no load beside it while the only other candidate, a
+       preempted window of stream 4, sits in the third class, so stream 11
+       is offered the freed engine as a resume in its first preempted
+       cycle, 600 cycles before its deadline at rank 1. This lies between
+       its resume cut-off (522) and the new-window cut-off of its rank
+       (706). The run must pass every checker and the replay, and
+       ``_resume`` needs at least one resume offered in a head's first
+       preempted cycle inside its resume cut-off.
      - M: Deadline guard, Dispatch
-     - runs in ``make test``, stopped by ``a_dispatch_cutoff`` in the
-       cycle of that offer, so every verdict but ``_sched`` fails
+     - runs in ``make test``
    * - ``top_soft_mixed``
      - Soft and hard streams side by side: a soft and a hard stream on
        class 0, a soft and a hard stream on class 1 with another soft table,

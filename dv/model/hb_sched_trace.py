@@ -95,6 +95,9 @@ class Replay:
     stop_log: list = field(default_factory=list)
     # lane offers: (cycle, stream, wseq, saved, deadline, rank, lane point, first cycle due)
     lane_log: list = field(default_factory=list)
+    # dispatch offers: (cycle, stream, wseq, resume, rank, second window), with the rank the
+    # dispatch limit used in the cycle before the offer showed
+    offer_log: list = field(default_factory=list)
 
     def violate(self, cycle, text):
         self.violation_count += 1
@@ -424,7 +427,10 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                 if head is None or head.wseq != wseq:
                     out.violate(cycle, f"dispatch of stream {s} window {wseq}, head is "
                                 f"{head.wseq if head else None}")
-                elif not seen_in_window(cycle, lambda x: x.choice == (s, e, resume)):
+                    continue
+                out.offer_log.append((cycle, s, wseq, resume, ref.lagged_rank(s, cycle - 1),
+                                      ref.behind(s)))
+                if not seen_in_window(cycle, lambda x: x.choice == (s, e, resume)):
                     out.violate(cycle, f"dispatch of stream {s} to engine {e} resume {resume}; "
                                 f"the rules chose {describe(cycle)}")
             elif tag == "DISP":

@@ -831,29 +831,34 @@ def resume_first_check(out, trace, verdicts):
     shows on the port a cycle after it is made, so the offer comes two cycles after the save's
     end."""
     saves = {}
-    found = []
     for cycle, events in trace:
         for tag, args in events:
             if tag == "SAVE_DONE":
-                saves[args[0]] = cycle
-            elif tag == "DISP_OFFER" and args[3] and saves.get(args[0]) == cycle - 2:
-                found.append((cycle, args[0], args[2]))
+                saves.setdefault(args[0], []).append(cycle)
+    found = [(cycle, stream, wseq, rank, second)
+             for cycle, stream, wseq, resume, rank, second in out.offer_log
+             if resume and cycle - 2 in saves.get(stream, [])]
     legal = 0
-    for cycle, stream, wseq in found:
+    for cycle, stream, wseq, rank, second in found:
         window = next((w for w in out.windows if w.stream == stream and w.wseq == wseq), None)
         if window is None:
             continue
-        second = int(any(w.stream == stream and w is not window and w.ready <= cycle
-                         and (w.committed is None or w.committed > cycle) for w in out.windows))
-        resume_cut = sm.GUARD_RUN + sm.LANE_COMMIT * second + sm.RESUME_CUT
-        new_cut = (max(sm.GUARD_ABORT + sm.GUARD_LANE, sm.GUARD_RUN)
-                   + sm.LANE_COMMIT * second + sm.DISPATCH_CUT)
+        # a pair's running and loading points lie the running guard before the second
+        # window's lane point
+        run_guard = sm.GUARD_RUN
+        load_guard = max(sm.GUARD_ABORT + sm.GUARD_LANE + sm.LANE_COMMIT * rank, sm.GUARD_RUN)
+        if second:
+            run_guard += sm.GUARD_LANE + sm.LANE_COMMIT * rank
+            load_guard = run_guard
+        resume_cut = run_guard + sm.RESUME_CUT
+        new_cut = load_guard + sm.DISPATCH_CUT
         # the offer is made in the cycle before it shows on the port
         slack = window.deadline - (cycle - 1)
         legal += int(slack >= resume_cut)
         print(f"stream {stream} window {wseq}: resume on the port at {cycle}, two cycles after "
-              f"its save ended, offered {slack} cycles before its deadline (second window "
-              f"{second}, resume cut-off {resume_cut}, new-window cut-off at rank 0 {new_cut})")
+              f"its save ended, offered {slack} cycles before its deadline at rank {rank} "
+              f"(second window {second}, resume cut-off {resume_cut}, new-window cut-off "
+              f"{new_cut})")
     verdicts.say("resume", legal > 0,
                  f"{legal} resumes offered in the first cycle their heads showed preempted, "
                  "inside their resume cut-off" if legal else
