@@ -1589,7 +1589,8 @@ Tests
        its resume cut-off (522) and the new-window cut-off of its rank
        (706). The run must pass every checker and the replay, and
        ``_resume`` needs at least one resume offered in a head's first
-       preempted cycle inside its resume cut-off.
+       preempted cycle inside its resume cut-off and past the new-window
+       cut-off of its rank.
      - M: Deadline guard, Dispatch
      - runs in ``make test``
    * - ``top_soft_mixed``

@@ -854,16 +854,19 @@ def resume_first_check(out, trace, verdicts):
         new_cut = load_guard + sm.DISPATCH_CUT
         # the offer is made in the cycle before it shows on the port
         slack = window.deadline - (cycle - 1)
-        legal += int(slack >= resume_cut)
+        # the case is only worth its name while the slack tells the two cut-offs apart
+        legal += int(resume_cut <= slack < new_cut)
         print(f"stream {stream} window {wseq}: resume on the port at {cycle}, two cycles after "
               f"its save ended, offered {slack} cycles before its deadline at rank {rank} "
               f"(second window {second}, resume cut-off {resume_cut}, new-window cut-off "
               f"{new_cut})")
     verdicts.say("resume", legal > 0,
                  f"{legal} resumes offered in the first cycle their heads showed preempted, "
-                 "inside their resume cut-off" if legal else
+                 "inside their resume cut-off and past the new-window cut-off of their rank"
+                 if legal else
                  f"no resume offered in the first cycle its head showed preempted inside its "
-                 f"resume cut-off ({len(found)} in all)")
+                 f"resume cut-off and past the new-window cut-off of its rank "
+                 f"({len(found)} in all)")
 
 
 def main(argv=None):

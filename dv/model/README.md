@@ -314,7 +314,8 @@ rounds before `round` were sent and before that round, in the order given.
 With `resume_first` the sharing check asks for a `_resume` verdict. It needs
 at least one resume offered two cycles after the end of its stream's save on
 the port, which is the first cycle in which the head shows preempted, with
-the window at least its resume cut-off from its deadline. The cut-offs use
+the window at least its resume cut-off and less than the new-window cut-off
+of its rank from its deadline, so that the run shows the two cut-offs apart. The cut-offs use
 the rank that the replay logs for the cycle in which the offer was made, and
 with a second window the running and loading guards of such a pair. Each
 such resume is printed with its distance to the deadline, its rank and both
