@@ -456,6 +456,8 @@ class ShareScheduler:
         # streams whose change of this cycle shows there at once
         self.lane_view = [None] * STREAMS
         self.seen_at_once = set()
+        # the deadline that each head register holds, kept after its window leaves
+        self.register_deadline = [0] * STREAMS
 
     # stream status
 
@@ -654,10 +656,13 @@ class ShareScheduler:
         return run, lane, min(run, lane - GUARD_ABORT)
 
     def lane_entry(self, s):
-        """(lane bound, second window, deadline) of the stream's head, or None."""
+        """(lane bound, second window, deadline) of the stream's head register. A stream with
+        no window keeps the deadline of its last head (0 after reset) and counts in no other
+        rank, but its own rank is still counted from that deadline, and a window announced
+        into it sees that rank at its limit until its own rank has come through."""
         window = self.head(s)
         if window is None:
-            return None
+            return (False, 0, self.register_deadline[s])
         return (self.lane_bound(s), self.second_bound(s), window.deadline)
 
     @staticmethod
@@ -684,6 +689,7 @@ class ShareScheduler:
         the head registers show them. The driver calls this once the cycle's events are
         applied."""
         present = [self.lane_entry(s) for s in range(STREAMS)]
+        self.register_deadline = [entry[2] for entry in present]
         held = [present[s] if s in self.seen_at_once else self.lane_view[s]
                 for s in range(STREAMS)]
         self.seen_at_once = set()

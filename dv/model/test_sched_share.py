@@ -876,6 +876,27 @@ class TruncationPoints(unittest.TestCase):
         self.assertEqual(ref.dispatch_limit(6, now + 3), 20006 - 532 - 1)
         self.assertEqual(ref.next_threshold(now), now + 3)
 
+    def test_new_head_takes_the_rank_of_its_register(self):
+        # Stream 6's head register keeps the deadline of its last window, so
+        # a window announced into the empty stream is checked against the
+        # rank of that deadline (0) until its own rank of 6 comes through.
+        ref = self.ref
+        for s in range(6):
+            waiting(ref, s, 20000 + s)
+        waiting(ref, 6, 10000)
+        ref.note_ranks(100)
+        ref.retire(6, 200)
+        ref.note_ranks(200)
+        now = 19100
+        ref.clock = now
+        waiting(ref, 6, 20010)
+        ref.note_ranks(now)
+        self.assertEqual(ref.rank(6), 6)
+        self.assertTrue(ref.dispatchable(6, now + 2))
+        self.assertEqual(ref.dispatch_limit(6, now + 3), 20010 - 170 - 470)
+        self.assertEqual(ref.dispatch_limit(6, now + 4), 20010 - 170 - 6 * 66 - 470)
+        self.assertFalse(ref.dispatchable(6, now + 4))
+
     def test_loading_window_is_aborted(self):
         ref = self.ref
         window = waiting(ref, 0, 20000)
