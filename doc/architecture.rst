@@ -1627,7 +1627,12 @@ leaves the lane with an offer in cycle t (a preempted window is resumed,
 say), the heads behind it can be dispatched again, and their streams count
 as active again, from cycle t + 3. A head whose rank rises because an engine
 stops or a window is announced in cycle t stays dispatchable up to cycle
-t + 3. For example, a preempted head at rank 7 closes at its lane point, 598
+t + 3. A stream with no window keeps its last head's deadline in its head
+register, so a window announced into the empty queue in cycle t is ranked
+from that deadline until its own rank reaches the limits in cycle t + 4. It
+can so be dispatchable and make its stream active in cycles t + 2 and t + 3
+at the old rank, as a window that follows its predecessor at the head can.
+For example, a preempted head at rank 7 closes at its lane point, 598
 cycles before its deadline, and waits there while the lane commits another
 window. If a head ahead of it is offered its resume in cycle t while it is
 still more than 532 cycles from its deadline, its lane point moves back to
