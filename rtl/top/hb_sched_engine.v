@@ -185,9 +185,22 @@ module hb_sched_engine #(
   wire [HB_LEGLEN_W-1:0] leg_rest = (leglen > leg_done) ? (leglen - leg_done) : {HB_LEGLEN_W{1'b0}};
   wire [LandW-1:0] leg_span = LegCost + {{(LandW - HB_LEGLEN_W) {1'b0}}, leglen} * IterCost;
   wire [LandW-1:0] rest_span = {{(LandW - HB_LEGLEN_W) {1'b0}}, leg_rest} * IterCost;
-  wire [LandW-1:0] land_span = leg_start ? leg_span : rest_span;
-  wire [HB_TIME_W-1:0] margin_full = stream_deadline[owner_q*HB_TIME_W+:HB_TIME_W] - now -
-      {{(HB_TIME_W - LandW) {1'b0}}, land_span};
+
+  // We build the margin for both landings and let leg_start pick one at the
+  // flops. The engine state arrives late from the engines, so it must not
+  // start the subtract and saturate chain.
+  wire [HB_TIME_W-1:0] owner_slack = stream_deadline[owner_q*HB_TIME_W+:HB_TIME_W] - now;
+  wire [HB_TIME_W-1:0] leg_margin_full = owner_slack - {{(HB_TIME_W - LandW) {1'b0}}, leg_span};
+  wire [HB_TIME_W-1:0] rest_margin_full = owner_slack - {{(HB_TIME_W - LandW) {1'b0}}, rest_span};
+  wire leg_margin_negative = leg_margin_full[HB_TIME_W-1];
+  wire rest_margin_negative = rest_margin_full[HB_TIME_W-1];
+  wire [MarginW-1:0] leg_margin =
+      (leg_margin_full[HB_TIME_W-1:MarginW] != {(HB_TIME_W - MarginW) {1'b0}}) ?
+      {MarginW{1'b1}} : leg_margin_full[MarginW-1:0];
+  wire [MarginW-1:0] rest_margin =
+      (rest_margin_full[HB_TIME_W-1:MarginW] != {(HB_TIME_W - MarginW) {1'b0}}) ?
+      {MarginW{1'b1}} : rest_margin_full[MarginW-1:0];
+
   wire [RANK_W:0] owner_weight =
       {1'b0, stream_rank[owner_q*RANK_W+:RANK_W]} +
       {{RANK_W{1'b0}}, stream_second[owner_q]};
@@ -200,10 +213,12 @@ module hb_sched_engine #(
     if (!rst_n) begin
       margin_negative_q <= 1'b0;
       margin_q          <= {MarginW{1'b0}};
-    end else if (leg_start || iter_tick) begin
-      margin_negative_q <= margin_full[HB_TIME_W-1];
-      margin_q          <= (margin_full[HB_TIME_W-1:MarginW] != {(HB_TIME_W - MarginW) {1'b0}}) ?
-          {MarginW{1'b1}} : margin_full[MarginW-1:0];
+    end else if (leg_start) begin
+      margin_negative_q <= leg_margin_negative;
+      margin_q          <= leg_margin;
+    end else if (iter_tick) begin
+      margin_negative_q <= rest_margin_negative;
+      margin_q          <= rest_margin;
     end
   end
 
