@@ -308,6 +308,9 @@ RANK_LAG = 3
 # leg only after that. A stop asked in those cycles would land at the end of
 # the new leg anyway.
 LEG_SETTLE = 2
+# A window announced in cycle t is counted in its stream's queue from t + 1, so a lane offer
+# that shows in cycle t + 2 (picked in t + 1) is the first to see it as a second window.
+PAIR_LAG = 2
 
 # head window states
 WAITING = "waiting"
@@ -373,6 +376,8 @@ class ShareWindow:
     aborted: bool = False        # a load of it was aborted at its truncation point
     own_end: bool = False        # it ended on its own where a truncation would have ended it
     cut: str = None              # where a truncated window was committed from
+    announced: int = None        # cycle of its announcement
+    lane_pair: bool = None       # a second window waited when the lane was offered it
     done_log: list = field(default_factory=lambda: [(0, 0)])
 
     def count(self, cycle, done):
@@ -756,8 +761,9 @@ class ShareScheduler:
 
     def lane_pick(self, now):
         """The window the commit lane takes next: the earliest deadline among the heads past
-        their lane truncation point. A head on the lane with a second window keeps the
-        second window's place, so nothing behind it is taken until that window is the head."""
+        their lane truncation point. A head offered to the lane with a second window behind
+        it keeps the second window's place, so nothing behind it is taken until that window
+        is the head."""
         due = [(self.head(s).deadline, s) for s, kind in self.truncations(now)
                if kind in ("saved", "waiting")]
         if not due:
@@ -769,11 +775,25 @@ class ShareScheduler:
         return first[1]
 
     def lane_held(self, s):
-        """The stream's head is being committed from the lane and a second window waits."""
+        """The stream's head is being committed from the lane and its second window already
+        waited when the lane was offered the head. The hold is taken with the offer, so a
+        window announced while its head is on the lane does not hold the lane."""
         window = self.head(s)
         return (window is not None and not window.retiring and self.open_stream(s)
                 and window.state == COMMITTING and window.cut in ("context", "fold")
-                and self.behind(s) > 0)
+                and bool(window.lane_pair))
+
+    def lane_offer(self, s, seen=None):
+        """Notes whether a second window waits behind the head that the lane is offered,
+        counting only windows announced up to cycle seen when it is given."""
+        window = self.head(s)
+        if window is None:
+            return None
+        window.lane_pair = any(not other.retiring
+                               and (seen is None or other.announced is None
+                                    or other.announced <= seen)
+                               for other in self.streams[s].queue[1:])
+        return window
 
     def window_class(self, s, now):
         if not self.eligible(s):
@@ -1053,6 +1073,7 @@ class ShareScheduler:
     def window_ready(self, s, wseq, ready, erase=0):
         stream = self.streams[s]
         window = ShareWindow(s, wseq, ready, ready + DEADLINE_ROUNDS * stream.period_reg, erase)
+        window.announced = self.clock
         stream.queue.append(window)
         if len(stream.queue) == 1:
             window.head_from = self.clock + HEAD_LAG
@@ -1161,6 +1182,8 @@ class ShareScheduler:
     def truncate_commit(self, s):
         window = self.head(s)
         if window is not None:
+            if window.lane_pair is None:
+                self.lane_offer(s)
             window.cut = "context" if window.state == PREEMPTED else "fold"
             window.state = COMMITTING
             self.seen_at_once.add(s)

@@ -538,6 +538,8 @@ def replay(trace, engines=sm.ENGINES, latency=SELECT_LATENCY):
                     out.violate(cycle, f"commit without an engine for stream {s} window {wseq}, "
                                 "which is not its head")
                     continue
+                # the pair's hold on the lane is taken with the second windows the pick saw
+                ref.lane_offer(s, cycle - sm.PAIR_LAG)
                 if not seen_in_window(cycle, lambda x, s=s: x.lane == s):
                     out.violate(cycle, f"commit without an engine for stream {s} window {wseq}; "
                                 f"the lane takes {snap.lane} (truncation points "

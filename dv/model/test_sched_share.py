@@ -1194,6 +1194,33 @@ class GuardReplay(unittest.TestCase):
         found = replay_lines(lane_trace(286)).violations
         self.assertTrue(any("cycle 276: stream 1 window 0 (waiting)" in v for v in found), found)
 
+    @staticmethod
+    def pair_trace(second):
+        # Stream 0's head is offered to the lane in cycle 115 and its second
+        # window is announced in cycle second. Stream 1 is due from cycle 210,
+        # while the context manager is busy until cycle 300, and is offered in
+        # cycle 301, before stream 0's head has committed.
+        lines = []
+        for s, period in ((0, 60), (1, 100)):
+            lines += [f"0 CFG_EN {s} 1", f"0 CFG_WEIGHT {s} 1", f"0 CFG_CAP {s} 200",
+                      f"0 CFG_PERIOD {s} {period}", f"0 ENABLE {s}"]
+        lines += ["0 DISP_READY 0", "0 TRUNC_READY 1", "10 WIN 0 0 0 0", "12 WIN 1 0 0 0",
+                  f"{second} WIN 0 1 0 0", "115 TRUNC_OFFER 0 0 0", "115 TRUNC 0 0 0",
+                  "116 TRUNC_READY 0", "300 TRUNC_READY 1", "301 TRUNC_OFFER 1 0 0",
+                  "301 TRUNC 1 0 0", "302 TRUNC_READY 0", "303 CMT_DONE 0"]
+        return sorted(lines, key=lambda line: int(line.split()[0]))
+
+    def test_second_window_after_the_offer_does_not_hold_the_lane(self):
+        # The lane's pick in cycle 114 sees the windows announced up to cycle
+        # 113, so a window announced from cycle 114 on takes no hold.
+        for second in (114, 150):
+            self.assertEqual(replay_lines(self.pair_trace(second)).violations, [], second)
+
+    def test_later_deadline_during_the_hold_is_caught(self):
+        found = replay_lines(self.pair_trace(113)).violations
+        self.assertTrue(any(v.startswith("cycle 301: commit without an engine for stream 1")
+                            for v in found), found)
+
     def test_missing_load_abort_is_caught(self):
         lines = [line for line in self.abort.trace
                  if "LOAD_ABORT" not in line and " TRUNC" not in line]
