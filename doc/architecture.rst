@@ -1576,7 +1576,12 @@ the lane holds the lane for its second window from its offer until the
 second window's rank has settled, 3 cycles after it becomes the head, and
 no later deadline is offered meanwhile. The context manager is ready for the
 next offer at the last word, up to 7 cycles before the commit cycle, so the
-wait fits inside the 66 cycles of the head's commit.
+wait fits inside the 66 cycles of the head's commit. The hold is taken only for a
+second window that is already queued when its head is offered. One
+announced after that offer waits for the lane like any other head once its
+first window has committed. A head that leaves with its second window
+queued, from the lane or from an engine, also keeps later deadlines off the
+lane for the 3 cycles in which the second window's rank settles.
 
 The spacing assumes that no window joins the lane's windows ahead of one
 whose point has passed. A window that does so can delay a window already
