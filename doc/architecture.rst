@@ -1297,10 +1297,10 @@ burst the deadlines follow the stream numbers. A stream whose D is more
 than the rest of its leg is not a stop candidate, so the streams with the
 earliest deadlines keep their engines until their credit is spent, and a
 stream late in the order can wait with credit until its window passes its
-dispatch limit. In the model's fairness run 16% to 21% of the credit of
-each weight arrives while the stream's head cannot be dispatched, 79 of the
-774 top-ups come in runs of consecutive cycles (up to 5 long), and D
-reaches 40 at weight 4 and 64 at weight 8. No rule removes this effect yet.
+dispatch limit. In the model's fairness run 16% to 22% of the credit of
+each weight arrives while the stream's head cannot be dispatched, 74 of the
+776 top-ups come in runs of consecutive cycles (up to 8 long), and D
+reaches 44 at weight 4 and 90 at weight 8. No rule removes this effect yet.
 
 The fourth effect comes from ingest, and it was the largest by far until
 the linger after a truncated window was made 256 cycles long (Deficit and
@@ -1379,54 +1379,49 @@ first two classes waited or not.
      - Never dispatched
      - Engine time on saves and restores
    * - as planned, no port (either linger)
-     - -22.4%
-     - -9.7%
-     - +22.5%
-     - +5.1%
-     - 3.1%, 3.3%, 1.5%, 0.5%
-     - 19
-     - 8.2%
+     - -23.8%
+     - +12.5%
+     - -7.9%
+     - +5.7%
+     - 4.2%, 4.2%, 2.2%, 0.5%
+     - 24
+     - 8.4%
    * - through the ingest's port, 4 cycles
-     - +202.0%
-     - +119.2%
-     - +99.0%
-     - -73.7%
-     - 31%, 48%, 66%, 52%
-     - 586
-     - 3.1%
+     - +224.3%
+     - +96.5%
+     - +76.8%
+     - -66.6%
+     - 36%, 43%, 56%, 45%
+     - 547
+     - 3.5%
    * - through the ingest's port, 256 cycles
-     - +23.4%
-     - +15.6%
-     - +8.2%
-     - -6.2%
-     - 3.6%, 4.2%, 2.1%, 0.6%
-     - 20
-     - 10.2%
+     - -35.4%
+     - +11.1%
+     - -10.7%
+     - -6.8%
+     - 4.0%, 3.6%, 2.2%, 0.7%
+     - 21
+     - 9.8%
 
-The RTL's run of the same case (``make perf-fairness``) gave +213.3%,
-+187.2%, +62.5% and -61.6% with the 4-cycle linger, with 445 windows never
-dispatched, close to the second row. With the 256-cycle linger it gives
-+23.1%, -23.5%, +25.5% and +6.4%, with 20 windows never dispatched, every
-stream within 3% of its weighted share over the whole run and no interval
-in which a heavier weight was served less than a lighter one. A run
-before a window loaded beside a save started one cycle earlier gave
-+29.0%, -15.3%, -10.7% and -5.6%, and its worst intervals showed the same
-moves of D as the model's below: the D of stream
-12 (weight 1) fell from 5 to -14 across its worst interval, and that of
-stream 11 (weight 8) rose from -2 to 30 across its own.
+The RTL's run of the same case (``make perf-fairness``), with the 256-cycle
+linger, gives -22.4%, -11.6%, +6.7% and -4.7%, with 17 windows never
+dispatched, every stream within 0.2% of its weighted share over the whole
+run and no interval in which a heavier weight was served less than a
+lighter one. The model and the RTL differ in the timing of loads, saves,
+restores and the output, so their worst intervals fall on different
+streams.
 
 What remains with the 256-cycle linger is mostly the swing of one leg and
 one quantum. A stream's D moves over about 8 + Q w iterations in each turn,
 and an interval boundary can fall anywhere in that move. That is 10 of the
 62 iterations due to a weight-1 stream in an interval, or 16%, and 9.7% at
-weight 2, 6.5% at weight 4 and 4.9% at weight 8. The worst intervals at
-weights 1 and 2 add legs held over share (20 and 23 iterations, 16 of each
-begun while windows of the first two classes waited and were given other
-engines), and those at weights 4 and 8 come from the credit gained around
-the bursts of deadlines (D went from 37 to -12 at weight 4 and from -11 to
-31 at weight 8 across those intervals). Of the 20 windows never dispatched, 19 belong to weight-1
-streams about 10 iterations in debt at their ready time, and one to a
-weight-4 stream that waited with 60 iterations of credit.
+weight 2, 6.5% at weight 4 and 4.9% at weight 8. In the model's run the
+rest comes from legs held over share (4.0% of the iterations at weight 1,
+most of them begun while windows of the first two classes waited and were
+given other engines) and from the credit gained around the bursts of
+deadlines, which lets D reach 44 at weight 4 and 90 at weight 8. Of the 21
+windows never dispatched, 18 belong to weight-1 streams about 9 iterations
+in debt at their ready time.
 
 One order of the second class has been measured on the model and not
 taken. With the eligible windows ranked by D / w, most first, and by
@@ -1653,11 +1648,10 @@ the ranks of other streams whatever its head does.
 
 Under saturation most windows end on the lane, and the guard takes engine
 time from the windows with the latest deadlines of each burst. On the
-scheduler's timing model of the fairness run (2,000 windows), with the
-ready times that the ingest's port gives and the rules of this
-specification, 1,470 windows were committed from their contexts, 20 never
-ran and 510 were truncated on their engines. The whole-run shares stayed
-within 0.3% of the weighted shares. Shares under saturation gives the worst
+scheduler's timing model of the fairness run, with the ready times that the
+ingest's port gives and the rules of this specification, the 24 intervals
+hold 1,425 windows committed from their contexts, 480 truncated on their
+engines and 15 that never ran. Shares under saturation gives the worst
 deviations in an interval and how the guard and ingest move them.
 
 Truncation

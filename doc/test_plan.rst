@@ -2330,7 +2330,7 @@ the tree of that run.
        iterations). No test holds a stream in credit or debt long enough to
        reach them.
 
-Of the 232 bins, 13 were never hit. The table below lists them with the
+Of the 232 bins, 16 were never hit. The table below lists them with the
 reason no test hits them, and ``make coverage`` holds every run to it (see
 Covergroups).
 
@@ -2348,10 +2348,15 @@ Covergroups).
    * - ``cg_cmt_finish.cp_engines.four``
      - Engines enter DONE in one cycle only when their windows are timed
        for it, and four never did.
-   * - ``cg_cmt_lanes.x_lanes_output.five_x_held``
-     - Five lanes read at once only when the context lane commits beside
-       four engine lanes. On this tree the run that reaches it has the
-       output flowing in those cycles, and no test holds the consumer then.
+   * - ``cg_cmt_lanes.cp_lanes.five``,
+       ``cg_cmt_lanes.x_lanes_output.five_x_flowing``,
+       ``cg_cmt_lanes.x_lanes_output.five_x_held``
+     - Five lanes read at once only when the context lane passes a word in
+       a cycle in which all four engine lanes read. The run that reached it
+       had a context commit held at its hand-over while the engines
+       finished. With the two-port context bank that commit no longer
+       waits, and no test times a context commit into the cycles in which
+       four engine lanes read.
    * - ``cg_ctx_code.cp_response.tag_error``
      - A code ring read fails its tag only when the slot is no longer
        stored or the stream's epoch has changed. A disable does neither,
@@ -2374,6 +2379,11 @@ Covergroups).
    * - ``cg_relay_request_met.cp_end.cap_converged``
      - No test times a stop request into the last iteration of a window
        that ends at its cap with a kept solution.
+   * - ``cg_sched_stop.x_class_outcome.urgent_x_window_ended``
+     - No test has the victim of a stop asked for an urgent window end its
+       window in the leg in which the stop would land. Since a window within
+       its share over its deadline is stopped only for an urgent window, the
+       runs that reached it stop other victims or none.
    * - ``cg_sched_stop.cp_outcome.aborted``,
        ``cg_sched_stop.x_class_outcome.urgent_x_aborted``,
        ``cg_sched_stop.x_class_outcome.eligible_x_aborted``

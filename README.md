@@ -66,7 +66,9 @@ Built and tested:
   and stop requests at leg boundaries to engines of over-share streams.
   Among the candidates the stop that lands first is taken, windows that
   would then miss their deadline go last, and a window that its stream's
-  balance covers is stopped only for an urgent window. A window announced
+  balance covers, or whose rest fits its stream's share of the engines
+  until its deadline while no waiting stream holds a leg of credit, is
+  stopped only for an urgent window. A window announced
   after the selection's pick was made is offered in the pick's place when
   it alone outranks it, so trains of announcements never leave engines
   idle.
@@ -94,11 +96,16 @@ Built and tested:
   commit in time turns into a truncation, a window too close to its
   deadline for one iteration is never given an engine, and a load whose
   point passes, or whose stream is disabled, is aborted before its start.
-  The late flag means a commit after the deadline. Output backpressure can
-  cause it, and so can the commit lane with `PERIOD` below 546 cycles (282
-  with one window per stream) and in the bursts of the `top_guard_lane_*`
-  tests, one of them at the rated period (see Known issues). `MISSES`
-  counts truncated and late windows.
+  The lane's ranks count every head that may still need the lane, running
+  ones and second ready windows included, and the context lane writes its
+  frames into a two-port bank that the output reader reads beside it. In
+  the lane tests, with the consumer always ready, lane commits back to back
+  take 56 to 62 cycles from their offer, within the 66 that the guard
+  charges. The late flag means a commit after the deadline. Output
+  backpressure can cause it, and so can the commit lane with `PERIOD` below
+  546 cycles (282 with one window per stream), where the lane's points can
+  lie before the windows are ready. `MISSES` counts truncated and late
+  windows.
 - A stream that becomes backlogged with no credit receives its quantum at
   once, and a top-up also comes while an engine runs an over-share window
   and only over-share windows wait, so that no window keeps its engine leg
@@ -798,20 +805,13 @@ their reasons in `dv/tests/known_issues.txt`.
   window that needs the cap of 200 is then truncated up to 3 iterations
   short. A save of 80 cycles alone and the longest measured in the tests
   leave it closed.
-- Windows committed from the deadline guard's commit lane can be late with
-  no output backpressure. Three of the four `top_guard_lane_*` tests, which
-  run sixteen never-converging streams with the consumer ready in every
-  cycle, fail (listed in `dv/tests/known_issues.txt`): after a gap of four
-  rounds in every stream at the rated `PERIOD` of 4,000, 2 of 48 windows are
-  late by up to 83 cycles, and one window a stream in one burst leaves 5
-  late at a `PERIOD` of 159 and 1 (by 13 cycles) at 330. Every lane commit
-  in these tests takes 56 to 62 cycles from its offer, within the 66 that
-  the guard charges, and the replay agrees with every scheduler decision,
-  so the lane's spacing assumptions fail. Windows stopped on their engines
-  join the lane ahead of others whose points then pass, and second windows
-  that fold behind a first window truncated on an engine need the lane at
-  once. Below a `PERIOD` of 546 (282 with one window a stream) the lane's
-  points can lie before the windows are ready.
+- Below a `PERIOD` of 546 cycles (282 with one window a stream) the commit
+  lane's points can lie before the windows are ready, and windows committed
+  from the lane can then be late with no backpressure. The specification
+  allows this range, and `top_guard_lane_burst_159` shows it (5 of 16
+  windows late at a `PERIOD` of 159, listed in
+  `dv/tests/known_issues.txt`). The lane tests at 330, 547 and the rated
+  `PERIOD`, gap bursts included, commit every window by its deadline.
 - Two proven bounds of the context path exceed the 200-cycle load
   allowance that the testbench asserts on every load and restore: a new
   window takes up to 206 cycles when four loads, a saturated input and
