@@ -19,8 +19,10 @@ from a trace of the share deviations of the fairness run. Entries 47 to
 beside a train of announced windows, a halt the scheduler never saw, a
 leg charged one cycle short, and two bound checkers that fired on legal
 input. Entry 52 comes from the scheduler's layout, entry 53 from the
-commit lane bursts of the deadline guard's tests, and entry 54 from a
-top-level run of a burst of windows within their shares.
+commit lane bursts of the deadline guard's tests, entry 54 from a
+top-level run of a burst of windows within their shares, entry 55 from the
+lane bursts and the timing model, entry 56 from a checker that fired in a
+top-level run, and entry 57 from the scheduler's layout.
 
 A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
@@ -663,3 +665,54 @@ section of the project overview, *Humpback-BP*.
      - ``top_share_burst_legs8`` and ``top_share_burst_legs8_staggered``,
        ``a_share_only_urgent_or_owed`` in every top-level test, the model's
        ``test_window_within_its_share_over_its_deadline``, and mutant m60
+   * - 55
+     - The lane ranks counted only heads that could already be committed
+       without an engine. A running window stopped later joined the lane
+       ahead of heads whose points had passed, and a pair's second window
+       became a head only when its first window committed, so a later
+       deadline took the lane first, and second windows behind first
+       windows truncated on their engines needed the lane together. The
+       timing model made three second windows of ``top_guard_lane_gap_burst``
+       late with 61-cycle commits, and sixteen streams after a gap of four
+       rounds at the rated period left windows late.
+     - serious
+     - Every head short of its commit and every second ready window count
+       in the ranks of later heads. A head with a second window is
+       truncated on its engine 298 + 66 r before its deadline, and a head
+       committed from the lane with its second window queued holds the
+       lane until that window's rank has settled (Deadline guard in the
+       microarchitecture).
+     - ``top_guard_lane_gap_pairs``, ``top_guard_lane_gap_burst``,
+       ``top_guard_lane_burst_330``, ``a_rank`` and ``a_engineless_pair``
+       in every top-level test, the model's
+       ``test_lane_keeps_the_place_of_a_second_window``, and mutant m61
+   * - 56
+     - The checker ``a_dispatch_cutoff`` chose between the resume cut-off
+       and a new window's cut-off by the preempted flag of the cycle before
+       the offer. A head offered its resume in its first preempted cycle,
+       which the dispatch offer allows since a lone arrival can outrank the
+       pick, was held to the new window's cut-off of its rank, and the
+       checker fired on a legal resume.
+     - moderate
+     - The check reads the preempted flag of the offer's own cycle, as the
+       scheduler's start limit takes the resume limit for a head that is
+       still being saved.
+     - ``top_resume_first_cycle``, whose ``_resume`` verdict needs such a
+       resume between the two cut-offs
+   * - 57
+     - The dispatch offer compared new candidates with the pick on the
+       present keys and then encoded the chosen stream and decoded it again
+       into every stream slot's head registers. The routed scheduler missed
+       setup by 1.083 ns at the slow corner, where the RTL before the offer
+       had missed by 0.346 ns.
+     - serious
+     - The offer sends one-hot dispatch enables and reservations, picks the
+       engine in parallel for a new window and a resume, compares debts on
+       the deficit registers, and lets the arrival hold choose between two
+       prepared sets of enables as the last gate. The deadline entry
+       subtracts the lag from the low bits only, and the stop cut-off
+       builds both of its margins before the engine state picks one. Every
+       change is proved sequentially equivalent with yosys, so no cycle
+       moves.
+     - the scheduler's layout with ``make pnr`` (see Known issues in
+       *Humpback-BP* for its figure)

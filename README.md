@@ -173,10 +173,10 @@ CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to
 
 The figures in the first table were measured by one `make test` run of
 release 1.0 on the scenarios in `dv/tests/cases`. The long sharing runs (`make
-perf-fairness`, `make perf-overload`, `make perf-overload-quiet`) were not
-run again after the dispatch offer, the SYNC_LOST halt and the leg cost of
-43 cycles changed the scheduler's timing, so their rows and the Known
-issues that quote them are of the tree before those repairs. The deadline guard
+perf-fairness`, `make perf-overload`, `make perf-overload-quiet`) were run on
+this tree's scheduler rules, on RTL that differs from the final RTL only by
+a restructuring of the stop cut-off's margin, which yosys proves
+sequentially equivalent. The deadline guard
 changes the sharing, load and restore figures, and those rows have not been
 measured again on this tree, which adds the guard's tests and its checker
 assertions (each truncated frame committed by its deadline, every load,
@@ -197,14 +197,14 @@ coverage` instead.
 | cycles from an engine's done to its window's commit (`top_four_finish`, four engines done in one cycle) | at most 64 | longest 46, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
 | late windows of the 15 nominal streams while stream 0 runs never-converging windows at cap 200 (`top_overload`, six windows a stream) | none | none; stream 0 late in 6 of 6, its ring at most 12 rounds |
-| nominal windows truncated or late over 2,000 windows while stream 0 runs at its cap (`make perf-overload`, on the tree before the offer, halt and leg cost repairs) | none | missed: 5 of 1,875 truncated (164 to 199 iterations), none late; stream 0's ring at most 11 rounds |
-| nominal misses that the overloaded stream adds, against the same run with its windows ending at once (`make perf-overload-quiet` beside `make perf-overload`, on the tree before the offer, halt and leg cost repairs) | none | missed: 1 (stream 4 window 88); 4 misses in both runs, and stream 4 window 41 only with stream 0 quiet |
-| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`, on the tree before the offer, halt and leg cost repairs) | within 3% | missed: worst +23.1% at weight 1, -23.5% at weight 2, +25.5% at weight 4, +6.4% at weight 8; every stream within 0.4% over the whole run; a heavier weight never served less |
-| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed at weights 1, 2 and 4: worst -9.1% (-0.15 points) at weight 1, +12.0% (+0.40 points) at weight 2, -6.8% (-0.45 points) at weight 4, -2.2% (-0.29 points) at weight 8 (`make test` on this tree) |
-| each stream's share over the whole of `top_fairness` | within 3% | 16 of 16, worst +2.8% (stream 0, weight 1) |
+| nominal windows truncated or late over 2,000 windows while stream 0 runs at its cap (`make perf-overload`) | none | missed: 5 of 1,875 truncated (164 to 199 iterations), none late; stream 0's ring at most 11 rounds |
+| nominal misses that the overloaded stream adds, against the same run with its windows ending at once (`make perf-overload-quiet` beside `make perf-overload`) | none | missed: 1 (stream 4 window 88); 4 misses in both runs, and stream 4 window 41 only with stream 0 quiet |
+| share at weights 1:2:4:8 in each of 24 intervals of 80,000 cycles (`make perf-fairness`) | within 3% | missed: worst -22.4% at weight 1, -11.6% at weight 2, +6.7% at weight 4, -4.7% at weight 8; every stream within 0.2% over the whole run; a heavier weight never served less |
+| share of the iterations at weights 1:2:4:8 in each 80,000-cycle interval, as a deviation from the stream's own weighted share (`top_fairness`, three intervals) | within 3% | missed at every weight: worst +17.5% (+0.29 points) at weight 1, +5.4% (+0.18 points) at weight 2, -6.2% (-0.42 points) at weight 4, +6.2% (+0.83 points) at weight 8 (`make test` on this tree) |
+| each stream's share over the whole of `top_fairness` | within 3% | missed: 15 of 16, stream 12 (weight 1) at +4.7%, one leg of 8 over its 184 iterations |
 | a heavier weight served less than a lighter one in an interval (`top_fairness`) | never | never |
-| engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (1,598 engine cycles within the latency, 0.13% of engine time) |
-| engine time under saturation (`top_fairness`) | reported | 80.1% running, 11.5% idle, 4.7% stopped for a context save, 3.5% loading, 0.2% done |
+| engine time idle while a window could be dispatched, past the scheduler's decision latency of 8 cycles (`top_fairness`) | none | none (670 engine cycles within the latency, 0.05% of engine time) |
+| engine time under saturation (`top_fairness`) | reported | 77.6% running, 11.2% idle, 4.7% stopped for a context save, 3.9% loading, 2.5% done |
 | saves of over-share windows and resumes on another engine (`top_preempt_resume`) | at least 2, at least 1 | 3 saves; stream 1 stopped on engine 1 and resumed on engine 3, stream 3 stopped on engine 3 and resumed on engine 2; frames bit-exact |
 | the stop goes to the never-converging stream although the nominal windows' stops would land first (`top_stop_lands_first`) | yes, nominal windows on time | yes: it had done 2 of its 8 iterations, the three nominal windows 6; all on time |
 | a window at the cap waiting behind a victim stopped within one iteration of its leg start (`top_stop_leg_start`) | on time | on time, the victim stopped with 0 of the 8 iterations of its leg done |
@@ -229,29 +229,30 @@ dispatch and preemption rules of the specification. The trace carries every
 stream's deficit and balance at every dispatch, stop request and top-up,
 and the replay compares them with its own.
 
-`make perf-overload` ran again on the final RTL of this tree and took 13
-minutes with the testbench build. Over 2,000 windows, 5 of the 1,875
-windows of the 15 nominal streams were truncated by the deadline guard and
-none was committed late (see Known issues), where the release RTL had
-committed 5 of them 73 to 133 cycles late. Stream 0 was late in none of its
-125 windows and its ring stayed within 11 rounds, the rule replay agreed
-with all 2,210 dispatches, 228 stop requests and 10,113 top-ups and with
-the deficits and balances at 25,102 points, the frames matched the model
-cut where they ended, and no engine sat idle beside a dispatchable window
-past the decision latency. `make perf-overload-quiet` then ran the same
-traffic with stream 0 noiseless (11.5 minutes on the same build). Its 125
-windows of stream 0 all converged in the initial pass and matched the
-model, the rule replay agreed with all 2,643 dispatches, 810 stop requests
-and 1,912 top-ups, and 5 nominal windows were truncated, 4 of them the same
-as in the deadline run (see Known issues).
-`make perf-fairness` on the release RTL missed the fairness target at
-every weight over its 24 intervals (worst -38.9%, +14.6%, +8.3% and -6.6%
-at weights 1, 2, 4 and 8), with every stream within 3% of its share over
-the whole run and no heavier weight served less. On this tree with the
-deadline guard it misses by far more (see Known issues), no engine sat idle
-beside a dispatchable window past the decision latency (5,028 engine
-cycles within it), every ring stayed within 12 rounds, and the frames and
-counters matched the model.
+`make perf-overload` took 14 minutes after the testbench build. Over 2,000
+windows, 5 of the 1,875 windows of the 15 nominal streams were truncated by
+the deadline guard and none was committed late (see Known issues). Stream 0
+was late in none of its 125 windows and its ring stayed within 11 rounds,
+the rule replay agreed with all 2,210 dispatches, 228 stop requests and
+10,113 top-ups and with the deficits and balances at 25,096 points, the
+frames matched the model cut where they ended, and no engine sat idle
+beside a dispatchable window past the decision latency. `make
+perf-overload-quiet` then ran the same traffic with stream 0 noiseless (12
+minutes on the same build). Its 125 windows of stream 0 all converged in
+the initial pass and matched the model, the rule replay agreed with all
+2,644 dispatches, 809 stop requests and 1,912 top-ups, and 5 nominal
+windows were truncated, 4 of them the same as in the deadline run (see
+Known issues). `make perf-fairness` (19 minutes, beside the other two)
+missed the fairness target at every weight over its 24 intervals (worst
+-22.4%, -11.6%, +6.7% and -4.7% at weights 1, 2, 4 and 8), with every
+stream within 0.2% of its share over the whole run, no heavier weight
+served less, no engine idle beside a dispatchable window past the decision
+latency (4,718 engine cycles within it) and every ring within 12 rounds.
+The frames and counters matched the model. Its rule replay agreed with all
+5,550 dispatches, 5,052 stop requests and 771 top-ups once the model took
+the lane hold of a pair only for a second window queued at its head's
+offer (Deadline guard in the microarchitecture), and that replay was run
+on the same trace after the model change.
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
 the 144-qubit code at 0.5% data and measurement error, as 200 streams of 10
@@ -752,29 +753,20 @@ weakness that no committed test shows. The failing tests are listed with
 their reasons in `dv/tests/known_issues.txt`.
 
 - The fairness target (each stream within 3% of its own weighted share over
-  every 80,000 cycles at weights 1:2:4:8) is missed. `make perf-fairness` on
-  this tree gives worst per-interval deviations of +23.1%, -23.5%, +25.5%
-  and +6.4% at weights 1, 2, 4 and 8, against -38.9%, +14.6%, +8.3% and
-  -6.6% on the release RTL. Every stream is within 0.4% of its weighted
-  share over the whole run, no heavier weight got fewer iterations than a
-  lighter one in any interval, and the rule replay agrees with the
-  scheduler in every decision. Of the 2,000 windows, all unconverged by
-  design of the run, 505 were truncated on an engine, 1,475 committed from a
-  context and 20 never dispatched. The release RTL of this guard cut a
-  stream's credit when its next window was announced more than 4 cycles
-  after a truncated window's deadline, which the ingest's port causes at
-  every burst of deadlines, and the stream then waited in debt until its
-  windows passed their dispatch limits (+213.3% to -61.6%, 445 windows
-  never dispatched). A truncated window's stream now stays backlogged for
-  256 cycles after its deadline (Deficit and balance in the
-  specification). Beyond the swing of one leg and one quantum, the trace
-  on the scheduler model finds legs run over share at leg boundaries and
-  credit gained around each burst of deadlines, and no rule change removes
-  them yet (see `dv/tests/known_issues.txt`, `perf_fairness_share`). In the
-  fairness run about 17 windows an interval commit after their deadline,
-  because engine-less commits wait on a full output bank, which the model
-  leaves out. The short run `top_fairness` (three intervals)
-  gives -9.1%, +12.0%, -6.8% and -2.2% on this tree, and it is listed with its figures.
+  every 80,000 cycles at weights 1:2:4:8) is missed. `make perf-fairness`
+  gives worst per-interval deviations of -22.4%, -11.6%, +6.7% and -4.7% at
+  weights 1, 2, 4 and 8. Every stream is within 0.2% of its weighted share
+  over the whole run, no heavier weight got fewer iterations than a lighter
+  one in any interval, and the rule replay agrees with the scheduler in
+  every decision. Beyond the swing of one leg and one quantum (about 16%,
+  9.7%, 6.5% and 4.9%), the trace on the scheduler model finds legs run
+  over share at leg boundaries and credit gained around each burst of
+  deadlines, and no rule change removes them yet (Shares under saturation
+  in the microarchitecture, and `perf_fairness_share` in
+  `dv/tests/known_issues.txt`). The short run `top_fairness` (three
+  intervals) gives +17.5%, +5.4%, -6.2% and +6.2%, and over its whole run
+  stream 12 (weight 1) was served one leg of 8 over its share (+4.7%
+  against 3%). Both verdicts are listed with their figures.
 - The deadline target (no nominal window truncated or late over 2,000
   windows while one stream runs at its cap) is missed. `make perf-overload`
   on this tree truncates 5 of the 1,875 nominal windows and commits none
