@@ -334,7 +334,10 @@ iteration instead.
        (``a_push_deadline``), window queue and retirement, the engine-less
        rank against the deadline order, every truncation, engine-less
        commit and load abort at or after its point, engine-less commits in
-       deadline order, no dispatch, resume or stop
+       deadline order, no later deadline on the lane while a pair's second
+       window settles (``a_engineless_pair``), a window within its share
+       over its deadline stopped only for an urgent window or a waiting
+       leg of credit (``a_share_only_urgent_or_owed``), no dispatch, resume or stop
        past its cut-off, the start limit of every preempted head from its
        first cycle as one, a stop still outstanding at its cut-off turned
        into a truncation in that cycle, the load-abort handshake, and a
@@ -364,7 +367,9 @@ iteration instead.
        cycle, hand-over within 64 cycles while a slot is free, 36 words
        after each context commit, the late flag from ``stream_late`` in the
        commit cycle, one ``MISSES`` count and one ``DEADLINE`` entry for
-       every truncated or late window
+       every truncated or late window, and every context frame read in 37
+       reads back to back and never from the slot that the lane writes
+       (``a_ctx_read_unbroken``, ``a_ctx_read_other_slot``)
    * - ``hb_csr_chk``
      - ``hb_csr``
      - AXI4-Lite rules inside the slave, readiness, error queues and log
