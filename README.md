@@ -13,11 +13,11 @@ last committed round into the next window.
 This tree is release 1.0 with the deadline guard and soft syndrome input
 added. Release 1.0 had every feature of the specification built and tested.
 The tree does not meet every target: the fairness and deadline targets of
-the long sharing runs are missed, windows committed from the deadline
-guard's commit lane can be late without backpressure, and the routed
-scheduler misses setup by 1.083 ns at the slow corner, so it fails `make
-pnr` sign-off (the ingest and `hb_cnu` pass it). The measured figures are
-below and each miss is in Known issues.
+the long sharing runs are missed, and the scheduler misses setup at the
+slow corner (by 1.012 ns after global routing of its final RTL, whose
+detailed routing had not finished when this was written), so it fails
+`make pnr` sign-off. The ingest and `hb_cnu` pass it. The measured figures
+are below and each miss is in Known issues.
 
 ```
  syndromes        +--------+   +---------------+   +--------+   +--------+       corrections
@@ -137,9 +137,9 @@ Built and tested:
 - Stream and epoch tags checked on every shared-memory access.
 
 `make pnr` takes `hb_cnu` and the syndrome ingest with its SRAM through
-the whole flow to routed, signed-off layouts at 80 MHz. The scheduler of
-this tree is routed with no DRC or antenna violation but misses setup at
-the slow corner by 1.083 ns (see Layout and Known issues).
+the whole flow to routed, signed-off layouts at 80 MHz. The scheduler
+misses setup at the slow corner by 1.012 ns after global routing (see
+Layout and Known issues).
 
 ## Running the checks
 
@@ -471,48 +471,34 @@ beside the flow's results, so `make gls` can run before routing ends
 (`make gls GLS_NETLIST_hb_sched=<work>/hb_sched/results/ihp-sg13g2/hb_sched/base/5_1_grt.odb.v`,
 and likewise for the other blocks).
 
-The ingest and the scheduler were laid out from synthesis on this tree
-(`NUM_CORES=3 bash syn/run_pnr.sh hb_ing_ram <work>` on the tree before
-the scheduler's deadline base register, which changes no ingest file, and
-`NUM_CORES=5 bash syn/run_pnr.sh hb_sched <work>` beside a CI run on the
-8-core machine). `hb_cnu` was not laid out again, because its RTL has not
+`hb_cnu` and the scheduler were laid out from synthesis on this tree
+(`NUM_CORES=2 make pnr PNR_BLOCKS=hb_cnu` and `NUM_CORES=3 bash
+syn/run_pnr.sh hb_sched <work>`, beside a CI run on the 8-core machine).
+The ingest was not laid out again, because no file of its layout block has
 changed since its routed layout. `python3 syn/summarize_pnr.py` gives:
 
 | Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Recovery slack, slow / fast | Removal slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `hb_cnu` | routed, extracted parasitics, earlier run | 69,693 | 0.863 | none | 21.8% | +0.910 / +5.487 | +0.397 / +0.083 | not reported | not reported | 0 | 0 | 0 | 72.7 / 111.9 |
+| `hb_cnu` | routed, extracted parasitics | 69,693 | 0.863 | none | 21.8% | +0.910 / +5.487 | +0.397 / +0.083 | +6.667 / +7.782 | +1.289 / +0.751 | 0 | 0 | 0 | 72.7 / 111.9 |
 | `hb_ing_ram` | routed, extracted parasitics | 31,159 | 0.551 | 1 (0.264) | 29.1% | +0.539 / +4.489 | +0.249 / +0.131 | +4.515 / +6.918 | +1.700 / +0.958 | 0 | 0 | 0 | 32.0 / 49.7 |
-| `hb_sched` | routed, extracted parasitics | 99,044 | 1.313 | none | 26.9% | -1.083 / +3.476 | +0.446 / +0.154 | +4.682 / +6.927 | +1.789 / +0.983 | 0 | 0 | 0 | 48.0 / 73.3 |
+| `hb_sched` | after global routing and its repair, global route parasitics | 111,729 | 1.443 | none | not reported | -1.012 / +3.338 | +0.504 / +0.200 | +3.442 / +6.263 | +1.831 / +1.022 | not routed | not routed | not routed | 56.3 / 87.7 |
 
-The ingest passes sign-off at both corners with every check of the
-summary. Its flow steps took 88 minutes from synthesis to GDS, 35 of them in
-detailed routing. `hb_cnu` passed the sign-off of its own run (2 hours 46
-minutes of detailed routing on the shared machine), whose report gave
-reset recovery at the slow corner and removal at the fast one only, so
-its recovery and removal at both corners have not been read, and it has
-not been run through the present summary.
+`hb_cnu` and the ingest pass sign-off at both corners with every check of
+the summary. The flow steps of `hb_cnu` took 119 minutes from synthesis to
+GDS, 87 of them in detailed routing, and those of the ingest 88 minutes,
+35 of them in detailed routing.
 
-The scheduler is routed and its GDS written, with no router DRC or
-antenna violation, no unrouted net and no open power grid node, and it
-meets hold, recovery and removal at both corners. It misses setup at the
-slow corner by 1.083 ns on 380 endpoints, so the summary fails it. Its flow
-steps took 177 minutes from synthesis to GDS, 87 of them in detailed
-routing and its two rounds of antenna repair. After clock tree synthesis
-it missed by 1.758 ns and after global routing by 1.198 ns (725
-endpoints). We timed the routed view with its extracted parasitics once
-more in OpenROAD (a run outside `make pnr`), leaving out the paths of one
-group of input ports after another. The registered deadline base (see the
-scheduler in the microarchitecture) has taken the announcement's paths out
-of the failing set: with the enable, halt and engine state ports left out,
-leaving out the announcement ports as well changes neither the worst
-slack nor the 296 failing endpoints. The failing paths start at the
-enable and halt ports (worst -1.083 ns) and, with no port delay at all,
-at the stream slots' deficit registers (-0.756 ns on 296 endpoints). Both
-run through the dispatch offer's comparison of new candidates with the
-pick on the present keys, then through the dispatch decode into the
-stream slots' head registers (`done_q`, `engine`) and into the offer
-register. That comparison came in with this tree's dispatch offer repair.
-The scheduler's RTL before it was routed at -0.346 ns.
+The scheduler missed setup at the slow corner by 0.446 ns on 8 endpoints
+after clock tree synthesis and by 1.012 ns on 27 endpoints after global
+routing. All 27 run into the stop pick's request register
+(`u_stop.stop_issue`, worst -1.012 ns) and the stop rule's sum of weights
+(`u_stop.weight_sum_q`, worst -0.398 ns), from the weight and enable
+ports behind their input delay of 3.75 ns. The stop pick multiplies each
+candidate's balance by the other candidate's weight, and a stream that has
+not yet had a dispatch takes its weight from the port. Its detailed
+routing had not finished when this was written, so the routed view, its
+DRC and antenna checks and its GDS are not given, and the summary fails
+the block as not routed.
 
 Port delays are taken against the clock as it arrives at one flop of the
 block (`-reference_pin` on the clock pin of the first register in sorted
@@ -539,9 +525,9 @@ in every cycle.
 
 | Block | Netlist | Seed and cycles | Activity checked | Result |
 |---|---|---|---|---|
-| `hb_cnu` | routed, earlier run | 1729, 2,000 | 1,522 valid outputs, 67 of them with the integrity flag | passed |
+| `hb_cnu` | routed, this tree | 1729, 2,000 | 1,522 valid outputs, 67 of them with the integrity flag | passed |
 | `hb_ing_ram` | routed, this tree | 1729, 30,000 | 3,516 packets, 720 windows (719 loads), 17,249 syndrome responses (889 tag errors), 935 error events of all seven kinds, 70 halt pulses | passed |
-| `hb_sched` | routed, this tree | 1729, 40,000 | the counts in the table below, 99 disables (21 during a save) and 49 halts | passed (232 s with compile) |
+| `hb_sched` | after global routing, this tree (`5_1_grt.odb.v`) | 1729, 40,000 | the counts in the table below, 76 disables (17 during a save) and 55 halts | passed |
 
 The ingest's layout wrapper ties the input modes low, so the routed ingest
 is the hard-input one, compared against the present RTL with soft input
@@ -581,16 +567,16 @@ load abort request (`load_abort_req`) and answers it as the context manager
 would, and its windows have longer deadlines, because the guard truncates
 most windows of the earlier traffic (478 of 580). The run fails unless it reaches these minimums:
 
-| Seed 1729, 40,000 cycles | Minimum | Reached on the routed netlist of this tree |
+| Seed 1729, 40,000 cycles | Minimum | Reached on the netlist after global routing of this tree |
 |---|---|---|
-| dispatches | 334 | 369 (39 resumes, 62 beside a save) |
-| resumes | 14 | 39 |
-| stop requests | 27 | 101 |
-| truncations | 267 | 546 (4 of saved windows) |
-| commits | 600 | 809 |
-| truncate and abort requests | 1 each | 32 and 24 |
-| saves and context drops | 1 each | 58 and 13 |
-| load aborts | 1 | 6 (2 on a tag fault, the rest after a disable) |
+| dispatches | 334 | 341 (28 resumes, 53 beside a save) |
+| resumes | 14 | 28 |
+| stop requests | 27 | 92 |
+| truncations | 267 | 469 (8 of saved windows) |
+| commits | 600 | 724 |
+| truncate and abort requests | 1 each | 34 and 15 |
+| saves and context drops | 1 each | 45 and 15 |
+| load aborts | 1 | 6 (5 on a tag fault, the rest after a disable) |
 
 The load abort that the guard asks for (`load_abort_req`) is raised in
 none of these runs with seed 1729, so it has no minimum. A new window is
@@ -876,27 +862,18 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- The routed scheduler misses setup at the slow corner by 1.083 ns on 380
-  endpoints, so it fails `make pnr` sign-off (see Layout). This is its
-  second layout of this tree's RTL after the repairs: the first, before the
-  deadline base register, missed by 1.161 ns after global routing, where
-  the announcement's paths led, and was not routed to the end. The
-  scheduler's earlier RTL was routed three times and missed setup in each,
-  by 0.346 ns at best.
-  The failing paths run from the deficit registers and the enable and halt
-  ports through the dispatch offer's present-key comparison and the
-  dispatch decode (-0.756 ns with no port delay). Mending them needs the
-  offer logic split over a further register stage, which adds a cycle to
-  the decision latency and needs the scheduler's tests and layout again.
-  The time counter's paths into the guard's start-closed and urgency flags
-  were not reworked either (-0.808 ns after clock tree synthesis in a
-  separate OpenROAD run with placement parasitics). After global routing the worst paths (-1.198 ns) ran from the
-  engine state port through 50 single-fanout buffers in a row that
-  the flow's setup repair had placed (named `rebuffer`), and 29 of the
-  routed view's failing endpoints fail only through that port. The
-  ingest and `hb_cnu` pass sign-off, `hb_cnu` from an earlier run whose
-  report read reset recovery only at the slow corner and removal only at
-  the fast one.
+- The scheduler misses setup at the slow corner: by 1.012 ns on 27
+  endpoints after global routing of this tree's RTL (see Layout), against
+  the -0.346 ns at which the RTL before the dispatch offer was routed, so
+  it fails `make pnr` sign-off. Its detailed routing had not finished when
+  this was written. The failing paths run from the weight and enable ports
+  into the stop pick (the balance of each candidate times the other's
+  weight, then the pick) and into the stop rule's sum of weights. Taking
+  the stop pick's weights from the weight sampled at dispatch would take
+  the port out of those paths, but yosys could not prove it equivalent,
+  because nothing in the scheduler alone keeps an engine from running a
+  window whose dispatch was never taken. Registering the weight port would
+  move the weight's effect by a cycle. Neither was done.
 - Hold repair still pads paths that already meet hold, because the flow's
   margin is 0.2 ns (0.4 ns for the ingest after global routing). The placed
   `hb_cnu` of `make synth` (-0.84 ns of setup on its `cnu_in_v2c` paths)
