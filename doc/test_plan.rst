@@ -1090,7 +1090,8 @@ Tests
        must be within 3% of its own weighted share. Engine idle time and
        context bank load are printed (review entries 4, 11 and 18).
      - M: Verification reading of the targets
-     - runs in ``make test``, ``top_fairness_share`` fails (known issue)
+     - runs in ``make test``, ``top_fairness_share`` and
+       ``top_fairness_whole`` fail (known issues)
    * - ``top_overload``
      - Stream 0 fed never-converging windows at cap 200, streams 1 to 15 at
        0.5% error with S of 4, six windows each at the minimum round period.
@@ -1548,8 +1549,8 @@ Tests
        each late window the lane commits that went ahead of it after its
        point.
      - I: Correction output; M: Deadline guard, Commit
-     - runs in ``make test``, the four ``_guard`` verdicts fail (known
-       issues)
+     - runs in ``make test``, ``top_guard_lane_burst_159_guard`` fails
+       below the specification's ``PERIOD`` limit (known issue)
    * - ``top_share_burst_legs8``, ``top_share_burst_legs8_staggered``
      - One class of the 72-qubit code with legs of 8 and never-converging
        windows, S of 4, ``PERIOD`` 4,000 and the consumer always ready.
@@ -1565,7 +1566,7 @@ Tests
        staggered test the eighth rounds come 16 cycles apart, so the
        engines reach their leg boundaries out of step.
      - M: Isolation, Preemption
-     - runs in ``make test``, ``top_share_burst_legs8_guard`` fails
+     - runs in ``make test``
    * - ``top_guard_lane_gap_pairs``
      - Sixteen streams of the 288-qubit code with never-converging windows,
        cap 200, legs of 8, S of 1, ``PERIOD`` 4,000 and the consumer always
@@ -1577,7 +1578,7 @@ Tests
        its deadline with the late flag clear, and at least 8 must be
        offered to the lane.
      - I: Correction output; M: Deadline guard, Commit
-     - runs in ``make test``, ``top_guard_lane_gap_pairs_guard`` fails
+     - runs in ``make test``
    * - ``top_resume_first_cycle``
      - Twelve streams of the 72-qubit code (legs of 8, cap 200, S of 4)
        drawn from the case's seed: weights 1 to 3 and 8 on two streams,
