@@ -13,10 +13,8 @@ last committed round into the next window.
 This tree is release 1.0 with the deadline guard and soft syndrome input
 added. Release 1.0 had every feature of the specification built and tested.
 The tree does not meet every target: the fairness and deadline targets of
-the long sharing runs are missed, and the scheduler misses setup at the
-slow corner (by 1.012 ns after global routing of its final RTL, whose
-detailed routing had not finished when this was written), so it fails
-`make pnr` sign-off. The ingest and `hb_cnu` pass it. The measured figures
+the long sharing runs are missed, and the routed scheduler misses setup at
+the slow corner by 0.496 ns, so it fails `make pnr` sign-off. The ingest and `hb_cnu` pass it. The measured figures
 are below and each miss is in Known issues.
 
 ```
@@ -138,8 +136,8 @@ Built and tested:
 
 `make pnr` takes `hb_cnu` and the syndrome ingest with its SRAM through
 the whole flow to routed, signed-off layouts at 80 MHz. The scheduler
-misses setup at the slow corner by 1.012 ns after global routing (see
-Layout and Known issues).
+is routed with no router DRC or antenna violation but misses setup at the slow
+corner by 0.496 ns (see Layout and Known issues).
 
 ## Running the checks
 
@@ -481,24 +479,27 @@ changed since its routed layout. `python3 syn/summarize_pnr.py` gives:
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `hb_cnu` | routed, extracted parasitics | 69,693 | 0.863 | none | 21.8% | +0.910 / +5.487 | +0.397 / +0.083 | +6.667 / +7.782 | +1.289 / +0.751 | 0 | 0 | 0 | 72.7 / 111.9 |
 | `hb_ing_ram` | routed, extracted parasitics | 31,159 | 0.551 | 1 (0.264) | 29.1% | +0.539 / +4.489 | +0.249 / +0.131 | +4.515 / +6.918 | +1.700 / +0.958 | 0 | 0 | 0 | 32.0 / 49.7 |
-| `hb_sched` | after global routing and its repair, global route parasitics | 111,729 | 1.443 | none | not reported | -1.012 / +3.338 | +0.504 / +0.200 | +3.442 / +6.263 | +1.831 / +1.022 | not routed | not routed | not routed | 56.3 / 87.7 |
+| `hb_sched` | routed, extracted parasitics | 93,142 | 1.267 | none | not read | -0.496 / +3.248 | +0.458 / +0.115 | +4.203 / +6.779 | +1.511 / +0.873 | 0 | 0 | not read | not read / not read |
 
 `hb_cnu` and the ingest pass sign-off at both corners with every check of
 the summary. The flow steps of `hb_cnu` took 119 minutes from synthesis to
 GDS, 87 of them in detailed routing, and those of the ingest 88 minutes,
 35 of them in detailed routing.
 
-The scheduler missed setup at the slow corner by 0.446 ns on 8 endpoints
-after clock tree synthesis and by 1.012 ns on 27 endpoints after global
-routing. All 27 run into the stop pick's request register
-(`u_stop.stop_issue`, worst -1.012 ns) and the stop rule's sum of weights
-(`u_stop.weight_sum_q`, worst -0.398 ns), from the weight and enable
-ports behind their input delay of 3.75 ns. The stop pick multiplies each
-candidate's balance by the other candidate's weight, and a stream that has
-not yet had a dispatch takes its weight from the port. Its detailed
-routing had not finished when this was written, so the routed view, its
-DRC and antenna checks and its GDS are not given, and the summary fails
-the block as not routed.
+The scheduler is routed and its GDS written, with no router DRC or
+antenna violation, and it meets hold, recovery and removal at both corners. It misses setup at the
+slow corner by 0.496 ns on 95 endpoints, so the summary fails it. Its
+routed timing and checks were read from its reports as the flow's last
+step was ending, before `syn/summarize_pnr.py` could read the completed
+metrics, so its utilization, power and unrouted-net count are not given and
+the summary was not run on the routed view. After clock tree synthesis it
+missed by 0.446 ns on 8 endpoints and after global routing by 1.012 ns on
+27. The failing paths run from the weight and enable ports, behind their
+input delay of 3.75 ns, into the stop pick's request register
+(`u_stop.stop_issue`) and the stop rule's sum of weights
+(`u_stop.weight_sum_q`). The stop pick multiplies each candidate's
+balance by the other candidate's weight, and a stream that has not yet had
+a dispatch takes its weight from the port.
 
 Port delays are taken against the clock as it arrives at one flop of the
 block (`-reference_pin` on the clock pin of the first register in sorted
@@ -527,7 +528,7 @@ in every cycle.
 |---|---|---|---|---|
 | `hb_cnu` | routed, this tree | 1729, 2,000 | 1,522 valid outputs, 67 of them with the integrity flag | passed |
 | `hb_ing_ram` | routed, this tree | 1729, 30,000 | 3,516 packets, 720 windows (719 loads), 17,249 syndrome responses (889 tag errors), 935 error events of all seven kinds, 70 halt pulses | passed |
-| `hb_sched` | after global routing, this tree (`5_1_grt.odb.v`) | 1729, 40,000 | the counts in the table below, 76 disables (17 during a save) and 55 halts | passed |
+| `hb_sched` | after global routing of the final layout (`5_1_grt.odb.v`) | 1729, 40,000 | the counts in the table below, 76 disables (17 during a save) and 55 halts | passed |
 
 The ingest's layout wrapper ties the input modes low, so the routed ingest
 is the hard-input one, compared against the present RTL with soft input
@@ -862,11 +863,10 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- The scheduler misses setup at the slow corner: by 1.012 ns on 27
-  endpoints after global routing of this tree's RTL (see Layout), against
-  the -0.346 ns at which the RTL before the dispatch offer was routed, so
-  it fails `make pnr` sign-off. Its detailed routing had not finished when
-  this was written. The failing paths run from the weight and enable ports
+- The routed scheduler misses setup at the slow corner by 0.496 ns on 95
+  endpoints (see Layout), against the -0.346 ns at which the RTL before the
+  dispatch offer was routed, so it fails `make pnr` sign-off. The failing
+  paths run from the weight and enable ports
   into the stop pick (the balance of each candidate times the other's
   weight, then the pick) and into the stop rule's sum of weights. Taking
   the stop pick's weights from the weight sampled at dispatch would take
