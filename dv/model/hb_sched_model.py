@@ -787,13 +787,11 @@ class ShareScheduler:
         """Notes whether a second window waits behind the head that the lane is offered,
         counting only windows announced up to cycle seen when it is given."""
         window = self.head(s)
-        if window is None:
-            return None
-        window.lane_pair = any(not other.retiring
-                               and (seen is None or other.announced is None
-                                    or other.announced <= seen)
-                               for other in self.streams[s].queue[1:])
-        return window
+        if window is not None:
+            window.lane_pair = any(not other.retiring
+                                   and (seen is None or other.announced is None
+                                        or other.announced <= seen)
+                                   for other in self.streams[s].queue[1:])
 
     def window_class(self, s, now):
         if not self.eligible(s):
