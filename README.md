@@ -479,7 +479,7 @@ changed since its routed layout. `python3 syn/summarize_pnr.py` gives:
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `hb_cnu` | routed, extracted parasitics | 69,693 | 0.863 | none | 21.8% | +0.910 / +5.487 | +0.397 / +0.083 | +6.667 / +7.782 | +1.289 / +0.751 | 0 | 0 | 0 | 72.7 / 111.9 |
 | `hb_ing_ram` | routed, extracted parasitics | 31,159 | 0.551 | 1 (0.264) | 29.1% | +0.539 / +4.489 | +0.249 / +0.131 | +4.515 / +6.918 | +1.700 / +0.958 | 0 | 0 | 0 | 32.0 / 49.7 |
-| `hb_sched` | routed, extracted parasitics | 93,142 | 1.267 | none | not read | -0.496 / +3.248 | +0.458 / +0.115 | +4.203 / +6.779 | +1.511 / +0.873 | 0 | 0 | not read | not read / not read |
+| `hb_sched` | routed, extracted parasitics | 111,729 | 1.443 | none | 26.2% | -0.496 / +3.248 | +0.458 / +0.115 | +4.203 / +6.779 | +1.511 / +0.873 | 0 | 0 | 0 | 55.2 / 84.2 |
 
 `hb_cnu` and the ingest pass sign-off at both corners with every check of
 the summary. The flow steps of `hb_cnu` took 119 minutes from synthesis to
@@ -487,12 +487,11 @@ GDS, 87 of them in detailed routing, and those of the ingest 88 minutes,
 35 of them in detailed routing.
 
 The scheduler is routed and its GDS written, with no router DRC or
-antenna violation, and it meets hold, recovery and removal at both corners. It misses setup at the
-slow corner by 0.496 ns on 95 endpoints, so the summary fails it. Its
-routed timing and checks were read from its reports as the flow's last
-step was ending, before `syn/summarize_pnr.py` could read the completed
-metrics, so its utilization, power and unrouted-net count are not given and
-the summary was not run on the routed view. After clock tree synthesis it
+antenna violation, no unrouted net and no open power grid node, and it
+meets hold, recovery and removal at both corners. It misses setup at the
+slow corner by 0.496 ns on 95 endpoints, so the summary fails it. Its flow
+steps took 183 minutes from synthesis to GDS, 125 of them in detailed
+routing and its antenna repair. After clock tree synthesis it
 missed by 0.446 ns on 8 endpoints and after global routing by 1.012 ns on
 27. The failing paths run from the weight and enable ports, behind their
 input delay of 3.75 ns, into the stop pick's request register
