@@ -514,6 +514,9 @@ def scenario_disable_in(spec):
         if during != "LOAD":
             raise ScenarioError("only a load can be aborted before its start")
         disable += " ABORTED"
+        if spec.get("abort_at_save_end"):
+            # the abort must meet the end of the save beside the load
+            disable += " AT_SAVE_END"
     host.lines.append(disable)
     host.wait(RETIRE_WAIT)
     host.read(tv.stream_reg(target.stream, tv.SREG_STATUS), _status(0, 0, epoch),

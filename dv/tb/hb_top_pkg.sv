@@ -147,6 +147,7 @@ package hb_top_pkg;
     bit          hold;
     // a load that the disable must abort before its start
     bit          aborts;
+    bit          at_save_end;
     // a held frame let out at once, or aimed at its deadline plus offset
     bit          at_once;
 
@@ -1123,13 +1124,16 @@ package hb_top_pkg;
             op.line = line_number;
             op.during = hb_trace_pkg::kind_of(tokens[1]);
             values[1] = 0;
+            op.at_save_end = tokens[tokens.size()-1] == "AT_SAVE_END";
+            if (op.at_save_end) tokens.pop_back();
             op.aborts = tokens[tokens.size()-1] == "ABORTED";
             if (op.aborts) tokens.pop_back();
             good = (tokens.size() == 3 || tokens.size() == 4) && op.during >= 0 &&
                    parse_dec(tokens[2], values[0]) && values[0] < longint'(NUM_STREAMS) &&
                    (tokens.size() == 3 || parse_dec(tokens[3], values[1])) &&
                    (!op.aborts || op.during == hb_trace_pkg::KindLoad ||
-                    op.during == hb_trace_pkg::KindRestore);
+                    op.during == hb_trace_pkg::KindRestore) &&
+                   (!op.at_save_end || (op.aborts && op.during == hb_trace_pkg::KindLoad));
             if (good) begin
               op.stream = int'(values[0]);
               op.cycles = int'(values[1]);
@@ -1810,6 +1814,7 @@ package hb_top_pkg;
       hb_trace_pkg::disable_in_stream = op.stream;
       hb_trace_pkg::disable_in_kind = op.during;
       hb_trace_pkg::disable_in_aborts = op.aborts;
+      hb_trace_pkg::disable_in_at_save_end = op.at_save_end;
       $display("line %0d: %s of stream %0d seen, disabling at cycle %0d", op.line, what,
                op.stream, hb_trace_pkg::now());
       write(HB_REG_STREAM_BASE + 16'(HB_REG_STREAM_STRIDE * op.stream) + HB_SREG_ENABLE, 32'd0,

@@ -644,6 +644,10 @@ module hb_top_tb;
       $display("%s: the load on engine %0d (cycles %0d to %0d, aborted %0d) was beside the save of stream %0d (cycles %0d to %0d) at the disable",
                test_name, load.engine, load.first, load.last, load.aborted, a.stream, a.first,
                a.last);
+      if (hb_trace_pkg::disable_in_at_save_end && load.last != a.last + 1)
+        failures.push_back($sformatf(
+                           "the load on engine %0d ended at cycle %0d, not in the first idle cycle %0d after the save beside it",
+                           load.engine, load.last, a.last + 1));
     end
     if (!beside)
       failures.push_back($sformatf("the disable at cycle %0d is not inside a save on engine %0d beside the load",

@@ -193,6 +193,8 @@ package hb_trace_pkg;
   int disable_in_stream;
   int disable_in_kind;
   bit disable_in_aborts;
+  // the aborted load must end in the first idle cycle after the save beside it
+  bit disable_in_at_save_end;
   int held_wseq[Streams];
 
   // dispatch and start cycles of every new window, by stream and sequence
@@ -286,6 +288,7 @@ package hb_trace_pkg;
     disable_in_stream = -1;
     disable_in_kind = -1;
     disable_in_aborts = 0;
+    disable_in_at_save_end = 0;
     intervals.delete();
     foreach (load_cycles[kind]) load_cycles[kind].delete();
     save_cycles.delete();

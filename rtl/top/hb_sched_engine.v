@@ -107,11 +107,14 @@ module hb_sched_engine #(
       incoming_q       <= 1'b1;
       incoming_owner_q <= reserve_stream;
     end else if (reserve) begin
+      // An engine is free only with no window incoming or with the incoming
+      // load aborted in this cycle, so a new reservation leaves none behind.
       reserved_q <= 1'b1;
       started    <= 1'b0;
       abort_sent <= 1'b0;
       trunc_sent <= 1'b0;
       stop_sent  <= 1'b0;
+      incoming_q <= 1'b0;
       owner_q    <= reserve_stream;
     end else if (hand_over) begin
       started    <= 1'b0;

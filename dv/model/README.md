@@ -390,7 +390,8 @@ load of every test.
 | `disable_beside_load` | The `disabled` stream's pinned window starts on one engine, and the `loading` stream's window becomes ready just after. The host disables the first stream `disable_delay` cycles after the second one's dispatch. | no frame for the disabled window, the other window's frame as usual |
 
 A `disable_in` case gives the cycles of its `DISABLE_IN` record as
-`disable_cycles`, and `aborted_in_load` adds `ABORTED` to it. With `carry_check` the generator fails unless every carry
+`disable_cycles`, `aborted_in_load` adds `ABORTED` to it and `abort_at_save_end` adds
+`AT_SAVE_END`. With `carry_check` the generator fails unless every carry
 the old window could leave (its uninterrupted decision, the decision kept at
 each leg boundary of `stop_range`, or the fold of its events for `FOLD`)
 would change the new epoch's first frame, so the test can tell a carry that
@@ -407,7 +408,7 @@ left.
 |---|---|
 | `EXPECT_BESIDE <kind>:<stream or *> <kind>:<stream or *> [OTHER_COPY or WITHIN_TWICE]` | Two activities of different streams overlap in time. A kind is `LOAD`, `RESTORE`, `SAVE`, `CTXC` (commit from a context) or `FOLD` (commit of a never-dispatched window). `OTHER_COPY` asks for the two copies of one class, and `WITHIN_TWICE` for each of the pair in at most twice the cycles of the shortest activity of its kind. |
 | `CORRUPT_CTX_TAG_HANDOVER <stream>` | as `CORRUPT_CTX_TAG`, with the flip in the cycle after the commit unit takes the stream's window |
-| `DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]` | the host disables the stream as soon as its window's save, restore, run (`RUN`, once it has run more than the cycles), load beside a save (`LOAD`) or commit without an engine (`CTXC`, `FOLD`) is seen, waiting the cycles first for any kind but `RUN`, and the disable must land inside it. With `ABORTED` (a `LOAD` only) the load must end without a start pulse, and no engine may run the stream until it is enabled again. |
+| `DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]` | the host disables the stream as soon as its window's save, restore, run (`RUN`, once it has run more than the cycles), load beside a save (`LOAD`) or commit without an engine (`CTXC`, `FOLD`) is seen, waiting the cycles first for any kind but `RUN`, and the disable must land inside it. With `ABORTED` (a `LOAD` only) the load must end without a start pulse, and no engine may run the stream until it is enabled again. With `AT_SAVE_END` as well, the load must end in the first idle cycle of its engine after the save beside it. |
 | `WAIT_LOAD <stream> <wseq> <cycles>` | the host waits until the window is dispatched as a new window, then the cycles |
 | `DISABLE_BESIDE_LOAD <disabled stream> <loading stream>` | The disable of the first stream lands in a load of the second stream's new window, at least two cycles before its start pulse, and the load starts. The first stream's window last started, before the disable, on another engine. |
 | `HALT_IN RUN <stream>`, `HALT_IN WAIT <stream> <wseq>` | The rise of the stream's halted flag must land in a run of its window, which must then end as a run does after `DISABLE_IN RUN`. For `WAIT` the window must be announced before the halt and never dispatched. |
