@@ -5,7 +5,8 @@
 // or one within its share of the engines until its deadline while no waiting
 // stream holds a leg of credit, only for an urgent window. The stop that lands
 // first wins, then the smallest balance per unit of weight, then the lower
-// engine.
+// engine. The stream weights and the backlog arrive here from the
+// configuration registers and are taken a cycle late.
 module hb_sched_stop (
     input wire clk,
     input wire rst_n,
@@ -78,6 +79,21 @@ module hb_sched_stop (
     end
   end
 
+  // The weights and the backlog, a cycle late. The configuration port feeds
+  // them, and every product and sum of this unit starts from these flops.
+  reg [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] weight_q;
+  reg [HB_NUM_STREAMS-1:0] backlog_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_q  <= {(HB_NUM_STREAMS * HB_WEIGHT_CFG_W) {1'b0}};
+      backlog_q <= {HB_NUM_STREAMS{1'b0}};
+    end else begin
+      weight_q  <= stream_weight;
+      backlog_q <= stream_backlog;
+    end
+  end
+
   // engines asked for against windows waiting
   localparam integer WaitCountW = 5;
   localparam integer ProductW = HB_DEFICIT_W + HB_WEIGHT_CFG_W + 1;
@@ -132,8 +148,9 @@ module hb_sched_stop (
   // when work(cap - done) W <= 4 w (deadline - now), with W the sum of the
   // backlogged streams' weights. Three registered stages select each engine's
   // window figures, form both products and compare them, so the flag takes the
-  // iterations done 4 cycles before and the slack of 3 cycles before, and no
-  // product sits on the pick's compare chain.
+  // iterations done 4 cycles before, the slack of 3 cycles before and the
+  // weights of 4 cycles before, and no product sits on the pick's compare
+  // chain.
   localparam integer WeightSumW = 8;
   localparam integer CostW = HB_SCHED_COST_W;
   localparam integer NeedW = CostW + WeightSumW;
@@ -151,9 +168,9 @@ module hb_sched_stop (
   always @(*) begin
     weight_sum = {WeightSumW{1'b0}};
     for (summed = 0; summed < HB_NUM_STREAMS; summed = summed + 1) begin
-      if (stream_backlog[summed]) begin
+      if (backlog_q[summed]) begin
         weight_sum = weight_sum + {{(WeightSumW - HB_WEIGHT_CFG_W) {1'b0}},
-            stream_weight[summed*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W]};
+            weight_q[summed*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W]};
       end
     end
   end
@@ -198,7 +215,7 @@ module hb_sched_stop (
       share_slack[shared*CostW+:CostW] = (slack_full[SlackW-1:CostW] != {(SlackW - CostW) {1'b0}}) ?
           CostSaturated : slack_full[CostW-1:0];
       share_weight[shared*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] =
-          stream_weight[share_stream*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+          weight_q[share_stream*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
     end
   end
 
@@ -240,7 +257,8 @@ module hb_sched_stop (
   endfunction
 
   // engine a before engine b: its stop lands first, or in the same iteration
-  // with a smaller balance per unit of weight (B_a w_b < B_b w_a)
+  // with a smaller balance per unit of weight (B_a w_b < B_b w_a, with the
+  // weights of the cycle before)
   function automatic ahead;
     input [HB_LEGLEN_W-1:0] left_a;
     input [HB_DEFICIT_W-1:0] balance_a;
@@ -283,7 +301,7 @@ module hb_sched_stop (
       victim_stream = eng_owner[victim*HB_STREAM_W+:HB_STREAM_W];
       victim_left[victim] = eng_leg_left[victim*HB_LEGLEN_W+:HB_LEGLEN_W];
       victim_balance[victim] = stream_balance[victim_stream*HB_DEFICIT_W+:HB_DEFICIT_W];
-      victim_weight[victim] = stream_weight[victim_stream*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+      victim_weight[victim] = weight_q[victim_stream*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
       stop_cand[victim] = eng_running[victim] && !eng_truncating[victim] &&
           !eng_stop_pending[victim] && stream_running[victim_stream] &&
           !stream_retire[victim_stream] && !eng_stop_closed[victim] &&
