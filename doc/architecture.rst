@@ -1151,8 +1151,9 @@ before it are empty:
 3. windows within their share: those whose stream's balance covers the
    rest of the window (B >= cap - done), which are so within their share
    over their recent windows, and those whose rest fits their stream's share
-   of the engines until their deadline while no waiting stream is owed a leg
-   (see below). These are stopped only for an urgent window.
+   of the engines until their deadline while no waiting stream of a greater
+   weight is owed a leg (see below). These are stopped only for an urgent
+   window.
 
 A window would miss its deadline if it were stopped now when the time left
 to its deadline is less than
@@ -1185,13 +1186,26 @@ the window's stream and T the cycles left to its deadline, counted up to
 right side is what a share of w / W of the four engines gives in T cycles.
 The scheduler selects each engine's figures, forms both products and compares
 them in three registered stages, away from the pick's compare chain, so the
-test takes the count done of 4 cycles before and T of 3 cycles before.
+test takes the count done of 4 cycles before and T of 3 cycles before. The
+stop rule takes the stream weights and the backlog from registers a cycle
+behind the configuration, so W and w in this test are those of 4 cycles
+before, and the weights in B / w below those of the cycle before. Dispatch
+and commit read the weight as the interface says, in their own cycle.
 
 Such a window is protected only while no waiting window of the first two
-classes belongs to a stream with D >= 8. A stop hands the engine over for at
-least a leg, and 8 is the shortest one, so a stream that is owed a whole leg
-may still take the engine from a protected window. A stream with less credit
-waits for an engine to free, or for its window to become urgent.
+classes belongs to a stream that has D >= 8 and a greater weight than the
+window's own stream. A stop hands the engine over for at least a leg, and 8
+is the shortest one, so a heavier stream that is owed a whole leg may still
+take the engine from a protected window, since it is due more of the
+engines per cycle than the protected window's stream. A stream of the same
+or a smaller weight waits for an engine to free, or for its window to
+become urgent. Between such streams a stop moves neither stream's share
+over the run: the protected window takes no more than its own share until
+its deadline and then leaves its engine, and the waiting window is served
+when it does. The stop would only cost a save, a restore and an initial
+pass, and the stopped window, left with no credit, would in turn wait for
+the others. The scheduler registers the owed flags and then the greatest
+weight among them, so the pick sees the credit of 3 cycles before.
 
 For example, take sixteen never-converging windows with legs of 8 that become
 ready within 100 cycles of each other, stream 0 at weight 8 and cap 120 and
@@ -1204,20 +1218,34 @@ Stream 0 receives 16 iterations of credit at once, and while its window waits
 the running weight-1 windows are stopped for it at their leg boundaries. Each
 stop hands its engine to the waiting window with the earliest deadline, so
 some weight-1 windows change places before stream 0's window starts. On the
-scheduler model the burst takes 18 stops, and the last window is committed
-2,031 cycles before its deadline (2,176 cycles with the rounds sent 16 cycles
-apart). A stop after every leg for a window holding one quantum would cost a
-save, a restore and an initial pass per 8 iterations, and engines dispatched
-together reach their leg boundaries together, so their saves and restores
-would also meet on the context banks.
+scheduler model (``dv/model/hb_sched_study.py`` on
+``top_share_burst_legs8``) the burst takes 12 stops, and the closest window
+is committed 2,188 cycles before its deadline, also with the rounds sent 16
+cycles apart.
 
-A protected window keeps its engine leg after leg while windows of weight 1
-and 2 wait with less than a leg of credit, and its stream goes into debt
-meanwhile. The hold lasts no longer than the window's own share until its
-deadline. Under saturation at weights 1, 2, 4 and 8 (W = 60) a window at the
-cap of 200 fits its share only in its last few iterations, so the fairness
-run and the deadline run keep the figures given in Shares under saturation
-and Isolation.
+Now take sixteen such windows at weight 4 and cap 40, all with the same
+period. Each stream's quantum is 8 iterations, so every waiting stream holds
+a leg of credit, and each window fits its share from its ready time on
+(3,015 x 64 = 192,960 against 4 x 4 x 16,000 = 256,000). Were a leg of credit
+enough to lift the protection, each running window would be stopped at the
+first leg boundary after its quantum, and the next four after theirs: 48
+saves on the scheduler model, with windows truncated short of their caps.
+With the weight compare no window is stopped, each runs to its cap with one
+load, and the closest is committed 3,644 cycles before its deadline
+(``top_share_burst_equal4``). Engines dispatched together also reach their
+leg boundaries together, so stops at every leg would make their saves and
+restores meet on the context banks as well.
+
+A protected window keeps its engine leg after leg while windows of its own
+or a smaller weight wait, and windows of weight 1 and 2 with less than a leg
+of credit, and its stream goes into debt meanwhile. The hold lasts no longer
+than the window's own share until its deadline. Under saturation at weights
+1, 2, 4 and 8 (W = 60) a window at the cap of 200 fits its share only in its
+last iterations, and on the scheduler model the fairness run gives the same
+figures with the weight compare, with a leg of credit alone, and with no
+lifting at all (``dv/model/hb_sched_study.py`` on ``perf_fairness``), so the
+fairness run and the deadline run keep the figures given in Shares under
+saturation and Isolation.
 
 Note that an urgent window that finds no candidate in the first two groups
 still stops a covered window. That window is then preempted with no credit,
@@ -1750,7 +1778,7 @@ stop, is bounded only by the caps of the windows ahead of it. When every
 window of a burst fits its stream's share of the engines until its deadline
 (Preemption), the running windows keep their engines against windows that
 are only eligible, so the burst costs no more saves than the stops that
-streams owed a leg ask for. The burst of sixteen windows with legs of 8
+heavier streams owed a leg ask for. The burst of sixteen windows with legs of 8
 given there needs 630 iterations against about 850 that four engines give
 in the 16,000 cycles to the deadlines, and every one of its windows runs to
 its cap by its deadline.

@@ -279,9 +279,9 @@ SHARE_LAG = 4
 SHARE_SLACK_LAG = 3
 # the time to the deadline in that test, counted up to 2^15 - 1 cycles
 SHARE_SLACK_MAX = 32767
-# A window within its share over its deadline is stopped for a window that is
-# only eligible when a waiting stream holds at least this much credit, the
-# shortest leg.
+# A window within its share until its deadline is stopped for a window that is
+# only eligible when the waiting window's stream holds at least this much
+# credit, the shortest leg, and has a greater weight than the window's stream.
 STOP_CREDIT = DEFS["HB_LEGLEN_MIN"]
 # A window that becomes the head in cycle t can be dispatched from cycle
 # t + HEAD_LAG, because the scheduler checks its deadline from the registered
@@ -437,11 +437,13 @@ class ShareScheduler:
     """
 
     def __init__(self, engines=ENGINES, quantum=QUANTUM, fixed_cost=FIXED_COST,
-                 trunc_linger=TRUNC_LINGER_CYCLES, eligible_by_credit=False):
+                 trunc_linger=TRUNC_LINGER_CYCLES, eligible_by_credit=False,
+                 owed_rule="heavier"):
         self.streams = [ShareStream() for _ in range(STREAMS)]
         self.trunc_linger = trunc_linger
         # a studied rule, not the specification's: the second class by D / w before deadline
         self.eligible_by_credit = eligible_by_credit
+        self.owed_rule = owed_rule
         self.engines = [ShareEngine() for _ in range(engines)]
         self.stop_engines = set()
         self.replenishments = 0
@@ -892,10 +894,11 @@ class ShareScheduler:
         edge = window.deadline + SHARE_SLACK_LAG + 1 - (need + room - 1) // room
         return edge if edge > now else None
 
-    def credit_waiting(self, ranked):
-        """A waiting window of the first two classes whose stream holds STOP_CREDIT."""
-        return any(cls != OTHER and self.streams[s].deficit >= STOP_CREDIT
-                   for cls, _, s in ranked)
+    def owed_weight(self, ranked):
+        """The greatest weight among the streams of waiting windows of the first two
+        classes that hold STOP_CREDIT, 0 when there is none."""
+        return max((self.streams[s].weight() for cls, _, s in ranked
+                    if cls != OTHER and self.streams[s].deficit >= STOP_CREDIT), default=0)
 
     def would_miss(self, window, now):
         """The window would miss its deadline if it were stopped now."""
@@ -918,7 +921,7 @@ class ShareScheduler:
         if sum(1 for entry in ranked if entry[0] != OTHER) <= serving:
             return None
         urgent = ranked[0][0] == URGENT
-        credit = self.credit_waiting(ranked)
+        owed = self.owed_weight(ranked)
         plain, late, guarded = [], [], []
         for e, engine in enumerate(self.engines):
             window = engine.window
@@ -939,8 +942,15 @@ class ShareScheduler:
             if deficit > left:
                 continue
             entry = (left, -self.overshare(window.stream), e)
-            # within its share over its deadline, and no waiting stream owed a leg
-            if self.covered(window) or (self.in_share(window, now) and not credit):
+            # within its share until its deadline, and no waiting stream of a greater
+            # weight owed a leg
+            if self.owed_rule == "heavier":
+                lifted = owed > self.streams[window.stream].weight()
+            else:
+                # studied rules: a leg of credit at any weight, or never
+                lifted = self.owed_rule == "leg" and owed > 0
+            protected = self.in_share(window, now) and not lifted
+            if self.covered(window) or protected:
                 guarded.append(entry)
             elif self.would_miss(window, now):
                 late.append(entry)
@@ -1278,6 +1288,8 @@ class Costs:
     fixed_cost: int = FIXED_COST
     trunc_linger: int = TRUNC_LINGER_CYCLES
     eligible_by_credit: bool = False
+    # who lifts the share protection: "heavier" (the rule), "leg" or "none" (studied)
+    owed_rule: str = "heavier"
     # The ingest's SRAM port. With ingest on, a window is ready when the last beat of its
     # round packet is written, and a beat waits behind up to read_run ring reads.
     ingest: bool = False
@@ -1358,7 +1370,8 @@ class ShareSim:
         if iteration_cycles is not None:
             self.costs.iteration = iteration_cycles
         self.ref = ShareScheduler(engines, self.costs.quantum, self.costs.fixed_cost,
-                                  self.costs.trunc_linger, self.costs.eligible_by_credit)
+                                  self.costs.trunc_linger, self.costs.eligible_by_credit,
+                                  self.costs.owed_rule)
         for s, cfg in config.items():
             self.ref.configure(s, weight=cfg.get("weight", 1), cap=cfg.get("cap", 200),
                                period=cfg.get("period", 4000), enabled=1)

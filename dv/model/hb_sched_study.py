@@ -101,6 +101,7 @@ def study_costs(args=None, **changes):
         if args.trunc_linger is not None:
             costs.trunc_linger = args.trunc_linger
         costs.eligible_by_credit = getattr(args, "eligible_by_credit", False)
+        costs.owed_rule = getattr(args, "owed_rule", "heavier")
     return costs
 
 
@@ -110,6 +111,9 @@ def add_model_options(parser):
     parser.add_argument("--trunc-linger", type=int, default=None,
                         help="cycles a stream stays backlogged after the deadline of a "
                         f"truncated last window (default {sm.TRUNC_LINGER_CYCLES})")
+    parser.add_argument("--owed-rule", choices=("heavier", "leg", "none"), default="heavier",
+                        help="who lifts the share protection: a waiting heavier stream owed "
+                        "a leg (the rule), any waiting stream owed a leg, or none (studied)")
     parser.add_argument("--eligible-by-credit", action="store_true",
                         help="a studied rule: the second class by D / w, most first, before "
                         "the deadline")
@@ -242,6 +246,12 @@ def engine_time(sim, report):
             cuts[w.cut] = cuts.get(w.cut, 0) + 1
     report.say(f"  truncations {dict(sorted(cuts.items()))}, {sim.conversions} stop requests "
                f"turned into truncations, {sim.aborts} loads aborted")
+    windows = sim.windows()
+    if windows:
+        late = sum(w.committed > w.deadline for w in windows)
+        margin = min(w.deadline - w.committed for w in windows)
+        report.say(f"  {len(windows)} windows committed, {late} after their deadline, the "
+                   f"closest {margin} cycles before it")
     report.figures["idle_waste"] = sim.idle_waste / total
     report.figures["switch"] = (sim.save_cycles + sim.restore_cycles) / total
 

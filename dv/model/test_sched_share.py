@@ -480,8 +480,10 @@ class Preemption(unittest.TestCase):
             ref.set_deficit(s, 50)
         for s in (0, 1):
             ref.set_deficit(s, -5)
-        # a leg of credit, so that the window within its share is no longer protected
+        # a heavier stream with a leg of credit, so that the window within its share is
+        # no longer protected
         ref.window_ready(4, 0, 0)
+        ref.configure(4, weight=2)
         ref.set_deficit(4, sm.STOP_CREDIT)
         ref.clock = 200
         self.assertTrue(ref.would_miss(near, 200))
@@ -503,9 +505,14 @@ class Preemption(unittest.TestCase):
         self.assertTrue(ref.in_share(windows[0], 200))
         self.assertEqual(ref.window_class(4, 200), sm.ELIGIBLE)
         self.assertIsNone(ref.stop_pick(200))
-        # a waiting stream owed a whole leg may stop it
+        # a waiting stream of the same weight owed a whole leg does not stop it
         ref.set_deficit(4, sm.STOP_CREDIT)
+        self.assertIsNone(ref.stop_pick(200))
+        # a heavier one does, while the window is still within its share
+        ref.configure(4, weight=2)
+        self.assertTrue(ref.in_share(windows[0], 200))
         self.assertEqual(ref.stop_pick(200), 0)
+        ref.configure(4, weight=1)
         ref.set_deficit(4, sm.QUANTUM)
         # the share ends as the deadline nears, and the window is a plain candidate again
         edge = ref.share_end(windows[0], 200)

@@ -931,12 +931,29 @@ module hb_sched_chk (
   // A window within its share of the engines until its deadline, work(cap -
   // done) W <= 4 w (deadline - now) with the time counted up to 32,767 cycles,
   // is stopped only for an urgent window or while a waiting window of the first
-  // two classes has a leg of credit. The scheduler registers the figures, the
-  // products and the compare, and the credit once, before the registered pick,
-  // so the share is taken four cycles before the request and the credit two.
+  // two classes belongs to a stream that has a leg of credit and a greater
+  // weight than the window's own stream. The scheduler's stop rule takes the
+  // weights and the backlog a cycle late, then registers the figures, the
+  // products and the compare, and the owed flags and their greatest weight,
+  // before the registered pick. So the share is taken four cycles before the
+  // request with the weights of five, the credit three cycles before, and the
+  // window's own weight two cycles before with its owner of one.
   localparam int ShareSlackMax = 32767;
   logic [3:0] share_now;
-  logic credit_now;
+  logic [HB_WEIGHT_CFG_W-1:0] owed_weight_now;
+  logic [HB_WEIGHT_CFG_W*Streams-1:0] weight_prev;
+  logic [Streams-1:0] backlog_prev;
+  logic [HB_WEIGHT_CFG_W*Engines-1:0] owner_weight_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_prev  <= '0;
+      backlog_prev <= '0;
+    end else begin
+      weight_prev  <= sched_weight;
+      backlog_prev <= sched_backlogged;
+    end
+  end
 
   always_comb begin
     longint unsigned weights;
@@ -944,12 +961,13 @@ module hb_sched_chk (
     longint unsigned slack;
     longint unsigned cost;
     weights = 0;
-    credit_now = 1'b0;
+    owed_weight_now = '0;
     for (int s = 0; s < Streams; s++) begin
-      if (sched_backlogged[s]) weights += sched_weight[s*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+      if (backlog_prev[s]) weights += weight_prev[s*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
       if (sched_cand[s] && (sched_class[s*2+:2] != ClassOther) &&
-          ($signed(sched_deficit[s*DeficitW+:DeficitW]) >= HB_LEGLEN_MIN)) begin
-        credit_now = 1'b1;
+          ($signed(sched_deficit[s*DeficitW+:DeficitW]) >= HB_LEGLEN_MIN) &&
+          (sched_weight[s*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] > owed_weight_now)) begin
+        owed_weight_now = sched_weight[s*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
       end
     end
     for (int e = 0; e < Engines; e++) begin
@@ -958,15 +976,38 @@ module hb_sched_chk (
       if (slack > ShareSlackMax) slack = ShareSlackMax;
       cost = HB_ITER_COST * left + HB_LEG_COST * ((left + 7) / 8);
       share_now[e] = cost * weights <=
-          Engines * sched_weight[eng_owner[e*4+:4]*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] * slack;
+          Engines * weight_prev[eng_owner[e*4+:4]*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] * slack;
+      owner_weight_prev[e*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] =
+          weight_prev[eng_owner[e*4+:4]*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+    end
+  end
+
+  // the credit's weight of 3 cycles before and the owner's weight of 1
+  logic [HB_WEIGHT_CFG_W-1:0] owed_weight_d[3];
+  logic [HB_WEIGHT_CFG_W*Engines-1:0] owner_weight_d;
+  logic [3:0] owed_heavier;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_weight_d  <= '{default: '0};
+      owner_weight_d <= '0;
+    end else begin
+      owed_weight_d  <= '{owed_weight_now, owed_weight_d[0], owed_weight_d[1]};
+      owner_weight_d <= owner_weight_prev;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < Engines; e++) begin
+      owed_heavier[e] = owed_weight_d[2] > owner_weight_d[e*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
     end
   end
 
   a_share_only_urgent_or_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (stop_pick_q & $past(share_now, 4)) != 4'b0 |->
-      $past(sel_class_s2 == ClassUrgent) || $past(credit_now, 2))
-  else $error("%m: a window within its share asked to stop for one neither urgent nor owed a leg");
+      (stop_pick_q & $past(share_now, 4) & ~owed_heavier) != 4'b0 |->
+      $past(sel_class_s2 == ClassUrgent))
+  else $error("%m: a window within its share asked to stop for one neither urgent nor of a heavier stream owed a leg");
 
   // no dispatch while halted
   logic [15:0] halted;

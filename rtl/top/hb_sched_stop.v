@@ -3,10 +3,10 @@
 // running engine to stop, at most one per cycle. A window that would miss its
 // deadline is stopped only when no other candidate exists, and a covered one,
 // or one within its share of the engines until its deadline while no waiting
-// stream holds a leg of credit, only for an urgent window. The stop that lands
-// first wins, then the smallest balance per unit of weight, then the lower
-// engine. The stream weights and the backlog arrive here from the
-// configuration registers and are taken a cycle late.
+// stream of a greater weight holds a leg of credit, only for an urgent window.
+// The stop that lands first wins, then the smallest balance per unit of
+// weight, then the lower engine. The stream weights and the backlog arrive
+// here from the configuration registers and are taken a cycle late.
 module hb_sched_stop (
     input wire clk,
     input wire rst_n,
@@ -117,30 +117,44 @@ module hb_sched_stop (
 
   wire stop_wanted = pick_valid && (pick_class != ClassOther) && (high_waiting > engines_serving);
 
-  // A waiting window of the first two classes whose stream is owed at least
-  // the shortest leg, which is what a stop hands over.
+  // Waiting windows of the first two classes whose streams are owed at least
+  // the shortest leg, which is what a stop hands over, and the greatest
+  // weight among those streams (0 when there is none). Two registered stages:
+  // the owed flags, then the weight, so the pick sees the credit of 3 cycles
+  // before its request.
   localparam [HB_DEFICIT_W-1:0] StopCredit = HB_LEGLEN_MIN[HB_DEFICIT_W-1:0];
 
-  reg credit_waiting;
-  reg credit_waiting_q;
+  reg [HB_NUM_STREAMS-1:0] owed_q;
+  reg [HB_WEIGHT_CFG_W-1:0] owed_weight;
+  reg [HB_WEIGHT_CFG_W-1:0] owed_weight_q;
   integer owed;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= {HB_NUM_STREAMS{1'b0}};
+    end else begin
+      for (owed = 0; owed < HB_NUM_STREAMS; owed = owed + 1) begin
+        owed_q[owed] <= cand[owed] && (cand_class[owed*ClassW+:ClassW] != ClassOther) &&
+            !stream_deficit[owed*HB_DEFICIT_W+HB_DEFICIT_W-1] &&
+            (stream_deficit[owed*HB_DEFICIT_W+:HB_DEFICIT_W] >= StopCredit);
+      end
+    end
+  end
+
   always @(*) begin
-    credit_waiting = 1'b0;
+    owed_weight = {HB_WEIGHT_CFG_W{1'b0}};
     for (owed = 0; owed < HB_NUM_STREAMS; owed = owed + 1) begin
-      if (cand[owed] && (cand_class[owed*ClassW+:ClassW] != ClassOther) &&
-          !stream_deficit[owed*HB_DEFICIT_W+HB_DEFICIT_W-1] &&
-          (stream_deficit[owed*HB_DEFICIT_W+:HB_DEFICIT_W] >= StopCredit)) begin
-        credit_waiting = 1'b1;
+      if (owed_q[owed] && (weight_q[owed*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] > owed_weight)) begin
+        owed_weight = weight_q[owed*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_waiting_q <= 1'b0;
+      owed_weight_q <= {HB_WEIGHT_CFG_W{1'b0}};
     end else begin
-      credit_waiting_q <= credit_waiting;
+      owed_weight_q <= owed_weight;
     end
   end
 
@@ -306,8 +320,11 @@ module hb_sched_stop (
           !eng_stop_pending[victim] && stream_running[victim_stream] &&
           !stream_retire[victim_stream] && !eng_stop_closed[victim] &&
           runs_out(stream_deficit[victim_stream*HB_DEFICIT_W+:HB_DEFICIT_W], victim_left[victim]);
+      // A window within its share yields only to a stream owed a leg whose
+      // weight is greater than its own.
       stop_group[victim*GroupW+:GroupW] =
-          (stream_covered[victim_stream] || (share_in_q[victim] && !credit_waiting_q)) ?
+          (stream_covered[victim_stream] ||
+           (share_in_q[victim] && !(owed_weight_q > victim_weight[victim]))) ?
           GroupCovered : stream_miss[victim_stream] ? GroupMiss : GroupPlain;
     end
 

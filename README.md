@@ -65,8 +65,8 @@ Built and tested:
   Among the candidates the stop that lands first is taken, windows that
   would then miss their deadline go last, and a window that its stream's
   balance covers, or whose rest fits its stream's share of the engines
-  until its deadline while no waiting stream holds a leg of credit, is
-  stopped only for an urgent window. A window announced
+  until its deadline while no waiting stream of a greater weight holds a
+  leg of credit, is stopped only for an urgent window. A window announced
   after the selection's pick was made is offered in the pick's place when
   it alone outranks it, so trains of announcements never leave engines
   idle.
