@@ -47,13 +47,25 @@ module hb_sched_select (
     end
   endfunction
 
-  // stage 1: groups of four
+  // stage 1: groups of four. The tournament of pick_first over a group is
+  // its greatest leaf in one total order (valid leaves by class, order and
+  // stream, then the others by the higher stream), so each leaf is compared
+  // with the other three in parallel and the winner is the one that beats
+  // all of them. The order compares do not wait for the candidate and class
+  // bits, which only gate them.
   reg [HB_NUM_STREAMS*PickW-1:0] leaf;
   reg [Groups*PickW-1:0] group_pick;
-  reg [PickW-1:0] pair_lo;
-  reg [PickW-1:0] pair_hi;
+  reg [GroupSize-1:0] first_of[0:GroupSize-1];
+  reg [GroupSize-1:0] group_win;
+  reg [PickW-1:0] leaf_a;
+  reg [PickW-1:0] leaf_b;
+  reg [PickW-1:0] picked;
+  reg [ClassW-1:0] class_a;
+  reg [ClassW-1:0] class_b;
   integer s;
   integer g;
+  integer a;
+  integer b;
 
   always @(*) begin
     for (s = 0; s < HB_NUM_STREAMS; s = s + 1) begin
@@ -66,9 +78,34 @@ module hb_sched_select (
       };
     end
     for (g = 0; g < Groups; g = g + 1) begin
-      pair_lo = pick_first(leaf[(GroupSize*g)*PickW+:PickW], leaf[(GroupSize*g+1)*PickW+:PickW]);
-      pair_hi = pick_first(leaf[(GroupSize*g+2)*PickW+:PickW], leaf[(GroupSize*g+3)*PickW+:PickW]);
-      group_pick[g*PickW+:PickW] = pick_first(pair_lo, pair_hi);
+      // first_of[a][b]: leaf a is picked over leaf b, for the lower a as
+      // pick_first takes it, and the reverse of that for the higher
+      for (a = 0; a < GroupSize; a = a + 1) begin
+        first_of[a] = {GroupSize{1'b0}};
+        for (b = 0; b < GroupSize; b = b + 1) begin
+          if (a < b) begin
+            leaf_a = leaf[(GroupSize*g+a)*PickW+:PickW];
+            leaf_b = leaf[(GroupSize*g+b)*PickW+:PickW];
+            class_a = leaf_a[PickClassLsb+:ClassW];
+            class_b = leaf_b[PickClassLsb+:ClassW];
+            first_of[a][b] = leaf_a[PickValidBit] && (!leaf_b[PickValidBit] ||
+                (class_a > class_b) ||
+                ((class_a == class_b) && (leaf_a[OrderW-1:0] <= leaf_b[OrderW-1:0])));
+          end
+        end
+      end
+      for (a = 0; a < GroupSize; a = a + 1) begin
+        for (b = 0; b < a; b = b + 1) begin
+          first_of[a][b] = !first_of[b][a];
+        end
+        first_of[a][a] = 1'b1;
+        group_win[a] = &first_of[a];
+      end
+      picked = {PickW{1'b0}};
+      for (a = 0; a < GroupSize; a = a + 1) begin
+        picked = picked | ({PickW{group_win[a]}} & leaf[(GroupSize*g+a)*PickW+:PickW]);
+      end
+      group_pick[g*PickW+:PickW] = picked;
     end
   end
 

@@ -58,16 +58,48 @@ module hb_sched_stop (
   localparam [StopCostW-1:0] StopCost = HB_SCHED_STOP_COST[StopCostW-1:0];
   localparam [StopCostW-1:0] IterCost = HB_ITER_COST[StopCostW-1:0];
 
-  reg [HB_LEGLEN_W-1:0] leg_longest;
+  // The longest running leg is found without a compare chain behind the
+  // engine state, which arrives late: every pair of leg lengths is compared
+  // beforehand, an engine is the longest when it runs a leg longer than the
+  // shortest and no other such engine has a longer leg (or the same one at
+  // a lower number), and its stop cost is taken as prepared.
+  localparam [StopCostW-1:0] StopCostMin = StopCost +
+      HB_LEGLEN_MIN[StopCostW-1:0] * IterCost;
+
+  reg [StopCostW-1:0] leg_stop_cost[0:HB_NUM_ENGINES-1];
+  reg [HB_NUM_ENGINES-1:0] leg_longer[0:HB_NUM_ENGINES-1];
+  reg [HB_NUM_ENGINES-1:0] leg_long;
+  reg [HB_NUM_ENGINES-1:0] run_long;
+  reg [HB_NUM_ENGINES-1:0] leg_longest;
+  reg [StopCostW-1:0] stop_extra_next;
   integer longest;
+  integer beside;
 
   always @(*) begin
-    leg_longest = HB_LEGLEN_MIN[HB_LEGLEN_W-1:0];
     for (longest = 0; longest < HB_NUM_ENGINES; longest = longest + 1) begin
-      if (eng_running[longest] &&
-          (eng_leglen[longest*HB_LEGLEN_W+:HB_LEGLEN_W] > leg_longest)) begin
-        leg_longest = eng_leglen[longest*HB_LEGLEN_W+:HB_LEGLEN_W];
+      leg_stop_cost[longest] = StopCost + {{(StopCostW - HB_LEGLEN_W) {1'b0}},
+          eng_leglen[longest*HB_LEGLEN_W+:HB_LEGLEN_W]} * IterCost;
+      leg_long[longest] = eng_leglen[longest*HB_LEGLEN_W+:HB_LEGLEN_W] >
+          HB_LEGLEN_MIN[HB_LEGLEN_W-1:0];
+      for (beside = 0; beside < HB_NUM_ENGINES; beside = beside + 1) begin
+        if (beside < longest) begin
+          leg_longer[longest][beside] =
+              eng_leglen[longest*HB_LEGLEN_W+:HB_LEGLEN_W] >
+              eng_leglen[beside*HB_LEGLEN_W+:HB_LEGLEN_W];
+        end else begin
+          leg_longer[longest][beside] =
+              eng_leglen[longest*HB_LEGLEN_W+:HB_LEGLEN_W] >=
+              eng_leglen[beside*HB_LEGLEN_W+:HB_LEGLEN_W];
+        end
       end
+    end
+    run_long = eng_running & leg_long;
+    stop_extra_next = (run_long == {HB_NUM_ENGINES{1'b0}}) ? StopCostMin : {StopCostW{1'b0}};
+    for (longest = 0; longest < HB_NUM_ENGINES; longest = longest + 1) begin
+      leg_longest[longest] = run_long[longest] &&
+          ((leg_longer[longest] | ~run_long) == {HB_NUM_ENGINES{1'b1}});
+      stop_extra_next = stop_extra_next |
+          ({StopCostW{leg_longest[longest]}} & leg_stop_cost[longest]);
     end
   end
 
@@ -75,7 +107,7 @@ module hb_sched_stop (
     if (!rst_n) begin
       stop_extra_q <= {StopCostW{1'b0}};
     end else begin
-      stop_extra_q <= StopCost + {{(StopCostW - HB_LEGLEN_W) {1'b0}}, leg_longest} * IterCost;
+      stop_extra_q <= stop_extra_next;
     end
   end
 
