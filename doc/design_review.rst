@@ -22,7 +22,9 @@ input. Entry 52 comes from the scheduler's layout, entry 53 from the
 commit lane bursts of the deadline guard's tests, entry 54 from a
 top-level run of a burst of windows within their shares, entry 55 from the
 lane bursts and the timing model, entry 56 from a checker that fired in a
-top-level run, and entry 57 from the scheduler's layout.
+top-level run, entry 57 from the scheduler's layout, entries 58 and 59 from
+top-level runs of a disable beside a save and of an equal-weight burst, and
+entry 60 from the scheduler's layout again.
 
 A test marked *pending* does not exist yet and is listed in the Known issues
 section of the project overview, *Humpback-BP*.
@@ -716,3 +718,60 @@ section of the project overview, *Humpback-BP*.
        moves.
      - the scheduler's layout with ``make pnr`` (see Known issues in
        *Humpback-BP* for its figure)
+   * - 58
+     - An engine whose incoming window was aborted in its first idle cycle
+       after the save counted as free in that cycle, and the offer could
+       reserve it for another window at once. The reservation then kept
+       the incoming flag and owner of the aborted window, so the scheduler
+       saw that window still loading beside the engine: the engine later
+       passed to the dead window and stayed reserved and idle, and its
+       stream was never dispatched again. A disable of a stream whose load
+       waits beside a save, landing two cycles before the save ends, does
+       this.
+     - serious
+     - A reservation clears the incoming flag. An engine is free only with
+       no window incoming or with its load aborted in that cycle, so the
+       new reservation leaves nothing behind. The other registers of the
+       engine view were read for a reservation, a release and an abort in
+       one cycle; none keeps a value of the released window.
+     - ``top_disable_abort_at_save_end`` (``DISABLE_IN`` with
+       ``AT_SAVE_END``), ``a_incoming_beside_save`` in every top-level
+       test, and mutant m62
+   * - 59
+     - The share protection of entry 54 was lifted by any waiting window of
+       the first two classes whose stream held a leg of credit. At weight 4
+       and above one quantum is a leg, so in a burst of equal-weight windows
+       every waiting stream was owed one, and each running window was
+       stopped at the first leg boundary after its quantum. Sixteen
+       weight-4 windows at cap 40 took 48 saves, and eight were truncated
+       short of their caps, although every one fitted its share.
+     - serious
+     - The protection is lifted only by a waiting stream owed a leg whose
+       weight is greater than the running window's. The owed flags and
+       their greatest weight take two registered stages (Preemption in the
+       microarchitecture). On the model the fairness run gives the same
+       figures as before.
+     - ``top_share_burst_equal4``, ``top_share_burst_legs8``,
+       ``a_share_only_urgent_or_owed`` in every top-level test, the model's
+       ``test_window_within_its_share_over_its_deadline``, and mutants m60
+       and m63
+   * - 60
+     - The stop rule took the stream weights and the backlog straight from
+       the configuration ports into the balance-per-weight products of the
+       pick and the weight sum of the share test. The routed scheduler
+       missed setup by 0.496 ns at the slow corner on those paths, more
+       than the 0.346 ns given before the offer repair.
+     - serious
+     - The stop rule registers the weights and the backlog once and takes
+       every product and sum from those flops. The weight sum and the
+       share test's w are a cycle older, and the pick's B / w compare uses
+       the weights of the cycle before; dispatch and commit still read the
+       weight in their own cycle. Two paths that came next after placement
+       were restructured with no cycle moved, each proved sequentially
+       equivalent with yosys: the first stage of the dispatch selection
+       compares every pair of its group's leaves in parallel and takes the
+       one that beats the other three, and the stop cost finds the longest
+       running leg from leg compares made before the engine state arrives.
+     - the scheduler's layout with ``make pnr``,
+       ``a_share_only_urgent_or_owed`` with the same lags, and the proof
+       and random run of the dispatch selection in ``make formal``

@@ -178,7 +178,7 @@ The top-level testbench traces unit ports for these tests through
      - the host waits as for ``WAIT_PREEMPTED`` and arms the flip, which
        lands in the cycle after the commit unit takes the stream's window
        from the context manager
-   * - ``DISABLE_IN <kind> <stream> [<cycles>] [ABORTED]``
+   * - ``DISABLE_IN <kind> <stream> [<cycles>] [ABORTED] [AT_SAVE_END]``
      - The host writes 0 to ``ENABLE`` once the stream's window is in the
        activity of that kind: ``SAVE`` (an engine stopped with it),
        ``RESTORE`` (a restore dispatched), ``RUN`` (an engine running it for
@@ -193,7 +193,9 @@ The top-level testbench traces unit ports for these tests through
        the disable, not counting the 8 cycles of the scheduler's decision
        latency. With ``ABORTED`` a load or a restore must end without its
        start or resume pulse, and no engine may run the stream until it is
-       enabled again.
+       enabled again. With ``AT_SAVE_END`` as well, the aborted load must end
+       in the first idle cycle of its engine after the save beside it, the
+       cycle in which the scheduler may offer that engine again.
    * - ``CONSUMER_HOLD``, ``CONSUMER_GO``
      - the correction consumer keeps ``m_axis_tready`` low until the host
        lets it go
@@ -337,7 +339,8 @@ iteration instead.
        deadline order, no later deadline on the lane while a pair's second
        window settles (``a_engineless_pair``), a window within its share
        over its deadline stopped only for an urgent window or a waiting
-       leg of credit (``a_share_only_urgent_or_owed``), no dispatch, resume or stop
+       window of a heavier stream with a leg of credit
+       (``a_share_only_urgent_or_owed``), no dispatch, resume or stop
        past its cut-off, the start limit of every preempted head from its
        first cycle as one, a stop still outstanding at its cut-off turned
        into a truncation in that cycle, the load-abort handshake, and a
@@ -1195,8 +1198,8 @@ Tests
      - runs in ``make test``
    * - ``top_save_beside_restore``
      - Twelve saturated streams of weights 1, 2, 4 and 8 with long windows
-       (cap 100), so over-share windows are saved while others are
-       restored. At least four saves must happen, a save must overlap the
+       (cap 100), three windows a stream, so over-share windows are saved
+       while others are restored. At least four saves must happen, a save must overlap the
        restore of another stream and each of the two must take at most twice
        the shortest save or restore of the test, and every frame equals the
        uninterrupted decode. The cycle counts of all saves and restores are
@@ -1260,6 +1263,25 @@ Tests
        enabled again. The window leaves no frame and no log entry, the
        stopped window resumes and is bit-exact, and the new sequence decodes
        from a zero carry.
+     - I: Streams; M: Dispatch and load, Truncation
+     - runs in ``make test``
+   * - ``top_disable_abort_at_save_end``
+     - One class of the 72-qubit code with legs of 8. Streams 0 to 3
+       (weight 1, cap 200, S of 4, no deadline) send eight random rounds
+       back to back and take the four engines with never-converging
+       windows. 300 cycles later stream 4 (weight 8, cap 40, ``PERIOD``
+       2,000) sends its eight rounds and stream 5 (weight 1, cap 200) right
+       after it, so streams 0 and 1 are stopped and the two new windows load
+       beside their saves. Stream 5 is disabled 106 cycles after its load
+       beside engine 1's save is seen, which lands two cycles before that
+       save ends. The load must be aborted without a start pulse and must
+       end in the first idle cycle of the engine after the save, the cycle
+       in which the scheduler offers that engine to stream 0's preempted
+       window (``DISABLE_IN`` with ``AT_SAVE_END``). No window may then
+       still count as loading beside the resumed engine
+       (``a_incoming_beside_save``), stream 5's new sequence after the
+       enable must be dispatched and decode from a zero carry, and every
+       other frame is bit-exact (review entry 58).
      - I: Streams; M: Dispatch and load, Truncation
      - runs in ``make test``
    * - ``top_disable_at_announce``
@@ -1565,6 +1587,15 @@ Tests
        the model decode of each one runs to its cap unconverged. In the
        staggered test the eighth rounds come 16 cycles apart, so the
        engines reach their leg boundaries out of step.
+     - M: Isolation, Preemption
+     - runs in ``make test``
+   * - ``top_share_burst_equal4``
+     - The traffic of ``top_share_burst_legs8`` with all sixteen streams at
+       weight 4 and cap 40, sent back to back. Each stream's quantum is a
+       leg of 8, so every waiting stream holds a leg of credit, and every
+       window fits its share from its ready time on. Every window must run
+       to its cap and be committed by its deadline, neither truncated nor
+       late (review entry 59).
      - M: Isolation, Preemption
      - runs in ``make test``
    * - ``top_guard_lane_gap_pairs``
