@@ -233,13 +233,41 @@ module hb_sched (
   integer based;
 
   // Four periods end in two zero bits, so the one of the next cycle's time
-  // goes into bit 0 of the sum rather than through an increment first.
+  // goes into bit 0 of the sum rather than through an increment first. The
+  // period comes from the configuration port late in the cycle, so the sum
+  // is a carry-select over bytes: each byte is added with a carry in of 0
+  // and of 1 at once, and the carries only choose between them.
+  localparam integer AddBlockW = 8;
+  localparam integer AddBlocks = HB_TIME_W / AddBlockW;
+
+  function automatic [HB_TIME_W-1:0] base_sum;
+    input [HB_TIME_W-1:0] time_now;
+    input [HB_TIME_W-1:0] addend;
+    reg [AddBlockW:0] sum_zero;
+    reg [AddBlockW:0] sum_one;
+    reg carry;
+    integer block;
+    begin
+      base_sum = {HB_TIME_W{1'b0}};
+      carry = 1'b0;
+      for (block = 0; block < AddBlocks; block = block + 1) begin
+        sum_zero = {1'b0, time_now[block*AddBlockW+:AddBlockW]} +
+            {1'b0, addend[block*AddBlockW+:AddBlockW]};
+        sum_one = {1'b0, time_now[block*AddBlockW+:AddBlockW]} +
+            {1'b0, addend[block*AddBlockW+:AddBlockW]} + 1'b1;
+        base_sum[block*AddBlockW+:AddBlockW] = carry ? sum_one[AddBlockW-1:0] :
+            sum_zero[AddBlockW-1:0];
+        carry = carry ? sum_one[AddBlockW] : sum_zero[AddBlockW];
+      end
+    end
+  endfunction
+
   always @(*) begin
     for (based = 0; based < HB_NUM_STREAMS; based = based + 1) begin
-      push_base_next[based*HB_TIME_W+:HB_TIME_W] = sched_now + {
+      push_base_next[based*HB_TIME_W+:HB_TIME_W] = base_sum(sched_now, {
           {(HB_TIME_W - HB_PERIOD_W - 2) {1'b0}},
           cfg_period[based*HB_PERIOD_W+:HB_PERIOD_W],
-          2'b01};
+          2'b01});
     end
   end
 

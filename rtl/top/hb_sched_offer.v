@@ -138,16 +138,30 @@ module hb_sched_offer #(
     end
   end
 
-  // lone arrival above the pick
+  // lone arrival above the pick. Whether two or more streams outrank the
+  // pick is found by a tree of (any, two or more) pairs, so the candidate
+  // bits, which arrive late, pass a few levels rather than a sixteen-input
+  // compare for each stream.
   reg     [STREAMS-1:0] lone;
-  reg     [STREAMS-1:0] others;
+  reg     [STREAMS-1:0] tree_any;
+  reg     [STREAMS-1:0] tree_many;
+  reg                   many;
   integer               a;
+  integer               width;
 
   always @(*) begin
+    tree_any  = outranks;
+    tree_many = {STREAMS{1'b0}};
+    for (width = STREAMS / 2; width >= 1; width = width / 2) begin
+      for (a = 0; a < width; a = a + 1) begin
+        tree_many[a] = tree_many[2*a] || tree_many[2*a+1] ||
+            (tree_any[2*a] && tree_any[2*a+1]);
+        tree_any[a] = tree_any[2*a] || tree_any[2*a+1];
+      end
+    end
+    many = tree_many[0];
     for (a = 0; a < STREAMS; a = a + 1) begin
-      others = outranks;
-      others[a] = 1'b0;
-      lone[a] = outranks[a] && (others == {STREAMS{1'b0}});
+      lone[a] = outranks[a] && !many;
     end
   end
 

@@ -159,16 +159,17 @@ module hb_sched_stop (
   reg [HB_NUM_STREAMS-1:0] owed_q;
   reg [HB_WEIGHT_CFG_W-1:0] owed_weight;
   reg [HB_WEIGHT_CFG_W-1:0] owed_weight_q;
+  integer owing;
   integer owed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= {HB_NUM_STREAMS{1'b0}};
     end else begin
-      for (owed = 0; owed < HB_NUM_STREAMS; owed = owed + 1) begin
-        owed_q[owed] <= cand[owed] && (cand_class[owed*ClassW+:ClassW] != ClassOther) &&
-            !stream_deficit[owed*HB_DEFICIT_W+HB_DEFICIT_W-1] &&
-            (stream_deficit[owed*HB_DEFICIT_W+:HB_DEFICIT_W] >= StopCredit);
+      for (owing = 0; owing < HB_NUM_STREAMS; owing = owing + 1) begin
+        owed_q[owing] <= cand[owing] && (cand_class[owing*ClassW+:ClassW] != ClassOther) &&
+            !stream_deficit[owing*HB_DEFICIT_W+HB_DEFICIT_W-1] &&
+            (stream_deficit[owing*HB_DEFICIT_W+:HB_DEFICIT_W] >= StopCredit);
       end
     end
   end
