@@ -766,12 +766,15 @@ section of the project overview, *Humpback-BP*.
        every product and sum from those flops. The weight sum and the
        share test's w are a cycle older, and the pick's B / w compare uses
        the weights of the cycle before; dispatch and commit still read the
-       weight in their own cycle. Two paths that came next after placement
-       were restructured with no cycle moved, each proved sequentially
-       equivalent with yosys: the first stage of the dispatch selection
-       compares every pair of its group's leaves in parallel and takes the
-       one that beats the other three, and the stop cost finds the longest
-       running leg from leg compares made before the engine state arrives.
+       weight in their own cycle. The paths that came next after placement
+       and after clock tree synthesis were restructured with no cycle
+       moved, each proved sequentially equivalent with yosys: the first
+       stage of the dispatch selection compares every pair of its group's
+       leaves in parallel and takes the one that beats the other three, the
+       stop cost finds the longest running leg from leg compares made
+       before the engine state arrives, the deadline base (the time plus
+       four periods) is a carry-select sum over bytes, and the offer finds
+       two or more outranking arrivals with one tree.
      - the scheduler's layout with ``make pnr``,
        ``a_share_only_urgent_or_owed`` with the same lags, and the proof
        and random run of the dispatch selection in ``make formal``
