@@ -174,13 +174,28 @@ module hb_sched_stop (
     end
   end
 
+  // The greatest weight is taken by a tree of pairwise maxima, four levels
+  // deep, rather than by a chain of sixteen compares.
+  reg [HB_NUM_STREAMS*HB_WEIGHT_CFG_W-1:0] owed_tree;
+  reg [HB_WEIGHT_CFG_W-1:0] owed_left;
+  reg [HB_WEIGHT_CFG_W-1:0] owed_right;
+  integer owed_width;
+  integer owed_pair;
+
   always @(*) begin
-    owed_weight = {HB_WEIGHT_CFG_W{1'b0}};
     for (owed = 0; owed < HB_NUM_STREAMS; owed = owed + 1) begin
-      if (owed_q[owed] && (weight_q[owed*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] > owed_weight)) begin
-        owed_weight = weight_q[owed*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+      owed_tree[owed*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] =
+          {HB_WEIGHT_CFG_W{owed_q[owed]}} & weight_q[owed*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+    end
+    for (owed_width = HB_NUM_STREAMS / 2; owed_width >= 1; owed_width = owed_width / 2) begin
+      for (owed_pair = 0; owed_pair < owed_width; owed_pair = owed_pair + 1) begin
+        owed_left = owed_tree[(2*owed_pair)*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+        owed_right = owed_tree[(2*owed_pair+1)*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W];
+        owed_tree[owed_pair*HB_WEIGHT_CFG_W+:HB_WEIGHT_CFG_W] =
+            (owed_left > owed_right) ? owed_left : owed_right;
       end
     end
+    owed_weight = owed_tree[0+:HB_WEIGHT_CFG_W];
   end
 
   always @(posedge clk or negedge rst_n) begin
