@@ -774,7 +774,8 @@ section of the project overview, *Humpback-BP*.
        stop cost finds the longest running leg from leg compares made
        before the engine state arrives, the deadline base (the time plus
        four periods) is a carry-select sum over bytes, and the offer finds
-       two or more outranking arrivals with one tree.
+       two or more outranking arrivals with one tree, and the stop rule's
+       greatest owed weight is a tree of maxima.
      - the scheduler's layout with ``make pnr``,
        ``a_share_only_urgent_or_owed`` with the same lags, and the proof
        and random run of the dispatch selection in ``make formal``
