@@ -3335,6 +3335,9 @@ within and over its share, and the trace sums these by weight.
 study, with another linger after a truncated window or without the ingest's
 port, and ``--eligible-by-credit`` with the second class ranked by D / w,
 an order that was measured and not taken (Shares under saturation).
+``hb_sched_study.py --owed-rule leg`` or ``--owed-rule none`` runs the study
+with the share protection lifted by any waiting stream owed a leg, or by
+none, beside the rule's heavier stream owed a leg (Preemption).
 
 A stream is served its credit less any cut plus the fall of its D over the
 interval, and it is due w / W of the same sum over all streams. The trace
