@@ -13,9 +13,9 @@ last committed round into the next window.
 This tree is release 1.0 with the deadline guard and soft syndrome input
 added. Release 1.0 had every feature of the specification built and tested.
 The tree does not meet every target: the fairness and deadline targets of
-the long sharing runs are missed, and the routed scheduler misses setup at
-the slow corner by 0.496 ns, so it fails `make pnr` sign-off. The ingest and `hb_cnu` pass it. The measured figures
-are below and each miss is in Known issues.
+the long sharing runs are missed. The three laid-out blocks, the scheduler
+included, pass `make pnr` sign-off at 80 MHz. The measured figures are below
+and each miss is in Known issues.
 
 ```
  syndromes        +--------+   +---------------+   +--------+   +--------+       corrections
@@ -134,10 +134,9 @@ Built and tested:
 - Registers, counters, error log and interrupt over AXI4-Lite, and a C header.
 - Stream and epoch tags checked on every shared-memory access.
 
-`make pnr` takes `hb_cnu` and the syndrome ingest with its SRAM through
-the whole flow to routed, signed-off layouts at 80 MHz. The scheduler
-is routed with no router DRC or antenna violation but misses setup at the slow
-corner by 0.496 ns (see Layout and Known issues).
+`make pnr` takes `hb_cnu`, the syndrome ingest with its SRAM and the
+scheduler through the whole flow to routed, signed-off layouts at 80 MHz
+(see Layout).
 
 ## Running the checks
 
@@ -172,9 +171,7 @@ CI runs `bash .ci/run`, whose test step is `make coverage`. Build output goes to
 The figures in the first table were measured by one `make test` run of
 release 1.0 on the scenarios in `dv/tests/cases`. The long sharing runs (`make
 perf-fairness`, `make perf-overload`, `make perf-overload-quiet`) were run on
-this tree's scheduler rules, on RTL that differs from the final RTL only by
-a restructuring of the stop cut-off's margin, which yosys proves
-sequentially equivalent. The deadline guard
+this tree's RTL. The deadline guard
 changes the sharing, load and restore figures, and those rows have not been
 measured again on this tree, which adds the guard's tests and its checker
 assertions (each truncated frame committed by its deadline, every load,
@@ -188,9 +185,9 @@ coverage` instead.
 | engine cases bit-exact against the model (results, committed words, edge and marginal snapshots, stop, wide save and restore, truncation and abort) | all | 74 of 74 |
 | top-level runs matching the model frame by frame and in every register read and error-log entry, each converged frame also checked over GF(2) (58 scenario files, two of them run again with a reset in mid-traffic) | all | 60 of 60 |
 | cycles of a new window's load, a save and a restore, each alone (`top_one_stream_144`, `top_preempt_resume`) | load within 200, save about 50 to 80, restore about 100 | 37, 80, 83 |
-| saves beside restores of other streams (`top_save_beside_restore`, 32 saves and 32 restores) | each within about twice its alone figure (160 and 166) | longest save 152, longest restore 91 |
+| saves beside restores of other streams (`top_save_beside_restore`, three windows a stream, 32 saves and 32 restores) | each within about twice its alone figure (160 and 166) | the save and restore checked side by side 117 and 83; longest save 166 from its stop to the release (6 cycles over twice the alone figure), with two other saves beside it, longest restore 101 |
 | four new windows dispatched as close together as the scheduler allows (within 9 cycles) beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
-| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load; on this tree, in the coverage step of CI) | at most 200 | 128 (in `top_soft_four_loads`), 175 (in `top_weight_running`) |
+| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load; one `make test` run of this tree) | at most 200 | 128 (in `top_soft_four_loads`), 172 (in `top_overload`) |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
 | cycles from an engine's done to its window's commit (`top_four_finish`, four engines done in one cycle) | at most 64 | longest 46, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
@@ -235,7 +232,7 @@ the rule replay agreed with all 2,210 dispatches, 228 stop requests and
 10,113 top-ups and with the deficits and balances at 25,096 points, the
 frames matched the model cut where they ended, and no engine sat idle
 beside a dispatchable window past the decision latency. `make
-perf-overload-quiet` then ran the same traffic with stream 0 noiseless (12
+perf-overload-quiet` then ran the same traffic with stream 0 noiseless (13
 minutes on the same build). Its 125 windows of stream 0 all converged in
 the initial pass and matched the model, the rule replay agreed with all
 2,644 dispatches, 809 stop requests and 1,912 top-ups, and 5 nominal
@@ -247,10 +244,9 @@ stream within 0.2% of its share over the whole run, no heavier weight
 served less, no engine idle beside a dispatchable window past the decision
 latency (4,718 engine cycles within it) and every ring within 12 rounds.
 The frames and counters matched the model. Its rule replay agreed with all
-5,550 dispatches, 5,052 stop requests and 771 top-ups once the model took
-the lane hold of a pair only for a second window queued at its head's
-offer (Deadline guard in the microarchitecture), and that replay was run
-on the same trace after the model change.
+5,550 dispatches, 5,052 stop requests and 771 top-ups. The three runs give
+the same counts and figures as on the tree before the share protection
+compared weights.
 
 The accuracy target was measured by `make perf-accuracy` on 2,000 windows of
 the 144-qubit code at 0.5% data and measurement error, as 200 streams of 10
@@ -411,21 +407,18 @@ the integrity flag, were reached only by top-level tests in the full run
 below (the test plan lists them).
 
 The figures below come from the coverage step of one `bash .ci/run` on a
-clean clone of this tree's RTL before its last documents and mutant rows
-(see CI time). It merged 130 simulator runs, and 409 tests passed, none
-failed and three failed as listed in `dv/tests/known_issues.txt`
-(`top_fairness_share`, `top_fairness_whole` and
-`top_guard_lane_burst_159_guard`). Every unit meets the floor of 90% of
-lines and branch arms and the goal of 95% of lines. The cover point check of
-that run failed on three bins that no test hits any more, which the test
-plan now lists with their reasons, and the same check passes on that run's
-data with the present plan.
+clean clone of this tree's RTL and tests (see CI time). It merged 132
+simulator runs, and 415 tests passed, none failed and three failed as
+listed in `dv/tests/known_issues.txt` (`top_fairness_share`,
+`top_fairness_whole` and `top_guard_lane_burst_159_guard`). Every unit
+meets the floor of 90% of lines and branch arms and the goal of 95% of
+lines, and the cover point check passed.
 
 | Unit | Lines | Lines (%) | Branch arms | Branch arms (%) | Measured on |
 |---|---|---|---|---|---|
 | `hb_ing` | 304 of 304 | 100.0% | 133 of 134 | 99.3% | top level |
 | `hb_ctab` | 446 of 449 | 99.3% | 173 of 175 | 98.9% | top level |
-| `hb_sched` | 711 of 721 | 98.6% | 259 of 265 | 97.7% | top level |
+| `hb_sched` | 786 of 796 | 98.7% | 272 of 278 | 97.8% | top level |
 | `hb_ctx` | 764 of 774 | 98.7% | 351 of 358 | 98.0% | top level |
 | `hb_cmt` | 323 of 325 | 99.4% | 145 of 146 | 99.3% | top level |
 | `hb_csr` | 311 of 311 | 100.0% | 163 of 164 | 99.4% | top level |
@@ -469,36 +462,41 @@ beside the flow's results, so `make gls` can run before routing ends
 (`make gls GLS_NETLIST_hb_sched=<work>/hb_sched/results/ihp-sg13g2/hb_sched/base/5_1_grt.odb.v`,
 and likewise for the other blocks).
 
-`hb_cnu` and the scheduler were laid out from synthesis on this tree
-(`NUM_CORES=2 make pnr PNR_BLOCKS=hb_cnu` and `NUM_CORES=3 bash
-syn/run_pnr.sh hb_sched <work>`, beside a CI run on the 8-core machine).
-The ingest was not laid out again, because no file of its layout block has
-changed since its routed layout. `python3 syn/summarize_pnr.py` gives:
+The scheduler was laid out from synthesis on this tree (`NUM_CORES=4 bash
+syn/run_pnr.sh hb_sched <work>` on the 8-core machine, beside another
+layout). `hb_cnu` and the ingest were not laid out again,
+because no file of their layout blocks has changed since their routed
+layouts, so their rows are those layouts'. `python3 syn/summarize_pnr.py`
+gives:
 
 | Block | View | Cells | Cell area (mm2) | SRAM macros (mm2) | Utilization | Setup slack, slow / fast | Hold slack, slow / fast | Recovery slack, slow / fast | Removal slack, slow / fast | Router DRC | Antenna | Unrouted nets | Power, slow / fast (mW) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `hb_cnu` | routed, extracted parasitics | 69,693 | 0.863 | none | 21.8% | +0.910 / +5.487 | +0.397 / +0.083 | +6.667 / +7.782 | +1.289 / +0.751 | 0 | 0 | 0 | 72.7 / 111.9 |
 | `hb_ing_ram` | routed, extracted parasitics | 31,159 | 0.551 | 1 (0.264) | 29.1% | +0.539 / +4.489 | +0.249 / +0.131 | +4.515 / +6.918 | +1.700 / +0.958 | 0 | 0 | 0 | 32.0 / 49.7 |
-| `hb_sched` | routed, extracted parasitics | 111,729 | 1.443 | none | 26.2% | -0.496 / +3.248 | +0.458 / +0.115 | +4.203 / +6.779 | +1.511 / +0.873 | 0 | 0 | 0 | 55.2 / 84.2 |
+| `hb_sched` | routed, extracted parasitics | 110,612 | 1.430 | none | 25.5% | +0.205 / +3.245 | +0.412 / +0.086 | +4.456 / +6.860 | +1.466 / +0.848 | 0 | 0 | 0 | 56.0 / 85.5 |
 
-`hb_cnu` and the ingest pass sign-off at both corners with every check of
-the summary. The flow steps of `hb_cnu` took 119 minutes from synthesis to
-GDS, 87 of them in detailed routing, and those of the ingest 88 minutes,
-35 of them in detailed routing.
+All three blocks pass sign-off at both corners with every check of the
+summary. The flow steps of `hb_cnu` took 119 minutes from synthesis to
+GDS, 87 of them in detailed routing, those of the ingest 88 minutes, 35 of
+them in detailed routing, and those of the scheduler 147 minutes, 95 of
+them in detailed routing and its antenna repair.
 
-The scheduler is routed and its GDS written, with no router DRC or
-antenna violation, no unrouted net and no open power grid node, and it
-meets hold, recovery and removal at both corners. It misses setup at the
-slow corner by 0.496 ns on 95 endpoints, so the summary fails it. Its flow
-steps took 183 minutes from synthesis to GDS, 125 of them in detailed
-routing and its antenna repair. After clock tree synthesis it
-missed by 0.446 ns on 8 endpoints and after global routing by 1.012 ns on
-27. The failing paths run from the weight and enable ports, behind their
-input delay of 3.75 ns, into the stop pick's request register
-(`u_stop.stop_issue`) and the stop rule's sum of weights
-(`u_stop.weight_sum_q`). The stop pick multiplies each candidate's
-balance by the other candidate's weight, and a stream that has not yet had
-a dispatch takes its weight from the port.
+The scheduler's worst setup path at the slow corner runs inside an engine
+view, from its owner register into its stop cut-off margin. Its setup
+repair after clock tree synthesis and after global routing aims at 0.4 ns
+of slack (`SETUP_SLACK_MARGIN` in `syn/config.mk`), and the layout had
++0.399 ns after clock tree synthesis and +0.298 ns after global routing,
+which detailed routing turned into +0.205 ns. The stop rule takes the
+weights and the backlog from registers, and the dispatch selection, the
+stop cost, the deadline base, the offer's lone-arrival test and the
+greatest owed weight are built so that the late ports pass few levels,
+each restructuring proved sequentially equivalent by yosys (review entry
+60). Two earlier layouts used no margin. One of the present
+RTL reached -0.050 ns after global routing and +0.064 ns routed, and one
+without the tree of owed weights reached -0.155 ns after global routing
+and -0.573 ns routed, on paths from the save-done port into a stream
+slot, so detailed routing moves this block's slack by several tenths of a
+nanosecond either way.
 
 Port delays are taken against the clock as it arrives at one flop of the
 block (`-reference_pin` on the clock pin of the first register in sorted
@@ -527,7 +525,7 @@ in every cycle.
 |---|---|---|---|---|
 | `hb_cnu` | routed, this tree | 1729, 2,000 | 1,522 valid outputs, 67 of them with the integrity flag | passed |
 | `hb_ing_ram` | routed, this tree | 1729, 30,000 | 3,516 packets, 720 windows (719 loads), 17,249 syndrome responses (889 tag errors), 935 error events of all seven kinds, 70 halt pulses | passed |
-| `hb_sched` | after global routing of the final layout (`5_1_grt.odb.v`) | 1729, 40,000 | the counts in the table below, 76 disables (17 during a save) and 55 halts | passed |
+| `hb_sched` | routed, this tree | 1729, 40,000 | the counts in the table below, 76 disables (17 during a save) and 55 halts | passed |
 
 The ingest's layout wrapper ties the input modes low, so the routed ingest
 is the hard-input one, compared against the present RTL with soft input
@@ -567,7 +565,7 @@ load abort request (`load_abort_req`) and answers it as the context manager
 would, and its windows have longer deadlines, because the guard truncates
 most windows of the earlier traffic (478 of 580). The run fails unless it reaches these minimums:
 
-| Seed 1729, 40,000 cycles | Minimum | Reached on the netlist after global routing of this tree |
+| Seed 1729, 40,000 cycles | Minimum | Reached on the routed netlist of this tree |
 |---|---|---|
 | dispatches | 334 | 341 (28 resumes, 53 beside a save) |
 | resumes | 14 | 28 |
@@ -590,10 +588,10 @@ compared in every cycle.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the test the row names. Every row is a deliberate test bug, a
-one-line fault drawn by `dv/mutants/draw.py`, except m60 and m61, which
-were written by hand. The table has 51 rows. A row leaves the table only
+one-line fault drawn by `dv/mutants/draw.py`, except m60 to m63, which
+were written by hand. The table has 53 rows. A row leaves the table only
 when its line is gone from the RTL, and a later draw then adds rows, so the
-ids run from m01 to m61 with gaps.
+ids run from m01 to m63 with gaps.
 
 29 rows are killed by their tests. m07 survives and is proved equivalent by
 eqy on `hb_emem_rdnet`. m02 and m42 survive and are waived as equivalent,
@@ -687,9 +685,20 @@ survived `top_guard_lane_gap_burst`, `top_guard_lane_gap_pairs`,
 (see Known issues). The new rules moved two rows: m40 survived
 `top_stop_lands_first`, whose victims the share test now protects, and
 names `top_stop_leg_start`, which kills it with 36 decisions that differ
-from the rules, and m46 follows its line to 193. These verdicts come from
-`run_mutants.py --only` on a clean clone of the tree, after the CI run
-below.
+from the rules, and m46 follows its line to 193. These verdicts came from
+`run_mutants.py --only` on a clean clone of the tree before the next fixes.
+
+Two more rows were written by hand on the scheduler's next fixes, and m60
+follows its line's new text, in which the share test yields only to a
+heavier stream owed a leg. m62 lets a reservation keep the incoming flag of
+a load aborted in that cycle, and `top_disable_abort_at_save_end` kills it
+through `a_incoming_beside_save`. m63 lets a stream of the same weight lift
+the share protection, and `top_share_burst_equal4` kills it through
+`a_share_only_urgent_or_owed`, as `top_share_burst_legs8` kills m60. Rows
+m14, m33, m37, m38, m40, m42, m49, m50 and m60 name the present numbers of
+their lines. The CI run of this tree (see CI time) killed m40, m50, m60,
+m62 and m63 with the tests named, m42 survived as waived, and m39 and m41
+were killed by `top_save_beside_restore` with its three windows a stream.
 
 A row whose resolution names a miter harness (`sby <name>:` in the table)
 is proved by `make mutants` on the mutant itself: the runner writes the
@@ -720,20 +729,14 @@ all 23 steps in 151 s on the shared machine.
 ### CI time
 
 CI must finish within 100 minutes on a machine with two cores. One `bash
-.ci/run` on a clean clone of this tree's RTL, before its last documents
-and mutant rows, took 89 minutes 45 seconds pinned to two cores of the
+.ci/run` on a clean clone of commit f47b390, whose RTL, tests and CI scripts
+are those of this tree (later commits change documents and the layout
+configuration only), took 89 minutes 37 seconds pinned to two cores of the
 8-core machine (`taskset -c 6,7`), with an empty home and so an empty
-compiler cache, while two layouts of the scheduler ran on the other cores.
-It ran every step. The cover point check failed on three bins that the test
-plan did not yet list, and `make mutants` reported three problems (m40 and
-the first m61 survived, m46 had lost its line), so the run ended red. The
-rows were mended and run again alone (see Mutants). After that run the
-stop cut-off's margins were restructured (proved sequentially equivalent
-by yosys), the model took the lane hold of a pair only for a second window
-queued at its head's offer, and the first-cycle resume verdict was
-narrowed to a resume between its two cut-offs. The next CI run does the
-same work, so it should take about as long, about 10 minutes inside the
-limit.
+compiler cache, while layouts of the scheduler ran on the other cores. It
+passed every step: lint, the 415 tests of the coverage step with the three
+known failures, elab, the 23 formal steps and the 53 mutant rows (47
+killed, m02 and m42 waived, m07, m48, m52 and m54 proved).
 
 Mutant copies are built with `-fno-dfg`. Verilator's DFG optimizer numbers
 its temporaries (`__VdfgRegularize_*`) across the whole design, so a fault
@@ -862,17 +865,11 @@ their reasons in `dv/tests/known_issues.txt`.
   run at 1% (`hb_accuracy.py --p 0.01`) also gave 0 and 0, and the models
   alone at 3% on 200 windows gave 15 bit-exact and 18 floating-point
   failures in 20 streams.
-- The routed scheduler misses setup at the slow corner by 0.496 ns on 95
-  endpoints (see Layout), against the -0.346 ns at which the RTL before the
-  dispatch offer was routed, so it fails `make pnr` sign-off. The failing
-  paths run from the weight and enable ports
-  into the stop pick (the balance of each candidate times the other's
-  weight, then the pick) and into the stop rule's sum of weights. Taking
-  the stop pick's weights from the weight sampled at dispatch would take
-  the port out of those paths, but yosys could not prove it equivalent,
-  because nothing in the scheduler alone keeps an engine from running a
-  window whose dispatch was never taken. Registering the weight port would
-  move the weight's effect by a cycle. Neither was done.
+- The routed scheduler meets setup at the slow corner by 0.205 ns. Its
+  detailed routing has moved the worst slack by up to 0.42 ns from the
+  figure after global routing (see Layout), and the 0.4 ns margin of its
+  setup repair covers what was seen in three layouts, not a bound, so
+  another run of `make pnr` on the scheduler can still miss setup.
 - Hold repair still pads paths that already meet hold, because the flow's
   margin is 0.2 ns (0.4 ns for the ingest after global routing). The placed
   `hb_cnu` of `make synth` (-0.84 ns of setup on its `cnu_in_v2c` paths)
@@ -893,7 +890,7 @@ their reasons in `dv/tests/known_issues.txt`.
 - `make synth` took 76 minutes on the shared 8-core machine beside the
   layout runs, longer than the hour aimed at. The engine's flat synthesis
   sets the pace.
-- `bash .ci/run` took 89 minutes 45 seconds on two cores with an empty
+- `bash .ci/run` took 89 minutes 37 seconds on two cores with an empty
   compiler cache, about 10 minutes inside the 100 allowed (see CI time).
   Verilator's hierarchical blocks would confine a mutant's rebuild
   further, but the top-level testbench reads engine signals and writes the
