@@ -187,7 +187,7 @@ coverage` instead.
 | cycles of a new window's load, a save and a restore, each alone (`top_one_stream_144`, `top_preempt_resume`) | load within 200, save about 50 to 80, restore about 100 | 37, 80, 83 |
 | saves beside restores of other streams (`top_save_beside_restore`, three windows a stream, 32 saves and 32 restores) | each within about twice its alone figure (160 and 166) | the save and restore checked side by side 117 and 83; longest save 166 from its stop to the release (6 cycles over twice the alone figure), with two other saves beside it, longest restore 101 |
 | four new windows dispatched as close together as the scheduler allows (within 9 cycles) beside input traffic (`top_four_loads`) | each load within 200 | 80 to 93 |
-| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load; one `make test` run of this tree) | at most 200 | 128 (in `top_soft_four_loads`), 172 (in `top_overload`) |
+| longest load and longest restore over every load of `make test` (`top_load_time`, asserted on every load; in the coverage step of the CI run of this tree) | at most 200 | 128 (in `top_soft_four_loads`), 172 (in `top_overload`) |
 | the accuracy run cut to 100 windows (`accuracy_ci`), windows bit-exact on the engine testbench | all | 100 of 100 |
 | cycles from an engine's done to its window's commit (`top_four_finish`, four engines done in one cycle) | at most 64 | longest 46, and the commit checker asserts the bound on every window of every test |
 | windows within their share that finish by their deadline, late flag compared (`top_latest_start`, one weight-8 and fifteen weight-1 streams) | all | 48 of 48, `MISSES` 0 |
