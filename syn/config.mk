@@ -78,17 +78,18 @@ else
   export HOLD_SLACK_MARGIN = 0.2
 endif
 
-# The platform's track script puts the Metal2 and Metal4 tracks at 0.42 um and
-# the Metal3 and Metal5 tracks at 0.48 um, the other way round from the
-# technology LEF. Tracks then miss the 0.48 um site and the 3.78 um row,
-# which split hb_cnu into 2,201 unique instances for pin access instead of
-# 168. We lay the tracks on the LEF pitches.
 # The scheduler's setup repair after clock tree synthesis and after global
 # routing aims at 0.4 ns of slack: its detailed routing has taken up to
 # 0.42 ns from the worst slack estimated after global routing.
 ifeq ($(DESIGN_NAME),hb_sched)
   export SETUP_SLACK_MARGIN = 0.4
 endif
+
+# The platform's track script puts the Metal2 and Metal4 tracks at 0.42 um and
+# the Metal3 and Metal5 tracks at 0.48 um, the other way round from the
+# technology LEF. Tracks then miss the 0.48 um site and the 3.78 um row,
+# which split hb_cnu into 2,201 unique instances for pin access instead of
+# 168. We lay the tracks on the LEF pitches.
 export MAKE_TRACKS = $(HB_SYN_DIR)/make_tracks.tcl
 
 # floorplan and placement
